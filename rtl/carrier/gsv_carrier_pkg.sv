@@ -1,0 +1,39 @@
+// =============================================================================
+// gsv_carrier_pkg.sv : frequency and phase estimator types
+// =============================================================================
+
+package gsv_carrier_pkg;
+
+  import gsv_pkg::*;
+
+  localparam int PHASE_W = 16;  // per-slot phase, turns
+
+  typedef struct packed {
+    logic       en;
+    logic       hold;      // freeze the NCO frequency
+    logic       first;     // pulse, next update at gain 1
+    logic [3:0] shift;     // tracking gain 2^-k
+    logic [7:0] beats;     // beats per estimate
+  } foe_ctrl_t;
+
+  typedef struct packed {
+    logic             update;    // pulse per estimate
+    logic [NCO_W-1:0] freq;      // NCO frequency word
+  } foe_status_t;
+
+  typedef struct packed {
+    logic       en;
+    logic       hold;             // freeze the ring tracker
+    logic       tracker_en;
+    logic [7:0] recover_blocks;   // blocks above the minimum ratio to leave collapse
+  } cpe_ctrl_t;
+
+  typedef struct packed {
+    logic                radii_valid;
+    logic [RADIUS_W-1:0] radius_in;
+    logic [RADIUS_W-1:0] radius_out;
+    logic [RADIUS_W-1:0] thresh;
+    logic                collapse;
+  } cpe_status_t;
+
+endpackage

@@ -1,0 +1,39 @@
+// =============================================================================
+// gsv_mimo_pkg.sv : MIMO filter and adaptation types
+// =============================================================================
+
+package gsv_mimo_pkg;
+
+  import gsv_pkg::*;
+
+  localparam int OFFSET_W = 4;  // window offset c, symbols, signed
+
+  // hxx, hxy, hyx, hyy
+  typedef tap_t [MAX_TAPS-1:0] tap_row_t;
+  typedef tap_row_t [3:0] tap_set_t;
+
+  localparam int FILT_XX = 0;
+  localparam int FILT_XY = 1;
+  localparam int FILT_YX = 2;
+  localparam int FILT_YY = 3;
+
+  typedef struct packed {
+    adapt_mode_e mode;
+    logic        hold;        // freeze taps
+    logic [3:0]  step_shift;  // tap step 2^-k
+    logic [7:0]  acc_beats;   // beats per block update
+    logic        center_en;
+    logic        sing_en;
+    logic [3:0]  sing_shift;  // singularity threshold 2^-k of tap energy
+    logic        reinit;      // pulse, load centre-spike taps
+  } adapt_ctrl_t;
+
+  typedef struct packed {
+    logic                       update;        // pulse per tap update
+    logic signed [OFFSET_W-1:0] offset;        // window offset c
+    logic                       center_limit;  // c at its limit
+    logic                       sing_event;    // pulse
+    logic [15:0]                error_power;   // mean error power of the last update
+  } adapt_status_t;
+
+endpackage
