@@ -1,0 +1,52 @@
+# =============================================================================
+# Makefile : lint, test and structural checks
+# =============================================================================
+
+include tools/tools.mk
+
+BUILD    := build
+FILELIST := rtl/gsv.f
+TOP      := gsv_top
+SIZES    := 16 128
+T        ?= *
+
+.PHONY: all lint lint-verilator lint-slang test elab clean
+
+all: lint test elab
+
+# -----------------------------------------------------------------------------
+# Lint, every shipped build
+# -----------------------------------------------------------------------------
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@for p in $(SIZES); do \
+	  echo "verilator -Wall P=$$p"; \
+	  verilator --lint-only -Wall --timing -F $(FILELIST) --top-module $(TOP) -GP=$$p || exit 1; \
+	done
+
+lint-slang:
+	@for p in $(SIZES); do \
+	  echo "slang P=$$p"; \
+	  slang --quiet -F $(FILELIST) --top $(TOP) -G P=$$p || exit 1; \
+	done
+
+# -----------------------------------------------------------------------------
+# Unit and top-level tests
+# -----------------------------------------------------------------------------
+test:
+	python3 dv/run_tests.py '$(T)'
+
+# -----------------------------------------------------------------------------
+# Structural checks: latches, loops, undriven and multiply driven nets
+# -----------------------------------------------------------------------------
+elab:
+	@mkdir -p $(BUILD)/elab
+	@for p in $(SIZES); do \
+	  echo "structural check P=$$p"; \
+	  $(ELAB_CMD) --top $(TOP) -G P=$$p -F $(FILELIST) > $(BUILD)/elab/p$$p.log 2>&1 \
+	    || { tail -40 $(BUILD)/elab/p$$p.log; exit 1; }; \
+	done
+
+clean:
+	rm -rf $(BUILD)
