@@ -9,3 +9,8 @@ export GSV_SIM_RANDINIT ?= --two-state=random:{seed} --two-state-module {module}
 
 # Structural check for latches, loops, undriven and multiply driven nets
 ELAB_CMD = gatesyn lint --rules chip --no-latches
+
+.PHONY: tool-check
+tool-check:
+	@command -v poppy   >/dev/null || { echo "missing tool: poppy";   exit 1; }
+	@command -v gatesyn >/dev/null || { echo "missing tool: gatesyn"; exit 1; }
