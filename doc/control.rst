@@ -1,0 +1,177 @@
+======================
+5. Acquisition control
+======================
+
+The acquisition sequencer in the control unit brings the receiver from reset
+or from loss of signal to a locked, decision-directed state. It steps through
+the stages in order, drives the enables and modes of the units for each stage,
+and moves on when the lock criterion of the stage is met. Software can run it
+automatically, hold it, force any stage, or leave it off and drive the units
+itself. The registers named here are specified in the section on ports and
+registers.
+
+5.1 Stages and unit drive
+=========================
+
+While SEQ_CTRL.EN is 1 the sequencer drives the fields below in place of the
+register values. The hold fields of the front end, timing recovery,
+adaptation, frequency estimator and CPE are the OR of the register bit and the
+LOS state. The table gives the drive in each state (mode 0 is off, 1 CMA,
+2 RDE, 3 DD).
+
+================================  =======  =======  ====  ======  =======  ======  =====  ======  ===============
+State                             SCAN_EN  LOOP_EN  MODE  FOE EN  TRACKER  CPE EN  FS EN  OUT EN  Pulse on entry
+================================  =======  =======  ====  ======  =======  ======  =====  ======  ===============
+IDLE                              0        0        0     0       0        0       0      0
+SCAN, before the scan result      1        0        0     0       0        0       0      0
+SCAN, dispersion commit           0        0        0     0       0        0       0      0
+TIMING, before freq_done          0        0        0     0       0        0       0      0       FREQ_EST
+TIMING, loop closed               0        1        0     0       0        0       0      0
+CMA, first CMA_BLOCKS blocks      0        1        1     0       0        0       0      0
+CMA, RDE part                     0        1        2     1       1        0       0      0       FIRST
+FREQ                              0        1        2     1       1        0       0      0
+PHASE                             0        1        2     1       1        1       0      0
+FRAME                             0        1        2     1       1        1       1      0
+DD                                0        1        3     1       1        1       1      0
+LOCKED                            0        1        3     1       1        1       1      1
+LOS                               0        kept     kept  kept    kept     kept    kept   0       holds set
+================================  =======  =======  ====  ======  =======  ======  =====  ======  ===============
+
+FOE FIRST is pulsed whenever FOE EN rises, so a stage forced from FREQ upward
+also starts the frequency loop at gain 1. In LOS the enables keep the values
+of the interrupted stage and only the holds change. Every drive output is a
+register that changes in the same cycle as SEQ_STATUS.STATE.
+
+5.2 Lock criteria
+=================
+
+Each stage has one criterion. The table lists them.
+
+=======  ============================================================================================
+Stage    Criterion
+=======  ============================================================================================
+SCAN     scan_done has arrived and the sequencer commit of the scanned dispersion has completed
+TIMING   freq_done has arrived and timing recovery reports locked
+CMA      in the RDE part, an adaptation update with error_power at most RDE_THRESH
+FREQ     two successive frequency estimates in the stage whose NCO words differ by at most FREQ_TOL
+PHASE    radii_valid high and collapse low at PHASE_BLOCKS successive block starts
+FRAME    frame sync reports locked
+DD       an adaptation update with error_power at most DD_THRESH
+LOCKED   none, the state is kept while frame sync stays locked
+=======  ============================================================================================
+
+A met criterion sets SEQ_STATUS.STAGE_MET and the STAGE_MET interrupt status.
+Without HOLD the sequencer moves to the next stage in the cycle after. The
+difference of two NCO words is taken modulo 2^32 as a signed number. In
+LOCKED a loss of frame lock returns the sequencer to FRAME, which is not a
+retry.
+
+5.3 Transitions
+===============
+
+The sequencer evaluates the rules below in every cycle, in order, and takes
+the first that applies.
+
+1. SEQ_CTRL.EN is 0: IDLE.
+2. FORCE is written with a FORCE_STATE of 9 or less: that state. FORCE is
+   ignored while EN is 0.
+3. LOS is detected and the state is neither IDLE nor LOS: LOS.
+4. The state is LOS and LOS has cleared: SCAN, or TIMING with SKIP_SCAN.
+5. The state is IDLE: SCAN, or TIMING with SKIP_SCAN.
+6. With HOLD clear, a stage timeout or an elastic error of timing recovery in
+   TIMING to LOCKED: restart at SCAN, or TIMING with SKIP_SCAN. RETRIES
+   increments and saturates at 255, and SEQ_RETRY is raised.
+7. With HOLD clear, the state is LOCKED and frame sync is not locked: FRAME.
+8. With HOLD clear, STAGE_MET: the next stage in the order SCAN, TIMING, CMA,
+   FREQ, PHASE, FRAME, DD, LOCKED.
+
+HOLD stops rules 6 to 8 only. The work inside a stage goes on under HOLD: the
+scan result still starts the dispersion commit, freq_done still closes the
+timing loop and CMA still moves to RDE after CMA_BLOCKS blocks. Software can
+therefore drive acquisition stage by stage with HOLD set, forcing each stage
+when STAGE_MET shows that the previous one has locked. With EN at 0 the
+registers drive the units directly and the sequencer stays in IDLE.
+
+5.4 Timeouts and retries
+========================
+
+SEQ_STATUS.STAGE_BLOCKS counts block starts at the front-end input since the
+stage was entered and stays 0 in IDLE. A stage with a non-zero timeout T times
+out when STAGE_BLOCKS reaches T, and the restart state shows two cycles after
+the T-th block start, counting a block start in the cycle of entry. LOCKED, LOS and IDLE have no timeout. Under HOLD
+the count goes on, so a stage whose count has passed its timeout restarts as
+soon as HOLD is cleared.
+
+The default timeouts are about twice the stage budgets of section 5.7. The
+table lists them.
+
+=======  ===============  ==========================
+Stage    Timeout, blocks  Register field
+=======  ===============  ==========================
+SCAN     64               SEQ_TIMEOUT0.SCAN
+TIMING   40               SEQ_TIMEOUT0.TIMING
+CMA      128              SEQ_TIMEOUT0.CMA
+FREQ     16               SEQ_TIMEOUT0.FREQ
+PHASE    16               SEQ_TIMEOUT1.PHASE
+FRAME    64               SEQ_TIMEOUT1.FRAME
+DD       80               SEQ_TIMEOUT1.DD
+=======  ===============  ==========================
+
+5.5 Dispersion from the scan
+============================
+
+When the dispersion compensator reports scan_done, the peak candidate k (0 to
+511) is read as a 9-bit two's complement number, because the candidate
+transform wraps, so candidates 256 to 511 are negative dispersions. The
+scanned dispersion is k times SCAN_STEP, saturated to the 18-bit range
+(-131,072 to 131,071 ps/nm). It is held in SCAN_DISP, outside staging, from
+two cycles after scan_done until the next scan or ``i_rst_n``.
+
+In SCAN the sequencer then requests its own commit, built from the active set
+with only the dispersion replaced, and waits for it to complete. Software
+commits use the scanned value too unless CTRL.DISP_SEL is 1, as the section on
+parameter sets states. With SKIP_SCAN the sequencer starts at TIMING with the
+dispersion of the active set, so software commits the programmed value first.
+
+5.6 Loss of signal
+==================
+
+The front end reports the pre-AGC power of each polarization once per block.
+A block is low when both powers are below LOS_CFG.POWER_THRESH. A block is a
+gap block when ``i_adc_valid`` was low in every cycle between two block starts
+at the input. LOS is declared when LOS_CFG.BLOCKS low blocks or gap blocks
+follow each other, and it clears at the first block that is neither low nor a
+gap block. BLOCKS = 0 disables the detector and clears LOS.
+
+SEQ_STATUS.LOS and the LOS_ENTER and LOS_EXIT interrupts work whether the
+sequencer runs or not. With EN at 1 the sequencer enters LOS from any active
+state. The loops and taps are held, the output port stops taking beats, and
+acquisition restarts from SCAN when LOS clears. Both resets clear the
+detector, and the first block after a reset never counts as a gap block.
+
+5.7 Acquisition budget
+======================
+
+Acquisition from reset or from the end of LOS must take at most 2^18 symbols
+per polarization, which is 16,384 cycles at P = 16 and 2,048 cycles at
+P = 128. A block is 1,024 symbols in either build, so stages counted in blocks
+cost the same symbols in both, while fixed latencies in cycles cost P symbols
+per cycle. The P = 16 column takes the same latencies in cycles as the
+P = 128 build. The table gives the plan.
+
+=====================================================  ===========================  =============  ==============  ===============
+Stage                                                  Basis                        P = 16 cycles  P = 128 cycles  P = 128 symbols
+=====================================================  ===========================  =============  ==============  ===============
+Scan, 16 blocks of metric and the first metric         16 blocks + 92 cycles        1,116          220             28,160
+Dispersion commit, coefficients and flush to timing    8 blocks + 100 cycles        612            164             20,992
+Timing, clock-frequency estimate and PI settling       20 blocks                    1,280          160             20,480
+CMA then RDE                                           64 blocks                    4,096          512             65,536
+Frequency and phase settling                           12 blocks                    768            96              12,288
+Frame lock, two headers at the longest superframe      32,896 symbols               2,056          257             32,896
+DD convergence, error latency included                 40 blocks                    2,560          320             40,960
+Stage handovers                                        120 cycles                   120            120             15,360
+Total                                                                               12,608         1,849           236,672
+=====================================================  ===========================  =============  ==============  ===============
+
+At P = 16 the total is 201,728 symbols. The acquisition tests at P = 16 and
+P = 128 measure the real figure against 2^18 symbols.

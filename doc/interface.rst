@@ -1,0 +1,528 @@
+=========================
+4. Ports and registers
+=========================
+
+The block (``gsv_top``) has one clock, one synchronous active-low reset, four
+ADC lanes in, an AXI4-Stream port out, an APB4 register port and one
+interrupt line. Every port is synchronous to ``i_clk`` at 333.3 MHz. The
+control unit (``gsv_ctrl``) owns the register port, the parameter sets, the
+acquisition sequencer, loss-of-signal handling, the interrupt and the soft
+datapath reset.
+
+4.1 Top ports
+=============
+
+The table lists the ports of ``gsv_top``. Widths use SLOTS = P + 1 and
+COUNT_W = clog2(P + 2).
+
+===============  ====  ============================  ===========================================================
+Port             Dir   Width                         Function
+===============  ====  ============================  ===========================================================
+i_clk            in    1                             clock, 333.3 MHz
+i_rst_n          in    1                             reset, synchronous, active low
+i_adc_valid      in    1                             the four lanes hold samples in this cycle
+i_adc_xi         in    2P x 8                        X in-phase samples, signed, element 0 first in time
+i_adc_xq         in    2P x 8                        X quadrature samples
+i_adc_yi         in    2P x 8                        Y in-phase samples
+i_adc_yq         in    2P x 8                        Y quadrature samples
+i_psel           in    1                             APB4 select
+i_penable        in    1                             APB4 enable
+i_pwrite         in    1                             APB4 write
+i_paddr          in    18                            APB4 byte address
+i_pwdata         in    32                            APB4 write data
+i_pstrb          in    4                             APB4 write byte strobes
+i_pprot          in    3                             APB4 protection, ignored
+o_prdata         out   32                            APB4 read data, zero unless a read completes without error
+o_pready         out   1                             APB4 ready
+o_pslverr        out   1                             APB4 error, valid with o_pready
+o_tvalid         out   1                             AXI4-Stream valid
+i_tready         in    1                             AXI4-Stream ready
+o_tdata          out   40 SLOTS                      LLR slots (section 4.2)
+o_tuser          out   SLOTS + 2 + COUNT_W           slot mask, flags and split (section 4.2)
+o_tlast          out   1                             last data symbol of a superframe is in this beat
+o_irq            out   1                             interrupt, level high, registered
+===============  ====  ============================  ===========================================================
+
+The ADC lanes carry 2P samples per lane in every cycle. Element 0 of each lane
+is the oldest sample, and element 2P - 1 of one cycle is followed by element 0
+of the next. All four lanes share ``i_adc_valid``. A cycle with
+``i_adc_valid`` low is replaced by zeros in the front end, keeps the pipeline
+timing and sets the ADC_GAP interrupt status.
+
+4.2 Output beat
+===============
+
+Slot s of ``o_tdata`` is ``o_tdata[40 s +: 40]`` and holds
+{4'b0, Y b2, Y b1, Y b0, X b2, X b1, X b0}, six bits each, b0 lowest. In
+QPSK mode b2 is zero. Only data symbols are sent. The output port packs the
+data symbols of successive beats into full beats of SLOTS slots in stream
+order.
+
+The table gives the fields of ``o_tuser``, lowest first.
+
+============  ======================  ===============================================================
+Field         Bits                    Meaning
+============  ======================  ===============================================================
+mask          SLOTS - 1 : 0           valid slots, all ones except in a beat flushed at a gap
+disc          SLOTS                   first beat after a gap (drop, LOS, soft reset or re-lock)
+qpsk          SLOTS + 1               the beat was demapped in QPSK mode
+split         SLOTS + 2 +: COUNT_W    with ``o_tlast``, index of the first slot of the next superframe
+============  ======================  ===============================================================
+
+When no slot of a TLAST beat belongs to the next superframe, split equals the
+number of valid slots. ``o_tvalid`` rises only after frame lock. A beat once
+presented is held until ``i_tready`` is high, through LOS and soft reset,
+because the output FIFO is outside the soft reset.
+
+4.3 APB transfers
+=================
+
+The register port is APB4 with 32-bit data and an 18-bit byte address. Bits
+1:0 of the address are ignored. Every transfer has a setup cycle and at least
+one access cycle. The number of wait states (access cycles with ``o_pready``
+low) is fixed by the window, whatever the outcome. The table lists the
+windows.
+
+===================  =====================  ===========  ===============================================
+Window               Addresses              Wait states  Contents
+===================  =====================  ===========  ===============================================
+Registers            0x00000 to 0x007FF     1            registers of section 4.5, unmapped holes
+Scan metric          0x00800 to 0x00FFF     3            512 scan metric words, read only
+Unmapped             0x01000 to 0x0FFFF     1            PSLVERR
+Snapshot             0x10000 to 0x1FFFF     4            16,384 snapshot words, read only
+Unmapped             0x20000 to 0x3FFFF     1            PSLVERR
+===================  =====================  ===========  ===============================================
+
+A register write takes effect at the end of the first access cycle, so the new
+value is visible in the cycle in which ``o_pready`` is high and to any later
+transfer. A pulse field drives its unit for exactly one cycle, the last access
+cycle of the write. Byte lanes whose ``i_pstrb`` bit is low keep their old
+value, and this holds for pulse and write-1-to-clear fields too. ``i_pstrb``
+is ignored on reads and ``i_pprot`` is ignored always.
+
+The transfer ends with ``o_pslverr`` high and ``o_prdata`` zero in the cases
+below. A write that ends with PSLVERR changes nothing.
+
+* An address in an unmapped window or an unmapped word of the register window.
+* A write to a read-only register, to the scan metric window or to the
+  snapshot window.
+* A write to a staging register (0x100 to 0x124) while PENDING is set.
+* A scan metric or snapshot read that starts while the soft reset is active
+  or that overlaps it.
+* A snapshot read that the monitor refuses (snapshot capture in progress), or
+  that it does not acknowledge two cycles after the request.
+
+Scan metric word n (n = 0 to 511) is at 0x00800 + 4n. The read address goes to
+the dispersion compensator in the second access cycle, and its data is
+registered in the third. Snapshot word w (w = 0 to 16,383) is at 0x10000 + 4w.
+A one-cycle request with the word index goes to the monitors in the second
+access cycle, and the acknowledge, data and refusal are taken exactly two
+cycles later.
+
+While ``i_rst_n`` is low ``o_pready`` is low and no transfer is accepted. A
+transfer in progress when ``i_rst_n`` falls is abandoned without a response,
+and the master must end it too. A transfer may start in the first cycle after
+``i_rst_n`` or the soft reset ends. During the soft reset every register stays accessible.
+
+4.4 Register conventions
+========================
+
+Offsets in the tables are byte offsets from the start of the register window.
+The access types are defined below.
+
+======  ===========================================================================
+Access  Meaning
+======  ===========================================================================
+RW      read and write
+RO      read only, a write ends with PSLVERR
+W1P     write 1 for a one-cycle pulse, reads 0
+W1C     sticky status, write 1 to clear, a new event in the same cycle wins
+======  ===========================================================================
+
+Bits not listed read 0 and ignore writes. The column Sh marks shadowed fields,
+which reach the datapath only through a commit (section 4.6). Every other
+writable field acts at once.
+
+4.5 Register map
+================
+
+4.5.1 Identification and commit
+-------------------------------
+
+The table lists the identification, commit and interrupt registers.
+
+======  ============  ============  =======  ======  ===========  ===  ==========================================
+Offset  Register      Field         Bits     Access  Reset        Sh   Meaning
+======  ============  ============  =======  ======  ===========  ===  ==========================================
+0x000   ID            ID            31:0     RO      0x47535644   no   block identifier
+0x004   VERSION       MAJOR         15:8     RO      0x01         no   register map version
+0x004   VERSION       MINOR         7:0      RO      0x00         no
+0x008   CONFIG        P             15:0     RO      P            no   symbols per polarization per cycle
+0x008   CONFIG        FFT_T         23:16    RO      4096/(4P)    no   cycles per block
+0x010   CTRL          SOFT_RST      0        RW      0            no   1 holds the datapath in reset
+0x010   CTRL          DISP_SEL      1        RW      0            no   commit dispersion: 0 scanned, 1 staged
+0x014   PSET_CMD      COMMIT        0        W1P     0            no   request a commit of the staging set
+0x018   PSET_STATUS   PENDING       0        RO      0            no   software commit requested, not taken
+0x018   PSET_STATUS   SEQ_PENDING   1        RO      0            no   sequencer commit requested, not taken
+0x018   PSET_STATUS   GEN_BUSY      2        RO      0            no   coefficient generation running
+0x018   PSET_STATUS   GEN_READY     3        RO      0            no   coefficients ready for the pending commit
+0x018   PSET_STATUS   IN_FLIGHT     4        RO      0            no   commit taken, new tag not yet at the tail
+0x018   PSET_STATUS   TAG           5        RO      0            no   set tag given to input beats
+0x018   PSET_STATUS   TAIL_TAG      6        RO      0            no   set tag leaving the demapper
+0x01C   SCAN_DISP     DISP          17:0     RO      0            no   scanned dispersion, ps/nm, signed
+0x01C   SCAN_DISP     VALID         31       RO      0            no   a scan has completed
+0x020   IRQ_STATUS    (sources)     14:0     W1C     0            no   interrupt status (section 4.8)
+0x024   IRQ_ENABLE    (sources)     14:0     RW      0            no   interrupt enable, same bits
+======  ============  ============  =======  ======  ===========  ===  ==========================================
+
+Bits 30:18 of SCAN_DISP read as copies of DISP bit 17.
+
+4.5.2 Sequencer and loss of signal
+----------------------------------
+
+The table lists the sequencer and LOS registers. Their use is specified in the
+section on acquisition control. Timeouts and counts are in blocks, and a
+timeout of 0 disables it.
+
+======  ============  ============  =======  ======  ===========  ===  ==========================================
+Offset  Register      Field         Bits     Access  Reset        Sh   Meaning
+======  ============  ============  =======  ======  ===========  ===  ==========================================
+0x030   SEQ_CTRL      EN            0        RW      0            no   run the sequencer, 0 holds it in IDLE
+0x030   SEQ_CTRL      HOLD          1        RW      0            no   stop automatic progression and timeouts
+0x030   SEQ_CTRL      SKIP_SCAN     2        RW      0            no   start at TIMING with the active dispersion
+0x030   SEQ_CTRL      FORCE         3        W1P     0            no   move to FORCE_STATE
+0x030   SEQ_CTRL      FORCE_STATE   7:4      RW      0            no   target state of FORCE (section 4.7)
+0x034   SEQ_STATUS    STATE         3:0      RO      0            no   sequencer state (section 4.7)
+0x034   SEQ_STATUS    LOS           4        RO      0            no   loss of signal detected
+0x034   SEQ_STATUS    STAGE_MET     5        RO      0            no   lock criterion of the stage met
+0x034   SEQ_STATUS    RETRIES       15:8     RO      0            no   restarts from SCAN, saturating
+0x034   SEQ_STATUS    STAGE_BLOCKS  31:16    RO      0            no   blocks since the stage was entered
+0x038   SEQ_TIMEOUT0  SCAN          7:0      RW      64           no   SCAN timeout
+0x038   SEQ_TIMEOUT0  TIMING        15:8     RW      40           no   TIMING timeout
+0x038   SEQ_TIMEOUT0  CMA           23:16    RW      128          no   CMA timeout
+0x038   SEQ_TIMEOUT0  FREQ          31:24    RW      16           no   FREQ timeout
+0x03C   SEQ_TIMEOUT1  PHASE         7:0      RW      16           no   PHASE timeout
+0x03C   SEQ_TIMEOUT1  FRAME         15:8     RW      64           no   FRAME timeout
+0x03C   SEQ_TIMEOUT1  DD            23:16    RW      80           no   DD timeout
+0x040   SEQ_ACQ       CMA_BLOCKS    7:0      RW      32           no   blocks of CMA before RDE
+0x040   SEQ_ACQ       PHASE_BLOCKS  15:8     RW      4            no   blocks of stable radii for PHASE
+0x044   SEQ_THRESH    RDE_THRESH    15:0     RW      0x0800       no   error power that ends CMA in RDE
+0x044   SEQ_THRESH    DD_THRESH     31:16    RW      0x0400       no   error power that ends DD
+0x048   SEQ_FREQ_TOL  FREQ_TOL      15:0     RW      0x1000       no   NCO word change that ends FREQ
+0x04C   SCAN_STEP     STEP          15:0     RW      274          no   ps/nm per scan candidate, signed
+0x050   LOS_CFG       POWER_THRESH  15:0     RW      0x0040       no   pre-AGC power below which a block is low
+0x050   LOS_CFG       BLOCKS        23:16    RW      4            no   low blocks that declare LOS, 0 disables
+======  ============  ============  =======  ======  ===========  ===  ==========================================
+
+4.5.3 Parameter set
+-------------------
+
+The staging copy is at 0x100 and the active copy at 0x200, with the same
+layout. Staging is RW and shadowed. The active copy is RO and reads the bank
+selected by PSET_STATUS.TAG, which is the set given to beats now entering the
+front end. The table lists the staging words with the offset from 0x100.
+
+======  ============  ============  =======  ======  ===========  ===  ==========================================
+Offset  Register      Field         Bits     Access  Reset        Sh   Meaning
+======  ============  ============  =======  ======  ===========  ===  ==========================================
+0x00    PS_MODE       QPSK          0        RW      0            yes  1 QPSK, 0 ring 8QAM
+0x00    PS_MODE       LLR_SHIFT     10:8     RW      0            yes  LLR output scale
+0x04    PS_DISP       DISP          17:0     RW      0            yes  dispersion, ps/nm, signed
+0x08    PS_CD_SCALE   CD_SCALE      15:0     RW      0x0778       yes  phase per ps/nm and bin squared
+0x0C    PS_SKEW_X     XI            8:0      RW      0            yes  lane skew, 1/64 sample, signed
+0x0C    PS_SKEW_X     XQ            24:16    RW      0            yes
+0x10    PS_SKEW_Y     YI            8:0      RW      0            yes
+0x10    PS_SKEW_Y     YQ            24:16    RW      0            yes
+0x14    PS_FE         DC_SHIFT      3:0      RW      10           yes  DC time constant 2^-k
+0x14    PS_FE         AGC_TARGET    31:16    RW      0x2000       yes  AGC power target
+0x18    PS_MIMO       NUM_TAPS      4:0      RW      15           yes  MIMO taps, odd, 7 to 31
+0x1C    PS_CPE        CPE_WIN       6:0      RW      32           yes  stage 1 window, 8 to 64
+0x1C    PS_CPE        CPE_WIN2      14:8     RW      32           yes  stage 2 window, 8 to 64
+0x1C    PS_CPE        CPE_JOINT     16       RW      0            yes  one phase for both polarizations
+0x1C    PS_CPE        WEIGHT_IN     23:20    RW      8            yes  stage 1 inner-ring weight
+0x1C    PS_CPE        WEIGHT_OUT    27:24    RW      8            yes  stage 1 outer-ring weight
+0x20    PS_RING       RING_RATIO    7:0      RW      0xAF         yes  ring ratio, 6 fraction bits
+0x20    PS_RING       RING_MIN      15:8     RW      0x50         yes  collapse ratio, 6 fraction bits
+0x24    PS_FRAME      PILOT_N       8:0      RW      64           yes  pilot interval N, 32 to 256
+0x24    PS_FRAME      FRAME_K       22:16    RW      32           yes  pilot intervals K, 8 to 64
+======  ============  ============  =======  ======  ===========  ===  ==========================================
+
+Bits 31:18 of PS_DISP read as copies of bit 17, in both copies. The CD_SCALE
+reset value (0x0778) is the phase in units of 2^-40 turn for 1550 nm at
+85.33 GS/s. Ranges are not checked by the hardware.
+
+4.5.4 Unit controls
+-------------------
+
+These controls are not shadowed, and each unit takes them at its own next
+block or update boundary. A field marked in the column Seq is driven by the
+sequencer instead of the register while SEQ_CTRL.EN is 1. Hold fields are
+ORed with the LOS hold, and pulse fields with the sequencer pulses. The table
+lists them.
+
+======  ============  ==============  =======  ======  =======  ===  ==========================================
+Offset  Register      Field           Bits     Access  Reset    Seq  Meaning
+======  ============  ==============  =======  ======  =======  ===  ==========================================
+0x300   FE_CTRL       HOLD            0        RW      0        or   freeze DC, GSOP and AGC loops
+0x300   FE_CTRL       DC_EN           1        RW      1        no
+0x300   FE_CTRL       GSOP_EN         2        RW      1        no
+0x300   FE_CTRL       AGC_EN          3        RW      1        no
+0x300   FE_CTRL       GSOP_SHIFT      11:8     RW      8        no   GSOP step 2^-k
+0x300   FE_CTRL       AGC_SHIFT       15:12    RW      8        no   AGC step 2^-k
+0x304   CDC_CTRL      SCAN_EN         0        RW      0        yes  scan mode, output invalid
+0x304   CDC_CTRL      SCAN_BLOCKS     15:8     RW      16       no   blocks accumulated per scan
+0x308   TR_CTRL       HOLD            0        RW      0        or   freeze the loop
+0x308   TR_CTRL       LOOP_EN         1        RW      0        yes  close the PI loop
+0x308   TR_CTRL       FREQ_EST        2        W1P     0        or   measure clock frequency and preload
+0x308   TR_CTRL       KP_SHIFT        7:4      RW      6        no
+0x308   TR_CTRL       KI_SHIFT        11:8     RW      12       no
+0x308   TR_CTRL       FREQ_BLOCKS     23:16    RW      8        no   blocks in the frequency measurement
+0x308   TR_CTRL       TED_GAIN        31:24    RW      0x40     no   in-phase relative gain of the detector
+0x30C   ADAPT_CTRL    MODE            1:0      RW      0        yes  0 off, 1 CMA, 2 RDE, 3 DD
+0x30C   ADAPT_CTRL    HOLD            2        RW      0        or   freeze taps
+0x30C   ADAPT_CTRL    CENTER_EN       3        RW      1        no
+0x30C   ADAPT_CTRL    SING_EN         4        RW      1        no
+0x30C   ADAPT_CTRL    REINIT          5        W1P     0        no   load centre-spike taps
+0x30C   ADAPT_CTRL    STEP_SHIFT      11:8     RW      10       no   tap step 2^-k
+0x30C   ADAPT_CTRL    SING_SHIFT      15:12    RW      4        no   singularity threshold 2^-k
+0x30C   ADAPT_CTRL    ACC_BEATS       23:16    RW      8        no   beats per block update
+0x310   FOE_CTRL      EN              0        RW      0        yes
+0x310   FOE_CTRL      HOLD            1        RW      0        or   freeze the NCO frequency
+0x310   FOE_CTRL      FIRST           2        W1P     0        or   next update at gain 1
+0x310   FOE_CTRL      SHIFT           7:4      RW      6        no   tracking gain 2^-k
+0x310   FOE_CTRL      BEATS           15:8     RW      16       no   beats per estimate
+0x314   CPE_CTRL      EN              0        RW      0        yes
+0x314   CPE_CTRL      HOLD            1        RW      0        or   freeze the ring tracker
+0x314   CPE_CTRL      TRACKER_EN      2        RW      0        yes
+0x314   CPE_CTRL      RECOVER_BLOCKS  15:8     RW      8        no   blocks above the minimum to leave collapse
+0x318   FS_CTRL       EN              0        RW      0        yes
+0x318   FS_CTRL       REPAIR_EN       1        RW      1        no
+0x318   FS_CTRL       MISS_MAX        7:4      RW      3        no   missed headers before lock is dropped
+0x318   FS_CTRL       HDR_THRESH      14:8     RW      48       no   correlation peak threshold
+0x31C   OUT_CTRL      EN              0        RW      0        yes  write beats to the output FIFO
+0x31C   OUT_CTRL      FIFO_DEPTH      7:4      RW      8        no   FIFO depth, beats
+0x320   MON_CTRL      LATCH           0        W1P     0        no   latch every monitor counter together
+0x320   MON_CTRL      SNAP_ARM        1        W1P     0        no   arm a snapshot capture
+0x320   MON_CTRL      SNAP_POINT      2        RW      0        no   0 MIMO output, 1 CPE output
+0x320   MON_CTRL      SNAP_DECIM      15:8     RW      0        no   beats skipped between captures
+======  ============  ==============  =======  ======  =======  ===  ==========================================
+
+The register reads back what software wrote, not the value driven by the
+sequencer.
+
+4.5.5 Unit status
+-----------------
+
+The status registers are read only. The table lists them. Fields marked live
+follow the unit, and the others are captured on the unit's pulse.
+
+======  ============  ============  =======  ======  =======  ==========================================
+Offset  Register      Field         Bits     Access  Reset    Meaning
+======  ============  ============  =======  ======  =======  ==========================================
+0x400   FE_POWER      POWER_X       15:0     RO      0        pre-AGC power, captured on power_valid
+0x400   FE_POWER      POWER_Y       31:16    RO      0        pre-AGC power, captured on power_valid
+0x404   FE_GAIN       AGC_GAIN_X    15:0     RO      live
+0x404   FE_GAIN       AGC_GAIN_Y    31:16    RO      live
+0x408   CDC_STATUS    GEN_BUSY      0        RO      live     coefficient generator running
+0x408   CDC_STATUS    SCAN_PEAK     24:16    RO      0        peak candidate, captured on scan_done
+0x40C   CDC_METRIC    METRIC        31:0     RO      0        peak metric, captured on scan_done
+0x410   TR_STATUS     LOCKED        0        RO      live
+0x410   TR_STATUS     FILL          15:8     RO      live     elastic fill, samples
+0x414   TR_DELTA      DELTA         31:0     RO      live     loop frequency, sign extended from 24 bits
+0x418   ADAPT_STATUS  OFFSET        3:0      RO      live     window offset c, signed
+0x418   ADAPT_STATUS  CENTER_LIMIT  4        RO      live
+0x418   ADAPT_STATUS  ERROR_POWER   31:16    RO      live     error power of the last update
+0x41C   FOE_FREQ      FREQ          31:0     RO      live     NCO frequency word
+0x420   CPE_STATUS    RADII_VALID   0        RO      live
+0x420   CPE_STATUS    COLLAPSE      1        RO      live
+0x420   CPE_STATUS    THRESH        27:16    RO      live     ring threshold
+0x424   CPE_RADII     RADIUS_IN     11:0     RO      live
+0x424   CPE_RADII     RADIUS_OUT    27:16    RO      live
+0x428   FS_STATUS     LOCKED        0        RO      live
+0x428   FS_STATUS     SWAP          1        RO      live
+0x428   FS_STATUS     QUADRANT_X    5:4      RO      live
+0x428   FS_STATUS     QUADRANT_Y    7:6      RO      live
+======  ============  ============  =======  ======  =======  ==========================================
+
+4.5.6 Monitor counters
+----------------------
+
+A write of MON_CTRL.LATCH copies every counter of the monitors into the
+registers below in one cycle, the cycle after the LATCH pulse, so the set is
+coherent whether the monitors present running or latched counters. A read that
+starts after the LATCH write has completed returns the copied set. The table lists
+them. All are RO and reset to 0, except MON_SNAP, which is live.
+
+======  ============  ============  =======  ==========================================
+Offset  Register      Field         Bits     Meaning
+======  ============  ============  =======  ==========================================
+0x500   MON_BER_ERR   ERRORS        31:0     pilot bit errors
+0x504   MON_BER_BITS  BITS          31:0     pilot bits compared
+0x508   MON_EVM_SUM   SUM           31:0     EVM sum
+0x50C   MON_EVM_CNT   COUNT         31:0     EVM symbols
+0x510   MON_NOISE     NOISE_VAR     15:0     noise variance
+0x510   MON_NOISE     INV_VAR       31:16    reciprocal noise variance
+0x514   MON_EVENTS    SLIPS         15:0     cycle slips repaired
+0x514   MON_EVENTS    SING          31:16    singularity events
+0x518   MON_HDR_LOSS  HDR_LOSS      15:0     header losses
+0x51C   MON_DROPS     DROPS         31:0     output beats dropped
+0x520   MON_SNAP      SNAP_BUSY     0        snapshot capture in progress, live
+======  ============  ============  =======  ==========================================
+
+4.6 Parameter sets and commit
+=============================
+
+Shadowed parameters live in two banks. Every beat carries a one-bit set tag,
+and each unit reads its parameters from the bank that the tag of the beat it
+is processing selects, so every unit switches on the same data. Control gives
+the tag to beats at the front-end input and sees it again at the demapper
+output (TAIL_TAG).
+
+A block is FFT_T cycles at the front-end input (64 cycles at P = 16, 8 at
+P = 128). Control owns the block counter, and block starts follow each other
+every FFT_T cycles from the first cycle after the datapath leaves reset.
+
+A commit runs in these steps:
+
+1. Software writes the staging registers and then PSET_CMD.COMMIT. PENDING is
+   set from the cycle after the write completes, and from then on every
+   staging write ends with PSLVERR until the commit is taken.
+2. When no commit is in flight and no generation is running, control starts
+   the coefficient generator on the inactive bank (the bank not selected by
+   TAG) with the dispersion and CD_SCALE of the request. GEN_BUSY is set until
+   the generator reports done, and GEN_READY then.
+3. At the last cycle of a block, with GEN_READY set, no commit in flight and
+   SOFT_RST clear, the commit is taken. The request is copied into the inactive bank and TAG
+   flips, so that the first beat of the next block carries the new tag.
+   PENDING clears and IN_FLIGHT sets.
+4. In flight, control watches TAIL_TAG. In the cycle after the first cycle in
+   which it shows the new tag, having shown the old tag since the take,
+   IN_FLIGHT is clear and IRQ_STATUS.COMMIT_DONE is set.
+
+The dispersion of a software commit is the staged PS_DISP when CTRL.DISP_SEL
+is 1, or when no scan has completed. Otherwise it is the scanned dispersion
+(SCAN_DISP), and the staged value is kept in staging but not used. The choice
+is made when generation starts. The scanned value is k times SCAN_STEP, with
+k the peak candidate read as a 9-bit two's complement number, saturated to
+18 bits.
+
+A sequencer commit carries the active set with only the dispersion replaced by
+the scanned value. It uses the same steps, with SEQ_PENDING in place of
+PENDING, and it never touches staging. A software request is served first
+when both are waiting.
+
+4.6.1 Requests that meet
+------------------------
+
+The table gives the outcome wherever two requests meet on one resource.
+
+=======================================================  ===========================================================
+Case                                                     Outcome
+=======================================================  ===========================================================
+COMMIT while a commit is in flight                       stays pending, taken after IN_FLIGHT clears
+COMMIT while PENDING is set, or as the commit is taken   accepted, no effect, one commit follows
+Staging write while PENDING                              PSLVERR, staging unchanged
+Staging write while only SEQ_PENDING                     accepted
+Coefficient generation against a bank in use             never started while IN_FLIGHT, so the bank is idle
+Generation done in the last cycle of a block             taken at the end of the following block
+Commit ready at a block end in which SOFT_RST is set     not taken, generation restarts after the reset
+Software and sequencer request waiting together          software first, the sequencer request waits
+Snapshot read during snapshot capture                    PSLVERR from the monitor, read data zero
+Scan or snapshot read during soft reset                  PSLVERR, no request is sent
+Adaptation tap swap against the MIMO filter              taps change only between beats
+Output FIFO full                                         beat dropped, DROP status, counter, disc flag on next beat
+Two interrupt events in one cycle                        both latched
+Write 1 to clear and a new event of that bit together    the event wins, the bit stays set
+=======================================================  ===========================================================
+
+4.6.2 Tail tag after a reset
+----------------------------
+
+After a soft reset the tag registers of the datapath hold their reset value
+(0), which no real data carries. A commit taken soon afterwards could then see
+TAIL_TAG equal to the new tag before the last beat of the old set has left.
+To avoid this, IN_FLIGHT clears only on the change from the old tag to the new
+one at the tail, never on the new tag alone. Beats with the old tag always
+reach the tail ahead of the first beat with the new tag, so the change marks
+the end of the old set whatever value the tail held before. Generation, which
+waits for IN_FLIGHT to clear, therefore never writes a bank that valid beats
+still use.
+
+4.7 Sequencer states
+====================
+
+The table lists the values of SEQ_STATUS.STATE and SEQ_CTRL.FORCE_STATE. A
+FORCE with a value above 9 is ignored.
+
+=====  ========  =====  ========
+Value  State     Value  State
+=====  ========  =====  ========
+0      IDLE      5      PHASE
+1      SCAN      6      FRAME
+2      TIMING    7      DD
+3      CMA       8      LOCKED
+4      FREQ      9      LOS
+=====  ========  =====  ========
+
+4.8 Interrupts
+==============
+
+Every interrupt source sets a sticky bit of IRQ_STATUS. A bit clears when
+software writes 1 to it, unless a new event of the same source arrives in the
+first access cycle of that write, which is the cycle in which the write takes
+effect. An event in the setup cycle is cleared by the write. IRQ_ENABLE masks the sources, and ``o_irq`` is the OR of the
+enabled status bits. It is a register that is high in every cycle in which an
+enabled status bit is set, so it follows an event, a clear or an enable write
+in the same cycle as IRQ_STATUS. An event reaches IRQ_STATUS in the cycle
+after its pulse. The table lists the sources.
+
+===  =============  ==============================================================
+Bit  Name           Event
+===  =============  ==============================================================
+0    COMMIT_DONE    a commit left IN_FLIGHT at the tail
+1    SEQ_LOCKED     the sequencer entered LOCKED
+2    SEQ_RETRY      the sequencer restarted after a timeout or an elastic error
+3    LOS_ENTER      loss of signal declared
+4    LOS_EXIT       signal returned
+5    ELASTIC        timing recovery elastic fill out of range
+6    SLIP           frame sync repaired a cycle slip
+7    HDR_LOST       frame sync dropped lock
+8    SING           equalizer singularity, Y taps rebuilt
+9    COLLAPSE       ring tracker entered collapse
+10   DROP           output FIFO full, beat dropped
+11   SNAP_DONE      snapshot capture complete
+12   SCAN_DONE      dispersion scan complete
+13   ADC_GAP        a beat arrived with ADC valid low
+14   STAGE_MET      the lock criterion of the current stage was met
+===  =============  ==============================================================
+
+4.9 Resets
+==========
+
+The table says what each reset does.
+
+=========================  ======================================  ======================================
+Item                       ``i_rst_n`` low                         CTRL.SOFT_RST set
+=========================  ======================================  ======================================
+Register file              every register to its reset value       kept, accessible
+APB port                   ``o_pready`` low, no transfer           works, scan and snapshot reads fail
+Datapath units             in reset                                in reset while SOFT_RST is 1
+Output FIFO                in reset, ``o_tvalid`` low              kept, a presented beat is held
+ADC input                  ignored                                 ignored
+Parameter banks and TAG    banks to staging reset values, TAG 0    kept
+PENDING and staging        cleared, staging to reset values        kept
+SEQ_PENDING                cleared                                 cleared
+Generation                 stopped                                 stopped, restarted for PENDING
+IN_FLIGHT                  cleared                                 cleared
+Block counter              restarts                                restarts
+Sequencer, RETRIES, LOS    IDLE, 0, cleared                        IDLE, 0, cleared
+IRQ_STATUS, IRQ_ENABLE     cleared                                 kept
+SCAN_DISP                  cleared                                 kept
+``o_irq``                  low                                     follows IRQ_STATUS and IRQ_ENABLE
+=========================  ======================================  ======================================
+
+The datapath reset ``o_dp_rst_n`` is a register. It is low in every cycle that
+follows a cycle in which ``i_rst_n`` is low or SOFT_RST is 1. SOFT_RST stays
+set until software clears it, so the datapath enters reset in the cycle after
+the write that sets it completes and leaves reset in the cycle after the write
+that clears it completes.

@@ -1,0 +1,7 @@
+gsv_ctrl_pkg.sv
+gsv_ctrl_apb.sv
+gsv_ctrl_regs.sv
+gsv_ctrl_commit.sv
+gsv_ctrl_los.sv
+gsv_ctrl_seq.sv
+gsv_ctrl.sv

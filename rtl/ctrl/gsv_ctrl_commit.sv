@@ -1,0 +1,320 @@
+// =============================================================================
+// gsv_ctrl_commit.sv : parameter banks, set tag and commit path
+// =============================================================================
+
+module gsv_ctrl_commit
+  import gsv_pkg::*;
+  import gsv_cdc_pkg::*;
+  import gsv_ctrl_pkg::*;
+#(
+    parameter int P = 128
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_dp_rst_n,
+    input logic i_soft_rst,
+
+    // requests
+    input param_set_t i_stage,
+    input logic       i_disp_sel,
+    input logic       i_sw_commit,
+    input logic       i_seq_commit,
+
+    // scan result
+    input logic                          i_scan_done,
+    input logic        [SCAN_ADDR_W-1:0] i_scan_peak,
+    input logic signed [           15:0] i_scan_step,
+
+    // datapath
+    output param_bank_t              o_bank,
+    output logic                     o_in_blk_start,
+    output logic                     o_in_set,
+    input  logic                     i_tail_set,
+    output logic                     o_gen_start,
+    output logic                     o_gen_bank,
+    output logic signed [DISP_W-1:0] o_gen_disp,
+    output logic        [      15:0] o_gen_scale,
+    input  logic                     i_gen_done,
+
+    // status
+    output logic                     o_pending,
+    output logic                     o_seq_pending,
+    output logic                     o_gen_busy,
+    output logic                     o_gen_ready,
+    output logic                     o_in_flight,
+    output logic                     o_seq_busy,
+    output logic                     o_commit_done,
+    output logic signed [DISP_W-1:0] o_scan_disp,
+    output logic                     o_scan_valid,
+    output logic                     o_scan_result
+);
+
+  localparam int FFT_W = 4 * P;
+  localparam int FFT_T = NFFT / FFT_W;
+  localparam int BLK_W = (FFT_T > 1) ? $clog2(FFT_T) : 1;
+  localparam int PROD_W = SCAN_ADDR_W + 16;
+
+  localparam logic signed [PROD_W-1:0] DISP_MAX = PROD_W'((1 <<< (DISP_W - 1)) - 1);
+  localparam logic signed [PROD_W-1:0] DISP_MIN = -PROD_W'(1 <<< (DISP_W - 1));
+
+  if (SCAN_CAND != 2 ** SCAN_ADDR_W) begin : g_scan_size
+    $error("scan candidates must fill the peak index");
+  end
+
+  // both resets clear the flow state, only i_rst_n the banks and requests
+  logic flow_rst_n;
+  assign flow_rst_n = i_rst_n && i_dp_rst_n;
+
+  // ---------------------------------------------------------------------------
+  // Block counter
+  // ---------------------------------------------------------------------------
+  logic [BLK_W-1:0] blk_count_r;
+  logic             blk_last;
+
+  always_ff @(posedge i_clk) begin
+    if (!flow_rst_n) begin
+      blk_count_r <= '0;
+    end else if (blk_count_r == BLK_W'(FFT_T - 1)) begin
+      blk_count_r <= '0;
+    end else begin
+      blk_count_r <= blk_count_r + 1'b1;
+    end
+  end
+
+  assign blk_last       = flow_rst_n && (blk_count_r == BLK_W'(FFT_T - 1));
+  assign o_in_blk_start = i_dp_rst_n && (blk_count_r == '0);
+
+  // ---------------------------------------------------------------------------
+  // Scanned dispersion
+  // ---------------------------------------------------------------------------
+  // Candidates above SCAN_CAND/2 are negative dispersions, as the transform
+  // output wraps.
+  logic                          peak_valid_r;
+  logic signed [SCAN_ADDR_W-1:0] peak_r;
+  logic signed [     PROD_W-1:0] product;
+  logic signed [     DISP_W-1:0] scan_disp_r;
+  logic                          scan_valid_r;
+  logic                          scan_result_r;
+
+  assign product = peak_r * i_scan_step;
+
+  always_ff @(posedge i_clk) begin
+    if (!flow_rst_n) begin
+      peak_valid_r  <= 1'b0;
+      peak_r        <= '0;
+      scan_result_r <= 1'b0;
+    end else begin
+      peak_valid_r  <= i_scan_done;
+      scan_result_r <= peak_valid_r;
+      if (i_scan_done) begin
+        peak_r <= i_scan_peak;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scan_disp_r  <= '0;
+      scan_valid_r <= 1'b0;
+    end else if (peak_valid_r && i_dp_rst_n) begin
+      scan_valid_r <= 1'b1;
+      if (product > DISP_MAX) begin
+        scan_disp_r <= DISP_MAX[DISP_W-1:0];
+      end else if (product < DISP_MIN) begin
+        scan_disp_r <= DISP_MIN[DISP_W-1:0];
+      end else begin
+        scan_disp_r <= product[DISP_W-1:0];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Requests
+  // ---------------------------------------------------------------------------
+  logic                     pending_r;
+  logic                     seq_pending_r;
+  logic                     src_seq_r;
+  logic                     gen_start_r;
+  logic                     gen_busy_r;
+  logic                     gen_ready_r;
+  logic                     in_flight_r;
+  logic                     seen_old_r;
+  logic                     set_r;
+  param_bank_t              bank_r;
+  logic signed [DISP_W-1:0] gen_disp_r;
+  logic        [      15:0] gen_scale_r;
+
+  logic                     gen_go;
+  logic                     take;
+  logic                     done;
+  logic                     use_seq;
+  param_set_t               active;
+  param_set_t               request;
+
+  assign active = bank_r[set_r];
+  assign use_seq = !pending_r;
+
+  // Nothing starts in the last cycle before a soft reset takes the datapath,
+  // or the tag would flip in a cycle that is no block start.
+  assign gen_go = flow_rst_n && !i_soft_rst && (pending_r || seq_pending_r) && !in_flight_r &&
+      !gen_start_r && !gen_busy_r && !gen_ready_r;
+
+  assign take = blk_last && !i_soft_rst && gen_ready_r && !in_flight_r;
+
+  assign done = in_flight_r && seen_old_r && (i_tail_set == set_r);
+
+  always_comb begin
+    request = src_seq_r ? active : i_stage;
+    request.disp = gen_disp_r;
+    request.cd_scale = gen_scale_r;
+  end
+
+  // Software pending survives the soft reset, so generation restarts for it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pending_r <= 1'b0;
+    end else if (take && !src_seq_r) begin
+      pending_r <= 1'b0;
+    end else if (i_sw_commit) begin
+      pending_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!flow_rst_n) begin
+      seq_pending_r <= 1'b0;
+    end else if (take && src_seq_r) begin
+      seq_pending_r <= 1'b0;
+    end else if (i_seq_commit) begin
+      seq_pending_r <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Coefficient generation
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!flow_rst_n) begin
+      gen_start_r <= 1'b0;
+      gen_busy_r  <= 1'b0;
+      gen_ready_r <= 1'b0;
+    end else begin
+      gen_start_r <= gen_go;
+      if (gen_go) begin
+        gen_busy_r <= 1'b1;
+      end else if (i_gen_done) begin
+        gen_busy_r <= 1'b0;
+      end
+      if (take) begin
+        gen_ready_r <= 1'b0;
+      end else if (gen_busy_r && i_gen_done) begin
+        gen_ready_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      src_seq_r   <= 1'b0;
+      gen_disp_r  <= '0;
+      gen_scale_r <= '0;
+    end else if (gen_go) begin
+      src_seq_r <= use_seq;
+      if (use_seq) begin
+        gen_disp_r  <= scan_disp_r;
+        gen_scale_r <= active.cd_scale;
+      end else begin
+        gen_disp_r  <= (i_disp_sel || !scan_valid_r) ? i_stage.disp : scan_disp_r;
+        gen_scale_r <= i_stage.cd_scale;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Take and drain
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      set_r  <= 1'b0;
+      bank_r <= {unpack_set(PS_RESET), unpack_set(PS_RESET)};
+    end else if (take) begin
+      set_r          <= !set_r;
+      bank_r[!set_r] <= request;
+    end
+  end
+
+  // The tail tag must show the old set before the new one counts, because
+  // after a soft reset the datapath tag registers hold a value no data carries.
+  always_ff @(posedge i_clk) begin
+    if (!flow_rst_n) begin
+      in_flight_r <= 1'b0;
+      seen_old_r  <= 1'b0;
+    end else begin
+      if (take) begin
+        in_flight_r <= 1'b1;
+        seen_old_r  <= 1'b0;
+      end else if (done) begin
+        in_flight_r <= 1'b0;
+      end else if (in_flight_r && (i_tail_set != set_r)) begin
+        seen_old_r <= 1'b1;
+      end
+    end
+  end
+
+  assign o_bank        = bank_r;
+  assign o_in_set      = set_r;
+  assign o_gen_start   = gen_start_r;
+  assign o_gen_bank    = !set_r;
+  assign o_gen_disp    = gen_disp_r;
+  assign o_gen_scale   = gen_scale_r;
+  assign o_pending     = pending_r;
+  assign o_seq_pending = seq_pending_r;
+  assign o_gen_busy    = gen_busy_r;
+  assign o_gen_ready   = gen_ready_r;
+  assign o_in_flight   = in_flight_r;
+  assign o_seq_busy    = seq_pending_r || in_flight_r;
+  assign o_commit_done = done;
+  assign o_scan_disp   = scan_disp_r;
+  assign o_scan_valid  = scan_valid_r;
+  assign o_scan_result = scan_result_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_gen_not_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_gen_start |-> !in_flight_r);
+
+  a_gen_busy_not_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) gen_busy_r |-> !in_flight_r);
+
+  a_tag_on_block_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(set_r) |-> o_in_blk_start);
+
+  a_take_needs_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    take |-> gen_ready_r && (pending_r || seq_pending_r));
+
+  a_one_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> !in_flight_r);
+
+  a_gen_start_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_gen_start |=> !o_gen_start);
+
+  a_gen_args_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) gen_busy_r && !gen_go |=> $stable(
+      gen_disp_r
+  ) && $stable(
+      gen_scale_r
+  ) && $stable(
+      o_gen_bank
+  ));
+
+  a_ready_not_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(gen_ready_r && gen_busy_r));
+
+  a_inactive_bank_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !take |=> $stable(bank_r));
+`endif
+
+endmodule

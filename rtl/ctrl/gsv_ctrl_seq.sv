@@ -1,0 +1,387 @@
+// =============================================================================
+// gsv_ctrl_seq.sv : acquisition sequencer
+// =============================================================================
+
+module gsv_ctrl_seq
+  import gsv_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_blk_start,
+
+    // software controls
+    input logic             i_en,
+    input logic             i_hold,
+    input logic             i_skip_scan,
+    input logic             i_force,
+    input logic [ 3:0]      i_force_state,
+    input logic [ 6:0][7:0] i_timeout,       // SCAN, TIMING, CMA, FREQ, PHASE, FRAME, DD
+    input logic [ 7:0]      i_cma_blocks,
+    input logic [ 7:0]      i_phase_blocks,
+    input logic [15:0]      i_rde_thresh,
+    input logic [15:0]      i_dd_thresh,
+    input logic [15:0]      i_freq_tol,
+
+    // unit status
+    input logic             i_los,
+    input logic             i_scan_result,
+    input logic             i_seq_busy,
+    input logic             i_freq_done,
+    input logic             i_tr_locked,
+    input logic             i_elastic_err,
+    input logic             i_adapt_update,
+    input logic [     15:0] i_error_power,
+    input logic             i_foe_update,
+    input logic [NCO_W-1:0] i_foe_freq,
+    input logic             i_radii_valid,
+    input logic             i_collapse,
+    input logic             i_fs_locked,
+
+    // unit drive
+    output logic        o_seq_commit,
+    output logic        o_scan_en,
+    output logic        o_loop_en,
+    output logic        o_freq_est,
+    output adapt_mode_e o_adapt_mode,
+    output logic        o_foe_en,
+    output logic        o_foe_first,
+    output logic        o_cpe_en,
+    output logic        o_tracker_en,
+    output logic        o_fs_en,
+    output logic        o_out_en,
+    output logic        o_los_hold,
+
+    // status and events
+    output seq_state_e        o_state,
+    output logic              o_stage_met,
+    output logic       [ 7:0] o_retries,
+    output logic       [15:0] o_stage_blocks,
+    output logic              o_locked_event,
+    output logic              o_retry_event,
+    output logic              o_met_event
+);
+
+  localparam int STAGE_SCAN = 0;
+  localparam int STAGE_TIMING = 1;
+  localparam int STAGE_CMA = 2;
+  localparam int STAGE_FREQ = 3;
+  localparam int STAGE_PHASE = 4;
+  localparam int STAGE_FRAME = 5;
+  localparam int STAGE_DD = 6;
+
+  seq_state_e             state_r;
+  seq_state_e             state_nxt;
+  logic                   step_r;  // second step inside SCAN, TIMING and CMA
+  logic                   step_nxt;
+  logic                   enter;
+  logic                   met_r;
+  logic                   met_nxt;
+  logic                   criterion;
+  logic       [     15:0] blocks_r;
+  logic       [      7:0] retries_r;
+  logic                   retry;
+  seq_state_e             restart_state;
+  logic       [      7:0] timeout;
+  logic                   timed_out;
+  logic                   failed;
+  logic                   busy_seen_r;
+  logic       [      7:0] good_blocks_r;
+
+  // ---------------------------------------------------------------------------
+  // Frequency settling, two estimates within tolerance
+  // ---------------------------------------------------------------------------
+  logic       [NCO_W-1:0] freq_prev_r;
+  logic                   freq_prev_valid_r;
+  logic       [NCO_W-1:0] freq_diff_r;
+  logic                   freq_diff_valid_r;
+  logic                   freq_settled;
+  logic       [     15:0] freq_tol_neg;
+
+  assign freq_tol_neg = -i_freq_tol;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || enter) begin
+      freq_prev_r       <= '0;
+      freq_prev_valid_r <= 1'b0;
+      freq_diff_r       <= '0;
+      freq_diff_valid_r <= 1'b0;
+    end else begin
+      freq_diff_valid_r <= 1'b0;
+      if (i_foe_update) begin
+        freq_prev_r       <= i_foe_freq;
+        freq_prev_valid_r <= 1'b1;
+        freq_diff_r       <= i_foe_freq - freq_prev_r;
+        freq_diff_valid_r <= freq_prev_valid_r;
+      end
+    end
+  end
+
+  always_comb begin
+    freq_settled = 1'b0;
+    if (freq_diff_valid_r) begin
+      if (freq_diff_r[NCO_W-1:16] == '0) begin
+        freq_settled = freq_diff_r[15:0] <= i_freq_tol;
+      end else if (freq_diff_r[NCO_W-1:16] == '1) begin
+        freq_settled = (i_freq_tol != '0) && (freq_diff_r[15:0] >= freq_tol_neg);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage criteria
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    criterion = 1'b0;
+    case (state_r)
+      SEQ_SCAN:   criterion = step_r && busy_seen_r && !i_seq_busy;
+      SEQ_TIMING: criterion = step_r && i_tr_locked;
+      SEQ_CMA:
+      criterion = step_r && i_adapt_update && (i_error_power <= i_rde_thresh);
+      SEQ_FREQ:   criterion = freq_settled;
+      SEQ_PHASE:  criterion = good_blocks_r >= i_phase_blocks;
+      SEQ_FRAME:  criterion = i_fs_locked;
+      SEQ_DD:
+      criterion = i_adapt_update && (i_error_power <= i_dd_thresh);
+      default:    criterion = 1'b0;
+    endcase
+  end
+
+  always_comb begin
+    timeout = '0;
+    case (state_r)
+      SEQ_SCAN:   timeout = i_timeout[STAGE_SCAN];
+      SEQ_TIMING: timeout = i_timeout[STAGE_TIMING];
+      SEQ_CMA:    timeout = i_timeout[STAGE_CMA];
+      SEQ_FREQ:   timeout = i_timeout[STAGE_FREQ];
+      SEQ_PHASE:  timeout = i_timeout[STAGE_PHASE];
+      SEQ_FRAME:  timeout = i_timeout[STAGE_FRAME];
+      SEQ_DD:     timeout = i_timeout[STAGE_DD];
+      default:    timeout = '0;
+    endcase
+  end
+
+  assign timed_out = (timeout != '0) && (blocks_r >= {8'd0, timeout});
+  assign failed = i_elastic_err &&
+      (state_r inside {SEQ_TIMING, SEQ_CMA, SEQ_FREQ, SEQ_PHASE, SEQ_FRAME, SEQ_DD, SEQ_LOCKED});
+  assign restart_state = i_skip_scan ? SEQ_TIMING : SEQ_SCAN;
+
+  // ---------------------------------------------------------------------------
+  // Next state
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    state_nxt = state_r;
+    step_nxt  = step_r;
+    met_nxt   = met_r || criterion;
+    enter     = 1'b0;
+    retry     = 1'b0;
+
+    if (!i_en) begin
+      state_nxt = SEQ_IDLE;
+      enter     = (state_r != SEQ_IDLE);
+    end else if (i_force && (i_force_state <= 4'(SEQ_LOS))) begin
+      state_nxt = seq_state_e'(i_force_state);
+      enter     = 1'b1;
+    end else if (i_los && (state_r != SEQ_IDLE) && (state_r != SEQ_LOS)) begin
+      state_nxt = SEQ_LOS;
+      enter     = 1'b1;
+    end else if (state_r == SEQ_LOS) begin
+      if (!i_los) begin
+        state_nxt = restart_state;
+        enter     = 1'b1;
+      end
+    end else if (state_r == SEQ_IDLE) begin
+      state_nxt = restart_state;
+      enter     = 1'b1;
+    end else if (!i_hold) begin
+      if (failed || timed_out) begin
+        state_nxt = restart_state;
+        enter     = 1'b1;
+        retry     = 1'b1;
+      end else if ((state_r == SEQ_LOCKED) && !i_fs_locked) begin
+        state_nxt = SEQ_FRAME;
+        enter     = 1'b1;
+      end else if (met_r) begin
+        enter = 1'b1;
+        case (state_r)
+          SEQ_SCAN:   state_nxt = SEQ_TIMING;
+          SEQ_TIMING: state_nxt = SEQ_CMA;
+          SEQ_CMA:    state_nxt = SEQ_FREQ;
+          SEQ_FREQ:   state_nxt = SEQ_PHASE;
+          SEQ_PHASE:  state_nxt = SEQ_FRAME;
+          SEQ_FRAME:  state_nxt = SEQ_DD;
+          default:    state_nxt = SEQ_LOCKED;
+        endcase
+      end
+    end
+
+    // steps inside a stage go on under hold
+    case (state_r)
+      SEQ_SCAN:   step_nxt = step_r || i_scan_result;
+      SEQ_TIMING: step_nxt = step_r || i_freq_done;
+      SEQ_CMA:    step_nxt = step_r || (blocks_r >= {8'd0, i_cma_blocks});
+      default:    step_nxt = step_r;
+    endcase
+
+    if (enter) begin
+      step_nxt = 1'b0;
+      met_nxt  = 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // State registers
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r       <= SEQ_IDLE;
+      step_r        <= 1'b0;
+      met_r         <= 1'b0;
+      blocks_r      <= '0;
+      retries_r     <= '0;
+      busy_seen_r   <= 1'b0;
+      good_blocks_r <= '0;
+    end else begin
+      state_r <= state_nxt;
+      step_r  <= step_nxt;
+      met_r   <= met_nxt;
+
+      if (enter || (state_r == SEQ_IDLE)) begin
+        blocks_r <= '0;
+      end else if (i_blk_start && (blocks_r != '1)) begin
+        blocks_r <= blocks_r + 1'b1;
+      end
+
+      if (retry && (retries_r != '1)) begin
+        retries_r <= retries_r + 1'b1;
+      end
+
+      if (enter || !step_r) begin
+        busy_seen_r <= 1'b0;
+      end else if (i_seq_busy) begin
+        busy_seen_r <= 1'b1;
+      end
+
+      if (enter || !i_radii_valid || i_collapse) begin
+        good_blocks_r <= '0;
+      end else if (i_blk_start && (good_blocks_r != '1)) begin
+        good_blocks_r <= good_blocks_r + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Unit drive
+  // ---------------------------------------------------------------------------
+  logic        scan_en_r;
+  logic        loop_en_r;
+  logic        freq_est_r;
+  adapt_mode_e adapt_mode_r;
+  logic        foe_en_r;
+  logic        foe_first_r;
+  logic        cpe_en_r;
+  logic        tracker_en_r;
+  logic        fs_en_r;
+  logic        out_en_r;
+  logic        los_hold_r;
+  logic        seq_commit_r;
+  logic        locked_event_r;
+  logic        retry_event_r;
+  logic        met_event_r;
+  logic        rde;
+
+  logic        foe_en_nxt;
+
+  assign rde = (state_nxt == SEQ_CMA) && step_nxt;
+  assign foe_en_nxt = rde || (state_nxt inside {SEQ_FREQ, SEQ_PHASE, SEQ_FRAME, SEQ_DD, SEQ_LOCKED});
+
+  // LOS keeps the enables of the stage it interrupted and only holds the loops
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scan_en_r      <= 1'b0;
+      loop_en_r      <= 1'b0;
+      freq_est_r     <= 1'b0;
+      adapt_mode_r   <= ADAPT_OFF;
+      foe_en_r       <= 1'b0;
+      foe_first_r    <= 1'b0;
+      cpe_en_r       <= 1'b0;
+      tracker_en_r   <= 1'b0;
+      fs_en_r        <= 1'b0;
+      out_en_r       <= 1'b0;
+      los_hold_r     <= 1'b0;
+      seq_commit_r   <= 1'b0;
+      locked_event_r <= 1'b0;
+      retry_event_r  <= 1'b0;
+      met_event_r    <= 1'b0;
+    end else begin
+      freq_est_r     <= enter && (state_nxt == SEQ_TIMING);
+      foe_first_r    <= foe_en_nxt && !foe_en_r && (state_nxt != SEQ_LOS);
+      seq_commit_r   <= (state_r == SEQ_SCAN) && !step_r && step_nxt && !enter;
+      scan_en_r      <= (state_nxt == SEQ_SCAN) && !step_nxt;
+      locked_event_r <= enter && (state_nxt == SEQ_LOCKED);
+      retry_event_r  <= retry;
+      met_event_r    <= criterion && !met_r && !enter;
+      los_hold_r     <= (state_nxt == SEQ_LOS);
+      out_en_r       <= (state_nxt == SEQ_LOCKED);
+
+      if (state_nxt != SEQ_LOS) begin
+        loop_en_r    <= !(state_nxt inside {SEQ_IDLE, SEQ_SCAN}) && !((state_nxt == SEQ_TIMING) && !step_nxt);
+        foe_en_r <= foe_en_nxt;
+        tracker_en_r <= rde || (state_nxt inside {SEQ_FREQ, SEQ_PHASE, SEQ_FRAME, SEQ_DD, SEQ_LOCKED});
+        cpe_en_r <= state_nxt inside {SEQ_PHASE, SEQ_FRAME, SEQ_DD, SEQ_LOCKED};
+        fs_en_r <= state_nxt inside {SEQ_FRAME, SEQ_DD, SEQ_LOCKED};
+        case (state_nxt)
+          SEQ_CMA:                        adapt_mode_r <= step_nxt ? ADAPT_RDE : ADAPT_CMA;
+          SEQ_FREQ, SEQ_PHASE, SEQ_FRAME: adapt_mode_r <= ADAPT_RDE;
+          SEQ_DD, SEQ_LOCKED:             adapt_mode_r <= ADAPT_DD;
+          default:                        adapt_mode_r <= ADAPT_OFF;
+        endcase
+      end
+    end
+  end
+
+  assign o_seq_commit   = seq_commit_r;
+  assign o_scan_en      = scan_en_r;
+  assign o_loop_en      = loop_en_r;
+  assign o_freq_est     = freq_est_r;
+  assign o_adapt_mode   = adapt_mode_r;
+  assign o_foe_en       = foe_en_r;
+  assign o_foe_first    = foe_first_r;
+  assign o_cpe_en       = cpe_en_r;
+  assign o_tracker_en   = tracker_en_r;
+  assign o_fs_en        = fs_en_r;
+  assign o_out_en       = out_en_r;
+  assign o_los_hold     = los_hold_r;
+  assign o_state        = state_r;
+  assign o_stage_met    = met_r;
+  assign o_retries      = retries_r;
+  assign o_stage_blocks = blocks_r;
+  assign o_locked_event = locked_event_r;
+  assign o_retry_event  = retry_event_r;
+  assign o_met_event    = met_event_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_state_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r inside {SEQ_IDLE, SEQ_SCAN, SEQ_TIMING, SEQ_CMA, SEQ_FREQ, SEQ_PHASE, SEQ_FRAME,
+                    SEQ_DD, SEQ_LOCKED, SEQ_LOS});
+
+  a_idle_when_off :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_en |=> state_r == SEQ_IDLE);
+
+  a_scan_only_in_scan :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_scan_en |-> state_r == SEQ_SCAN);
+
+  a_output_only_locked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_out_en |-> state_r == SEQ_LOCKED);
+
+  a_los_holds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_los_hold == (state_r == SEQ_LOS));
+
+  a_pulses_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_seq_commit |=> !o_seq_commit);
+`endif
+
+endmodule
