@@ -1,0 +1,295 @@
+=====================
+8. Timing recovery
+=====================
+
+Timing recovery (``gsv_tr``) resamples the 2P T/2-spaced samples per
+polarization that leave the dispersion compensator onto the symbol clock of
+the line signal. A phase accumulator gives every output sample its fractional
+delay mu and basepoint, a cubic Farrow interpolator forms the sample, and a
+polarization-diverse Gardner detector closes a PI loop on the interpolator
+output. An elastic stage packs the interpolated samples into symbols of two
+T/2 samples and emits P - 1, P or P + 1 symbols per beat. The unit reads no
+shadowed parameter, so it never uses a set on both sides of a block boundary.
+
+8.1 Ports
+=========
+
+The table lists the ports of ``gsv_tr``. Widths use SLOTS = P + 1 and
+COUNT_W = clog2(P + 2).
+
+==========  ===  ======================  ===============================================
+Port        Dir  Width                   Meaning
+==========  ===  ======================  ===============================================
+i_clk       in   1                       clock
+i_rst_n     in   1                       datapath reset, synchronous, active low
+i_sb        in   sb_t                    sideband of the input beat
+i_x, i_y    in   2P x smp_t              T/2 samples, sample 0 first in time
+i_bank      in   param_bank_t            not used
+i_ctrl      in   tr_ctrl_t               loop controls (section 8.8)
+o_status    out  tr_status_t             loop and elastic status (section 8.8)
+o_sb        out  sb_t                    sideband of the output beat
+o_count     out  COUNT_W                 valid symbol slots, P - 1, P or P + 1
+o_x, o_y    out  SLOTS x 2 x smp_t       symbols, two T/2 samples each
+==========  ===  ======================  ===============================================
+
+8.2 Output data order
+=====================
+
+Slot s of an output beat holds one symbol per polarization. Sample o_x[s][0]
+is the on-time sample of the symbol and o_x[s][1] the half-symbol sample that
+follows it by T/2. Symbols are packed into slots 0 to o_count - 1 in stream
+order, slot 0 follows the last valid slot of the previous beat, and slots at
+or above o_count are don't-care. Taken in the order [0][0], [0][1], [1][0],
+and so on, the samples form one continuous T/2 stream.
+
+The pairing follows a running parity of the samples emitted since reset:
+sample 0 of a symbol always has an even index in that stream. The detector
+locks the sample grid to the T/2 grid of the signal (section 8.5), and it
+cannot tell whether the even samples are the symbol centres or the
+transitions, because the determinant is the same for both. The MIMO filter
+takes T/2-spaced taps and absorbs that half-symbol ambiguity, as it absorbs
+the DGD. The unit tests see both cases.
+
+8.3 Phase accumulator
+=====================
+
+Positions are counted in input samples from sample 0 of the current input
+beat. The accumulator holds mu_base (POS, 27 bits, 24 fraction bits) and
+takes delta (24 bits signed, LSB 2^-24 sample) from the loop. Output sample m
+of a beat sits at m + mu_base + m x delta, so its basepoint is
+m + floor(mu_base + m x delta) and its fractional delay is
+mu_m = frac(mu_base + m x delta), truncated to 10 bits.
+
+The beat carries N output samples, where N is the number of positions below
+2P. The table gives the rule, in which the thresholds are computed once per
+delta so that the recurrence is one add and a 3:1 select.
+
+=============================  ========  ===================================
+Condition                      Samples   Next mu_base
+=============================  ========  ===================================
+POS >= 1 - (2P - 1) delta      2P - 1    POS + (2P - 1) delta - 1 + c
+POS < -2P delta                2P + 1    POS + (2P + 1) delta + 1 + c
+otherwise                      2P        POS + 2P delta + c
+=============================  ========  ===================================
+
+The term c is the proportional correction of the loop, which is applied to
+the step between two beats and never as a jump inside a beat. The step set
+holds one correction until an advance consumes it, so the recurrence is a
+two-input add, and a correction that arrives while another waits replaces
+it. The correction is limited to plus or minus 1/4 sample and delta to plus
+or minus 2^-(4 + log2 P) (3,906 ppm at P = 16, 488 ppm at P = 128), so
+mu_base stays in [-1/4, 1.4) and every basepoint offset
+floor(mu_base + m x delta) is -1, 0 or 1. The running parity advances by N.
+
+8.4 Interpolator
+================
+
+The interpolator is the cubic Lagrange polynomial through the four samples
+around the basepoint, in Farrow form. Coefficients are formed once per
+basepoint and the 3:1 mux then picks the set of basepoint m - 1, m or m + 1
+for output m, so no sample is shifted across the beat. The input window is
+the last two samples of the previous beat, the current beat and the first two
+samples of the next beat, so a beat is interpolated when the next valid beat
+arrives. All widths below are for one real component.
+
+===========================================  ===========  =============================
+Quantity                                     Width        Note
+===========================================  ===========  =============================
+a3 = (x2 - xm1) + 3 (x0 - x1)                13           6 x cubic coefficient
+a2 = (xm1 + x1) - 2 x0                       12           2 x square coefficient
+a1 = 3 (2 x1 - x0) - (2 xm1 + x2)            14           6 x linear coefficient
+u = 3 a2 + mu a3                             19           4 guard bits
+v = a1 + mu u                                21           4 guard bits
+y = x0 + round(v mu / 6)                     10           saturated
+===========================================  ===========  =============================
+
+The factor 1/6 is folded into the last product as mu / 6 = round(mu x 5461 /
+4096) with 13 fraction bits. Each stage holds one multiply of at most 21 x 11
+bits or one add. At roll-off 0.2 and two samples per symbol, the cubic
+polynomial itself leaves an error of -36 dB at mu = 0.1 and -27 dB at mu =
+0.5 against the ideal band-limited sample. The error is a slowly varying
+linear distortion, which the MIMO filter equalizes.
+
+8.5 Detector
+============
+
+The detector forms a complex 2x2 clock-tone matrix M over the four
+polarization pairs. For every interpolated sample n with neighbours n - 1 and
+n + 1 and sign s = (-1)^n taken from the running parity, the in-phase part
+sums s r_a[n] r_b*[n] and the quadrature part sums the Gardner cross term
+s ((r_a[n-1] - r_a[n+1]) r_b*[n] + r_a[n] (r_b[n-1] - r_b[n+1])*). The
+element is M_ab = I_ab + j (TED_GAIN / 256) Q_ab. The reset value
+TED_GAIN = 64 balances the two parts at roll-off 0.2. Then arg det M equals
+the timing offset in T/2 samples (in turns), and the magnitude of det M does
+not depend on the polarization state or the DGD. For a plain Gardner sum, a
+DGD of T/2 or 3T/2 with principal states at 45 degrees cancels the tone,
+which the determinant does not.
+
+The products use the upper 8 bits of each sample. The terms centred on the
+samples of a beat, from the last sample of the previous beat on, are summed by
+adder trees, and a sliding sum over WIN beats (WIN = max(1, 64 / P), so
+4 at P = 16 and 1 at P = 128) gives at least 128 samples per estimate. The
+sums are normalized by a common shift to 15 bits, the determinant is
+normalized to 16 bits, and the CORDIC gives its angle in 12 bits of a turn.
+The angle is the error, positive when the samples are late.
+
+8.6 Loop
+========
+
+The PI loop updates once per detector output. The proportional term is
+c = -e x 2^-KP_SHIFT samples (a KP_SHIFT of 0 acts as 1, which keeps c within
+plus or minus 1/4 sample), and the integral term moves delta by
+-e x 2^-(KI_SHIFT + 4) / (2P) per update, so that the gains mean the same
+per beat in both builds. The integrator keeps 16 bits below the delta LSB
+because the update is far smaller than one LSB at the usual KI_SHIFT. The
+reset values KP_SHIFT = 6 and KI_SHIFT = 12 are the ones tested. The table
+gives the loop latency in cycles, counted from the beat whose phase is
+measured to the first beat whose phase includes the correction. With input on
+every cycle a cycle is a beat.
+
+===================================================  =========  ==========
+Path                                                 P = 16     P = 128
+===================================================  =========  ==========
+Accumulator to per-sample mu and basepoint           3          3
+Interpolator                                         7          7
+Detector products and adder trees                    3 + 6      3 + 9
+Sliding sum, normalization, matrix, determinant      11         11
+CORDIC                                               13         13
+Loop register and correction into the accumulator    4          4
+Proportional path, total                             47         50
+Integral path, total                                 48         51
+Sliding sum, mean extra delay in beats               1.5        0
+===================================================  =========  ==========
+
+At P = 128 a latency of 50 beats is 6,400 symbols, so the loop alone is too
+slow to pull in 200 ppm. A pulse on FREQ_EST therefore measures the clock
+frequency first. The loop stops tracking and the unit sums the determinant
+over each block of NNEW / (2P) beats (64 at P = 16, 8 at P = 128). It then
+accumulates the product of each block sum with the conjugate of the previous
+one over FREQ_BLOCKS products (FREQ_BLOCKS + 1 blocks, 0 counts as 1), and
+the CORDIC angle r of that sum, in turns per block, is the clock offset times
+NNEW. The preload subtracts r / NNEW from delta, which is unambiguous to
+244 ppm. FREQ_DONE pulses when delta is loaded. A block here is counted
+from the first detector output after FREQ_EST, not from blk_start.
+
+The unit reports LOCKED from the mean magnitude of e over 64 updates. LOCKED
+sets when the mean is under 1/16 sample and clears when it is over 1/8
+sample. It is clear while LOOP_EN is low, during a frequency measurement and
+after reset.
+
+HOLD freezes delta, the integrator and the frequency measurement, and no
+correction is made while it is set. The accumulator keeps running at the
+held delta, so the output stream continues.
+
+8.7 Elastic stage
+=================
+
+The elastic stage keeps a fill F of 0 to 4 samples, that is F / 2 whole
+symbols and, when F is odd, the odd sample waiting for its partner. A beat of
+N samples (2P - 1, 2P or 2P + 1) is appended to the fill and the stage emits
+P - 1 + floor(F / 2) symbols. The new fill is (F mod 2) + N - 2P + 2, so it
+stays in 1 to 4 samples whatever the sequence of N, and every buffered sample
+leaves in the next beat. The output mux per sample is 6:1 by F and the
+leftover mux is 2:1 by F mod 2.
+
+The odd-sample state follows the running parity of the accumulator, and an
+assertion checks that the parity of every beat entering the stage equals
+that state. A beat with N outside 2P - 1 to 2P + 1 is an elastic error:
+the stage drops the beat and its fill, raises ELASTIC_ERR for one cycle and
+restarts from an empty fill. The accumulator never produces such a beat (an
+assertion checks it), so ELASTIC_ERR marks a fault, never a clock offset.
+Control keeps it sticky.
+
+The stage is proved to lose, duplicate and reorder no sample (section 8.10).
+
+8.8 Controls and status
+=======================
+
+The table lists the fields of tr_ctrl_t and tr_status_t.
+
+=================  =====  ===========================================================
+Field              Bits   Meaning
+=================  =====  ===========================================================
+hold               1      freeze delta, integrator and measurement
+loop_en            1      close the PI loop
+freq_est           1      pulse, measure the clock frequency and preload delta
+kp_shift           4      proportional gain 2^-kp_shift
+ki_shift           4      integral gain 2^-(ki_shift + 4) per beat
+freq_blocks        8      block products in the measurement
+ted_gain           8      quadrature weight of the detector, value / 256
+freq_done          1      pulse, delta preloaded
+locked             1      loop locked (section 8.6)
+delta              24     loop frequency, 2^-24 sample per sample
+fill               8      elastic fill in samples, 0 to 4
+elastic_err        1      pulse, beat with an illegal sample count
+=================  =====  ===========================================================
+
+8.9 Block boundaries
+====================
+
+Every interpolated sample carries the set tag of the input beat in which it
+lies. Output sample 0 of a beat lies in the previous input beat when mu_base
+is negative. The first interpolated sample at or after sample 0 of a
+blk_start input beat marks the block start. The block starts at the first
+symbol whose on-time sample is at or after that mark, and the first output
+beat whose slot 0 is at or after that symbol carries blk_start and the new
+set tag. A block start inside a beat therefore moves to the next beat, and
+every block after the elastic stage is a whole number of beats. Until the
+first block start after reset, the tag follows slot 0 of each beat.
+
+8.10 Verification
+=================
+
+The tests run at P = 16, and three at P = 128, from NumPy stimulus (roll-off 0.2 RRC, two samples
+per symbol, a clock offset by resampling, and a unitary polarization rotation
+with DGD between principal states) and check against NumPy references. Every
+testbench has a cycle watchdog and runs with the assertions on. The table
+lists the tests and the results measured.
+
+=========================  ==========================================================  ===================================
+Test                       Checks                                                      Result
+=========================  ==========================================================  ===================================
+tr_ted_scurve              mean angle at offsets -0.3 to 0.3 T/2 for 8 states, DGD     all 56 cases within bounds, slope
+                           0 to 40 ps (11.7 and 35.2 ps at 45 degrees), random         0.98 to 1.04 T/2 per T/2
+                           2P - 1, 2P, 2P + 1 beats. Bound: correct sign, slope
+                           0.6 to 1.4, within 0.03 T/2 of the NumPy detector
+tr_ted_scurve_p128         the same at P = 128 (sliding sum of one beat)               all 56 cases within bounds
+tr_elastic                 sequence-tagged samples, random counts and gaps, back to    pass, over 1,100 back-to-back
+                           back P - 1 and P + 1, illegal count, reset                  P - 1 / P + 1 beats
+tr_elastic_p128            the same at P = 128                                          pass
+tr_elastic_proof           SymbiYosys k-induction at P = 2 and P = 4 (depth 8)         proved, unbounded
+tr_ppm_plus                +200 ppm, 11.7 ps DGD at 45 degrees, after lock: RMS        -28.9 dB, preload 3,354 of 3,355
+                           error under -24 dB against ideal samples, block tags
+tr_ppm_minus               -200 ppm, 35.2 ps DGD at 45 degrees, same checks            -29.0 dB, preload -3,352
+tr_ppm_plus_dither         +200 ppm with KP_SHIFT = 1, so that the phase crosses the   pass, back-to-back beats seen,
+                           wrap back and forth: counts, parity assertion, no           no assertion fails
+                           elastic error, back-to-back P - 1 / P + 1 beats
+tr_ppm_minus_dither        the same at -200 ppm                                        pass
+tr_reset_mid_traffic       reset in mid-traffic from a random state, re-acquisition,   -28.6 dB after re-lock
+                           same checks after the second lock
+tr_p128_ppm_minus          P = 128, -200 ppm, 35.2 ps DGD at 45 degrees                -28.0 dB, preload -3,364,
+                                                                                       locked 385 beats after FREQ_DONE
+=========================  ==========================================================  ===================================
+
+With the reset values, acquisition at P = 128 takes 106 beats from FREQ_EST to
+FREQ_DONE (FREQ_BLOCKS = 8) and another 385 beats until LOCKED, so about
+63,000 symbols in all. With FREQ_BLOCKS = 2 the same case took 58 beats to
+FREQ_DONE and 129 beats more to LOCKED (about 24,000 symbols), with a preload
+error of 23 LSB (1.4 ppm). The time to LOCKED after the preload depends on
+the initial phase error and is bounded by the loop latency of section 8.6.
+
+The proof drives samples numbered in sequence, assumes only legal counts and
+proves that the outputs carry consecutive numbers, that the pending count
+equals the fill, and that the fill and the output count stay in range.
+
+8.11 Not built
+==============
+
+The half-symbol ambiguity of section 8.2 is not resolved here. The
+chain does not produce back-to-back P - 1 and P + 1 beats at plus or minus
+200 ppm with the reset gains, because the loop correction per beat is far
+smaller than the phase step needed to cross the wrap twice in a row. The
+dither tests reach that case with a high proportional gain, and the direct
+test and the proof of the elastic stage cover it in full. A gap in the input
+stream delays the last beat before it until the next valid beat, because the
+interpolator needs two samples of lookahead.

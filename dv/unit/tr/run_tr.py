@@ -1,0 +1,372 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run_tr.py : timing-recovery unit tests, NumPy stimulus and checks
+# =============================================================================
+"""usage: run_tr.py TEST [--p P] [--seed N] [options]
+
+TEST is chain, ted, elastic or formal.
+"""
+
+import argparse
+import subprocess
+import sys
+from pathlib import Path
+
+import numpy as np
+
+HERE = Path(__file__).resolve().parent
+ROOT = HERE.parent.parent.parent
+sys.path.insert(0, str(HERE))
+sys.path.insert(0, str(ROOT / "dv"))
+
+import sim  # noqa: E402
+import tr_signal as sig  # noqa: E402
+
+FILELISTS = [ROOT / "rtl/common/common.f", ROOT / "rtl/tr/tr.f", HERE / "tb_tr.f"]
+SMP_W = 10
+SCALE = 128.0
+NNEW = 2048
+
+# Error bounds, interpolated samples against the ideal samples
+RMS_ERR_DB = -24.0
+TAG_TOL = 0.05
+
+
+# -----------------------------------------------------------------------------
+# Stimulus
+# -----------------------------------------------------------------------------
+def quantize(values):
+    q = np.round(values * SCALE)
+    return np.clip(q, -(1 << (SMP_W - 1)), (1 << (SMP_W - 1)) - 1).astype(int)
+
+
+def pack_beats(path, xs, ys, valid, blk, bset):
+    """One hex word per beat: valid, blk_start, set, then Y and X samples."""
+    lines = []
+    for b in range(xs.shape[0]):
+        word = (int(valid[b]) << 2) | (int(blk[b]) << 1) | int(bset[b])
+        for comp in (ys[b][::-1], xs[b][::-1]):
+            for value in comp:
+                re = int(np.real(value)) & 0x3FF
+                im = int(np.imag(value)) & 0x3FF
+                word = (word << 20) | (re << 10) | im
+        lines.append(f"{word:x}")
+    path.write_text("\n".join(lines) + "\n")
+
+
+class Stream:
+    """ADC-side samples with a clock offset, DGD and a polarization rotation."""
+
+    def __init__(self, p, beats, ppm, dgd, psp, out, seed, delay=0.0, phi=0.3):
+        rng = np.random.default_rng(seed)
+        self.p = p
+        self.period = 0.5 / (1.0 + ppm * 1e-6)
+        self.delay = delay
+        count = int(beats * p * 1.01) + 200
+        sx = sig.symbols(rng, count)
+        sy = sig.symbols(rng, count)
+        self.channel = sig.Channel(sx, sy, dgd, psp, out, phi)
+        n = np.arange(beats * 2 * p)
+        self.t0 = 60.0
+        rx, ry = self.channel.sample(self.t0 + delay + n * self.period)
+        qx = quantize(rx.real) + 1j * quantize(rx.imag)
+        qy = quantize(ry.real) + 1j * quantize(ry.imag)
+        self.x = qx.reshape(beats, 2 * p)
+        self.y = qy.reshape(beats, 2 * p)
+        self.block_beats = NNEW // (2 * p)
+        self.blk = (np.arange(beats) % self.block_beats) == 0
+        self.set = (np.arange(beats) // self.block_beats) % 2
+        self.valid = np.ones(beats, dtype=int)
+
+    def sample_time(self, index):
+        """Signal time of ADC sample index, in symbols, without the stream delay."""
+        return self.t0 + self.delay + index * self.period
+
+
+# -----------------------------------------------------------------------------
+# Output dump and checks
+# -----------------------------------------------------------------------------
+def check_chain(stream, beats, args):
+    failures = []
+    counts = np.array([b["count"] for b in beats])
+    p = stream.p
+    hist = {c: int(np.sum(counts == c)) for c in (p - 1, p, p + 1)}
+    pairs = int(np.sum((counts[1:] + counts[:-1] == 2 * p) & (counts[1:] != p)))
+    print(f"output beats {len(beats)}, counts {hist}, P-1/P+1 back to back {pairs}")
+
+    # Locked stretch after the last reset
+    start = 0
+    for i, b in enumerate(beats):
+        if b.get("restart"):
+            start = i
+    locked = [i for i in range(start, len(beats)) if beats[i]["locked"]]
+    if not locked:
+        return ["never locked"]
+    first_lock = locked[0]
+    keep = beats[first_lock:]
+    out_x = np.concatenate([b["x"] for b in keep])
+    out_y = np.concatenate([b["y"] for b in keep])
+    print(f"locked from output beat {first_lock}, {out_x.size} samples checked")
+
+    # Ideal samples on the T/2 grid, aligned by correlation
+    span = out_x.size
+    t_last = stream.sample_time(stream.x.size)
+    grid = np.arange(0, int(2 * t_last) + 200)
+    ideal_x, ideal_y = stream.channel.sample(grid / 2.0)
+    ideal_x *= SCALE
+    ideal_y *= SCALE
+    probe = min(span, 2000)
+    best = None
+    for lag in range(0, grid.size - span + 1):
+        score = abs(np.vdot(ideal_x[lag:lag + probe], out_x[:probe]))
+        if best is None or score > best[1]:
+            best = (lag, score)
+    lag = best[0]
+    ref_x = ideal_x[lag:lag + span]
+    ref_y = ideal_y[lag:lag + span]
+    err = np.concatenate([out_x - ref_x, out_y - ref_y])
+    ref = np.concatenate([ref_x, ref_y])
+    rms_db = 10 * np.log10(np.mean(np.abs(err) ** 2) / np.mean(np.abs(ref) ** 2))
+    worst = np.max(np.abs(err)) / np.sqrt(np.mean(np.abs(ref) ** 2))
+    on_time = "even" if (grid[lag] % 2 == 0) else "odd"
+    print(f"RMS error {rms_db:.1f} dB (bound {RMS_ERR_DB} dB), worst {20 * np.log10(worst):.1f} dB,"
+          f" slot sample 0 at {on_time} T/2 points")
+    if rms_db > RMS_ERR_DB:
+        failures.append(f"RMS error {rms_db:.1f} dB above {RMS_ERR_DB} dB")
+
+    # Residual timing offset, least squares on the derivative
+    deriv = (np.roll(ref_x, -1) - np.roll(ref_x, 1)) / 2
+    resid = np.real(np.vdot(deriv[1:-1], (out_x - ref_x)[1:-1])) / np.real(np.vdot(deriv[1:-1], deriv[1:-1]))
+    print(f"mean timing offset {resid:+.4f} T/2")
+
+    # Block tags after the elastic stage
+    t_out0 = grid[lag] / 2.0
+    block_times = [stream.sample_time(b * 2 * p) + 0.0 for b in range(stream.x.shape[0]) if stream.blk[b]]
+    block_sets = [stream.set[b] for b in range(stream.x.shape[0]) if stream.blk[b]]
+    sample_index = 0
+    prev_time = None
+    tag_checks = 0
+    starts_seen = 0
+    for b in keep:
+        slot0 = t_out0 + sample_index / 2.0
+        sample_index += 2 * b["count"]
+        crossed = [i for i, tb in enumerate(block_times)
+                   if prev_time is not None and prev_time < tb - TAG_TOL / 2 and slot0 >= tb + TAG_TOL / 2]
+        ambiguous = any(abs(slot0 - tb) < TAG_TOL / 2 or (prev_time is not None and abs(prev_time - tb) < TAG_TOL / 2)
+                        for tb in block_times)
+        if prev_time is not None and not ambiguous:
+            tag_checks += 1
+            if crossed and not b["blk"]:
+                failures.append(f"missing blk_start at beat cycle {b['cycle']}")
+            if not crossed and b["blk"]:
+                failures.append(f"spurious blk_start at beat cycle {b['cycle']}")
+            current = [i for i, tb in enumerate(block_times) if tb <= slot0]
+            if current and b["set"] != block_sets[current[-1]]:
+                failures.append(f"set {b['set']} at beat cycle {b['cycle']}")
+        starts_seen += b["blk"]
+        prev_time = slot0
+    print(f"tag checks {tag_checks}, blk_start beats {starts_seen}")
+    if tag_checks == 0:
+        failures.append("no tag checked")
+    if args.need_pairs and pairs == 0:
+        failures.append("no P-1/P+1 beats back to back")
+    return failures[:20]
+
+
+def check_stress(beats, args):
+    """Counts and pairing only, for a loop driven hard enough to dither across the wrap."""
+    counts = np.array([b["count"] for b in beats])
+    p = args.p
+    hist = {c: int(np.sum(counts == c)) for c in (p - 1, p, p + 1)}
+    pairs = int(np.sum((counts[1:] + counts[:-1] == 2 * p) & (counts[1:] != p)))
+    print(f"output beats {len(beats)}, counts {hist}, P-1/P+1 back to back {pairs}")
+    failures = []
+    if sum(hist.values()) != counts.size:
+        failures.append("count out of range")
+    if pairs == 0:
+        failures.append("no P-1/P+1 beats back to back")
+    return failures
+
+
+def run_chain(args):
+    path = sim.build_dir(f"tr/chain_{args.name}")
+    beats = args.beats
+    stream = Stream(args.p, beats, args.ppm, args.dgd, args.psp, args.out, args.seed, args.delay)
+    pack_beats(path / "stim.hex", stream.x, stream.y, stream.valid, stream.blk, stream.set)
+    plus = [f"stim={path / 'stim.hex'}", f"dump={path / 'dump.txt'}", f"beats={beats}",
+            f"freq_at={args.freq_at}", f"blocks={args.blocks}", f"kp={args.kp}", f"ki={args.ki}"]
+    if args.rst_at >= 0:
+        plus += [f"rst_at={args.rst_at}", "rst_len=9"]
+    if args.stress:
+        plus += ["nolock"]
+    ok, output = sim.simulate(FILELISTS, "tb_tr", args.seed, plus, {"P": args.p},
+                              log=path / "sim.log", randinit="gsv_tr" if args.randinit else None)
+    print(output[-1500:])
+    if not ok:
+        return False
+    dump = read_dump_with_resets(path / "dump.txt")
+    failures = check_stress(dump, args) if args.stress else check_chain(stream, dump, args)
+    for text in failures:
+        print("CHECK FAILED:", text)
+    return not failures
+
+
+def read_dump_with_resets(path):
+    beats = []
+    restart = False
+    for line in path.read_text().splitlines():
+        if line.endswith("reset"):
+            restart = True
+            continue
+        if line.endswith("idle"):
+            continue
+        beat = read_dump_line(line)
+        beat["restart"] = restart
+        restart = False
+        beats.append(beat)
+    return beats
+
+
+def read_dump_line(line):
+    fields = line.split()
+    cycle, blk, bset, count, locked = (int(v) for v in fields[:5])
+    values = np.array([int(v) for v in fields[5:]], dtype=float).reshape(count, 2, 4)
+    x = values[:, :, 0] + 1j * values[:, :, 1]
+    y = values[:, :, 2] + 1j * values[:, :, 3]
+    return dict(cycle=cycle, blk=blk, set=bset, count=count, locked=locked,
+                x=x.reshape(-1), y=y.reshape(-1))
+
+
+# -----------------------------------------------------------------------------
+# Detector S-curve
+# -----------------------------------------------------------------------------
+TED_CASES = [(0.0, 0.0, 0.0), (0.0, 30.0, 10.0), (11.7, 45.0, 0.0), (35.2, 45.0, 0.0),
+             (11.7, 45.0, 20.0), (35.2, 45.0, 60.0), (20.0, 22.0, 70.0), (40.0, 45.0, 45.0)]
+TED_TAUS = [-0.3, -0.15, -0.05, 0.0, 0.05, 0.15, 0.3]
+TED_BEATS = 72
+TED_SKIP = 8
+TED_MODEL_TOL = 0.03
+TED_SLOPE = (0.6, 1.4)
+
+
+def run_ted(args):
+    p = args.p
+    path = sim.build_dir(f"tr/ted_p{p}")
+    rng = np.random.default_rng(args.seed)
+    n_beat = 2 * p + 1
+    lines = []
+    bounds = []
+    summary = []
+    for dgd, psp, out in TED_CASES:
+        count = TED_BEATS * n_beat // 2 + 200
+        chan = sig.Channel(sig.symbols(rng, count), sig.symbols(rng, count), dgd, psp, out, 0.3)
+        for tau in TED_TAUS:
+            # Random 2P - 1, 2P, 2P + 1 sample beats, running parity kept
+            counts = rng.choice([2 * p - 1, 2 * p, 2 * p + 1], TED_BEATS, p=[0.25, 0.5, 0.25])
+            total = int(np.sum(counts))
+            n = np.arange(total + 2)
+            rx, ry = chan.sample(40.0 + (n + tau) / 2.0)
+            qx = quantize(rx.real) + 1j * quantize(rx.imag)
+            qy = quantize(ry.real) + 1j * quantize(ry.imag)
+            pos = 0
+            model = []
+            window = 128 if p < 64 else 2 * p
+            for b, c in enumerate(counts):
+                parity = pos % 2
+                word = (parity << 10) | int(c)
+                vals = []
+                for comp in (qy, qx):
+                    for i in range(n_beat - 1, -1, -1):
+                        v = comp[pos + i] if i < c else 0
+                        vals.append((int(np.real(v)) & 0x3FF) << 10 | (int(np.imag(v)) & 0x3FF))
+                for v in vals:
+                    word = (word << 20) | v
+                lines.append(f"{word:x}")
+                # Model: float detector over the same sliding span
+                lo = max(0, pos + c - window)
+                m = sig.tone_matrix(qx[lo - 1 if lo else 0:pos + c], qy[lo - 1 if lo else 0:pos + c],
+                                    (lo - 1) % 2 if lo else 0, 0.5)
+                model.append(np.angle(sig.det2(m)) / 2 / np.pi)
+                pos += int(c)
+            ref = float(np.mean(model[TED_SKIP:]))
+            bounds.append((tau, ref))
+            summary.append((dgd, psp, out, tau, ref))
+    (path / "ted.hex").write_text("\n".join(lines) + "\n")
+    with open(path / "expect.txt", "w") as f:
+        for tau, ref in bounds:
+            lo_s, hi_s = TED_SLOPE
+            if tau == 0.0:
+                lo, hi = -TED_MODEL_TOL, TED_MODEL_TOL
+            elif tau > 0:
+                lo, hi = max(lo_s * tau, ref - TED_MODEL_TOL), min(hi_s * tau, ref + TED_MODEL_TOL)
+            else:
+                lo, hi = max(hi_s * tau, ref - TED_MODEL_TOL), min(lo_s * tau, ref + TED_MODEL_TOL)
+            f.write(f"{int(round(lo * 4096))} {int(round(hi * 4096))}\n")
+    for dgd, psp, out, tau, ref in summary:
+        if tau == TED_TAUS[-1]:
+            print(f"model DGD {dgd:5.1f} ps, PSP {psp:4.1f} deg: mean angle at tau {tau:+.2f} is {ref:+.3f}")
+    plus = [f"stim={path / 'ted.hex'}", f"expect={path / 'expect.txt'}",
+            f"cases={len(bounds)}", f"beats={TED_BEATS}", f"skip={TED_SKIP}",
+            f"result={path / 'result.txt'}"]
+    ok, output = sim.simulate(FILELISTS, "tb_tr_ted", args.seed, plus, {"P": p},
+                              log=path / "sim.log")
+    print(output[-3000:])
+    return ok
+
+
+# -----------------------------------------------------------------------------
+# Elastic stage and its proof
+# -----------------------------------------------------------------------------
+def run_elastic(args):
+    path = sim.build_dir(f"tr/elastic_p{args.p}")
+    ok, output = sim.simulate(FILELISTS, "tb_tr_elastic", args.seed, [], {"P": args.p},
+                              log=path / "sim.log",
+                              randinit="gsv_tr_elastic" if args.randinit else None)
+    print(output[-2000:])
+    return ok
+
+
+def run_formal(args):
+    path = sim.build_dir("tr/formal")
+    cmd = ["sby", "-f", "--prefix", str(path / "elastic"), "elastic.sby"]
+    proc = subprocess.run(cmd, cwd=ROOT / "dv/formal/elastic", capture_output=True, text=True,
+                          timeout=600)
+    text = proc.stdout + proc.stderr
+    (path / "sby.log").write_text(text)
+    done = [line for line in text.splitlines() if " DONE " in line]
+    print("\n".join(line for line in text.splitlines() if "summary" in line or " DONE " in line))
+    passed = proc.returncode == 0 and done and all("DONE (PASS" in line for line in done)
+    if passed:
+        print("TEST PASSED: elastic proof")
+    return bool(passed)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("test", choices=["chain", "ted", "elastic", "formal"])
+    parser.add_argument("--p", type=int, default=16)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--name", default="run")
+    parser.add_argument("--beats", type=int, default=3000)
+    parser.add_argument("--ppm", type=float, default=0.0)
+    parser.add_argument("--dgd", type=float, default=0.0)
+    parser.add_argument("--psp", type=float, default=0.0)
+    parser.add_argument("--out", type=float, default=0.0)
+    parser.add_argument("--delay", type=float, default=0.0)
+    parser.add_argument("--freq-at", type=int, default=100)
+    parser.add_argument("--blocks", type=int, default=8)
+    parser.add_argument("--kp", type=int, default=6)
+    parser.add_argument("--ki", type=int, default=12)
+    parser.add_argument("--rst-at", type=int, default=-1)
+    parser.add_argument("--need-pairs", action="store_true")
+    parser.add_argument("--stress", action="store_true")
+    parser.add_argument("--randinit", action="store_true")
+    args = parser.parse_args()
+    runner = {"chain": run_chain, "ted": run_ted, "elastic": run_elastic, "formal": run_formal}
+    ok = runner[args.test](args)
+    print("PASS" if ok else "FAIL")
+    sys.exit(0 if ok else 1)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,3 @@
+tb_tr_elastic.sv
+tb_tr.sv
+tb_tr_ted.sv

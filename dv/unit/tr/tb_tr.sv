@@ -1,0 +1,217 @@
+// =============================================================================
+// tb_tr.sv : timing recovery from sample files, output beats dumped
+// =============================================================================
+
+module tb_tr
+  import gsv_pkg::*;
+  import gsv_tr_pkg::*;
+#(
+    parameter int P = 16
+);
+
+  localparam int SLOTS = P + 1;
+  localparam int COUNT_W = $clog2(P + 2);
+  localparam int BEAT_W = 3 + 4 * P * 2 * SMP_W;
+  localparam int MAX_BEATS = 16384;
+
+  logic clk = 0;
+  always #1 clk = ~clk;
+
+  logic                           rst_n;
+  sb_t                            in_sb;
+  smp_t        [    2*P-1:0]      in_x;
+  smp_t        [    2*P-1:0]      in_y;
+  param_bank_t                    bank;
+  tr_ctrl_t                       ctrl;
+  tr_status_t                     status;
+  sb_t                            out_sb;
+  logic        [COUNT_W-1:0]      out_count;
+  smp_t        [  SLOTS-1:0][1:0] out_x;
+  smp_t        [  SLOTS-1:0][1:0] out_y;
+
+  gsv_tr #(
+      .P(P)
+  ) u_dut (
+      .i_clk   (clk),
+      .i_rst_n (rst_n),
+      .i_sb    (in_sb),
+      .i_x     (in_x),
+      .i_y     (in_y),
+      .i_bank  (bank),
+      .i_ctrl  (ctrl),
+      .o_status(status),
+      .o_sb    (out_sb),
+      .o_count (out_count),
+      .o_x     (out_x),
+      .o_y     (out_y)
+  );
+
+  logic [BEAT_W-1:0] stim[MAX_BEATS];
+
+  int errors = 0;
+  int checks = 0;
+  int cycle = 0;
+  int beats = 0;
+  int freq_at = 200;
+  int blocks = 4;
+  int rst_at = -1;
+  int rst_len = 8;
+  int kp_shift = 6;
+  int ki_shift = 12;
+  int watchdog = 0;
+  int dump_fd;
+  int freq_done_seen = 0;
+  int locked_cycles = 0;
+  int since_reset = 0;
+  int reset_cycles = 0;
+  string stim_file;
+  string dump_file;
+
+  // ---------------------------------------------------------------------------
+  // Watchdog and per-cycle checks
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > watchdog) $fatal(1, "watchdog: %0d cycles", cycle);
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) since_reset <= 0;
+    else since_reset <= since_reset + 1;
+    if (!rst_n) reset_cycles <= reset_cycles + 1;
+    else reset_cycles <= 0;
+    if (rst_n && since_reset > 0) begin
+      if (out_sb.valid) begin
+        checks++;
+        if (out_count < COUNT_W'(P - 1) || out_count > COUNT_W'(P + 1)) begin
+          errors++;
+          $error("output count %0d", out_count);
+        end
+      end
+      if (out_sb.blk_start && !out_sb.valid) begin
+        errors++;
+        $error("blk_start on an idle beat");
+      end
+      if (status.elastic_err) begin
+        errors++;
+        $error("elastic error");
+      end
+      if (status.freq_done) begin
+        freq_done_seen++;
+        $display("cycle %0d: frequency preload, delta %0d", cycle, status.delta);
+      end
+      if (status.locked && locked_cycles == 0) $display("cycle %0d: locked", cycle);
+      if (status.locked) locked_cycles++;
+    end
+    if (!rst_n && reset_cycles > 0) begin
+      checks++;
+      if (out_sb.valid) begin
+        errors++;
+        $error("valid output during reset");
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Output dump, one line per valid beat
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (rst_n && out_sb.valid) begin
+      $fwrite(dump_fd, "%0d %0d %0d %0d %0d", cycle, out_sb.blk_start, out_sb.set, out_count,
+              status.locked);
+      for (int s = 0; s < int'(out_count); s++) begin
+        for (int h = 0; h < 2; h++) begin
+          $fwrite(dump_fd, " %0d %0d %0d %0d", $signed(out_x[s][h].re), $signed(out_x[s][h].im),
+                  $signed(out_y[s][h].re), $signed(out_y[s][h].im));
+        end
+      end
+      $fwrite(dump_fd, "\n");
+    end
+    if (rst_n && !out_sb.valid && since_reset > 0) $fwrite(dump_fd, "%0d idle\n", cycle);
+    if (!rst_n) $fwrite(dump_fd, "%0d reset\n", cycle);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stimulus and acquisition sequence
+  // ---------------------------------------------------------------------------
+  task automatic load_beat(int index);
+    logic [BEAT_W-1:0] word;
+    word            = stim[index];
+    in_sb.valid     = word[BEAT_W-1];
+    in_sb.blk_start = word[BEAT_W-2];
+    in_sb.set       = word[BEAT_W-3];
+    for (int i = 0; i < 2 * P; i++) begin
+      in_x[i] = word[2*SMP_W*i+:2*SMP_W];
+      in_y[i] = word[2*SMP_W*(2*P+i)+:2*SMP_W];
+    end
+  endtask
+
+  task automatic acquire();
+    ctrl.loop_en  = 1'b0;
+    ctrl.freq_est = 1'b1;
+    @(negedge clk);
+    ctrl.freq_est = 1'b0;
+  endtask
+
+  initial begin
+    int freq_request;
+    if (!$value$plusargs("stim=%s", stim_file)) $fatal(1, "+stim missing");
+    if (!$value$plusargs("dump=%s", dump_file)) $fatal(1, "+dump missing");
+    if (!$value$plusargs("beats=%d", beats)) $fatal(1, "+beats missing");
+    void'($value$plusargs("freq_at=%d", freq_at));
+    void'($value$plusargs("blocks=%d", blocks));
+    void'($value$plusargs("rst_at=%d", rst_at));
+    void'($value$plusargs("rst_len=%d", rst_len));
+    void'($value$plusargs("kp=%d", kp_shift));
+    void'($value$plusargs("ki=%d", ki_shift));
+    watchdog = beats + 200;
+    $readmemh(stim_file, stim);
+    dump_fd          = $fopen(dump_file, "w");
+
+    bank             = '0;
+    ctrl             = '0;
+    ctrl.kp_shift    = 4'(kp_shift);
+    ctrl.ki_shift    = 4'(ki_shift);
+    ctrl.freq_blocks = 8'(blocks);
+    ctrl.ted_gain    = 8'd64;
+    in_sb            = '0;
+    in_x             = '0;
+    in_y             = '0;
+    rst_n            = 1'b0;
+    freq_request     = freq_at;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    for (int b = 0; b < beats; b++) begin
+      load_beat(b);
+      if (b == rst_at) rst_n = 1'b0;
+      if (b == rst_at + rst_len) begin
+        rst_n        = 1'b1;
+        ctrl.loop_en = 1'b0;
+        freq_request = b + freq_at;
+      end
+      if (b == freq_request) acquire();
+      else @(negedge clk);
+      if (status.freq_done) ctrl.loop_en = 1'b1;
+    end
+    in_sb = '0;
+    repeat (80) @(negedge clk);
+
+    checks++;
+    if (freq_done_seen != (rst_at >= 0 ? 2 : 1)) begin
+      errors++;
+      $error("frequency preload done %0d times", freq_done_seen);
+    end
+    checks++;
+    if (!status.locked && !$test$plusargs("nolock")) begin
+      errors++;
+      $error("not locked at the end");
+    end
+    $fclose(dump_fd);
+    $display("locked for %0d cycles, final delta %0d", locked_cycles, status.delta);
+    if (errors == 0 && checks > 0) $display("TEST PASSED: %0d checks", checks);
+    else $fatal(1, "TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,100 @@
+# =============================================================================
+# tr_signal.py : timing-recovery stimulus and reference models
+# =============================================================================
+
+import numpy as np
+
+BAUD = 42.67e9
+T_PS = 1e12 / BAUD
+ROLLOFF = 0.2
+SPAN = 24
+
+
+# -----------------------------------------------------------------------------
+# Pulse and symbols
+# -----------------------------------------------------------------------------
+def rrc(t, beta=ROLLOFF):
+    """Unit-energy root-raised-cosine pulse, t in symbols."""
+    t = np.asarray(t, dtype=float)
+    out = np.empty_like(t)
+    near0 = np.abs(t) < 1e-9
+    edge = np.abs(np.abs(4 * beta * t) - 1) < 1e-9
+    rest = ~(near0 | edge)
+    out[near0] = 1 - beta + 4 * beta / np.pi
+    out[edge] = beta / np.sqrt(2) * ((1 + 2 / np.pi) * np.sin(np.pi / (4 * beta))
+                                     + (1 - 2 / np.pi) * np.cos(np.pi / (4 * beta)))
+    tr = t[rest]
+    out[rest] = (np.sin(np.pi * tr * (1 - beta)) + 4 * beta * tr * np.cos(np.pi * tr * (1 + beta))) \
+        / (np.pi * tr * (1 - (4 * beta * tr) ** 2))
+    return out
+
+
+def symbols(rng, count, ring_ratio=2.0):
+    """Ring 8QAM, unit mean power."""
+    m = rng.integers(0, 8, count)
+    radius = np.where(m % 2 == 0, ring_ratio, 1.0)
+    radius = radius / np.sqrt(np.mean(np.array([ring_ratio, 1.0]) ** 2))
+    return radius * np.exp(1j * np.pi / 4 * m)
+
+
+# -----------------------------------------------------------------------------
+# Channel: Jones matrix with DGD between principal states
+# -----------------------------------------------------------------------------
+def unitary(theta, phi=0.0):
+    """Rotation by theta with phase phi between the axes."""
+    return np.array([[np.cos(theta), -np.sin(theta) * np.exp(-1j * phi)],
+                     [np.sin(theta) * np.exp(1j * phi), np.cos(theta)]])
+
+
+class Channel:
+    """Two transmitted polarizations through V^H, DGD and U."""
+
+    def __init__(self, sx, sy, dgd_ps=0.0, psp_deg=0.0, out_deg=0.0, phi=0.0):
+        self.src = np.vstack([sx, sy])
+        self.v = unitary(np.deg2rad(psp_deg), phi)
+        self.u = unitary(np.deg2rad(out_deg), -phi)
+        self.half = dgd_ps / T_PS / 2
+        self.z = self.v.conj().T @ self.src
+
+    def _pulse_sum(self, comp, t):
+        k0 = np.floor(t).astype(int)
+        acc = np.zeros(t.shape, dtype=complex)
+        for d in range(-SPAN, SPAN + 1):
+            k = k0 + d
+            ok = (k >= 0) & (k < comp.size)
+            acc[ok] += comp[k[ok]] * rrc(t[ok] - k[ok])
+        return acc
+
+    def sample(self, t):
+        """Received X and Y at times t (in symbols)."""
+        z0 = self._pulse_sum(self.z[0], t - self.half)
+        z1 = self._pulse_sum(self.z[1], t + self.half)
+        out = self.u @ np.vstack([z0, z1])
+        return out[0], out[1]
+
+
+# -----------------------------------------------------------------------------
+# Polarization-diverse detector (reference, floating point)
+# -----------------------------------------------------------------------------
+def tone_matrix(rx, ry, parity0, gain):
+    """Clock-tone matrix of one run of samples, parity0 the running parity of rx[0].
+
+    Terms are centred on samples 1 .. n-2 of the run.
+    """
+    r = np.vstack([rx, ry])
+    n = r.shape[1]
+    idx = np.arange(1, n - 1)
+    sign = np.where((idx + parity0) % 2 == 0, 1.0, -1.0)
+    cen = r[:, 1:-1]
+    dif = r[:, :-2] - r[:, 2:]
+    m = np.zeros((2, 2), dtype=complex)
+    for a in range(2):
+        for b in range(2):
+            inph = np.sum(sign * cen[a] * np.conj(cen[b]))
+            quad = np.sum(sign * 0.5 * (dif[a] * np.conj(cen[b]) + cen[a] * np.conj(dif[b])))
+            m[a, b] = inph + 1j * gain * quad
+    return m
+
+
+def det2(m):
+    return m[0, 0] * m[1, 1] - m[0, 1] * m[1, 0]
