@@ -1,0 +1,188 @@
+================
+11. Frame sync
+================
+
+Frame sync finds the superframe in each output of the carrier-phase estimator,
+undoes a polarization swap, a per-output quadrant rotation and a relative
+delay of up to 4 symbols between the outputs, and labels every slot as header,
+pilot or data with the reference QPSK index of headers and pilots. It checks
+every pilot against its reference and repairs quadrant slips from the pilot
+where they first show. It runs on every beat and never stalls.
+
+11.1 Ports
+==========
+
+The table lists the ports of ``gsv_fs``. Widths use SLOTS = P + 1 and
+COUNT_W = clog2(P + 2).
+
+==============  ======  ======================  ==============================================
+Port            Dir     Width                   Meaning
+==============  ======  ======================  ==============================================
+i_clk           in      1                       clock
+i_rst_n         in      1                       datapath reset, synchronous, active low
+i_sb            in      sb_t                    sideband
+i_count         in      COUNT_W                 valid slots
+i_x, i_y        in      SLOTS x sym_t           carrier-recovered symbols of the two outputs
+i_step_x/y      in      SLOTS x 2               quadrant step flags of the estimator
+i_bank          in      param_bank_t            pilot_n and frame_k of bank[set]
+i_ctrl          in      fs_ctrl_t               en, hdr_thresh, miss_max, repair_en
+o_status        out     fs_status_t             lock state, applied quadrants, event pulses
+o_sb, o_count   out                             sideband and count, delayed
+o_x, o_y        out     SLOTS x sym_t           aligned, unswapped, derotated symbols
+o_kind          out     SLOTS x slot_kind_e     slot label
+o_ref_x/y       out     SLOTS x 2               reference QPSK index of header and pilot slots
+o_sf_last       out     SLOTS                   last data symbol of a superframe
+==============  ======  ======================  ==============================================
+
+11.2 Latency and delay lines
+============================
+
+Every output follows its input by a fixed number of cycles, given in the
+table below with the delay lines that hold the stream meanwhile. The stream
+is held for one pilot interval beyond the pilot checks, so that a repair
+decided at a pilot can still reach the symbols of the interval before it.
+The hold covers the longest gap from a pilot to the beat that carries the
+next one, which is 256 + 64 symbols across a header, plus one beat.
+
+=======================  ================  =================
+Quantity                 P = 16            P = 128
+=======================  ================  =================
+Output latency           37 cycles         18 cycles
+Pilot check to output    25 cycles         6 cycles
+Symbol line              64 x 816 bits     32 x 6,192 bits
+Decision and flag line   16 x 136 bits     16 x 1,032 bits
+Label line               32 x 157 bits     8 x 1,316 bits
+Pilot error queue        32 x 8 bits       32 x 8 bits
+=======================  ================  =================
+
+The lines are 1R1W RAMs behind the project wrapper, which keeps those of
+4,096 bits or less in flops. They are written and read on every cycle, valid
+or not, at a fixed distance. Outputs are held invalid until the lines have
+filled once after reset. The symbol line takes the raw input, and the
+alignment, swap and rotation are applied after it.
+
+11.3 Header search
+==================
+
+Each symbol gets a hard QPSK decision d (0 when |re| >= |im| and re >= 0,
+2 when |re| >= |im| and re < 0, otherwise 1 or 3 by the sign of im). For every
+slot e of every beat, and for each output and each header h, the correlator
+forms C = sum over k = 0 to 63 of i^(d[n - 63 + k] - h[k]), where n is the
+symbol in slot e and earlier symbols come from the previous beats. C is a sum
+of unit steps on the axes, so a header rotated by q gives C = 64 i^q. A slot
+has a peak when max(|Re C|, |Im C|) > hdr_thresh. The quadrant of the peak is
+0, 1, 2 or 3 when Re C > 0, Im C > 0, Re C < 0 or Im C < 0 dominates. A
+threshold near 40 suits SNRs from about 8 dB up.
+
+11.4 Lock
+=========
+
+Lock needs two headers one superframe (64 + K N symbols) apart on both
+outputs. In search, the newest peak of each output is kept with its symbol
+index and header. When the two outputs hold peaks of different headers no
+more than 4 symbols apart, frame sync expects both again one superframe
+later. When both are found there, with the same headers, lock is taken on
+the beat that holds the later of the two header ends. If either expected
+position passes without its peak, the search restarts.
+
+At lock, the output whose header ended later is the timing reference, and the
+other output is delayed by the difference (0 to 4 symbols). The output that
+carried the Y header is sent on o_y and the other on o_x (status swap). Each
+output is rotated by i^-q with its own peak quadrant q, with -2048
+saturating to 2047. Labels start at the first header symbol inside the lock
+beat.
+
+The superframe position, pilot phase and pilot index of each beat are kept
+in a loop that closes in one cycle. The next values for each of the three
+beat lengths and each number of pilots crossed are formed as one add of the
+current value and a registered constant, in parallel with the compares that
+choose among them, so the loop holds one narrow add and a select.
+
+11.5 Labels and references
+==========================
+
+Superframe position 0 is the first header symbol. Positions 0 to 63 are
+header slots, with o_ref_x and o_ref_y set to the X and Y header symbol of
+that position. In the rest, position 64 + j N is pilot j, whose references
+are the X and Y pilot sequences at j, and every other slot is data with a
+zero reference. o_sf_last marks position 64 + K N - 1. Slots at or above
+o_count, and every slot while unlocked, are KIND_NONE.
+
+11.6 Pilot checks and slip repair
+=================================
+
+Each output has an applied quadrant A, the rotation removed from its
+symbols. It is loaded from the header peak at lock. At every pilot j the
+quadrant error e_j = d - p_j (mod 4) is formed from the hard decision d of
+the aligned, unswapped symbol before rotation and the reference index p_j.
+The rule is applied per output, pilot by pilot in stream order:
+
+* when e_j = e_(j+1) and e_j differs from A, A becomes e_j from pilot j on,
+  and status slip pulses,
+* otherwise A is kept.
+
+One wrong pilot therefore never changes A. A slip between pilots j - 1 and j
+corrupts the symbols from the slip up to pilot j, which is less than one
+pilot interval, and a slip exactly at pilot j corrupts nothing. The pair
+across a header (pilot K - 1 and pilot 0 of the next superframe) is checked
+like any other. With repair_en low the rule is evaluated and counted, but A
+is not changed by pilots.
+
+While locked, a header found at its expected end reloads A of each output
+whose peak was found from that peak, from the first slot of the beat that
+holds the header end. A reload that changes A also pulses slip. A slip
+repaired at the pilots is already in A when the next header confirms it, so
+every slip gives exactly one pulse.
+
+The step flags of the estimator are monitored and never steer the repair.
+A flag of 1 or 3 marks a quadrant step of the estimator at that slot, which
+turns the symbols after it by -1 or +1 quarter. The flags of each output are
+summed between successive pilots and compared at the second pilot with the
+change of A made there. A nonzero sum that the change does not cancel is
+counted as an unmatched step.
+
+11.7 Tracking and loss
+======================
+
+While locked, the peak of the reference output is checked at the expected
+end of every header. A found header clears the miss count and pulses
+hdr_found. A header whose peak is missing adds one to the miss count. When
+the count reaches miss_max (0 counts as 1), lock is dropped, hdr_lost pulses
+and the search restarts on the next beat. Clearing i_ctrl.en drops lock at
+once without a pulse.
+
+The table lists the status fields.
+
+============  ==================================================================
+Field         Meaning
+============  ==================================================================
+locked        labels are being sent
+swap          o_x carries the input of i_y
+quadrant_x    applied quadrant of the symbols sent on o_x
+quadrant_y    applied quadrant of the symbols sent on o_y
+hdr_found     pulse, a header found at lock or while locked
+slip          pulse, the applied quadrant changed at a pilot pair or a header
+hdr_lost      pulse, lock dropped after missed headers
+============  ==================================================================
+
+Three counters are kept inside the unit and are not yet in the status
+record. The table lists them.
+
+==================  ==================================================================
+Counter             Meaning
+==================  ==================================================================
+step_count_r        step flags seen on labelled slots, both outputs
+unmatched_count_r   pilot intervals whose net flagged step no change of A cancelled
+pair_error_count_r  pilot pairs that called for a change, whether repair_en is set
+==================  ==================================================================
+
+11.8 Limits of this build
+=========================
+
+A beat with valid low between two pilots does not advance the stream but
+uses up the hold, so a slip just before it can be repaired one pilot late.
+A new quadrant found at a header applies from the beat that holds the header
+end, so header symbols in earlier beats keep the old rotation. A change of
+pilot_n or frame_k takes effect a few beats late and is meant to come with a
+new lock. A flagged step inside a header is accounted at pilot 0 and is
+counted as unmatched when the header reload repaired it.

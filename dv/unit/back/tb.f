@@ -1,0 +1,3 @@
+tb_demap.sv
+tb_out.sv
+tb_fs.sv

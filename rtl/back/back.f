@@ -1,0 +1,16 @@
+gsv_back_pkg.sv
+gsv_fs_tables_pkg.sv
+gsv_fs_corr.sv
+gsv_fs_pos.sv
+gsv_fs_pilot.sv
+gsv_fs_repair.sv
+gsv_fs.sv
+gsv_demap_slice.sv
+gsv_demap.sv
+gsv_out_pack.sv
+gsv_out_fifo.sv
+gsv_out.sv
+gsv_mon_recip.sv
+gsv_mon_pilot.sv
+gsv_mon_snap.sv
+gsv_mon.sv
