@@ -1,0 +1,467 @@
+==============================
+9. MIMO filter and adaptation
+==============================
+
+The MIMO filter (``gsv_mimo``) is a 2x2 butterfly of complex T/2-spaced FIR
+filters that turns the two received polarizations into two separated symbol
+streams at one sample per symbol. It computes every valid slot of every beat,
+so it needs no clock enable and never stalls. The equalizer adaptation
+(``gsv_adapt``) sits beside it. It picks a few error slots per beat, keeps the
+MIMO input windows of those slots in a delay line, forms CMA, RDE or DD
+errors, accumulates the gradient of all four filters over a block of beats and
+writes a new tap set that the filter takes on a beat boundary. Between
+updates it keeps the taps centred in the window and rebuilds the Y output
+when both outputs lock to one polarization.
+
+9.1 Filter ports
+================
+
+The table lists the filter ports. Widths use SLOTS = P + 1 and
+COUNT_W = clog2(P + 2).
+
+=============  ===  ========================  ================================================
+Port           Dir  Width                     Meaning
+=============  ===  ========================  ================================================
+i_clk          in   1                         clock
+i_rst_n        in   1                         datapath reset, synchronous, active low
+i_sb           in   sb_t                      sideband of the input beat
+i_count        in   COUNT_W                   valid slots of the input beat
+i_x, i_y       in   SLOTS x 2 x smp_t         two T/2 samples per slot, 10-bit signed I and Q
+i_seq          in   SEQ_W                     beat sequence tag from the adaptation
+i_err          in   SLOTS                     error-slot marks from the adaptation
+i_bank         in   param_bank_t              parameter banks, num_taps read at bank[i_sb.set]
+i_taps         in   tap_set_t                 tap set to load
+i_tap_load     in   1                         load i_taps and i_offset (section 9.6)
+i_offset       in   OFFSET_W                  window offset c in symbols, signed
+o_sb           out  sb_t                      sideband, delayed
+o_count        out  COUNT_W                   valid slots, delayed
+o_x, o_y       out  SLOTS x sym_t             filter outputs, 12-bit signed I and Q
+o_seq          out  SEQ_W                     sequence tag, delayed
+o_err          out  SLOTS                     error-slot marks, delayed
+=============  ===  ========================  ================================================
+
+Every output is the input delayed by exactly 12 cycles (LATENCY in the
+module), and o_sb, o_count, o_seq and o_err are the inputs of the same beat
+unchanged.
+
+9.2 Sample numbering
+====================
+
+Only valid beats (i_sb.valid high) carry symbols. The symbols of valid beats
+are numbered n = 0, 1, 2, ... in stream order over slots 0 to count - 1, and
+slot 0 of a beat follows slot count - 1 of the previous valid beat. Slot s of
+a beat carries the two T/2 samples of its symbol. Sample index 0 of the slot
+is the earlier one in time:
+
+.. code-block:: text
+
+   x[2n]     = i_x[s][0]         y[2n]     = i_y[s][0]
+   x[2n + 1] = i_x[s][1]         y[2n + 1] = i_y[s][1]
+
+Samples before the first valid beat after reset are zero. A beat with
+i_sb.valid low adds no samples and leaves the history as it was, although its
+outputs are still computed. Outputs of slots at or above count are don't-care.
+
+9.3 Filter definition
+=====================
+
+Tap i (i = 0 to 30) of each filter multiplies the sample 2n - 7 + 2c - i, so
+tap 0 takes the newest sample and tap 30 the oldest. For the symbol n in
+slot s of a beat, with c the window offset in force for that beat:
+
+.. code-block:: text
+
+   m      = 2n - 7 + 2c
+   accx   = sum over i of  hxx[i] * x[m - i]  +  hxy[i] * y[m - i]
+   accy   = sum over i of  hyx[i] * x[m - i]  +  hyy[i] * y[m - i]
+
+The filters are held in tap_set_t in the order FILT_XX, FILT_XY, FILT_YX,
+FILT_YY, and row f holds tap i at index i. At c = 0 the centre tap (i = 15)
+takes sample 2n - 22, which is sample 0 of symbol n - 11, so the filter
+delays the stream by 11 symbols and a centre spike passes sample 0 of each
+slot. The newest sample used is 2n + 1 at c = +4, and the oldest 2n - 45 at
+c = -4, which is sample 1 of symbol n - 23. The filter therefore keeps 23
+symbols of history, which covers the 31 taps and the 8 symbols of offset
+slack.
+
+9.4 Fixed-point arithmetic
+==========================
+
+Every product and sum is exact. The table gives the formats.
+
+=========================  ===========================  ======================================
+Quantity                   Format                       Note
+=========================  ===========================  ======================================
+sample x, y                10-bit signed I and Q        integer LSB
+tap h                      14-bit signed I and Q        12 fraction bits, 4096 is unity
+product h x                25-bit signed I and Q        complex product, exact
+accumulator                32-bit signed I and Q        62 products, cannot overflow
+output                     12-bit signed I and Q        rounded and saturated
+=========================  ===========================  ======================================
+
+Each complex product is formed as
+
+.. code-block:: text
+
+   re = h.re * s.re - h.im * s.im
+   im = h.re * s.im + h.im * s.re
+
+and the 62 products of an output are added in full precision. The output is
+rounded half up and saturated on each of I and Q separately:
+
+.. code-block:: text
+
+   v   = (acc + 512) >> 10           arithmetic shift (floor division by 1024)
+   out = min(max(v, -2048), 2047)
+
+A unit centre spike therefore gives a gain of 4 from the 10-bit input to the
+12-bit output.
+
+9.5 Tap count
+=============
+
+The tap count L is bank[set].num_taps of the beat (i_bank[i_sb.set]) and
+takes the odd values 7 to 31. Taps with ``|i - 15| > (L - 1) / 2`` are treated
+as zero for that beat, whatever i_taps held, so the active taps stay centred
+on tap 15. Values outside the range are not supported (an assertion flags
+them), and an even value behaves like the next higher odd value.
+
+9.6 Tap loads and the window offset
+===================================
+
+The filter holds one active tap set and one window offset. When i_tap_load is
+high in the cycle of input beat t, i_taps and i_offset are captured, and they
+apply to beat t and every later beat. Beat t - 1 and earlier beats are
+computed entirely with the previous set, so no beat mixes two tap sets, and
+loads in consecutive cycles are allowed. A load in the cycle of an invalid
+beat works in the same way. i_offset must lie in -4 to +4.
+
+After reset the active set is the centre spike (hxx[15] = hyy[15] = 4096,
+every other tap zero) and the offset is zero, which is also the reset state
+of the adaptation.
+
+9.7 Filter pipeline
+===================
+
+The table lists the pipeline stages. The offset is applied once per beat
+to the whole window rather than per slot, so each slot reads fixed positions
+of the shifted window.
+
+=======  ===================================================================
+Cycle    Stage
+=======  ===================================================================
+1        slot window, history update, tap capture on load
+2        window shifted by the offset, taps masked by the tap count
+3        real products, four per complex product
+4        complex products
+5 - 10   adder tree over the 62 products of each output
+11       rounding
+12       saturation, outputs registered
+=======  ===================================================================
+
+The sideband registers are reset, so a reset in cycle r drops the beats that
+entered in cycles r - 11 to r. The data registers are not reset.
+
+9.8 Adaptation ports
+====================
+
+The table lists the adaptation ports. ERR_SLOTS = P / 16, and at least 1.
+
+================  ===  ===================  ==================================================
+Port              Dir  Width                Meaning
+================  ===  ===================  ==================================================
+i_clk             in   1                    clock
+i_rst_n           in   1                    datapath reset, synchronous, active low
+i_in_sb           in   sb_t                 sideband of the filter input beat
+i_in_count        in   COUNT_W              valid slots of the filter input beat
+i_in_x            in   SLOTS x 2 x smp_t    filter input samples, X
+i_in_y            in   SLOTS x 2 x smp_t    filter input samples, Y
+o_in_seq          out  SEQ_W                sequence tag of the filter input beat
+o_in_err          out  SLOTS                error slots of the filter input beat
+i_out_sb          in   sb_t                 sideband of the filter output beat
+i_out_count       in   COUNT_W              valid slots of the filter output beat
+i_out_x           in   SLOTS x sym_t        filter outputs, X
+i_out_y           in   SLOTS x sym_t        filter outputs, Y
+i_out_seq         in   SEQ_W                sequence tag of the filter output beat
+i_out_err         in   SLOTS                error slots of the filter output beat
+i_dd_valid        in   ERR_SLOTS            DD error j present
+i_dd_seq          in   SEQ_W                tag of the beat the DD errors belong to
+i_dd_slot         in   ERR_SLOTS x COUNT_W  slot of DD error j
+i_dd_err_x        in   ERR_SLOTS x sym_t    DD error d - z of X, in the filter output frame
+i_dd_err_y        in   ERR_SLOTS x sym_t    DD error d - z of Y, in the filter output frame
+i_radius_in       in   12                   tracked inner radius
+i_radius_out      in   12                   tracked outer radius
+i_thresh          in   12                   ring threshold
+i_bank            in   param_bank_t         parameter banks, num_taps
+i_ctrl            in   adapt_ctrl_t         mode and controls (section 9.14)
+o_status          out  adapt_status_t       status (section 9.14)
+o_taps            out  tap_set_t            tap set, to the filter's i_taps
+o_tap_load        out  1                    load pulse, to the filter's i_tap_load
+o_offset          out  OFFSET_W             window offset, to the filter's i_offset
+================  ===  ===================  ==================================================
+
+o_in_seq and o_in_err belong to the beat on i_in_* in the same cycle and are
+wired to the filter's i_seq and i_err. o_offset changes only in a cycle in
+which o_tap_load is high, so it is always the offset the filter applies to
+the beat on i_in_*.
+
+9.9 Error slots
+===============
+
+Slot j x 16 + r is error slot j (j = 0 to ERR_SLOTS - 1) of a valid beat,
+where r counts 0 to 15 and steps by one after every valid beat. Both
+polarizations use the same error slots. A slot at or above count is not an
+error slot, so the last error slot is dropped in a beat of P - 1 symbols when
+r = 15. Invalid beats have no error slots. The sequence tag o_in_seq counts
+valid beats modulo 256. Both counters start at zero after reset.
+
+9.10 Delay line and error alignment
+===================================
+
+For each valid beat the adaptation forms the window of every error slot from
+its own copy of the slot window, with the offset in force for that beat, and
+writes it two cycles later to row seq mod 128 of a 1R1W RAM of 128 rows. The
+window of the symbol n holds the 16 symbols n - 19 + c to n - 4 + c of both
+polarizations, which contain the 31 samples that its taps used. The row also
+holds the sequence tag, the offset, and the slot and a valid bit for each
+error slot. The row is 1,298 bits wide at P = 16 and 10,324 bits at P = 128.
+
+A CMA or RDE error is formed from the filter output at the error slot and is
+ready 7 cycles after the beat leaves the filter. A DD error comes from the
+carrier-phase estimator on i_dd_* with i_dd_seq, the tag of the beat it
+belongs to, and i_dd_valid high for one cycle. DD error j belongs to error
+slot j of its beat. The row is read in the cycle the error is ready, with the
+tag as the address, and the error and the row meet one cycle later.
+
+The stored tag must equal the error's tag, which an assertion checks, and
+for DD the stored slot must equal i_dd_slot. A row whose tag differs is not
+used. A row written under another offset than the one now in force is not
+used either, because its taps were aligned differently.
+
+A row is rewritten when the beat 128 valid beats later enters the filter.
+With every beat valid, a DD error must therefore be presented at most 118
+cycles after its beat left the filter. Invalid beats add to this margin. The
+carrier-phase estimator returns DD errors about 75 beats after the filter
+output at P = 128.
+
+9.11 Errors
+===========
+
+The error of each polarization is formed from the filter output y of that
+polarization at the error slot. The table gives the three forms, with
+``|y|^2`` = y.re^2 + y.im^2 in LSB^2 of the 12-bit output.
+
+======  ==========================  =============================================================
+Mode    Error                       R
+======  ==========================  =============================================================
+CMA     e = y (R^2 - ``|y|^2``)     1024
+RDE     e = y (R^2 - ``|y|^2``)     i_radius_out if ``|y|^2`` > i_thresh^2, else i_radius_in
+DD      e = 8 d                     d = i_dd_err, the decision error d - z
+======  ==========================  =============================================================
+
+For CMA and RDE the radius difference is scaled to 16 bits before the
+product and the product is scaled back to 16 bits:
+
+.. code-block:: text
+
+   q = sat16((R^2 - |y|^2) >> 10)
+   e = sat16((y * q) >> 8)            on I and Q
+
+The DD error is scaled by 8 to keep resolution in the 16-bit error once the
+loop has converged. The DD loop also contains the latency of the
+carrier-phase estimator, so it needs a smaller step than CMA (section 9.16).
+
+9.12 Gradient and update
+========================
+
+For every error slot the gradient of each filter ab (output a, input b) at
+tap i is e_a conj(b[m - i]), with b[m - i] the sample that tap i used for
+that symbol. Products are exact (27 bits), the error slots of one beat are
+added, and the sum is accumulated in 32-bit accumulators that saturate. A
+block ends with the acc_beats-th accumulated beat, and an acc_beats value of
+zero is taken as one. The update then takes 16 cycles, during which arriving
+errors are not used, and the next block begins with the first error after the
+load. The taps update as
+
+.. code-block:: text
+
+   k     = 8 + step_shift
+   delta = (G + 2^(k-1)) >> k
+   h     = sat14(h + sat16(delta))
+
+and taps outside the tap count of section 9.5 (bank[set] of the beat on
+i_in_* at the block end) are set to zero.
+
+9.13 Centering and singularity
+==============================
+
+At every block end the energy profile of the current taps is checked before
+the update is applied. With E_i = (sum over the four filters of
+``|h_ab[i]|^2``) >> 12, the centroid test is done without a divide:
+
+.. code-block:: text
+
+   M = sum over i of (i - 15) E_i       T = sum over i of E_i
+   late  : M >  2 T          early : M < -2 T
+
+If the taps are late (energy on old samples), every tap moves two positions
+towards tap 0 and c decreases by one. If they are early, every tap moves two
+positions towards tap 30 and c increases by one. The two taps shifted in are
+zero, and the filter output is unchanged apart from the taps shifted out. The
+gradient of that block is discarded. A move that would take c past plus or
+minus 4 is not made, and center_limit is set while c sits at either limit.
+
+The singularity test uses the DC response of the current taps. With
+S_ab = (sum over i of h_ab[i]) >> 3,
+
+.. code-block:: text
+
+   det = S_xx S_yy - S_xy S_yx
+   D   = (sat16(det.re >> 4)^2 + sat16(det.im >> 4)^2) >> 4
+   Q   = min(T, 65535)^2
+   singular : D < Q >> sing_shift
+
+so the test is about ``|det|^2`` < 2^-sing_shift (sum ``|h|^2``)^2. A unit centre
+spike has a ratio of 1/4. When singular, the update is applied and the Y
+taps are then rebuilt from the X taps, and sing_event pulses:
+
+.. code-block:: text
+
+   hyy[i] =  conj(hxx[30 - i])
+   hyx[i] = -conj(hxy[30 - i])
+
+The test is then skipped for the next 16 updates. Without this pause a CMA
+transient whose X taps have a low DC gain would rebuild the Y taps at every
+block and keep them from converging. Centering takes priority over the
+singularity test at the same block end.
+
+Note that the filter has no tap leakage. The part of the initial centre spike
+outside the signal band is driven only by noise and decays slowly, so it can
+hold the centroid near the old centre for a long time after the in-band
+energy has moved.
+
+9.14 Control and status
+=======================
+
+The table lists the fields of i_ctrl. Each field is read in the cycle it
+acts in.
+
+============  ======  ===========================================================
+Field         Width   Meaning
+============  ======  ===========================================================
+mode          2       ADAPT_OFF, ADAPT_CMA, ADAPT_RDE or ADAPT_DD
+hold          1       taps frozen and gradient discarded
+step_shift    4       update step 2^-(8 + step_shift)
+acc_beats     8       error beats per update
+center_en     1       centering enabled
+sing_en       1       singularity test enabled
+sing_shift    4       singularity threshold 2^-sing_shift
+reinit        1       pulse, load the centre spike with c = 0
+============  ======  ===========================================================
+
+With mode ADAPT_OFF or hold high, no update is made and the gradient is
+cleared. A reinit pulse loads the centre spike and c = 0 in any mode, clears
+the gradient and ends an update in progress. The table lists the status
+fields.
+
+============  ======  ===========================================================
+Field         Width   Meaning
+============  ======  ===========================================================
+update        1       pulse with every load from an update
+offset        4       window offset c in force
+center_limit  1       c is at plus or minus 4
+sing_event    1       pulse, Y taps rebuilt
+error_power   16      smoothed error power, taken at the last update
+============  ======  ===========================================================
+
+The error power is formed from error slot 0 of every used beat as
+p = min((``|e_x|^2`` + ``|e_y|^2``) >> 16, 65535) and smoothed as
+ema = ema + (p - ema) / 16 (arithmetic shift by 4).
+
+9.15 Modules and assertions
+===========================
+
+The table lists the modules behind the two units.
+
+=====================  =============================================================
+Module                 Contents
+=====================  =============================================================
+gsv_mimo               slot window, tap capture, offset shift, tap count mask
+gsv_mimo_slice         products, adder trees, rounding and saturation of one slot
+gsv_adapt              error slots, windows, delay line, error choice, error power
+gsv_adapt_error        CMA and RDE errors
+gsv_adapt_grad         gradient products and block accumulators
+gsv_adapt_update       block control, tap update, centering and rebuild choice
+gsv_adapt_center       energy profile and centroid test
+gsv_adapt_sing         DC determinant test
+=====================  =============================================================
+
+The table lists the concurrent assertions at the end of the modules.
+
+=======================  ================  ====================================================
+Assertion                Module            Check
+=======================  ================  ====================================================
+a_offset_range           gsv_mimo          a loaded offset lies in -4 to +4
+a_count_range            gsv_mimo          a valid beat has P - 1, P or P + 1 symbols
+a_num_taps               gsv_mimo          the tap count of a valid beat is odd and at least 7
+a_err_below_count        gsv_mimo          no error mark at or above count at the input
+a_sb_known               gsv_mimo          the output sideband is never unknown
+a_out_err_below_count    gsv_mimo          no error mark at or above count at the output
+a_sum_range              gsv_mimo_slice    the rounded sum stays within 21 bits
+a_row_tag                gsv_adapt         the delay-line row belongs to the error's beat
+a_dd_slot                gsv_adapt         a DD error sits on a stored error slot
+a_err_count              gsv_adapt         at most ERR_SLOTS marks, all below count
+a_out_err_count          gsv_adapt         no returned error mark at or above count
+a_one_slot_each          gsv_adapt_error   at most ERR_SLOTS error marks per beat
+a_clear                  gsv_adapt_grad    a clear empties the accumulators
+a_beat_enabled           gsv_adapt_grad    a beat is counted only while enabled
+a_one_direction          gsv_adapt_center  never late and early at once, energy not negative
+a_energy_positive        gsv_adapt_sing    the energy input is not negative
+a_load_source            gsv_adapt_update  a load comes only from reinit or an update
+a_offset_range           gsv_adapt_update  the offset stays in -4 to +4
+=======================  ================  ====================================================
+
+9.16 Verification
+=================
+
+The filter is checked bit-exactly against a NumPy model written from sections
+9.2 to 9.7. The adaptation is closed around the filter on a NumPy channel
+(random unitary rotations, DGD and noise over a raised-cosine pulse with
+roll-off 0.2) at P = 16, and the outputs are judged by the normalized
+dispersion var(``|y|^2``) / mean(``|y|^2``)^2 (for RDE, of ``|y|^2`` about the nearer
+ring) and by their best correlation with the two sources. DD errors are
+formed in the testbench from hard QPSK decisions and returned after a fixed
+latency. Every run starts with input RMS 150 (75 for centering), acc_beats
+of 8 and the assertions on. In every run the testbench also compares each
+delay-line row, as it is written, with the samples the filter multiplies for
+that slot. The table lists the cases.
+
+=============  ==================================================================================
+Test           Case and pass condition
+=============  ==================================================================================
+filter         random data, taps and offsets, every tap count, mixed counts with 15/17 runs,
+               loads mid-stream and back to back, reset mid-traffic, bit-exact at P = 16
+               (700 and 1,000 cycles, one from a random start state) and at P = 128 (200 cycles)
+cma            QPSK, random unitaries, DGD 0.3 T, 25 dB, step_shift 6, dispersion below 0.03,
+               each output above 0.9 on its own source and below 0.3 on the other
+reset          as cma with a reset at cycle 3000, hold from 5000 to 5600 (no update may
+               appear) and a reinit at 7000, converged at the end
+rde            ring 8QAM (ratio 2), CMA to cycle 4000 and then RDE, ring dispersion below 0.03
+dd             QPSK, 20 degree rotation, DGD 0.2 T, step_shift 8, DD latency 100 cycles,
+               dispersion below 0.06 and separated
+sing           as dd, with the Y error taken from the X decisions until cycle 2500, so both
+               outputs lock to X, then normal DD. At least one rebuild, separated at the end
+center         data-aided errors 3.5 symbols late, final offset -2 or -3, converged
+center limit   data-aided errors 5.5 symbols late, c walks to -4 and stops there with
+               center_limit set, converged
+cma, P = 128   as cma over 800 cycles with step_shift 8
+dd, P = 128    as dd over 600 cycles with step_shift 10 and DD latency 90 cycles
+tag overrun    DD latency 125 cycles, a_row_tag must fire
+=============  ==================================================================================
+
+With CMA at step_shift 5 one of the channels diverged while another converged,
+so step_shift 6 is the smallest value that has been seen to work at P = 16 and
+this input level. At P = 128 each beat brings eight error slots instead of one,
+and CMA at step_shift 9 had not converged after 800 cycles while step_shift 8
+had, so the step must be chosen for the build. The cma, reset, rde, dd and center cases also fail on any singularity
+event, and none occurred.

@@ -1,0 +1,143 @@
+# =============================================================================
+# check_adapt.py : convergence and separation of the adapted MIMO outputs
+# =============================================================================
+
+import argparse
+import sys
+from pathlib import Path
+
+import numpy as np
+
+WINDOW = 4000
+
+
+def dispersion(z):
+    """Normalized constant-modulus dispersion, var(|z|^2) / mean(|z|^2)^2."""
+    power = np.abs(z) ** 2
+    return np.var(power) / np.mean(power) ** 2
+
+
+def ring_dispersion(z, inner, outer):
+    """Dispersion of |z|^2 about the nearer ring, over the mean power squared."""
+    power = np.abs(z) ** 2
+    target = np.where(np.abs(z) > (inner + outer) / 2, outer**2, inner**2)
+    return np.mean((power - target) ** 2) / np.mean(power) ** 2
+
+
+def best_correlation(out, ref):
+    """Largest normalized |correlation| of out against ref over every lag."""
+    size = 1 << int(np.ceil(np.log2(len(ref) + len(out))))
+    spectrum = np.fft.fft(ref, size) * np.conj(np.fft.fft(out, size))
+    corr = np.abs(np.fft.ifft(spectrum))
+    norm = np.sqrt(np.sum(np.abs(out) ** 2) * np.mean(np.abs(ref) ** 2) * len(out))
+    return np.max(corr) / norm, int(np.argmax(corr))
+
+
+def load(path):
+    data = np.loadtxt(path, dtype=np.int64, ndmin=2)
+    return np.stack([data[:, 0] + 1j * data[:, 1], data[:, 2] + 1j * data[:, 3]])
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--dir", required=True)
+    parser.add_argument("--max-dispersion", type=float, default=0.1)
+    parser.add_argument("--min-match", type=float, default=0.9)
+    parser.add_argument("--max-cross", type=float, default=0.3)
+    parser.add_argument("--power-drop", type=float, default=4.0,
+                        help="first over last reported error power, at least")
+    parser.add_argument("--sing-events", type=int, default=0, help="at least this many")
+    parser.add_argument("--no-sing", action="store_true", help="fail on any singularity event")
+    parser.add_argument("--collapse", action="store_true",
+                        help="some window must show both outputs on one source")
+    parser.add_argument("--rings", type=float, nargs=2, default=None,
+                        help="inner and outer radius: judge the ring dispersion instead")
+    parser.add_argument("--limit", action="store_true", help="center_limit must end set")
+    parser.add_argument("--offset", type=int, nargs=2, default=None,
+                        help="lowest and highest accepted final window offset")
+    args = parser.parse_args()
+
+    folder = Path(args.dir)
+    out = load(folder / "adapt_out.txt")
+    tx = np.load(folder / "tx.npy")
+    log = [line.split() for line in (folder / "adapt_log.txt").read_text().splitlines()]
+    updates = [line for line in log if line[0] == "update"]
+    errors = []
+
+    if out.shape[1] < 3 * WINDOW:
+        errors.append(f"only {out.shape[1]} output symbols")
+    first = out[:, :WINDOW]
+    last = out[:, -WINDOW:]
+
+    # error power and dispersion
+    measure = dispersion if args.rings is None else (lambda z: ring_dispersion(z, *args.rings))
+    for pol in range(2):
+        before, after = measure(first[pol]), measure(last[pol])
+        print(f"output {pol}: dispersion {before:.3f} -> {after:.3f}, "
+              f"rms {np.sqrt(np.mean(np.abs(last[pol])**2)):.0f}")
+        if after > args.max_dispersion:
+            errors.append(f"output {pol} dispersion {after:.3f} above {args.max_dispersion}")
+    if updates:
+        powers = [int(line[2]) for line in updates]
+        run = max(1, len(powers) // 20)
+        head = max(np.mean(powers[k:k + run]) for k in range(0, max(1, len(powers) // 2)))
+        tail = np.mean(powers[-2 * run:])
+        print(f"error power {head:.1f} -> {tail:.1f} over {len(powers)} updates")
+        if tail * args.power_drop > head:
+            errors.append(f"error power fell only from {head:.1f} to {tail:.1f}")
+        offset = int(updates[-1][3])
+        print(f"final window offset {offset}")
+        if args.limit and int(updates[-1][5]) != 1:
+            errors.append("center_limit is not set at the end")
+        if args.offset is not None and not args.offset[0] <= offset <= args.offset[1]:
+            errors.append(f"final offset {offset}, expected {args.offset[0]} to {args.offset[1]}")
+    else:
+        errors.append("no updates logged")
+
+    # separation
+    match = np.zeros((2, 2))
+    for pol in range(2):
+        for source in range(2):
+            match[pol, source], _ = best_correlation(last[pol], tx[source])
+    print("correlation of outputs (rows) with sources (columns):")
+    print(np.array2string(match, precision=3))
+    pairing = [int(np.argmax(match[0])), int(np.argmax(match[1]))]
+    if pairing[0] == pairing[1]:
+        errors.append("both outputs carry the same source")
+    for pol in range(2):
+        if match[pol, pairing[pol]] < args.min_match:
+            errors.append(f"output {pol} matches its source only {match[pol, pairing[pol]]:.3f}")
+        if match[pol, 1 - pairing[pol]] > args.max_cross:
+            errors.append(f"output {pol} crosstalk {match[pol, 1 - pairing[pol]]:.3f}")
+
+    if args.collapse:
+        collapsed = []
+        for start in range(0, out.shape[1] - WINDOW, WINDOW):
+            chunk = out[:, start:start + WINDOW]
+            ref = tx[:, max(0, start - 500):start + WINDOW + 500]
+            best = [max(range(2), key=lambda src: best_correlation(chunk[pol], ref[src])[0])
+                    for pol in range(2)]
+            level = [best_correlation(chunk[pol], ref[best[pol]])[0] for pol in range(2)]
+            if best[0] == best[1] and min(level) > 0.6:
+                collapsed.append(start)
+        print(f"windows with both outputs on one source: {len(collapsed)}")
+        if not collapsed:
+            errors.append("the outputs never collapsed onto one source")
+
+    sing = sum(int(line[4]) for line in updates)
+    print(f"singularity events {sing}")
+    if args.no_sing and sing:
+        errors.append(f"{sing} singularity events")
+    if sing < args.sing_events:
+        errors.append(f"{sing} singularity events, expected at least {args.sing_events}")
+
+    for message in errors:
+        print("ERROR:", message)
+    if errors:
+        print("CHECK FAILED")
+        sys.exit(1)
+    print("CHECK PASSED")
+
+
+if __name__ == "__main__":
+    main()

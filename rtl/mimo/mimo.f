@@ -1,0 +1,9 @@
+gsv_mimo_pkg.sv
+gsv_mimo_slice.sv
+gsv_mimo.sv
+gsv_adapt_error.sv
+gsv_adapt_grad.sv
+gsv_adapt_center.sv
+gsv_adapt_sing.sv
+gsv_adapt_update.sv
+gsv_adapt.sv
