@@ -1,0 +1,164 @@
+#!/usr/bin/env python3
+# =============================================================================
+# gen_fe.py : front-end stimulus and expected results
+# =============================================================================
+"""usage: gen_fe.py P SEED OUTDIR [CYCLES]"""
+
+import sys
+from pathlib import Path
+
+import numpy as np
+
+from fe_model import Beat, FrontEnd
+
+LATENCY = 12
+BLOCK_SAMPLES = 2048
+
+
+# -----------------------------------------------------------------------------
+# Schedule
+# -----------------------------------------------------------------------------
+def random_bank_set(rng):
+    skew = [int(v) for v in rng.integers(-140, 141, size=4)]
+    if rng.random() < 0.3:
+        skew[int(rng.integers(4))] = int(rng.choice([-128, 128, 0]))
+    return {"skew": skew, "dc_shift": int(rng.integers(1, 7)),
+            "agc_target": int(rng.integers(12000, 30000))}
+
+
+def signal(rng, p, cycles):
+    """ADC lanes with DC, IQ imbalance, a few full-scale bursts, and noise."""
+    n = 2 * p * cycles
+    lanes = np.zeros((4, n))
+    for pol in range(2):
+        symbols = rng.choice([-1.0, 1.0], size=(2, n // 2 + 1))
+        base = np.repeat(symbols, 2, axis=1)[:, :n]
+        base = 0.5 * (base + np.roll(base, 1, axis=1))
+        amp = rng.uniform(25, 45)
+        phase = rng.uniform(-0.3, 0.3)
+        gain_q = rng.uniform(0.7, 1.3)
+        i_part = amp * base[0]
+        q_part = amp * gain_q * (np.sin(phase) * base[0] + np.cos(phase) * base[1])
+        lanes[2 * pol] = i_part + rng.uniform(-8, 8) + rng.normal(0, 4, n)
+        lanes[2 * pol + 1] = q_part + rng.uniform(-8, 8) + rng.normal(0, 4, n)
+    burst = slice(2 * p * (cycles // 3), 2 * p * (cycles // 3 + 20))
+    lanes[:, burst] *= 4.0
+    return np.clip(np.round(lanes), -128, 127).astype(np.int64)
+
+
+def main():
+    p = int(sys.argv[1])
+    seed = int(sys.argv[2])
+    out = Path(sys.argv[3])
+    cycles = int(sys.argv[4]) if len(sys.argv) > 4 else 3000
+    out.mkdir(parents=True, exist_ok=True)
+    rng = np.random.default_rng(seed)
+    n = 2 * p
+    lt = n.bit_length() - 1
+    blk_beats = BLOCK_SAMPLES // n
+
+    samples = signal(rng, p, cycles)
+    bank = [random_bank_set(rng), random_bank_set(rng)]
+    tag = 0
+    flip_cycle = -1000
+
+    def span(fraction_a, fraction_b):
+        return range(int(cycles * fraction_a), int(cycles * fraction_b))
+
+    hold_span = span(0.22, 0.26)
+    gsop_off = span(0.33, 0.36)
+    dc_off = span(0.43, 0.45)
+    agc_off = span(0.50, 0.52)
+    gap_burst = span(0.72, 0.73)
+    reset_at = (int(cycles * 0.6) // blk_beats) * blk_beats + blk_beats // 2
+    reset_span = range(reset_at, reset_at + 3)
+    ctrl_base = {"gsop_shift": int(rng.integers(2, 6)), "agc_shift": int(rng.integers(2, 5))}
+
+    rows = []
+    for c in range(cycles):
+        rst_n = c >= 3 and c not in reset_span
+        blk_start = c % blk_beats == 0
+        if blk_start and rng.random() < 0.5:
+            tag ^= 1
+            flip_cycle = c
+        if c - flip_cycle == 40:
+            bank[tag ^ 1] = random_bank_set(rng)
+        valid = not (c in gap_burst or rng.random() < 0.04)
+        ctrl = dict(ctrl_base)
+        ctrl["hold"] = c in hold_span
+        ctrl["dc_en"] = c not in dc_off
+        ctrl["gsop_en"] = c not in gsop_off
+        ctrl["agc_en"] = c not in agc_off
+        lanes = samples[:, c * n:(c + 1) * n]
+        rows.append((rst_n, Beat(valid, blk_start, tag, ctrl,
+                                 lanes, [dict(bank[0]), dict(bank[1])])))
+
+    # -------------------------------------------------------------------------
+    # Model, one segment per reset
+    # -------------------------------------------------------------------------
+    expect, powers, gains = [], [], []
+    gaps = 0
+    model = None
+    beat_cycles = []
+    for c, (rst_n, beat) in enumerate(rows):
+        if not rst_n:
+            model = None
+            gains.append(None)
+            continue
+        if model is None:
+            model = FrontEnd(p)
+            beat_cycles = []
+        result = model.step(beat)
+        beat_cycles.append(c)
+        if not beat.valid:
+            gaps += 1
+        flushed = any(not rows[r][0] for r in range(c, min(c + LATENCY, cycles)))
+        if beat.valid and not flushed and c + LATENCY <= cycles:
+            expect.append((beat.blk_start, beat.set, result))
+        # a reset before the blk_start beat reaches the power stage loses its result
+        lost = any(not rows[r][0] for r in range(c, min(c + 3 + lt, cycles)))
+        if not lost and c + 4 + lt <= cycles:
+            powers.extend(model.powers)
+        model.powers.clear()
+        # gain in the next cycle shows the updates of beats LT + 16 cycles older
+        done = sum(1 for bc in beat_cycles if bc <= c + 1 - 16 - lt)
+        agc = model.agc[done]
+        gains.append((int(agc[0] >> 12), int(agc[1] >> 12)))
+
+    # -------------------------------------------------------------------------
+    # Files
+    # -------------------------------------------------------------------------
+    with open(out / "stim.hex", "w") as f:
+        for rst_n, beat in rows:
+            word = int(rst_n) | int(beat.valid) << 1 | int(beat.blk_start) << 2
+            word |= beat.set << 3 | int(beat.ctrl["hold"]) << 4
+            word |= int(beat.ctrl["dc_en"]) << 5 | int(beat.ctrl["gsop_en"]) << 6
+            word |= int(beat.ctrl["agc_en"]) << 7
+            word |= beat.ctrl["gsop_shift"] << 8 | beat.ctrl["agc_shift"] << 12
+            for s in range(2):
+                base = 16 + 56 * s
+                for lane in range(4):
+                    word |= (beat.bank[s]["skew"][lane] & 0x1FF) << (base + 9 * lane)
+                word |= beat.bank[s]["dc_shift"] << (base + 36)
+                word |= beat.bank[s]["agc_target"] << (base + 40)
+            flat = beat.lanes.reshape(-1)
+            for i, v in enumerate(flat):
+                word |= (int(v) & 0xFF) << (128 + 8 * i)
+            f.write(f"{word:x}\n")
+    with open(out / "expect.hex", "w") as f:
+        for blk_start, tag_out, data in expect:
+            word = int(blk_start) | tag_out << 1
+            for i, v in enumerate(data.reshape(-1)):
+                word |= (int(v) & 0x3FF) << (2 + 10 * i)
+            f.write(f"{word:x}\n")
+    with open(out / "power.hex", "w") as f:
+        for px, py in powers:
+            f.write(f"{py << 16 | px:x}\n")
+    with open(out / "gain.hex", "w") as f:
+        for g in gains:
+            f.write("0\n" if g is None else f"{1 << 32 | g[1] << 16 | g[0]:x}\n")
+    (out / "counts.txt").write_text(f"{cycles} {len(expect)} {len(powers)} {gaps}\n")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,41 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run.py : front-end test against the NumPy model
+# =============================================================================
+"""usage: run.py P SEED [CYCLES] [--randinit]"""
+
+import argparse
+import subprocess
+import sys
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE.parents[1]))
+import sim  # noqa: E402
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("p", type=int)
+    parser.add_argument("seed", type=int)
+    parser.add_argument("cycles", type=int, nargs="?", default=3000)
+    parser.add_argument("--randinit", action="store_true")
+    args = parser.parse_args()
+
+    work = sim.build_dir(f"fe/fe_p{args.p}_s{args.seed}")
+    gen = subprocess.run([sys.executable, str(HERE / "gen_fe.py"), str(args.p), str(args.seed),
+                          str(work), str(args.cycles)], capture_output=True, text=True)
+    if gen.returncode != 0:
+        sim.main_exit(False, gen.stdout + gen.stderr)
+    tb_list = work / "tb.f"
+    tb_list.write_text(f"{HERE / 'tb_gsv_fe.sv'}\n")
+    ok, output = sim.simulate([sim.ROOT / "rtl/common/common.f", sim.ROOT / "rtl/fe/fe.f", tb_list],
+                              "tb_gsv_fe", seed=args.seed, params={"P": args.p},
+                              plusargs=[f"DIR={work}"],
+                              randinit="gsv_fe" if args.randinit else None,
+                              log=work / "sim.log")
+    sim.main_exit(ok, output)
+
+
+if __name__ == "__main__":
+    main()
