@@ -1,0 +1,224 @@
+// =============================================================================
+// tb_gsv_mon.sv : monitors against the NumPy model
+// =============================================================================
+
+module tb_gsv_mon
+  import gsv_pkg::*;
+  import gsv_back_pkg::*;
+#(
+    parameter int P = 16
+);
+
+  localparam int SLOTS = P + 1;
+  localparam int COUNT_W = $clog2(P + 2);
+  localparam int MAX_CYCLES = 65536;
+  localparam int STIM_W = 64 + 56 * SLOTS;
+  localparam int EXP_W = 326;
+
+  logic clk = 0;
+  always #2 clk = ~clk;
+
+  // ---------------------------------------------------------------------------
+  // Device under test
+  // ---------------------------------------------------------------------------
+  logic                               rst_n;
+  sb_t                                sb;
+  logic        [    COUNT_W-1:0]      count;
+  sym_t        [      SLOTS-1:0]      x;
+  sym_t        [      SLOTS-1:0]      y;
+  slot_kind_e  [      SLOTS-1:0]      kind;
+  logic        [      SLOTS-1:0][1:0] ref_x;
+  logic        [      SLOTS-1:0][1:0] ref_y;
+  logic        [   RADIUS_W-1:0]      radius_out;
+  sb_t                                mimo_sb;
+  sym_t        [      SLOTS-1:0]      mimo_x;
+  sym_t        [      SLOTS-1:0]      mimo_y;
+  sb_t                                cpe_sb;
+  sym_t        [      SLOTS-1:0]      cpe_x;
+  sym_t        [      SLOTS-1:0]      cpe_y;
+  logic                               slip;
+  logic                               sing;
+  logic                               hdr_lost;
+  logic                               drop;
+  mon_ctrl_t                          ctrl;
+  mon_status_t                        status;
+  logic                               snap_req;
+  logic        [SNAP_ADDR_W-1:0]      snap_addr;
+  logic                               snap_ack;
+  logic                               snap_err;
+  logic        [           31:0]      snap_rdata;
+
+  gsv_mon #(
+      .P(P)
+  ) u_dut (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_sb        (sb),
+      .i_count     (count),
+      .i_x         (x),
+      .i_y         (y),
+      .i_kind      (kind),
+      .i_ref_x     (ref_x),
+      .i_ref_y     (ref_y),
+      .i_radius_in (RADIUS_W'(400)),
+      .i_radius_out(radius_out),
+      .i_bank      ('0),
+      .i_mimo_sb   (mimo_sb),
+      .i_mimo_count(COUNT_W'(P)),
+      .i_mimo_x    (mimo_x),
+      .i_mimo_y    (mimo_y),
+      .i_cpe_sb    (cpe_sb),
+      .i_cpe_count (COUNT_W'(P)),
+      .i_cpe_x     (cpe_x),
+      .i_cpe_y     (cpe_y),
+      .i_slip      (slip),
+      .i_sing      (sing),
+      .i_hdr_lost  (hdr_lost),
+      .i_drop      (drop),
+      .i_ctrl      (ctrl),
+      .o_status    (status),
+      .i_snap_req  (snap_req),
+      .i_snap_addr (snap_addr),
+      .o_snap_ack  (snap_ack),
+      .o_snap_err  (snap_err),
+      .o_snap_rdata(snap_rdata)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Snapshot sources, the same formula as the generator
+  // ---------------------------------------------------------------------------
+  function automatic logic [11:0] source_value(int unsigned cycle, int unsigned slot,
+                                               int unsigned field, int unsigned point);
+    int unsigned value;
+    value = cycle * 32'd2654435761 + slot * 32'd40503 + field * 32'd9973 + point * 32'd7919;
+    return value[18:7];
+  endfunction
+
+  task automatic drive_sources(input int cycle);
+    mimo_sb = '0;
+    cpe_sb = '0;
+    mimo_sb.valid = (cycle % 7) != 3;
+    cpe_sb.valid = (cycle % 5) != 0;
+    for (int s = 0; s < SLOTS; s++) begin
+      mimo_x[s].re = source_value(cycle, s, 0, 0);
+      mimo_x[s].im = source_value(cycle, s, 1, 0);
+      mimo_y[s].re = source_value(cycle, s, 2, 0);
+      mimo_y[s].im = source_value(cycle, s, 3, 0);
+      cpe_x[s].re  = source_value(cycle, s, 0, 1);
+      cpe_x[s].im  = source_value(cycle, s, 1, 1);
+      cpe_y[s].re  = source_value(cycle, s, 2, 1);
+      cpe_y[s].im  = source_value(cycle, s, 3, 1);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Files from the model
+  // ---------------------------------------------------------------------------
+  logic [STIM_W-1:0] stim[MAX_CYCLES];
+  logic [EXP_W-1:0] expect_mem[MAX_CYCLES];
+  string dir;
+  int cycles;
+  int windows;
+  int recip_checks;
+  int errors = 0;
+  int checks = 0;
+  int done_seen = 0;
+
+  logic [STIM_W-1:0] slot_bits;
+
+  task automatic apply(input logic [STIM_W-1:0] row, input int cycle);
+    rst_n = row[0];
+    sb = '0;
+    sb.valid = row[1];
+    count = row[2+:COUNT_W];
+    slip = row[10];
+    sing = row[11];
+    hdr_lost = row[12];
+    drop = row[13];
+    ctrl = '0;
+    ctrl.latch = row[14];
+    ctrl.snap_arm = row[15];
+    ctrl.snap_point = row[16];
+    ctrl.snap_decim = row[24:17];
+    snap_req = row[25];
+    snap_addr = row[39:26];
+    radius_out = row[51:40];
+    // Slots are peeled off by shifts, because variable part-selects of wide words
+    // were mis-evaluated by one simulator
+    slot_bits = row >> 64;
+    for (int s = 0; s < SLOTS; s++) begin
+      x[s].re   = slot_bits[11:0];
+      x[s].im   = slot_bits[23:12];
+      y[s].re   = slot_bits[35:24];
+      y[s].im   = slot_bits[47:36];
+      kind[s]   = slot_kind_e'(slot_bits[49:48]);
+      ref_x[s]  = slot_bits[51:50];
+      ref_y[s]  = slot_bits[53:52];
+      slot_bits = slot_bits >> 56;
+    end
+    drive_sources(cycle);
+  endtask
+
+  task automatic compare(input string what, input int cycle, input logic [63:0] got,
+                         input logic [63:0] want);
+    checks++;
+    if (got !== want) begin
+      errors++;
+      if (errors < 30) $error("cycle %0d: %s is %0h, model %0h", cycle, what, got, want);
+    end
+  endtask
+
+  task automatic check_outputs(input int cycle);
+    logic [EXP_W-1:0] want;
+    want = expect_mem[cycle];
+    compare("ber_errors", cycle, 64'(status.ber_errors), 64'(want[0+:32]));
+    compare("ber_bits", cycle, 64'(status.ber_bits), 64'(want[32+:32]));
+    compare("evm_sum", cycle, 64'(status.evm_sum), 64'(want[64+:32]));
+    compare("evm_count", cycle, 64'(status.evm_count), 64'(want[96+:32]));
+    compare("slips", cycle, 64'(status.slips), 64'(want[128+:16]));
+    compare("sing", cycle, 64'(status.sing), 64'(want[160+:16]));
+    compare("hdr_loss", cycle, 64'(status.hdr_loss), 64'(want[192+:16]));
+    compare("drops", cycle, 64'(status.drops), 64'(want[224+:32]));
+    compare("noise_var", cycle, 64'(status.noise_var), 64'(want[256+:16]));
+    compare("snap_busy", cycle, 64'(status.snap_busy), 64'(want[272]));
+    compare("snap_done", cycle, 64'(status.snap_done), 64'(want[273]));
+    compare("snap_ack", cycle, 64'(snap_ack), 64'(want[274]));
+    if (status.snap_done) done_seen++;
+    if (want[274]) compare("snap_err", cycle, 64'(snap_err), 64'(want[275]));
+    if (want[274] && want[276]) compare("snap_rdata", cycle, 64'(snap_rdata), 64'(want[277+:32]));
+    if (want[309]) compare("inv_var", cycle, 64'(status.inv_var), 64'(want[310+:16]));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Run
+  // ---------------------------------------------------------------------------
+  initial begin
+    int fd;
+    if (!$value$plusargs("DIR=%s", dir)) $fatal(1, "+DIR missing");
+    fd = $fopen({dir, "/counts.txt"}, "r");
+    if (fd == 0) $fatal(1, "no counts file in %s", dir);
+    if ($fscanf(fd, "%d %d %d", cycles, windows, recip_checks) != 3) $fatal(1, "bad counts");
+    $fclose(fd);
+    if (cycles > MAX_CYCLES) $fatal(1, "too many cycles");
+    $readmemh({dir, "/stim.hex"}, stim);
+    $readmemh({dir, "/expect.hex"}, expect_mem);
+
+    apply('0, 0);
+    for (int c = 0; c < cycles; c++) begin
+      @(negedge clk);
+      if (c >= 3) check_outputs(c);
+      apply(stim[c], c);
+    end
+    $display("%0d noise windows, %0d reciprocal checks, %0d captures done", windows, recip_checks,
+             done_seen);
+    if (errors == 0 && checks > 0) $display("TEST PASSED: %0d checks", checks);
+    else $error("TEST FAILED: %0d errors in %0d checks", errors, checks);
+    $finish;
+  end
+
+  initial begin
+    repeat (MAX_CYCLES + 100) @(posedge clk);
+    $fatal(1, "watchdog");
+  end
+
+endmodule

@@ -1,0 +1,262 @@
+// =============================================================================
+// gsv_mon.sv : monitors, pilot statistics, counters and snapshot
+// =============================================================================
+
+module gsv_mon
+  import gsv_pkg::*;
+  import gsv_back_pkg::*;
+#(
+    parameter int P = 16
+) (
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
+    input  sb_t                                  i_sb,
+    input  logic        [$clog2(P + 2)-1:0]      i_count,
+    input  sym_t        [              P:0]      i_x,
+    input  sym_t        [              P:0]      i_y,
+    input  slot_kind_e  [              P:0]      i_kind,
+    input  logic        [              P:0][1:0] i_ref_x,
+    input  logic        [              P:0][1:0] i_ref_y,
+    input  logic        [     RADIUS_W-1:0]      i_radius_in,
+    input  logic        [     RADIUS_W-1:0]      i_radius_out,
+    input  param_bank_t                          i_bank,
+    input  sb_t                                  i_mimo_sb,
+    input  logic        [$clog2(P + 2)-1:0]      i_mimo_count,
+    input  sym_t        [              P:0]      i_mimo_x,
+    input  sym_t        [              P:0]      i_mimo_y,
+    input  sb_t                                  i_cpe_sb,
+    input  logic        [$clog2(P + 2)-1:0]      i_cpe_count,
+    input  sym_t        [              P:0]      i_cpe_x,
+    input  sym_t        [              P:0]      i_cpe_y,
+    input  logic                                 i_slip,
+    input  logic                                 i_sing,
+    input  logic                                 i_hdr_lost,
+    input  logic                                 i_drop,
+    input  mon_ctrl_t                            i_ctrl,
+    output mon_status_t                          o_status,
+    input  logic                                 i_snap_req,
+    input  logic        [  SNAP_ADDR_W-1:0]      i_snap_addr,
+    output logic                                 o_snap_ack,
+    output logic                                 o_snap_err,
+    output logic        [             31:0]      o_snap_rdata
+);
+
+  localparam int PILOTS_W = $clog2(2 * P + 3);
+  localparam int ERRORS_W = $clog2(4 * P + 5);
+  localparam int WINDOW = 1024;
+  localparam int WINDOW_SHIFT = $clog2(WINDOW);
+  localparam int NOISE_ACC_W = 40;
+  localparam int N0_W = 24;
+
+  // ---------------------------------------------------------------------------
+  // Pilot statistics per beat
+  // ---------------------------------------------------------------------------
+  logic beat_valid;
+  logic [PILOTS_W-1:0] beat_pilots;
+  logic [ERRORS_W-1:0] beat_errors;
+  logic [39:0] beat_err_sum;
+  logic [39:0] beat_evm_sum;
+
+  gsv_mon_pilot #(
+      .P(P)
+  ) u_pilot (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_valid     (i_sb.valid),
+      .i_count     (i_count),
+      .i_x         (i_x),
+      .i_y         (i_y),
+      .i_kind      (i_kind),
+      .i_ref_x     (i_ref_x),
+      .i_ref_y     (i_ref_y),
+      .i_radius_out(i_radius_out),
+      .o_valid     (beat_valid),
+      .o_pilots    (beat_pilots),
+      .o_errors    (beat_errors),
+      .o_err_sum   (beat_err_sum),
+      .o_evm_sum   (beat_evm_sum)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Running counters, modulo their width
+  // ---------------------------------------------------------------------------
+  logic [31:0] ber_errors_r;
+  logic [31:0] ber_bits_r;
+  logic [31:0] evm_sum_r;
+  logic [31:0] evm_count_r;
+  logic [15:0] slips_r;
+  logic [15:0] sing_r;
+  logic [15:0] hdr_loss_r;
+  logic [31:0] drops_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ber_errors_r <= '0;
+      ber_bits_r   <= '0;
+      evm_sum_r    <= '0;
+      evm_count_r  <= '0;
+      slips_r      <= '0;
+      sing_r       <= '0;
+      hdr_loss_r   <= '0;
+      drops_r      <= '0;
+    end else begin
+      if (beat_valid) begin
+        ber_errors_r <= ber_errors_r + 32'(beat_errors);
+        ber_bits_r   <= ber_bits_r + 32'({beat_pilots, 1'b0});
+        evm_sum_r    <= evm_sum_r + beat_evm_sum[31:0];
+        evm_count_r  <= evm_count_r + 32'(beat_pilots);
+      end
+      slips_r    <= slips_r + 16'(i_slip);
+      sing_r     <= sing_r + 16'(i_sing);
+      hdr_loss_r <= hdr_loss_r + 16'(i_hdr_lost);
+      drops_r    <= drops_r + 32'(i_drop);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Noise variance over windows of at least WINDOW pilots
+  // ---------------------------------------------------------------------------
+  logic [NOISE_ACC_W-1:0] noise_acc_r;
+  logic [15:0] noise_pilots_r;
+  logic [NOISE_ACC_W-1:0] noise_acc_nxt;
+  logic [15:0] noise_pilots_nxt;
+  logic window_end;
+  logic [N0_W-1:0] n0_r;
+  logic n0_pending_r;
+  logic [15:0] noise_var_r;
+
+  assign noise_acc_nxt    = noise_acc_r + NOISE_ACC_W'(beat_err_sum);
+  assign noise_pilots_nxt = noise_pilots_r + 16'(beat_pilots);
+  assign window_end       = beat_valid && (noise_pilots_nxt >= 16'(WINDOW));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      noise_acc_r    <= '0;
+      noise_pilots_r <= '0;
+      n0_r           <= '0;
+      noise_var_r    <= '0;
+    end else if (window_end) begin
+      logic [NOISE_ACC_W-WINDOW_SHIFT-1:0] mean;
+      mean = noise_acc_nxt[NOISE_ACC_W-1:WINDOW_SHIFT];
+      noise_acc_r    <= '0;
+      noise_pilots_r <= '0;
+      n0_r           <= (mean >= (NOISE_ACC_W - WINDOW_SHIFT)'(1 << N0_W)) ? '1 : N0_W'(mean);
+      noise_var_r    <= (mean >= (NOISE_ACC_W - WINDOW_SHIFT)'(1 << 18)) ? '1 : 16'(mean >> 2);
+    end else if (beat_valid) begin
+      noise_acc_r    <= noise_acc_nxt;
+      noise_pilots_r <= noise_pilots_nxt;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reciprocal for the demapper, V = round(2^24 / N0)
+  // ---------------------------------------------------------------------------
+  logic recip_busy;
+  logic recip_done;
+  logic [15:0] recip;
+  logic recip_start;
+  logic [15:0] inv_var_r;
+
+  assign recip_start = n0_pending_r && !recip_busy;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) n0_pending_r <= 1'b0;
+    else if (window_end) n0_pending_r <= 1'b1;
+    else if (recip_start) n0_pending_r <= 1'b0;
+  end
+
+  gsv_mon_recip u_recip (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_start(recip_start),
+      .i_value(n0_r),
+      .o_busy (recip_busy),
+      .o_done (recip_done),
+      .o_recip(recip)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) inv_var_r <= '0;
+    else if (recip_done) inv_var_r <= recip;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Snapshot
+  // ---------------------------------------------------------------------------
+  logic snap_busy;
+  logic snap_done;
+
+  gsv_mon_snap #(
+      .P(P)
+  ) u_snap (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_arm       (i_ctrl.snap_arm),
+      .i_point     (i_ctrl.snap_point),
+      .i_decim     (i_ctrl.snap_decim),
+      .i_mimo_valid(i_mimo_sb.valid),
+      .i_mimo_x    (i_mimo_x),
+      .i_mimo_y    (i_mimo_y),
+      .i_cpe_valid (i_cpe_sb.valid),
+      .i_cpe_x     (i_cpe_x),
+      .i_cpe_y     (i_cpe_y),
+      .i_snap_req  (i_snap_req),
+      .i_snap_addr (i_snap_addr),
+      .o_snap_ack  (o_snap_ack),
+      .o_snap_err  (o_snap_err),
+      .o_snap_rdata(o_snap_rdata),
+      .o_busy      (snap_busy),
+      .o_done      (snap_done)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Latched counter set
+  // ---------------------------------------------------------------------------
+  mon_status_t latched_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      latched_r <= '0;
+    end else if (i_ctrl.latch) begin
+      latched_r.ber_errors <= ber_errors_r;
+      latched_r.ber_bits   <= ber_bits_r;
+      latched_r.evm_sum    <= evm_sum_r;
+      latched_r.evm_count  <= evm_count_r;
+      latched_r.slips      <= slips_r;
+      latched_r.sing       <= sing_r;
+      latched_r.hdr_loss   <= hdr_loss_r;
+      latched_r.drops      <= drops_r;
+    end
+  end
+
+  always_comb begin
+    o_status           = latched_r;
+    o_status.noise_var = noise_var_r;
+    o_status.inv_var   = inv_var_r;
+    o_status.snap_busy = snap_busy;
+    o_status.snap_done = snap_done;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Unused inputs
+  // ---------------------------------------------------------------------------
+  // Pilots lie on the outer ring and the snapshot reads slots below P - 1 only,
+  // so the inner radius, the bank, the tags and the snapshot counts go unused.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused;
+  assign unused = ^{i_radius_in, i_bank, i_mimo_count, i_cpe_count, i_sb.blk_start, i_sb.set,
+                    i_mimo_sb.blk_start, i_mimo_sb.set, i_cpe_sb.blk_start, i_cpe_sb.set,
+                    beat_evm_sum[39:32]};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  a_status_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {o_status.snap_busy, o_status.snap_done, o_snap_ack}
+  ));
+  a_window_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) noise_pilots_r < 16'(WINDOW));
+
+endmodule
