@@ -117,7 +117,9 @@ the dispersion compensator in the second access cycle, and its data is
 registered in the third. Snapshot word w (w = 0 to 16,383) is at 0x10000 + 4w.
 A one-cycle request with the word index goes to the monitors in the second
 access cycle, and the acknowledge, data and refusal are taken exactly two
-cycles later.
+cycles later. A snapshot word holds {Y im, Y re, X im, X re}, the top 8 bits
+of each 12-bit component, X re lowest. A snapshot read is refused while a
+capture is running in the request cycle or the cycle after.
 
 While ``i_rst_n`` is low ``o_pready`` is low and no transfer is accepted. A
 transfer in progress when ``i_rst_n`` falls is abandoned without a response,
@@ -274,10 +276,10 @@ Offset  Register      Field           Bits     Access  Reset    Seq  Meaning
 0x308   TR_CTRL       HOLD            0        RW      0        or   freeze the loop
 0x308   TR_CTRL       LOOP_EN         1        RW      0        yes  close the PI loop
 0x308   TR_CTRL       FREQ_EST        2        W1P     0        or   measure clock frequency and preload
-0x308   TR_CTRL       KP_SHIFT        7:4      RW      6        no
-0x308   TR_CTRL       KI_SHIFT        11:8     RW      12       no
+0x308   TR_CTRL       KP_SHIFT        7:4      RW      6        no   proportional gain 2^-k, 0 acts as 1
+0x308   TR_CTRL       KI_SHIFT        11:8     RW      12       no   integral gain 2^-k
 0x308   TR_CTRL       FREQ_BLOCKS     23:16    RW      8        no   blocks in the frequency measurement
-0x308   TR_CTRL       TED_GAIN        31:24    RW      0x40     no   in-phase relative gain of the detector
+0x308   TR_CTRL       TED_GAIN        31:24    RW      0x40     no   quadrature weight of the detector, n / 256
 0x30C   ADAPT_CTRL    MODE            1:0      RW      0        yes  0 off, 1 CMA, 2 RDE, 3 DD
 0x30C   ADAPT_CTRL    HOLD            2        RW      0        or   freeze taps
 0x30C   ADAPT_CTRL    CENTER_EN       3        RW      1        no
@@ -327,7 +329,7 @@ Offset  Register      Field         Bits     Access  Reset    Meaning
 0x408   CDC_STATUS    SCAN_PEAK     24:16    RO      0        peak candidate, captured on scan_done
 0x40C   CDC_METRIC    METRIC        31:0     RO      0        peak metric, captured on scan_done
 0x410   TR_STATUS     LOCKED        0        RO      live
-0x410   TR_STATUS     FILL          15:8     RO      live     elastic fill, samples
+0x410   TR_STATUS     FILL          15:8     RO      live     elastic fill, 0 to 4 samples
 0x414   TR_DELTA      DELTA         31:0     RO      live     loop frequency, sign extended from 24 bits
 0x418   ADAPT_STATUS  OFFSET        3:0      RO      live     window offset c, signed
 0x418   ADAPT_STATUS  CENTER_LIMIT  4        RO      live
@@ -349,7 +351,9 @@ Offset  Register      Field         Bits     Access  Reset    Meaning
 
 A write of MON_CTRL.LATCH copies every counter of the monitors into the
 registers below in one cycle, the cycle after the LATCH pulse, so the set is
-coherent whether the monitors present running or latched counters. A read that
+coherent whether the monitors present running or latched counters. Counters
+wrap. N0 is the mean of abs(z - s) squared over pilots, in squared LSB of the
+12-bit symbols, as section 13 defines it. A read that
 starts after the LATCH write has completed returns the copied set. The table lists
 them. All are RO and reset to 0, except MON_SNAP, which is live.
 
@@ -358,10 +362,10 @@ Offset  Register      Field         Bits     Meaning
 ======  ============  ============  =======  ==========================================
 0x500   MON_BER_ERR   ERRORS        31:0     pilot bit errors
 0x504   MON_BER_BITS  BITS          31:0     pilot bits compared
-0x508   MON_EVM_SUM   SUM           31:0     EVM sum
+0x508   MON_EVM_SUM   SUM           31:0     EVM sum, units of 256 LSB squared
 0x50C   MON_EVM_CNT   COUNT         31:0     EVM symbols
-0x510   MON_NOISE     NOISE_VAR     15:0     noise variance
-0x510   MON_NOISE     INV_VAR       31:16    reciprocal noise variance
+0x510   MON_NOISE     NOISE_VAR     15:0     noise variance N0 / 4, saturated
+0x510   MON_NOISE     INV_VAR       31:16    round(2^24 / N0), saturated
 0x514   MON_EVENTS    SLIPS         15:0     cycle slips repaired
 0x514   MON_EVENTS    SING          31:16    singularity events
 0x518   MON_HDR_LOSS  HDR_LOSS      15:0     header losses
@@ -484,7 +488,7 @@ Bit  Name           Event
 2    SEQ_RETRY      the sequencer restarted after a timeout or an elastic error
 3    LOS_ENTER      loss of signal declared
 4    LOS_EXIT       signal returned
-5    ELASTIC        timing recovery elastic fill out of range
+5    ELASTIC        timing recovery received a beat with an illegal sample count
 6    SLIP           frame sync repaired a cycle slip
 7    HDR_LOST       frame sync dropped lock
 8    SING           equalizer singularity, Y taps rebuilt
