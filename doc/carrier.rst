@@ -1,0 +1,315 @@
+================================
+10. Frequency and phase recovery
+================================
+
+Carrier recovery is split into two units. The frequency estimator
+(``gsv_foe``) removes the frequency offset with a 32-bit NCO and a rotator on
+every slot, and estimates the residual offset from its own output. The
+carrier-phase estimator (``gsv_cpe``) tracks the two ring radii, estimates the
+phase of every symbol in two stages, unwraps it across slots and beats, and
+returns the corrected symbols, their ring class, the quadrant steps and the
+decision-directed (DD) errors for the adaptation.
+
+Both units take a beat every cycle and never stall. Angles are formed by the
+common CORDIC, so the estimates do not depend on the signal level. All phases
+are fractions of a turn.
+
+10.1 Number formats
+===================
+
+The table lists the formats used inside and at the ports of both units.
+
+================================  ==============================================
+Quantity                          Format
+================================  ==============================================
+Symbols in and out                12-bit signed I and Q
+NCO phase and frequency word      32 bits, one turn is 2^32
+Slot phase (``o_phase``)          16 bits, one turn is 2^16
+CORDIC angle                      16 bits signed, one turn is 2^16
+CORDIC magnitude                  13 bits, K abs(z) with K = 1.646760
+Sine-cosine table                 10-bit phase, 14-bit signed, 1.0 is 4096
+Radii and threshold               12 bits, symbol scale
+Ring ratio and minimum ratio      8 bits, 6 fraction bits
+================================  ==============================================
+
+The sine-cosine table is a quarter-wave table of 256 entries in a generated
+package. A 16-bit phase is rounded to 1/1024 turn before the lookup.
+
+10.2 Frequency estimator
+========================
+
+10.2.1 NCO and rotator
+----------------------
+
+The NCO holds the frequency word f and the phase of slot 0, phase_base. Each
+valid beat of count n advances phase_base by n f, using steps (P - 1) f, P f
+and (P + 1) f that are registered together with f, so one beat never mixes two
+words. Slot i of the beat is rotated by
+
+    phase_i = phase_base + i f (mod 2^32),
+
+formed for all slots at once as a tree of shifted copies of f, one 32-bit add
+per level. The rotator multiplies both polarizations of slot i by
+exp(-j 2 pi phase_i) with the table value at the upper 16 bits of phase_i,
+rounds to 12 bits and saturates. ``o_phase`` carries those 16 bits with the
+slot. The beat fields (``o_sb``, ``o_count``, ``o_seq``, ``o_err``) pass
+through unchanged and aligned with the symbols.
+
+10.2.2 Estimate
+---------------
+
+The estimator reads the rotator output. Every symbol gets its angle theta and
+magnitude m from a CORDIC and is classed outer when m >= K ``i_thresh``, or
+always in QPSK mode. K ``i_thresh`` is formed as ``i_thresh`` x 26980 / 2^14,
+truncated, and the phase estimator classes its symbols the same way. Symbols not classed inner are turned by pi/4, which after
+the fourth power adds half a turn, so
+
+    a_k = 4 theta_k + (outer_k ? 1/2 : 0) turn.
+
+The differential term of symbol k is (m_k + m_(k-1)) exp(j 2 pi (a_k - a_(k-1))),
+with the neighbour k - 1 taken across the beat boundary by the slot window. The
+amplitude weight is rounded to a 14-bit term, both polarizations are summed
+by a pipelined adder tree, and ``ctrl.beats`` valid beats (0 counts as 1) are
+accumulated. The angle A of the sum, from a CORDIC, is four times the residual
+offset, so the residual is A / 4 turn per symbol, unambiguous to Rs / 8
+(5.3 GHz at 42.67 GBd).
+
+The word is updated as f = f + A / 4 on the first update after ``ctrl.first``
+and as f = f + (A / 4) 2^-shift otherwise. In the 32-bit word A / 4 is the
+16-bit angle shifted left by 14. ``ctrl.hold`` suppresses the update and its
+pulse. ``ctrl.en`` low stops the estimates and keeps the word. After each
+group the estimator waits until the new word has reached the beat sums
+(table below), so every estimate is built from symbols rotated with one word.
+``ctrl.first`` also restarts the group in progress.
+
+The table gives the status fields.
+
+==================  ========  ============================================
+Field               Width     Meaning
+==================  ========  ============================================
+``update``          1         pulse when the word changes
+``freq``            32        frequency word, turns per symbol x 2^32
+==================  ========  ============================================
+
+10.3 Ring tracker
+=================
+
+The tracker works on the CORDIC magnitudes of both polarizations and updates
+once per block, at each ``blk_start`` and also when a block reaches 4,096
+symbols. Block ends must be at least 6 cycles apart. Per block it sums, over
+the valid slots, the magnitudes and counts of each class (S_in, n_in, S_out,
+n_out) and the power sum of m^2. The classes are split at the mean amplitude,
+tracked as r_mean = r_mean + (S - n r_mean) 2^-12. For equiprobable rings the
+mean amplitude is the midpoint of the radii, and a single ring still fills
+both classes, which is what makes a collapse visible. The measured radii
+follow
+
+    r_in = r_in + (S_in - n_in r_in) 2^-12,  r_out = r_out + (S_out - n_out r_out) 2^-12,
+
+and converge to the class means. Internally the radii carry 3 fraction bits
+in CORDIC scale.
+
+The exported radii are the measured ones in normal operation, and the
+exported threshold is the mean of the two exported radii. ``radii_valid`` is
+set after 8 block updates. ``ctrl.tracker_en`` low or ``ctrl.hold`` high
+freezes all radii.
+
+Collapse follows the binding decision on the ring tracker. A collapse radius
+r_c runs all the time, moving until n (1 + rho^2) / 2 r_c^2 equals the block
+power sum, with rho the programmed ``ring_ratio``. When the measured ratio
+r_out / r_in falls below ``ring_min`` after warm-up, ``collapse`` is set and
+the exported radii become r_c and rho r_c, the radii of the programmed ratio
+at the measured mean power. Measuring continues in the measured radii. The
+tracker leaves collapse after ``ctrl.recover_blocks`` consecutive blocks with
+a measured ratio of at least ``ring_min`` (0 and 1 both mean one block).
+
+In QPSK mode every symbol is classed outer, r_in is held at zero, both exported
+radii equal r_out, the threshold is zero and collapse is never set.
+
+The table gives the status fields.
+
+==================  ========  ============================================
+Field               Width     Meaning
+==================  ========  ============================================
+``radii_valid``     1         8 block updates done since reset
+``radius_in``       12        inner radius, symbol scale
+``radius_out``      12        outer radius, symbol scale
+``thresh``          12        (radius_in + radius_out) / 2, zero in QPSK mode
+``collapse``        1         exported radii come from the programmed ratio
+==================  ========  ============================================
+
+10.4 Phase estimate
+===================
+
+10.4.1 Stage 1
+--------------
+
+Each symbol is classed against the exported threshold as in the frequency
+estimator, and its term is w exp(j 2 pi a_k), with a_k = 4 theta_k plus half a
+turn for inner symbols, and w = ``weight_out`` or ``weight_in``. The terms are
+exact 18-bit integers (weight x table value). The window of symbol k covers
+k - L/2 to k + L - 1 - L/2 for L = ``cpe_win`` (clamped to 8..64), so both odd
+and even lengths are supported.
+
+Window sums are differences of running sums. A prefix network forms the
+running sum within the beat, one 24-bit register carries the total across
+beats, and a slot window of 65 running sums gives both ends of every window.
+Since the window reaches 32 symbols ahead, stage 1 works 32 positions behind
+the input: output slot i of a beat is the symbol 32 positions before input
+slot i. The sums wrap modulo 2^24, which is exact because a window sum stays
+below 2^23. A CORDIC per slot gives A_k = 4 psi_k in [-1/2, 1/2) turn, so
+psi_k lies in [-pi/4, pi/4).
+
+10.4.2 Unwrapping
+-----------------
+
+The unwrapped stage 1 phase is phi1_k = (q_k + A_k) / 4 turn with
+
+    q_k = q_(k-1) + round(A_(k-1) - A_k)  (mod 4),
+
+where the difference is in turns and half a turn rounds up. Every increment
+depends only on two raw angles, the last angle of the previous beat coming
+from a one-symbol slot window, so q is a 2-bit parallel prefix across the
+slots (the common prefix cell, one register per level). The only recurrence
+across beats is a 2-bit register holding the beat total. This prefix is the
+timing-critical network of the unit. The increment of each slot is its step
+flag: 01 for +1 (q up by a quarter turn), 11 for -1, 00 for none.
+
+10.4.3 Stage 2
+--------------
+
+Each symbol, taken 32 positions back with its class, is rotated by phi1 and
+decided with the ring-aware rule: an outer symbol goes to the nearest of the
+four axes, an inner one to the quadrant diagonal. The product z d* is formed
+with adds only (the inner product carries a factor sqrt(2)), summed over
+``cpe_win2`` by a second window of the same construction, and its angle
+rho_k, within plus or minus 1/8 turn, refines the phase:
+phi_k = phi1_k + rho_k. Stage 2 adds another 32 positions, so the estimate
+lags the input by 64 positions.
+
+10.4.4 Joint option
+-------------------
+
+With ``cpe_joint`` set, both polarizations take their stage 1 angle from one
+sum. CMA and RDE leave each output with its own constant rotation, so the two
+sums are first brought onto one phase. For slot 0 of every beat the unit
+forms S_x S_y* from the stage 1 sums cut to 16 bits, averages it with a leak
+of 2^-4 per beat, and takes its angle D = 4 (phi_x - phi_y) from a CORDIC. The
+joint sum S_x + S_y exp(j 2 pi D), at half scale, then feeds the CORDICs of
+both polarizations, and Y subtracts D from its angle, so A_y stays near
+4 phi_y. Unwrapping and stage 2 remain per polarization. The joint stage
+takes 6 cycles and stays in the path when the option is off, so the latency
+does not depend on the option.
+
+10.4.5 Realignment and outputs
+------------------------------
+
+The phases and step flags are put back onto the beats of their symbols. A
+beat is sent when the beat DEPTH valid beats later arrives, with
+DEPTH = ceil(64 / (P - 1)) (5 at P = 16, 1 at P = 128). Its slots are then
+found at a window offset equal to the sum of the last DEPTH counts, which has
+2 DEPTH + 1 values, so the selection is a small mux. The first DEPTH valid
+beats after reset are not sent.
+
+Each symbol is rotated by exp(-j 2 pi phi_k) and leaves on ``o_x`` and ``o_y``
+with its class (``o_outer_x``, ``o_outer_y``) and step flag (``o_step_x``,
+``o_step_y``). ``ctrl.en`` low forces the phase to zero and the step flags to
+zero and stops the DD errors.
+
+10.4.6 DD errors
+----------------
+
+For the error slots of each output beat (``i_err``, at most ERR_SLOTS) the
+unit forms
+
+    e = (d - z) exp(+j 2 pi (phi_nco + phi)),
+
+with z the corrected symbol, d its decision at the exported radii (outer
+points at radius_out on the axes, inner points at radius_in on the
+diagonals, all points outer in QPSK mode), phi_nco the slot's ``i_phase`` and
+phi the CPE phase. The result is rounded and saturated to 12 bits. Entry e of
+``o_dd_*`` holds the (e + 1)-th error slot of the beat in slot order, with its
+slot index, and ``o_dd_seq`` is the beat's ``i_seq``.
+
+10.5 Latency
+============
+
+The table gives the latencies in cycles for both builds. Latencies count
+registers from the input port to the output port.
+
+=================================================================  ========  =========
+Path                                                               P = 16    P = 128
+=================================================================  ========  =========
+Frequency estimator, input to rotated output                       8         9
+Rotated output to beat sum                                         28        31
+Last beat of an estimate at the input to the new word              56        60
+New word to the first output rotated with it                       8         9
+Idle cycles after each estimate                                    58        62
+Phase estimator, input to output, plus DEPTH valid beats           99        108
+DD error after its corrected beat                                  11        14
+=================================================================  ========  =========
+
+The frequency loop delay is therefore 64 cycles at P = 16 and 69 cycles at
+P = 128 (8,832 symbols). With every beat valid, a symbol leaves the phase
+estimator 104 cycles (P = 16) or 109 cycles (P = 128) after it entered, and
+its DD error 11 or 14 cycles later.
+
+10.6 Verification
+=================
+
+The unit tests drive each estimator from NumPy stimulus and compare against
+a NumPy implementation of the algorithms above. The table states the bounds
+that the tests hold the units to, and the results at the regression seeds.
+
+=================================  =====================================  =================
+Quantity                           Bound                                  Worst seen
+=================================  =====================================  =================
+Rotator output and slot phases     bit-exact                              exact
+Angle of each frequency estimate   2^-11 turn of NumPy, plus class ties   3.7e-4 turn
+Frequency word after pull-in       20 MHz (2,013,108 LSB)                 11.3 MHz
+Phase                              0.002 turn of NumPy                    0.00121 turn
+Step flags                         equal to NumPy outside ties            none differ
+Unflagged quadrant steps           none                                   none
+Radii                              3 % of the NumPy block model           0.6 %
+Collapse entry and exit            one block of the NumPy model           within one block
+DD error, each component           4 + 0.02 abs(d) of NumPy               0.31 of the bound
+Phase, joint option                0.002 turn of the joint NumPy model    0.00087 turn
+=================================  =====================================  =================
+
+A class tie is a symbol whose CORDIC magnitude lies within 2 LSB of the
+scaled threshold. It may take either class, so the bound on an estimate grows
+by the share of the sum carried by the two terms that such a symbol touches.
+The frequency word is checked on every cycle from 200 cycles after
+``ctrl.first`` on, for offsets of plus and minus 3 GHz at 18 dB SNR with
+32 beats per estimate and a shift of 3. The phase is compared after one
+quadrant offset per reset. A step flag may differ from NumPy only where
+NumPy's angle, or its angle difference, is within 0.01 turn of half a turn,
+where the two sides of the tie move the flag by one symbol.
+
+The phase tests run noise-free ring 8QAM (ratio 2) and QPSK with phase ramps
+of plus and minus 0.16 rad per symbol at a window of 8 (1.7 quadrants per beat
+at P = 16, 13 at P = 128) and 0.012 to 0.02 rad per symbol at a window of 64
+(a quadrant every 5 to 8 beats at P = 16). A ramp that crosses quadrants within
+one beat at a window of 64 is not tested, since the fourth-power window sum
+of such a ramp cancels. The tracker tests run ring ratios 1.5 and 3.0 and
+QPSK mode at 20 dB, and a single ring in 8QAM mode followed by ratio 2.5 for
+collapse entry and recovery. The joint option runs with Y turned by pi/8 and
+by pi/4 against X, where an unaligned sum would cancel, and its NumPy model
+turns Y by the angle of the sum of S_x S_y* over the run. Reset is applied in
+mid-traffic in both units, once from a random initial state.
+
+10.7 Limits
+===========
+
+After a reset the quadrant count starts at zero and the windows see zeros in
+their history, so the absolute quadrant of each polarization is arbitrary
+until frame sync resolves it, and the first 64 positions carry estimates from
+partial windows.
+
+The phase estimator delays every beat by about 100 cycles before the
+realignment. Delays that hold more than 4,096 bits run as circular buffers
+in the 1R1W RAM wrapper, which at P = 128 is a large register-file array.
+
+The joint option tracks the inter-polarization offset from slot 0 of each
+beat only, which is enough for the slowly varying rotation it corrects. Its
+tests are noise-free, so they show the alignment but not the gain in noise.

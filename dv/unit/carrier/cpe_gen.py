@@ -1,0 +1,491 @@
+# =============================================================================
+# cpe_gen.py : carrier-phase estimator stimulus and checks
+# =============================================================================
+
+import numpy as np
+
+import carrier_model as cm
+
+AMPLITUDE = 600.0
+# Bound on the unwrapped phase against the NumPy estimator, turns (0.7 degree)
+PHASE_TOL = 0.002
+# Increments may differ only where NumPy's angle difference, or either angle,
+# is this close to half a turn
+TIE_MARGIN = 0.01
+# Bound on radii against the NumPy tracker model, fraction of the radius
+RADIUS_TOL = 0.03
+# Bound on each DD error component, symbol units, plus a share of the radius
+DD_TOL = 4
+DD_TOL_FRACTION = 0.02
+WARMUP_BEATS = 1600
+
+CASES = {
+    # name: ratio, qpsk, window, window2, ramp rad/symbol, cycles, snr_db
+    "unwrap8p": (2.0, False, 8, 8, 0.16, 3000, None),
+    "unwrap8n": (2.0, False, 8, 8, -0.16, 3000, None),
+    "unwrap64p": (2.0, False, 64, 64, 0.012, 3000, None),
+    "unwrap64n": (2.0, False, 64, 64, -0.02, 3000, None),
+    "unwrap64q": (2.0, True, 64, 32, 0.015, 3000, None),
+    "reset": (2.0, False, 16, 24, 0.05, 5000, None),
+    "tracker15": (1.5, False, 32, 32, 0.0, 3000, 20.0),
+    "tracker30": (3.0, False, 32, 32, 0.0, 3000, 20.0),
+    "trackerqpsk": (2.0, True, 32, 32, 0.0, 3000, 20.0),
+    "collapse": (2.5, False, 32, 32, 0.0, 6000, 20.0),
+    "dd": (2.0, False, 32, 32, 0.004, 4000, 25.0),
+    "joint8": (2.0, False, 32, 32, 0.012, 3000, None),
+    "joint4": (2.0, False, 32, 32, -0.012, 3000, None),
+}
+
+# Y phase against X for the joint option, radians
+JOINT_OFFSET = {"joint8": np.pi / 8, "joint4": np.pi / 4}
+
+
+def ramp_phase(k, ramp):
+    return 0.1 + ramp * k
+
+
+def generate(path, p, seed, case):
+    rng = np.random.default_rng(seed)
+    slots = p + 1
+    ratio, qpsk, window, window2, ramp, cycles, snr_db = CASES[case]
+    err_slots = max(p // 16, 1)
+    counts = cm.beat_counts(rng, cycles, p)
+    valid = rng.random(cycles) > 0.05
+    rst = np.ones(cycles, int)
+    rst[:4] = 0
+    if case == "reset":
+        rst[2400:2406] = 0
+    ratio_code = int(round(ratio * 64))
+    ring_min = int(round(1.3 * 64))
+    recover = 4
+    noise = 0.0 if snr_db is None else AMPLITUDE / np.sqrt(2) * 10 ** (-snr_db / 20)
+    switch = cycles // 2 if case == "collapse" else None
+    beats_per_block = 1024 // p
+
+    position = 0
+    beat = 0
+    lines = []
+    for c in range(cycles):
+        n = int(counts[c])
+        x = np.zeros(slots, complex)
+        y = np.zeros(slots, complex)
+        is_valid = bool(valid[c] and rst[c])
+        phase = (rng.integers(0, 1 << 16) + np.arange(slots) * 2311) % (1 << 16)
+        err = 0
+        blk = 0
+        if is_valid:
+            k = position + np.arange(n)
+            one_ring = switch is not None and c < switch
+            sx, _ = cm.ring_symbols(rng, n, ratio, qpsk or one_ring)
+            sy, _ = cm.ring_symbols(rng, n, ratio, qpsk or one_ring)
+            rot = np.exp(1j * ramp_phase(k, ramp))
+            x[:n] = AMPLITUDE * sx * rot * np.exp(0.4j)
+            y_phase = 0.4 - JOINT_OFFSET[case] if case in JOINT_OFFSET else -0.9
+            y[:n] = AMPLITUDE * sy * rot * np.exp(1j * y_phase)
+            if noise:
+                x[:n] += noise * (rng.standard_normal(n) + 1j * rng.standard_normal(n))
+                y[:n] += noise * (rng.standard_normal(n) + 1j * rng.standard_normal(n))
+            for slot in rng.choice(n, err_slots, replace=False):
+                err |= 1 << int(slot)
+            blk = int(beat % beats_per_block == 0)
+            position += n
+            beat += 1
+        xr, xi = cm.quantize(x)
+        yr, yi = cm.quantize(y)
+        fields = [rst[c], 1, 0, 1, recover, int(qpsk), window, window2, 6, 10, ratio_code,
+                  ring_min, int(is_valid), blk, 0, n, c & 0xFF, int(case in JOINT_OFFSET)]
+        text = " ".join(format(v, "x") for v in fields) + " " + format(err, "x")
+        symbols = []
+        for i in range(slots):
+            symbols += [cm.to_hex(xr[i], 12), cm.to_hex(xi[i], 12), cm.to_hex(yr[i], 12),
+                        cm.to_hex(yi[i], 12), format(int(phase[i]), "x")]
+        lines.append(text + " " + " ".join(symbols))
+    (path / "stim.txt").write_text("\n".join(lines) + "\n")
+    (path / "param.txt").write_text(f"{cycles}\n")
+    meta = dict(p=p, case=case, ratio=ratio, qpsk=qpsk, window=window, window2=window2,
+                ramp=ramp, ring_min=ring_min / 64, recover=recover, switch=switch,
+                beats_per_block=beats_per_block)
+    return cycles, meta
+
+
+# -----------------------------------------------------------------------------
+# Reading the files
+# -----------------------------------------------------------------------------
+def read_stimulus(path, slots):
+    beats = []
+    for c, line in enumerate((path / "stim.txt").read_text().split("\n")):
+        f = line.split()
+        if not f:
+            continue
+        values = [int(v, 16) for v in f]
+        row = dict(cycle=c, rst=values[0], valid=values[12], blk=values[13], count=values[15],
+                   seq=values[16], joint=values[17], err=values[18])
+        sym = values[19:]
+        row["x"] = np.array([cm.signed(sym[5 * i], 12) + 1j * cm.signed(sym[5 * i + 1], 12)
+                             for i in range(slots)])
+        row["y"] = np.array([cm.signed(sym[5 * i + 2], 12) + 1j * cm.signed(sym[5 * i + 3], 12)
+                             for i in range(slots)])
+        row["phase"] = np.array([sym[5 * i + 4] for i in range(slots)])
+        beats.append(row)
+    return beats
+
+
+def read_output(path, slots, err_slots):
+    rows = []
+    for line in (path / "out.txt").read_text().split("\n"):
+        f = line.split()
+        if not f:
+            continue
+        number = [int(v) if v.isdigit() else 0 for v in f[:9]]
+        row = dict(rst=number[0], radii_valid=number[1], radius_in=number[2],
+                   radius_out=number[3], thresh=number[4], collapse=number[5],
+                   valid=number[6], blk=number[7], count=number[8])
+        outer_x, outer_y = cm.hex_value(f[9]), cm.hex_value(f[10])
+        step_x, step_y = cm.hex_value(f[11]), cm.hex_value(f[12])
+        row["outer_x"] = np.array([(outer_x >> i) & 1 for i in range(slots)])
+        row["outer_y"] = np.array([(outer_y >> i) & 1 for i in range(slots)])
+        row["step_x"] = np.array([cm.signed((step_x >> (2 * i)) & 3, 2) for i in range(slots)])
+        row["step_y"] = np.array([cm.signed((step_y >> (2 * i)) & 3, 2) for i in range(slots)])
+        sym = [cm.signed(cm.hex_value(v), 12) for v in f[13:13 + 4 * slots]]
+        row["x"] = np.array([sym[4 * i] + 1j * sym[4 * i + 1] for i in range(slots)])
+        row["y"] = np.array([sym[4 * i + 2] + 1j * sym[4 * i + 3] for i in range(slots)])
+        rest = f[13 + 4 * slots:]
+        row["dd_valid"] = cm.hex_value(rest[0])
+        row["dd_seq"] = int(rest[1]) if rest[1].isdigit() else 0
+        entries = []
+        for e in range(err_slots):
+            v = rest[2 + 5 * e: 7 + 5 * e]
+            entries.append(dict(slot=int(v[0]) if v[0].isdigit() else 0,
+                                x=cm.signed(cm.hex_value(v[1]), 12) + 1j * cm.signed(cm.hex_value(v[2]), 12),
+                                y=cm.signed(cm.hex_value(v[3]), 12) + 1j * cm.signed(cm.hex_value(v[4]), 12)))
+        row["dd"] = entries
+        rows.append(row)
+    return rows
+
+
+def segments(items, key_reset="rst"):
+    """Split cycle rows at resets; return lists of valid rows per segment."""
+    out = []
+    current = []
+    for row in items:
+        if row[key_reset] == 0:
+            if current:
+                out.append(current)
+            current = []
+            continue
+        if row["valid"]:
+            current.append(row)
+    if current:
+        out.append(current)
+    return out
+
+
+# -----------------------------------------------------------------------------
+# Checks
+# -----------------------------------------------------------------------------
+def wrap(value):
+    return (value + 0.5) % 1.0 - 0.5
+
+
+def symbols(rows, key):
+    return np.concatenate([row[key][:row["count"]] for row in rows])
+
+
+def check(path, meta):
+    p = meta["p"]
+    slots = p + 1
+    err_slots = max(p // 16, 1)
+    stim = read_stimulus(path, slots)
+    out = read_output(path, slots, err_slots)
+    in_segments = segments(stim)
+    out_segments = segments(out)
+    errors = 0
+    checks = 0
+    report = []
+    if len(out_segments) != len(in_segments):
+        return 1, 0, [f"{len(out_segments)} output segments for {len(in_segments)} input segments"]
+
+    case = meta["case"]
+    if case.startswith("unwrap") or case in ("reset", "dd") or case in JOINT_OFFSET:
+        for number, (seg_in, seg_out) in enumerate(zip(in_segments, out_segments)):
+            e, c, r = check_phase(meta, seg_in, seg_out, number)
+            errors += e
+            checks += c
+            report += r
+    if case == "dd":
+        e, c, r = check_dd(meta, stim, out)
+        errors += e
+        checks += c
+        report += r
+    if case.startswith("tracker") or case == "collapse":
+        e, c, r = check_tracker(meta, stim, out)
+        errors += e
+        checks += c
+        report += r
+    return errors, checks, report
+
+
+def check_phase(meta, seg_in, seg_out, number):
+    errors = checks = 0
+    report = []
+    inner, outer_radius = cm.ring_radii(meta["ratio"])
+    thresh = AMPLITUDE * (inner + outer_radius) / 2
+    first = min(WARMUP_BEATS, len(seg_out) // 2)
+    inputs = {pol: symbols(seg_in, pol) for pol in ("x", "y")}
+    classes = {pol: np.ones(len(z), bool) if meta["qpsk"] else np.abs(z) >= thresh
+               for pol, z in inputs.items()}
+    if meta["case"] in JOINT_OFFSET:
+        joint = cm.cpe_reference_joint(inputs["x"], inputs["y"], classes["x"], classes["y"],
+                                       6, 10, meta["window"], meta["window2"])
+        references = dict(zip(("x", "y"), joint))
+    else:
+        references = {pol: cm.cpe_reference(inputs[pol], classes[pol], 6, 10, meta["window"],
+                                            meta["window2"]) for pol in ("x", "y")}
+    for pol in ("x", "y"):
+        z_in = inputs[pol]
+        z_out = symbols(seg_out, pol)
+        steps = symbols(seg_out, "step_" + pol)
+        n = len(z_out)
+        phase_ref, increment_ref, angle1 = references[pol]
+        start = sum(row["count"] for row in seg_out[:first])
+        keep = np.arange(start, n)
+        keep = keep[np.abs(z_out[keep]) > 0]
+        phase_rtl = np.angle(z_in[keep] * np.conj(z_out[keep])) / (2 * np.pi)
+        # The quadrant after reset is arbitrary, so one offset per segment
+        offset = np.round(4 * wrap(phase_rtl[0] - phase_ref[keep[0]])) / 4
+        diff = wrap(phase_rtl - phase_ref[keep] - offset)
+        worst = np.max(np.abs(diff))
+        bad = int(np.sum(np.abs(diff) > PHASE_TOL))
+        checks += len(keep)
+        errors += bad
+        report.append(f"segment {number} {pol}: {len(keep)} symbols, quadrant offset "
+                      f"{offset:+.2f}, worst phase error {worst:.5f} turns, {bad} over {PHASE_TOL}")
+
+        previous = np.concatenate([[0.0], angle1[:-1]])
+        near_tie = ((np.abs(np.abs(previous - angle1) - 0.5) < TIE_MARGIN) |
+                    (np.abs(np.abs(angle1) - 0.5) < TIE_MARGIN) |
+                    (np.abs(np.abs(previous) - 0.5) < TIE_MARGIN))
+        index = np.arange(start, n)
+        step_bad = int(np.sum((steps[index] != increment_ref[index]) & ~near_tie[index]))
+        flagged = int(np.sum(steps[index] != 0))
+        checks += len(index)
+        errors += step_bad
+        report.append(f"segment {number} {pol}: {flagged} flagged steps, "
+                      f"{step_bad} differ from NumPy")
+
+        # A quadrant step in the corrected phase without a flag
+        jumps = np.abs(wrap(np.diff(phase_rtl) - np.diff(phase_ref[keep])))
+        unflagged = int(np.sum((jumps > 0.125) & (steps[keep[1:]] == 0)))
+        checks += len(jumps)
+        errors += unflagged
+        if unflagged:
+            report.append(f"segment {number} {pol}: {unflagged} unflagged quadrant steps")
+    return errors, checks, report
+
+
+def check_dd(meta, stim, out):
+    errors = checks = 0
+    report = []
+    inner, outer_radius = cm.ring_radii(meta["ratio"])
+    thresh = AMPLITUDE * (inner + outer_radius) / 2
+    in_segments = segments(stim)
+    reference = {}
+    for seg in in_segments:
+        for pol in ("x", "y"):
+            z_in = symbols(seg, pol)
+            outer = np.abs(z_in) >= thresh
+            phase_ref, _, _ = cm.cpe_reference(z_in, outer, 6, 10, meta["window"],
+                                               meta["window2"])
+            position = 0
+            for row in seg:
+                n = row["count"]
+                reference[(row["cycle"], pol)] = (z_in[position:position + n],
+                                                  outer[position:position + n],
+                                                  phase_ref[position:position + n])
+                position += n
+    by_seq = {}
+    worst = 0.0
+    for t, row in enumerate(out):
+        for source in stim[max(0, t - 400):t]:
+            if source["valid"] and source["rst"]:
+                by_seq[source["seq"]] = source
+        if row["rst"] == 0 or row["dd_valid"] == 0 or t < WARMUP_BEATS + 400:
+            continue
+        source = by_seq.get(row["dd_seq"])
+        if source is None:
+            errors += 1
+            report.append(f"DD at cycle {t}: no beat with tag {row['dd_seq']}")
+            continue
+        for e, entry in enumerate(row["dd"]):
+            if not (row["dd_valid"] >> e) & 1:
+                continue
+            slot = entry["slot"]
+            checks += 1
+            if not (source["err"] >> slot) & 1:
+                errors += 1
+                report.append(f"DD at cycle {t}: slot {slot} is not an error slot")
+                continue
+            for pol in ("x", "y"):
+                z_in, outer, phase_ref = reference[(source["cycle"], pol)]
+                z = z_in[slot] * np.exp(-2j * np.pi * phase_ref[slot])
+                if outer[slot]:
+                    horizontal = abs(z.real) >= abs(z.imag)
+                    d = (np.sign(z.real) if horizontal else 1j * np.sign(z.imag)) * row["radius_out"]
+                else:
+                    d = (np.sign(z.real) + 1j * np.sign(z.imag)) * row["radius_in"] / np.sqrt(2)
+                nco = source["phase"][slot] / 65536.0
+                expect = (d - z) * np.exp(2j * np.pi * (phase_ref[slot] + nco))
+                got = entry[pol]
+                tol = DD_TOL + DD_TOL_FRACTION * abs(d)
+                miss = max(abs(got.real - expect.real), abs(got.imag - expect.imag))
+                worst = max(worst, miss / tol)
+                checks += 1
+                if miss > tol:
+                    errors += 1
+                    if errors < 10:
+                        report.append(f"DD at cycle {t} slot {slot} {pol}: {got}, NumPy {expect:.1f}")
+    report.append(f"DD: {checks} checks, worst error {worst:.2f} of the bound")
+    if checks == 0:
+        errors += 1
+        report.append("DD: no error slot was checked")
+    return errors, checks, report
+
+
+def tracker_model(meta, stim, out_rows):
+    """Block-by-block float model of the tracker; returns per-block states."""
+    inner = outer = mean = 0.0
+    collapse_inner = 256.0 / cm.CORDIC_GAIN
+    ratio = round(meta["ratio"] * 64) / 64
+    gain_ratio = (1 + ratio * ratio) / 2
+    warm = 0
+    collapse = False
+    recover = 0
+    states = []
+    block = []
+    for row in stim:
+        if not row["rst"] or not row["valid"]:
+            continue
+        if row["blk"]:
+            z = np.concatenate([np.concatenate([r["x"][:r["count"]], r["y"][:r["count"]]])
+                                for r in block]) if block else np.zeros(0)
+            mag = np.abs(z)
+            thresh = 0.0 if meta["qpsk"] else mean
+            is_outer = mag >= thresh
+            n_in, n_out = np.sum(~is_outer), np.sum(is_outer)
+            s_in, s_out = np.sum(mag[~is_outer]), np.sum(mag[is_outer])
+            power = np.sum(mag * mag)
+            mean += (s_in + s_out - (n_in + n_out) * mean) / 4096
+            if not meta["qpsk"]:
+                inner += (s_in - n_in * inner) / 4096
+            outer += (s_out - n_out * outer) / 4096
+            collapse_inner += cm.CORDIC_GAIN * (power - len(z) * gain_ratio * collapse_inner ** 2) / 2 ** 25
+            ratio_ok = outer >= meta["ring_min"] * inner
+            if warm < 8:
+                warm += 1
+            elif meta["qpsk"]:
+                collapse = False
+            elif not collapse and not ratio_ok:
+                collapse, recover = True, 0
+            elif collapse and ratio_ok:
+                recover += 1
+                if recover >= meta["recover"]:
+                    collapse, recover = False, 0
+            elif collapse:
+                recover = 0
+            states.append(dict(cycle=row["cycle"], inner=inner, outer=outer, collapse=collapse,
+                               collapse_inner=collapse_inner, collapse_outer=ratio * collapse_inner))
+            block = []
+        block.append(row)
+    return states
+
+
+def check_tracker(meta, stim, out):
+    errors = checks = 0
+    report = []
+    states = tracker_model(meta, stim, out)
+    final = states[-1]
+    last = out[-1]
+    if final["collapse"]:
+        expect_in, expect_out = final["collapse_inner"], final["collapse_outer"]
+    elif meta["qpsk"]:
+        expect_in = expect_out = final["outer"]
+    else:
+        expect_in, expect_out = final["inner"], final["outer"]
+    for name, got, expect in (("inner", last["radius_in"], expect_in),
+                              ("outer", last["radius_out"], expect_out)):
+        checks += 1
+        miss = abs(got - expect) / max(expect, 1.0)
+        report.append(f"radius {name}: {got}, model {expect:.1f} ({miss:.4f})")
+        if miss > RADIUS_TOL:
+            errors += 1
+    inner_true, outer_true = cm.ring_radii(meta["ratio"])
+    if meta["qpsk"] or meta["case"] == "collapse":
+        truth = None
+    else:
+        truth = (AMPLITUDE * inner_true, AMPLITUDE * outer_true)
+    if truth is not None:
+        for name, got, expect in (("inner", last["radius_in"], truth[0]),
+                                  ("outer", last["radius_out"], truth[1])):
+            checks += 1
+            miss = abs(got - expect) / expect
+            report.append(f"radius {name} against the constellation: {got}, {expect:.1f} ({miss:.4f})")
+            if miss > 2 * RADIUS_TOL:
+                errors += 1
+    expect_thresh = 0 if meta["qpsk"] else (last["radius_in"] + last["radius_out"]) // 2
+    checks += 1
+    if abs(last["thresh"] - expect_thresh) > 1:
+        errors += 1
+        report.append(f"threshold {last['thresh']}, expected {expect_thresh}")
+    checks += 1
+    if last["radii_valid"] != 1:
+        errors += 1
+        report.append("radii not valid at the end")
+
+    if meta["case"] == "collapse":
+        e, c, r = check_collapse(meta, states, out)
+        errors += e
+        checks += c
+        report += r
+    else:
+        checks += 1
+        if any(row["collapse"] for row in out):
+            errors += 1
+            report.append("collapse flagged on a clean constellation")
+    return errors, checks, report
+
+
+def check_collapse(meta, states, out):
+    errors = checks = 0
+    report = []
+    switch = meta["switch"]
+    model_entry = next((s["cycle"] for s in states if s["collapse"]), None)
+    model_exit = next((s["cycle"] for s in states if s["cycle"] > switch and not s["collapse"]), None)
+    rtl_entry = next((t for t, row in enumerate(out) if row["collapse"]), None)
+    rtl_exit = next((t for t, row in enumerate(out) if t > switch and not row["collapse"]), None)
+    block = meta["beats_per_block"] * 1.1 + 40
+    report.append(f"collapse entry at cycle {rtl_entry}, model {model_entry}; "
+                  f"exit at {rtl_exit}, model {model_exit}")
+    for name, got, expect in (("entry", rtl_entry, model_entry), ("exit", rtl_exit, model_exit)):
+        checks += 1
+        if got is None or expect is None or abs(got - expect) > block:
+            errors += 1
+            report.append(f"collapse {name} off by more than one block")
+    # Radii while collapsed, against the programmed ratio at the measured power
+    during = [s for s in states if s["collapse"]]
+    if during:
+        probe = during[-1]
+        row = out[min(probe["cycle"] + 40, len(out) - 1)]
+        for name, got, expect in (("inner", row["radius_in"], probe["collapse_inner"]),
+                                  ("outer", row["radius_out"], probe["collapse_outer"])):
+            checks += 1
+            miss = abs(got - expect) / expect
+            report.append(f"collapsed radius {name}: {got}, model {expect:.1f} ({miss:.4f})")
+            if miss > RADIUS_TOL:
+                errors += 1
+    # Recovery needs recover_blocks good blocks after the switch
+    if rtl_exit is not None:
+        checks += 1
+        if rtl_exit - switch < meta["recover"] * meta["beats_per_block"] * 0.9:
+            errors += 1
+            report.append("collapse left before the recovery count")
+    return errors, checks, report

@@ -1,0 +1,2 @@
+tb_foe.sv
+tb_cpe.sv

@@ -1,0 +1,338 @@
+// =============================================================================
+// gsv_foe.sv : frequency-offset estimator, NCO and rotator
+// =============================================================================
+
+module gsv_foe
+  import gsv_pkg::*;
+  import gsv_carrier_pkg::*;
+#(
+    parameter int P = 128
+) (
+    input  logic                                         i_clk,
+    input  logic                                         i_rst_n,
+    input  sb_t                                          i_sb,
+    input  logic        [$clog2(P + 2)-1:0]              i_count,
+    input  sym_t        [              P:0]              i_x,
+    input  sym_t        [              P:0]              i_y,
+    input  logic        [        SEQ_W-1:0]              i_seq,
+    input  logic        [              P:0]              i_err,
+    input  logic        [     RADIUS_W-1:0]              i_thresh,
+    input  param_bank_t                                  i_bank,
+    input  foe_ctrl_t                                    i_ctrl,
+    output foe_status_t                                  o_status,
+    output sb_t                                          o_sb,
+    output logic        [$clog2(P + 2)-1:0]              o_count,
+    output sym_t        [              P:0]              o_x,
+    output sym_t        [              P:0]              o_y,
+    output logic        [        SEQ_W-1:0]              o_seq,
+    output logic        [              P:0]              o_err,
+    output logic        [              P:0][PHASE_W-1:0] o_phase
+);
+
+  // ---------------------------------------------------------------------------
+  // Sizes and latencies
+  // ---------------------------------------------------------------------------
+  localparam int SLOTS = P + 1;
+  localparam int COUNT_W = $clog2(P + 2);
+  localparam int NCO_LAT = $clog2($clog2(SLOTS) + 1);
+  localparam int ROT_LAT = 4;
+  localparam int ANGLE_W = 16;
+  localparam int CORDIC_LAT = ANGLE_W + 1;
+  localparam int TREE_LAT = $clog2(2 * SLOTS);
+  localparam int EST_LAT = CORDIC_LAT + 5 + TREE_LAT;
+  localparam int SUM_W = 14 + TREE_LAT;
+  localparam int ACC_W = SUM_W + 8;
+  localparam int ANGLE_IN_W = ACC_W - 4;
+  // Cycles from a new frequency word to the first beat sum built only from
+  // symbols rotated with it, plus one beat for the differential neighbour.
+  localparam int FLUSH = 1 + 1 + NCO_LAT + ROT_LAT + EST_LAT + 2;
+  localparam int WAIT_CYCLES = CORDIC_LAT + 2 + FLUSH;
+  localparam int WAIT_W = $clog2(WAIT_CYCLES + 1);
+  /* verilator lint_off UNUSEDPARAM */  // documented latency
+  localparam int LATENCY = 1 + NCO_LAT + ROT_LAT;
+  localparam int LOOP_LATENCY = 1 + NCO_LAT + ROT_LAT + EST_LAT + 1 + CORDIC_LAT + 2;
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam int BEAT_W = $bits(sb_t) + COUNT_W + SEQ_W + SLOTS;
+
+  // ---------------------------------------------------------------------------
+  // Input register
+  // ---------------------------------------------------------------------------
+  sb_t                sb_r;
+  logic [COUNT_W-1:0] count_r;
+  sym_t [  SLOTS-1:0] x_r;
+  sym_t [  SLOTS-1:0] y_r;
+  logic [  SEQ_W-1:0] seq_r;
+  logic [  SLOTS-1:0] err_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sb_r    <= '0;
+      count_r <= '0;
+    end else begin
+      sb_r    <= i_sb;
+      count_r <= i_count;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    x_r   <= i_x;
+    y_r   <= i_y;
+    seq_r <= i_seq;
+    err_r <= i_err;
+  end
+
+  // ---------------------------------------------------------------------------
+  // NCO
+  // ---------------------------------------------------------------------------
+  logic [NCO_W-1:0]              freq_r;
+  logic [SLOTS-1:0][PHASE_W-1:0] phase;
+
+  gsv_foe_nco #(
+      .P      (P),
+      .PHASE_W(PHASE_W)
+  ) u_nco (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(sb_r.valid),
+      .i_count(count_r),
+      .i_freq (freq_r),
+      .o_phase(phase)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Rotator
+  // ---------------------------------------------------------------------------
+  sym_t [SLOTS-1:0] x_nco;
+  sym_t [SLOTS-1:0] y_nco;
+
+  gsv_carrier_delay #(
+      .W(2 * SLOTS * $bits(sym_t)),
+      .N(NCO_LAT)
+  ) u_delay_sym (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_data ({x_r, y_r}),
+      .o_data ({x_nco, y_nco})
+  );
+
+  for (genvar i = 0; i < SLOTS; i++) begin : g_rotate
+    logic signed [1:0][SYM_W-1:0] rot_re;
+    logic signed [1:0][SYM_W-1:0] rot_im;
+
+    gsv_carrier_rotate #(
+        .NUM    (2),
+        .IN_W   (SYM_W),
+        .OUT_W  (SYM_W),
+        .PHASE_W(PHASE_W)
+    ) u_rotate (
+        .i_clk  (i_clk),
+        .i_phase(phase[i]),
+        .i_re   ({y_nco[i].re, x_nco[i].re}),
+        .i_im   ({y_nco[i].im, x_nco[i].im}),
+        .o_re   (rot_re),
+        .o_im   (rot_im)
+    );
+
+    assign o_x[i].re = rot_re[0];
+    assign o_x[i].im = rot_im[0];
+    assign o_y[i].re = rot_re[1];
+    assign o_y[i].im = rot_im[1];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Beat fields and phase, aligned with the rotator
+  // ---------------------------------------------------------------------------
+  logic [BEAT_W-1:0] beat_out;
+
+  gsv_carrier_delay #(
+      .W    (BEAT_W),
+      .N    (NCO_LAT + ROT_LAT),
+      .RESET(1'b1)
+  ) u_delay_beat (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_data ({sb_r, count_r, seq_r, err_r}),
+      .o_data (beat_out)
+  );
+
+  assign {o_sb, o_count, o_seq, o_err} = beat_out;
+
+  gsv_carrier_delay #(
+      .W(SLOTS * PHASE_W),
+      .N(ROT_LAT)
+  ) u_delay_phase (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_data (phase),
+      .o_data (o_phase)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Estimator
+  // ---------------------------------------------------------------------------
+  logic             est_valid;
+  logic [SUM_W-1:0] est_re;
+  logic [SUM_W-1:0] est_im;
+
+  gsv_foe_est #(
+      .P(P)
+  ) u_est (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_valid (o_sb.valid),
+      .i_count (o_count),
+      .i_x     (o_x),
+      .i_y     (o_y),
+      .i_thresh(i_thresh),
+      .i_qpsk  (i_bank[o_sb.set].qpsk),
+      .o_valid (est_valid),
+      .o_re    (est_re),
+      .o_im    (est_im)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Estimate control
+  // ---------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    EST_IDLE,
+    EST_ACC,
+    EST_WAIT
+  } est_state_e;
+
+  est_state_e              state_r;
+  logic       [       7:0] beats_r;
+  logic       [WAIT_W-1:0] wait_r;
+  logic                    first_r;
+  logic                    launch_r;
+  logic       [ ACC_W-1:0] acc_re_r;
+  logic       [ ACC_W-1:0] acc_im_r;
+  logic       [       7:0] target;
+  logic                    last_beat;
+  logic                    update_r;
+
+  assign target    = (i_ctrl.beats == 8'd0) ? 8'd1 : i_ctrl.beats;
+  assign last_beat = est_valid && (beats_r + 8'd1 >= target);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r  <= EST_IDLE;
+      beats_r  <= '0;
+      wait_r   <= '0;
+      first_r  <= 1'b0;
+      launch_r <= 1'b0;
+      acc_re_r <= '0;
+      acc_im_r <= '0;
+    end else begin
+      launch_r <= 1'b0;
+      if (i_ctrl.first) first_r <= 1'b1;
+      else if (update_r) first_r <= 1'b0;
+
+      if (!i_ctrl.en) begin
+        state_r <= EST_IDLE;
+      end else if (i_ctrl.first || state_r == EST_IDLE) begin
+        state_r  <= EST_ACC;
+        beats_r  <= '0;
+        acc_re_r <= '0;
+        acc_im_r <= '0;
+      end else begin
+        case (state_r)
+          EST_ACC: begin
+            if (est_valid) begin
+              acc_re_r <= acc_re_r + ACC_W'($signed(est_re));
+              acc_im_r <= acc_im_r + ACC_W'($signed(est_im));
+              beats_r  <= beats_r + 8'd1;
+            end
+            if (last_beat) begin
+              state_r  <= EST_WAIT;
+              launch_r <= 1'b1;
+              wait_r   <= WAIT_W'(WAIT_CYCLES);
+            end
+          end
+          EST_WAIT: begin
+            if (wait_r == '0) begin
+              state_r  <= EST_ACC;
+              beats_r  <= '0;
+              acc_re_r <= '0;
+              acc_im_r <= '0;
+            end else begin
+              wait_r <= wait_r - WAIT_W'(1);
+            end
+          end
+          default: state_r <= EST_IDLE;
+        endcase
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Angle of the sum
+  // ---------------------------------------------------------------------------
+  // The 4 lowest bits of the sum are dropped, so that the CORDIC adders stay
+  // within 32 bits in both builds.
+  logic               angle_valid;
+  logic [ANGLE_W-1:0] angle;
+  /* verilator lint_off UNUSEDSIGNAL */  // the magnitude is not needed
+  logic [        7:0] angle_mag;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  gsv_cordic #(
+      .IN_W   (ANGLE_IN_W),
+      .ANGLE_W(ANGLE_W),
+      .MAG_W  (8)
+  ) u_cordic (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(launch_r),
+      .i_re   (acc_re_r[ACC_W-1:4]),
+      .i_im   (acc_im_r[ACC_W-1:4]),
+      .o_valid(angle_valid),
+      .o_angle(angle),
+      .o_mag  (angle_mag)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Frequency word
+  // ---------------------------------------------------------------------------
+  // The residual is angle / 4 turns per symbol, so the angle word lands at bit
+  // 14 of the 32-bit frequency word.
+  logic signed [NCO_W-1:0] residual;
+  logic signed [NCO_W-1:0] delta_r;
+  logic                    delta_valid_r;
+  logic                    accept;
+
+  assign accept = angle_valid && state_r == EST_WAIT && wait_r == WAIT_W'(WAIT_CYCLES - CORDIC_LAT);
+
+  assign residual = NCO_W'($signed(angle)) <<< (NCO_W - ANGLE_W - 2);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      delta_r       <= '0;
+      delta_valid_r <= 1'b0;
+      update_r      <= 1'b0;
+      freq_r        <= '0;
+    end else begin
+      delta_valid_r <= accept && !i_ctrl.hold && i_ctrl.en;
+      delta_r       <= first_r ? residual : (residual >>> i_ctrl.shift);
+      update_r      <= delta_valid_r;
+      if (delta_valid_r) freq_r <= freq_r + delta_r;
+    end
+  end
+
+  assign o_status.update = update_r;
+  assign o_status.freq   = freq_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  a_count_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_sb.valid |-> (i_count >= COUNT_W'(P - 1) && i_count <= COUNT_W'(P + 1)));
+  a_cordic_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) launch_r |-> ##CORDIC_LAT angle_valid);
+  a_launch_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) launch_r |=> !launch_r);
+  a_beats_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == EST_ACC |-> beats_r < target);
+
+endmodule
