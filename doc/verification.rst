@@ -1,0 +1,302 @@
+================
+15. Verification
+================
+
+The block is verified against one transaction-level reference model in
+NumPy, written from this specification and from the line signal of section 3
+without reference to the RTL. The model generates the line signal and the
+channel, decodes it in double precision, and holds bit-exact copies of the
+front end, the MIMO filter and the demapper. A module-based testbench drives
+``gsv_top`` with bus-functional models, and every expected value comes from
+the model or from an independent NumPy computation. Each test is one line of a
+``tests.txt`` file and runs through the simulator. The testbench is also built
+in Verilator with assertions on, for coverage.
+
+15.1 Channel generator
+======================
+
+The transmitter builds superframes exactly as section 3 defines them, with
+data labels drawn from a seeded generator, and shapes them with a
+root-raised-cosine pulse of roll-off 0.2 at two samples per symbol. The
+channel then applies the impairments below in this order, and the result is
+quantized and written as four lane files of 2P samples per line.
+
+The table lists the impairments and their conventions.
+
+======================  ===================================================================
+Impairment              Definition
+======================  ===================================================================
+Dispersion              phase pi lambda^2 D f^2 / c at 1550 nm, so the compensator
+                        coefficient exp(-j a D ks^2) with the reset CD_SCALE undoes it
+Polarization            random unitary input rotation (or principal states at a set angle),
+                        DGD as a delay of plus and minus half the DGD on the principal
+                        states, random unitary output rotation
+Rotation in time        optional rotation of the Jones vector at a set rate in rad/us
+Clock offset            the ADC samples at t_k = k (1 + ppm 1e-6) line samples, 64-tap
+                        Kaiser-windowed sinc interpolation
+Frequency offset        exp(j 2 pi f0 t) on the ADC sample grid
+Phase noise             Wiener process, increment variance 2 pi linewidth / 85.33 GS/s
+Phase steps             optional pi/2 steps of the transmit phase at set symbols
+ASE noise               complex Gaussian, SNR = Es/N0 per polarization for unit symbol
+                        energy, so the noise variance per sample is 10^(-SNR/10)
+ADC                     each real lane scaled to 32 LSB RMS, rounded, clipped to 8 bits
+======================  ===================================================================
+
+Phase steps are applied ahead of the fibre. A step at the local oscillator
+would be spread over the dispersion memory by the compensator and would no
+longer land on one symbol.
+
+15.2 Reference receiver
+=======================
+
+The double-precision receiver compensates the programmed dispersion in the
+frequency domain, recovers the clock from the block-to-block rotation of the
+2x2 clock-tone determinant, and runs a 15-tap T/2-spaced 2x2 equalizer with
+block updates of 16 symbols through CMA, RDE and DD. The frequency offset is
+taken from the ring-partitioned fourth-power differential estimate, and the
+phase from the two-stage hybrid estimator with windows of 32 symbols. Frame
+sync correlates hard QPSK decisions against both headers, resolves swap and
+quadrant, and repairs a slip from the first of two successive pilots with the
+same non-zero quadrant error. LLRs are max-log with the noise variance taken
+from the pilots.
+
+The genie detector sends the same kind of data symbols over AWGN at the same
+SNR and decides with the true phase.
+
+The BER bound of a top-level test is the model BER of the same seed at the
+test SNR minus 0.25 dB. The RTL may show at most E + 3 sqrt(E) + 1 errors,
+where E is that bound times the bits compared. An LLR of zero counts as an
+error.
+
+15.3 Bit-exact blocks
+=====================
+
+The front end follows its section 3 and 4 arithmetic, including the loop
+latencies. The MIMO filter takes a given tap set, offset and tap count per
+symbol. The demapper computes the metrics, set minima, scaling and
+saturation of its section 12.2. The overlap-save reference uses the
+coefficients exp(-j 2 pi CD_SCALE 2^-40 D ks^2) (-j)^k with the window of
+block b starting NNEW/2 samples before the block, so that the upper half of
+the inverse transform is block b. These models are for the unit testbenches
+and for the SQNR check of the dispersion filter, which must reach 35 dB.
+
+15.4 Testbench
+==============
+
+The top-level testbench ``tb_top`` instantiates ``gsv_top`` at P = 16 by its
+ports and starts the DUT from a random two-state initial value. The table
+lists its parts.
+
+====================  ====================================================================
+Module                Function
+====================  ====================================================================
+tb_adc_bfm            streams the lane files, one line per lane per cycle, with
+                      i_adc_valid gaps on request (the file pauses, no sample is lost)
+tb_apb_bfm            apb_write and apb_read tasks, wait-state count, PRDATA zero on
+                      errors, request stability assertions
+tb_axis_sink          TREADY high, low, random or scripted, AXI4-Stream hold assertions,
+                      mask, split and pad checks, data symbols per superframe, beat log
+tb_watchdog           $fatal after the cycle limit of the run
+tb_bfm_selftest       BFMs against a small APB responder, an independent file reader and a
+                      superframe source with random TVALID
+====================  ====================================================================
+
+A decode test programs the link through staging and a commit, walks the
+acquisition stages over APB with the sequencer in IDLE (or lets the sequencer
+run), and then collects superframes. The driver script compares the LLR signs
+of every complete superframe with the transmitted bits, superframe by
+superframe after each discontinuity, and applies the model bound.
+
+15.5 Tests and status
+=====================
+
+The table lists every test, what it checks and its bound. Status is the
+result of the last run of the line. KNOWN marks a listed known issue, and
+a failing GATE line fails the regression.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 46 18 14
+
+   * - Test
+     - Checks
+     - Bound
+     - Status
+   * - model_channel
+     - header and pilot sequences, labels, back-to-back EVM, dispersion round
+       trip and spread, DGD from the Jones matrix, noise level, phase-noise
+       variance, resampler, ADC range and RMS, lane file order
+     - as stated in each check
+     - GATE, pass
+   * - model_receiver_edges
+     - model decode at the range edges, DGD 11.7 and 35.2 ps at 45 degrees,
+       ring ratios 1.5 and 3.0, QPSK, pi/2 step at a pilot; clock and offset
+       estimates
+     - errors at most 4 genie + 10 at 18 dB
+     - GATE, pass
+   * - model_ber_bisection
+     - SNR at BER 1e-2 of model and genie by bisection, full impairments
+     - gap at most 1.0 dB
+     - GATE, pass
+   * - model_fe_exact
+     - FIR table, pass-through, fractional delay, DC, Gram-Schmidt and AGC
+       convergence, block power
+     - as stated in each check
+     - GATE, pass
+   * - model_mimo_exact
+     - centre spike, random taps against a convolution for several tap counts
+       and offsets
+     - exact
+     - GATE, pass
+   * - model_demap_exact
+     - LLRs against double-precision max-log, range, QPSK b2, zero scale, slot
+       packing
+     - one LSB
+     - GATE, pass
+   * - model_cd_reference
+     - pass-through at zero dispersion, CD_SCALE reset value, overlap-save
+       framing against full-length filtering at plus and minus 60,000 ps/nm
+     - 35 dB
+     - GATE, pass
+   * - tb_bfm_selftest, tb_bfm_selftest_verilator
+     - APB, ADC and AXI4-Stream BFMs in both simulators
+     - exact
+     - GATE, pass
+   * - tb_ber_check_selftest
+     - the stream comparison on synthetic beat logs: clean, flipped LLRs, a
+       dropped beat with and without its disc flag
+     - exact
+     - GATE, pass
+   * - top_registers
+     - reset values, read-write, read-only and hole PSLVERR, wait states per
+       window, PSTRB, sign extension, staging refused while PENDING, commit,
+       ADC_GAP, W1C and o_irq (448 checks)
+     - exact
+     - GATE, the checks pass, the run fails on a_coef_range (15.7)
+   * - tb_top_verilator_accept
+     - Verilator accepts tb_top with the whole design at P = 16
+     - no error
+     - GATE, pass
+   * - top_registers_verilator
+     - top_registers built in Verilator
+     - exact
+     - KNOWN, build over the time limit
+   * - top_reset_access
+     - soft reset and i_rst_n each alone with samples flowing, scan and
+       snapshot reads refused in the soft reset and accepted in the first
+       cycle after it, registers kept or reset, PREADY and TVALID low in
+       reset, first-cycle read and write after i_rst_n
+     - exact
+     - KNOWN, its 59 checks pass but the DUT assertion a_coef_range fails
+   * - top_clean
+     - stage-by-stage decode of a clean signal at 20 dB with no impairment
+       and no polarization mixing
+     - model bound
+     - KNOWN, fails at frame lock
+   * - top_edge_plus, top_edge_minus, top_edge_mixed_a, top_edge_mixed_b
+     - stage-by-stage decode at plus and minus 60,000 ps/nm, 3 GHz and
+       200 ppm, 300 kHz, 40 ps DGD with a random rotation, at 12 dB; frame
+       lock, symbols per superframe, no slip or header loss
+     - model bound
+     - KNOWN, top_edge_plus fails at timing lock, others not run
+   * - top_acq_dgd_11p7, top_acq_dgd_35p2
+     - sequencer acquisition with the scan at DGD 11.7 and 35.2 ps, principal
+       states at 45 degrees, then decode
+     - 2^18 symbols, model bound
+     - KNOWN, 11.7 ps stays in SCAN, 35.2 ps not run
+   * - top_ratio_1p5, top_ratio_3p0, top_qpsk
+     - header lock and slip-free decode at ring ratios 1.5 (N 32, K 8) and
+       3.0 (N 256, K 64) and in QPSK mode
+     - model bound, no slip
+     - KNOWN, 1.5 and QPSK fail at frame lock, 3.0 not run
+   * - top_backpressure
+     - random TREADY at 92 percent, every drop followed by a disc beat
+     - model bound
+     - KNOWN, not run
+   * - top_fifo_full
+     - TREADY low for 400 cycles, drops, DROP status and interrupt, disc beat,
+       TVALID held
+     - exact
+     - KNOWN, fails at frame lock
+   * - top_los_tready_low
+     - LOS from an ADC gap with TREADY low, LOS_ENTER and LOS_EXIT, presented
+       beat held, re-acquisition, disc beat
+     - 2^18 symbols
+     - KNOWN, not run
+   * - top_soft_reset_tready, top_soft_reset_mid
+     - soft reset with TREADY low and in traffic, registers kept, scan and
+       snapshot reads refused during it and accepted in the first cycle after
+     - exact
+     - KNOWN, soft_reset_mid fails at frame lock, the other not run
+   * - top_reset_mid_traffic
+     - i_rst_n in traffic, first-cycle register read after release, registers
+       reset, re-acquisition
+     - exact
+     - KNOWN, fails at frame lock
+   * - top_rotation
+     - decode under a polarization rotation of 0.5 rad/us
+     - model bound
+     - KNOWN, not run
+   * - top_slip_at_pilot
+     - pi/2 transmit phase steps exactly at pilots at 3 GHz, slip counted,
+       corrupted span within one pilot interval
+     - model bound
+     - KNOWN, not run
+   * - top_edge_plus_p128
+     - top_edge_plus at the shipped P = 128
+     - model bound
+     - KNOWN, not run
+
+15.6 Measured figures
+=====================
+
+The table gives the figures that the model tests measure.
+
+=====================================================  ============  ======================
+Figure                                                 Value         Test
+=====================================================  ============  ======================
+Model SNR at BER 1e-2, full impairments                12.00 dB      model_ber_bisection
+Genie-phase AWGN SNR at BER 1e-2                       11.48 dB      model_ber_bisection
+Model penalty against genie detection                  0.51 dB       model_ber_bisection
+Overlap-save framing SQNR at +60,000 ps/nm             36.7 dB       model_cd_reference
+Overlap-save framing SQNR at -60,000 ps/nm             35.8 dB       model_cd_reference
+Residual with the reset CD_SCALE at 60,000 ps/nm       29.9 dB       model_cd_reference
+=====================================================  ============  ======================
+
+15.7 Known issues
+=================
+
+The table lists the known issues of the top-level tests, as seen on the last
+run of each line.
+
+==============================  ==============================================================
+Test                            Reason
+==============================  ==============================================================
+every test with a commit        the DUT assertion a_coef_range of the dispersion compensator
+                                (coefficient generator and the filter multipliers) fails
+                                during or after coefficient generation, also at 0 ps/nm, so
+                                the simulator ends the run with a failure
+top_clean and every decode      timing recovery locks on the transition phase, which the spec
+test after timing               allows, but CMA does not move the MIMO taps to the symbol
+                                centres. A MIMO snapshot after 96 blocks of CMA on a clean
+                                signal at 20 dB has no ring structure (fourth-power coherence
+                                0.26, where the model gives 0.86), and frame sync never locks.
+top_edge_plus and the other     at 12 dB, 40 ps DGD and 200 ppm, TR_STATUS.LOCKED does not set
+edge cases                      within 40 blocks, although TR_DELTA holds -196 ppm after the
+                                frequency measurement
+top_acq_dgd_11p7,               the sequencer is still in SCAN when the 2^18-symbol budget
+top_acq_dgd_35p2, LOS test      ends
+top_slip_at_pilot               frame sync repairs a slip only at the next header (section
+                                11.6), so the corrupted span is up to one superframe, not one
+                                pilot interval
+top_registers_verilator         the Verilator build of the whole design did not finish within
+                                the 30-minute limit of one test
+==============================  ==============================================================
+
+Every top-level test starts ``gsv_top`` from a random two-state initial
+value. The decode tests write a beat log. When the driver gets ``--dump``, the
+testbench also prints the status registers after the timing and frame stages
+and takes snapshots of the MIMO output after CMA and of the CPE output after a
+failed frame search, and the driver summarizes each as a ring histogram and a
+fourth-power coherence. A case file may add plusargs (CMA_BLOCKS, STEP_SHIFT)
+to vary the stage lengths.

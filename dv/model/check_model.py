@@ -1,0 +1,434 @@
+#!/usr/bin/env python3
+# =============================================================================
+# check_model.py : self-checks of the channel and reference model
+# =============================================================================
+
+import argparse
+import json
+import sys
+import tempfile
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+from gsvmodel import cdfilter, channel, demap, fe, genie, mimo, rx_float, tx  # noqa: E402
+
+ROOT = Path(__file__).resolve().parents[2]
+FIGURES = ROOT / "build" / "dv" / "model_figures.json"
+
+
+class Checker:
+    def __init__(self):
+        self.checks = 0
+        self.errors = 0
+
+    def expect(self, ok, what):
+        self.checks += 1
+        if not ok:
+            self.errors += 1
+            print(f"ERROR: {what}")
+        return ok
+
+    def finish(self):
+        if self.errors or not self.checks:
+            print(f"TEST FAILED: {self.errors} errors in {self.checks} checks")
+            return 1
+        print(f"TEST PASSED: {self.checks} checks")
+        return 0
+
+
+def evm_db(got, ref):
+    return 10 * np.log10(np.mean(np.abs(got - ref) ** 2) / np.mean(np.abs(ref) ** 2))
+
+
+# -----------------------------------------------------------------------------
+# Channel generator
+# -----------------------------------------------------------------------------
+def check_channel(chk):
+    hx, hy = tx.header_indices()
+    chk.expect(list(hx[:8]) == [0, 0, 0, 2, 0, 0, 3, 0], f"X header starts {hx[:8]}")
+    chk.expect(list(hy[:8]) == [0, 1, 3, 1, 2, 0, 2, 2], f"Y header starts {hy[:8]}")
+    bits = tx.lfsr_bits(9, 5, 0x1FF, 1022)
+    chk.expect(np.array_equal(bits[:511], bits[511:]) and bits[:511].sum() == 256, "pilot register is not maximal")
+    px, py = tx.pilot_indices(64)
+    chk.expect(not np.array_equal(px, py), "X and Y pilots equal")
+
+    # constellations
+    for ratio in (1.5, 2.0, 3.0):
+        points, outer = tx.constellation(False, ratio)
+        chk.expect(abs(np.mean(np.abs(points) ** 2) - 1) < 1e-12, f"8QAM power at ratio {ratio}")
+        inner = np.min(np.abs(points))
+        chk.expect(abs(outer / inner - ratio) < 1e-12, f"ring ratio {ratio}")
+        m = np.round(np.angle(points) / (np.pi / 4)).astype(int) % 8
+        for label in range(8):
+            nxt = int(np.nonzero(m == (m[label] + 1) % 8)[0][0])
+            chk.expect(bin(label ^ nxt).count("1") == 1, f"Gray labels {label} {nxt}")
+    points, outer = tx.constellation(False, 2.0)
+    chk.expect(abs(points[3] - outer * 1j) < 1e-12, "label 3 is not at pi/2")
+    qp, _ = tx.constellation(True, 2.0)
+    chk.expect(np.allclose(qp, [1, 1j, -1j, -1]), f"QPSK labels {qp}")
+
+    # back to back through the matched filter
+    frame = tx.Frame(64, 8, False, 2.0)
+    burst = tx.transmit(frame, 3, 7)
+    mf = rx_float.matched_filter(burst.samples)
+    chk.expect(evm_db(mf[:, ::2], burst.symbols) < -40, "back-to-back EVM")
+    chk.expect(np.all(burst.kinds[64:frame.length:64] == tx.KIND_PILOT), "pilot positions")
+    chk.expect(np.count_nonzero(burst.kinds == tx.KIND_DATA) == 3 * frame.data_per_frame, "data count")
+
+    # dispersion round trip and sign
+    rng = np.random.default_rng(5)
+    for disp in (60000.0, -60000.0):
+        link = channel.Link(dispersion=disp, dgd=0.0, psp_angle=0.0)
+        out = channel.fibre(burst.samples, link, rng)
+        back = rx_float.compensate_dispersion(out, disp)
+        mix = np.linalg.lstsq(burst.samples.T, back.T, rcond=None)[0]
+        chk.expect(evm_db(back, (burst.samples.T @ mix).T) < -40, f"dispersion {disp} round trip")
+        n = burst.samples.shape[1]
+        spread = np.abs(np.fft.ifft(np.exp(1j * channel.dispersion_phase(disp, n)) * tx.rrc_response(n)))
+        width = np.count_nonzero(spread > spread.max() * 1e-2)
+        chk.expect(1500 < width < 2600, f"dispersion spread {width} samples at {disp} ps/nm")
+
+    # DGD from the eigen-phases of the Jones matrix
+    link = channel.Link(dgd=40.0, psp_angle=45.0)
+    n = 4096
+    probe = np.zeros((2, n), complex)
+    probe[0, 0] = 1
+    hx_resp = np.fft.fft(channel.fibre(probe, link, np.random.default_rng(9)), axis=-1)
+    probe = np.zeros((2, n), complex)
+    probe[1, 0] = 1
+    hy_resp = np.fft.fft(channel.fibre(probe, link, np.random.default_rng(9)), axis=-1)
+    k1, k2 = 10, 110
+    jones = [np.array([[hx_resp[0, k], hy_resp[0, k]], [hx_resp[1, k], hy_resp[1, k]]]) for k in (k1, k2)]
+    eig = np.linalg.eigvals(jones[1] @ np.linalg.inv(jones[0]))
+    df = (k2 - k1) * tx.SAMPLE_RATE / n
+    dgd = abs(np.angle(eig[0] / eig[1])) / (2 * np.pi * df) * 1e12
+    chk.expect(abs(dgd - 40.0) < 0.1, f"DGD measured {dgd:.2f} ps")
+    chk.expect(np.allclose(jones[0] @ jones[0].conj().T, np.eye(2)), "Jones matrix not unitary")
+
+    # noise level, carrier and clock
+    snr = 12.0
+    quiet = np.zeros((2, 400000), complex)
+    noise = channel.add_noise(quiet, snr, np.random.default_rng(3))
+    measured = -10 * np.log10(np.mean(np.abs(noise) ** 2))
+    chk.expect(abs(measured - snr) < 0.05, f"noise level {measured:.3f} dB")
+    link = channel.Link(linewidth=300e3, freq_offset=3e9)
+    _, phase = channel.carrier(quiet, link, np.random.default_rng(4))
+    steps = np.diff(phase) - 2 * np.pi * 3e9 / tx.SAMPLE_RATE
+    ratio = np.var(steps) / (2 * np.pi * 300e3 / tx.SAMPLE_RATE)
+    chk.expect(abs(ratio - 1) < 0.02, f"phase-noise variance ratio {ratio:.3f}")
+    chk.expect(abs(np.mean(steps)) < 1e-4, "frequency offset slope")
+
+    tone = np.exp(2j * np.pi * 0.11 * np.arange(20000))[None, :]
+    got = channel.resample(tone, 200.0)
+    want = np.exp(2j * np.pi * 0.11 * np.arange(got.shape[1]) * (1 + 200e-6))
+    chk.expect(evm_db(got[0, 100:-100], want[100:-100]) < -60, "resampler accuracy")
+
+    # ADC codes and lane files
+    case = channel.Case("sanity", seed=11, frames=3, frame=frame,
+                        link=channel.Link(dispersion=60000, dgd=40, linewidth=300e3, freq_offset=3e9,
+                                          snr=15, clock_ppm=200))
+    cap = channel.run(case)
+    chk.expect(cap.lanes.min() >= -128 and cap.lanes.max() <= 127, "ADC range")
+    rms = np.sqrt(np.mean(cap.lanes.astype(float) ** 2, axis=1))
+    chk.expect(np.all(np.abs(rms / case.link.adc_rms - 1) < 0.05), f"ADC RMS {rms}")
+    clipped = np.mean(np.abs(cap.lanes) >= 127)
+    chk.expect(clipped < 1e-4, f"ADC clipping rate {clipped}")
+    with tempfile.TemporaryDirectory() as tmp:
+        cycles = channel.write_lanes(cap.lanes, tmp, 16)
+        lines = (Path(tmp) / "adc_yq.hex").read_text().split()
+        chk.expect(len(lines) == cycles and all(len(line) == 64 for line in lines), "lane file shape")
+        word = int(lines[5], 16)
+        back = [(word >> (8 * k)) & 0xFF for k in range(32)]
+        want = [int(v) & 0xFF for v in cap.lanes[3, 5 * 32:6 * 32]]
+        chk.expect(back == want, "lane file sample order")
+        count = channel.write_bits(cap.burst, tmp)
+        chk.expect(count == 3 * frame.data_per_frame, "label file length")
+
+
+# -----------------------------------------------------------------------------
+# Receiver model at the edges, high SNR
+# -----------------------------------------------------------------------------
+EDGE_CASES = (
+    ("plus", 60000.0, 40.0, None, 3e9, 200.0, False, 2.0),
+    ("minus", -60000.0, 40.0, None, -3e9, -200.0, False, 2.0),
+    ("dgd_half", 60000.0, 11.7, 45.0, 3e9, 200.0, False, 2.0),
+    ("dgd_three_halves", -60000.0, 35.2, 45.0, -3e9, -200.0, False, 2.0),
+    ("ratio_low", 20000.0, 20.0, None, 1e9, 100.0, False, 1.5),
+    ("ratio_high", 20000.0, 20.0, None, 1e9, 100.0, False, 3.0),
+    ("qpsk", -60000.0, 40.0, None, 3e9, -200.0, True, 2.0),
+)
+
+
+def check_slip_repair(chk):
+    """A pi/2 carrier step exactly at a pilot is repaired from that pilot on."""
+    frame = tx.Frame(64, 16, False, 2.0)
+    step = 5 * frame.length + tx.HEADER_LEN + 6 * frame.pilot_n
+    case = channel.Case("slip", seed=41, frames=12, frame=frame,
+                        link=channel.Link(dispersion=-60000.0, dgd=40.0, linewidth=300e3, freq_offset=3e9,
+                                          snr=16.0, clock_ppm=200.0, phase_steps=[step]))
+    cap = channel.run(case)
+    res = rx_float.receive(cap.lanes, frame, rx_float.Settings(dispersion=-60000.0))
+    if not chk.expect(res.info.get("frame_lock"), "slip case: no frame lock"):
+        return
+    err, bits, _ = rx_float.count_errors(res, cap.burst)
+    floor = genie.ber(frame, 16.0, 400000, 41) * bits
+    print(f"slip at a pilot     errors {err}/{bits} genie {floor:.1f} repairs {res.slips}")
+    chk.expect(res.slips >= 1, "slip at a pilot not repaired")
+    chk.expect(err <= 4 * floor + 2 * frame.pilot_n * 3, f"slip corrupted {err} bits")
+
+
+def check_receiver(chk):
+    for name, disp, dgd, psp, fo, ppm, qpsk, ratio in EDGE_CASES:
+        case = channel.Case(name, seed=21, frames=12, frame=tx.Frame(64, 16, qpsk, ratio),
+                            link=channel.Link(dispersion=disp, dgd=dgd, psp_angle=psp, linewidth=300e3,
+                                              freq_offset=fo, snr=18.0, clock_ppm=ppm))
+        cap = channel.run(case)
+        res = rx_float.receive(cap.lanes, case.frame, rx_float.Settings(dispersion=disp))
+        if not chk.expect(res.info.get("frame_lock"), f"{name}: no frame lock"):
+            continue
+        err, bits, _ = rx_float.count_errors(res, cap.burst)
+        floor = genie.ber(case.frame, 18.0, 400000, 21) * bits
+        chk.expect(err <= 4 * floor + 10, f"{name}: {err} errors in {bits} bits, genie {floor:.1f}")
+        chk.expect(abs(res.clock_ppm - ppm) < 15, f"{name}: clock {res.clock_ppm:.1f} ppm")
+        chk.expect(abs(res.freq_offset - fo) < 30e6, f"{name}: offset {res.freq_offset / 1e6:.1f} MHz")
+        print(f"{name:18s} errors {err}/{bits} clock {res.clock_ppm:7.1f} ppm offset "
+              f"{res.freq_offset / 1e9:6.3f} GHz repairs {res.slips}")
+    check_slip_repair(chk)
+
+
+# -----------------------------------------------------------------------------
+# BER at 1e-2 against the genie detector
+# -----------------------------------------------------------------------------
+TARGET = 1e-2
+
+
+def model_ber(snr, seed, frames, qpsk=False):
+    case = channel.Case("bisect", seed=seed, frames=frames, frame=tx.Frame(64, 16, qpsk, 2.0),
+                        link=channel.Link(dispersion=60000.0, dgd=40.0, linewidth=300e3, freq_offset=3e9,
+                                          snr=snr, clock_ppm=200.0))
+    cap = channel.run(case)
+    res = rx_float.receive(cap.lanes, case.frame, rx_float.Settings(dispersion=60000.0))
+    if not res.info.get("frame_lock"):
+        return 0.5
+    err, bits, _ = rx_float.count_errors(res, cap.burst)
+    return err / bits
+
+
+def bisect(fn, lo, hi, steps):
+    """SNR where fn crosses TARGET, log-linear inside the last bracket."""
+    f_lo, f_hi = fn(lo), fn(hi)
+    for _ in range(steps):
+        mid = (lo + hi) / 2
+        f_mid = fn(mid)
+        if f_mid > TARGET:
+            lo, f_lo = mid, f_mid
+        else:
+            hi, f_hi = mid, f_mid
+    if f_lo <= 0 or f_hi <= 0:
+        return (lo + hi) / 2
+    t = (np.log10(f_lo) - np.log10(TARGET)) / (np.log10(f_lo) - np.log10(f_hi))
+    return lo + t * (hi - lo)
+
+
+def check_ber(chk, seed, frames):
+    model_snr = bisect(lambda s: model_ber(s, seed, frames), 9.0, 15.0, 6)
+    symbols = frames * tx.Frame(64, 16).data_per_frame * 2
+    genie_snr = bisect(lambda s: genie.ber(tx.Frame(64, 16), s, symbols, seed), 9.0, 15.0, 6)
+    gap = model_snr - genie_snr
+    print(f"model SNR at BER 1e-2  {model_snr:6.2f} dB")
+    print(f"genie SNR at BER 1e-2  {genie_snr:6.2f} dB")
+    print(f"gap                    {gap:6.2f} dB (bound 1.0 dB)")
+    chk.expect(gap <= 1.0, f"model {gap:.2f} dB from genie detection")
+    chk.expect(gap > -0.2, f"model better than genie by {-gap:.2f} dB")
+    FIGURES.parent.mkdir(parents=True, exist_ok=True)
+    FIGURES.write_text(json.dumps({"model_snr_db": model_snr, "genie_snr_db": genie_snr, "gap_db": gap,
+                                   "seed": seed, "frames": frames}, indent=2) + "\n")
+
+
+# -----------------------------------------------------------------------------
+# Bit-exact blocks against double precision
+# -----------------------------------------------------------------------------
+def check_demap(chk):
+    rng = np.random.default_rng(17)
+    for qpsk, ratio in ((False, 2.0), (False, 1.5), (False, 3.0), (True, 1.0)):
+        ro = 1000
+        ri = ro if qpsk else int(round(ro / ratio))
+        points = np.array([ro * np.exp(1j * np.pi / 4 * m) if m % 2 == 0 else ri * np.exp(1j * np.pi / 4 * m)
+                           for m in range(8)])
+        n0 = 60000.0
+        z = points[rng.integers(0, 8, 4000) & (6 if qpsk else 7)]
+        z = z + (rng.normal(size=z.size) + 1j * rng.normal(size=z.size)) * np.sqrt(n0 / 2)
+        x = np.clip(np.round(z.real), -2048, 2047).astype(np.int64)
+        y = np.clip(np.round(z.imag), -2048, 2047).astype(np.int64)
+        v = demap.inv_var(n0)
+        for shift in (0, 3):
+            got = demap.llr(x, y, ri, ro, v, shift, qpsk)
+            used = [0, 2, 4, 6] if qpsk else list(range(8))
+            dist = np.abs((x + 1j * y)[:, None] - points[None, used]) ** 2
+            labels = np.array([m ^ (m >> 1) for m in range(8)])[used]
+            if qpsk:
+                labels = np.array([q ^ (q >> 1) for q in range(4)])
+            nbits = 2 if qpsk else 3
+            for b in range(nbits):
+                one = ((labels >> b) & 1) == 1
+                ref = (dist[:, one].min(axis=1) - dist[:, ~one].min(axis=1)) / n0
+                scaled = np.clip(ref * 2.0 ** (4 - shift), -31, 31)
+                off = np.abs(got[:, b] - scaled)
+                chk.expect(np.max(off) <= 1.01, f"demap qpsk={qpsk} ratio={ratio} bit {b} off by {np.max(off):.2f}")
+                strong = np.abs(scaled) >= 1.5
+                chk.expect(np.all(np.sign(got[strong, b]) == np.sign(scaled[strong])), "demap sign")
+            if qpsk:
+                chk.expect(np.all(got[:, 2] == 0), "QPSK b2 not zero")
+            chk.expect(got.min() >= -31 and got.max() <= 31, "LLR range")
+    zero = demap.llr(np.array([300]), np.array([-20]), 500, 1000, 0, 0, False)
+    chk.expect(np.all(zero == 0), "zero noise scale")
+    word = demap.pack_slot([1, -2, 31], [-31, 0, 5])
+    chk.expect(demap.unpack_slot(word) == ([1, -2, 31], [-31, 0, 5]), "slot packing")
+
+
+def check_mimo(chk):
+    rng = np.random.default_rng(23)
+    nsym = 300
+    x = rng.integers(-512, 512, 2 * nsym) + 1j * rng.integers(-512, 512, 2 * nsym)
+    y = rng.integers(-512, 512, 2 * nsym) + 1j * rng.integers(-512, 512, 2 * nsym)
+    ox, oy = mimo.filter_stream(x, y, mimo.centre_spike(), 0, 31)
+    n = np.arange(11, nsym)
+    chk.expect(np.array_equal(ox[n], np.clip(4 * x[2 * (n - 11)].real, -2048, 2047)
+                              + 1j * np.clip(4 * x[2 * (n - 11)].imag, -2048, 2047)), "centre spike X")
+    chk.expect(np.array_equal(oy[n], np.clip(4 * y[2 * (n - 11)].real, -2048, 2047)
+                              + 1j * np.clip(4 * y[2 * (n - 11)].imag, -2048, 2047)), "centre spike Y")
+
+    # random taps against a convolution
+    for num_taps, offset in ((31, 0), (15, 3), (7, -4), (16, 1)):
+        taps = rng.integers(-300, 300, (4, 31)) + 1j * rng.integers(-300, 300, (4, 31))
+        ox, oy = mimo.filter_stream(x, y, taps, offset, num_taps)
+        half = (num_taps - 1) // 2 if num_taps % 2 else (num_taps - 2) // 2
+        keep = np.abs(np.arange(31) - 15) <= half
+        h = taps * keep[None, :]
+        full_x = np.convolve(x, h[0]) + np.convolve(y, h[1])
+        full_y = np.convolve(x, h[2]) + np.convolve(y, h[3])
+        idx = 2 * np.arange(nsym) - 7 + 2 * offset
+        ok = (idx >= 0) & (idx < full_x.size)
+
+        def rnd(v):
+            return np.clip(np.floor((v.real + 512) / 1024), -2048, 2047) + 1j * np.clip(
+                np.floor((v.imag + 512) / 1024), -2048, 2047)
+
+        chk.expect(np.array_equal(ox[ok], rnd(full_x[idx[ok]])), f"MIMO X taps {num_taps} offset {offset}")
+        chk.expect(np.array_equal(oy[ok], rnd(full_y[idx[ok]])), f"MIMO Y taps {num_taps} offset {offset}")
+
+
+def check_fe(chk):
+    table = fe.fir_table()
+    chk.expect(np.all(table.sum(axis=1) == 1024), "FIR phases do not sum to 1024")
+    chk.expect(list(table[0]) == [0, 0, 0, 1024, 0, 0, 0, 0], f"FIR phase 0 {table[0]}")
+    chk.expect(np.all(np.abs(table) < 2048), "FIR taps exceed 12 bits")
+    p = 16
+    width = 2 * p
+    rng = np.random.default_rng(31)
+
+    # pass-through with every loop off
+    beats = 60
+    lanes = rng.integers(-100, 100, (beats, 4, width))
+    off = fe.Settings(dc_en=False, gsop_en=False, agc_en=False)
+    out = fe.run(lanes, np.ones(beats, bool), off)
+    stream = lanes.transpose(1, 0, 2).reshape(4, -1)
+    got = out.x.reshape(-1)
+    want = np.concatenate([np.zeros(5), 4 * stream[0, :-5]]) + 1j * np.concatenate([np.zeros(5), 4 * stream[1, :-5]])
+    chk.expect(np.array_equal(got, np.clip(want.real, -512, 511) + 1j * np.clip(want.imag, -512, 511)),
+               "pass-through is not 4 x[n - 5]")
+
+    # fractional delay on a slow tone
+    n = np.arange(beats * width)
+    for skew in (-128, -37, 0, 21, 64, 128):
+        tone = 60 * np.cos(2 * np.pi * 0.05 * n)
+        lanes = np.round(np.tile(tone, (4, 1))).astype(np.int64).reshape(4, beats, width).transpose(1, 0, 2)
+        out = fe.run(lanes, np.ones(beats, bool), fe.Settings(skew=(skew,) * 4, dc_en=False, gsop_en=False,
+                                                              agc_en=False))
+        delay = 3 + (skew + 128) / 64
+        ideal = 4 * 60 * np.cos(2 * np.pi * 0.05 * (n - delay))
+        err = out.x.reshape(-1).real[100:] - ideal[100:]
+        sqnr = 10 * np.log10(np.mean(ideal[100:] ** 2) / np.mean(err ** 2))
+        chk.expect(sqnr > 30, f"skew {skew}: delay error {sqnr:.1f} dB")
+
+    # DC, Gram-Schmidt and AGC convergence
+    beats = 1500
+    n = np.arange(beats * width)
+    sym = rng.normal(size=(2, n.size)) + 1j * rng.normal(size=(2, n.size))
+    sym *= 25
+    i_x, q_x = sym[0].real, 0.8 * (sym[0].imag + 0.3 * sym[0].real)
+    lanes = np.stack([i_x + 10, q_x - 6, sym[1].real, sym[1].imag])
+    lanes = np.clip(np.round(lanes), -128, 127).astype(np.int64).reshape(4, beats, width).transpose(1, 0, 2)
+    settings = fe.Settings(dc_shift=6, gsop_shift=0, agc_shift=0, agc_target=0x1000)
+    out = fe.run(lanes, np.ones(beats, bool), settings)
+    tail = out.x[-300:].reshape(-1)
+    chk.expect(abs(tail.real.mean()) < 2 and abs(tail.imag.mean()) < 2, f"DC left {tail.mean():.2f}")
+    corr = np.mean(tail.real * tail.imag) / np.sqrt(np.mean(tail.real ** 2) * np.mean(tail.imag ** 2))
+    chk.expect(abs(corr) < 0.03, f"Gram-Schmidt correlation {corr:.3f}")
+    ratio = np.mean(tail.imag ** 2) / np.mean(tail.real ** 2)
+    chk.expect(abs(ratio - 1) < 0.05, f"Gram-Schmidt power ratio {ratio:.3f}")
+    power = np.mean(np.abs(out.y[-300:]) ** 2)
+    chk.expect(abs(power / (4 * 0x1000) - 1) < 0.05, f"AGC power {power:.0f}")
+
+    # block power and gaps
+    valid = np.ones(beats, bool)
+    valid[100:110] = False
+    blk = np.zeros(beats, bool)
+    blk[::64] = True
+    out = fe.run(lanes[:400], valid[:400], settings, blk[:400])
+    first = lanes[64:128] * valid[64:128, None, None]
+    want = int(np.sum(first[:, 0] ** 2 + first[:, 1] ** 2)) >> 11
+    chk.expect(len(out.power) == 6 and out.power[1][1] == want, f"block power {out.power[:2]} want {want}")
+
+
+def check_cd(chk):
+    rng = np.random.default_rng(51)
+    noise = rng.normal(size=5 * 2048) + 1j * rng.normal(size=5 * 2048)
+    chk.expect(np.allclose(cdfilter.overlap_save(noise, 0.0), noise), "zero dispersion is not a pass-through")
+
+    burst = tx.transmit(tx.Frame(64, 16), 40, 3)
+    exact = (channel.WAVELENGTH ** 2 * 1e-3 * (tx.SAMPLE_RATE / cdfilter.NFFT) ** 2 / channel.LIGHT_SPEED
+             / 2 * 2 ** 40)
+    chk.expect(round(exact) == cdfilter.CD_SCALE_RESET, f"CD_SCALE reset {cdfilter.CD_SCALE_RESET}, exact {exact:.2f}")
+    for disp in (60000.0, -60000.0):
+        sig = channel.fibre(burst.samples, channel.Link(dispersion=disp, dgd=0.0, psp_angle=0.0),
+                            np.random.default_rng(1))[0]
+        ideal = np.fft.ifft(np.fft.fft(sig) * np.exp(-1j * channel.dispersion_phase(disp, sig.size)))
+        start = 2 * cdfilter.NNEW
+        framed = cdfilter.overlap_save(sig, disp, exact)
+        floor = cdfilter.sqnr_db(framed[start:], ideal[start:framed.size])
+        chk.expect(floor >= 35, f"overlap-save framing at {disp} ps/nm: {floor:.1f} dB")
+        programmed = cdfilter.overlap_save(sig, disp)
+        residual = cdfilter.sqnr_db(programmed[start:], ideal[start:programmed.size])
+        chk.expect(residual >= 25, f"reset CD_SCALE at {disp} ps/nm: {residual:.1f} dB")
+        print(f"{disp:9.0f} ps/nm  framing {floor:5.1f} dB  with reset CD_SCALE {residual:5.1f} dB")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("what", choices=["channel", "receiver", "ber", "demap", "mimo", "fe", "cd"])
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--frames", type=int, default=48)
+    args = parser.parse_args()
+    chk = Checker()
+    if args.what == "channel":
+        check_channel(chk)
+    elif args.what == "receiver":
+        check_receiver(chk)
+    elif args.what == "ber":
+        check_ber(chk, args.seed, args.frames)
+    elif args.what == "demap":
+        check_demap(chk)
+    elif args.what == "fe":
+        check_fe(chk)
+    elif args.what == "cd":
+        check_cd(chk)
+    else:
+        check_mimo(chk)
+    sys.exit(chk.finish())
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,224 @@
+# =============================================================================
+# channel.py : fibre, receiver front-end and ADC impairments
+# =============================================================================
+
+import json
+from dataclasses import dataclass, field, asdict
+from pathlib import Path
+
+import numpy as np
+
+from . import tx
+
+LIGHT_SPEED = 299792458.0
+WAVELENGTH = 1550e-9
+
+
+@dataclass
+class Link:
+    dispersion: float = 0.0        # ps/nm
+    dgd: float = 0.0               # ps
+    psp_angle: float | None = None  # degrees, random if None
+    mixing: bool = True            # random output rotation
+    rotation_rate: float = 0.0     # rad per microsecond, time-varying rotation
+    linewidth: float = 0.0         # Hz, combined
+    freq_offset: float = 0.0       # Hz
+    snr: float | None = None       # dB, Es/N0 per polarization, noiseless if None
+    clock_ppm: float = 0.0
+    adc_rms: float = 32.0          # LSB per real lane at the ADC
+    adc_bits: int = 8
+    phase_steps: list = field(default_factory=list)  # symbols where the transmit phase steps by pi/2
+
+
+@dataclass
+class Case:
+    name: str
+    seed: int = 1
+    frames: int = 4
+    frame: tx.Frame = field(default_factory=tx.Frame)
+    link: Link = field(default_factory=Link)
+    extra: dict = field(default_factory=dict)
+
+    @staticmethod
+    def load(path):
+        raw = json.loads(Path(path).read_text())
+        frame = tx.Frame(**raw.pop("frame", {}))
+        link = Link(**raw.pop("link", {}))
+        known = {"name", "seed", "frames"}
+        extra = {k: raw.pop(k) for k in list(raw) if k not in known}
+        return Case(frame=frame, link=link, extra=extra, **raw)
+
+    def to_dict(self):
+        return {"name": self.name, "seed": self.seed, "frames": self.frames,
+                "frame": asdict(self.frame), "link": asdict(self.link), **self.extra}
+
+
+# -----------------------------------------------------------------------------
+# Linear fibre response
+# -----------------------------------------------------------------------------
+def dispersion_phase(dispersion, nfft, fs=tx.SAMPLE_RATE):
+    """Phase of the fibre response at each FFT bin, radians."""
+    f = np.fft.fftfreq(nfft) * fs
+    d_si = dispersion * 1e-3   # ps/nm to s/m^2
+    return np.pi * WAVELENGTH ** 2 * d_si * f * f / LIGHT_SPEED
+
+
+def random_unitary(rng):
+    a = rng.normal(size=(2, 2)) + 1j * rng.normal(size=(2, 2))
+    q, r = np.linalg.qr(a)
+    return q * (np.diag(r) / np.abs(np.diag(r)))
+
+
+def psp_rotation(angle_deg, rng):
+    """Input to principal states: real rotation by angle with a random phase."""
+    theta = np.radians(angle_deg)
+    phase = np.exp(1j * rng.uniform(0, 2 * np.pi))
+    return np.array([[np.cos(theta), -np.sin(theta) * np.conj(phase)],
+                     [np.sin(theta) * phase, np.cos(theta)]])
+
+
+def fibre(samples, link, rng, fs=tx.SAMPLE_RATE):
+    n = samples.shape[-1]
+    spec = np.fft.fft(samples, axis=-1)
+    f = np.fft.fftfreq(n) * fs
+
+    spec = spec * np.exp(1j * dispersion_phase(link.dispersion, n, fs))[None, :]
+
+    if link.psp_angle is None:
+        into = random_unitary(rng)
+    else:
+        into = psp_rotation(link.psp_angle, rng)
+    out = random_unitary(rng) if link.mixing else np.eye(2)
+    tau = link.dgd * 1e-12
+    delay = np.stack([np.exp(-1j * np.pi * f * tau), np.exp(1j * np.pi * f * tau)])
+    spec = np.einsum("ij,jn->in", into, spec)
+    spec = delay * spec
+    spec = np.einsum("ij,jn->in", out, spec)
+    result = np.fft.ifft(spec, axis=-1)
+
+    if link.rotation_rate:
+        t = np.arange(n) / fs
+        angle = link.rotation_rate * 1e6 * t
+        c, s = np.cos(angle), np.sin(angle)
+        x, y = result
+        result = np.stack([c * x - s * y, s * x + c * y])
+    return result
+
+
+# -----------------------------------------------------------------------------
+# Clock offset
+# -----------------------------------------------------------------------------
+def interpolate(samples, positions, taps=64):
+    """Windowed-sinc values at fractional positions; indices wrap."""
+    n = samples.shape[-1]
+    base = np.floor(positions).astype(np.int64)
+    frac = positions - base
+    half = taps // 2
+    out = np.zeros(samples.shape[:-1] + (positions.size,), complex)
+    for k in range(-half + 1, half + 1):
+        arg = k - frac
+        out += np.sinc(arg) * _kaiser(arg, half) * samples[..., (base + k) % n]
+    return out
+
+
+def resample(samples, ppm, taps=64):
+    """ADC clock (1 + ppm) times slower than the line grid; the tail is cut."""
+    n = samples.shape[-1]
+    ratio = 1.0 + ppm * 1e-6
+    count = int(np.floor((n - taps) / ratio))
+    return interpolate(samples, np.arange(count) * ratio, taps)
+
+
+def _kaiser(arg, half, beta=8.0):
+    x = np.clip(arg / half, -1, 1)
+    return np.i0(beta * np.sqrt(1 - x * x)) / np.i0(beta)
+
+
+# -----------------------------------------------------------------------------
+# Carrier, noise and ADC
+# -----------------------------------------------------------------------------
+def carrier(samples, link, rng, fs=tx.SAMPLE_RATE):
+    n = samples.shape[-1]
+    t = np.arange(n) / fs
+    phase = 2 * np.pi * link.freq_offset * t
+    if link.linewidth:
+        steps = rng.normal(scale=np.sqrt(2 * np.pi * link.linewidth / fs), size=n)
+        phase = phase + np.cumsum(steps)
+    phase = phase + rng.uniform(0, 2 * np.pi)
+    return samples * np.exp(1j * phase)[None, :], phase
+
+
+def add_noise(samples, snr_db, rng):
+    """Es/N0 per polarization for unit symbol energy at two samples per symbol."""
+    if snr_db is None:
+        return samples
+    variance = 10 ** (-snr_db / 10)
+    noise = rng.normal(size=samples.shape) + 1j * rng.normal(size=samples.shape)
+    return samples + noise * np.sqrt(variance / 2)
+
+
+def quantize(samples, link):
+    """Scale to adc_rms LSB per real lane, round, clip to the ADC range."""
+    top = 2 ** (link.adc_bits - 1)
+    rms = np.sqrt(np.mean(np.abs(samples) ** 2) / 2)
+    scaled = samples * (link.adc_rms / rms)
+    lanes = np.stack([scaled[0].real, scaled[0].imag, scaled[1].real, scaled[1].imag])
+    return np.clip(np.round(lanes), -top, top - 1).astype(np.int64)
+
+
+# -----------------------------------------------------------------------------
+# Whole channel
+# -----------------------------------------------------------------------------
+@dataclass
+class Capture:
+    burst: tx.Burst
+    analog: np.ndarray       # [2, n] before quantization
+    lanes: np.ndarray        # [4, n] ADC codes
+    phase: np.ndarray        # carrier phase per output sample
+
+
+def run(case):
+    rng = np.random.default_rng(case.seed + 1000003)
+    burst = tx.transmit(case.frame, case.frames, case.seed)
+    link = case.link
+    signal = burst.samples.copy()
+
+    # Steps go on the transmit laser, ahead of the fibre, so that dispersion
+    # compensation leaves them sharp and a step lands on one symbol.
+    for symbol in link.phase_steps:
+        signal[:, 2 * symbol:] *= 1j
+    signal = fibre(signal, link, rng)
+    if link.clock_ppm:
+        signal = resample(signal, link.clock_ppm)
+    signal, phase = carrier(signal, link, rng)
+    signal = add_noise(signal, link.snr, rng)
+    return Capture(burst, signal, quantize(signal, link), phase)
+
+
+# -----------------------------------------------------------------------------
+# Files for the testbench
+# -----------------------------------------------------------------------------
+LANE_NAMES = ("xi", "xq", "yi", "yq")
+
+
+def write_lanes(lanes, folder, p):
+    """One line per cycle per lane: 2P bytes as one hex word, sample 0 lowest."""
+    folder = Path(folder)
+    folder.mkdir(parents=True, exist_ok=True)
+    per_cycle = 2 * p
+    cycles = lanes.shape[1] // per_cycle
+    codes = (lanes[:, :cycles * per_cycle] & 0xFF).astype(np.uint8)
+    for lane, name in enumerate(LANE_NAMES):
+        rows = codes[lane].reshape(cycles, per_cycle)[:, ::-1]
+        text = "\n".join(row.tobytes().hex() for row in rows)
+        (folder / f"adc_{name}.hex").write_text(text + "\n")
+    return cycles
+
+
+def write_bits(burst, folder):
+    """Data-symbol labels of both polarizations, one symbol a line, in stream order."""
+    folder = Path(folder)
+    labels = burst.data_labels()
+    lines = [f"{x:x} {y:x}" for x, y in labels.T]
+    (folder / "tx_labels.txt").write_text("\n".join(lines) + "\n")
+    return labels.shape[1]

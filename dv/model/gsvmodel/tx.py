@@ -1,0 +1,180 @@
+# =============================================================================
+# tx.py : superframe, constellations and pulse shaping
+# =============================================================================
+
+from dataclasses import dataclass
+
+import numpy as np
+
+SYMBOL_RATE = 85.333e9 / 2
+SAMPLE_RATE = 85.333e9
+HEADER_LEN = 64
+ROLL_OFF = 0.2
+
+KIND_HEADER = 1
+KIND_PILOT = 2
+KIND_DATA = 3
+
+
+# -----------------------------------------------------------------------------
+# Sequence generators
+# -----------------------------------------------------------------------------
+def lfsr_bits(length, tap, state, count):
+    """Fibonacci register, s[1] is bit 0 of state."""
+    reg = [(state >> k) & 1 for k in range(length)]
+    bits = np.zeros(count, dtype=np.int64)
+    for n in range(count):
+        new = reg[length - 1] ^ reg[tap - 1]
+        bits[n] = new
+        reg = [new] + reg[:-1]
+    return bits
+
+
+def pairs_to_index(bits):
+    return 2 * bits[0::2] + bits[1::2]
+
+
+def header_indices():
+    x = pairs_to_index(lfsr_bits(7, 6, 0x7F, 2 * HEADER_LEN))
+    y = pairs_to_index(lfsr_bits(7, 3, 0x7F, 2 * HEADER_LEN))
+    return x, y
+
+
+def pilot_indices(count):
+    x = pairs_to_index(lfsr_bits(9, 5, 0x1FF, 2 * count))
+    y = pairs_to_index(lfsr_bits(9, 5, 0x0A5, 2 * count))
+    return x, y
+
+
+# -----------------------------------------------------------------------------
+# Constellations
+# -----------------------------------------------------------------------------
+def ring_radii(ratio):
+    inner = np.sqrt(2.0 / (1.0 + ratio * ratio))
+    return inner, ratio * inner
+
+
+def constellation(qpsk, ratio):
+    """Points indexed by label, and the outer radius used for header and pilots."""
+    if qpsk:
+        q = np.arange(4)
+        points = np.exp(1j * np.pi / 2 * q)
+        by_label = np.zeros(4, complex)
+        by_label[q ^ (q >> 1)] = points
+        return by_label, 1.0
+    inner, outer = ring_radii(ratio)
+    m = np.arange(8)
+    radius = np.where(m % 2 == 0, outer, inner)
+    points = radius * np.exp(1j * np.pi / 4 * m)
+    by_label = np.zeros(8, complex)
+    by_label[m ^ (m >> 1)] = points
+    return by_label, outer
+
+
+def bits_per_symbol(qpsk):
+    return 2 if qpsk else 3
+
+
+def labels_to_bits(labels, qpsk):
+    """Bit b0 first."""
+    nbits = bits_per_symbol(qpsk)
+    return ((labels[:, None] >> np.arange(nbits)[None, :]) & 1).astype(np.int8)
+
+
+# -----------------------------------------------------------------------------
+# Superframe layout
+# -----------------------------------------------------------------------------
+@dataclass
+class Frame:
+    pilot_n: int = 64
+    frame_k: int = 16
+    qpsk: bool = False
+    ring_ratio: float = 2.0
+
+    @property
+    def length(self):
+        return HEADER_LEN + self.frame_k * self.pilot_n
+
+    @property
+    def data_per_frame(self):
+        return self.frame_k * (self.pilot_n - 1)
+
+    def kinds(self):
+        kind = np.full(self.length, KIND_DATA, dtype=np.int8)
+        kind[:HEADER_LEN] = KIND_HEADER
+        kind[HEADER_LEN::self.pilot_n] = KIND_PILOT
+        return kind
+
+
+@dataclass
+class Burst:
+    frame: Frame
+    symbols: np.ndarray      # [2, n] transmitted points
+    kinds: np.ndarray        # [n]
+    labels: np.ndarray       # [2, n], -1 outside data
+    qidx: np.ndarray         # [2, n], QPSK index of header and pilot symbols, -1 elsewhere
+    samples: np.ndarray      # [2, 2n] at two samples per symbol
+
+    def data_labels(self):
+        mask = self.kinds == KIND_DATA
+        return self.labels[:, mask]
+
+
+def build_symbols(frame, nframes, rng):
+    points, outer = constellation(frame.qpsk, frame.ring_ratio)
+    nlabel = len(points)
+    hx, hy = header_indices()
+    px, py = pilot_indices(frame.frame_k)
+    kind1 = frame.kinds()
+    kinds = np.tile(kind1, nframes)
+    n = kinds.size
+
+    qidx = np.full((2, n), -1, dtype=np.int64)
+    head = np.tile(np.concatenate([np.ones(HEADER_LEN, bool), np.zeros(frame.length - HEADER_LEN, bool)]), nframes)
+    qidx[0, head] = np.tile(hx, nframes)
+    qidx[1, head] = np.tile(hy, nframes)
+    pil = kinds == KIND_PILOT
+    qidx[0, pil] = np.tile(px, nframes)
+    qidx[1, pil] = np.tile(py, nframes)
+
+    labels = np.full((2, n), -1, dtype=np.int64)
+    data = kinds == KIND_DATA
+    labels[:, data] = rng.integers(0, nlabel, size=(2, int(data.sum())))
+
+    symbols = np.zeros((2, n), complex)
+    symbols[:, data] = points[labels[:, data]]
+    known = qidx >= 0
+    symbols[known] = outer * np.exp(1j * np.pi / 2 * qidx[known])
+    return symbols, kinds, labels, qidx
+
+
+# -----------------------------------------------------------------------------
+# Pulse shaping
+# -----------------------------------------------------------------------------
+def rrc_response(nfft, sps=2, beta=ROLL_OFF):
+    """Root-raised-cosine amplitude on an nfft grid of the sample rate."""
+    f = np.fft.fftfreq(nfft) * sps          # in units of symbol rate
+    af = np.abs(f)
+    lo = (1 - beta) / 2
+    hi = (1 + beta) / 2
+    h = np.zeros(nfft)
+    h[af <= lo] = 1.0
+    band = (af > lo) & (af < hi)
+    h[band] = np.sqrt(0.5 * (1 + np.cos(np.pi / beta * (af[band] - lo))))
+    return h
+
+
+def shape(symbols, sps=2):
+    """Circular RRC shaping over the whole burst; unit energy per symbol."""
+    n = symbols.shape[-1] * sps
+    up = np.zeros(symbols.shape[:-1] + (n,), complex)
+    up[..., ::sps] = symbols
+    h = rrc_response(n, sps)
+    out = np.fft.ifft(np.fft.fft(up, axis=-1) * h, axis=-1)
+    return out * np.sqrt(sps)
+
+
+def transmit(frame, nframes, seed):
+    rng = np.random.default_rng(seed)
+    symbols, kinds, labels, qidx = build_symbols(frame, nframes, rng)
+    return Burst(frame, symbols, kinds, labels, qidx, shape(symbols))

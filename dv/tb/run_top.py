@@ -1,0 +1,327 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run_top.py : top-level test driver, stimulus, simulation and BER check
+# =============================================================================
+
+import argparse
+import json
+import math
+import subprocess
+import sys
+from pathlib import Path
+
+import numpy as np
+
+ROOT = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv"))
+sys.path.insert(0, str(ROOT / "dv" / "model"))
+import sim  # noqa: E402
+from gsvmodel import channel, rx_float, tx  # noqa: E402
+
+FILELISTS = [ROOT / "rtl" / "gsv.f", ROOT / "dv" / "tb" / "tb.f"]
+ACCESS = {"RO": 0, "RW": 1, "W1C": 2, "LIVE": 3, "HOLE": 4}
+BOUND_MARGIN_DB = 0.25
+
+
+# -----------------------------------------------------------------------------
+# Stimulus
+# -----------------------------------------------------------------------------
+def register_table(folder):
+    lines = []
+    for line in (ROOT / "dv" / "tests" / "cases" / "registers.txt").read_text().splitlines():
+        fields = line.split()
+        if not fields or fields[0].startswith("#"):
+            continue
+        offset, _, access, reset, rw_mask, test_mask = fields
+        lines.append(f"{int(offset, 16):x} {ACCESS[access]} {int(reset, 16):x} {int(rw_mask, 16):x} "
+                     f"{int(test_mask, 16):x}")
+    (folder / "registers.txt").write_text("\n".join(lines) + "\n")
+
+
+def case_cycles(spec, p):
+    """Case lengths are given in cycles at P = 16 and keep their symbol count."""
+    return spec["cycles"] * 16 // p
+
+
+def make_case(spec, p, folder):
+    frame = tx.Frame(**spec["frame"])
+    cycles = case_cycles(spec, p)
+    frames = math.ceil(cycles * p / frame.length) + 2
+    case = channel.Case(spec["name"], seed=spec["seed"], frames=frames, frame=frame,
+                        link=channel.Link(**spec["link"]))
+    capture = channel.run(case)
+    channel.write_lanes(capture.lanes[:, :cycles * 2 * p], folder, p)
+    return case, capture
+
+
+def model_bound(case, capture):
+    """Model BER at the case SNR and at 0.25 dB less, on the same seed."""
+    settings = rx_float.Settings(dispersion=case.link.dispersion)
+    figures = {}
+    for label, snr in (("model", case.link.snr), ("bound", case.link.snr - BOUND_MARGIN_DB)):
+        run_case = channel.Case(case.name, case.seed, case.frames, case.frame,
+                                channel.Link(**{**case.link.__dict__, "snr": snr}))
+        cap = capture if label == "model" else channel.run(run_case)
+        res = rx_float.receive(cap.lanes, case.frame, settings)
+        if not res.info.get("frame_lock"):
+            figures[label] = None
+            continue
+        errors, bits, _ = rx_float.count_errors(res, cap.burst)
+        figures[label] = errors / bits
+    return figures
+
+
+# -----------------------------------------------------------------------------
+# Output stream against the transmitted bits
+# -----------------------------------------------------------------------------
+def read_beats(path, p):
+    slots = p + 1
+    beats = []
+    for line in Path(path).read_text().splitlines():
+        cycle, last, disc, qpsk, split, mask, data = line.split()
+        word = int(data, 16)
+        count = bin(int(mask, 16)).count("1")
+        llr = np.zeros((count, 6), dtype=np.int64)
+        for s in range(count):
+            slot = (word >> (40 * s)) & ((1 << 40) - 1)
+            for k in range(6):
+                v = (slot >> (6 * k)) & 0x3F
+                llr[s, k] = v - 64 if v >= 32 else v
+        beats.append({"last": int(last), "disc": int(disc), "split": int(split), "llr": llr})
+    return beats
+
+
+def segments(beats):
+    """Runs of symbols between gaps, each with superframe starts (symbol index)."""
+    runs = []
+    current = None
+    for beat in beats:
+        if beat["disc"] or current is None:
+            current = {"llr": [], "starts": []}
+            runs.append(current)
+        base = sum(len(x) for x in current["llr"])
+        if beat["last"]:
+            current["starts"].append(base + beat["split"])
+        current["llr"].append(beat["llr"])
+    for run in runs:
+        run["llr"] = np.concatenate(run["llr"]) if run["llr"] else np.zeros((0, 6), np.int64)
+    return runs
+
+
+def compare(beats, burst):
+    frame = burst.frame
+    per = frame.data_per_frame
+    nbits = tx.bits_per_symbol(frame.qpsk)
+    labels = burst.data_labels().reshape(2, -1, per)
+    tx_bits = tx.labels_to_bits(labels.ravel(), frame.qpsk).reshape(2, labels.shape[1], per, nbits)
+    errors = zeros = bits = frames = jumps = 0
+    for run in segments(beats):
+        if len(run["starts"]) < 2:
+            continue
+        llr = run["llr"]
+        whole = list(zip(run["starts"][:-1], run["starts"][1:]))
+        rx = [(i, np.stack([llr[a:b, 0:nbits], llr[a:b, 3:3 + nbits]])) for i, (a, b) in enumerate(whole)
+              if b - a == per]
+        if not rx:
+            continue
+        first_index, first = rx[0]
+        scores = [np.count_nonzero((first < 0) != tx_bits[:, f]) for f in range(tx_bits.shape[1])]
+        start = int(np.argmin(scores)) - first_index
+        for i, block in rx:
+            f = start + i
+            if f >= tx_bits.shape[1]:
+                break
+            hard = block < 0
+            errors += int(np.count_nonzero(hard != tx_bits[:, f]))
+            zeros += int(np.count_nonzero(block == 0))
+            bits += hard.size
+            frames += 1
+        jumps += len(whole) - len(rx)
+    return {"errors": errors, "bits": bits, "zeros": zeros, "frames": frames, "short_frames": jumps}
+
+
+def describe_snapshot(path):
+    """Ring radii, fourth-power coherence and quadrant spread of a capture."""
+    words = np.array([int(line, 16) for line in Path(path).read_text().split()], dtype=np.int64)
+    fields = [((words >> (8 * k)) & 0xFF) for k in range(4)]
+    fields = [np.where(f >= 128, f - 256, f) for f in fields]
+    for name, z in (("X", fields[0] + 1j * fields[1]), ("Y", fields[2] + 1j * fields[3])):
+        mag = np.abs(z)
+        four = np.mean(z ** 4) / max(np.mean(mag ** 4), 1e-9)
+        rings, _ = np.histogram(mag, bins=16, range=(0, 96))
+        print(f"{Path(path).name} {name}: rms {np.sqrt(np.mean(mag ** 2)):.1f}, fourth-power coherence "
+              f"{abs(four):.2f} at {np.angle(four) / 4:.2f} rad, |z| histogram {[int(v) for v in rings]}")
+
+
+# -----------------------------------------------------------------------------
+# Commands
+# -----------------------------------------------------------------------------
+def synthetic_beats(burst, p, frames, start, flips=0, drop_at=None, mark_drop=True, seed=0):
+    """Beat log lines as the sink writes them, from the transmitted labels."""
+    frame = burst.frame
+    slots = p + 1
+    nbits = tx.bits_per_symbol(frame.qpsk)
+    labels = burst.data_labels()[:, start * frame.data_per_frame:(start + frames) * frame.data_per_frame]
+    bits = tx.labels_to_bits(labels.ravel(), frame.qpsk).reshape(2, -1, nbits)
+    llr = np.where(bits == 1, -9, 9)
+    if flips:
+        pick = np.random.default_rng(seed).choice(llr.size, flips, replace=False)
+        llr.reshape(-1)[pick] *= -1
+    ends = set(range(frame.data_per_frame - 1, labels.shape[1], frame.data_per_frame))
+    lines = []
+    disc = 1
+    for base in range(0, labels.shape[1], slots):
+        count = min(slots, labels.shape[1] - base)
+        if drop_at is not None and base <= drop_at < base + count:
+            disc = int(mark_drop)
+            continue
+        word = 0
+        last = 0
+        split = count
+        for s in range(count):
+            n = base + s
+            values = list(llr[0, n]) + [0] * (3 - nbits) + list(llr[1, n]) + [0] * (3 - nbits)
+            for k, v in enumerate(values):
+                word |= (int(v) & 0x3F) << (40 * s + 6 * k)
+            if n in ends:
+                last, split = 1, s + 1
+        mask = (1 << count) - 1
+        lines.append(f"0 {last} {disc} {int(frame.qpsk)} {split} {mask:x} {word:x}")
+        disc = 0
+    return "\n".join(lines) + "\n"
+
+
+def run_selfcheck(args):
+    """The stream comparison against known answers."""
+    folder = sim.build_dir("dv/selfcheck")
+    burst = tx.transmit(tx.Frame(64, 8), 20, 5)
+    cases = (
+        ("clean", 0, None, True, lambda r: r["errors"] == 0 and r["frames"] == 11 and not r["short_frames"]),
+        ("flips", 300, None, True, lambda r: 240 <= r["errors"] <= 300 and r["frames"] == 11),
+        ("drop", 0, 2000, True, lambda r: r["errors"] == 0 and r["frames"] == 10 and not r["short_frames"]),
+        ("lost", 0, 2000, False, lambda r: r["short_frames"] == 1 and r["errors"] == 0),
+    )
+    good = 0
+    for name, flips, drop_at, mark, rule in cases:
+        path = folder / f"{name}.txt"
+        path.write_text(synthetic_beats(burst, args.p, 12, 4, flips, drop_at, mark))
+        result = compare(read_beats(path, args.p), burst)
+        ok = bool(rule(result))
+        print(f"{name:6s} {result} {'ok' if ok else 'WRONG'}")
+        good += ok
+    print(f"TEST PASSED: {good} checks" if good == len(cases) else "TEST FAILED")
+    sys.exit(0 if good == len(cases) else 1)
+
+
+def run_registers(args):
+    folder = sim.build_dir(f"dv/registers_p{args.p}_s{args.seed}")
+    register_table(folder)
+    plusargs = ["TEST=registers", f"CASE={folder}", "WATCHDOG=200000"]
+    if args.verilator:
+        ok, output = verilate(FILELISTS, "tb_top", folder / "verilator", args.seed, plusargs, {"P": args.p})
+    else:
+        ok, output = sim.simulate(FILELISTS, "tb_top", args.seed, plusargs, {"P": args.p}, randinit="gsv_top",
+                                  log=folder / "sim.log")
+    sim.main_exit(ok, output)
+
+
+def run_selftest(args):
+    folder = sim.build_dir("dv/selftest" + ("_verilator" if args.verilator else ""))
+    case = channel.Case("selftest", seed=2, frames=16, frame=tx.Frame(64, 8),
+                        link=channel.Link(snr=20.0))
+    channel.write_lanes(channel.run(case).lanes, folder, args.p)
+    plusargs = [f"CASE={folder}", "WATCHDOG=100000"]
+    if args.verilator:
+        ok, output = verilate([ROOT / "dv" / "tb" / "selftest.f"], "tb_bfm_selftest", folder / "verilator",
+                              args.seed, plusargs, {"P": args.p})
+    else:
+        ok, output = sim.simulate([ROOT / "dv" / "tb" / "selftest.f"], "tb_bfm_selftest", args.seed,
+                                  plusargs, {"P": args.p}, log=folder / "sim.log")
+    sim.main_exit(ok, output)
+
+
+def verilate(filelists, top, folder, seed, plusargs, params):
+    """Build and run in Verilator with assertions and a random start state."""
+    cmd = ["verilator", "--binary", "--timing", "--assert", "--build-jobs", "0", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+           "--x-initial", "unique", "--x-assign", "unique", "--top-module", top, "-Mdir", str(folder), "-o", "vsim"]
+    for filelist in filelists:
+        cmd += ["-F", str(filelist)]
+    cmd += [f"-G{name}={value}" for name, value in params.items()]
+    build = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
+    if build.returncode != 0:
+        return False, build.stdout + build.stderr
+    run = subprocess.run([str(Path(folder) / "vsim"), f"+verilator+seed+{seed}", "+verilator+rand+reset+2"]
+                         + [f"+{arg}" for arg in plusargs], cwd=ROOT, capture_output=True, text=True)
+    output = run.stdout + run.stderr
+    ok = run.returncode == 0 and any(line.startswith(sim.PASS_MARK) for line in output.splitlines())
+    return ok, output
+
+
+def run_case(args):
+    spec = json.loads(Path(args.case).read_text())
+    folder = sim.build_dir(f"dv/{spec['name']}_p{args.p}_s{args.seed}")
+    case, capture = make_case(spec, args.p, folder)
+    register_table(folder)
+    frame = case.frame
+    plusargs = [f"TEST={spec['test']}", f"CASE={folder}", f"DISP={int(round(case.link.dispersion))}",
+                f"PILOT_N={frame.pilot_n}", f"FRAME_K={frame.frame_k}", f"QPSK={int(frame.qpsk)}",
+                f"RATIO={int(round(frame.ring_ratio * 64))}", f"LLR_SHIFT={spec.get('llr_shift', 0)}",
+                f"FRAMES={spec.get('run_frames', 40)}", f"WATCHDOG={case_cycles(spec, args.p) + 20000}"]
+    if args.dump:
+        plusargs += ["DUMP", "PROBE"]
+    plusargs += [f"{k}={v}" for k, v in spec.get("plusargs", {}).items()]
+    if args.verilator:
+        ok, output = verilate(FILELISTS, "tb_top", folder / "verilator", args.seed, plusargs, {"P": args.p})
+    else:
+        ok, output = sim.simulate(FILELISTS, "tb_top", args.seed, plusargs, {"P": args.p}, randinit="gsv_top",
+                                  log=folder / "sim.log")
+    sys.stdout.write(output[-4000:])
+    for snap in sorted(folder.glob("snapshot_*.txt")):
+        describe_snapshot(snap)
+    if not ok:
+        print("simulation failed")
+        sys.exit(1)
+
+    result = compare(read_beats(folder / "rx_beats.txt", args.p), capture.burst)
+    verdict = True
+    if spec.get("ber_check", True):
+        figures = model_bound(case, capture)
+        ber = result["errors"] / max(result["bits"], 1)
+        print(f"RTL BER {ber:.3e} ({result['errors']} of {result['bits']} bits, {result['zeros']} zero LLRs, "
+              f"{result['frames']} superframes)")
+        print(f"model BER {figures['model']} at {case.link.snr} dB, bound {figures['bound']} at "
+              f"{case.link.snr - BOUND_MARGIN_DB} dB")
+        if figures["bound"] is None:
+            print("model did not lock, no bound")
+            verdict = False
+        else:
+            expected = figures["bound"] * result["bits"]
+            allowed = expected + 3 * math.sqrt(expected) + 1
+            verdict = result["bits"] > 0 and result["errors"] <= allowed
+            print(f"allowed errors {allowed:.1f}")
+        (folder / "ber.json").write_text(json.dumps({**result, **figures}, indent=2) + "\n")
+    if result["short_frames"]:
+        print(f"{result['short_frames']} superframes with a wrong symbol count")
+        verdict = False
+    if result["frames"] < spec.get("min_frames", 1):
+        print(f"only {result['frames']} superframes compared")
+        verdict = False
+    print("BER CHECK PASSED" if verdict else "BER CHECK FAILED")
+    sys.exit(0 if verdict else 1)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("what", choices=["registers", "selftest", "selfcheck", "case"])
+    parser.add_argument("case", nargs="?")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("-p", type=int, default=16)
+    parser.add_argument("--verilator", action="store_true")
+    parser.add_argument("--dump", action="store_true", help="snapshots when frame lock fails")
+    args = parser.parse_args()
+    {"registers": run_registers, "selftest": run_selftest, "selfcheck": run_selfcheck,
+     "case": run_case}[args.what](args)
+
+
+if __name__ == "__main__":
+    main()

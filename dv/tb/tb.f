@@ -1,0 +1,5 @@
+tb_watchdog.sv
+tb_apb_bfm.sv
+tb_adc_bfm.sv
+tb_axis_sink.sv
+tb_top.sv

@@ -1,0 +1,123 @@
+// =============================================================================
+// tb_adc_bfm.sv : ADC lane streamer from sample files
+// =============================================================================
+
+module tb_adc_bfm #(
+    parameter int P = 16
+) (
+    input  logic                i_clk,
+    output logic                o_valid,
+    output logic [2*P-1:0][7:0] o_xi,
+    output logic [2*P-1:0][7:0] o_xq,
+    output logic [2*P-1:0][7:0] o_yi,
+    output logic [2*P-1:0][7:0] o_yq
+);
+
+  localparam int LANE_W = 2 * P * 8;
+
+  typedef enum int {
+    MODE_IDLE,
+    MODE_FILE,
+    MODE_NOISE
+  } mode_e;
+
+  mode_e  mode = MODE_IDLE;
+  int     fd                   [4];
+  bit     at_end = 1'b0;
+  longint beats_sent = 0;
+  longint gap_beats = 0;
+  int     gap_left = 0;
+  int     gap_permille = 0;
+  int     noise_amplitude = 40;
+  string  lane_name            [4] = '{"xi", "xq", "yi", "yq"};
+
+  initial begin
+    o_valid = 1'b0;
+    o_xi    = '0;
+    o_xq    = '0;
+    o_yi    = '0;
+    o_yq    = '0;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Control tasks
+  // ---------------------------------------------------------------------------
+  task automatic open_files(input string folder);
+    for (int lane = 0; lane < 4; lane++) begin
+      string path = {folder, "/adc_", lane_name[lane], ".hex"};
+      fd[lane] = $fopen(path, "r");
+      if (fd[lane] == 0) $fatal(1, "ADC: cannot open %s", path);
+    end
+    at_end = 1'b0;
+    mode   = MODE_FILE;
+  endtask
+
+  task automatic start_noise(input int amplitude);
+    noise_amplitude = amplitude;
+    mode            = MODE_NOISE;
+  endtask
+
+  task automatic stop();
+    mode = MODE_IDLE;
+  endtask
+
+  // Valid low for the next beats; the file does not advance, so no sample is lost.
+  task automatic gap(input int beats);
+    gap_left = beats;
+  endtask
+
+  task automatic random_gaps(input int permille);
+    gap_permille = permille;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Drive one beat per cycle
+  // ---------------------------------------------------------------------------
+  function automatic logic [LANE_W-1:0] noise_word();
+    logic [LANE_W-1:0] word;
+    for (int k = 0; k < 2 * P; k++) begin
+      int value = int'($urandom_range(2 * noise_amplitude)) - noise_amplitude;
+      word[8*k+:8] = 8'(value);
+    end
+    return word;
+  endfunction
+
+  always @(posedge i_clk) begin
+    logic [LANE_W-1:0] word[4];
+    bit send;
+    send = (mode != MODE_IDLE) && !(mode == MODE_FILE && at_end);
+    if (send && gap_left > 0) begin
+      gap_left--;
+      send = 1'b0;
+    end else if (send && gap_permille > 0 && $urandom_range(999) < gap_permille) begin
+      send = 1'b0;
+    end
+    if (!send && mode != MODE_IDLE) gap_beats++;
+
+    if (send && mode == MODE_FILE) begin
+      for (int lane = 0; lane < 4; lane++) begin
+        if ($fscanf(fd[lane], "%h\n", word[lane]) != 1) begin
+          at_end = 1'b1;
+          send   = 1'b0;
+        end
+      end
+    end else if (send) begin
+      for (int lane = 0; lane < 4; lane++) word[lane] = noise_word();
+    end
+
+    o_valid <= send;
+    if (send) begin
+      o_xi <= word[0];
+      o_xq <= word[1];
+      o_yi <= word[2];
+      o_yq <= word[3];
+      beats_sent++;
+    end else begin
+      o_xi <= '0;
+      o_xq <= '0;
+      o_yi <= '0;
+      o_yq <= '0;
+    end
+  end
+
+endmodule
