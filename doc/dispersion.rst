@@ -1,0 +1,358 @@
+=========================================
+Dispersion Compensator (gsv_cdc)
+=========================================
+
+1 Design
+========
+
+The dispersion compensator removes chromatic dispersion with a 4,096-point
+overlap-save filter that takes 2,048 new samples per block and polarization.
+Each polarization has a framer, a forward transform, a coefficient multiply,
+an inverse transform and a deframer. Both polarizations read one coefficient
+bank. A generator computes the bank from one dispersion value, and two banks
+are kept so that a new value can be generated while traffic flows. The bank
+used for a block is bank[set] of that block, so a dispersion commit takes
+effect on a block boundary.
+
+A block is NNEW = 2,048 samples, which is FFT_T cycles of 2P samples at the
+input. The FFT window of block b starts NNEW/2 samples before the block, and
+the kept half of the inverse output is exactly block b. Every output block is
+therefore filtered with its own block's bank only.
+
+Both transforms use a four-step decomposition NFFT = FFT_W x FFT_T with FFT_W
+= 4P points per cycle. A transform takes FFT_T cycles per block, so one
+forward and one inverse transform per polarization keep up with the input. The
+same core serves both directions and both builds.
+
+In scan mode the inverse transforms take clock-tone products of the spectra
+instead of the filtered spectrum, and a pooled metric of every candidate
+dispersion is accumulated over a programmed number of blocks (section 7).
+
+2 Interface
+===========
+
+2.1 Ports
+---------
+
+The table lists the ports. Types come from the shared and unit packages.
+
+================  ===  ====================  ============================================
+Port              Dir  Width                 Meaning
+================  ===  ====================  ============================================
+i_clk             in   1                     clock
+i_rst_n           in   1                     datapath reset, synchronous, active low
+i_sb              in   sb_t                  sideband of the input beat
+i_x, i_y          in   2P x smp_t            input samples, sample 0 first in time
+i_bank            in   param_bank_t          not read, dispersion and scale come in i_ctrl
+i_ctrl            in   cdc_ctrl_t            generator and scan controls (section 2.2)
+o_status          out  cdc_status_t          generator and scan status (section 2.2)
+i_scan_raddr      in   9                     scan metric read address, candidate 0 to 511
+o_scan_rdata      out  32                    scan metric, valid one cycle after the address
+o_sb              out  sb_t                  sideband of the output beat
+o_x, o_y          out  2P x smp_t            compensated samples, 10-bit signed I and Q
+================  ===  ====================  ============================================
+
+2.2 Controls and status
+-----------------------
+
+The table lists the fields of ``cdc_ctrl_t`` and ``cdc_status_t``.
+
+=====================  ===  ======  ===================================================
+Field                  Dir  Width   Meaning
+=====================  ===  ======  ===================================================
+gen_start              in   1       pulse, generate one bank
+gen_bank               in   1       bank to write, taken with gen_start
+gen_disp               in   18      dispersion D in ps/nm, signed, taken with gen_start
+gen_scale              in   16      phase scale (section 5.1), taken with gen_start
+scan_en                in   1       scan the blocks that start while it is high
+scan_blocks            in   8       blocks accumulated per scan, 0 acts as 1
+gen_busy               out  1       high from the cycle after gen_start to the one before gen_done
+gen_done               out  1       pulse, the bank is complete
+scan_done              out  1       pulse, the scan metric is complete
+scan_peak              out  9       candidate with the largest metric
+scan_peak_metric       out  32      metric of that candidate
+=====================  ===  ======  ===================================================
+
+2.3 Sideband and latency
+------------------------
+
+Every output beat is the input beat of the same samples delayed by a fixed
+latency, and o_sb is i_sb of that input beat, so blk_start marks the first
+beat of every output block and set is the set of that block. The table gives
+the latency in cycles.
+
+=================================  ========  =========
+Latency                            P = 16    P = 128
+=================================  ========  =========
+Unit, input beat to output beat    266       98
+One transform core                 97        41
+Coefficient bank generation        278       44
+Budget for a bank (8 blocks)       512       64
+=================================  ========  =========
+
+The unit latency is FFT_T + 8 + 2 x (core latency). The core latency is the
+temporal pipeline (delay D + 1 per stage, plus 2 for each twiddle multiply),
+the inter-dimension twiddle (2) and the spatial transform (1 per stage, plus
+2 for each stage with a twiddle).
+
+o_sb.valid is low for a beat when any of these holds:
+
+* i_sb.valid was low for the input beat.
+* The block is not primed. A block is primed when a block start has been seen
+  since reset and the previous block ended exactly at this block start.
+* scan_en was high at the block start.
+
+A block whose blk_start does not arrive FFT_T cycles after the previous one
+resynchronizes the framer. The framer also begins a new block where its phase
+wraps without a blk_start, and such a block keeps the set and primed state of
+the block before it.
+
+3 Data order and framing
+========================
+
+Window sample n of block b is input sample S_b - 1,024 + n, where S_b is the
+first sample of block b. Forward input cycle t, lane l holds window sample
+FFT_W t + l. The framer stores the input beats in a buffer of 2 FFT_T beats,
+split into even and odd beats so that one beat of each is read per cycle. The
+window of block b is read from one cycle after the input beat FFT_T/2 of block
+b + 1 is written, so the window start reaches the forward transform
+FFT_T/2 + 2 cycles after block b starts.
+
+The forward output is in permuted order. Cycle j of the block holds, in lane
+k2, bin k = bitrev(j) + FFT_T k2, where bitrev reverses the log2(FFT_T) bits of
+j. The coefficient bank is stored in the same order, row j lane k2. The
+inverse transform takes this order and returns natural time order, cycle t
+lane l holding output sample FFT_W t + l. The deframer keeps cycles FFT_T/2 to
+FFT_T - 1 and sends each kept cycle as two output beats, lanes 0 to 2P - 1
+first.
+
+4 Transform
+===========
+
+4.1 Stages
+----------
+
+The forward transform runs an FFT_T-point radix-2 decimation-in-frequency SDF
+pipeline in every lane, with delays FFT_T/2 down to 1 and a twiddle multiply
+after each stage with a delay above 1. It then multiplies lane l in output
+cycle j by W^(l bitrev(j)), with W = exp(-j 2 pi / 4096), and runs a fully
+parallel FFT_W-point decimation-in-frequency transform across the lanes. The
+inverse runs the same steps in reverse order with conjugated twiddles: the
+spatial transform, the twiddle W^-(l bitrev(j)), and a decimation-in-time SDF
+pipeline with delays 1 up to FFT_T/2 and the twiddle ahead of each stage. The
+table gives the split per build.
+
+==========================  ================  =================
+Build                       Temporal stages   Spatial stages
+==========================  ================  =================
+P = 16, FFT_W = 64          6 (64 points)     6 (64 points)
+P = 128, FFT_W = 512        3 (8 points)      6 + 3 (512 points)
+==========================  ================  =================
+
+The butterfly of each SDF stage sits in its feedback loop, which closes in one
+cycle through the delay line. Every other operation has a register after it.
+A complex multiply takes two cycles, four products in the first and the two
+sums with rounding and saturation in the second.
+
+4.2 Widths and scaling
+----------------------
+
+The table gives the number formats inside the unit.
+
+=============================  ==========================================================
+Point                          Format
+=============================  ==========================================================
+Transform data                 16-bit signed I and Q, input sample x 16
+Twiddles and coefficients      16-bit signed I and Q, 1.0 = 16,384
+Sine table                     1,025 entries of sin(2 pi i / 4096), quarter wave
+Generator phase                36 bits, unit 2^-36 turn
+Scan products                  16-bit signed I and Q, product / 4,096
+Scan metric                    32 bits unsigned, saturating
+Output                         round(data / 16), saturated to 10 bits
+=============================  ==========================================================
+
+Stages are numbered 0 to 11 in processing order. Every odd-numbered stage
+halves its butterfly outputs with rounding to even, and every other stage
+saturates them. Each transform therefore scales by 2^-6, and input to output
+the unit has unit gain. Twiddle products are rounded half up and saturated.
+
+5 Coefficients
+==============
+
+5.1 Definition
+--------------
+
+The coefficient of bin k is
+
+.. code-block:: text
+
+   H[k] = exp(-j a D ks^2) x (-j)^k
+   a    = 2 pi x gen_scale x 2^-40   rad per (ps/nm x bin^2)
+
+with ks = k for k < 2,048 and ks = k - 4,096 otherwise, and D = gen_disp. The
+(-j)^k term delays the response by NFFT/4 samples, so the response of either
+sign of dispersion lies inside the overlap. For 1550 nm at 85.33 GS/s, a =
+pi lambda^2 (fs / 4096)^2 / c x 10^-3 = 1.0927 x 10^-8 rad, which gives the
+reset value gen_scale = 1,912 (0x0778) to within 0.004 %.
+
+5.2 Generator
+-------------
+
+The generator computes the phase in turns as an integer modulo 2^36. The step
+c D, with c = gen_scale x 2^-40 turn, is rounded to 2^-36 turn. For lane k2,
+with signed lane index k2s = k2 - FFT_W when k2 >= FFT_W/2, the bins of rows
+k1 = 0 to FFT_T - 1 have ks = k1 + FFT_T k2s, and the phase follows the
+second-order recurrence
+
+.. code-block:: text
+
+   phi(k1 + 1)   = phi(k1) + delta(k1)
+   delta(k1 + 1) = delta(k1) + 2 c D
+   phi(0)        = c D FFT_T^2 k2s^2
+   delta(0)      = c D (2 FFT_T k2s + 1)
+
+The start values of all lanes are two pipelined prefix sums over the signed
+lane index, whose inputs are shifts of c D. Each row is looked up in the sine
+table in 4 groups of lanes (P = 16) or 2 groups (P = 128), at the index
+round(4096 phi) + 1024 (k1 mod 4), and written whole at row bitrev(k1). The
+rounding of c D bounds the phase error to 2^-15 turn at the band edge, and
+the table index to 2^-13 turn.
+
+5.3 Banks and commits
+---------------------
+
+Each bank holds FFT_T rows of FFT_W coefficients. gen_start is taken only
+while the generator is idle. Control must start a generation only while no
+commit is in flight, so the bank written is never the one that a block in the
+multiply reads. An assertion checks this for every primed block. A reset
+aborts a generation in progress and keeps the contents of both banks.
+
+6 Reset
+=======
+
+i_rst_n clears the framer, the block phase of every stage, the generator, the
+scan state and the sideband delay. After reset the output is invalid until a
+primed block leaves, which is at least one block and the unit latency after
+the first blk_start. Beats of a block that was in flight at reset leave with
+valid low, and a block whose output had begun when reset was asserted is cut
+short. Coefficient banks and scan metrics keep their contents.
+
+7 Scan
+======
+
+7.1 Metric
+----------
+
+For each scanned block the products
+
+.. code-block:: text
+
+   c_ab[k] = conj(X_a[k]) X_b[k + 2048],   k = 0 to 2047
+
+are formed in lanes 0 to FFT_W/2 - 1 of every forward output cycle, with zeros
+in the upper lanes, and go through the inverse transforms in place of the
+filtered spectrum. The inverse transform of X takes the xx product and that of
+Y the yy product in even blocks of the scan, and xy and yx in odd blocks. The
+metric of candidate m is the sum over the block's two inverse outputs u of
+the squared magnitude of u[n], divided by 256 and truncated, for n = 8m to
+8m + 7, accumulated over scan_blocks blocks. Because all four products enter, the metric does not depend on the
+polarization state or the DGD. An even scan_blocks gives each product the same
+weight.
+
+With the conjugate on the lower bin, candidate m peaks for a channel
+dispersion D with gen_scale D / 65,536 in [8m, 8m + 8) modulo 4,096. Candidates
+256 to 511 are negative dispersions. At the reset scale one candidate is
+274.2 ps/nm, and candidate m (as a 9-bit signed number) covers 274.2 m to
+274.2 m + 274.2 ps/nm, so a scanned value of 274 m is low by half a candidate
+on average.
+
+7.2 Sequence and read port
+--------------------------
+
+A scan starts with the first primed block whose scan_en was high at its block
+start. The next scan_blocks - 1 such blocks are accumulated, the first block
+writing and the others adding. While the last block leaves the inverse
+transforms, a pipelined comparator finds the largest metric (the lowest
+candidate wins a tie), and scan_done is pulsed with scan_peak and
+scan_peak_metric. They hold until the last block of the next scan. Further blocks with
+scan_en high are not accumulated, and a new scan starts after a block with
+scan_en low. The metric of candidate m is on o_scan_rdata one cycle after m is
+on i_scan_raddr. The read port shares the metric memory with the
+accumulator, so reads are served only while no scanned block is in the
+inverse transforms.
+
+8 Memories
+==========
+
+The table lists the arrays of one unit. Rows wider than a macro are split into
+columns by the RAM wrappers.
+
+==========================  ======================================  =================  =======
+Array                       Rows and width                          P = 16             P = 128
+==========================  ======================================  =================  =======
+Framer                      2 FFT_T beats, 2P samples of X and Y    1R1W RAM           flops
+Deframer                    FFT_T/2 rows, 4P samples of X and Y     1R1W RAM           flops
+SDF delay lines, 4 cores    D - 1 rows, FFT_W x 32 bits             1R1W RAM, D >= 4   flops
+Coefficient banks           2 x FFT_T rows, FFT_W x 32 bits         single-port RAM    flops
+Scan metric                 FFT_T rows, FFT_W/8 x 32 bits           1R1W RAM           flops
+==========================  ======================================  =================  =======
+
+9 Verification
+==============
+
+The FFT core is tested alone against numpy.fft, and the whole unit against a
+double-precision NumPy overlap-save of the same input blocks with the exact
+coefficients of section 5.1, which wrap the same way as the hardware. The unit
+tests use a 2 samples per symbol RRC (roll-off 0.2) signal with random points
+on two rings at eight angles, an RMS of 120 LSB per component, the channel dispersion and a
+frequency offset. The SQNR of every output block must reach 35 dB, and the
+sideband must match the input delayed by the unit latency in every cycle.
+The core tests allow twice the rounding noise predicted from the widths of
+section 4.2. The table lists the results of ``make test T='cdc_*'``, with the
+SQNR over all blocks and that of the worst block.
+
+======================  ===========================================================  =======  =======
+Test                    Case                                                         All      Worst
+======================  ===========================================================  =======  =======
+cdc_fft_p16_forward     core, P = 16, 4 random blocks                                65.9 dB
+cdc_fft_p16_inverse     core, P = 16, 4 random blocks                                66.0 dB
+cdc_fft_p128_forward    core, P = 128, 2 random blocks                               66.0 dB
+cdc_fft_p128_inverse    core, P = 128, 2 random blocks                               66.2 dB
+cdc_sqnr_pos_up         +60,000 ps/nm, +3 GHz                                        51.7 dB  51.4 dB
+cdc_sqnr_pos_down       +60,000 ps/nm, -3 GHz                                        51.7 dB  51.1 dB
+cdc_sqnr_neg_up         -60,000 ps/nm, +3 GHz                                        51.7 dB  51.1 dB
+cdc_sqnr_neg_down       -60,000 ps/nm, -3 GHz                                        51.8 dB  51.4 dB
+cdc_commit              three commits under traffic, each block with its own set     50.8 dB  46.0 dB
+cdc_reset               reset in mid-traffic from a random start state               51.8 dB  51.5 dB
+cdc_sqnr_p128           P = 128, -60,000 ps/nm, +3 GHz                               51.7 dB  51.3 dB
+cdc_commit_p128         P = 128, three commits under traffic                         51.1 dB  45.4 dB
+======================  ===========================================================  =======  =======
+
+The core tests measure an error power of 1.0 LSB squared per component
+against a bound of 2.8. The commit tests filter an undispersed signal, so the
+output is dispersed and its peaks reach the 10-bit limit, and saturation sets
+the worst block. The reset test also starts a generation in the first cycle
+after reset. The table lists the scan tests, which pass when the peak is the
+model's peak, lies within one candidate of the channel dispersion, and the 512
+metrics read back are within 2 % RMS of the model.
+
+======================  ===========================================  ==========  ===============
+Test                    Case                                         Peak        Metric error
+======================  ===========================================  ==========  ===============
+cdc_scan                +30,000 ps/nm, +1.5 GHz                      109         0.03 %
+cdc_scan_dgd            -55,000 ps/nm, -3 GHz, 45 degrees, 11.7 ps   311 (-201)  0.04 %
+cdc_scan_p128           P = 128, +60,000 ps/nm, +3 GHz               218         0.04 %
+======================  ===========================================  ==========  ===============
+
+10 Limitations
+==============
+
+* The generator adds 36-bit phases, wider than the 32-bit add of the pipeline
+  rule. Synthesis has not yet timed it.
+* The SDF feedback loop holds a delay-line read, an 18-bit add with saturation
+  and a mux in one cycle. At P = 16 the read comes from a register-file macro.
+* The output saturates when the compensated signal exceeds about 100 LSB RMS
+  per component, which the AGC target must respect.
+* The scan metric cannot be read while a scan runs.
+* The structural check of synthesis passes at P = 16 and P = 128. Synthesis
+  and timing have not been run.

@@ -1,0 +1,349 @@
+// =============================================================================
+// gsv_cdc_coef.sv : dispersion coefficient generator and its two banks
+// =============================================================================
+
+module gsv_cdc_coef
+  import gsv_pkg::*;
+  import gsv_cdc_pkg::*;
+  import gsv_cdc_fft_pkg::*;
+#(
+    parameter int P = 16
+) (
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
+    input  logic                                 i_gen_start,
+    input  logic                                 i_gen_bank,
+    input  logic signed [            DISP_W-1:0] i_gen_disp,
+    input  logic        [                  15:0] i_gen_scale,
+    output logic                                 o_gen_busy,
+    output logic                                 o_gen_done,
+    input  logic                                 i_read_en,
+    input  logic                                 i_read_live,  // the block being read is valid
+    input  logic                                 i_read_bank,
+    input  logic        [$clog2(NFFT/(4*P))-1:0] i_read_row,
+    output cplx_t       [               4*P-1:0] o_coef
+);
+
+  localparam int FFT_W = 4 * P;
+  localparam int FFT_T = NFFT / FFT_W;
+  localparam int T_BITS = $clog2(FFT_T);
+  localparam int W_BITS = $clog2(FFT_W);
+  localparam int GROUPS = (FFT_T >= 32) ? 4 : 2;
+  localparam int GROUP_LANES = FFT_W / GROUPS;
+  localparam int GROUP_W = $clog2(GROUPS);
+  localparam int ROW_BITS = FFT_W * 2 * DATA_W;
+  localparam int PRODUCT_W = 16 + DISP_W + 1;
+  localparam int SCALE_DROP = 40 - PHASE_W;  // scale LSB is 2^-40 turn
+  localparam int PREFIX_LATENCY = W_BITS;
+  localparam int INIT_CYCLES = 2 * PREFIX_LATENCY + 3;
+  localparam int COUNT_W = $clog2(INIT_CYCLES + 1);
+  localparam bit USE_RAM = FFT_T >= 32;
+
+  typedef logic [PHASE_W-1:0] phase_t;
+
+  typedef enum logic [2:0] {
+    GEN_IDLE,
+    GEN_SCALE,
+    GEN_INIT,
+    GEN_ROWS,
+    GEN_FLUSH
+  } gen_state_e;
+
+  // ---------------------------------------------------------------------------
+  // Sequencer
+  // ---------------------------------------------------------------------------
+  gen_state_e               state_r;
+  logic       [COUNT_W-1:0] count_r;
+  logic       [ T_BITS-1:0] row_r;
+  logic       [GROUP_W-1:0] group_r;
+  logic                     bank_r;
+  logic                     row_step;
+  logic                     done_r;
+
+  assign row_step = (state_r == GEN_ROWS) && (group_r == GROUP_W'(GROUPS - 1));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= GEN_IDLE;
+      count_r <= '0;
+      row_r   <= '0;
+      group_r <= '0;
+      bank_r  <= 1'b0;
+      done_r  <= 1'b0;
+    end else begin
+      done_r <= 1'b0;
+      case (state_r)
+        GEN_IDLE: begin
+          if (i_gen_start) begin
+            state_r <= GEN_SCALE;
+            bank_r  <= i_gen_bank;
+            count_r <= '0;
+          end
+        end
+        GEN_SCALE: begin
+          count_r <= count_r + 1'b1;
+          if (count_r == COUNT_W'(2)) begin
+            state_r <= GEN_INIT;
+            count_r <= '0;
+          end
+        end
+        GEN_INIT: begin
+          count_r <= count_r + 1'b1;
+          if (count_r == COUNT_W'(INIT_CYCLES - 1)) begin
+            state_r <= GEN_ROWS;
+            count_r <= '0;
+            row_r   <= '0;
+            group_r <= '0;
+          end
+        end
+        GEN_ROWS: begin
+          group_r <= group_r + 1'b1;
+          if (row_step) begin
+            row_r <= row_r + 1'b1;
+            if (row_r == T_BITS'(FFT_T - 1)) state_r <= GEN_FLUSH;
+          end
+        end
+        GEN_FLUSH: begin
+          count_r <= count_r + 1'b1;
+          if (count_r == COUNT_W'(2)) begin
+            state_r <= GEN_IDLE;
+            done_r  <= 1'b1;
+          end
+        end
+        default: state_r <= GEN_IDLE;
+      endcase
+    end
+  end
+
+  assign o_gen_busy = state_r != GEN_IDLE;
+
+  // Cycles since the start, for the budget assertion
+  localparam int BUDGET = 8 * FFT_T;
+  logic [$clog2(BUDGET+2)-1:0] busy_cycles_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || state_r == GEN_IDLE) busy_cycles_r <= '0;
+    else if (32'(busy_cycles_r) <= BUDGET) busy_cycles_r <= busy_cycles_r + 1'b1;
+  end
+  assign o_gen_done = done_r;
+
+  // ---------------------------------------------------------------------------
+  // Phase step per bin squared, in 2^-36 turn
+  // ---------------------------------------------------------------------------
+  logic signed [   DISP_W-1:0] disp_r;
+  logic        [         15:0] scale_r;
+  logic signed [PRODUCT_W-1:0] product_r;
+  phase_t                      step_r;
+  phase_t                      step_double_r;
+  phase_t                      offset_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_gen_start && state_r == GEN_IDLE) begin
+      disp_r  <= i_gen_disp;
+      scale_r <= i_gen_scale;
+    end
+    product_r     <= $signed({1'b0, scale_r}) * disp_r;
+    step_r        <= PHASE_W'((product_r + PRODUCT_W'(1 << (SCALE_DROP - 1))) >>> SCALE_DROP);
+    step_double_r <= step_r << 1;
+    offset_r      <= (step_r << T_BITS) + (step_r << (2 * T_BITS));
+  end
+
+  // ---------------------------------------------------------------------------
+  // Per-lane start values as prefix sums over the signed lane index
+  // ---------------------------------------------------------------------------
+  logic [FFT_W-1:0][PHASE_W-1:0] slope_in;
+  logic [FFT_W-1:0][PHASE_W-1:0] slope;
+  logic [FFT_W-1:0][PHASE_W-1:0] phase_in_r;
+  logic [FFT_W-1:0][PHASE_W-1:0] phase_start;
+
+  always_ff @(posedge i_clk) begin
+    slope_in[0] <= step_r - (step_r << FFT_BITS);
+    for (int i = 1; i < FFT_W; i++) slope_in[i] <= step_r << (T_BITS + 1);
+  end
+
+  gsv_prefix #(
+      .N(FFT_W),
+      .W(PHASE_W)
+  ) u_slope (
+      .i_clk   (i_clk),
+      .i_in    (slope_in),
+      .o_prefix(slope)
+  );
+
+  always_ff @(posedge i_clk) begin
+    phase_in_r[0] <= step_r << (2 * FFT_BITS - 2);
+    for (int i = 1; i < FFT_W; i++) phase_in_r[i] <= (slope[i] << T_BITS) - offset_r;
+  end
+
+  gsv_prefix #(
+      .N(FFT_W),
+      .W(PHASE_W)
+  ) u_phase (
+      .i_clk   (i_clk),
+      .i_in    (phase_in_r),
+      .o_prefix(phase_start)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Per-lane second-order recurrence over the rows
+  // ---------------------------------------------------------------------------
+  phase_t [FFT_W-1:0] lane_phase_r;
+  phase_t [FFT_W-1:0] lane_delta_r;
+  logic               load;
+
+  assign load = (state_r == GEN_INIT) && (count_r == COUNT_W'(INIT_CYCLES - 1));
+
+  always_ff @(posedge i_clk) begin
+    for (int k2 = 0; k2 < FFT_W; k2++) begin
+      if (load) begin
+        lane_phase_r[k2] <= phase_start[(k2+FFT_W/2)%FFT_W];
+        lane_delta_r[k2] <= slope[(k2+FFT_W/2)%FFT_W];
+      end else if (row_step) begin
+        lane_phase_r[k2] <= lane_phase_r[k2] + lane_delta_r[k2];
+        lane_delta_r[k2] <= lane_delta_r[k2] + step_double_r;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Table lookups, one group of lanes per cycle
+  // ---------------------------------------------------------------------------
+  logic  [GROUP_LANES-1:0][INDEX_W-1:0] index_r;
+  logic                                 index_valid_r;
+  logic  [    GROUP_W-1:0]              index_group_r;
+  logic  [     T_BITS-1:0]              index_row_r;
+  cplx_t [GROUP_LANES-1:0]              lookup_r;
+  logic                                 lookup_valid_r;
+  logic  [    GROUP_W-1:0]              lookup_group_r;
+  logic  [     T_BITS-1:0]              lookup_row_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < GROUP_LANES; i++) begin
+      phase_t phase;
+      phase = lane_phase_r[int'(group_r)*GROUP_LANES+i];
+      index_r[i] <= phase[PHASE_W-1-:INDEX_W] + INDEX_W'(phase[PHASE_W-INDEX_W-1])
+                  + {row_r[1:0], {(INDEX_W - 2) {1'b0}}};
+    end
+    for (int i = 0; i < GROUP_LANES; i++) lookup_r[i] <= twiddle(index_r[i]);
+    index_group_r  <= group_r;
+    index_row_r    <= row_r;
+    lookup_group_r <= index_group_r;
+    lookup_row_r   <= index_row_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      index_valid_r  <= 1'b0;
+      lookup_valid_r <= 1'b0;
+    end else begin
+      index_valid_r  <= state_r == GEN_ROWS;
+      lookup_valid_r <= index_valid_r;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Row assembly, written whole at the bit-reversed row
+  // ---------------------------------------------------------------------------
+  cplx_t [  GROUPS-1:0][GROUP_LANES-1:0] assembly_r;
+  logic  [ROW_BITS-1:0]                  write_data;
+  logic  [  T_BITS-1:0]                  write_row;
+  logic                                  write_en;
+
+  always_ff @(posedge i_clk) begin
+    if (lookup_valid_r) assembly_r[lookup_group_r] <= lookup_r;
+  end
+
+  always_comb begin
+    cplx_t [GROUPS-1:0][GROUP_LANES-1:0] row;
+    row = assembly_r;
+    row[GROUPS-1] = lookup_r;
+    write_data = row;
+  end
+
+  assign write_en = lookup_valid_r && (lookup_group_r == GROUP_W'(GROUPS - 1));
+
+  for (genvar b = 0; b < T_BITS; b++) begin : g_reverse
+    assign write_row[b] = lookup_row_r[T_BITS-1-b];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Banks, one per parameter set
+  // ---------------------------------------------------------------------------
+  logic [1:0][ROW_BITS-1:0] bank_data;
+  logic                     read_bank_r;
+
+  for (genvar b = 0; b < 2; b++) begin : g_bank
+    logic bank_write;
+    logic bank_read;
+    assign bank_write = write_en && (bank_r == 1'(b));
+    assign bank_read  = i_read_en && (i_read_bank == 1'(b)) && !bank_write;
+
+    if (USE_RAM) begin : g_ram
+      gsv_ram_sp #(
+          .DEPTH(FFT_T),
+          .WIDTH(ROW_BITS)
+      ) u_ram (
+          .i_clk  (i_clk),
+          .i_en   (bank_write || bank_read),
+          .i_we   (bank_write),
+          .i_addr (bank_write ? write_row : i_read_row),
+          .i_wdata(write_data),
+          .o_rdata(bank_data[b])
+      );
+    end else begin : g_flops
+      gsv_cdc_buffer #(
+          .DEPTH  (FFT_T),
+          .WIDTH  (ROW_BITS),
+          .USE_RAM(1'b0)
+      ) u_rows (
+          .i_clk  (i_clk),
+          .i_wen  (bank_write),
+          .i_waddr(write_row),
+          .i_wdata(write_data),
+          .i_ren  (bank_read),
+          .i_raddr(i_read_row),
+          .o_rdata(bank_data[b])
+      );
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_read_en) read_bank_r <= i_read_bank;
+  end
+
+  assign o_coef = bank_data[read_bank_r];
+
+  // Coefficients read for a live block lie on the unit circle
+  localparam logic signed [DATA_W-1:0] UNIT = DATA_W'(1 << COEF_FRAC);
+
+  function automatic logic on_circle(input cplx_t [FFT_W-1:0] row);
+    logic result;
+    result = 1'b1;
+    for (int l = 0; l < FFT_W; l++) begin
+      if (row[l].re > UNIT || row[l].re < -UNIT || row[l].im > UNIT || row[l].im < -UNIT)
+        result = 1'b0;
+    end
+    return result;
+  endfunction
+
+  logic read_live_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) read_live_r <= 1'b0;
+    else read_live_r <= i_read_en && i_read_live;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  a_bank_in_use :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    write_en && i_read_en && i_read_live |-> bank_r != i_read_bank);
+  a_coef_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_live_r |-> on_circle(o_coef));
+  a_start_when_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_gen_start |-> state_r == GEN_IDLE);
+  a_bank_within_budget :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(busy_cycles_r) <= BUDGET);
+
+endmodule

@@ -1,0 +1,106 @@
+// =============================================================================
+// gsv_cdc_twiddle.sv : per-cycle twiddle multiply on every lane
+// =============================================================================
+
+module gsv_cdc_twiddle
+  import gsv_cdc_fft_pkg::*;
+#(
+    parameter int LANES   = 64,
+    parameter int POINTS  = 64,
+    parameter int SPAN    = 64,    // butterfly group of a temporal stage
+    parameter bit CROSS   = 1'b0,  // inter-dimension twiddle of the four-step
+    parameter bit INVERSE = 1'b0
+) (
+    input  logic              i_clk,
+    input  logic              i_rst_n,
+    input  logic              i_start,
+    input  cplx_t [LANES-1:0] i_data,
+    output logic              o_start,
+    output cplx_t [LANES-1:0] o_data
+);
+
+  localparam int LATENCY = MUL_LATENCY;
+  localparam int COUNT_W = $clog2(POINTS);
+  localparam int POINT_BITS = $clog2(POINTS);
+  localparam int LANE_TABLES = CROSS ? LANES : 1;
+
+  typedef cplx_t [POINTS-1:0] table_t;
+
+  // ---------------------------------------------------------------------------
+  // Twiddle tables, one per lane for the cross twiddle, else one shared
+  // ---------------------------------------------------------------------------
+  function automatic table_t lane_table(input int lane);
+    table_t result;
+    for (int u = 0; u < POINTS; u++) begin
+      int exponent;
+      if (CROSS) begin
+        exponent = lane * bit_reverse(u, POINT_BITS);
+      end else begin
+        exponent = ((u % SPAN) >= SPAN / 2) ? (u % (SPAN / 2)) * (gsv_pkg::NFFT / SPAN) : 0;
+      end
+      if (INVERSE) exponent = -exponent;
+      exponent  = ((exponent % gsv_pkg::NFFT) + gsv_pkg::NFFT) % gsv_pkg::NFFT;
+      result[u] = twiddle(INDEX_W'(exponent));
+    end
+    return result;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Cycle within the block
+  // ---------------------------------------------------------------------------
+  logic [COUNT_W-1:0] count_r;
+  logic [COUNT_W-1:0] position;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) count_r <= '0;
+    else if (i_start) count_r <= COUNT_W'(1);
+    else count_r <= count_r + 1'b1;
+  end
+
+  assign position = i_start ? '0 : count_r;
+
+  // ---------------------------------------------------------------------------
+  // Multipliers
+  // ---------------------------------------------------------------------------
+  for (genvar t = 0; t < LANE_TABLES; t++) begin : g_table
+    localparam table_t TABLE = lane_table(t);
+    cplx_t factor;
+    assign factor = TABLE[position];
+  end
+
+  for (genvar l = 0; l < LANES; l++) begin : g_lane
+    cplx_t factor;
+    if (CROSS) begin : g_own
+      assign factor = g_table[l].factor;
+    end else begin : g_shared
+      assign factor = g_table[0].factor;
+    end
+
+    gsv_cdc_cmul u_cmul (
+        .i_clk    (i_clk),
+        .i_data   (i_data[l]),
+        .i_coef_re(factor.re),
+        .i_coef_im(factor.im),
+        .o_data   (o_data[l])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Start of the output block
+  // ---------------------------------------------------------------------------
+  logic [LATENCY-1:0] start_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) start_r <= '0;
+    else start_r <= {start_r[LATENCY-2:0], i_start};
+  end
+
+  assign o_start = start_r[LATENCY-1];
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  a_start_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_start));
+
+endmodule
