@@ -10,7 +10,7 @@ TOP      := gsv_top
 SIZES    := 16 128
 T        ?= *
 
-.PHONY: all lint lint-verilator lint-slang test elab clean
+.PHONY: all lint lint-verilator lint-slang test elab mutants mutants-all clean
 
 all: lint test elab
 
@@ -22,7 +22,7 @@ lint: lint-verilator lint-slang
 lint-verilator:
 	@for p in $(SIZES); do \
 	  echo "verilator -Wall P=$$p"; \
-	  verilator --lint-only -Wall --timing -F $(FILELIST) --top-module $(TOP) -GP=$$p || exit 1; \
+	  verilator --lint-only -Wall --timing rtl/waivers.vlt -F $(FILELIST) --top-module $(TOP) -GP=$$p || exit 1; \
 	done
 
 lint-slang:
@@ -47,6 +47,15 @@ elab:
 	  $(ELAB_CMD) --top $(TOP) -G P=$$p -F $(FILELIST) > $(BUILD)/elab/p$$p.log 2>&1 \
 	    || { tail -40 $(BUILD)/elab/p$$p.log; exit 1; }; \
 	done
+
+# -----------------------------------------------------------------------------
+# Mutants: rows whose unit has joined CI, or every row
+# -----------------------------------------------------------------------------
+mutants:
+	python3 dv/mutants/run.py
+
+mutants-all:
+	python3 dv/mutants/run.py --all
 
 clean:
 	rm -rf $(BUILD)
