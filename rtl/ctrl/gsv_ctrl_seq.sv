@@ -294,6 +294,21 @@ module gsv_ctrl_seq
   assign rde = (state_nxt == SEQ_CMA) && step_nxt;
   assign foe_en_nxt = rde || (state_nxt inside {SEQ_FREQ, SEQ_PHASE, SEQ_FRAME, SEQ_DD, SEQ_LOCKED});
 
+  // The estimator classifies rings with the tracked threshold, so a first
+  // estimate taken before the radii are valid is repeated once they are.
+  logic radii_valid_r;
+  logic radii_rise;
+  logic foe_first_nxt;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) radii_valid_r <= 1'b0;
+    else radii_valid_r <= i_radii_valid;
+  end
+
+  assign radii_rise = i_radii_valid && !radii_valid_r;
+  assign foe_first_nxt = (foe_en_nxt && !foe_en_r && (state_nxt != SEQ_LOS)) ||
+      (foe_en_r && foe_en_nxt && radii_rise);
+
   // LOS keeps the enables of the stage it interrupted and only holds the loops
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -314,7 +329,7 @@ module gsv_ctrl_seq
       met_event_r    <= 1'b0;
     end else begin
       freq_est_r     <= enter && (state_nxt == SEQ_TIMING);
-      foe_first_r    <= foe_en_nxt && !foe_en_r && (state_nxt != SEQ_LOS);
+      foe_first_r    <= foe_first_nxt;
       seq_commit_r   <= (state_r == SEQ_SCAN) && !step_r && step_nxt && !enter;
       scan_en_r      <= (state_nxt == SEQ_SCAN) && !step_nxt;
       locked_event_r <= enter && (state_nxt == SEQ_LOCKED);
