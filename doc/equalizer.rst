@@ -220,7 +220,7 @@ valid beats modulo 256. Both counters start at zero after reset.
 
 For each valid beat the adaptation forms the window of every error slot from
 its own copy of the slot window, with the offset in force for that beat, and
-writes it two cycles later to row seq mod 128 of a 1R1W RAM of 128 rows. The
+writes it two cycles later to row seq mod 256 of a 1R1W RAM of 256 rows. The
 window of the symbol n holds the 16 symbols n - 19 + c to n - 4 + c of both
 polarizations, which contain the 31 samples that its taps used. The row also
 holds the sequence tag, the offset, and the slot and a valid bit for each
@@ -238,11 +238,12 @@ for DD the stored slot must equal i_dd_slot. A row whose tag differs is not
 used. A row written under another offset than the one now in force is not
 used either, because its taps were aligned differently.
 
-A row is rewritten when the beat 128 valid beats later enters the filter.
-With every beat valid, a DD error must therefore be presented at most 118
-cycles after its beat left the filter. Invalid beats add to this margin. The
-carrier-phase estimator returns DD errors about 75 beats after the filter
-output at P = 128.
+A row is rewritten when the beat 256 valid beats later enters the filter.
+With every beat valid, a DD error must therefore be presented at most 246
+cycles after its beat left the filter. Invalid beats add to this margin. In
+the whole chain at P = 16 a DD error returns about 135 beats after its beat
+left the filter, which the 128 rows of the plan could not hold, so the line
+has 256 rows in both builds.
 
 9.11 Errors
 ===========
@@ -456,7 +457,8 @@ center limit   data-aided errors 5.5 symbols late, c walks to -4 and stops there
                center_limit set, converged
 cma, P = 128   as cma over 800 cycles with step_shift 8
 dd, P = 128    as dd over 600 cycles with step_shift 10 and DD latency 90 cycles
-tag overrun    DD latency 125 cycles, a_row_tag must fire
+dd chain       as dd with the DD latency of the whole chain, 140 cycles
+tag overrun    DD latency 253 cycles, a_row_tag must fire
 =============  ==================================================================================
 
 With CMA at step_shift 5 one of the channels diverged while another converged,

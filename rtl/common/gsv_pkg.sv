@@ -16,7 +16,7 @@ package gsv_pkg;
   localparam int NCO_W     = 32;  // NCO phase and frequency, turns
   localparam int DISP_W    = 18;  // dispersion, ps/nm
   localparam int SKEW_W    = 9;   // lane skew, 1/64 sample
-  localparam int SEQ_W     = 8;   // beat sequence tag after the elastic stage
+  localparam int SEQ_W     = 9;   // beat sequence tag, one bit over the delay line
   localparam int RADIUS_W  = 12;  // ring radii and threshold
   localparam int RATIO_W   = 8;   // ring ratio, 6 fraction bits
   localparam int POWER_W   = 16;  // block power, front end
@@ -32,7 +32,7 @@ package gsv_pkg;
   localparam int MAX_WIN   = 64;
   localparam int MIN_WIN   = 8;
   localparam int SLACK_SYM = 4;   // MIMO window offset range, symbols
-  localparam int DELAY_ROWS = 128;  // adaptation delay line depth, beats
+  localparam int DELAY_ROWS = 256;  // adaptation delay line depth, beats
 
   // ---------------------------------------------------------------------------
   // Superframe limits

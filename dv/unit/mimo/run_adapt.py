@@ -32,6 +32,11 @@ CASES = {
         ["mode=3", "step=8", "acc=8", "dd_lat=100", "dd_radius=600", "center=1", "sing=1"],
         ["--max-dispersion", "0.06", "--no-sing"],
     ),
+    "dd_chain": (
+        ["--cycles", "6000", "--angle", "20", "--dgd", "0.4"],
+        ["mode=3", "step=8", "acc=8", "dd_lat=140", "dd_radius=600", "center=1", "sing=1"],
+        ["--max-dispersion", "0.06", "--no-sing"],
+    ),
     "sing": (
         ["--cycles", "8000", "--angle", "20", "--dgd", "0"],
         ["mode=3", "step=8", "acc=8", "dd_lat=90", "dd_radius=600", "sing=1", "sing_shift=4",
@@ -62,8 +67,8 @@ CASES = {
         ["--max-dispersion", "0.06", "--no-sing"],
     ),
     "tag_overrun": (
-        ["--cycles", "1500", "--angle", "20", "--dgd", "0.4"],
-        ["mode=3", "step=8", "acc=8", "dd_lat=125", "dd_radius=600"],
+        ["--cycles", "2000", "--angle", "20", "--dgd", "0.4"],
+        ["mode=3", "step=8", "acc=8", "dd_lat=253", "dd_radius=600"],
         [],
     ),
     "center": (
