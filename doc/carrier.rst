@@ -211,6 +211,14 @@ found at a window offset equal to the sum of the last DEPTH counts, which has
 2 DEPTH + 1 values, so the selection is a small mux. The first DEPTH valid
 beats after reset are not sent.
 
+The sideband (valid, ``blk_start`` and ``set``) travels in reset flops beside
+the beat record, so ``o_sb`` is defined from the first cycle after reset. A
+valid output beat carries the tag of its own beat. An invalid output beat
+carries the ``set`` tag of the input beat one unit latency earlier (the
+phase estimator latency in section 10.5), with ``blk_start`` low, so that the
+tag drains through the unit while no data flows. The frequency estimator passes its
+whole sideband with its own latency.
+
 Each symbol is rotated by exp(-j 2 pi phi_k) and leaves on ``o_x`` and ``o_y``
 with its class (``o_outer_x``, ``o_outer_y``) and step flag (``o_step_x``,
 ``o_step_y``). ``ctrl.en`` low forces the phase to zero and the step flags to
@@ -297,6 +305,13 @@ collapse entry and recovery. The joint option runs with Y turned by pi/8 and
 by pi/4 against X, where an unaligned sum would cancel, and its NumPy model
 turns Y by the angle of the sum of S_x S_y* over the run. Reset is applied in
 mid-traffic in both units, once from a random initial state.
+
+A tag test drives both units together from an unknown initial state. It holds
+valid low for 300 cycles with ``set`` toggling, then runs traffic with gaps
+and a reset in mid-traffic. It requires ``o_sb`` to be known on every cycle
+after reset, the frequency estimator sideband to equal the input delayed by
+its latency, and the phase estimator tags to follow the rule of section
+10.4.5 on valid and invalid beats.
 
 10.7 Limits
 ===========

@@ -250,7 +250,6 @@ module gsv_cpe
   // Beat fields to the realignment
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    sb_t                           sb;
     logic [COUNT_W-1:0]            count;
     logic [SEQ_W-1:0]              seq;
     logic [SLOTS-1:0]              err;
@@ -271,15 +270,7 @@ module gsv_cpe
   logic  [      1:0][SLOTS-1:0] outer_pol;
   slot_t [SLOTS-1:0]            lag_slot;
 
-  assign beat_in = '{
-          sb: sb_r,
-          count: count_r,
-          seq: seq_r,
-          err: err_r,
-          x: x_r,
-          y: y_r,
-          phase: phase_r
-      };
+  assign beat_in = '{count: count_r, seq: seq_r, err: err_r, x: x_r, y: y_r, phase: phase_r};
 
   gsv_carrier_delay #(
       .W($bits(beat_t)),
@@ -301,18 +292,19 @@ module gsv_cpe
       .o_data (outer_pol)
   );
 
-  // Valid through its own reset line, for the latency check only
-  logic valid_pol;
+  // The sideband runs in reset flops beside the beat RAM, so that the set tag
+  // is defined and drains on invalid beats from the first cycle after reset.
+  sb_t sb_pol;
 
   gsv_carrier_delay #(
-      .W    (1),
+      .W    ($bits(sb_t)),
       .N    (POL_LAT),
       .RESET(1'b1)
-  ) u_delay_valid (
+  ) u_delay_sb (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_data (sb_r.valid),
-      .o_data (valid_pol)
+      .i_data (sb_r),
+      .o_data (sb_pol)
   );
 
   always_comb begin
@@ -328,28 +320,34 @@ module gsv_cpe
   beat_t                        align_beat;
   logic  [      1:0][SLOTS-1:0] align_outer;
   slot_t [SLOTS-1:0]            align_slot;
+  logic                         align_blk_start;
+  logic                         align_set;
   logic                         set_align_r;
 
   gsv_cpe_align #(
       .P     (P),
       .LAG   (LAG),
       .W     ($bits(slot_t)),
-      .BEAT_W($bits(beat_t) + 2 * SLOTS)
+      .BEAT_W($bits(beat_t) + 2 * SLOTS),
+      .TAG_W (2)
   ) u_align (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(pol_valid[0]),
       .i_count(pol_count[0]),
       .i_beat ({beat_pol, outer_pol}),
+      .i_tag  ({sb_pol.blk_start, sb_pol.set}),
       .i_lag  (lag_slot),
       .o_valid(align_valid),
       .o_beat ({align_beat, align_outer}),
+      .o_tag  ({align_blk_start, align_set}),
       .o_slot (align_slot)
   );
 
+  // Invalid beats take the tag of the beat in their own cycle
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) set_align_r <= 1'b0;
-    else set_align_r <= beat_pol.sb.set;
+    else set_align_r <= sb_pol.set;
   end
 
   // ---------------------------------------------------------------------------
@@ -433,8 +431,8 @@ module gsv_cpe
 
   always_comb begin
     sb_align.valid     = align_valid;
-    sb_align.blk_start = align_valid && align_beat.sb.blk_start;
-    sb_align.set       = align_valid ? align_beat.sb.set : set_align_r;
+    sb_align.blk_start = align_valid && align_blk_start;
+    sb_align.set       = align_valid ? align_set : set_align_r;
     out_align.count    = align_beat.count;
     out_align.seq      = align_beat.seq;
     out_align.err      = align_beat.err;
@@ -519,10 +517,12 @@ module gsv_cpe
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       pol_valid[0] == pol_valid[1] && (!pol_valid[0] || pol_count[0] == pol_count[1]));
   a_pol_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pol_valid[0] == valid_pol);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pol_valid[0] == sb_pol.valid);
   a_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_sb.valid |-> (i_count >= COUNT_W'(P - 1) && i_count <= COUNT_W'(P + 1)));
+  a_sb_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_sb));
   a_align_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       align_valid |-> align_beat.count >= COUNT_W'(P - 1));

@@ -6,16 +6,19 @@ module gsv_cpe_align #(
     parameter int P      = 16,
     parameter int LAG    = 64,
     parameter int W      = 18,
-    parameter int BEAT_W = 8
+    parameter int BEAT_W = 8,
+    parameter int TAG_W  = 2
 ) (
     input  logic                            i_clk,
     input  logic                            i_rst_n,
     input  logic                            i_valid,
     input  logic [$clog2(P + 2)-1:0]        i_count,
     input  logic [       BEAT_W-1:0]        i_beat,
+    input  logic [        TAG_W-1:0]        i_tag,
     input  logic [              P:0][W-1:0] i_lag,
     output logic                            o_valid,
     output logic [       BEAT_W-1:0]        o_beat,
+    output logic [        TAG_W-1:0]        o_tag,
     output logic [              P:0][W-1:0] o_slot
 );
 
@@ -42,6 +45,7 @@ module gsv_cpe_align #(
   // Beats and counts of the last DEPTH valid beats
   // ---------------------------------------------------------------------------
   logic [   DEPTH-1:0][ BEAT_W-1:0] beat_r;
+  logic [   DEPTH-1:0][  TAG_W-1:0] tag_r;
   logic [   DEPTH-1:0][COUNT_W-1:0] count_r;
   logic [  FILL_W-1:0]              fill_r;
   logic [CHOICE_W-1:0]              choice_r;
@@ -61,12 +65,17 @@ module gsv_cpe_align #(
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      tag_r    <= '0;
       count_r  <= '0;
       fill_r   <= '0;
       choice_r <= '0;
     end else if (i_valid) begin
+      tag_r[0]   <= i_tag;
       count_r[0] <= i_count;
-      for (int d = 1; d < DEPTH; d++) count_r[d] <= count_r[d-1];
+      for (int d = 1; d < DEPTH; d++) begin
+        tag_r[d]   <= tag_r[d-1];
+        count_r[d] <= count_r[d-1];
+      end
       if (fill_r != FILL_W'(DEPTH)) fill_r <= fill_r + FILL_W'(1);
       choice_r <= CHOICE_W'(count_sum - SUM_W'(DEPTH * (P - 1)));
     end
@@ -100,9 +109,16 @@ module gsv_cpe_align #(
     o_beat <= beat_r[DEPTH-1];
   end
 
+  // The tag is reset so that the sideband is never unknown. The wide beat
+  // record is not, since it is read only with o_valid.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) o_valid <= 1'b0;
-    else o_valid <= i_valid && fill_r == FILL_W'(DEPTH);
+    if (!i_rst_n) begin
+      o_valid <= 1'b0;
+      o_tag   <= '0;
+    end else begin
+      o_valid <= i_valid && fill_r == FILL_W'(DEPTH);
+      o_tag   <= tag_r[DEPTH-1];
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -111,6 +127,8 @@ module gsv_cpe_align #(
   a_choice_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       fill_r == FILL_W'(DEPTH) |-> choice_r < CHOICE_W'(CHOICES));
+  a_tag_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_tag));
   a_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid |-> (i_count >= COUNT_W'(P - 1) && i_count <= COUNT_W'(P + 1)));

@@ -328,6 +328,8 @@ module gsv_foe
   a_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_sb.valid |-> (i_count >= COUNT_W'(P - 1) && i_count <= COUNT_W'(P + 1)));
+  a_sb_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_sb));
   a_cordic_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) launch_r |-> ##CORDIC_LAT angle_valid);
   a_launch_once :

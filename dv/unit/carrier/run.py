@@ -45,7 +45,13 @@ def run_cpe(args, path):
     return errors == 0 and checks > 0, output
 
 
-TESTS = {"foe": run_foe, "cpe": run_cpe}
+def run_tags(args, path):
+    randinit = args.randinit_module if args.randinit else None
+    return sim.simulate(FILELISTS, "tb_tags", args.seed, [], {"P": args.p},
+                        log=path / "sim.log", randinit=randinit)
+
+
+TESTS = {"foe": run_foe, "cpe": run_cpe, "tags": run_tags}
 
 
 def main():
@@ -55,6 +61,7 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--case", default="")
     parser.add_argument("--randinit", action="store_true")
+    parser.add_argument("--randinit-module", default="gsv_cpe")
     args = parser.parse_args()
     name = f"{args.test}_{args.case}_p{args.p}_s{args.seed}"
     path = sim.build_dir(f"carrier/{name}")

@@ -1,2 +1,3 @@
 tb_foe.sv
 tb_cpe.sv
+tb_tags.sv
