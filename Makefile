@@ -3,6 +3,7 @@
 # =============================================================================
 
 include tools/tools.mk
+include mk/signoff.mk
 
 BUILD    := build
 FILELIST := rtl/gsv.f

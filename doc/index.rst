@@ -18,6 +18,7 @@ Geyserville-DSP receive subsystem
    monitors
    common
    verification
+   signoff
    design_review
 
 1. Overview

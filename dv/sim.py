@@ -2,6 +2,8 @@
 # sim.py : run one simulation with the project simulator
 # =============================================================================
 
+import fcntl
+import hashlib
 import os
 import shlex
 import subprocess
@@ -21,6 +23,8 @@ def build_dir(name):
 def simulate(filelists, top, seed=1, plusargs=(), params=None, randinit=None,
              cwd=None, log=None, timeout=1800):
     """Compile and run; return (ok, output). ok needs exit 0 and the pass mark."""
+    if os.environ.get("GSV_COVERAGE"):
+        return coverage_run(filelists, top, seed, plusargs, params, randinit, cwd, log, timeout)
     sim = os.environ.get("GSV_SIM")
     if not sim:
         return False, "GSV_SIM is not set; run through make"
@@ -45,6 +49,73 @@ def simulate(filelists, top, seed=1, plusargs=(), params=None, randinit=None,
         output = (exc.stdout or b"").decode(errors="replace") if isinstance(exc.stdout, bytes) else (exc.stdout or "")
         output += f"\nwall-clock time-out after {timeout} s"
         code = -1
+    if log:
+        Path(log).write_text(" ".join(cmd) + "\n" + output)
+    ok = code == 0 and any(line.startswith(PASS_MARK) for line in output.splitlines())
+    return ok, output
+
+
+# -----------------------------------------------------------------------------
+# Coverage run in Verilator, selected by GSV_COVERAGE=<folder>
+# -----------------------------------------------------------------------------
+# One build serves every run with the same sources, top and parameters, so a
+# lock keeps two runs from building the same model at once.
+COVERAGE_FLAGS = ["--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
+                  "--x-initial", "unique", "--x-assign", "unique", "-Wno-fatal", "-Wno-lint",
+                  "-Wno-style", "--build-jobs", "1"]
+
+
+def coverage_run(filelists, top, seed, plusargs, params, randinit, cwd, log, timeout):
+    folder = Path(os.environ["GSV_COVERAGE"]).resolve()
+    sources = [str(Path(f).resolve()) for f in filelists]
+    settings = [f"-G{name}={value}" for name, value in sorted((params or {}).items())]
+    key = hashlib.sha1(" ".join(sources + [top] + settings).encode()).hexdigest()[:12]
+    model = folder / "models" / f"{top}_{key}"
+    model.mkdir(parents=True, exist_ok=True)
+    binary = model / "vsim"
+
+    output = ""
+    failed = model / "failed"
+    with open(model / "lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if failed.exists():
+            return False, "verilator build failed\n" + failed.read_text()[-4000:]
+        if not binary.exists():
+            cmd = ["verilator"] + COVERAGE_FLAGS + ["--top-module", top, "-Mdir", str(model),
+                                                    "-o", "vsim"]
+            for filelist in sources:
+                cmd += ["-F", filelist]
+            cmd += settings
+            try:
+                build = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True,
+                                       timeout=timeout)
+                output = build.stdout + build.stderr
+                code = build.returncode
+            except subprocess.TimeoutExpired:
+                output, code = f"build time-out after {timeout} s", -1
+            (model / "build.log").write_text(" ".join(cmd) + "\n" + output)
+            if code != 0 or not binary.exists():
+                failed.write_text(output)
+                if log:
+                    Path(log).write_text(output)
+                return False, "verilator build failed\n" + output[-4000:]
+
+    run_key = hashlib.sha1(" ".join([key, str(seed)] + list(plusargs) + [str(randinit)])
+                           .encode()).hexdigest()[:12]
+    data = folder / "data" / f"{top}_{run_key}.dat"
+    data.parent.mkdir(parents=True, exist_ok=True)
+    cmd = [str(binary), f"+verilator+seed+{max(int(seed), 1)}",
+           f"+verilator+coverage+file+{data}"]
+    if randinit:
+        cmd.append("+verilator+rand+reset+2")
+    cmd += [f"+{arg}" for arg in plusargs]
+    try:
+        proc = subprocess.run(cmd, cwd=cwd or ROOT, capture_output=True, text=True,
+                              timeout=timeout)
+        output = proc.stdout + proc.stderr
+        code = proc.returncode
+    except subprocess.TimeoutExpired:
+        output, code = f"wall-clock time-out after {timeout} s", -1
     if log:
         Path(log).write_text(" ".join(cmd) + "\n" + output)
     ok = code == 0 and any(line.startswith(PASS_MARK) for line in output.splitlines())

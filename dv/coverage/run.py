@@ -1,0 +1,286 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run.py : line and branch coverage of the unit tests in Verilator
+# =============================================================================
+
+import argparse
+import concurrent.futures
+import fnmatch
+import os
+import re
+import subprocess
+import sys
+import time
+from collections import defaultdict
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+ROOT = HERE.parent.parent
+TARGET = 90.0
+
+# Proof lines run no simulation, and P = 128 builds are left to the simulator
+# because one Verilator model of them takes longer to compile than the run.
+SKIPS = [
+    (re.compile(r"dv/formal|run_tr\.py formal"), "proof, no simulation"),
+    (re.compile(r"(--p 128|P=128|run\.py 128\b)"), "P = 128 build, coverage is taken at P = 16"),
+]
+
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+def collect(pattern):
+    tests = []
+    for listing in sorted(ROOT.glob("dv/unit/**/tests.txt")):
+        for line in listing.read_text().splitlines():
+            fields = line.split(None, 2)
+            if len(fields) < 3 or line.lstrip().startswith("#") or fields[1] != "GATE":
+                continue
+            if fnmatch.fnmatch(fields[0], pattern):
+                tests.append((fields[0], fields[2]))
+    return tests
+
+
+def interleave(tests):
+    """Order tests so that runs sharing one model are spread apart."""
+    groups = defaultdict(list)
+    for name, command in tests:
+        words = command.split()
+        groups[" ".join(words[:3])].append((name, command))
+    ordered = []
+    while any(groups.values()):
+        for key in list(groups):
+            if groups[key]:
+                ordered.append(groups[key].pop(0))
+    return ordered
+
+
+def run_test(test, folder, timeout):
+    name, command = test
+    env = dict(os.environ, GSV_COVERAGE=str(folder))
+    start = time.time()
+    try:
+        proc = subprocess.run(command, shell=True, cwd=ROOT, env=env, capture_output=True,
+                              text=True, timeout=timeout)
+        output, code = proc.stdout + proc.stderr, proc.returncode
+    except subprocess.TimeoutExpired:
+        output, code = f"wall-clock time-out after {timeout} s", -1
+    (folder / "logs" / f"{name}.log").write_text(output)
+    if code == 0:
+        status = "pass"
+    elif "verilator build failed" in output:
+        status = "no build"
+    else:
+        status = "fail"
+    seconds = time.time() - start
+    note = build_error(output) if status == "no build" else ""
+    line = f"{status:9s} {name:32s} {seconds:7.1f} s  {note}"
+    (folder / "status" / name).write_text(line + "\n")
+    return line
+
+
+def build_error(output):
+    for line in output.splitlines():
+        if line.startswith("%Error"):
+            return line.strip()[:160]
+    return "see log"
+
+
+# -----------------------------------------------------------------------------
+# Coverage data
+# -----------------------------------------------------------------------------
+def parse_point(text):
+    fields = {}
+    for item in text.split("\x01")[1:]:
+        key, _, value = item.partition("\x02")
+        fields[key] = value
+    return fields
+
+
+def span_lines(span, default):
+    lines = set()
+    for part in (span or str(default)).split(","):
+        first, _, last = part.partition("-")
+        if first.isdigit():
+            lines.update(range(int(first), int(last or first) + 1))
+    return lines
+
+
+def read_points(merged):
+    lines = defaultdict(int)
+    branches = defaultdict(int)
+    users = defaultdict(int)
+    for row in merged.read_text(errors="replace").splitlines():
+        if not row.startswith("C '"):
+            continue
+        text, _, count = row[3:].rpartition("' ")
+        point = parse_point(text)
+        path = Path(os.path.normpath(point.get("f", "")))
+        if not path.is_relative_to(ROOT / "rtl"):
+            continue
+        rel = str(path.relative_to(ROOT))
+        kind = point.get("t", "")
+        hits = int(count)
+        if kind == "line":
+            for number in span_lines(point.get("S"), point.get("l")):
+                key = (rel, number)
+                lines[key] = max(lines[key], hits)
+        elif kind == "branch":
+            key = (rel, int(point.get("l", 0)), point.get("n", ""), point.get("o", ""))
+            branches[key] += hits
+        else:
+            key = (rel, int(point.get("l", 0)), point.get("o", ""))
+            users[key] += hits
+    return lines, branches, users
+
+
+def read_exclusions(path):
+    rules = []
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        if not line.strip() or line.lstrip().startswith("#"):
+            continue
+        fields = line.split(None, 2)
+        if len(fields) < 3 or len(fields[2].split()) < 3:
+            sys.exit(f"{path.name}:{number}: an exclusion needs a file, lines and a reason")
+        glob, span, reason = fields
+        numbers = None if span == "*" else span_lines(span, 0)
+        rules.append((glob, numbers, reason))
+    return rules
+
+
+def excluded(rules, rel, number):
+    for glob, numbers, _ in rules:
+        if fnmatch.fnmatch(rel, glob) and (numbers is None or number in numbers):
+            return True
+    return False
+
+
+def unit_of(rel):
+    return rel.split("/")[1]
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 0.0
+
+
+# -----------------------------------------------------------------------------
+# Report
+# -----------------------------------------------------------------------------
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("pattern", nargs="?", default="*")
+    parser.add_argument("-j", "--jobs", type=int, default=2)
+    parser.add_argument("--out", default=str(ROOT / "build" / "signoff" / "coverage"))
+    parser.add_argument("--timeout", type=int, default=3600)
+    parser.add_argument("--report-only", action="store_true")
+    parser.add_argument("--keep", action="store_true", help="add to the data of earlier runs")
+    parser.add_argument("--skip", action="append", default=[], help="test names to leave out")
+    args = parser.parse_args()
+
+    folder = Path(args.out).resolve()
+    (folder / "logs").mkdir(parents=True, exist_ok=True)
+    (folder / "status").mkdir(parents=True, exist_ok=True)
+    report = []
+
+    # Runs
+    tests = collect(args.pattern)
+    runnable = []
+    for name, command in tests:
+        reason = next((why for rule, why in SKIPS if rule.search(command)), None)
+        if any(fnmatch.fnmatch(name, glob) for glob in args.skip):
+            reason = "left out of this run"
+        if reason:
+            report.append(f"skip      {name:32s} {reason}")
+        elif args.keep and (folder / "status" / name).exists():
+            report.append((folder / "status" / name).read_text().rstrip())
+        else:
+            runnable.append((name, command))
+    runnable = interleave(runnable)
+    if not args.report_only:
+        stale = []
+        if not args.keep:
+            stale += list(folder.glob("models/*/failed"))
+            stale += list((folder / "data").glob("*.dat")) + list((folder / "status").iterdir())
+        for path in stale:
+            path.unlink()
+        with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+            for line in pool.map(lambda t: run_test(t, folder, args.timeout), runnable):
+                print(line, flush=True)
+                report.append(line)
+
+    # Merge
+    data = sorted((folder / "data").glob("*.dat"))
+    if not data:
+        sys.exit("no coverage data was written")
+    merged = folder / "merged.dat"
+    merge = subprocess.run(["verilator_coverage", "--write", str(merged)] + [str(d) for d in data],
+                           capture_output=True, text=True)
+    if merge.returncode != 0:
+        sys.exit("verilator_coverage could not merge:\n" + merge.stderr)
+
+    lines, branches, users = read_points(merged)
+    rules = read_exclusions(HERE / "exclusions.txt")
+
+    # Totals per unit and per file
+    totals = defaultdict(lambda: [0, 0, 0, 0])
+    per_file = defaultdict(lambda: [0, 0, 0, 0])
+    missed = defaultdict(list)
+    for (rel, number), hits in lines.items():
+        if excluded(rules, rel, number):
+            continue
+        for table, key in ((totals, unit_of(rel)), (per_file, rel)):
+            table[key][1] += 1
+            table[key][0] += hits > 0
+        if hits == 0:
+            missed[rel].append(number)
+    for (rel, number, _, _), hits in branches.items():
+        if excluded(rules, rel, number):
+            continue
+        for table, key in ((totals, unit_of(rel)), (per_file, rel)):
+            table[key][3] += 1
+            table[key][2] += hits > 0
+
+    measured = set(per_file)
+    unreached = sorted(str(p.relative_to(ROOT)) for p in ROOT.glob("rtl/**/*.sv")
+                       if str(p.relative_to(ROOT)) not in measured
+                       and not excluded(rules, str(p.relative_to(ROOT)), 0))
+
+    table_start = len(report) + 1
+    report.append("")
+    report.append(f"{'Unit':10s} {'Lines':>14s} {'Line %':>7s} {'Branches':>14s} {'Branch %':>8s}  Target")
+    below = False
+    for unit in sorted(totals):
+        line_hit, line_total, branch_hit, branch_total = totals[unit]
+        line_pct = percent(line_hit, line_total)
+        branch_pct = percent(branch_hit, branch_total)
+        met = line_pct >= TARGET and branch_pct >= TARGET
+        below |= not met
+        report.append(f"{unit:10s} {line_hit:6d}/{line_total:<7d} {line_pct:7.1f} "
+                      f"{branch_hit:6d}/{branch_total:<7d} {branch_pct:8.1f}  "
+                      f"{'met' if met else 'missed'}")
+    for unit in sorted({p.parent.name for p in ROOT.glob("rtl/*/*.sv")} - set(totals)):
+        below = True
+        report.append(f"{unit:10s} not measured, no unit test of it ran under Verilator")
+    all_total = [sum(v[i] for v in totals.values()) for i in range(4)]
+    report.append(f"{'all':10s} {all_total[0]:6d}/{all_total[1]:<7d} "
+                  f"{percent(all_total[0], all_total[1]):7.1f} "
+                  f"{all_total[2]:6d}/{all_total[3]:<7d} {percent(all_total[2], all_total[3]):8.1f}")
+    user_hit = sum(1 for hits in users.values() if hits > 0)
+    report.append(f"cover points hit: {user_hit} of {len(users)}")
+    if unreached:
+        below = True
+        report.append("RTL files no unit test builds: " + ", ".join(unreached))
+
+    detail = [f"{rel:48s} line {percent(v[0], v[1]):5.1f} ({v[0]}/{v[1]})  "
+              f"branch {percent(v[2], v[3]):5.1f} ({v[2]}/{v[3]})  "
+              f"missed lines {','.join(map(str, sorted(missed[rel])[:40]))}"
+              for rel, v in sorted(per_file.items())]
+    (folder / "files.txt").write_text("\n".join(detail) + "\n")
+    (folder / "summary.txt").write_text("\n".join(report) + "\n")
+    print("\n".join(report[table_start:]))
+    print(f"per-file figures in {folder / 'files.txt'}")
+    sys.exit(1 if below else 0)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,2 @@
+gsv_out_formal.sv
+tb_out_props.sv
