@@ -36,10 +36,11 @@ dispersion is accumulated over a programmed number of blocks (section 7).
 
 The table lists the ports. Types come from the shared and unit packages.
 
-================  ===  ====================  ============================================
+================  ===  ====================  ===========================================================
 Port              Dir  Width                 Meaning
-================  ===  ====================  ============================================
+================  ===  ====================  ===========================================================
 i_clk             in   1                     clock
+i_hard_rst_n      in   1                     hard reset of the bank ready flags, synchronous, active low
 i_rst_n           in   1                     datapath reset, synchronous, active low
 i_sb              in   sb_t                  sideband of the input beat
 i_x, i_y          in   2P x smp_t            input samples, sample 0 first in time
@@ -50,7 +51,7 @@ i_scan_raddr      in   9                     scan metric read address, candidate
 o_scan_rdata      out  32                    scan metric, valid one cycle after the address
 o_sb              out  sb_t                  sideband of the output beat
 o_x, o_y          out  2P x smp_t            compensated samples, 10-bit signed I and Q
-================  ===  ====================  ============================================
+================  ===  ====================  ===========================================================
 
 2.2 Controls and status
 -----------------------
@@ -101,6 +102,7 @@ o_sb.valid is low for a beat when any of these holds:
 * The block is not primed. A block is primed when a block start has been seen
   since reset and the previous block ended exactly at this block start.
 * scan_en was high at the block start.
+* The bank of the block's set was not ready at the block start (section 5.3).
 
 A block whose blk_start does not arrive FFT_T cycles after the previous one
 resynchronizes the framer. The framer also begins a new block where its phase
@@ -224,8 +226,19 @@ the table index to 2^-13 turn.
 Each bank holds FFT_T rows of FFT_W coefficients. gen_start is taken only
 while the generator is idle. Control must start a generation only while no
 commit is in flight, so the bank written is never the one that a block in the
-multiply reads. An assertion checks this for every primed block. A reset
-aborts a generation in progress and keeps the contents of both banks.
+multiply reads. An assertion checks this for every primed block whose bank is
+ready. A datapath reset aborts a generation in progress and keeps the contents
+of both banks.
+
+Each bank has a ready flag. The flag is cleared by the hard reset and when a
+generation into the bank starts, and it is set in the cycle after gen_done.
+The datapath reset keeps both flags because it keeps the banks, and a
+generation that it aborts leaves the flag of its bank cleared. A block whose
+bank is not ready at its block start leaves with valid low, even when the
+generation completes before the block reaches the multiply. The range check
+of the coefficients (every coefficient within the unit square) applies to
+every primed block whose bank was ready at its block start, and to no other
+block, because the banks are undefined after the hard reset.
 
 6 Reset
 =======
@@ -235,7 +248,21 @@ scan state and the sideband delay. After reset the output is invalid until a
 primed block leaves, which is at least one block and the unit latency after
 the first blk_start. Beats of a block that was in flight at reset leave with
 valid low, and a block whose output had begun when reset was asserted is cut
-short. Coefficient banks and scan metrics keep their contents.
+short. Coefficient banks, their ready flags and scan metrics keep their
+contents.
+
+No warm-up beyond priming is needed, so the first primed block after reset is
+valid if its bank is ready. The window of that block holds only input written
+after the first blk_start. Each SDF stage returns the results of a block
+within its own latency and holds nothing of one block into the next, and the
+deframer writes every kept row of a block before it reads the row. Stale or
+unknown contents of the framer, the delay lines and the deframer therefore
+never reach a valid beat. The same holds after a scan, because the forward
+transforms and the framer keep running on the input while blocks are scanned.
+
+i_hard_rst_n clears the ready flags of both banks, so no block is valid after
+it until a generation into the bank of its set has completed. At the top it is
+the block reset, which also resets the datapath one cycle later.
 
 7 Scan
 ======
@@ -326,13 +353,22 @@ cdc_commit              three commits under traffic, each block with its own set
 cdc_reset               reset in mid-traffic from a random start state               51.8 dB  51.5 dB
 cdc_sqnr_p128           P = 128, -60,000 ps/nm, +3 GHz                               51.7 dB  51.3 dB
 cdc_commit_p128         P = 128, three commits under traffic                         51.1 dB  45.4 dB
+cdc_ready_hard          hard reset in mid-traffic, no generation after it            51.8 dB  51.7 dB
+cdc_ready_soft          datapath reset in mid-traffic, no generation after it        51.7 dB  51.4 dB
+cdc_ready_flip          no bank ready after reset, bank 1 generated, set flips to 1  51.7 dB  51.3 dB
+cdc_ready_flip_p128     P = 128, as cdc_ready_flip                                   51.7 dB  51.3 dB
 ======================  ===========================================================  =======  =======
 
 The core tests measure an error power of 1.0 LSB squared per component
 against a bound of 2.8. The commit tests filter an undispersed signal, so the
 output is dispersed and its peaks reach the 10-bit limit, and saturation sets
 the worst block. The reset test also starts a generation in the first cycle
-after reset. The table lists the scan tests, which pass when the peak is the
+after reset. The ready tests drive unknown samples while the input is invalid
+before their last block, so a valid beat built from stale or unknown contents
+fails the check for known samples. In cdc_ready_hard no block is valid after
+the reset. In cdc_ready_flip the blocks of the never generated bank 0 and the
+blocks of set 1 that start before bank 1 is ready must leave invalid. The
+table lists the scan tests, which pass when the peak is the
 model's peak, lies within one candidate of the channel dispersion, and the 512
 metrics read back are within 2 % RMS of the model.
 
@@ -354,5 +390,9 @@ cdc_scan_p128           P = 128, +60,000 ps/nm, +3 GHz               218        
 * The output saturates when the compensated signal exceeds about 100 LSB RMS
   per component, which the AGC target must respect.
 * The scan metric cannot be read while a scan runs.
+* The window of a block reaches half a block into the next one. When the input
+  stops after a block (a gap or the end of traffic), that block is filtered
+  with the half block of invalid input that follows it and still leaves with
+  valid high.
 * The structural check of synthesis passes at P = 16 and P = 128. Synthesis
   and timing have not been run.

@@ -530,3 +530,6 @@ follows a cycle in which ``i_rst_n`` is low or SOFT_RST is 1. SOFT_RST stays
 set until software clears it, so the datapath enters reset in the cycle after
 the write that sets it completes and leaves reset in the cycle after the write
 that clears it completes.
+
+After ``i_rst_n``, no data passes the dispersion compensator until the first
+commit has generated the coefficients of the set that the data carries.

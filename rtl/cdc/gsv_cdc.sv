@@ -10,6 +10,7 @@ module gsv_cdc
     parameter int P = 128
 ) (
     input  logic                          i_clk,
+    input  logic                          i_hard_rst_n,
     input  logic                          i_rst_n,
     input  sb_t                           i_sb,
     input  smp_t        [        2*P-1:0] i_x,
@@ -35,40 +36,47 @@ module gsv_cdc
                          + FFT_LATENCY + FFT_T / 2 + DEFRAMER_LATENCY;
 
   // Block tag beside the forward transforms
-  localparam int BLOCK_TAG_W = 3;
+  localparam int BLOCK_TAG_W = 4;
   localparam int TAG_SET = 0;
   localparam int TAG_PRIMED = 1;
   localparam int TAG_SCAN = 2;
+  localparam int TAG_READY = 3;
 
   // ---------------------------------------------------------------------------
   // Framer
   // ---------------------------------------------------------------------------
   logic              in_primed;
   logic              in_scan;
+  logic              in_ready;
+  logic  [      1:0] bank_ready;
   logic              window_start;
   logic              window_set;
   logic              window_primed;
   logic              window_scan;
+  logic              window_ready;
   cplx_t [FFT_W-1:0] window_x;
   cplx_t [FFT_W-1:0] window_y;
 
   gsv_cdc_framer #(
       .P(P)
   ) u_framer (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_sb       (i_sb),
-      .i_x        (i_x),
-      .i_y        (i_y),
-      .i_scan_en  (i_ctrl.scan_en),
-      .o_in_primed(in_primed),
-      .o_in_scan  (in_scan),
-      .o_start    (window_start),
-      .o_set      (window_set),
-      .o_primed   (window_primed),
-      .o_scan     (window_scan),
-      .o_x        (window_x),
-      .o_y        (window_y)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_sb        (i_sb),
+      .i_x         (i_x),
+      .i_y         (i_y),
+      .i_scan_en   (i_ctrl.scan_en),
+      .i_bank_ready(bank_ready),
+      .o_in_primed (in_primed),
+      .o_in_scan   (in_scan),
+      .o_in_ready  (in_ready),
+      .o_start     (window_start),
+      .o_set       (window_set),
+      .o_primed    (window_primed),
+      .o_scan      (window_scan),
+      .o_ready     (window_ready),
+      .o_x         (window_x),
+      .o_y         (window_y)
   );
 
   // ---------------------------------------------------------------------------
@@ -89,7 +97,7 @@ module gsv_cdc
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_start(window_start),
-      .i_tag  ({window_scan, window_primed, window_set}),
+      .i_tag  ({window_ready, window_scan, window_primed, window_set}),
       .i_data (window_x),
       .o_start(spectrum_start),
       .o_tag  (spectrum_tag),
@@ -104,7 +112,7 @@ module gsv_cdc
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_start(window_start),
-      .i_tag  ({window_scan, window_primed, window_set}),
+      .i_tag  ({window_ready, window_scan, window_primed, window_set}),
       .i_data (window_y),
       .o_start(spectrum_start_y),
       .o_tag  (spectrum_tag_y),
@@ -123,9 +131,10 @@ module gsv_cdc
   logic              coef_live;
   cplx_t [FFT_W-1:0] coef;
 
-  assign coef_row  = spectrum_start ? '0 : coef_row_r;
-  assign coef_set  = spectrum_start ? spectrum_tag[TAG_SET] : coef_set_r;
-  assign coef_live = spectrum_start ? spectrum_tag[TAG_PRIMED] : coef_live_r;
+  assign coef_row = spectrum_start ? '0 : coef_row_r;
+  assign coef_set = spectrum_start ? spectrum_tag[TAG_SET] : coef_set_r;
+  assign coef_live = spectrum_start ? (spectrum_tag[TAG_PRIMED] && spectrum_tag[TAG_READY])
+                                     : coef_live_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -144,19 +153,21 @@ module gsv_cdc
   gsv_cdc_coef #(
       .P(P)
   ) u_coef (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_gen_start(i_ctrl.gen_start),
-      .i_gen_bank (i_ctrl.gen_bank),
-      .i_gen_disp (i_ctrl.gen_disp),
-      .i_gen_scale(i_ctrl.gen_scale),
-      .o_gen_busy (o_status.gen_busy),
-      .o_gen_done (o_status.gen_done),
-      .i_read_en  (coef_run_r || spectrum_start),
-      .i_read_live(coef_live),
-      .i_read_bank(coef_set),
-      .i_read_row (coef_row),
-      .o_coef     (coef)
+      .i_clk       (i_clk),
+      .i_hard_rst_n(i_hard_rst_n),
+      .i_rst_n     (i_rst_n),
+      .i_gen_start (i_ctrl.gen_start),
+      .i_gen_bank  (i_ctrl.gen_bank),
+      .i_gen_disp  (i_ctrl.gen_disp),
+      .i_gen_scale (i_ctrl.gen_scale),
+      .o_gen_busy  (o_status.gen_busy),
+      .o_gen_done  (o_status.gen_done),
+      .o_bank_ready(bank_ready),
+      .i_read_en   (coef_run_r || spectrum_start),
+      .i_read_live (coef_live),
+      .i_read_bank (coef_set),
+      .i_read_row  (coef_row),
+      .o_coef      (coef)
   );
 
   // ---------------------------------------------------------------------------
@@ -304,7 +315,7 @@ module gsv_cdc
 
   always_comb begin
     sb_in       = i_sb;
-    sb_in.valid = i_sb.valid && in_primed && !in_scan;
+    sb_in.valid = i_sb.valid && in_primed && in_ready && !in_scan;
   end
 
   always_ff @(posedge i_clk) begin

@@ -10,6 +10,7 @@ module gsv_cdc_coef
     parameter int P = 16
 ) (
     input  logic                                 i_clk,
+    input  logic                                 i_hard_rst_n,
     input  logic                                 i_rst_n,
     input  logic                                 i_gen_start,
     input  logic                                 i_gen_bank,
@@ -17,8 +18,9 @@ module gsv_cdc_coef
     input  logic        [                  15:0] i_gen_scale,
     output logic                                 o_gen_busy,
     output logic                                 o_gen_done,
+    output logic        [                   1:0] o_bank_ready,
     input  logic                                 i_read_en,
-    input  logic                                 i_read_live,  // the block being read is valid
+    input  logic                                 i_read_live,   // the block being read is valid
     input  logic                                 i_read_bank,
     input  logic        [$clog2(NFFT/(4*P))-1:0] i_read_row,
     output cplx_t       [               4*P-1:0] o_coef
@@ -126,6 +128,22 @@ module gsv_cdc_coef
     else if (32'(busy_cycles_r) <= BUDGET) busy_cycles_r <= busy_cycles_r + 1'b1;
   end
   assign o_gen_done = done_r;
+
+  // Bank ready flags
+  // The datapath reset keeps them, as it keeps the banks. A generation that it
+  // aborts has already cleared the flag of its bank.
+  logic [1:0] bank_ready_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_hard_rst_n) begin
+      bank_ready_r <= '0;
+    end else if (i_rst_n) begin
+      if (i_gen_start && state_r == GEN_IDLE) bank_ready_r[i_gen_bank] <= 1'b0;
+      if (done_r) bank_ready_r[bank_r] <= 1'b1;
+    end
+  end
+
+  assign o_bank_ready = bank_ready_r;
 
   // ---------------------------------------------------------------------------
   // Phase step per bin squared, in 2^-36 turn
@@ -313,7 +331,7 @@ module gsv_cdc_coef
 
   assign o_coef = bank_data[read_bank_r];
 
-  // Coefficients read for a live block lie on the unit circle
+  // Coefficients read for a live block of a ready bank lie on the unit circle
   localparam logic signed [DATA_W-1:0] UNIT = DATA_W'(1 << COEF_FRAC);
 
   function automatic logic on_circle(input cplx_t [FFT_W-1:0] row);
@@ -339,6 +357,8 @@ module gsv_cdc_coef
   a_bank_in_use :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     write_en && i_read_en && i_read_live |-> bank_r != i_read_bank);
+  a_busy_bank_not_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_gen_busy |-> !bank_ready_r[bank_r]);
   a_coef_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) read_live_r |-> on_circle(o_coef));
   a_start_when_idle :

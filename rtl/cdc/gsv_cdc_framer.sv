@@ -14,12 +14,15 @@ module gsv_cdc_framer
     input  smp_t  [2*P-1:0] i_x,
     input  smp_t  [2*P-1:0] i_y,
     input  logic            i_scan_en,
-    output logic            o_in_primed,  // input beat belongs to a primed block
-    output logic            o_in_scan,    // input beat belongs to a scanned block
+    input  logic  [    1:0] i_bank_ready,
+    output logic            o_in_primed,   // input beat belongs to a primed block
+    output logic            o_in_scan,     // input beat belongs to a scanned block
+    output logic            o_in_ready,    // bank of the input beat's block was ready at its start
     output logic            o_start,
     output logic            o_set,
     output logic            o_primed,
     output logic            o_scan,
+    output logic            o_ready,
     output cplx_t [4*P-1:0] o_x,
     output cplx_t [4*P-1:0] o_y
 );
@@ -42,7 +45,9 @@ module gsv_cdc_framer
   logic [        1:0] set_r;
   logic [        1:0] primed_r;
   logic [        1:0] scan_r;
+  logic [        1:0] ready_r;
   logic               start_primed;
+  logic               start_ready;
 
   // A block also begins where the phase wraps without a start, so that a
   // missing start never lets a block overwrite the one before it.
@@ -52,6 +57,8 @@ module gsv_cdc_framer
   assign start_primed = synced_r && (phase_r == '0);
   assign o_in_primed  = i_sb.blk_start ? start_primed : primed_r[parity_r];
   assign o_in_scan    = i_sb.blk_start ? i_scan_en : scan_r[parity_r];
+  assign start_ready  = i_bank_ready[i_sb.set];
+  assign o_in_ready   = i_sb.blk_start ? start_ready : ready_r[parity_r];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -61,6 +68,7 @@ module gsv_cdc_framer
       set_r    <= '0;
       primed_r <= '0;
       scan_r   <= '0;
+      ready_r  <= '0;
     end else begin
       phase_r  <= phase + 1'b1;
       parity_r <= parity;
@@ -69,10 +77,12 @@ module gsv_cdc_framer
         set_r[parity]    <= i_sb.set;
         primed_r[parity] <= start_primed;
         scan_r[parity]   <= i_scan_en;
+        ready_r[parity]  <= start_ready;
       end else if (boundary) begin
         set_r[parity]    <= set_r[parity_r];
         primed_r[parity] <= primed_r[parity_r];
         scan_r[parity]   <= scan_r[parity_r];
+        ready_r[parity]  <= ready_r[parity_r];
       end
     end
   end
@@ -157,6 +167,7 @@ module gsv_cdc_framer
   logic set_out_r;
   logic primed_out_r;
   logic scan_out_r;
+  logic ready_out_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -164,12 +175,14 @@ module gsv_cdc_framer
       set_out_r    <= 1'b0;
       primed_out_r <= 1'b0;
       scan_out_r   <= 1'b0;
+      ready_out_r  <= 1'b0;
     end else begin
       start_r <= last_synced_r && (window_cycle == '0);
       if (window_cycle == '0) begin
         set_out_r    <= set_r[window_parity];
         primed_out_r <= primed_r[window_parity] && last_synced_r;
         scan_out_r   <= scan_r[window_parity];
+        ready_out_r  <= ready_r[window_parity];
       end
     end
   end
@@ -178,6 +191,7 @@ module gsv_cdc_framer
   assign o_set    = set_out_r;
   assign o_primed = primed_out_r;
   assign o_scan   = scan_out_r;
+  assign o_ready  = ready_out_r;
 
   smp_t [2*P-1:0] even_x;
   smp_t [2*P-1:0] even_y;

@@ -175,6 +175,7 @@ module gsv_top
       .P(P)
   ) u_cdc (
       .i_clk       (i_clk),
+      .i_hard_rst_n(i_rst_n),
       .i_rst_n     (dp_rst_n),
       .i_sb        (fe_sb),
       .i_x         (fe_x),

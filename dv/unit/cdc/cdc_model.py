@@ -49,6 +49,11 @@ def fft_latency(p):
     return temporal + 2 + spatial
 
 
+def gen_latency(p):
+    """Cycles from gen_start to gen_done, from the latency table of the specification."""
+    return {16: 278, 128: 44}[p]
+
+
 def unit_latency(p):
     fft_t = NFFT // (4 * p)
     return fft_t + 8 + 2 * fft_latency(p)
@@ -123,17 +128,20 @@ class Framer:
         self.parity = 0
         self.synced = False
         self.primed = [False, False]
+        self.ready = [False, False]
         self.scan_hold = False
 
-    def step(self, blk_start, scan_en):
-        """Returns the primed state of this beat, then advances one cycle.
+    def step(self, blk_start, scan_en, bank_ready=True):
+        """Returns whether this beat may be valid, then advances one cycle.
 
-        A block begins at a start, or where the phase wraps without one.
+        A block begins at a start, or where the phase wraps without one. A block
+        passes only if it is primed, not scanned and its bank was ready at its start.
         """
         if blk_start:
             primed = self.synced and self.phase == 0
             self.parity ^= 1
             self.primed[self.parity] = primed
+            self.ready[self.parity] = bank_ready
             self.synced = True
             self.phase = 1 % self.fft_t
             self.scan_hold = scan_en
@@ -141,11 +149,12 @@ class Framer:
         else:
             if self.synced and self.phase == 0:
                 self.primed[self.parity ^ 1] = self.primed[self.parity]
+                self.ready[self.parity ^ 1] = self.ready[self.parity]
                 self.parity ^= 1
             primed = self.primed[self.parity]
             self.phase = (self.phase + 1) % self.fft_t
             scanning = self.scan_hold
-        return primed and not scanning
+        return primed and self.ready[self.parity] and not scanning
 
 
 def scan_metric(records, starts, transform_shift=6, in_shift=4, product_frac=12, metric_shift=8,

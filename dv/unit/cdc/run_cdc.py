@@ -9,6 +9,9 @@ Scenarios:
   commit  three dispersion commits under traffic, each block with its own set
   reset   reset in mid-traffic, then traffic and a generation right after it
   scan    blind scan over a dispersed signal, metric and peak against the model
+  soft    datapath reset in mid-traffic and no generation after it, the bank stays ready
+  hard    hard reset in mid-traffic and no generation after it, the output stays invalid
+  flip    no bank ready after reset, one generation and a set flip to it
 """
 
 import argparse
@@ -32,12 +35,16 @@ class Scenario:
         self.fft_t = model.NFFT // (4 * p)
         self.cycles = cycles
         self.rst_n = np.ones(cycles, dtype=int)
+        self.hard_rst_n = np.ones(cycles, dtype=int)
         self.valid = np.zeros(cycles, dtype=int)
         self.blk_start = np.zeros(cycles, dtype=int)
         self.set = np.zeros(cycles, dtype=int)
         self.scan = np.zeros(cycles, dtype=int)
         self.gen = {}  # cycle -> (bank, disp, scale)
-        self.rst_n[:4] = 0
+        self.hard_rst_n[:4] = 0
+
+    def datapath_rst_n(self, c):
+        return int(self.rst_n[c] and self.hard_rst_n[c])
 
     def traffic(self, first, blocks, sets):
         for b in range(blocks):
@@ -53,9 +60,9 @@ def write_stimulus(path, scenario, x, y):
     with open(path, "w") as handle:
         for c in range(scenario.cycles):
             bank, disp, scale = scenario.gen.get(c, (0, 0, 0))
-            handle.write(f"{scenario.rst_n[c]} {scenario.valid[c]} {scenario.blk_start[c]} "
-                         f"{scenario.set[c]} {int(c in scenario.gen)} {bank} {disp} {scale} "
-                         f"{scenario.scan[c]}\n")
+            handle.write(f"{scenario.datapath_rst_n(c)} {scenario.valid[c]} "
+                         f"{scenario.blk_start[c]} {scenario.set[c]} {int(c in scenario.gen)} "
+                         f"{bank} {disp} {scale} {scenario.scan[c]} {scenario.hard_rst_n[c]}\n")
             parts = []
             for pol in (x, y):
                 seg = pol[c * two_p:(c + 1) * two_p]
@@ -64,22 +71,41 @@ def write_stimulus(path, scenario, x, y):
 
 
 def expected_sideband(scenario):
-    """Output sideband per cycle: the input sideband delayed by the unit latency."""
+    """Output sideband per cycle: the input sideband delayed by the unit latency.
+
+    A bank is ready from the cycle after its generation completes until a hard
+    reset or the next generation into it starts. A datapath reset aborts a
+    generation and leaves the ready flags alone.
+    """
     latency = model.unit_latency(scenario.p)
+    gen_latency = model.gen_latency(scenario.p)
     framer = model.Framer(scenario.p)
     line = [None] * latency
     rows = []
+    ready = [False, False]
+    pending = None  # (bank, cycle the flag is set)
     for c in range(scenario.cycles):
         head = line[-1]
         rows.append((-1, 0, 0) if head is None else head)
-        if not scenario.rst_n[c]:
+        if not scenario.hard_rst_n[c]:
+            ready = [False, False]
+        if pending is not None and pending[1] == c and scenario.hard_rst_n[c]:
+            ready[pending[0]] = True
+            pending = None
+        if not scenario.datapath_rst_n(c):
             framer.reset()
             line = [(0, 0, 0)] * latency
+            pending = None
         else:
-            primed = framer.step(scenario.blk_start[c], scenario.scan[c])
+            primed = framer.step(scenario.blk_start[c], scenario.scan[c],
+                                 ready[scenario.set[c]])
             entry = (int(scenario.valid[c] and primed), int(scenario.blk_start[c]),
                      int(scenario.set[c]))
             line = [entry] + line[:-1]
+            if c in scenario.gen:
+                bank = scenario.gen[c][0]
+                ready[bank] = False
+                pending = (bank, c + gen_latency + 1)
     return rows
 
 
@@ -135,12 +161,15 @@ def check_scan(path, records, starts, disp, scale):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("scenario", choices=["sqnr", "commit", "reset", "scan"])
+    parser.add_argument("scenario", choices=["sqnr", "commit", "reset", "scan", "soft", "hard",
+                                             "flip"])
     parser.add_argument("--p", type=int, default=16)
     parser.add_argument("--disp", type=int, default=60000)
     parser.add_argument("--offset", type=float, default=3.0)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--randinit", action="store_true")
+    parser.add_argument("--unknown-idle", action="store_true",
+                        help="unknown samples while the input is invalid, up to the last block")
     parser.add_argument("--scan-blocks", type=int, default=4)
     parser.add_argument("--angle", type=float, default=0.0, help="polarization rotation, degrees")
     parser.add_argument("--dgd", type=float, default=0.0, help="differential group delay, ps")
@@ -188,6 +217,33 @@ def main():
         scan_starts = starts[scan_first:scan_first + args.scan_blocks]
         for start in scan_starts:
             scenario.scan[start:start + fft_t] = 1
+        channel_disp = args.disp
+    elif args.scenario in ("soft", "hard"):
+        blocks = 12 + latency // fft_t
+        cycles = first + blocks * fft_t + latency + 2 * fft_t
+        scenario = Scenario(p, cycles)
+        scenario.gen[6] = (0, args.disp, scale)
+        starts = scenario.traffic(first, blocks, [0] * blocks)
+        reset_at = first + latency + 4 * fft_t + 23
+        if args.scenario == "soft":
+            scenario.rst_n[reset_at:reset_at + 37] = 0
+        else:
+            scenario.hard_rst_n[reset_at:reset_at + 37] = 0
+        channel_disp = args.disp
+    elif args.scenario == "flip":
+        # Bank 1 is written from gen_at, bank 0 never. The last block that starts
+        # before bank 1 is ready and the first block after it are of the wrong
+        # set, so only the later blocks of set 1 pass.
+        start = 20
+        gen_at = 100
+        ready_at = gen_at + model.gen_latency(p) + 1
+        last_early = (ready_at - 1 - start) // fft_t
+        blocks = last_early + 7
+        sets = [1 if b < 2 else 0 for b in range(last_early)] + [1, 0] + [1] * 5
+        cycles = start + blocks * fft_t + latency + 2 * fft_t
+        scenario = Scenario(p, cycles)
+        scenario.gen[gen_at] = (1, args.disp, scale)
+        starts = scenario.traffic(start, blocks, sets)
         channel_disp = args.disp
     else:
         blocks = 16
@@ -238,7 +294,8 @@ def main():
         [sim.ROOT / "rtl/common/common.f", sim.ROOT / "rtl/cdc/cdc.f", filelist], "tb_cdc",
         seed=args.seed, params={"P": p, "CYCLES": cycles},
         plusargs=[f"stim={stim}", f"expect={expect}", f"out={out}", f"scan={scan_out}",
-                  f"scan_blocks={args.scan_blocks}"],
+                  f"scan_blocks={args.scan_blocks}"]
+        + ([f"unknown_until={starts[-1]}"] if args.unknown_idle else []),
         randinit="gsv_cdc" if args.randinit else None, log=work / "sim.log")
     sys.stdout.write(output[-3000:])
     if not ok:

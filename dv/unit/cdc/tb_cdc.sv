@@ -15,6 +15,7 @@ module tb_cdc;
   localparam int GEN_BUDGET = 8 * FFT_T;
 
   logic                          clk;
+  logic                          hard_rst_n;
   logic                          rst_n;
   sb_t                           sb_in;
   smp_t        [        2*P-1:0] x_in;
@@ -32,6 +33,7 @@ module tb_cdc;
       .P(P)
   ) u_dut (
       .i_clk       (clk),
+      .i_hard_rst_n(hard_rst_n),
       .i_rst_n     (rst_n),
       .i_sb        (sb_in),
       .i_x         (x_in),
@@ -75,12 +77,13 @@ module tb_cdc;
   int    errors;
   int    gen_cycles;
   logic  gen_running;
+  int    unknown_until;
 
   task automatic read_cycle();
-    int fields[9];
+    int fields[10];
     if ($fscanf(
             stim_file,
-            "%d %d %d %d %d %d %d %d %d",
+            "%d %d %d %d %d %d %d %d %d %d",
             fields[0],
             fields[1],
             fields[2],
@@ -89,8 +92,9 @@ module tb_cdc;
             fields[5],
             fields[6],
             fields[7],
-            fields[8]
-        ) != 9)
+            fields[8],
+            fields[9]
+        ) != 10)
       $fatal(1, "short stimulus file at cycle %0d", cycle);
     rst_n            <= fields[0][0];
     sb_in.valid      <= fields[1][0];
@@ -101,6 +105,7 @@ module tb_cdc;
     ctrl.gen_disp    <= DISP_W'(fields[6]);
     ctrl.gen_scale   <= 16'(fields[7]);
     ctrl.scan_en     <= fields[8][0];
+    hard_rst_n       <= fields[9][0];
     ctrl.scan_blocks <= 8'(scan_blocks);
     for (int l = 0; l < 2 * P; l++) begin
       int re;
@@ -116,6 +121,10 @@ module tb_cdc;
       y_in[l].re <= SMP_W'(re);
       y_in[l].im <= SMP_W'(im);
     end
+    if (cycle < unknown_until && !fields[1][0]) begin
+      x_in <= 'x;
+      y_in <= 'x;
+    end
   endtask
 
   initial begin
@@ -129,6 +138,7 @@ module tb_cdc;
     if (!$value$plusargs("out=%s", out_name)) $fatal(1, "no +out file");
     if (!$value$plusargs("scan=%s", scan_name)) scan_name = "";
     if (!$value$plusargs("scan_blocks=%d", scan_blocks)) scan_blocks = 1;
+    if (!$value$plusargs("unknown_until=%d", unknown_until)) unknown_until = 0;
     scan_file = (scan_name != "") ? $fopen(scan_name, "w") : 0;
     scan_read = -1;
     stim_file   = $fopen(stim_name, "r");
@@ -142,6 +152,7 @@ module tb_cdc;
     ctrl             = '0;
     ctrl.scan_blocks = 8'(scan_blocks);
     rst_n            = 1'b0;
+    hard_rst_n       = 1'b0;
     sb_in            = '0;
     x_in             = '0;
     y_in             = '0;
