@@ -1,9 +1,9 @@
-==============
-Common Cells
-==============
+================
+14. Common cells
+================
 
-1 Design
-========
+14.1 Design
+===========
 
 The common cells are written once and shared by every unit: two RAM wrappers,
 a vectoring CORDIC, a pipelined adder tree, a parallel prefix network and a
@@ -12,11 +12,11 @@ Every cell that has a pipeline exports its depth as the localparam
 ``LATENCY``, which callers read through the instance (for example
 ``u_sum.LATENCY``) instead of repeating the number.
 
-2 RAM wrappers
-==============
+14.2 RAM wrappers
+=================
 
-2.1 Behaviour
--------------
+14.2.1 Behaviour
+----------------
 
 ``gsv_ram_sp #(DEPTH, WIDTH)`` is a single-port RAM. A read (``i_en`` high,
 ``i_we`` low) returns the word on ``o_rdata`` in the next cycle, and a write
@@ -29,8 +29,8 @@ the address being written in the same cycle returns the old word.
 
 Neither wrapper resets its contents.
 
-2.2 Mapping
------------
+14.2.2 Mapping
+--------------
 
 An array of at most 4,096 bits stays in flops. A larger array is tiled from
 the ASAP7 macros in the table, with rows selected by the upper address bits
@@ -50,14 +50,14 @@ Macro                    Words x bits  Chosen for
 =======================  ============  =================================================
 
 The simulation models of these macros are part of the common cells and carry
-the macro names. They implement the behaviour of section 2.1 (an enabled write
+the macro names. They implement the behaviour of section 14.2.1 (an enabled write
 leaves the read output unchanged on the single-port macros). Synthesis must
 treat the macros as black boxes with the platform's Liberty and LEF views, so
 the model files are left out of the synthesis file list. The register-file
 macros are written with every mask bit set.
 
-3 CORDIC
-========
+14.3 CORDIC
+===========
 
 ``gsv_cordic #(IN_W, ANGLE_W, MAG_W)`` converts a complex input to its angle
 and magnitude. ``o_angle`` is a signed fraction of one turn in
@@ -79,8 +79,8 @@ Output       Value                                        Error bound
 The angle table is a generated constant package, written by the script beside
 it.
 
-4 Adder tree
-============
+14.4 Adder tree
+===============
 
 ``gsv_adder_tree #(N, IN_W, OUT_W)`` adds N signed inputs with a register
 after every level of pairs, so LATENCY = ceil(log2 N) (0 for N = 1). The sum is
@@ -88,16 +88,16 @@ exact inside IN_W + LATENCY bits. It is sign extended to a wider OUT_W and
 wraps modulo 2^OUT_W for a narrower one. Inputs beyond N up to the next power
 of two are zero.
 
-5 Prefix network
-================
+14.5 Prefix network
+===================
 
 ``gsv_prefix #(N, W)`` is a Kogge-Stone network of W-bit modular sums.
 ``o_prefix[i]`` is in[0] + ... + in[i] modulo 2^W. Each of its
 LATENCY = ceil(log2 N) levels adds the element 2^l places lower and is
 registered.
 
-6 Slot window
-=============
+14.6 Slot window
+================
 
 ``gsv_slot_window #(P, H, W)`` holds the last H valid symbols of the stream.
 ``o_window[0]`` to ``o_window[H-1]`` are that history, oldest first, and
@@ -107,8 +107,8 @@ entries of the first H + ``i_count`` window entries. ``i_count`` must be
 P - 1, P or P + 1 on a valid beat, because each history symbol is a 3:1 mux by
 count. Reset clears the history to zero.
 
-7 Assertions
-============
+14.7 Assertions
+===============
 
 The RAM wrappers check that addresses are known and in range when used. The
 CORDIC checks that ``o_valid`` is never unknown and the magnitude never

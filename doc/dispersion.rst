@@ -1,9 +1,9 @@
-=========================================
-Dispersion Compensator (gsv_cdc)
-=========================================
+=========================
+7. Dispersion compensator
+=========================
 
-1 Design
-========
+7.1 Design
+==========
 
 The dispersion compensator removes chromatic dispersion with a 4,096-point
 overlap-save filter that takes 2,048 new samples per block and polarization.
@@ -26,13 +26,13 @@ same core serves both directions and both builds.
 
 In scan mode the inverse transforms take clock-tone products of the spectra
 instead of the filtered spectrum, and a pooled metric of every candidate
-dispersion is accumulated over a programmed number of blocks (section 7).
+dispersion is accumulated over a programmed number of blocks (section 7.7).
 
-2 Interface
-===========
+7.2 Interface
+=============
 
-2.1 Ports
----------
+7.2.1 Ports
+-----------
 
 The table lists the ports. Types come from the shared and unit packages.
 
@@ -45,16 +45,16 @@ i_rst_n           in   1                     datapath reset, synchronous, active
 i_sb              in   sb_t                  sideband of the input beat
 i_x, i_y          in   2P x smp_t            input samples, sample 0 first in time
 i_bank            in   param_bank_t          not read, dispersion and scale come in i_ctrl
-i_ctrl            in   cdc_ctrl_t            generator and scan controls (section 2.2)
-o_status          out  cdc_status_t          generator and scan status (section 2.2)
+i_ctrl            in   cdc_ctrl_t            generator and scan controls (section 7.2.2)
+o_status          out  cdc_status_t          generator and scan status (section 7.2.2)
 i_scan_raddr      in   9                     scan metric read address, candidate 0 to 511
 o_scan_rdata      out  32                    scan metric, valid one cycle after the address
 o_sb              out  sb_t                  sideband of the output beat
 o_x, o_y          out  2P x smp_t            compensated samples, 10-bit signed I and Q
 ================  ===  ====================  ===========================================================
 
-2.2 Controls and status
------------------------
+7.2.2 Controls and status
+-------------------------
 
 The table lists the fields of ``cdc_ctrl_t`` and ``cdc_status_t``.
 
@@ -64,7 +64,7 @@ Field                  Dir  Width   Meaning
 gen_start              in   1       pulse, generate one bank
 gen_bank               in   1       bank to write, taken with gen_start
 gen_disp               in   18      dispersion D in ps/nm, signed, taken with gen_start
-gen_scale              in   16      phase scale (section 5.1), taken with gen_start
+gen_scale              in   16      phase scale (section 7.5.1), taken with gen_start
 scan_en                in   1       scan the blocks that start while it is high
 scan_blocks            in   8       blocks accumulated per scan, 0 acts as 1
 gen_busy               out  1       high from the cycle after gen_start to the one before gen_done
@@ -74,8 +74,8 @@ scan_peak              out  9       candidate with the largest metric
 scan_peak_metric       out  32      metric of that candidate
 =====================  ===  ======  ===================================================
 
-2.3 Sideband and latency
-------------------------
+7.2.3 Sideband and latency
+--------------------------
 
 Every output beat is the input beat of the same samples delayed by a fixed
 latency, and o_sb is i_sb of that input beat, so blk_start marks the first
@@ -102,15 +102,15 @@ o_sb.valid is low for a beat when any of these holds:
 * The block is not primed. A block is primed when a block start has been seen
   since reset and the previous block ended exactly at this block start.
 * scan_en was high at the block start.
-* The bank of the block's set was not ready at the block start (section 5.3).
+* The bank of the block's set was not ready at the block start (section 7.5.3).
 
 A block whose blk_start does not arrive FFT_T cycles after the previous one
 resynchronizes the framer. The framer also begins a new block where its phase
 wraps without a blk_start, and such a block keeps the set and primed state of
 the block before it.
 
-3 Data order and framing
-========================
+7.3 Data order and framing
+==========================
 
 Window sample n of block b is input sample S_b - 1,024 + n, where S_b is the
 first sample of block b. Forward input cycle t, lane l holds window sample
@@ -128,11 +128,11 @@ lane l holding output sample FFT_W t + l. The deframer keeps cycles FFT_T/2 to
 FFT_T - 1 and sends each kept cycle as two output beats, lanes 0 to 2P - 1
 first.
 
-4 Transform
-===========
+7.4 Transform
+=============
 
-4.1 Stages
-----------
+7.4.1 Stages
+------------
 
 The forward transform runs an FFT_T-point radix-2 decimation-in-frequency SDF
 pipeline in every lane, with delays FFT_T/2 down to 1 and a twiddle multiply
@@ -156,8 +156,8 @@ cycle through the delay line. Every other operation has a register after it.
 A complex multiply takes two cycles, four products in the first and the two
 sums with rounding and saturation in the second.
 
-4.2 Widths and scaling
-----------------------
+7.4.2 Widths and scaling
+------------------------
 
 The table gives the number formats inside the unit.
 
@@ -178,11 +178,11 @@ halves its butterfly outputs with rounding to even, and every other stage
 saturates them. Each transform therefore scales by 2^-6, and input to output
 the unit has unit gain. Twiddle products are rounded half up and saturated.
 
-5 Coefficients
-==============
+7.5 Coefficients
+================
 
-5.1 Definition
---------------
+7.5.1 Definition
+----------------
 
 The coefficient of bin k is
 
@@ -197,8 +197,8 @@ sign of dispersion lies inside the overlap. For 1550 nm at 85.33 GS/s, a =
 pi lambda^2 (fs / 4096)^2 / c x 10^-3 = 1.0927 x 10^-8 rad, which gives the
 reset value gen_scale = 1,912 (0x0778) to within 0.004 %.
 
-5.2 Generator
--------------
+7.5.2 Generator
+---------------
 
 The generator computes the phase in turns as an integer modulo 2^36. The step
 c D, with c = gen_scale x 2^-40 turn, is rounded to 2^-36 turn. For lane k2,
@@ -220,8 +220,8 @@ round(4096 phi) + 1024 (k1 mod 4), and written whole at row bitrev(k1). The
 rounding of c D bounds the phase error to 2^-15 turn at the band edge, and
 the table index to 2^-13 turn.
 
-5.3 Banks and commits
----------------------
+7.5.3 Banks and commits
+-----------------------
 
 Each bank holds FFT_T rows of FFT_W coefficients. gen_start is taken only
 while the generator is idle. Control must start a generation only while no
@@ -240,8 +240,8 @@ of the coefficients (every coefficient within the unit square) applies to
 every primed block whose bank was ready at its block start, and to no other
 block, because the banks are undefined after the hard reset.
 
-6 Reset
-=======
+7.6 Reset
+=========
 
 i_rst_n clears the framer, the block phase of every stage, the generator, the
 scan state and the sideband delay. After reset the output is invalid until a
@@ -264,11 +264,11 @@ i_hard_rst_n clears the ready flags of both banks, so no block is valid after
 it until a generation into the bank of its set has completed. At the top it is
 the block reset, which also resets the datapath one cycle later.
 
-7 Scan
-======
+7.7 Scan
+========
 
-7.1 Metric
-----------
+7.7.1 Metric
+------------
 
 For each scanned block the products
 
@@ -293,8 +293,8 @@ dispersion D with gen_scale D / 65,536 in [8m, 8m + 8) modulo 4,096. Candidates
 274.2 m + 274.2 ps/nm, so a scanned value of 274 m is low by half a candidate
 on average.
 
-7.2 Sequence and read port
---------------------------
+7.7.2 Sequence and read port
+----------------------------
 
 A scan starts with the first primed block whose scan_en was high at its block
 start. The next scan_blocks - 1 such blocks are accumulated, the first block
@@ -308,8 +308,8 @@ on i_scan_raddr. The read port shares the metric memory with the
 accumulator, so reads are served only while no scanned block is in the
 inverse transforms.
 
-8 Memories
-==========
+7.8 Memories
+============
 
 The table lists the arrays of one unit. Rows wider than a macro are split into
 columns by the RAM wrappers.
@@ -324,18 +324,18 @@ Coefficient banks           2 x FFT_T rows, FFT_W x 32 bits         single-port 
 Scan metric                 FFT_T rows, FFT_W/8 x 32 bits           1R1W RAM           flops
 ==========================  ======================================  =================  =======
 
-9 Verification
-==============
+7.9 Verification
+================
 
 The FFT core is tested alone against numpy.fft, and the whole unit against a
 double-precision NumPy overlap-save of the same input blocks with the exact
-coefficients of section 5.1, which wrap the same way as the hardware. The unit
+coefficients of section 7.5.1, which wrap the same way as the hardware. The unit
 tests use a 2 samples per symbol RRC (roll-off 0.2) signal with random points
 on two rings at eight angles, an RMS of 120 LSB per component, the channel dispersion and a
 frequency offset. The SQNR of every output block must reach 35 dB, and the
 sideband must match the input delayed by the unit latency in every cycle.
 The core tests allow twice the rounding noise predicted from the widths of
-section 4.2. The table lists the results of ``make test T='cdc_*'``, with the
+section 7.4.2. The table lists the results of ``make test T='cdc_*'``, with the
 SQNR over all blocks and that of the worst block.
 
 ======================  ===========================================================  =======  =======
@@ -380,8 +380,8 @@ cdc_scan_dgd            -55,000 ps/nm, -3 GHz, 45 degrees, 11.7 ps   311 (-201) 
 cdc_scan_p128           P = 128, +60,000 ps/nm, +3 GHz               218         0.04 %
 ======================  ===========================================  ==========  ===============
 
-10 Limitations
-==============
+7.10 Limitations
+================
 
 * The generator adds 36-bit phases, wider than the 32-bit add of the pipeline
   rule. Synthesis has not yet timed it.

@@ -1,9 +1,9 @@
-========================
-Front End (gsv_fe)
-========================
+============
+6. Front end
+============
 
-1 Design
-========
+6.1 Design
+==========
 
 The front end takes the four 8-bit ADC lanes (XI, XQ, YI, YQ) at 2P samples
 per lane per cycle and delivers 10-bit complex samples per polarization at the
@@ -18,16 +18,16 @@ The front end accepts a beat every cycle and never stalls. A beat whose
 ``i_adc_valid`` is low is replaced by zeros, keeps its place in the pipeline
 and leaves with ``valid`` low. The three loops (DC, Gram-Schmidt, AGC) update
 once per valid beat from sums over that beat, formed by pipelined adder trees,
-so each loop acts on later beats with a fixed latency given in section 4.
+so each loop acts on later beats with a fixed latency given in section 6.4.
 
 The front end is bit-exact against the reference model. Sections 3 and 4 are
 the complete definition of its arithmetic.
 
-2 Interface
-===========
+6.2 Interface
+=============
 
-2.1 Ports
----------
+6.2.1 Ports
+-----------
 
 The table lists the ports. Widths use P, the symbols per polarization per
 cycle.
@@ -52,8 +52,8 @@ Port               Dir    Type                       Description
 ``o_y``            out    ``smp_t`` [2P]             Y samples (re from YI, im from YQ)
 =================  =====  =========================  ==========================================
 
-2.2 Timing
-----------
+6.2.2 Timing
+------------
 
 A beat presented on the inputs in cycle t leaves on ``o_x``, ``o_y`` and
 ``o_sb`` in cycle t + 12. ``o_sb.blk_start`` and ``o_sb.set`` are the input
@@ -61,8 +61,8 @@ values of the same beat. ``o_sb.valid`` is ``i_adc_valid`` of the beat, and it
 is low for every beat that entered while ``i_rst_n`` was low. The sample values
 of a beat with ``valid`` low are not defined.
 
-2.3 Parameters and controls
----------------------------
+6.2.3 Parameters and controls
+-----------------------------
 
 The table lists the fields of the parameter set that the front end reads. Each
 is taken from ``i_bank[set]``, where set is the tag of the beat being
@@ -94,8 +94,8 @@ Field             Width   Use
 ``agc_shift``     4       AGC step, 0 to 15
 ================  ======  ==================================================
 
-2.4 Status
-----------
+6.2.4 Status
+------------
 
 The table lists the status fields.
 
@@ -110,11 +110,11 @@ Field             Width   Meaning
 ``adc_gap``       1       pulse, a beat arrived with ``i_adc_valid`` low
 ================  ======  ==================================================
 
-3 Arithmetic
-============
+6.3 Arithmetic
+==============
 
-3.1 Notation
-------------
+6.3.1 Notation
+--------------
 
 All quantities are integers. floor(v / 2^s) is an arithmetic right shift, and
 "rounded" always means floor((v + 2^(s-1)) / 2^s). sat_w(v) clips v to the
@@ -125,8 +125,8 @@ Samples of a lane are numbered n in time order over the whole stream, so
 sample i of beat b is n = 2P b + i. Sample x[n] is the ADC value, or 0 where
 the beat had ``i_adc_valid`` low. Before the first beat after reset, x[n] is 0.
 
-3.2 Skew correction
--------------------
+6.3.2 Skew correction
+---------------------
 
 The skew s of a lane is first clipped to [-128, 128] (plus or minus 2
 samples). With u = s + 128 the integer delay is m = floor(u / 64), from 0 to
@@ -145,15 +145,15 @@ h(tau) = sinc(tau) (1 + cos(pi tau / 4.5)) / 2. The larger in magnitude of
 taps 3 and 4 (tap 3 on a tie) then absorbs the difference so that the eight
 taps sum to exactly 1024.
 
-3.3 DC removal
---------------
+6.3.3 DC removal
+----------------
 
 Each lane has a mean M, a signed integer with 16 fraction bits against s1
 (28 bits, reset 0). The output is
 
   s2[n] = sat_11( s1[n] - floor((M + 2^15) / 2^16) )
 
-where M is the value that the beat's own latency selects (section 4).
+where M is the value that the beat's own latency selects (section 6.4).
 
 The update from beat b uses S, the exact sum of s1 over the 2P samples of the
 beat, and k = ``dc_shift`` of the beat's parameter set:
@@ -164,8 +164,8 @@ A beat with ``dc_en`` low sets M to 0 instead. A valid beat with ``hold``
 high, and any beat with ``valid`` low, leaves M unchanged (``dc_en`` low still
 clears M on such a beat).
 
-3.4 Gram-Schmidt orthogonalization
-----------------------------------
+6.3.4 Gram-Schmidt orthogonalization
+------------------------------------
 
 Each polarization has its I lane (XI or YI) and Q lane (XQ or YQ) at the DC
 output, I = s2 of the I lane and Q = s2 of the Q lane. Its state is R (signed,
@@ -191,10 +191,10 @@ D = sum I'^2 - sum Q'^2, and the shift e = ``gsop_shift`` + LT - 3:
 Both take the update from the same beat in the same cycle. The loop gain per
 beat is about E[I^2] 2^-(gsop_shift + 21), with E[I^2] in s2 units. A beat with
 ``gsop_en`` low sets R to 0 and G to 2^24. Hold and invalid beats act as in
-section 3.3.
+section 6.3.3.
 
-3.5 AGC
--------
+6.3.5 AGC
+---------
 
 Each polarization has a gain state A (unsigned, reset 2^24), with
 a = floor(A / 2^12) (16 bits, 12 fraction bits). Both components are scaled
@@ -216,8 +216,8 @@ with ``agc_en`` low sets A to 2^24. Hold and invalid beats act as in section
 3.3. ``o_status.agc_gain_x`` and ``agc_gain_y`` show the current a, which in
 cycle t holds the updates of every beat presented up to cycle t - LT - 16.
 
-3.6 Block power
----------------
+6.3.6 Block power
+-----------------
 
 The pre-AGC power of a polarization is taken from the ADC samples after zero
 substitution, p[n] = xI[n]^2 + xQ[n]^2. The sums of p over the beats from one
@@ -230,15 +230,15 @@ complex sample in ADC LSB squared. The accumulation before the first
 a ``blk_start`` beat that entered fewer than LT + 3 cycles before the reset.
 Both fields reset to 0.
 
-3.7 ADC gap
------------
+6.3.7 ADC gap
+-------------
 
 ``adc_gap`` pulses for one cycle for every beat that enters with
 ``i_adc_valid`` low while the front end is out of reset. It leads the beat's
 output by 11 cycles. Control keeps the sticky flag.
 
-4 Loop latency
-==============
+6.4 Loop latency
+================
 
 A loop update from beat b first acts on beat b + L. Beat j is therefore
 processed with the state that results from the updates of all beats up to
@@ -257,8 +257,8 @@ In symbols, for the DC mean of a lane, M_j is the state after the update from
 beat j (M_j = M_(j-1) for a beat that does not update), M_j = 0 for j < 0, and
 beat j is corrected with M_(j-L). The other loops follow the same rule.
 
-5 Reset
-=======
+6.5 Reset
+=========
 
 ``i_rst_n`` low clears the sample history (x = 0), sets M, R, G and A to their
 reset values, drops the block power accumulation and forces ``valid`` low on
@@ -266,8 +266,8 @@ every beat in the pipeline. ``power_x``, ``power_y`` and the pulses reset to 0.
 The first beat presented in the cycle after ``i_rst_n`` rises is processed
 normally.
 
-6 Assertions
-============
+6.6 Assertions
+==============
 
 The module checks that the sideband and status pulses are never unknown out of
 reset, that ``valid`` is low on every beat that entered during reset, and that

@@ -1,9 +1,9 @@
-=====================
-Monitors (gsv_mon)
-=====================
+============
+13. Monitors
+============
 
-1 Design
-========
+13.1 Design
+===========
 
 The monitors watch the frame-sync output for pilots and count bit errors,
 error power and events. From the pilot error power they estimate the noise
@@ -20,11 +20,11 @@ register port reads it through a two-cycle request and acknowledge.
 The frequency, dispersion and DGD estimates from the taps are not part of this
 unit yet.
 
-2 Interface
-===========
+13.2 Interface
+==============
 
-2.1 Ports
----------
+13.2.1 Ports
+------------
 
 The table lists the ports. SLOTS is P + 1 and COUNT_W is clog2(P + 2).
 
@@ -57,8 +57,8 @@ Port                Dir    Type                       Description
 ``o_snap_rdata``    out    [32]                       read data, valid with the acknowledge
 ==================  =====  =========================  =======================================
 
-2.2 Status
-----------
+13.2.2 Status
+-------------
 
 The table lists the status fields. The counters show the values copied by the
 last latch pulse, and the other fields are live.
@@ -85,11 +85,11 @@ they are valid from cycle t + 1. A counter copied in cycle t holds every event
 whose pulse arrived before cycle t and every beat that entered ``i_sb`` before
 cycle t - 4 - ceil(log2(2 SLOTS)).
 
-3 Pilot statistics
-==================
+13.3 Pilot statistics
+=====================
 
-3.1 Pilots
-----------
+13.3.1 Pilots
+-------------
 
 Slot s of a beat is a pilot of X (and of Y) when ``i_sb.valid`` is high, s is
 below ``i_count`` and ``i_kind[s]`` is ``KIND_PILOT``. Each pilot has a
@@ -99,8 +99,8 @@ r = ``i_radius_out`` (unsigned) and angle q pi/2, so the error is
 e = z - r for q = 0, z - j r for q = 1, z + r for q = 2 and z + j r for q = 3.
 Its error power is d = Re(e)^2 + Im(e)^2, an exact integer.
 
-3.2 Bit errors and EVM
-----------------------
+13.3.2 Bit errors and EVM
+-------------------------
 
 The hard decision of a pilot is the QPSK index of the nearest axis: 0 or 2
 from the sign of Re(z) when abs(Re(z)) is at least abs(Im(z)), and 1 or 3 from
@@ -110,8 +110,8 @@ label bits to ``ber_errors`` and 2 to ``ber_bits``. Each pilot adds
 floor(d / 256) to ``evm_sum`` and 1 to ``evm_count``. All four counters wrap at
 2^32.
 
-3.3 Noise variance
-------------------
+13.3.3 Noise variance
+---------------------
 
 The pilots are taken in windows of whole beats. A window ends with the beat at
 which the number of pilots (X and Y together) since the previous window first
@@ -124,8 +124,8 @@ reaches 1,024 or more. With S the sum of d over the window,
 A window of more than 1,024 pilots biases N0 upward by at most
 2 SLOTS / 1024. Both fields are 0 after reset.
 
-3.4 Reciprocal
---------------
+13.3.4 Reciprocal
+-----------------
 
 ``inv_var`` is V = round(2^24 / N0) with halves rounded up, saturated to
 65,535 (so N0 at or below 256, including 0, gives 65,535). This is the format
@@ -141,11 +141,11 @@ normalization shift, and then steps V by one until
 cycles (about 20 cycles in practice) and takes the next N0 as soon as it is
 idle. ``inv_var`` changes in the cycle after the engine finishes.
 
-4 Snapshot
-==========
+13.4 Snapshot
+=============
 
-4.1 Capture
------------
+13.4.1 Capture
+--------------
 
 A pulse of ``ctrl.snap_arm`` starts a capture. It samples ``snap_point``
 (0 MIMO output, 1 CPE output) and ``snap_decim`` (D), sets ``snap_busy`` and
@@ -170,8 +170,8 @@ Bits       Field
 31:24      Y imaginary
 =========  ========================
 
-4.2 Read port
--------------
+13.4.2 Read port
+----------------
 
 A one-cycle ``i_snap_req`` with the word index in ``i_snap_addr`` is answered
 exactly two cycles later by a one-cycle ``o_snap_ack`` with ``o_snap_rdata``
@@ -180,15 +180,15 @@ and ``o_snap_err``. The read is refused (``o_snap_err`` high, data 0) when
 may be issued in consecutive cycles. The RAM contents are not reset, so a read
 before the first capture returns undefined data.
 
-5 Reset
-=======
+13.5 Reset
+==========
 
 ``i_rst_n`` clears every counter and latched field, N0, ``noise_var``,
 ``inv_var``, the noise window and the reciprocal engine, and stops a capture
 without a ``snap_done`` pulse. The RAM contents are kept.
 
-6 Assertions
-============
+13.6 Assertions
+===============
 
 The module checks that every request is acknowledged exactly two cycles later
 and no acknowledge comes without a request, that a capture write never meets a
