@@ -91,6 +91,7 @@ def mutate(text, start):
 
 
 def main():
+    """Rows that did not build stay in the table as dropped, so no draw takes their line again."""
     parser = argparse.ArgumentParser()
     parser.add_argument("--add", type=int, default=30, help="rows to add")
     args = parser.parse_args()
@@ -104,7 +105,7 @@ def main():
     quota = {"control": args.add // 2, "datapath": args.add - args.add // 2}
     per_unit = -(-args.add // len(UNITS)) + 1
     units_used = {unit: 0 for unit in UNITS}
-    next_id = len(table) + 1
+    next_id = max((int(row["id"][1:]) for row in table), default=0) + 1
     added = 0
     for entry in shuffled(candidates()):
         unit, kind, file, line = entry.split("\t")
