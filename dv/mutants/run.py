@@ -84,6 +84,11 @@ def main():
         return 1
     notes = {r["id"]: r["note"] for r in rows}
     bad = 0
+    # A row proved equivalent is not run; its proof runs with the tests
+    for row in rows:
+        if row["note"].startswith("equivalent"):
+            print(f"{row['id']}  EQUIVALENT  {row['note']}", flush=True)
+    rows = [r for r in rows if not r["note"].startswith("equivalent")]
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         for ident, result in pool.map(run, rows):
             waived = result == "SURVIVED" and notes[ident].startswith("waived")
