@@ -175,3 +175,51 @@ Total                                                                           
 
 At P = 16 the total is 201,728 symbols. The acquisition tests at P = 16 and
 P = 128 measure the real figure against 2^18 symbols.
+
+5.8 Bring-up procedure
+======================
+
+The steps below bring the block from ``i_rst_n`` to LOCKED with the sequencer
+held and every stage forced by software. The lock thresholds and step sizes
+given are the values measured to work at P = 16. Automatic progression with
+the reset values is not yet shown to acquire.
+
+1. Release ``i_rst_n`` and start the ADC stream. Write LOS_CFG to 0 so that
+   no loss of signal is declared during bring-up.
+2. Write the staging set. PS_MODE holds LLR_SHIFT and QPSK, PS_DISP the link
+   dispersion, PS_RING a RING_MIN of 0x50 and the ring ratio, and PS_FRAME
+   FRAME_K and PILOT_N.
+3. Write CTRL with DISP_SEL set (0x2) and then PSET_CMD.COMMIT, and poll
+   PSET_STATUS until bits 4:0 read 0, which takes about 790 cycles. This
+   first commit is always needed, because after ``i_rst_n`` no data passes
+   the dispersion compensator until a commit has generated the coefficients
+   of its set.
+4. Write ADAPT_CTRL and SEQ_ACQ with the acquisition values of the mode
+   (table below).
+5. Write SEQ_CTRL with EN, HOLD and SKIP_SCAN (0x7) to start at TIMING with
+   the committed dispersion, or with EN and HOLD (0x3) to run the scan first.
+6. Each time STAGE_MET is set, write SEQ_CTRL with FORCE, EN, HOLD, the same
+   SKIP_SCAN and the next stage in FORCE_STATE. IRQ_STATUS.STAGE_MET must be
+   cleared before the force is written, because the criterion of the next
+   stage can be met within a few cycles of its entry (DD often is). Polling
+   SEQ_STATUS avoids this hazard, because its STAGE_MET bit is read together
+   with STATE and clears when a stage is entered.
+7. Before DD is forced, write ADAPT_CTRL with the tracking value of the table.
+8. Force LOCKED, which sets the output enable.
+9. The demapper sends zero LLRs until MON_NOISE.INV_VAR is non-zero, that is
+   until the first noise window of 1,024 pilots has closed. MON_NOISE is read
+   after a write of MON_CTRL.LATCH. A receiver that checks the stream must
+   start after the zero beats and find the superframe boundary from TLAST and
+   split, because the first beat does not start a superframe.
+
+The table gives the values written in steps 4 and 7. The ADAPT_CTRL values
+differ only in STEP_SHIFT and keep MODE 0 and the reset values of the other
+fields.
+
+=====================  ==============  ==============  ======================
+Register               QPSK            Ring 8QAM       Field
+=====================  ==============  ==============  ======================
+ADAPT_CTRL, step 4     0x00084618      0x00084718      STEP_SHIFT 6 or 7
+SEQ_ACQ, step 4        0x0440          0x0464          CMA_BLOCKS 64 or 100
+ADAPT_CTRL, step 7     0x00084A18      0x00084A18      STEP_SHIFT 10
+=====================  ==============  ==============  ======================

@@ -101,11 +101,21 @@ tb_bfm_selftest       BFMs against a small APB responder, an independent file re
                       superframe source with random TVALID
 ====================  ====================================================================
 
-A decode test programs the link through staging and a commit, walks the
-acquisition stages over APB with the sequencer in IDLE (or lets the sequencer
-run), and then collects superframes. The driver script compares the LLR signs
-of every complete superframe with the transmitted bits, superframe by
-superframe after each discontinuity, and applies the model bound.
+A decode test follows the bring-up procedure of the section on acquisition
+control. It commits the link settings, runs the sequencer under HOLD and
+forces each stage when STAGE_MET is set, and then collects superframes. HOLD
+also stops the sequencer timeouts, so the testbench gives each stage its own
+limit in blocks (TIMING 40, CMA CMA_BLOCKS + 128, FREQ 32, PHASE 32, FRAME 64
+plus two superframes, DD 80). The acquisition tests let the sequencer run
+without HOLD instead.
+
+Once LOCKED is reached, the testbench latches the monitors until
+MON_NOISE.INV_VAR is non-zero and passes that cycle to the driver script.
+Beats logged before it, and the zero-LLR beats that follow it, are left out.
+The driver script then finds the first superframe from TLAST and split,
+compares the LLR signs of every complete superframe with the transmitted
+bits, superframe by superframe after each discontinuity, and applies the
+model bound.
 
 15.5 Tests and status
 =====================
@@ -164,7 +174,8 @@ a failing GATE line fails the regression.
      - GATE, pass
    * - tb_ber_check_selftest
      - the stream comparison on synthetic beat logs: clean, flipped LLRs, a
-       dropped beat with and without its disc flag
+       dropped beat with and without its disc flag, zero-LLR beats ahead of
+       the first noise window ending inside a superframe
      - exact
      - GATE, pass
    * - top_registers
@@ -192,7 +203,7 @@ a failing GATE line fails the regression.
      - stage-by-stage decode of a clean signal at 20 dB with no impairment
        and no polarization mixing
      - model bound
-     - KNOWN, fails at frame lock
+     - KNOWN, FREQ not met within 32 blocks
    * - top_edge_plus, top_edge_minus, top_edge_mixed_a, top_edge_mixed_b
      - stage-by-stage decode at plus and minus 60,000 ps/nm, 3 GHz and
        200 ppm, 300 kHz, 40 ps DGD with a random rotation, at 12 dB; frame
@@ -208,7 +219,8 @@ a failing GATE line fails the regression.
      - header lock and slip-free decode at ring ratios 1.5 (N 32, K 8) and
        3.0 (N 256, K 64) and in QPSK mode
      - model bound, no slip
-     - KNOWN, 1.5 and QPSK fail at frame lock, 3.0 not run
+     - KNOWN, 1.5 locks and fails the bound, 3.0 fails in FREQ, QPSK fails at
+       timing lock
    * - top_backpressure
      - random TREADY at 92 percent, every drop followed by a disc beat
      - model bound
@@ -275,15 +287,22 @@ Test                            Reason
 every test with a commit        the DUT assertion a_coef_range of the dispersion compensator
                                 (coefficient generator and the filter multipliers) fails
                                 during or after coefficient generation, also at 0 ps/nm, so
-                                the simulator ends the run with a failure
-top_clean and every decode      timing recovery locks on the transition phase, which the spec
-test after timing               allows, but CMA does not move the MIMO taps to the symbol
-                                centres. A MIMO snapshot after 96 blocks of CMA on a clean
-                                signal at 20 dB has no ring structure (fourth-power coherence
-                                0.26, where the model gives 0.86), and frame sync never locks.
-top_edge_plus and the other     at 12 dB, 40 ps DGD and 200 ppm, TR_STATUS.LOCKED does not set
-edge cases                      within 40 blocks, although TR_DELTA holds -196 ppm after the
-                                frequency measurement
+                                the simulator ends the run with a failure. It did not fire in
+                                the last runs of top_clean, top_qpsk, top_ratio_1p5 and
+                                top_ratio_3p0.
+top_clean and the ring 8QAM     during FREQ the NCO word moves by 0x1800 to 0x2300 between
+decode tests                    successive estimates, more than FREQ_TOL (0x1000), so FREQ is
+                                met late or not at all. top_clean needed 68 blocks, beyond the
+                                testbench limit of 32.
+top_clean, top_ratio_1p5        once locked, the RTL BER is far above the model bound. With
+                                three times the stage limits (LIMIT_SCALE=3), top_clean shows
+                                46 errors in 471,744 bits at 20 dB where the model has none.
+                                top_ratio_1p5 shows a BER of 8.0e-3 against a bound of 2.1e-4.
+                                Both runs count singularity events (45 and 30).
+top_qpsk, top_edge_plus and     at 12 dB, 40 ps DGD and 200 ppm, TR_STATUS.LOCKED does not set
+the other edge cases            within 40 blocks, although TR_DELTA holds -196 ppm after the
+                                frequency measurement. top_qpsk (-200 ppm) was still not
+                                locked after 120 blocks.
 top_acq_dgd_11p7,               the sequencer is still in SCAN when the 2^18-symbol budget
 top_acq_dgd_35p2, LOS test      ends
 top_slip_at_pilot               frame sync repairs a slip only at the next header (section
@@ -298,5 +317,8 @@ value. The decode tests write a beat log. When the driver gets ``--dump``, the
 testbench also prints the status registers after the timing and frame stages
 and takes snapshots of the MIMO output after CMA and of the CPE output after a
 failed frame search, and the driver summarizes each as a ring histogram and a
-fourth-power coherence. A case file may add plusargs (CMA_BLOCKS, STEP_SHIFT)
-to vary the stage lengths.
+fourth-power coherence. A case file, or the driver option ``--plusarg``, may
+add plusargs to vary the acquisition (CMA_BLOCKS, STEP_SHIFT, and LIMIT_SCALE,
+which multiplies the stage limits). With the plusarg DUMP alone the testbench
+traces the timing, adaptation, frequency and CPE status while it polls each
+stage, and takes no snapshot.

@@ -87,8 +87,26 @@ def read_beats(path, p):
             for k in range(6):
                 v = (slot >> (6 * k)) & 0x3F
                 llr[s, k] = v - 64 if v >= 32 else v
-        beats.append({"last": int(last), "disc": int(disc), "split": int(split), "llr": llr})
+        beats.append({"cycle": int(cycle), "last": int(last), "disc": int(disc), "split": int(split),
+                      "llr": llr})
     return beats
+
+
+def settled(beats, noise_cycle):
+    """Beats from the first one with a non-zero LLR after the first noise window.
+
+    The demapper sends zero LLRs until MON_NOISE.INV_VAR is set, so these beats
+    are left out, and the kept stream starts a new run. The first superframe
+    compared is then the one that begins at the next TLAST split.
+    """
+    kept = [b for b in beats if b["cycle"] >= noise_cycle]
+    lead = 0
+    while lead < len(kept) and not np.any(kept[lead]["llr"]):
+        lead += 1
+    kept = kept[lead:]
+    if kept:
+        kept[0] = {**kept[0], "disc": 1}
+    return kept, len(beats) - len(kept)
 
 
 def segments(beats):
@@ -209,8 +227,23 @@ def run_selfcheck(args):
         ok = bool(rule(result))
         print(f"{name:6s} {result} {'ok' if ok else 'WRONG'}")
         good += ok
-    print(f"TEST PASSED: {good} checks" if good == len(cases) else "TEST FAILED")
-    sys.exit(0 if good == len(cases) else 1)
+
+    # zero LLRs ahead of the first noise window, ending mid-superframe
+    lines = synthetic_beats(burst, args.p, 12, 4).splitlines()
+    for k in range(45):
+        cycle, last, disc, qpsk, split, mask, _ = lines[k].split()
+        lines[k] = f"{k} {last} {disc} {qpsk} {split} {mask} 0"
+    lines[45:] = [f"{45 + k} " + line.split(" ", 1)[1] for k, line in enumerate(lines[45:])]
+    path = folder / "zero_lead.txt"
+    path.write_text("\n".join(lines) + "\n")
+    beats, skipped = settled(read_beats(path, args.p), 20)
+    result = compare(beats, burst)
+    ok = skipped == 45 and result["errors"] == 0 and result["zeros"] == 0 and result["frames"] == 10
+    print(f"{'zero':6s} {result} {'ok' if ok else 'WRONG'}")
+    good += ok
+
+    print(f"TEST PASSED: {good} checks" if good == len(cases) + 1 else "TEST FAILED")
+    sys.exit(0 if good == len(cases) + 1 else 1)
 
 
 def run_registers(args):
@@ -261,6 +294,8 @@ def run_case(args):
     spec = json.loads(Path(args.case).read_text())
     folder = sim.build_dir(f"dv/{spec['name']}_p{args.p}_s{args.seed}")
     case, capture = make_case(spec, args.p, folder)
+    for stale in [folder / "noise_cycle.txt", *folder.glob("snapshot_*.txt")]:
+        stale.unlink(missing_ok=True)
     register_table(folder)
     frame = case.frame
     plusargs = [f"TEST={spec['test']}", f"CASE={folder}", f"DISP={int(round(case.link.dispersion))}",
@@ -269,7 +304,7 @@ def run_case(args):
                 f"FRAMES={spec.get('run_frames', 40)}", f"WATCHDOG={case_cycles(spec, args.p) + 20000}"]
     if args.dump:
         plusargs += ["DUMP", "PROBE"]
-    plusargs += [f"{k}={v}" for k, v in spec.get("plusargs", {}).items()]
+    plusargs += [f"{k}={v}" for k, v in spec.get("plusargs", {}).items()] + args.plusarg
     if args.verilator:
         ok, output = verilate(FILELISTS, "tb_top", folder / "verilator", args.seed, plusargs, {"P": args.p})
     else:
@@ -282,7 +317,15 @@ def run_case(args):
         print("simulation failed")
         sys.exit(1)
 
-    result = compare(read_beats(folder / "rx_beats.txt", args.p), capture.burst)
+    noise_file = folder / "noise_cycle.txt"
+    noise_cycle = int(noise_file.read_text()) if noise_file.exists() else -1
+    if noise_cycle < 0 and spec.get("min_frames", 1) > 0:
+        print("no noise window closed, nothing to compare")
+        sys.exit(1)
+    beats, skipped = settled(read_beats(folder / "rx_beats.txt", args.p), noise_cycle)
+    print(f"{skipped} beats ahead of the first noise window left out, comparison from cycle "
+          f"{beats[0]['cycle'] if beats else noise_cycle}")
+    result = compare(beats, capture.burst)
     verdict = True
     if spec.get("ber_check", True):
         figures = model_bound(case, capture)
@@ -318,6 +361,7 @@ def main():
     parser.add_argument("-p", type=int, default=16)
     parser.add_argument("--verilator", action="store_true")
     parser.add_argument("--dump", action="store_true", help="snapshots when frame lock fails")
+    parser.add_argument("--plusarg", action="append", default=[], help="extra NAME=VALUE for the testbench")
     args = parser.parse_args()
     {"registers": run_registers, "selftest": run_selftest, "selfcheck": run_selfcheck,
      "case": run_case}[args.what](args)

@@ -22,6 +22,7 @@ module tb_top #(
   localparam logic [17:0] REG_IRQ_ENABLE = 18'h00024;
   localparam logic [17:0] REG_SEQ_CTRL = 18'h00030;
   localparam logic [17:0] REG_SEQ_STATUS = 18'h00034;
+  localparam logic [17:0] REG_SEQ_ACQ = 18'h00040;
   localparam logic [17:0] REG_LOS_CFG = 18'h00050;
   localparam logic [17:0] REG_PS_MODE = 18'h00100;
   localparam logic [17:0] REG_PS_DISP = 18'h00104;
@@ -37,8 +38,10 @@ module tb_top #(
   localparam logic [17:0] REG_MON_CTRL = 18'h00320;
   localparam logic [17:0] REG_TR_STATUS = 18'h00410;
   localparam logic [17:0] REG_ADAPT_STATUS = 18'h00418;
+  localparam logic [17:0] REG_FOE_FREQ = 18'h0041C;
   localparam logic [17:0] REG_CPE_STATUS = 18'h00420;
   localparam logic [17:0] REG_FS_STATUS = 18'h00428;
+  localparam logic [17:0] REG_MON_NOISE = 18'h00510;
   localparam logic [17:0] REG_MON_EVENTS = 18'h00514;
   localparam logic [17:0] REG_MON_HDR = 18'h00518;
   localparam logic [17:0] REG_MON_DROPS = 18'h0051C;
@@ -53,7 +56,24 @@ module tb_top #(
   localparam int IRQ_HDR_LOST = 7;
   localparam int IRQ_DROP = 10;
   localparam int IRQ_ADC_GAP = 13;
+  localparam int IRQ_STAGE_MET = 14;
+
+  localparam int STATE_TIMING = 2;
+  localparam int STATE_CMA = 3;
+  localparam int STATE_FREQ = 4;
+  localparam int STATE_PHASE = 5;
+  localparam int STATE_FRAME = 6;
+  localparam int STATE_DD = 7;
   localparam int STATE_LOCKED = 8;
+
+  localparam logic [31:0] SEQ_EN = 32'h1;
+  localparam logic [31:0] SEQ_HOLD = 32'h2;
+  localparam logic [31:0] SEQ_SKIP_SCAN = 32'h4;
+  localparam logic [31:0] SEQ_FORCE = 32'h8;
+
+  // ADAPT_CTRL with CENTER_EN, SING_EN, SING_SHIFT 4 and ACC_BEATS 8; STEP_SHIFT goes in 11:8
+  localparam logic [31:0] ADAPT_BASE = 32'h00080418;
+  localparam int TRACK_STEP_SHIFT = 10;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and DUT
@@ -171,9 +191,10 @@ module tb_top #(
   longint lock_cycle = 0;
   bit    dump = 1'b0;
   bit    probe = 1'b0;
-  int    cma_blocks = 32;
-  int    step_shift = 10;
-  logic [31:0] adapt_base = 32'h00084A18;
+  int    cma_blocks = 0;  // 0 takes the value for the mode
+  int    step_shift = 0;
+  longint noise_cycle = -1;
+  int    limit_scale = 1;
 
   task automatic check(input bit ok, input string what);
     checks++;
@@ -240,76 +261,123 @@ module tb_top #(
     sink.expect_qpsk   = qpsk[0];
   endtask
 
-  // Stage by stage over APB with the sequencer left in IDLE, following the
-  // stage drive and lock criteria of the sequencer.
-  task automatic acquire_manual(output bit locked);
-    bit met;
-    logic [31:0] tr, status;
-    longint start = sink.cycle;
-    locked = 1'b0;
-
-    // timing: clock-frequency estimate, then close the loop
-    rd(REG_TR_CTRL, tr);
-    wr(REG_TR_CTRL, tr | 32'h4);
-    wait_blocks(int'(tr[23:16]) + 2);
-    wr(REG_TR_CTRL, tr | 32'h2);
-    poll(REG_TR_STATUS, 32'h1, 32'h1, 40, "timing lock", met);
-    dump_status("after timing");
-    if (!met) return;
-
-    // CMA, then RDE with the frequency loop and ring tracker
-    wr(REG_ADAPT_CTRL, adapt_base | 32'h1);
-    wait_blocks(cma_blocks);
-    if (probe) snapshot(0, 1024);
-    wr(REG_ADAPT_CTRL, adapt_base | 32'h2);
-    wr(REG_FOE_CTRL, 32'h1060 | 32'h1 | 32'h4);
-    wr(REG_CPE_CTRL, 32'h0800 | 32'h4);
-    poll_below(REG_ADAPT_STATUS, 16'h0800, 128, "RDE error power", met);
-    if (!met) return;
-    wait_blocks(16);
-
-    // phase, then frame
-    wr(REG_CPE_CTRL, 32'h0800 | 32'h5);
-    poll(REG_CPE_STATUS, 32'h3, 32'h1, 16, "ring radii", met);
-    if (!met) return;
-    wait_blocks(4);
-    wr(REG_FS_CTRL, 32'h3032 | 32'h1);
-    poll(REG_FS_STATUS, 32'h1, 32'h1, 64, "frame lock", met);
-    dump_status("after frame search");
-    if (!met) begin
-      if (dump) snapshot(1, 1024);
-      return;
-    end
-
-    // decision-directed, then the output
-    wr(REG_ADAPT_CTRL, adapt_base | 32'h3);
-    poll_below(REG_ADAPT_STATUS, 16'h0400, 80, "DD error power", met);
-    wr(REG_OUT_CTRL, 32'h80 | 32'h1);
-    rd(REG_FS_STATUS, status);
-    locked = met && status[0];
-    lock_cycle = sink.cycle;
-    $display("manual acquisition: %0d cycles", lock_cycle - start);
+  // LOS detector off during bring-up
+  task automatic bring_up();
+    wr(REG_LOS_CFG, 32'h0);
+    program_link(disp);
   endtask
 
-  task automatic poll_below(input logic [17:0] addr, input logic [15:0] limit,
-                            input int limit_blocks, input string what, output bit met);
-    logic [31:0] data;
+  // SEQ_STATUS.STAGE_MET belongs to the stage shown beside it and clears on
+  // entry, so it is polled instead of the interrupt status, whose event can
+  // come before the force write has finished (DD often meets at once).
+  task automatic wait_stage(input int state, input int limit_blocks, output bit met);
+    logic [31:0] status;
     longint start = sink.cycle;
     met = 1'b0;
-    // Error power reads 0 before the first update of the new mode, so the
-    // first two blocks are not polled.
-    wait_blocks(2);
     while (sink.cycle - start < longint'(limit_blocks) * FFT_T) begin
-      rd(addr, data);
-      if (data[31:16] <= limit) begin
+      rd(REG_SEQ_STATUS, status);
+      if (status[3:0] != 4'(state)) break;
+      if (status[5]) begin
         met = 1'b1;
         break;
       end
-      repeat (FFT_T / 2) @(posedge clk);
+      if (dump) trace_stage(status);
+      repeat (FFT_T / 4) @(posedge clk);
     end
+    $display("stage %0d: %0s after %0d cycles", state, met ? "met" : "not met", sink.cycle - start);
     check(met, $sformatf(
-          "%s not below %04h within %0d blocks (last %04h)", what, limit, limit_blocks, data[31:16]
-          ));
+          "stage %0d not met within %0d blocks, state %0d", state, limit_blocks, status[3:0]));
+  endtask
+
+  task automatic trace_stage(input logic [31:0] status);
+    logic [31:0] tr, adapt, freq, cpe;
+    rd(REG_TR_STATUS, tr);
+    rd(REG_ADAPT_STATUS, adapt);
+    rd(REG_FOE_FREQ, freq);
+    rd(REG_CPE_STATUS, cpe);
+    $display("trace cycle %0d state %0d blocks %0d: tr %08h error power %04h freq %08h cpe %08h",
+             sink.cycle, status[3:0], status[31:16], tr, adapt[31:16], freq, cpe);
+  endtask
+
+  task automatic force_stage(input int state);
+    logic [31:0] status;
+    wr(REG_IRQ_STATUS, 32'h1 << IRQ_STAGE_MET);
+    wr(REG_SEQ_CTRL, SEQ_FORCE | SEQ_EN | SEQ_HOLD | SEQ_SKIP_SCAN | (32'(state) << 4));
+    for (int k = 0; k < 8; k++) begin
+      rd(REG_SEQ_STATUS, status);
+      if (status[3:0] == 4'(state)) break;
+    end
+    check(status[3:0] == 4'(state), $sformatf("force to state %0d not taken", state));
+  endtask
+
+  // Sequencer held, every stage forced on its STAGE_MET. HOLD also stops the
+  // sequencer timeouts, so each stage has its own limit here.
+  task automatic acquire_forced(output bit locked);
+    bit met;
+    longint start = sink.cycle;
+    int limit[STATE_TIMING:STATE_DD];
+    limit[STATE_TIMING] = 40;
+    limit[STATE_CMA]    = cma_blocks + 128;
+    limit[STATE_FREQ]   = 32;
+    limit[STATE_PHASE]  = 32;
+    limit[STATE_FRAME]  = 64 + 2 * (64 + frame_k * pilot_n) / 1024;
+    limit[STATE_DD]     = 80;
+    foreach (limit[state]) limit[state] *= limit_scale;
+    locked = 1'b0;
+
+    // acquisition settings
+    wr(REG_ADAPT_CTRL, ADAPT_BASE | (32'(step_shift) << 8));
+    wr(REG_SEQ_ACQ, (32'd4 << 8) | 32'(cma_blocks));
+    wr(REG_IRQ_STATUS, 32'h1 << IRQ_STAGE_MET);
+    wr(REG_SEQ_CTRL, SEQ_EN | SEQ_HOLD | SEQ_SKIP_SCAN);
+    repeat (4) @(posedge clk);
+
+    // timing to DD
+    for (int state = STATE_TIMING; state <= STATE_DD; state++) begin
+      wait_stage(state, limit[state], met);
+      if (state == STATE_TIMING || state == STATE_FRAME || !met)
+        dump_status($sformatf("stage %0d", state));
+      if (state == STATE_CMA && probe) snapshot(0, 1024);
+      if (!met) begin
+        if (dump && state >= STATE_FRAME) snapshot(1, 1024);
+        return;
+      end
+      if (state == STATE_FRAME) wr(REG_ADAPT_CTRL, ADAPT_BASE | (32'(TRACK_STEP_SHIFT) << 8));
+      force_stage(state + 1);
+    end
+
+    // LOCKED raises the output enable
+    lock_cycle = sink.cycle;
+    $display("forced acquisition: %0d cycles", lock_cycle - start);
+    wait_noise(met);
+    locked = met;
+  endtask
+
+  // The demapper sends zero LLRs until the first noise window has closed. The
+  // cycle of the first non-zero INV_VAR goes to the driver script, which
+  // starts the comparison after it.
+  task automatic wait_noise(output bit met);
+    logic [31:0] data;
+    int fd;
+    longint start = sink.cycle;
+    longint limit = longint'(1024 / (2 * frame_k) + 3) * (64 + frame_k * pilot_n) / P + 4 * FFT_T;
+    met = 1'b0;
+    while (sink.cycle - start < limit) begin
+      wr(REG_MON_CTRL, 32'h1);
+      rd(REG_MON_NOISE, data);
+      if (data[31:16] != 0) begin
+        met = 1'b1;
+        break;
+      end
+      repeat (FFT_T) @(posedge clk);
+    end
+    noise_cycle = sink.cycle;
+    $display("noise: INV_VAR %04h NOISE_VAR %04h at cycle %0d, %0d cycles after LOCKED",
+             data[31:16], data[15:0], noise_cycle, noise_cycle - start);
+    check(met, $sformatf("MON_NOISE.INV_VAR still zero %0d cycles after LOCKED", limit));
+    fd = $fopen({case_dir, "/noise_cycle.txt"}, "w");
+    $fwrite(fd, "%0d\n", met ? noise_cycle : -1);
+    $fclose(fd);
   endtask
 
   // The sequencer runs the whole acquisition; the budget is 2^18 symbols per polarization.
@@ -332,6 +400,7 @@ module tb_top #(
              acq_limit * P);
     check(locked, $sformatf(
           "sequencer not LOCKED within %0d cycles, state %0d", acq_limit, status[3:0]));
+    if (locked) wait_noise(locked);
   endtask
 
   task automatic run_traffic(input int frames);
@@ -578,8 +647,8 @@ module tb_top #(
   // ---------------------------------------------------------------------------
   task automatic test_decode_manual();
     bit locked;
-    program_link(disp);
-    acquire_manual(locked);
+    bring_up();
+    acquire_forced(locked);
     if (!locked) return;
     run_traffic(run_frames);
     expect_clean_run();
@@ -589,8 +658,8 @@ module tb_top #(
   task automatic test_slip_at_pilot();
     bit locked;
     logic [31:0] events, hdr, drops, status;
-    program_link(disp);
-    acquire_manual(locked);
+    bring_up();
+    acquire_forced(locked);
     if (!locked) return;
     run_traffic(run_frames);
     read_monitors(events, hdr, drops);
@@ -617,8 +686,8 @@ module tb_top #(
     bit locked;
     logic [31:0] events, hdr, drops;
     longint disc_before;
-    program_link(disp);
-    acquire_manual(locked);
+    bring_up();
+    acquire_forced(locked);
     if (!locked) return;
     sink.set_ready(sink.READY_RANDOM, 92);
     disc_before = sink.disc_beats;
@@ -636,8 +705,8 @@ module tb_top #(
     bit locked;
     logic [31:0] events, hdr, drops, status;
     longint disc_before, beats_before;
-    program_link(disp);
-    acquire_manual(locked);
+    bring_up();
+    acquire_forced(locked);
     if (!locked) return;
     run_traffic(2);
     disc_before = sink.disc_beats;
@@ -709,8 +778,8 @@ module tb_top #(
     logic [31:0] data;
     logic err;
     longint disc_before;
-    program_link(disp);
-    acquire_manual(locked);
+    bring_up();
+    acquire_forced(locked);
     if (!locked) return;
     run_traffic(2);
     sink.set_ready(sink.READY_LOW);
@@ -729,20 +798,15 @@ module tb_top #(
     check(!err, "scan read in the first cycle after the soft reset failed");
     disc_before = sink.disc_beats;
     sink.set_ready(sink.READY_HIGH);
-    relock_manual();
+    relock_forced();
     check(sink.disc_beats > disc_before, "no disc beat after the soft reset");
   endtask
 
-  task automatic relock_manual();
+  // After a soft reset the sequencer restarts at TIMING, still held, and
+  // the stages are forced again from the acquisition step size.
+  task automatic relock_forced();
     bit locked;
-    // unit controls kept their values; walk the stages again from the top
-    wr(REG_OUT_CTRL, 32'h80);
-    wr(REG_FS_CTRL, 32'h3032);
-    wr(REG_CPE_CTRL, 32'h0800);
-    wr(REG_FOE_CTRL, 32'h1060);
-    wr(REG_ADAPT_CTRL, 32'h00084A18);
-    wr(REG_TR_CTRL, 32'h40080C60);
-    acquire_manual(locked);
+    acquire_forced(locked);
     if (locked) run_traffic(4);
   endtask
 
@@ -751,8 +815,8 @@ module tb_top #(
     bit locked;
     logic [31:0] data;
     logic err;
-    program_link(disp);
-    acquire_manual(locked);
+    bring_up();
+    acquire_forced(locked);
     if (!locked) return;
     run_traffic(2);
     repeat ($urandom_range(50)) @(posedge clk);
@@ -768,8 +832,8 @@ module tb_top #(
     check(data == 32'h0020_0040, $sformatf("staging not reset: %08h", data));
     rd(REG_IRQ_ENABLE, data);
     check(data == 0, "IRQ_ENABLE not reset");
-    program_link(disp);
-    acquire_manual(locked);
+    bring_up();
+    acquire_forced(locked);
     if (locked) run_traffic(4);
   endtask
 
@@ -779,21 +843,21 @@ module tb_top #(
     logic [31:0] data;
     logic err;
     longint disc_before;
-    program_link(disp);
-    acquire_manual(locked);
+    bring_up();
+    acquire_forced(locked);
     if (!locked) return;
     run_traffic(2);
     wr(REG_CTRL, 32'h3);
     repeat (3 * FFT_T) @(posedge clk);
+    rd(REG_SEQ_STATUS, data);
+    check(data[3:0] == 0, "sequencer not IDLE in the soft reset");
     wr(REG_CTRL, 32'h2);
     apb.apb_read(WIN_SNAP, data, err, 1'b1);
     check(!err, "snapshot read in the first cycle after the soft reset failed");
     rd(REG_IRQ_ENABLE, data);
     check(data == 32'h7FFF, "IRQ_ENABLE lost in the soft reset");
-    rd(REG_SEQ_STATUS, data);
-    check(data[3:0] == 0, "sequencer not IDLE after the soft reset");
     disc_before = sink.disc_beats;
-    relock_manual();
+    relock_forced();
     check(sink.disc_beats > disc_before, "no disc beat after the soft reset");
     expect_clean_run();
   endtask
@@ -880,7 +944,9 @@ module tb_top #(
     probe = $test$plusargs("PROBE");
     void'($value$plusargs("CMA_BLOCKS=%d", cma_blocks));
     void'($value$plusargs("STEP_SHIFT=%d", step_shift));
-    adapt_base[11:8] = 4'(step_shift);
+    void'($value$plusargs("LIMIT_SCALE=%d", limit_scale));
+    if (cma_blocks == 0) cma_blocks = qpsk ? 64 : 100;
+    if (step_shift == 0) step_shift = qpsk ? 6 : 7;
     $display("test %s, case %s, P = %0d", test_name, case_dir, P);
 
     log_name = {case_dir, "/rx_beats.txt"};
