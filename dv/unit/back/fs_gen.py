@@ -30,8 +30,12 @@ def generate(path, p, seed, case):
     ratio = 3.0 if "r30" in case else 1.5
     pilot_n = int(rng.choice([32, 40, 64, 100]))
     frame_k = int(rng.choice([8, 10, 13]))
-    length = 64 + pilot_n * frame_k
     frames = 6
+    if case.startswith("longest"):
+        # Only the longest superframe has positions past 16,383
+        pilot_n, frame_k = 256, 64
+        frames = 4
+    length = 64 + pilot_n * frame_k
     snr_db = 12.0
     swap = int(rng.integers(2))
     quadrant = [int(rng.integers(4)), int(rng.integers(4))]

@@ -243,6 +243,14 @@ def read_dump_line(line):
 TED_CASES = [(0.0, 0.0, 0.0), (0.0, 30.0, 10.0), (11.7, 45.0, 0.0), (35.2, 45.0, 0.0),
              (11.7, 45.0, 20.0), (35.2, 45.0, 60.0), (20.0, 22.0, 70.0), (40.0, 45.0, 45.0)]
 TED_TAUS = [-0.3, -0.15, -0.05, 0.0, 0.05, 0.15, 0.3]
+TED_PHASE = 0.3
+
+# The in-phase cross term Im I_xy is the largest of the eight sums only when the two
+# principal states carry opposite tones (DGD of T/2 or 3T/2), the output rotation mixes
+# them at 45 degrees with a quarter-turn phase, and the offset is near T/4.
+TED_CROSS_CASES = [(11.7, 0.0, 45.0), (35.2, 0.0, 45.0)]
+TED_CROSS_TAUS = [-0.45, -0.4, 0.4, 0.45]
+TED_CROSS_PHASE = -np.pi / 2
 TED_BEATS = 72
 TED_SKIP = 8
 TED_MODEL_TOL = 0.03
@@ -251,16 +259,20 @@ TED_SLOPE = (0.6, 1.4)
 
 def run_ted(args):
     p = args.p
-    path = sim.build_dir(f"tr/ted_p{p}")
+    states, taus, phase = TED_CASES, TED_TAUS, TED_PHASE
+    if args.cases == "cross":
+        states, taus, phase = TED_CROSS_CASES, TED_CROSS_TAUS, TED_CROSS_PHASE
+    suffix = "_cross" if args.cases == "cross" else ""
+    path = sim.build_dir(f"tr/ted{suffix}_p{p}")
     rng = np.random.default_rng(args.seed)
     n_beat = 2 * p + 1
     lines = []
     bounds = []
     summary = []
-    for dgd, psp, out in TED_CASES:
+    for dgd, psp, out in states:
         count = TED_BEATS * n_beat // 2 + 200
-        chan = sig.Channel(sig.symbols(rng, count), sig.symbols(rng, count), dgd, psp, out, 0.3)
-        for tau in TED_TAUS:
+        chan = sig.Channel(sig.symbols(rng, count), sig.symbols(rng, count), dgd, psp, out, phase)
+        for tau in taus:
             # Random 2P - 1, 2P, 2P + 1 sample beats, running parity kept
             counts = rng.choice([2 * p - 1, 2 * p, 2 * p + 1], TED_BEATS, p=[0.25, 0.5, 0.25])
             total = int(np.sum(counts))
@@ -303,7 +315,7 @@ def run_ted(args):
                 lo, hi = max(hi_s * tau, ref - TED_MODEL_TOL), min(lo_s * tau, ref + TED_MODEL_TOL)
             f.write(f"{int(round(lo * 4096))} {int(round(hi * 4096))}\n")
     for dgd, psp, out, tau, ref in summary:
-        if tau == TED_TAUS[-1]:
+        if tau == taus[-1]:
             print(f"model DGD {dgd:5.1f} ps, PSP {psp:4.1f} deg: mean angle at tau {tau:+.2f} is {ref:+.3f}")
     plus = [f"stim={path / 'ted.hex'}", f"expect={path / 'expect.txt'}",
             f"cases={len(bounds)}", f"beats={TED_BEATS}", f"skip={TED_SKIP}",
@@ -347,6 +359,7 @@ def main():
     parser.add_argument("--p", type=int, default=16)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--name", default="run")
+    parser.add_argument("--cases", choices=["scurve", "cross"], default="scurve")
     parser.add_argument("--beats", type=int, default=3000)
     parser.add_argument("--ppm", type=float, default=0.0)
     parser.add_argument("--dgd", type=float, default=0.0)
