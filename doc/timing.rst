@@ -254,6 +254,11 @@ tr_ted_scurve              mean angle at offsets -0.3 to 0.3 T/2 for 8 states, D
                            2P - 1, 2P, 2P + 1 beats. Bound: correct sign, slope
                            0.6 to 1.4, within 0.03 T/2 of the NumPy detector
 tr_ted_scurve_p128         the same at P = 128 (sliding sum of one beat)               all 56 cases within bounds
+tr_ted_cross               offsets -0.45, -0.4, 0.4, 0.45 T/2, DGD 11.7 and 35.2 ps,   all 8 cases within bounds
+                           principal states at 0, output rotated 45 degrees with a
+                           quarter-turn phase, so that the XY cross term dominates.
+                           Same bounds
+tr_ted_cross_p128          the same at P = 128                                         all 8 cases within bounds
 tr_elastic                 sequence-tagged samples, random counts and gaps, back to    pass, over 1,100 back-to-back
                            back P - 1 and P + 1, illegal count, reset                  P - 1 / P + 1 beats
 tr_elastic_p128            the same at P = 128                                          pass
