@@ -28,6 +28,14 @@ import cdc_model as model  # noqa: E402
 HERE = Path(__file__).resolve().parent
 SQNR_MIN = 35.0
 
+# Error mean per block and component
+# The last inverse stage halves with rounding to even, so three outputs in four
+# are even and 3/32 of them sit on a tie of round(data / 16). Half up, the ties
+# add 3/64 LSB to the mean. The bound adds five standard errors of the block's
+# own error for noise.
+BIAS_TIES = 3.0 / 64
+BIAS_SIGMAS = 5.0
+
 
 class Scenario:
     def __init__(self, p, cycles):
@@ -294,7 +302,7 @@ def main():
         [sim.ROOT / "rtl/common/common.f", sim.ROOT / "rtl/cdc/cdc.f", filelist], "tb_cdc",
         seed=args.seed, params={"P": p, "CYCLES": cycles},
         plusargs=[f"stim={stim}", f"expect={expect}", f"out={out}", f"scan={scan_out}",
-                  f"scan_blocks={args.scan_blocks}"]
+                  f"scan_blocks={args.scan_blocks}", f"gen_latency={model.gen_latency(p)}"]
         + ([f"unknown_until={starts[-1]}"] if args.unknown_idle else []),
         randinit="gsv_cdc" if args.randinit else None, log=work / "sim.log")
     sys.stdout.write(output[-3000:])
@@ -308,6 +316,7 @@ def main():
     total_signal = 0.0
     total_error = 0.0
     worst = None
+    worst_bias = 0.0
     for block_cycle in starts:
         out_cycle = block_cycle + latency
         if out_cycle + fft_t > cycles or not np.all(sideband[out_cycle:out_cycle + fft_t, 0]):
@@ -323,6 +332,17 @@ def main():
             produced = rtl[:, pol, :].reshape(-1)
             signal += np.sum(np.abs(reference) ** 2)
             error += np.sum(np.abs(produced - reference) ** 2)
+
+            # DC bias of the error
+            for part, difference in (("I", (produced - reference).real),
+                                     ("Q", (produced - reference).imag)):
+                bias = np.mean(difference)
+                bound = BIAS_TIES + BIAS_SIGMAS * np.std(difference) / np.sqrt(difference.size)
+                worst_bias = max(worst_bias, abs(bias) / bound)
+                if abs(bias) > bound:
+                    print(f"FAIL: block at cycle {block_cycle}, {'XY'[pol]} {part}: error mean "
+                          f"{bias:+.4f} LSB, bound {bound:.4f} LSB")
+                    failed = True
         sqnr = 10 * np.log10(signal / error)
         total_signal += signal
         total_error += error
@@ -341,6 +361,8 @@ def main():
     if checked:
         print(f"{checked} blocks, overall SQNR {10 * np.log10(total_signal / total_error):.2f} dB, "
               f"worst block {worst:.2f} dB (minimum {SQNR_MIN} dB)")
+        print(f"largest error mean {100 * worst_bias:.0f} % of its bound "
+              f"({BIAS_TIES:.4f} LSB plus {BIAS_SIGMAS:g} standard errors)")
     if args.scenario == "scan":
         failed |= check_scan(scan_out, [x, y], [s * 2 * p for s in scan_starts], args.disp, scale)
     if failed:

@@ -76,6 +76,7 @@ module tb_cdc;
   int    checks;
   int    errors;
   int    gen_cycles;
+  int    gen_latency;
   logic  gen_running;
   int    unknown_until;
 
@@ -139,6 +140,7 @@ module tb_cdc;
     if (!$value$plusargs("scan=%s", scan_name)) scan_name = "";
     if (!$value$plusargs("scan_blocks=%d", scan_blocks)) scan_blocks = 1;
     if (!$value$plusargs("unknown_until=%d", unknown_until)) unknown_until = 0;
+    if (!$value$plusargs("gen_latency=%d", gen_latency)) $fatal(1, "no +gen_latency");
     scan_file = (scan_name != "") ? $fopen(scan_name, "w") : 0;
     scan_read = -1;
     stim_file   = $fopen(stim_name, "r");
@@ -226,7 +228,7 @@ module tb_cdc;
   end
 
   // ---------------------------------------------------------------------------
-  // Coefficient generation within eight blocks
+  // Coefficient generation time
   // ---------------------------------------------------------------------------
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -251,6 +253,11 @@ module tb_cdc;
           $display("coefficient bank written in %0d cycles", gen_cycles);
           if (gen_cycles > GEN_BUDGET) begin
             $error("bank took %0d cycles, budget %0d", gen_cycles, GEN_BUDGET);
+            errors++;
+          end
+          if (gen_cycles != gen_latency) begin
+            $error("cycle %0d: gen_done %0d cycles after gen_start, expected %0d", cycle,
+                   gen_cycles, gen_latency);
             errors++;
           end
         end
