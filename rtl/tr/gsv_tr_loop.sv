@@ -423,6 +423,8 @@ module gsv_tr_loop
   a_integ_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     integ_r <= INTEG_LIM && integ_r >= -INTEG_LIM);
+  a_corr_follows_error :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_corr_valid |-> $past(track));
   a_no_track_while_measuring :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) measuring |-> !track);
   a_done_pulse :
