@@ -196,7 +196,7 @@ Offset  Register      Field         Bits     Access  Reset        Sh   Meaning
 0x030   SEQ_CTRL      FORCE_STATE   7:4      RW      0            no   target state of FORCE (section 4.7)
 0x034   SEQ_STATUS    STATE         3:0      RO      0            no   sequencer state (section 4.7)
 0x034   SEQ_STATUS    LOS           4        RO      0            no   loss of signal detected
-0x034   SEQ_STATUS    STAGE_MET     5        RO      0            no   lock criterion of the stage met
+0x034   SEQ_STATUS    STAGE_MET     5        RO      0            no   lock criterion of the stage met, held until a stage is entered
 0x034   SEQ_STATUS    RETRIES       15:8     RO      0            no   restarts from SCAN, saturating
 0x034   SEQ_STATUS    STAGE_BLOCKS  31:16    RO      0            no   blocks since the stage was entered
 0x038   SEQ_TIMEOUT0  SCAN          7:0      RW      64           no   SCAN timeout
@@ -497,7 +497,7 @@ Bit  Name           Event
 11   SNAP_DONE      snapshot capture complete
 12   SCAN_DONE      dispersion scan complete
 13   ADC_GAP        a beat arrived with ADC valid low
-14   STAGE_MET      the lock criterion of the current stage was met
+14   STAGE_MET      the lock criterion of the current stage was met, once per stage entry
 ===  =============  ==============================================================
 
 4.9 Resets
