@@ -20,7 +20,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).with_name("mutants.tsv")
 WORK = ROOT / "build" / "mutants"
-COPY = ["rtl", "dv", "tools", "Makefile"]
+COPY = ["rtl", "dv", "tools", "mk", "Makefile"]
 
 
 def test_command(copy, name):
@@ -72,19 +72,19 @@ def run(row):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--all", action="store_true", help="also rows not joined to CI")
+    parser.add_argument("--all", action="store_true", help="also rows not joined to CI, not dropped ones")
     parser.add_argument("-j", "--jobs", type=int, default=4)
     args = parser.parse_args()
 
     with TABLE.open() as handle:
         rows = [r for r in csv.DictReader(handle, delimiter="\t")
-                if args.all or r["joined"] == "yes"]
+                if r["joined"] == "yes" or (args.all and r["joined"] != "dropped")]
     if not rows:
         print("no mutant joined")
         return 1
     notes = {r["id"]: r["note"] for r in rows}
     bad = 0
-    # A row proved equivalent is not run; its proof runs with the tests
+    # A row proved equivalent is not run; its proof stays in dv/mutants/equiv
     for row in rows:
         if row["note"].startswith("equivalent"):
             print(f"{row['id']}  EQUIVALENT  {row['note']}", flush=True)
