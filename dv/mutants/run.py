@@ -4,7 +4,8 @@
 # =============================================================================
 """A mutant is killed only when its test fails on a copy that builds.
 
-A build failure or a line that no longer matches is reported and fails the
+A line that moved is found by its text when exactly one line matches it. A
+build failure or a line that no longer matches is reported and fails the
 run, because the table must then be corrected. A survivor fails the run
 unless its row carries a waiver note.
 """
@@ -32,6 +33,14 @@ def test_command(copy, name):
     return None
 
 
+def locate(lines, index, old):
+    """The drawn line, at its number or, after edits above it, its one exact match."""
+    if index < len(lines) and lines[index].strip() == old:
+        return index
+    matches = [k for k, line in enumerate(lines) if line.strip() == old]
+    return matches[0] if len(matches) == 1 else None
+
+
 def run(row):
     copy = WORK / row["id"]
     shutil.rmtree(copy, ignore_errors=True)
@@ -45,8 +54,8 @@ def run(row):
 
     target = copy / row["file"]
     lines = target.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
+    index = locate(lines, int(row["line"]) - 1, row["old"])
+    if index is None:
         return row["id"], "LINE-GONE"
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
