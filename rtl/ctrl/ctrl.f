@@ -1,5 +1,8 @@
 gsv_ctrl_pkg.sv
 gsv_ctrl_apb.sv
+gsv_ctrl_capture.sv
+gsv_ctrl_irq.sv
+gsv_ctrl_rdmux.sv
 gsv_ctrl_regs.sv
 gsv_ctrl_commit.sv
 gsv_ctrl_los.sv

@@ -160,6 +160,116 @@ package gsv_ctrl_pkg;
   localparam int IRQ_N = 15;
 
   // ---------------------------------------------------------------------------
+  // Word indices inside the register page
+  // ---------------------------------------------------------------------------
+  typedef logic [REG_W-1:0] index_t;
+
+  localparam index_t I_ID = ID_OFS[REG_W+1:2];
+  localparam index_t I_VERSION = VERSION_OFS[REG_W+1:2];
+  localparam index_t I_CONFIG = CONFIG_OFS[REG_W+1:2];
+  localparam index_t I_CTRL = CTRL_OFS[REG_W+1:2];
+  localparam index_t I_PSET_CMD = PSET_CMD_OFS[REG_W+1:2];
+  localparam index_t I_PSET_STATUS = PSET_STATUS_OFS[REG_W+1:2];
+  localparam index_t I_SCAN_DISP = SCAN_DISP_OFS[REG_W+1:2];
+  localparam index_t I_IRQ_STATUS = IRQ_STATUS_OFS[REG_W+1:2];
+  localparam index_t I_IRQ_ENABLE = IRQ_ENABLE_OFS[REG_W+1:2];
+  localparam index_t I_SEQ_CTRL = SEQ_CTRL_OFS[REG_W+1:2];
+  localparam index_t I_SEQ_STATUS = SEQ_STATUS_OFS[REG_W+1:2];
+  localparam index_t I_SEQ_TIMEOUT0 = SEQ_TIMEOUT0_OFS[REG_W+1:2];
+  localparam index_t I_SEQ_TIMEOUT1 = SEQ_TIMEOUT1_OFS[REG_W+1:2];
+  localparam index_t I_SEQ_ACQ = SEQ_ACQ_OFS[REG_W+1:2];
+  localparam index_t I_SEQ_THRESH = SEQ_THRESH_OFS[REG_W+1:2];
+  localparam index_t I_SEQ_FREQ_TOL = SEQ_FREQ_TOL_OFS[REG_W+1:2];
+  localparam index_t I_SCAN_STEP = SCAN_STEP_OFS[REG_W+1:2];
+  localparam index_t I_LOS_CFG = LOS_CFG_OFS[REG_W+1:2];
+  localparam index_t I_STAGE = STAGE_OFS[REG_W+1:2];
+  localparam index_t I_ACTIVE = ACTIVE_OFS[REG_W+1:2];
+  localparam index_t I_FE_CTRL = FE_CTRL_OFS[REG_W+1:2];
+  localparam index_t I_CDC_CTRL = CDC_CTRL_OFS[REG_W+1:2];
+  localparam index_t I_TR_CTRL = TR_CTRL_OFS[REG_W+1:2];
+  localparam index_t I_ADAPT_CTRL = ADAPT_CTRL_OFS[REG_W+1:2];
+  localparam index_t I_FOE_CTRL = FOE_CTRL_OFS[REG_W+1:2];
+  localparam index_t I_CPE_CTRL = CPE_CTRL_OFS[REG_W+1:2];
+  localparam index_t I_FS_CTRL = FS_CTRL_OFS[REG_W+1:2];
+  localparam index_t I_OUT_CTRL = OUT_CTRL_OFS[REG_W+1:2];
+  localparam index_t I_MON_CTRL = MON_CTRL_OFS[REG_W+1:2];
+  localparam index_t I_FE_POWER = FE_POWER_OFS[REG_W+1:2];
+  localparam index_t I_FE_GAIN = FE_GAIN_OFS[REG_W+1:2];
+  localparam index_t I_CDC_STATUS = CDC_STATUS_OFS[REG_W+1:2];
+  localparam index_t I_CDC_METRIC = CDC_METRIC_OFS[REG_W+1:2];
+  localparam index_t I_TR_STATUS = TR_STATUS_OFS[REG_W+1:2];
+  localparam index_t I_TR_DELTA = TR_DELTA_OFS[REG_W+1:2];
+  localparam index_t I_ADAPT_STATUS = ADAPT_STATUS_OFS[REG_W+1:2];
+  localparam index_t I_FOE_FREQ = FOE_FREQ_OFS[REG_W+1:2];
+  localparam index_t I_CPE_STATUS = CPE_STATUS_OFS[REG_W+1:2];
+  localparam index_t I_CPE_RADII = CPE_RADII_OFS[REG_W+1:2];
+  localparam index_t I_FS_STATUS = FS_STATUS_OFS[REG_W+1:2];
+  localparam index_t I_MON_BER_ERR = MON_BER_ERR_OFS[REG_W+1:2];
+  localparam index_t I_MON_BER_BITS = MON_BER_BITS_OFS[REG_W+1:2];
+  localparam index_t I_MON_EVM_SUM = MON_EVM_SUM_OFS[REG_W+1:2];
+  localparam index_t I_MON_EVM_CNT = MON_EVM_CNT_OFS[REG_W+1:2];
+  localparam index_t I_MON_NOISE = MON_NOISE_OFS[REG_W+1:2];
+  localparam index_t I_MON_EVENTS = MON_EVENTS_OFS[REG_W+1:2];
+  localparam index_t I_MON_HDR_LOSS = MON_HDR_LOSS_OFS[REG_W+1:2];
+  localparam index_t I_MON_DROPS = MON_DROPS_OFS[REG_W+1:2];
+  localparam index_t I_MON_SNAP = MON_SNAP_OFS[REG_W+1:2];
+
+  // ---------------------------------------------------------------------------
+  // Writable bits, pulse bits excluded
+  // ---------------------------------------------------------------------------
+  localparam word_t CTRL_MASK = 32'h0000_0003;
+  localparam word_t IRQ_MASK = word_t'((1 << IRQ_N) - 1);
+  localparam word_t SEQ_CTRL_MASK = 32'h0000_00F7;
+  localparam word_t SEQ_TIMEOUT0_MASK = 32'hFFFF_FFFF;
+  localparam word_t SEQ_TIMEOUT1_MASK = 32'h00FF_FFFF;
+  localparam word_t SEQ_ACQ_MASK = 32'h0000_FFFF;
+  localparam word_t SEQ_THRESH_MASK = 32'hFFFF_FFFF;
+  localparam word_t HALF_MASK = 32'h0000_FFFF;
+  localparam word_t LOS_CFG_MASK = 32'h00FF_FFFF;
+  localparam word_t FE_CTRL_MASK = 32'h0000_FF0F;
+  localparam word_t CDC_CTRL_MASK = 32'h0000_FF01;
+  localparam word_t TR_CTRL_MASK = 32'hFFFF_0FF3;
+  localparam word_t ADAPT_CTRL_MASK = 32'h00FF_FF1F;
+  localparam word_t FOE_CTRL_MASK = 32'h0000_FFF3;
+  localparam word_t CPE_CTRL_MASK = 32'h0000_FF07;
+  localparam word_t FS_CTRL_MASK = 32'h0000_7FF3;
+  localparam word_t OUT_CTRL_MASK = 32'h0000_00F1;
+  localparam word_t MON_CTRL_MASK = 32'h0000_FF04;
+
+  // Byte-lane merge of a write into the writable bits
+  function automatic word_t merge(word_t old, word_t data, logic [3:0] strb, word_t mask);
+    word_t lanes;
+    lanes = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}} & mask;
+    return (old & ~lanes) | (data & lanes);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Stored registers
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    word_t ctrl;
+    word_t irq_status;
+    word_t irq_enable;
+    word_t seq_ctrl;
+    word_t seq_timeout0;
+    word_t seq_timeout1;
+    word_t seq_acq;
+    word_t seq_thresh;
+    word_t seq_freq_tol;
+    word_t scan_step;
+    word_t los_cfg;
+    word_t fe_ctrl;
+    word_t cdc_ctrl;
+    word_t tr_ctrl;
+    word_t adapt_ctrl;
+    word_t foe_ctrl;
+    word_t cpe_ctrl;
+    word_t fs_ctrl;
+    word_t out_ctrl;
+    word_t mon_ctrl;
+  } reg_words_t;
+
+  // ---------------------------------------------------------------------------
   // Reset values of writable registers
   // ---------------------------------------------------------------------------
   localparam word_t CTRL_RESET = 32'h0000_0000;

@@ -1,5 +1,5 @@
 // =============================================================================
-// gsv_ctrl_regs.sv : register file, status capture and interrupts
+// gsv_ctrl_regs.sv : register storage and write decode
 // =============================================================================
 
 module gsv_ctrl_regs
@@ -92,96 +92,10 @@ module gsv_ctrl_regs
     output logic             o_irq
 );
 
-  localparam int FFT_T = NFFT / (4 * P);
-
-  // ---------------------------------------------------------------------------
-  // Word indices
-  // ---------------------------------------------------------------------------
-  typedef logic [REG_W-1:0] index_t;
-
-  localparam index_t I_ID = ID_OFS[REG_W+1:2];
-  localparam index_t I_VERSION = VERSION_OFS[REG_W+1:2];
-  localparam index_t I_CONFIG = CONFIG_OFS[REG_W+1:2];
-  localparam index_t I_CTRL = CTRL_OFS[REG_W+1:2];
-  localparam index_t I_PSET_CMD = PSET_CMD_OFS[REG_W+1:2];
-  localparam index_t I_PSET_STATUS = PSET_STATUS_OFS[REG_W+1:2];
-  localparam index_t I_SCAN_DISP = SCAN_DISP_OFS[REG_W+1:2];
-  localparam index_t I_IRQ_STATUS = IRQ_STATUS_OFS[REG_W+1:2];
-  localparam index_t I_IRQ_ENABLE = IRQ_ENABLE_OFS[REG_W+1:2];
-  localparam index_t I_SEQ_CTRL = SEQ_CTRL_OFS[REG_W+1:2];
-  localparam index_t I_SEQ_STATUS = SEQ_STATUS_OFS[REG_W+1:2];
-  localparam index_t I_SEQ_TIMEOUT0 = SEQ_TIMEOUT0_OFS[REG_W+1:2];
-  localparam index_t I_SEQ_TIMEOUT1 = SEQ_TIMEOUT1_OFS[REG_W+1:2];
-  localparam index_t I_SEQ_ACQ = SEQ_ACQ_OFS[REG_W+1:2];
-  localparam index_t I_SEQ_THRESH = SEQ_THRESH_OFS[REG_W+1:2];
-  localparam index_t I_SEQ_FREQ_TOL = SEQ_FREQ_TOL_OFS[REG_W+1:2];
-  localparam index_t I_SCAN_STEP = SCAN_STEP_OFS[REG_W+1:2];
-  localparam index_t I_LOS_CFG = LOS_CFG_OFS[REG_W+1:2];
-  localparam index_t I_STAGE = STAGE_OFS[REG_W+1:2];
-  localparam index_t I_ACTIVE = ACTIVE_OFS[REG_W+1:2];
-  localparam index_t I_FE_CTRL = FE_CTRL_OFS[REG_W+1:2];
-  localparam index_t I_CDC_CTRL = CDC_CTRL_OFS[REG_W+1:2];
-  localparam index_t I_TR_CTRL = TR_CTRL_OFS[REG_W+1:2];
-  localparam index_t I_ADAPT_CTRL = ADAPT_CTRL_OFS[REG_W+1:2];
-  localparam index_t I_FOE_CTRL = FOE_CTRL_OFS[REG_W+1:2];
-  localparam index_t I_CPE_CTRL = CPE_CTRL_OFS[REG_W+1:2];
-  localparam index_t I_FS_CTRL = FS_CTRL_OFS[REG_W+1:2];
-  localparam index_t I_OUT_CTRL = OUT_CTRL_OFS[REG_W+1:2];
-  localparam index_t I_MON_CTRL = MON_CTRL_OFS[REG_W+1:2];
-  localparam index_t I_FE_POWER = FE_POWER_OFS[REG_W+1:2];
-  localparam index_t I_FE_GAIN = FE_GAIN_OFS[REG_W+1:2];
-  localparam index_t I_CDC_STATUS = CDC_STATUS_OFS[REG_W+1:2];
-  localparam index_t I_CDC_METRIC = CDC_METRIC_OFS[REG_W+1:2];
-  localparam index_t I_TR_STATUS = TR_STATUS_OFS[REG_W+1:2];
-  localparam index_t I_TR_DELTA = TR_DELTA_OFS[REG_W+1:2];
-  localparam index_t I_ADAPT_STATUS = ADAPT_STATUS_OFS[REG_W+1:2];
-  localparam index_t I_FOE_FREQ = FOE_FREQ_OFS[REG_W+1:2];
-  localparam index_t I_CPE_STATUS = CPE_STATUS_OFS[REG_W+1:2];
-  localparam index_t I_CPE_RADII = CPE_RADII_OFS[REG_W+1:2];
-  localparam index_t I_FS_STATUS = FS_STATUS_OFS[REG_W+1:2];
-  localparam index_t I_MON_BER_ERR = MON_BER_ERR_OFS[REG_W+1:2];
-  localparam index_t I_MON_BER_BITS = MON_BER_BITS_OFS[REG_W+1:2];
-  localparam index_t I_MON_EVM_SUM = MON_EVM_SUM_OFS[REG_W+1:2];
-  localparam index_t I_MON_EVM_CNT = MON_EVM_CNT_OFS[REG_W+1:2];
-  localparam index_t I_MON_NOISE = MON_NOISE_OFS[REG_W+1:2];
-  localparam index_t I_MON_EVENTS = MON_EVENTS_OFS[REG_W+1:2];
-  localparam index_t I_MON_HDR_LOSS = MON_HDR_LOSS_OFS[REG_W+1:2];
-  localparam index_t I_MON_DROPS = MON_DROPS_OFS[REG_W+1:2];
-  localparam index_t I_MON_SNAP = MON_SNAP_OFS[REG_W+1:2];
-
-  // ---------------------------------------------------------------------------
-  // Writable bits, pulse bits excluded
-  // ---------------------------------------------------------------------------
-  localparam word_t CTRL_MASK = 32'h0000_0003;
-  localparam word_t IRQ_MASK = word_t'((1 << IRQ_N) - 1);
-  localparam word_t SEQ_CTRL_MASK = 32'h0000_00F7;
-  localparam word_t SEQ_TIMEOUT0_MASK = 32'hFFFF_FFFF;
-  localparam word_t SEQ_TIMEOUT1_MASK = 32'h00FF_FFFF;
-  localparam word_t SEQ_ACQ_MASK = 32'h0000_FFFF;
-  localparam word_t SEQ_THRESH_MASK = 32'hFFFF_FFFF;
-  localparam word_t HALF_MASK = 32'h0000_FFFF;
-  localparam word_t LOS_CFG_MASK = 32'h00FF_FFFF;
-  localparam word_t FE_CTRL_MASK = 32'h0000_FF0F;
-  localparam word_t CDC_CTRL_MASK = 32'h0000_FF01;
-  localparam word_t TR_CTRL_MASK = 32'hFFFF_0FF3;
-  localparam word_t ADAPT_CTRL_MASK = 32'h00FF_FF1F;
-  localparam word_t FOE_CTRL_MASK = 32'h0000_FFF3;
-  localparam word_t CPE_CTRL_MASK = 32'h0000_FF07;
-  localparam word_t FS_CTRL_MASK = 32'h0000_7FF3;
-  localparam word_t OUT_CTRL_MASK = 32'h0000_00F1;
-  localparam word_t MON_CTRL_MASK = 32'h0000_FF04;
-
-  function automatic word_t merge(word_t old, word_t data, logic [3:0] strb, word_t mask);
-    word_t lanes;
-    lanes = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}} & mask;
-    return (old & ~lanes) | (data & lanes);
-  endfunction
-
   // ---------------------------------------------------------------------------
   // Storage
   // ---------------------------------------------------------------------------
   word_t                         ctrl_r;
-  word_t                         irq_status_r;
   word_t                         irq_enable_r;
   word_t                         seq_ctrl_r;
   word_t                         seq_timeout0_r;
@@ -209,161 +123,107 @@ module gsv_ctrl_regs
   logic                          foe_first_r;
   logic                          latch_r;
   logic                          snap_arm_r;
-  logic                          capture_r;
-  logic                          irq_r;
+
+  word_t                         irq_status;
+  word_t                         irq_clear;
+  word_t                         irq_enable_nxt;
+  reg_words_t                    words;
 
   // ---------------------------------------------------------------------------
-  // Decode and read
+  // Read multiplexer and status capture
   // ---------------------------------------------------------------------------
   logic                          hit;
   logic                          read_only;
   logic                          staging;
   logic                          write;
-  word_t                         rdata;
-  ps_words_t                     active_words;
-  ps_words_t                     stage_words;
   logic        [            3:0] ps_index;
 
-  // captured status
-  logic        [    POWER_W-1:0] power_x_r;
-  logic        [    POWER_W-1:0] power_y_r;
-  logic        [SCAN_ADDR_W-1:0] scan_peak_r;
-  logic        [     SCAN_W-1:0] scan_metric_r;
-  /* verilator lint_off UNUSEDSIGNAL */  // snapshot flags are read live
-  mon_status_t                   mon_r;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [    POWER_W-1:0] power_x;
+  logic        [    POWER_W-1:0] power_y;
+  logic        [SCAN_ADDR_W-1:0] scan_peak;
+  logic        [     SCAN_W-1:0] scan_metric;
+  mon_status_t                   mon_latched;
 
-  assign active_words = pack_set(i_active);
-  assign stage_words  = pack_set(unpack_set(stage_r));
-  assign ps_index     = i_index[3:0];
+  assign words = '{
+          ctrl: ctrl_r,
+          irq_status: irq_status,
+          irq_enable: irq_enable_r,
+          seq_ctrl: seq_ctrl_r,
+          seq_timeout0: seq_timeout0_r,
+          seq_timeout1: seq_timeout1_r,
+          seq_acq: seq_acq_r,
+          seq_thresh: seq_thresh_r,
+          seq_freq_tol: seq_freq_tol_r,
+          scan_step: scan_step_r,
+          los_cfg: los_cfg_r,
+          fe_ctrl: fe_ctrl_r,
+          cdc_ctrl: cdc_ctrl_r,
+          tr_ctrl: tr_ctrl_r,
+          adapt_ctrl: adapt_ctrl_r,
+          foe_ctrl: foe_ctrl_r,
+          cpe_ctrl: cpe_ctrl_r,
+          fs_ctrl: fs_ctrl_r,
+          out_ctrl: out_ctrl_r,
+          mon_ctrl: mon_ctrl_r
+      };
 
-  always_comb begin
-    hit       = 1'b1;
-    read_only = 1'b0;
-    staging   = 1'b0;
-    rdata     = '0;
+  gsv_ctrl_capture u_capture (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_latch      (latch_r),
+      .i_fe_status  (i_fe_status),
+      .i_cdc_status (i_cdc_status),
+      .i_mon_status (i_mon_status),
+      .o_power_x    (power_x),
+      .o_power_y    (power_y),
+      .o_scan_peak  (scan_peak),
+      .o_scan_metric(scan_metric),
+      .o_mon        (mon_latched)
+  );
 
-    if ((i_index >= I_STAGE) && (i_index < I_STAGE + index_t'(PS_WORDS))) begin
-      staging = 1'b1;
-      for (int k = 0; k < PS_WORDS; k++) begin
-        if (ps_index == 4'(k)) rdata = stage_words[k];
-      end
-    end else if ((i_index >= I_ACTIVE) && (i_index < I_ACTIVE + index_t'(PS_WORDS))) begin
-      read_only = 1'b1;
-      for (int k = 0; k < PS_WORDS; k++) begin
-        if (ps_index == 4'(k)) rdata = active_words[k];
-      end
-    end else begin
-      case (i_index)
-        I_ID: begin
-          read_only = 1'b1;
-          rdata     = ID_VALUE;
-        end
-        I_VERSION: begin
-          read_only = 1'b1;
-          rdata     = VERSION_VALUE;
-        end
-        I_CONFIG: begin
-          read_only = 1'b1;
-          rdata     = {8'd0, 8'(FFT_T), 16'(P)};
-        end
-        I_CTRL:         rdata = ctrl_r;
-        I_PSET_CMD:     rdata = '0;
-        I_PSET_STATUS: begin
-          read_only               = 1'b1;
-          rdata[PSET_PENDING]     = i_pending;
-          rdata[PSET_SEQ_PENDING] = i_seq_pending;
-          rdata[PSET_GEN_BUSY]    = i_gen_busy;
-          rdata[PSET_GEN_READY]   = i_gen_ready;
-          rdata[PSET_IN_FLIGHT]   = i_in_flight;
-          rdata[PSET_TAG]         = i_tag;
-          rdata[PSET_TAIL_TAG]    = i_tail_tag;
-        end
-        I_SCAN_DISP: begin
-          read_only = 1'b1;
-          rdata     = {i_scan_valid, {(31 - DISP_W) {i_scan_disp[DISP_W-1]}}, i_scan_disp};
-        end
-        I_IRQ_STATUS:   rdata = irq_status_r;
-        I_IRQ_ENABLE:   rdata = irq_enable_r;
-        I_SEQ_CTRL:     rdata = seq_ctrl_r;
-        I_SEQ_STATUS: begin
-          read_only = 1'b1;
-          rdata     = {i_stage_blocks, i_retries, 2'd0, i_stage_met, i_los, i_seq_state};
-        end
-        I_SEQ_TIMEOUT0: rdata = seq_timeout0_r;
-        I_SEQ_TIMEOUT1: rdata = seq_timeout1_r;
-        I_SEQ_ACQ:      rdata = seq_acq_r;
-        I_SEQ_THRESH:   rdata = seq_thresh_r;
-        I_SEQ_FREQ_TOL: rdata = seq_freq_tol_r;
-        I_SCAN_STEP:    rdata = scan_step_r;
-        I_LOS_CFG:      rdata = los_cfg_r;
-        I_FE_CTRL:      rdata = fe_ctrl_r;
-        I_CDC_CTRL:     rdata = cdc_ctrl_r;
-        I_TR_CTRL:      rdata = tr_ctrl_r;
-        I_ADAPT_CTRL:   rdata = adapt_ctrl_r;
-        I_FOE_CTRL:     rdata = foe_ctrl_r;
-        I_CPE_CTRL:     rdata = cpe_ctrl_r;
-        I_FS_CTRL:      rdata = fs_ctrl_r;
-        I_OUT_CTRL:     rdata = out_ctrl_r;
-        I_MON_CTRL:     rdata = mon_ctrl_r;
-        default: begin
-          read_only = 1'b1;
-          case (i_index)
-            I_FE_POWER:     rdata = {power_y_r, power_x_r};
-            I_FE_GAIN:      rdata = {i_fe_status.agc_gain_y, i_fe_status.agc_gain_x};
-            I_CDC_STATUS:   rdata = {7'd0, scan_peak_r, 15'd0, i_cdc_status.gen_busy};
-            I_CDC_METRIC:   rdata = scan_metric_r;
-            I_TR_STATUS:    rdata = {16'd0, i_tr_status.fill, 7'd0, i_tr_status.locked};
-            I_TR_DELTA:     rdata = word_t'(signed'(i_tr_status.delta));
-            I_ADAPT_STATUS: begin
-              rdata = {
-                i_adapt_status.error_power,
-                11'd0,
-                i_adapt_status.center_limit,
-                i_adapt_status.offset
-              };
-            end
-            I_FOE_FREQ:     rdata = i_foe_status.freq;
-            I_CPE_STATUS: begin
-              rdata = {
-                4'd0, i_cpe_status.thresh, 14'd0, i_cpe_status.collapse, i_cpe_status.radii_valid
-              };
-            end
-            I_CPE_RADII: begin
-              rdata = {4'd0, i_cpe_status.radius_out, 4'd0, i_cpe_status.radius_in};
-            end
-            I_FS_STATUS: begin
-              rdata = {
-                24'd0,
-                i_fs_status.quadrant_y,
-                i_fs_status.quadrant_x,
-                2'd0,
-                i_fs_status.swap,
-                i_fs_status.locked
-              };
-            end
-            I_MON_BER_ERR:  rdata = mon_r.ber_errors;
-            I_MON_BER_BITS: rdata = mon_r.ber_bits;
-            I_MON_EVM_SUM:  rdata = mon_r.evm_sum;
-            I_MON_EVM_CNT:  rdata = mon_r.evm_count;
-            I_MON_NOISE:    rdata = {mon_r.inv_var, mon_r.noise_var};
-            I_MON_EVENTS:   rdata = {mon_r.sing, mon_r.slips};
-            I_MON_HDR_LOSS: rdata = {16'd0, mon_r.hdr_loss};
-            I_MON_DROPS:    rdata = mon_r.drops;
-            I_MON_SNAP:     rdata = {31'd0, i_mon_status.snap_busy};
-            default: begin
-              hit   = 1'b0;
-              rdata = '0;
-            end
-          endcase
-        end
-      endcase
-    end
-  end
+  gsv_ctrl_rdmux #(
+      .P(P)
+  ) u_rdmux (
+      .i_index       (i_index),
+      .i_words       (words),
+      .i_stage       (stage_r),
+      .i_active      (i_active),
+      .i_pending     (i_pending),
+      .i_seq_pending (i_seq_pending),
+      .i_gen_busy    (i_gen_busy),
+      .i_gen_ready   (i_gen_ready),
+      .i_in_flight   (i_in_flight),
+      .i_tag         (i_tag),
+      .i_tail_tag    (i_tail_tag),
+      .i_scan_disp   (i_scan_disp),
+      .i_scan_valid  (i_scan_valid),
+      .i_seq_state   (i_seq_state),
+      .i_los         (i_los),
+      .i_stage_met   (i_stage_met),
+      .i_retries     (i_retries),
+      .i_stage_blocks(i_stage_blocks),
+      .i_fe_status   (i_fe_status),
+      .i_tr_status   (i_tr_status),
+      .i_adapt_status(i_adapt_status),
+      .i_foe_status  (i_foe_status),
+      .i_cpe_status  (i_cpe_status),
+      .i_fs_status   (i_fs_status),
+      .i_mon_status  (i_mon_status),
+      .i_power_x     (power_x),
+      .i_power_y     (power_y),
+      .i_scan_peak   (scan_peak),
+      .i_scan_metric (scan_metric),
+      .i_cdc_gen_busy(i_cdc_status.gen_busy),
+      .i_mon         (mon_latched),
+      .o_rdata       (o_rdata),
+      .o_hit         (hit),
+      .o_read_only   (read_only),
+      .o_staging     (staging)
+  );
 
-  assign o_err   = !hit || (i_write && (read_only || (staging && i_pending)));
-  assign o_rdata = rdata;
-  assign write   = i_valid && i_write && !o_err;
+  assign ps_index = i_index[3:0];
+  assign o_err    = !hit || (i_write && (read_only || (staging && i_pending)));
+  assign write    = i_valid && i_write && !o_err;
 
   // ---------------------------------------------------------------------------
   // Writable registers
@@ -437,7 +297,6 @@ module gsv_ctrl_regs
       foe_first_r <= 1'b0;
       latch_r     <= 1'b0;
       snap_arm_r  <= 1'b0;
-      capture_r   <= 1'b0;
     end else begin
       commit_r    <= pulse(I_PSET_CMD, PSET_COMMIT);
       force_r     <= pulse(I_SEQ_CTRL, SEQ_FORCE);
@@ -446,65 +305,33 @@ module gsv_ctrl_regs
       foe_first_r <= pulse(I_FOE_CTRL, 2);
       latch_r     <= pulse(I_MON_CTRL, 0);
       snap_arm_r  <= pulse(I_MON_CTRL, 1);
-      capture_r   <= latch_r;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Captured status
-  // ---------------------------------------------------------------------------
-  // Counters are taken one cycle after the latch pulse, so the set is coherent
-  // whether the monitors present live or latched counters.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      power_x_r     <= '0;
-      power_y_r     <= '0;
-      scan_peak_r   <= '0;
-      scan_metric_r <= '0;
-      mon_r         <= '0;
-    end else begin
-      if (i_fe_status.power_valid) begin
-        power_x_r <= i_fe_status.power_x;
-        power_y_r <= i_fe_status.power_y;
-      end
-      if (i_cdc_status.scan_done) begin
-        scan_peak_r   <= i_cdc_status.scan_peak;
-        scan_metric_r <= i_cdc_status.scan_peak_metric;
-      end
-      if (capture_r) begin
-        mon_r <= i_mon_status;
-      end
     end
   end
 
   // ---------------------------------------------------------------------------
   // Interrupts
   // ---------------------------------------------------------------------------
-  word_t irq_status_nxt;
-  word_t irq_enable_nxt;
-  word_t irq_clear;
-
   always_comb begin
     irq_clear = '0;
     if (write && (i_index == I_IRQ_STATUS)) begin
       irq_clear = merge('0, i_wdata, i_strb, IRQ_MASK);
     end
-    irq_status_nxt = (irq_status_r & ~irq_clear) | word_t'(i_events);
     irq_enable_nxt = irq_enable_r;
     if (write && (i_index == I_IRQ_ENABLE)) begin
       irq_enable_nxt = merge(irq_enable_r, i_wdata, i_strb, IRQ_MASK);
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      irq_status_r <= '0;
-      irq_r        <= 1'b0;
-    end else begin
-      irq_status_r <= irq_status_nxt;
-      irq_r        <= |(irq_status_nxt & irq_enable_nxt);
-    end
-  end
+  gsv_ctrl_irq u_irq (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_events    (i_events),
+      .i_clear     (irq_clear),
+      .i_enable    (irq_enable_r),
+      .i_enable_nxt(irq_enable_nxt),
+      .o_status    (irq_status),
+      .o_irq       (o_irq)
+  );
 
   // ---------------------------------------------------------------------------
   // Outputs
@@ -593,8 +420,6 @@ module gsv_ctrl_regs
           snap_decim: mon_ctrl_r[15:8]
       };
 
-  assign o_irq = irq_r;
-
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
@@ -605,19 +430,6 @@ module gsv_ctrl_regs
   ) || $past(
       !i_pending
   ));
-
-  a_irq_level :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq == |(irq_status_r & irq_enable_r));
-
-  a_event_wins :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 1'b1 |=> (irq_status_r & $past(
-      word_t'(i_events)
-  )) == $past(
-      word_t'(i_events)
-  ));
-
-  a_reserved_zero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) irq_status_r[DATA_W-1:IRQ_N] == '0);
 `endif
 
 endmodule
