@@ -399,9 +399,9 @@ A commit runs in these steps:
    SOFT_RST clear, the commit is taken. The request is copied into the inactive bank and TAG
    flips, so that the first beat of the next block carries the new tag.
    PENDING clears and IN_FLIGHT sets.
-4. In flight, control watches TAIL_TAG. In the cycle after the first cycle in
-   which it shows the new tag, having shown the old tag since the take,
-   IN_FLIGHT is clear and IRQ_STATUS.COMMIT_DONE is set.
+4. In flight, control watches the tag of valid beats at the demapper output.
+   In the cycle after the first valid beat with the new tag leaves the
+   demapper, IN_FLIGHT is clear and IRQ_STATUS.COMMIT_DONE is set.
 
 The dispersion of a software commit is the staged PS_DISP when CTRL.DISP_SEL
 is 1, or when no scan has completed. Otherwise it is the scanned dispersion
@@ -439,18 +439,19 @@ Two interrupt events in one cycle                        both latched
 Write 1 to clear and a new event of that bit together    the event wins, the bit stays set
 =======================================================  ===========================================================
 
-4.6.2 Tail tag after a reset
-----------------------------
+4.6.2 Drain detection
+---------------------
 
-After a soft reset the tag registers of the datapath hold their reset value
-(0), which no real data carries. A commit taken soon afterwards could then see
-TAIL_TAG equal to the new tag before the last beat of the old set has left.
-To avoid this, IN_FLIGHT clears only on the change from the old tag to the new
-one at the tail, never on the new tag alone. Beats with the old tag always
-reach the tail ahead of the first beat with the new tag, so the change marks
-the end of the old set whatever value the tail held before. Generation, which
-waits for IN_FLIGHT to clear, therefore never writes a bank that valid beats
-still use.
+Only valid beats count at the tail. The tag of an invalid beat says nothing
+about the data in flight, because after a soft reset the tag registers of the
+datapath hold their reset value (0), a unit can keep shifting tags through a
+soft reset, and a unit that waits for input holds the tag of its last valid
+beat. Valid beats leave every unit in the order they entered, so every valid
+beat of the old set has left the datapath when the first valid beat with the
+new tag reaches the tail. Generation, which waits for IN_FLIGHT to clear,
+therefore never writes a bank that valid beats still use. A commit stays in
+flight while no valid beats reach the tail, for example while the ADC stream
+is stopped, and completes once data flows again.
 
 4.7 Sequencer states
 ====================

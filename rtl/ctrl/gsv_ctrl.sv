@@ -36,6 +36,7 @@ module gsv_ctrl
     output logic        o_in_blk_start,
     output logic        o_in_set,
     input  logic        i_tail_set,
+    input  logic        i_tail_valid,
 
     // unit controls and status
     output fe_ctrl_t                        o_fe_ctrl,
@@ -272,6 +273,7 @@ module gsv_ctrl
       .o_in_blk_start(o_in_blk_start),
       .o_in_set      (in_set),
       .i_tail_set    (i_tail_set),
+      .i_tail_valid  (i_tail_valid),
       .o_gen_start   (gen_start),
       .o_gen_bank    (gen_bank),
       .o_gen_disp    (gen_disp),

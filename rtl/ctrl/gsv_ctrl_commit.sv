@@ -30,6 +30,7 @@ module gsv_ctrl_commit
     output logic                     o_in_blk_start,
     output logic                     o_in_set,
     input  logic                     i_tail_set,
+    input  logic                     i_tail_valid,
     output logic                     o_gen_start,
     output logic                     o_gen_bank,
     output logic signed [DISP_W-1:0] o_gen_disp,
@@ -138,7 +139,6 @@ module gsv_ctrl_commit
   logic                     gen_busy_r;
   logic                     gen_ready_r;
   logic                     in_flight_r;
-  logic                     seen_old_r;
   logic                     set_r;
   param_bank_t              bank_r;
   logic signed [DISP_W-1:0] gen_disp_r;
@@ -161,7 +161,7 @@ module gsv_ctrl_commit
 
   assign take = blk_last && !i_soft_rst && gen_ready_r && !in_flight_r;
 
-  assign done = in_flight_r && seen_old_r && (i_tail_set == set_r);
+  assign done = in_flight_r && i_tail_valid && (i_tail_set == set_r);
 
   always_comb begin
     request = src_seq_r ? active : i_stage;
@@ -243,21 +243,17 @@ module gsv_ctrl_commit
     end
   end
 
-  // The tail tag must show the old set before the new one counts, because
-  // after a soft reset the datapath tag registers hold a value no data carries.
+  // Only a valid beat at the tail counts. Tags on invalid beats can be stale
+  // after a soft reset or held while a unit waits for input, but valid beats
+  // leave every unit in order, so the first valid beat with the new tag
+  // follows the last valid beat of the old set.
   always_ff @(posedge i_clk) begin
     if (!flow_rst_n) begin
       in_flight_r <= 1'b0;
-      seen_old_r  <= 1'b0;
-    end else begin
-      if (take) begin
-        in_flight_r <= 1'b1;
-        seen_old_r  <= 1'b0;
-      end else if (done) begin
-        in_flight_r <= 1'b0;
-      end else if (in_flight_r && (i_tail_set != set_r)) begin
-        seen_old_r <= 1'b1;
-      end
+    end else if (take) begin
+      in_flight_r <= 1'b1;
+    end else if (done) begin
+      in_flight_r <= 1'b0;
     end
   end
 

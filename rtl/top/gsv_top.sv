@@ -60,6 +60,7 @@ module gsv_top
   logic                            in_blk_start;
   logic                            in_set;
   logic                            tail_set;
+  logic                            tail_valid;
 
   fe_ctrl_t                        fe_ctrl;
   fe_status_t                      fe_status;
@@ -110,6 +111,7 @@ module gsv_top
       .o_in_blk_start(in_blk_start),
       .o_in_set      (in_set),
       .i_tail_set    (tail_set),
+      .i_tail_valid  (tail_valid),
       .o_fe_ctrl     (fe_ctrl),
       .i_fe_status   (fe_status),
       .o_cdc_ctrl    (cdc_ctrl),
@@ -440,7 +442,8 @@ module gsv_top
       .o_sf_last   (dm_sf_last)
   );
 
-  assign tail_set = dm_sb.set;
+  assign tail_set   = dm_sb.set;
+  assign tail_valid = dm_sb.valid;
 
   gsv_out #(
       .P(P)

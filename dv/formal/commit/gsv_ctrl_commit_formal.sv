@@ -45,6 +45,7 @@ module gsv_ctrl_commit_formal
   logic                     in_blk_start;
   logic                     in_set;
   logic                     tail_set;
+  logic                     tail_valid;
   logic                     gen_start;
   logic                     gen_bank;
   logic signed [DISP_W-1:0] gen_disp;
@@ -78,6 +79,7 @@ module gsv_ctrl_commit_formal
       .o_in_blk_start(in_blk_start),
       .o_in_set      (in_set),
       .i_tail_set    (tail_set),
+      .i_tail_valid  (tail_valid),
       .o_gen_start   (gen_start),
       .o_gen_bank    (gen_bank),
       .o_gen_disp    (gen_disp),
@@ -103,7 +105,8 @@ module gsv_ctrl_commit_formal
   // ---------------------------------------------------------------------------
   // Stage kinds: 0 clears its tag in the soft reset, 1 keeps shifting tags
   // through it, 2 clears in the reset and holds its tag while its input is not
-  // valid, as the elastic stage does. The units as built are kinds 0 and 2.
+  // valid, as the elastic stage does. The units as built are kinds 0 and 2,
+  // and the proof with kind 1 stages shows the drain does not depend on it.
   localparam logic [1:0] KIND_CLEAR = 2'd0;
   localparam logic [1:0] KIND_SHIFT = 2'd1;
   localparam logic [1:0] KIND_HOLD = 2'd2;
@@ -136,7 +139,8 @@ module gsv_ctrl_commit_formal
     end
   end
 
-  assign tail_set = line_set_r[L-1];
+  assign tail_set   = line_set_r[L-1];
+  assign tail_valid = line_valid_r[L-1];
 
   // ---------------------------------------------------------------------------
   // Observations

@@ -150,6 +150,7 @@ module tb_ctrl
   logic                            blk_start;
   logic                            in_set;
   logic                            tail_set;
+  logic                            tail_valid;
   fe_ctrl_t                        fe_ctrl;
   fe_status_t                      fe_status;
   cdc_ctrl_t                       cdc_ctrl;
@@ -197,6 +198,7 @@ module tb_ctrl
       .o_in_blk_start(blk_start),
       .o_in_set      (in_set),
       .i_tail_set    (tail_set),
+      .i_tail_valid  (tail_valid),
       .o_fe_ctrl     (fe_ctrl),
       .i_fe_status   (fe_status),
       .o_cdc_ctrl    (cdc_ctrl),
@@ -341,6 +343,7 @@ module tb_ctrl
 
   assign lat_mask = (MAX_LAT'(1) << tail_lat) - 1;
   assign tail_set = line_tag[tail_lat-1];
+  assign tail_valid = line_real[tail_lat-1];
 
   function automatic bit bank_in_use(bit which);
     logic [MAX_LAT-1:0] tags;
