@@ -15,24 +15,28 @@ where they first show. It runs on every beat and never stalls.
 The table lists the ports of ``gsv_fs``. Widths use SLOTS = P + 1 and
 COUNT_W = clog2(P + 2).
 
-==============  ======  ======================  ==============================================
-Port            Dir     Width                   Meaning
-==============  ======  ======================  ==============================================
-i_clk           in      1                       clock
-i_rst_n         in      1                       datapath reset, synchronous, active low
-i_sb            in      sb_t                    sideband
-i_count         in      COUNT_W                 valid slots
-i_x, i_y        in      SLOTS x sym_t           carrier-recovered symbols of the two outputs
-i_step_x/y      in      SLOTS x 2               quadrant step flags of the estimator
-i_bank          in      param_bank_t            pilot_n and frame_k of bank[set]
-i_ctrl          in      fs_ctrl_t               en, hdr_thresh, miss_max, repair_en
-o_status        out     fs_status_t             lock state, applied quadrants, event pulses
-o_sb, o_count   out                             sideband and count, delayed
-o_x, o_y        out     SLOTS x sym_t           aligned, unswapped, derotated symbols
-o_kind          out     SLOTS x slot_kind_e     slot label
-o_ref_x/y       out     SLOTS x 2               reference QPSK index of header and pilot slots
-o_sf_last       out     SLOTS                   last data symbol of a superframe
-==============  ======  ======================  ==============================================
+=================  ======  ======================  ==============================================
+Port               Dir     Width                   Meaning
+=================  ======  ======================  ==============================================
+i_clk              in      1                       clock
+i_rst_n            in      1                       datapath reset, synchronous, active low
+i_sb               in      sb_t                    sideband
+i_count            in      COUNT_W                 valid slots
+i_x, i_y           in      SLOTS x sym_t           carrier-recovered symbols of the two outputs
+i_step_x/y         in      SLOTS x 2               quadrant step flags of the estimator
+i_bank             in      param_bank_t            pilot_n and frame_k of bank[set]
+i_ctrl             in      fs_ctrl_t               en, hdr_thresh, miss_max, repair_en
+o_status           out     fs_status_t             lock state, applied quadrants, event pulses
+o_sb, o_count      out                             sideband and count, delayed
+o_x, o_y           out     SLOTS x sym_t           aligned, unswapped, derotated symbols
+o_kind             out     SLOTS x slot_kind_e     slot label
+o_ref_x/y          out     SLOTS x 2               reference QPSK index of header and pilot slots
+o_sf_last          out     SLOTS                   last data symbol of a superframe
+o_step_event       out     1                       pulse, a pilot interval closed with a flagged step
+o_slip_detect      out     1                       pulse, a pilot pair called for a quadrant change
+o_slip_repair      out     1                       pulse, the applied quadrant changed (status slip)
+o_slip_unrepaired  out     1                       pulse, a flagged step that no change of A cancelled
+=================  ======  ======================  ==============================================
 
 11.2 Latency and delay lines
 ============================
@@ -47,7 +51,7 @@ next one, which is 256 + 64 symbols across a header, plus one beat.
 =======================  ================  =================
 Quantity                 P = 16            P = 128
 =======================  ================  =================
-Output latency           37 cycles         18 cycles
+Output latency           39 cycles         20 cycles
 Pilot check to output    25 cycles         6 cycles
 Symbol line              64 x 816 bits     32 x 6,192 bits
 Decision and flag line   16 x 136 bits     16 x 1,032 bits
@@ -64,13 +68,13 @@ alignment, swap and rotation are applied after it.
 11.3 Header search
 ==================
 
-Each symbol gets a hard QPSK decision d (0 when |re| >= |im| and re >= 0,
-2 when |re| >= |im| and re < 0, otherwise 1 or 3 by the sign of im). For every
+Each symbol gets a hard QPSK decision d (0 when abs(re) >= abs(im) and re >= 0,
+2 when abs(re) >= abs(im) and re < 0, otherwise 1 or 3 by the sign of im). For every
 slot e of every beat, and for each output and each header h, the correlator
 forms C = sum over k = 0 to 63 of i^(d[n - 63 + k] - h[k]), where n is the
 symbol in slot e and earlier symbols come from the previous beats. C is a sum
 of unit steps on the axes, so a header rotated by q gives C = 64 i^q. A slot
-has a peak when max(|Re C|, |Im C|) > hdr_thresh. The quadrant of the peak is
+has a peak when max(abs(Re C), abs(Im C)) > hdr_thresh. The quadrant of the peak is
 0, 1, 2 or 3 when Re C > 0, Im C > 0, Re C < 0 or Im C < 0 dominates. A
 threshold near 40 suits SNRs from about 8 dB up.
 
@@ -107,6 +111,13 @@ that position. In the rest, position 64 + j N is pilot j, whose references
 are the X and Y pilot sequences at j, and every other slot is data with a
 zero reference. o_sf_last marks position 64 + K N - 1. Slots at or above
 o_count, and every slot while unlocked, are KIND_NONE.
+
+Labels are formed in three pipeline stages, so that no stage holds more than
+one add in series. The first forms the position of each slot (with the wrap
+at the superframe end taken from the sign of the position less the superframe
+length), the second the offset from the last pilot boundary, and the third
+compares the offset with the first five multiples of N in parallel and looks
+up the references. The beat plan and the decision line are delayed to match.
 
 11.6 Pilot checks and slip repair
 =================================
@@ -165,16 +176,18 @@ slip          pulse, the applied quadrant changed at a pilot pair or a header
 hdr_lost      pulse, lock dropped after missed headers
 ============  ==================================================================
 
-Three counters are kept inside the unit and are not yet in the status
-record. The table lists them.
+The monitors count four one-cycle event outputs, listed in the table. Each
+pulses at most once per cycle, so two events of one kind in the same cycle
+count as one.
 
-==================  ==================================================================
-Counter             Meaning
-==================  ==================================================================
-step_count_r        step flags seen on labelled slots, both outputs
-unmatched_count_r   pilot intervals whose net flagged step no change of A cancelled
-pair_error_count_r  pilot pairs that called for a change, whether repair_en is set
-==================  ==================================================================
+=================  ================================================================
+Output             Pulses when
+=================  ================================================================
+o_step_event       a pilot interval closes with a flagged step on either output
+o_slip_detect      a pilot pair calls for a change of A, whether repair_en is set
+o_slip_repair      A changes at a pilot pair or a header (as status slip)
+o_slip_unrepaired  a pilot interval's net flagged step is not cancelled by a change of A
+=================  ================================================================
 
 11.8 Limits of this build
 =========================

@@ -4,6 +4,8 @@ gsv_fs_corr.sv
 gsv_fs_pos.sv
 gsv_fs_pilot.sv
 gsv_fs_repair.sv
+gsv_fs_search.sv
+gsv_fs_align.sv
 gsv_fs.sv
 gsv_demap_slice.sv
 gsv_demap.sv

@@ -27,23 +27,29 @@ module gsv_fs
     output slot_kind_e  [              P:0]      o_kind,
     output logic        [              P:0][1:0] o_ref_x,
     output logic        [              P:0][1:0] o_ref_y,
-    output logic        [              P:0]      o_sf_last
+    output logic        [              P:0]      o_sf_last,
+
+    // monitor events
+    output logic o_step_event,
+    output logic o_slip_detect,
+    output logic o_slip_repair,
+    output logic o_slip_unrepaired
 );
 
   localparam int SLOTS = P + 1;
   localparam int COUNT_W = $clog2(P + 2);
   localparam int LEN_W = 15;
-  localparam int INDEX_W = 32;
   localparam int N_W = 9;
   localparam int PILOT_W = 7;
-  localparam int SLACK = 4;
   localparam int MULTIPLES = 5;
   localparam int SEGMENTS = (SLOTS + 31) / 32;
   localparam int ORD_W = $clog2(SEGMENTS + 1);
 
   // Pipeline, in cycles after the input beat
   localparam int CORR_LATENCY = $clog2(HDR_LEN) + 2;
-  localparam int LABEL_CYCLE = CORR_LATENCY + 2;
+  localparam int PLAN_CYCLE = CORR_LATENCY + 2;
+  localparam int LABEL_DELAY = 2;
+  localparam int LABEL_CYCLE = PLAN_CYCLE + LABEL_DELAY;
   localparam int ROW_CYCLE = LABEL_CYCLE + 2;
   // Beats from a pilot to the beat holding the next one, across a header at worst
   localparam int PILOT_BEATS = (MAX_PILOT_N + HDR_LEN + P) / (P - 1);
@@ -58,20 +64,6 @@ module gsv_fs
   localparam int SYM_DEPTH = 1 << $clog2(REPAIR_CYCLE + 1);
   localparam int ROW_DEPTH = 1 << $clog2(ROW_DELAY + 1);
   localparam int QUEUE_DEPTH = 1 << $clog2(ROW_DELAY * SEGMENTS + SEGMENTS + 1);
-
-  typedef enum logic [1:0] {
-    FS_SEARCH  = 2'd0,
-    FS_CONFIRM = 2'd1,
-    FS_LOCKED  = 2'd2
-  } fs_state_e;
-
-  typedef struct packed {
-    logic [LEN_W-1:0]   pos;
-    logic               header;
-    logic               pilot;
-    logic [PILOT_W-1:0] pilot_index;
-    logic [N_W-1:0]     phase;
-  } label_t;
 
   typedef struct packed {
     logic            swap;
@@ -249,9 +241,12 @@ module gsv_fs
   logic [    N_W-1:0]          pilot_n_r;
   logic [MULTIPLES:1][N_W+2:0] multiple_r;
 
+  logic [  LEN_W-1:0]          sf_last_r;
+
   always_ff @(posedge i_clk) begin
     sf_len_r  <= LEN_W'(HDR_LEN) + LEN_W'(i_bank[beat_sb.set].pilot_n) *
                  LEN_W'(i_bank[beat_sb.set].frame_k);
+    sf_last_r <= sf_len_r - LEN_W'(1);
     pilot_n_r <= i_bank[beat_sb.set].pilot_n;
     for (int k = 1; k <= MULTIPLES; k++) begin
       multiple_r[k] <= (N_W + 3)'(k) * (N_W + 3)'(i_bank[beat_sb.set].pilot_n);
@@ -259,341 +254,72 @@ module gsv_fs
   end
 
   // ---------------------------------------------------------------------------
-  // Superframe position of one slot
+  // Search, lock and header tracking
   // ---------------------------------------------------------------------------
-  function automatic label_t slot_label(
-      logic [LEN_W-1:0] pos, logic [N_W-1:0] phase, logic [PILOT_W-1:0] pilot_index,
-      logic [COUNT_W-1:0] slot, logic [LEN_W-1:0] len, logic [MULTIPLES:1][N_W+2:0] multiple);
-    label_t               label;
-    logic   [    LEN_W:0] raw;
-    logic                 wrap;
-    logic   [    N_W+2:0] offset;
-    logic   [PILOT_W-1:0] base;
-    logic   [        2:0] step;
-    raw  = (LEN_W + 1)'(pos) + (LEN_W + 1)'(slot);
-    wrap = raw >= (LEN_W + 1)'(len);
-    label.pos    = wrap ? LEN_W'(raw - (LEN_W + 1)'(len)) : LEN_W'(raw);
-    label.header = label.pos < LEN_W'(HDR_LEN);
-    if (wrap || pos < LEN_W'(HDR_LEN)) begin
-      offset = (N_W + 3)'(label.pos - LEN_W'(HDR_LEN));
-      base   = '0;
-    end else begin
-      offset = (N_W + 3)'(phase) + (N_W + 3)'(slot);
-      base   = pilot_index;
-    end
-    step = '0;
-    for (int k = 1; k <= MULTIPLES; k++) begin
-      if (offset >= multiple[k]) step = 3'(k);
-    end
-    label.phase       = N_W'(offset - ((step == 0) ? '0 : multiple[step]));
-    label.pilot       = !label.header && (label.phase == '0);
-    label.pilot_index = base + PILOT_W'(step);
-    return label;
-  endfunction
+  sb_t                  lock_sb;
+  logic   [COUNT_W-1:0] lock_count;
+  logic                 lock_active;
+  logic                 lock;
+  logic   [COUNT_W-1:0] lock_first;
+  logic   [  LEN_W-1:0] beat_pos;
+  logic   [    N_W-1:0] phase;
+  logic   [PILOT_W-1:0] pilot_index;
+  align_t               align_nxt;
+  logic   [        1:0] reload;
+  logic                 locked_nxt;
+  logic                 found_pulse;
+  logic                 lost_pulse;
 
-  // ---------------------------------------------------------------------------
-  // First peak of each output
-  // ---------------------------------------------------------------------------
-  logic [1:0]              found_any;
-  logic [1:0][COUNT_W-1:0] found_slot;
-  logic [1:0]              found_header;
-
-  always_comb begin
-    for (int o = 0; o < 2; o++) begin
-      found_any[o]    = 1'b0;
-      found_slot[o]   = '0;
-      found_header[o] = 1'b0;
-      for (int s = SLOTS - 1; s >= 0; s--) begin
-        if (peak[o][0][s] || peak[o][1][s]) begin
-          found_any[o]    = 1'b1;
-          found_slot[o]   = COUNT_W'(s);
-          found_header[o] = !peak[o][0][s];
-        end
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Search and confirm
-  // ---------------------------------------------------------------------------
-  fs_state_e                            state_r;
-  fs_state_e                            state_nxt;
-  logic      [INDEX_W-1:0]              index_r;
-  logic      [        1:0]              cand_valid_r;
-  logic      [        1:0]              cand_valid_nxt;
-  logic      [        1:0][INDEX_W-1:0] cand_index_r;
-  logic      [        1:0][INDEX_W-1:0] cand_index_nxt;
-  logic      [        1:0]              cand_header_r;
-  logic      [        1:0]              cand_header_nxt;
-  logic      [        1:0]              confirm_r;
-  logic      [        1:0]              confirm_nxt;
-  logic      [        1:0][        1:0] confirm_quadrant_r;
-  logic      [        1:0][        1:0] confirm_quadrant_nxt;
-  logic                                 lock_nxt;
-  align_t                               lock_align_nxt;
-  logic      [  LEN_W-1:0]              lock_pos_nxt;
-  logic      [COUNT_W-1:0]              lock_first_nxt;
-  logic                                 lost_now;
-
-  logic      [        1:0][INDEX_W-1:0] expect_index;
-  logic      [        1:0][INDEX_W-1:0] expect_slot;
-  logic      [        1:0]              expect_hit;
-  logic      [        1:0][        1:0] expect_quadrant;
-
-  always_comb begin
-    for (int o = 0; o < 2; o++) begin
-      expect_index[o] = cand_index_r[o] + INDEX_W'(sf_len_r);
-      expect_slot[o] = expect_index[o] - index_r;
-      expect_hit[o]      = (expect_slot[o] < INDEX_W'(beat_count)) &&
-                           peak[o][cand_header_r[o]][COUNT_W'(expect_slot[o])];
-      expect_quadrant[o] = peak_quadrant[o][cand_header_r[o]][COUNT_W'(expect_slot[o])];
-    end
-  end
-
-  always_comb begin
-    logic               search;
-    logic [INDEX_W-1:0] index_diff;
-    state_nxt            = state_r;
-    cand_valid_nxt       = cand_valid_r;
-    cand_index_nxt       = cand_index_r;
-    cand_header_nxt      = cand_header_r;
-    confirm_nxt          = confirm_r;
-    confirm_quadrant_nxt = confirm_quadrant_r;
-    lock_nxt             = 1'b0;
-    lock_align_nxt       = '0;
-    lock_pos_nxt         = '0;
-    lock_first_nxt       = '0;
-    search               = 1'b0;
-    index_diff           = '0;
-
-    if (!i_ctrl.en) begin
-      state_nxt      = FS_SEARCH;
-      cand_valid_nxt = '0;
-      confirm_nxt    = '0;
-    end else begin
-      // The header check runs a cycle behind, so a loss seen there restarts the search here
-      if (state_r == FS_LOCKED && lost_now) begin
-        state_nxt      = FS_SEARCH;
-        cand_valid_nxt = '0;
-        search         = 1'b1;
-      end
-      if (beat_sb.valid) begin
-        if (state_r == FS_SEARCH || search) begin
-          for (int o = 0; o < 2; o++) begin
-            if (found_any[o]) begin
-              cand_valid_nxt[o]  = 1'b1;
-              cand_index_nxt[o]  = index_r + INDEX_W'(found_slot[o]);
-              cand_header_nxt[o] = found_header[o];
-            end
-          end
-          index_diff = cand_index_nxt[0] - cand_index_nxt[1];
-          if (&cand_valid_nxt && (cand_header_nxt[0] != cand_header_nxt[1]) &&
-              ((index_diff <= INDEX_W'(SLACK)) || (-index_diff <= INDEX_W'(SLACK)))) begin
-            state_nxt   = FS_CONFIRM;
-            confirm_nxt = '0;
-          end
-        end else if (state_r == FS_CONFIRM) begin
-          for (int o = 0; o < 2; o++) begin
-            if (expect_hit[o]) begin
-              confirm_nxt[o]          = 1'b1;
-              confirm_quadrant_nxt[o] = expect_quadrant[o];
-            end
-          end
-          if (&confirm_nxt) begin
-            // Lock on the beat that holds the later header end
-            state_nxt = FS_LOCKED;
-            lock_nxt = 1'b1;
-            lock_align_nxt.anchor = expect_index[1] > expect_index[0];
-            lock_align_nxt.delay    = lock_align_nxt.anchor ?
-                                      3'(expect_index[1] - expect_index[0]) :
-                                      3'(expect_index[0] - expect_index[1]);
-            lock_align_nxt.swap = cand_header_r[0];
-            lock_align_nxt.quadrant = confirm_quadrant_nxt;
-            if (expect_slot[lock_align_nxt.anchor] > INDEX_W'(HDR_LEN - 1)) begin
-              lock_first_nxt = COUNT_W'(expect_slot[lock_align_nxt.anchor] - INDEX_W'(HDR_LEN - 1));
-              lock_pos_nxt = sf_len_r + LEN_W'(HDR_LEN - 1) -
-                             LEN_W'(expect_slot[lock_align_nxt.anchor]);
-            end else begin
-              lock_pos_nxt = LEN_W'(HDR_LEN - 1) - LEN_W'(expect_slot[lock_align_nxt.anchor]);
-            end
-          end else if (((expect_slot[0] < INDEX_W'(beat_count)) || confirm_nxt[0]) &&
-                       ((expect_slot[1] < INDEX_W'(beat_count)) || confirm_nxt[1]) &&
-                       !(expect_slot[0][INDEX_W-1] ^ expect_slot[1][INDEX_W-1])) begin
-            state_nxt      = FS_SEARCH;
-            cand_valid_nxt = '0;
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      state_r            <= FS_SEARCH;
-      index_r            <= '0;
-      cand_valid_r       <= '0;
-      cand_index_r       <= '0;
-      cand_header_r      <= '0;
-      confirm_r          <= '0;
-      confirm_quadrant_r <= '0;
-    end else begin
-      state_r            <= state_nxt;
-      cand_valid_r       <= cand_valid_nxt;
-      cand_index_r       <= cand_index_nxt;
-      cand_header_r      <= cand_header_nxt;
-      confirm_r          <= confirm_nxt;
-      confirm_quadrant_r <= confirm_quadrant_nxt;
-      if (beat_sb.valid) index_r <= index_r + INDEX_W'(beat_count);
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Lock stage registers
-  // ---------------------------------------------------------------------------
-  sb_t                                       lock_sb_r;
-  logic   [COUNT_W-1:0]                      lock_count_r;
-  logic                                      lock_active_r;
-  logic                                      lock_r;
-  align_t                                    lock_align_r;
-  logic   [  LEN_W-1:0]                      lock_pos_r;
-  logic   [COUNT_W-1:0]                      lock_first_r;
-  logic   [        1:0][1:0][SLOTS-1:0]      peak_r;
-  logic   [        1:0][1:0][SLOTS-1:0][1:0] peak_quadrant_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      lock_sb_r     <= '0;
-      lock_active_r <= 1'b0;
-      lock_r        <= 1'b0;
-      peak_r        <= '0;
-    end else begin
-      lock_sb_r     <= beat_sb;
-      lock_active_r <= beat_sb.valid && (state_nxt == FS_LOCKED);
-      lock_r        <= lock_nxt;
-      peak_r        <= peak;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    lock_count_r    <= beat_count;
-    lock_align_r    <= lock_align_nxt;
-    lock_pos_r      <= lock_pos_nxt;
-    lock_first_r    <= lock_first_nxt;
-    peak_quadrant_r <= peak_quadrant;
-  end
-
-  // ---------------------------------------------------------------------------
-  // Beat position
-  // ---------------------------------------------------------------------------
-  logic [  LEN_W-1:0] pos;
-  logic [    N_W-1:0] phase;
-  logic [PILOT_W-1:0] pilot_index;
-
-  gsv_fs_pos #(
+  gsv_fs_search #(
       .P(P)
-  ) u_pos (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_load    (lock_r),
-      .i_load_pos(lock_pos_r),
-      .i_advance (lock_active_r),
-      .i_count   (lock_count_r),
-      .i_len     (sf_len_r),
-      .i_pilot_n (pilot_n_r),
-      .o_pos     (pos),
-      .o_phase   (phase),
-      .o_index   (pilot_index)
+  ) u_search (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_ctrl         (i_ctrl),
+      .i_sb           (beat_sb),
+      .i_count        (beat_count),
+      .i_peak         (peak),
+      .i_peak_quadrant(peak_quadrant),
+      .i_len          (sf_len_r),
+      .i_pilot_n      (pilot_n_r),
+      .o_sb           (lock_sb),
+      .o_count        (lock_count),
+      .o_active       (lock_active),
+      .o_lock         (lock),
+      .o_first        (lock_first),
+      .o_pos          (beat_pos),
+      .o_phase        (phase),
+      .o_pilot_index  (pilot_index),
+      .o_swap         (align_nxt.swap),
+      .o_anchor       (align_nxt.anchor),
+      .o_delay        (align_nxt.delay),
+      .o_quadrant     (align_nxt.quadrant),
+      .o_reload       (reload),
+      .o_locked       (locked_nxt),
+      .o_found        (found_pulse),
+      .o_lost         (lost_pulse)
   );
-
-  // ---------------------------------------------------------------------------
-  // Header tracking while locked
-  // ---------------------------------------------------------------------------
-  align_t                        align_r;
-  align_t                        align_nxt;
-  logic   [      3:0]            miss_r;
-  logic   [      3:0]            miss_nxt;
-  logic   [      3:0]            miss_limit;
-  logic   [LEN_W-1:0]            header_end;
-  logic   [      1:0][LEN_W-1:0] locked_slot;
-  logic   [      1:0]            locked_in_beat;
-  logic   [      1:0]            locked_hit;
-  logic                          found_pulse;
-  logic                          lost_pulse;
-  logic   [      1:0]            reload;
-
-  assign miss_limit = (i_ctrl.miss_max == '0) ? 4'd1 : i_ctrl.miss_max;
-
-  always_comb begin
-    header_end = (pos <= LEN_W'(HDR_LEN - 1)) ? LEN_W'(HDR_LEN - 1) - pos :
-                 sf_len_r + LEN_W'(HDR_LEN - 1) - pos;
-    for (int o = 0; o < 2; o++) begin
-      locked_slot[o] = (o == int'(align_r.anchor)) ? header_end :
-                       header_end - LEN_W'(align_r.delay);
-      locked_in_beat[o] = (locked_slot[o] < LEN_W'(lock_count_r)) &&
-                          !((o != int'(align_r.anchor)) && (header_end < LEN_W'(align_r.delay)));
-      locked_hit[o] = locked_in_beat[o] && peak_r[o][o[0]^align_r.swap][COUNT_W'(locked_slot[o])];
-    end
-  end
-
-  always_comb begin
-    align_nxt   = align_r;
-    miss_nxt    = miss_r;
-    found_pulse = 1'b0;
-    lost_pulse  = 1'b0;
-    lost_now    = 1'b0;
-    reload      = '0;
-    if (lock_r) begin
-      align_nxt   = lock_align_r;
-      miss_nxt    = '0;
-      found_pulse = 1'b1;
-      reload      = 2'b11;
-    end else if (lock_active_r && locked_in_beat[align_r.anchor]) begin
-      if (locked_hit[align_r.anchor]) begin
-        miss_nxt    = '0;
-        found_pulse = 1'b1;
-        for (int o = 0; o < 2; o++) begin
-          if (locked_hit[o]) begin
-            align_nxt.quadrant[o] = peak_quadrant_r[o][o[0]^align_r.swap][COUNT_W'(locked_slot[o])];
-            reload[o[0]^align_r.swap] = 1'b1;
-          end
-        end
-      end else if (miss_r + 4'd1 >= miss_limit) begin
-        lost_pulse = 1'b1;
-        lost_now   = 1'b1;
-      end else begin
-        miss_nxt = miss_r + 4'd1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      align_r <= '0;
-      miss_r  <= '0;
-    end else begin
-      align_r <= align_nxt;
-      miss_r  <= miss_nxt;
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Plan of each beat
   // ---------------------------------------------------------------------------
-  plan_t plan_r;
+  plan_t                 plan_r;
+  logic signed [LEN_W:0] plan_back_r;
+  logic                  plan_head_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       plan_r <= '0;
     end else begin
-      plan_r.sb          <= lock_sb_r;
-      plan_r.count       <= lock_count_r;
-      plan_r.active      <= lock_active_r && i_ctrl.en;
-      plan_r.pos         <= pos;
+      plan_r.sb          <= lock_sb;
+      plan_r.count       <= lock_count;
+      plan_r.active      <= lock_active && i_ctrl.en;
+      plan_r.pos         <= beat_pos;
       plan_r.phase       <= phase;
       plan_r.pilot_index <= pilot_index;
-      plan_r.first       <= lock_r ? lock_first_r : '0;
+      plan_r.first       <= lock ? lock_first : '0;
       plan_r.align       <= align_nxt;
-      plan_r.lock        <= lock_r;
+      plan_r.lock        <= lock;
       plan_r.reload      <= reload;
       for (int o = 0; o < 2; o++) begin
         plan_r.reload_quadrant[o] <= align_nxt.quadrant[o[0]^align_nxt.swap];
@@ -601,8 +327,103 @@ module gsv_fs
     end
   end
 
+  // Position relative to the superframe end, so the wrap test is a sign
+  always_ff @(posedge i_clk) begin
+    plan_back_r <= (LEN_W + 1)'(beat_pos) - (LEN_W + 1)'(sf_len_r);
+    plan_head_r <= beat_pos < LEN_W'(HDR_LEN);
+  end
+
+  // The plan follows the label pipeline
+  beat_t [LABEL_DELAY-1:0] plan_d;
+  beat_t                   plan;
+  logic  [    PILOT_W-1:0] index_d;
+  logic                    head_d;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      plan_d <= '0;
+    end else begin
+      plan_d[0] <= '{
+          sb: plan_r.sb,
+          count: plan_r.count,
+          swap: plan_r.align.swap,
+          anchor: plan_r.align.anchor,
+          delay: plan_r.align.delay,
+          lock: plan_r.lock,
+          reload: plan_r.sb.valid ? plan_r.reload : '0,
+          reload_quadrant: plan_r.reload_quadrant
+      };
+      for (int k = 1; k < LABEL_DELAY; k++) plan_d[k] <= plan_d[k-1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    index_d <= plan_r.pilot_index;
+    head_d  <= plan_head_r;
+  end
+
+  assign plan = plan_d[LABEL_DELAY-1];
+
   // ---------------------------------------------------------------------------
-  // Slot labels
+  // Slot labels, stage 1: position in the superframe
+  // ---------------------------------------------------------------------------
+  logic [SLOTS-1:0][LEN_W-1:0] pos_r;
+  logic [SLOTS-1:0]            wrap_r;
+  logic [SLOTS-1:0][  N_W+2:0] near_r;
+  logic [SLOTS-1:0]            live_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < SLOTS; s++) begin
+      logic [LEN_W-1:0] pos;
+      /* verilator lint_off UNUSEDSIGNAL */  // the carry of the sum is never set
+      logic [LEN_W:0] raw;
+      /* verilator lint_on UNUSEDSIGNAL */
+      logic [LEN_W:0] back;
+      logic [COUNT_W-1:0] slot;
+      slot = COUNT_W'(s);
+      pos  = plan_r.pos;
+      raw  = (LEN_W + 1)'(pos) + (LEN_W + 1)'(slot);
+      back = plan_back_r + (LEN_W + 1)'(slot);
+      wrap_r[s] <= !back[LEN_W];
+      pos_r[s] <= back[LEN_W] ? LEN_W'(raw) : LEN_W'(back);
+      near_r[s] <= (N_W + 3)'(plan_r.phase) + (N_W + 3)'(slot);
+      live_r[s] <= plan_r.sb.valid && plan_r.active && (slot >= plan_r.first) &&
+                   (slot < plan_r.count);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Slot labels, stage 2: offset from the last pilot boundary
+  // ---------------------------------------------------------------------------
+  logic [SLOTS-1:0][    N_W+2:0]              offset_r;
+  logic [SLOTS-1:0][MULTIPLES:0][PILOT_W-1:0] index_r;
+  logic [SLOTS-1:0]                           header_r;
+  logic [SLOTS-1:0]                           end_r;
+  logic [SLOTS-1:0][        5:0]              header_pos_r;
+  logic [SLOTS-1:0]                           live2_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < SLOTS; s++) begin
+      logic [N_W+2:0] offset;
+      logic [PILOT_W-1:0] base;
+      if (wrap_r[s] || head_d) begin
+        offset = (N_W + 3)'(pos_r[s] - LEN_W'(HDR_LEN));
+        base   = '0;
+      end else begin
+        offset = near_r[s];
+        base   = index_d;
+      end
+      offset_r[s] <= offset;
+      for (int k = 0; k <= MULTIPLES; k++) index_r[s][k] <= base + PILOT_W'(k);
+      header_r[s]     <= pos_r[s] < LEN_W'(HDR_LEN);
+      end_r[s]        <= pos_r[s] == sf_last_r;
+      header_pos_r[s] <= pos_r[s][5:0];
+      live2_r[s]      <= live_r[s];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Slot labels, stage 3: pilot test, kind and references
   // ---------------------------------------------------------------------------
   slot_kind_e [SLOTS-1:0]                 kind_r;
   logic       [SLOTS-1:0]                 pilot_r;
@@ -617,46 +438,33 @@ module gsv_fs
       last_r  <= '0;
       beat_r  <= '0;
     end else begin
-      beat_r.sb              <= plan_r.sb;
-      beat_r.count           <= plan_r.count;
-      beat_r.swap            <= plan_r.align.swap;
-      beat_r.anchor          <= plan_r.align.anchor;
-      beat_r.delay           <= plan_r.align.delay;
-      beat_r.lock            <= plan_r.lock;
-      beat_r.reload          <= plan_r.sb.valid ? plan_r.reload : '0;
-      beat_r.reload_quadrant <= plan_r.reload_quadrant;
+      beat_r <= plan;
       for (int s = 0; s < SLOTS; s++) begin
-        /* verilator lint_off UNUSEDSIGNAL */  // kind needs the flags only
-        label_t label;
-        /* verilator lint_on UNUSEDSIGNAL */
-        logic   live;
-        label = slot_label(plan_r.pos, plan_r.phase, plan_r.pilot_index, COUNT_W'(s), sf_len_r,
-                           multiple_r);
-        live  = plan_r.sb.valid && plan_r.active && (COUNT_W'(s) >= plan_r.first) &&
-                (COUNT_W'(s) < plan_r.count);
+        logic pilot;
+        logic live;
+        live  = live2_r[s];
+        pilot = !header_r[s] && on_pilot(offset_r[s], multiple_r);
         if (!live) kind_r[s] <= KIND_NONE;
-        else if (label.header) kind_r[s] <= KIND_HEADER;
-        else if (label.pilot) kind_r[s] <= KIND_PILOT;
+        else if (header_r[s]) kind_r[s] <= KIND_HEADER;
+        else if (pilot) kind_r[s] <= KIND_PILOT;
         else kind_r[s] <= KIND_DATA;
-        pilot_r[s] <= live && label.pilot && !label.header;
-        last_r[s]  <= live && !label.header && !label.pilot && (label.pos == sf_len_r - LEN_W'(1));
+        pilot_r[s] <= live && pilot;
+        last_r[s]  <= live && !header_r[s] && !pilot && end_r[s];
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < SLOTS; s++) begin
-      /* verilator lint_off UNUSEDSIGNAL */  // references need the flags and indices only
-      label_t label;
+      /* verilator lint_off UNUSEDSIGNAL */  // the pilot tables hold 64 entries
+      logic [PILOT_W-1:0] index;
       /* verilator lint_on UNUSEDSIGNAL */
-      label = slot_label(plan_r.pos, plan_r.phase, plan_r.pilot_index, COUNT_W'(s), sf_len_r,
-                         multiple_r);
+      index = index_r[s][pilot_step(offset_r[s], multiple_r)];
       for (int o = 0; o < 2; o++) begin
-        if (label.header) begin
-          ref_r[o][s] <= (o == 0) ? HEADER_X[label.pos[5:0]] : HEADER_Y[label.pos[5:0]];
-        end else if (label.pilot) begin
-          ref_r[o][s] <= (o == 0) ? PILOT_X[label.pilot_index[5:0]] :
-                                    PILOT_Y[label.pilot_index[5:0]];
+        if (header_r[s]) begin
+          ref_r[o][s] <= (o == 0) ? HEADER_X[header_pos_r[s]] : HEADER_Y[header_pos_r[s]];
+        end else if (on_pilot(offset_r[s], multiple_r)) begin
+          ref_r[o][s] <= (o == 0) ? PILOT_X[index[5:0]] : PILOT_Y[index[5:0]];
         end else begin
           ref_r[o][s] <= '0;
         end
@@ -664,52 +472,63 @@ module gsv_fs
     end
   end
 
+  // Pilots crossed since the base, by parallel compares
+  function automatic logic [2:0] pilot_step(logic [N_W+2:0] offset,
+                                            logic [MULTIPLES:1][N_W+2:0] multiple);
+    logic [2:0] step;
+    step = '0;
+    for (int k = 1; k <= MULTIPLES; k++) begin
+      if (offset >= multiple[k]) step = 3'(k);
+    end
+    return step;
+  endfunction
+
+  function automatic logic on_pilot(logic [N_W+2:0] offset, logic [MULTIPLES:1][N_W+2:0] multiple);
+    logic hit;
+    hit = offset == '0;
+    for (int k = 1; k <= MULTIPLES; k++) hit |= offset == multiple[k];
+    return hit;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Aligned decisions and step flags
   // ---------------------------------------------------------------------------
-  logic [1:0][      SLOTS-1:0][1:0] dec_in;
-  logic [1:0][      SLOTS-1:0][1:0] step_in;
-  logic [1:0][SLACK+SLOTS-1:0][3:0] dec_window;
-  logic [1:0][      SLOTS-1:0][1:0] dec_align_r;
-  logic [1:0][      SLOTS-1:0][1:0] step_align_r;
+  logic [1:0][SLOTS-1:0][1:0] dec_in;
+  logic [1:0][SLOTS-1:0][1:0] step_in;
+  logic [1:0][SLOTS-1:0][3:0] dec_packed;
+  logic [1:0][SLOTS-1:0][3:0] dec_aligned;
+  logic [1:0][SLOTS-1:0][1:0] dec_align;
+  logic [1:0][SLOTS-1:0][1:0] step_align;
 
   assign {step_in, dec_in} = dec_rdata;
 
-  for (genvar i = 0; i < 2; i++) begin : g_dec_window
-    logic [SLOTS-1:0][3:0] packed_in;
-
-    always_comb begin
-      for (int s = 0; s < SLOTS; s++) packed_in[s] = {step_in[i][s], dec_in[i][s]};
+  always_comb begin
+    for (int o = 0; o < 2; o++) begin
+      for (int s = 0; s < SLOTS; s++) dec_packed[o][s] = {step_in[o][s], dec_in[o][s]};
     end
-
-    gsv_slot_window #(
-        .P(P),
-        .H(SLACK),
-        .W(4)
-    ) u_window (
-        .i_clk   (i_clk),
-        .i_rst_n (i_rst_n),
-        .i_valid (plan_r.sb.valid),
-        .i_count (plan_r.count),
-        .i_data  (packed_in),
-        .o_window(dec_window[i])
-    );
   end
 
-  always_ff @(posedge i_clk) begin
-    for (int s = 0; s < SLOTS; s++) begin
-      for (int o = 0; o < 2; o++) begin
-        int         source;
-        int         lag;
-        logic [3:0] entry;
-        logic       live;
-        source = o ^ int'(plan_r.align.swap);
-        lag = (source == int'(plan_r.align.anchor)) ? 0 : int'(plan_r.align.delay);
-        entry = dec_window[source][SLACK+s-lag];
-        live   = plan_r.sb.valid && plan_r.active && (COUNT_W'(s) >= plan_r.first) &&
-                 (COUNT_W'(s) < plan_r.count);
-        dec_align_r[o][s]  <= entry[1:0];
-        step_align_r[o][s] <= live ? entry[3:2] : 2'd0;
+  gsv_fs_align #(
+      .P(P),
+      .W(4)
+  ) u_dec_align (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_valid (plan.sb.valid),
+      .i_count (plan.count),
+      .i_data  (dec_packed),
+      .i_swap  (plan.swap),
+      .i_anchor(plan.anchor),
+      .i_delay (plan.delay),
+      .o_data  (dec_aligned)
+  );
+
+  // Steps count only on labelled slots
+  always_comb begin
+    for (int o = 0; o < 2; o++) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        dec_align[o][s]  = dec_aligned[o][s][1:0];
+        step_align[o][s] = (kind_r[s] != KIND_NONE) ? dec_aligned[o][s][3:2] : 2'd0;
       end
     end
   end
@@ -733,8 +552,8 @@ module gsv_fs
       .i_restart (beat_r.lock),
       .i_pilot   (pilot_r),
       .i_ref     (ref_r),
-      .i_decision(dec_align_r),
-      .i_step    (step_align_r),
+      .i_decision(dec_align),
+      .i_step    (step_align),
       .o_valid   (pilot_valid),
       .o_count   (pilot_count),
       .o_error   (pilot_error),
@@ -779,14 +598,13 @@ module gsv_fs
   // ---------------------------------------------------------------------------
   // Repair stage
   // ---------------------------------------------------------------------------
-  row_t                             row;
-  sym_t [1:0][      SLOTS-1:0]      sym_in;
-  sym_t [1:0][SLACK+SLOTS-1:0]      sym_window;
-  logic [1:0][      SLOTS-1:0][1:0] quadrant;
-  logic [1:0][            1:0]      applied;
-  logic                             slip;
-  logic                             pair_error;
-  logic [1:0][      ORD_W-1:0]      unmatched;
+  row_t                       row;
+  sym_t [1:0][SLOTS-1:0]      sym_in;
+  logic [1:0][SLOTS-1:0][1:0] quadrant;
+  logic [1:0][      1:0]      applied;
+  logic                       slip;
+  logic                       pair_error;
+  logic [1:0][ORD_W-1:0]      unmatched;
 
   assign row    = primed_r ? row_t'(row_rdata) : '0;
   assign sym_in = sym_rdata;
@@ -814,31 +632,31 @@ module gsv_fs
       .o_unmatched      (unmatched)
   );
 
-  for (genvar i = 0; i < 2; i++) begin : g_sym_window
-    gsv_slot_window #(
-        .P(P),
-        .H(SLACK),
-        .W(2 * SYM_W)
-    ) u_window (
-        .i_clk   (i_clk),
-        .i_rst_n (i_rst_n),
-        .i_valid (row.beat.sb.valid),
-        .i_count (row.beat.count),
-        .i_data  (sym_in[i]),
-        .o_window(sym_window[i])
-    );
-  end
-
   // ---------------------------------------------------------------------------
   // Aligned symbols and applied quadrants
   // ---------------------------------------------------------------------------
+  sym_t       [        1:0][SLOTS-1:0]      turn_sym;
   sb_t                                      turn_sb_r;
   logic       [COUNT_W-1:0]                 turn_count_r;
-  sym_t       [        1:0][SLOTS-1:0]      turn_sym_r;
   logic       [        1:0][SLOTS-1:0][1:0] turn_quadrant_r;
   slot_kind_e [  SLOTS-1:0]                 turn_kind_r;
   logic       [        1:0][SLOTS-1:0][1:0] turn_ref_r;
   logic       [  SLOTS-1:0]                 turn_last_r;
+
+  gsv_fs_align #(
+      .P(P),
+      .W(2 * SYM_W)
+  ) u_sym_align (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_valid (row.beat.sb.valid),
+      .i_count (row.beat.count),
+      .i_data  (sym_in),
+      .i_swap  (row.beat.swap),
+      .i_anchor(row.beat.anchor),
+      .i_delay (row.beat.delay),
+      .o_data  (turn_sym)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -856,15 +674,6 @@ module gsv_fs
     turn_count_r    <= row.beat.count;
     turn_quadrant_r <= quadrant;
     turn_ref_r      <= row.ref_index;
-    for (int s = 0; s < SLOTS; s++) begin
-      for (int o = 0; o < 2; o++) begin
-        int source;
-        int lag;
-        source = o ^ int'(row.beat.swap);
-        lag    = (source == int'(row.beat.anchor)) ? 0 : int'(row.beat.delay);
-        turn_sym_r[o][s] <= sym_window[source][SLACK+s-lag];
-      end
-    end
   end
 
   // ---------------------------------------------------------------------------
@@ -918,7 +727,7 @@ module gsv_fs
     out_ref_r   <= turn_ref_r;
     for (int s = 0; s < SLOTS; s++) begin
       for (int o = 0; o < 2; o++) begin
-        out_sym_r[o][s] <= derotate(turn_sym_r[o][s], turn_quadrant_r[o][s]);
+        out_sym_r[o][s] <= derotate(turn_sym[o][s], turn_quadrant_r[o][s]);
       end
     end
   end
@@ -933,31 +742,39 @@ module gsv_fs
   assign o_sf_last = out_last_r;
 
   // ---------------------------------------------------------------------------
-  // Status and counters
+  // Status and monitor events
   // ---------------------------------------------------------------------------
-  logic [31:0] step_count_r;
-  logic [15:0] unmatched_count_r;
-  logic [15:0] pair_error_count_r;
+  logic step_event_r;
+  logic slip_detect_r;
+  logic slip_repair_r;
+  logic slip_unrepaired_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_status           <= '0;
-      step_count_r       <= '0;
-      unmatched_count_r  <= '0;
-      pair_error_count_r <= '0;
+      o_status          <= '0;
+      step_event_r      <= 1'b0;
+      slip_detect_r     <= 1'b0;
+      slip_repair_r     <= 1'b0;
+      slip_unrepaired_r <= 1'b0;
     end else begin
-      o_status.locked     <= state_nxt == FS_LOCKED;
+      o_status.locked     <= locked_nxt;
       o_status.swap       <= align_nxt.swap;
       o_status.quadrant_x <= applied[0];
       o_status.quadrant_y <= applied[1];
       o_status.hdr_found  <= found_pulse;
       o_status.slip       <= slip;
       o_status.hdr_lost   <= lost_pulse;
-      if (pilot_valid) step_count_r <= step_count_r + 32'(flagged[0]) + 32'(flagged[1]);
-      unmatched_count_r  <= unmatched_count_r + 16'(unmatched[0]) + 16'(unmatched[1]);
-      pair_error_count_r <= pair_error_count_r + 16'(pair_error);
+      step_event_r        <= pilot_valid && (flagged != '0);
+      slip_detect_r       <= pair_error;
+      slip_repair_r       <= slip;
+      slip_unrepaired_r   <= unmatched != '0;
     end
   end
+
+  assign o_step_event      = step_event_r;
+  assign o_slip_detect     = slip_detect_r;
+  assign o_slip_repair     = slip_repair_r;
+  assign o_slip_unrepaired = slip_unrepaired_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -966,23 +783,17 @@ module gsv_fs
   assert property (@(posedge i_clk) u_corr_x.TREE_LATENCY + 2 == CORR_LATENCY);
   a_ram_latency :
   assert property (@(posedge i_clk) u_symbol_line.LATENCY == 1 && u_label_line.LATENCY == 1);
-  a_delay_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) align_r.delay <= 3'(SLACK));
-  a_pos_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) lock_active_r |-> pos < sf_len_r);
-  a_pilot_spacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      lock_active_r |-> pilot_n_r >= N_W'(MIN_PILOT_N));
   a_one_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_sf_last));
   a_pulses_locked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_status.hdr_lost |-> !o_status.locked);
-  a_lock_from_confirm :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) lock_nxt |-> state_r == FS_CONFIRM);
   a_labels_primed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !primed_r |-> row.beat.sb == '0);
   a_repair_enabled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       slip && !i_ctrl.repair_en |-> |row.beat.reload);
+  a_slip_repaired_detected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      slip && !(|row.beat.reload) |-> pair_error);
 
 endmodule

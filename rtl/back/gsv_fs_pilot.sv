@@ -96,33 +96,70 @@ module gsv_fs_pilot #(
   // ---------------------------------------------------------------------------
   // Pilots in order, interval step sums
   // ---------------------------------------------------------------------------
-  logic [1:0][1:0] carry_r;
-  logic [1:0][1:0] carry_nxt;
+  logic [         1:0][      1:0]      carry_r;
+  logic [         1:0][      1:0]      carry_nxt;
+
+  // Steps are summed mod 4 from the start of the beat. A pilot in segment g
+  // sits at the running sum T_g + upto_g, and the net step of its interval is
+  // the difference from the previous pilot, or from the carry for the first.
+  logic [SEGMENTS-1:0][ORD_W-1:0]      rank;
+  logic [SEGMENTS-1:0][      1:0][1:0] at_pilot;
+  logic [SEGMENTS-1:0][      1:0][1:0] pilot_at;
+  logic [         1:0][      1:0]      carry_in;
+  logic [         1:0][      1:0]      sum_all;
+  logic [         1:0][      1:0]      last_at;
+  logic                                any_pilot;
 
   always_comb begin
-    logic [ORD_W-1:0] k;
-    logic [1:0][1:0] carry;
-    carry   = restart_r ? '0 : carry_r;
-    k       = '0;
-    o_error = '0;
-    o_net   = '0;
+    logic [1:0][1:0] running;
+    logic [ORD_W-1:0] pilots;
+    carry_in = restart_r ? '0 : carry_r;
+    running = '0;
+    pilots = '0;
+    last_at = '0;
+    any_pilot = 1'b0;
     for (int g = 0; g < SEGMENTS; g++) begin
-      for (int s = g * SEGMENT; s < (g + 1) * SEGMENT && s < SLOTS; s++) begin
-        o_order[s] = k + ORD_W'(inclusive_r[s]);
-      end
+      rank[g] = pilots;
+      for (int o = 0; o < 2; o++) at_pilot[g][o] = running[o] + upto_r[g][o];
       if (has_r[g]) begin
-        for (int o = 0; o < 2; o++) begin
-          o_error[k][o] = error_r[g][o];
-          o_net[k][o]   = carry[o] + upto_r[g][o];
-          carry[o]      = total_r[g][o] - upto_r[g][o];
-        end
-        k = k + ORD_W'(1);
-      end else begin
-        for (int o = 0; o < 2; o++) carry[o] = carry[o] + total_r[g][o];
+        last_at   = at_pilot[g];
+        any_pilot = 1'b1;
+      end
+      for (int o = 0; o < 2; o++) running[o] = running[o] + total_r[g][o];
+      pilots = pilots + ORD_W'(has_r[g]);
+      for (int q = g * SEGMENT; q < (g + 1) * SEGMENT && q < SLOTS; q++) begin
+        o_order[q] = rank[g] + ORD_W'(inclusive_r[q]);
       end
     end
-    o_count   = k;
-    carry_nxt = carry;
+    sum_all = running;
+    o_count = pilots;
+  end
+
+  // Pilot j of the beat, selected by its rank
+  always_comb begin
+    for (int j = 0; j < SEGMENTS; j++) begin
+      o_error[j]  = '0;
+      pilot_at[j] = '0;
+      for (int g = 0; g < SEGMENTS; g++) begin
+        if (has_r[g] && rank[g] == ORD_W'(j)) begin
+          o_error[j]  = error_r[g];
+          pilot_at[j] = at_pilot[g];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int j = 0; j < SEGMENTS; j++) begin
+      for (int o = 0; o < 2; o++) begin
+        if (ORD_W'(j) >= o_count) o_net[j][o] = '0;
+        else if (j == 0) o_net[j][o] = carry_in[o] + pilot_at[j][o];
+        else o_net[j][o] = pilot_at[j][o] - pilot_at[j-1][o];
+      end
+    end
+    for (int o = 0; o < 2; o++) begin
+      carry_nxt[o] = any_pilot ? sum_all[o] - last_at[o] : carry_in[o] + sum_all[o];
+    end
   end
 
   always_comb begin

@@ -407,7 +407,14 @@ module gsv_top
       .o_kind   (fs_kind),
       .o_ref_x  (fs_ref_x),
       .o_ref_y  (fs_ref_y),
-      .o_sf_last(fs_sf_last)
+      .o_sf_last(fs_sf_last),
+      // The monitors have no inputs for these events yet
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_step_event     (),
+      .o_slip_detect    (),
+      .o_slip_repair    (),
+      .o_slip_unrepaired()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // ---------------------------------------------------------------------------

@@ -32,31 +32,39 @@ module tb_fs
   logic        [  SLOTS-1:0]      out_sf_last;
   logic        [  SLOTS-1:0][1:0] step_x;
   logic        [  SLOTS-1:0][1:0] step_y;
+  logic                           step_event;
+  logic                           slip_detect;
+  logic                           slip_repair;
+  logic                           slip_unrepaired;
 
   always #5 clk = ~clk;
 
   gsv_fs #(
       .P(P)
   ) u_dut (
-      .i_clk    (clk),
-      .i_rst_n  (rst_n),
-      .i_sb     (sb),
-      .i_count  (count),
-      .i_x      (x),
-      .i_y      (y),
-      .i_step_x (step_x),
-      .i_step_y (step_y),
-      .i_bank   (bank),
-      .i_ctrl   (ctrl),
-      .o_status (status),
-      .o_sb     (out_sb),
-      .o_count  (out_count),
-      .o_x      (out_x),
-      .o_y      (out_y),
-      .o_kind   (out_kind),
-      .o_ref_x  (out_ref_x),
-      .o_ref_y  (out_ref_y),
-      .o_sf_last(out_sf_last)
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_sb             (sb),
+      .i_count          (count),
+      .i_x              (x),
+      .i_y              (y),
+      .i_step_x         (step_x),
+      .i_step_y         (step_y),
+      .i_bank           (bank),
+      .i_ctrl           (ctrl),
+      .o_status         (status),
+      .o_sb             (out_sb),
+      .o_count          (out_count),
+      .o_x              (out_x),
+      .o_y              (out_y),
+      .o_kind           (out_kind),
+      .o_ref_x          (out_ref_x),
+      .o_ref_y          (out_ref_y),
+      .o_sf_last        (out_sf_last),
+      .o_step_event     (step_event),
+      .o_slip_detect    (slip_detect),
+      .o_slip_repair    (slip_repair),
+      .o_slip_unrepaired(slip_unrepaired)
   );
 
   // ---------------------------------------------------------------------------
@@ -81,12 +89,22 @@ module tb_fs
   int    slips = 0;
   int    found = 0;
   int    lost = 0;
+  int    steps = 0;
+  int    unmatched = 0;
+  int    pair_errors = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
       slips += int'(status.slip);
       found += int'(status.hdr_found);
       lost += int'(status.hdr_lost);
+      steps += int'(step_event);
+      unmatched += int'(slip_unrepaired);
+      pair_errors += int'(slip_detect);
+      if (slip_repair != status.slip) begin
+        $error("slip event and slip status differ");
+        errors++;
+      end
     end
   end
 
@@ -182,8 +200,8 @@ module tb_fs
     @(posedge clk);
     sb.valid <= 1'b0;
     repeat (u_dut.LATENCY + 8) @(posedge clk);
-    $fwrite(out_fd, "C %0d %0d %0d %0d %0d %0d\n", slips, found, lost, u_dut.step_count_r,
-            u_dut.unmatched_count_r, u_dut.pair_error_count_r);
+    $fwrite(out_fd, "C %0d %0d %0d %0d %0d %0d\n", slips, found, lost, steps, unmatched,
+            pair_errors);
     $fclose(out_fd);
 
     if (!ever_locked) begin
