@@ -11,7 +11,7 @@ TOP      := gsv_top
 SIZES    := 16 128
 T        ?= *
 
-.PHONY: all lint lint-verilator lint-slang test elab mutants mutants-all clean
+.PHONY: all lint lint-verilator lint-slang test elab ber mutants mutants-all clean
 
 all: lint test elab
 
@@ -37,6 +37,12 @@ lint-slang:
 # -----------------------------------------------------------------------------
 test:
 	python3 dv/run_tests.py '$(T)'
+
+# -----------------------------------------------------------------------------
+# RTL BER against the model at BER 1e-2, impairment corner (outside test)
+# -----------------------------------------------------------------------------
+ber:
+	python3 dv/tb/run_top.py ber --seed 1
 
 # -----------------------------------------------------------------------------
 # Structural checks: latches, loops, undriven and multiply driven nets

@@ -54,14 +54,18 @@ def make_case(spec, p, folder):
     return case, capture
 
 
-def model_bound(case, capture):
-    """Model BER at the case SNR and at 0.25 dB less, on the same seed."""
+def model_bound(case, capture, overrides=None):
+    """Model BER at the case SNR and at 0.25 dB less, on the same seed.
+
+    Overrides change the link of the model runs only, for an impairment (such
+    as a fade) after which the design must return to its normal performance.
+    """
     settings = rx_float.Settings(dispersion=case.link.dispersion)
     figures = {}
     for label, snr in (("model", case.link.snr), ("bound", case.link.snr - BOUND_MARGIN_DB)):
         run_case = channel.Case(case.name, case.seed, case.frames, case.frame,
-                                channel.Link(**{**case.link.__dict__, "snr": snr}))
-        cap = capture if label == "model" else channel.run(run_case)
+                                channel.Link(**{**case.link.__dict__, **(overrides or {}), "snr": snr}))
+        cap = capture if label == "model" and not overrides else channel.run(run_case)
         res = rx_float.receive(cap.lanes, case.frame, settings)
         if not res.info.get("frame_lock"):
             figures[label] = None
@@ -92,20 +96,27 @@ def read_beats(path, p):
     return beats
 
 
-def settled(beats, noise_cycle):
+def settled(beats, noise_cycle, windows=()):
     """Beats from the first one with a non-zero LLR after the first noise window.
 
     The demapper sends zero LLRs until MON_NOISE.INV_VAR is set, so these beats
     are left out, and the kept stream starts a new run. The first superframe
-    compared is then the one that begins at the next TLAST split.
+    compared is then the one that begins at the next TLAST split. Beats inside
+    a window that the testbench marked (a reset or LOS up to the new lock) are
+    left out the same way.
     """
-    kept = [b for b in beats if b["cycle"] >= noise_cycle]
-    lead = 0
-    while lead < len(kept) and not np.any(kept[lead]["llr"]):
-        lead += 1
-    kept = kept[lead:]
-    if kept:
-        kept[0] = {**kept[0], "disc": 1}
+    kept = []
+    restart = True
+    for beat in beats:
+        if beat["cycle"] < noise_cycle or any(a <= beat["cycle"] <= b for a, b in windows):
+            restart = True
+            continue
+        if restart:
+            if not np.any(beat["llr"]):
+                continue
+            beat = {**beat, "disc": 1}
+            restart = False
+        kept.append(beat)
     return kept, len(beats) - len(kept)
 
 
@@ -133,6 +144,7 @@ def compare(beats, burst):
     labels = burst.data_labels().reshape(2, -1, per)
     tx_bits = tx.labels_to_bits(labels.ravel(), frame.qpsk).reshape(2, labels.shape[1], per, nbits)
     errors = zeros = bits = frames = jumps = 0
+    error_map = {}
     for run in segments(beats):
         if len(run["starts"]) < 2:
             continue
@@ -150,12 +162,43 @@ def compare(beats, burst):
             if f >= tx_bits.shape[1]:
                 break
             hard = block < 0
-            errors += int(np.count_nonzero(hard != tx_bits[:, f]))
+            wrong = (hard != tx_bits[:, f]) | (block == 0)
+            error_map[f] = np.any(wrong, axis=(0, 2))
+            errors += int(np.count_nonzero(wrong))
             zeros += int(np.count_nonzero(block == 0))
             bits += hard.size
             frames += 1
         jumps += len(whole) - len(rx)
-    return {"errors": errors, "bits": bits, "zeros": zeros, "frames": frames, "short_frames": jumps}
+    return {"errors": errors, "bits": bits, "zeros": zeros, "frames": frames, "short_frames": jumps,
+            "error_map": error_map}
+
+
+def corrupted_spans(error_map, frame, steps):
+    """Data symbols hit around each transmit phase step, from the error map.
+
+    A span is the run of symbols in error (either polarization) that starts
+    within a pilot interval after the step, with gaps of at most three
+    symbols inside it. None marks a step outside the compared superframes.
+    """
+    per = frame.data_per_frame
+    spans = []
+    for symbol in steps:
+        first = tx.data_index(frame, symbol)
+        tx_frame = first // per
+        if tx_frame not in error_map or tx_frame + 1 not in error_map:
+            spans.append(None)
+            continue
+        flags = np.concatenate([error_map[tx_frame], error_map[tx_frame + 1]])
+        start = first - tx_frame * per
+        hits = np.nonzero(flags[max(start - 4, 0):start + frame.pilot_n])[0]
+        if not hits.size:
+            spans.append(0)
+            continue
+        begin = end = max(start - 4, 0) + int(hits[0])
+        while end + 1 < flags.size and np.any(flags[end + 1:end + 5]):
+            end += 1 + int(np.argmax(flags[end + 1:end + 5]))
+        spans.append(end - begin + 1)
+    return spans
 
 
 def describe_snapshot(path):
@@ -224,6 +267,7 @@ def run_selfcheck(args):
         path = folder / f"{name}.txt"
         path.write_text(synthetic_beats(burst, args.p, 12, 4, flips, drop_at, mark))
         result = compare(read_beats(path, args.p), burst)
+        result.pop("error_map")
         ok = bool(rule(result))
         print(f"{name:6s} {result} {'ok' if ok else 'WRONG'}")
         good += ok
@@ -238,12 +282,38 @@ def run_selfcheck(args):
     path.write_text("\n".join(lines) + "\n")
     beats, skipped = settled(read_beats(path, args.p), 20)
     result = compare(beats, burst)
+    result.pop("error_map")
     ok = skipped == 45 and result["errors"] == 0 and result["zeros"] == 0 and result["frames"] == 10
     print(f"{'zero':6s} {result} {'ok' if ok else 'WRONG'}")
     good += ok
 
-    print(f"TEST PASSED: {good} checks" if good == len(cases) + 1 else "TEST FAILED")
-    sys.exit(0 if good == len(cases) + 1 else 1)
+    # a marked window inside the stream starts a new run after it
+    lines = synthetic_beats(burst, args.p, 12, 4).splitlines()
+    lines = [f"{k} " + line.split(" ", 1)[1] for k, line in enumerate(lines)]
+    path = folder / "window.txt"
+    path.write_text("\n".join(lines) + "\n")
+    beats, skipped = settled(read_beats(path, args.p), 0, [(150, 200)])
+    result = compare(beats, burst)
+    result.pop("error_map")
+    ok = skipped == 51 and result["errors"] == 0 and not result["short_frames"] and result["frames"] == 9
+    print(f"{'window':6s} {result} {'ok' if ok else 'WRONG'}")
+    good += ok
+
+    # corrupted spans from an error map
+    frame = burst.frame
+    step = frame.length * 5 + tx.HEADER_LEN + 3 * frame.pilot_n
+    first = tx.data_index(frame, step) - 5 * frame.data_per_frame
+    error_map = {f: np.zeros(frame.data_per_frame, bool) for f in range(4, 8)}
+    error_map[5][first:first + 40] = True
+    error_map[5][first + 50] = True
+    error_map[6][10:12] = True
+    spans = corrupted_spans(error_map, frame, [step, step + frame.length, step + 9 * frame.length])
+    ok = spans == [40, 0, None]
+    print(f"{'spans':6s} {spans} {'ok' if ok else 'WRONG'}")
+    good += ok
+
+    print(f"TEST PASSED: {good} checks" if good == len(cases) + 3 else "TEST FAILED")
+    sys.exit(0 if good == len(cases) + 3 else 1)
 
 
 def run_registers(args):
@@ -294,17 +364,22 @@ def run_case(args):
     spec = json.loads(Path(args.case).read_text())
     folder = sim.build_dir(f"dv/{spec['name']}_p{args.p}_s{args.seed}")
     case, capture = make_case(spec, args.p, folder)
-    for stale in [folder / "noise_cycle.txt", *folder.glob("snapshot_*.txt")]:
-        stale.unlink(missing_ok=True)
+    for stale in ["noise_cycle.txt", "windows.txt", "figures.txt", "ber.json", *folder.glob("snapshot_*.txt")]:
+        (folder / stale).unlink(missing_ok=True)
     register_table(folder)
     frame = case.frame
     plusargs = [f"TEST={spec['test']}", f"CASE={folder}", f"DISP={int(round(case.link.dispersion))}",
                 f"PILOT_N={frame.pilot_n}", f"FRAME_K={frame.frame_k}", f"QPSK={int(frame.qpsk)}",
                 f"RATIO={int(round(frame.ring_ratio * 64))}", f"LLR_SHIFT={spec.get('llr_shift', 0)}",
                 f"FRAMES={spec.get('run_frames', 40)}", f"WATCHDOG={case_cycles(spec, args.p) + 20000}"]
+    if case.link.fade:
+        plusargs += [f"FADE_FROM={case.link.fade[0] // args.p}", f"FADE_TO={case.link.fade[1] // args.p}"]
     if args.dump:
         plusargs += ["DUMP", "PROBE"]
-    plusargs += [f"{k}={v}" for k, v in spec.get("plusargs", {}).items()] + args.plusarg
+    # cycle counts of a case are given at P = 16
+    scaled = {"RUN_UNTIL"}
+    plusargs += [f"{k}={v * 16 // args.p if k in scaled else v}" for k, v in spec.get("plusargs", {}).items()]
+    plusargs += args.plusarg
     if args.verilator:
         ok, output = verilate(FILELISTS, "tb_top", folder / "verilator", args.seed, plusargs, {"P": args.p})
     else:
@@ -313,22 +388,35 @@ def run_case(args):
     sys.stdout.write(output[-4000:])
     for snap in sorted(folder.glob("snapshot_*.txt")):
         describe_snapshot(snap)
+    if (folder / "figures.txt").exists():
+        sys.stdout.write((folder / "figures.txt").read_text())
     if not ok:
         print("simulation failed")
         sys.exit(1)
+    verdict = check_stream(spec, case, capture, folder, args.p)
+    print("BER CHECK PASSED" if verdict else "BER CHECK FAILED")
+    sys.exit(0 if verdict else 1)
 
+
+def check_stream(spec, case, capture, folder, p):
+    """The logged output against the transmitted bits and the model bound."""
     noise_file = folder / "noise_cycle.txt"
     noise_cycle = int(noise_file.read_text()) if noise_file.exists() else -1
     if noise_cycle < 0 and spec.get("min_frames", 1) > 0:
         print("no noise window closed, nothing to compare")
-        sys.exit(1)
-    beats, skipped = settled(read_beats(folder / "rx_beats.txt", args.p), noise_cycle)
-    print(f"{skipped} beats ahead of the first noise window left out, comparison from cycle "
-          f"{beats[0]['cycle'] if beats else noise_cycle}")
+        return False
+    windows = []
+    if (folder / "windows.txt").exists():
+        windows = [tuple(int(v) for v in line.split()) for line in (folder / "windows.txt").read_text().split("\n")
+                   if line.strip()]
+    beats, skipped = settled(read_beats(folder / "rx_beats.txt", p), noise_cycle, windows)
+    print(f"{skipped} beats ahead of the first noise window or inside {len(windows)} marked windows left out, "
+          f"comparison from cycle {beats[0]['cycle'] if beats else noise_cycle}")
     result = compare(beats, capture.burst)
+    error_map = result.pop("error_map")
     verdict = True
     if spec.get("ber_check", True):
-        figures = model_bound(case, capture)
+        figures = model_bound(case, capture, spec.get("model_link"))
         ber = result["errors"] / max(result["bits"], 1)
         print(f"RTL BER {ber:.3e} ({result['errors']} of {result['bits']} bits, {result['zeros']} zero LLRs, "
               f"{result['frames']} superframes)")
@@ -343,19 +431,123 @@ def run_case(args):
             verdict = result["bits"] > 0 and result["errors"] <= allowed
             print(f"allowed errors {allowed:.1f}")
         (folder / "ber.json").write_text(json.dumps({**result, **figures}, indent=2) + "\n")
+    if spec.get("span_check"):
+        spans = corrupted_spans(error_map, case.frame, case.link.phase_steps)
+        limit = case.frame.pilot_n - 1
+        print(f"corrupted spans at the phase steps: {spans} data symbols, limit {limit} (one pilot interval)")
+        for symbol, span in zip(case.link.phase_steps, spans):
+            if span is None:
+                print(f"phase step at symbol {symbol} is outside the compared superframes")
+                verdict = False
+            elif span > limit:
+                verdict = False
     if result["short_frames"]:
         print(f"{result['short_frames']} superframes with a wrong symbol count")
         verdict = False
     if result["frames"] < spec.get("min_frames", 1):
         print(f"only {result['frames']} superframes compared")
         verdict = False
-    print("BER CHECK PASSED" if verdict else "BER CHECK FAILED")
-    sys.exit(0 if verdict else 1)
+    return verdict
+
+
+def model_ber(case, snr):
+    """Model BER of the case at one SNR, on its own seed; None without frame lock."""
+    run_case = channel.Case(case.name, case.seed, case.frames, case.frame,
+                            channel.Link(**{**case.link.__dict__, "snr": snr}))
+    capture = channel.run(run_case)
+    res = rx_float.receive(capture.lanes, case.frame, rx_float.Settings(dispersion=case.link.dispersion))
+    if not res.info.get("frame_lock"):
+        return None
+    errors, bits, _ = rx_float.count_errors(res, capture.burst)
+    return errors / bits
+
+
+def snr_at(points, ber):
+    """SNR at which log BER, fitted as a line through the model points, reaches ber."""
+    snrs = np.array([s for s, b in points])
+    logs = np.log10([b for s, b in points])
+    slope, offset = np.polyfit(snrs, logs, 1)
+    return (np.log10(ber) - offset) / slope
+
+
+def run_ber(args):
+    """RTL against the model at the SNR where the model's BER is the target."""
+    spec = json.loads((ROOT / "dv" / "tests" / "cases" / "top_ber.json").read_text())
+    target, limit = spec["target_ber"], spec["gap_limit_db"]
+    folder = sim.build_dir(f"dv/ber_p{args.p}_s{args.seed}")
+    frame = tx.Frame(**spec["frame"])
+    frames = math.ceil(case_cycles(spec, args.p) * args.p / frame.length) + 2
+    case = channel.Case(spec["name"], seed=spec["seed"], frames=frames, frame=frame,
+                        link=channel.Link(**{**spec["link"], "snr": 12.0}))
+
+    # model SNR at the target by bisection on the case's own channel
+    points = []
+    lo, hi = 10.0, 14.0
+    for _ in range(6):
+        mid = (lo + hi) / 2
+        ber = model_ber(case, mid)
+        print(f"model BER at {mid:.3f} dB: {ber}", flush=True)
+        if ber is None or ber > target:
+            lo = mid
+        else:
+            hi = mid
+        if ber:
+            points.append((mid, ber))
+    near = [p for p in points if abs(np.log10(p[1] / target)) < 1.0]
+    if len(near) < 2:
+        print("model BER points do not bracket the target")
+        sys.exit(1)
+    snr = round(float(snr_at(near, target)), 2)
+    print(f"model SNR at BER {target:g}: {snr:.2f} dB")
+
+    # RTL at that SNR under automatic acquisition
+    spec["link"]["snr"] = snr
+    case_file = folder / "case.json"
+    case_file.write_text(json.dumps(spec, indent=2) + "\n")
+    case, capture = make_case(spec, args.p, folder)
+    for stale in ["noise_cycle.txt", "windows.txt", "figures.txt"]:
+        (folder / stale).unlink(missing_ok=True)
+    register_table(folder)
+    plusargs = [f"TEST={spec['test']}", f"CASE={folder}", f"PILOT_N={frame.pilot_n}", f"FRAME_K={frame.frame_k}",
+                f"QPSK={int(frame.qpsk)}", f"RATIO={int(round(frame.ring_ratio * 64))}",
+                f"LLR_SHIFT={spec['llr_shift']}", f"FRAMES={spec['run_frames']}",
+                f"WATCHDOG={case_cycles(spec, args.p) + 20000}"]
+    ok, output = sim.simulate(FILELISTS, "tb_top", args.seed, plusargs, {"P": args.p}, randinit="gsv_top",
+                              log=folder / "sim.log")
+    sys.stdout.write(output[-3000:])
+    noise_file = folder / "noise_cycle.txt"
+    noise_cycle = int(noise_file.read_text()) if noise_file.exists() else -1
+    if noise_cycle < 0:
+        print("BER GAP FAILED: the RTL did not lock")
+        sys.exit(1)
+    beats, _ = settled(read_beats(folder / "rx_beats.txt", args.p), noise_cycle)
+    result = compare(beats, capture.burst)
+    result.pop("error_map")
+    if result["frames"] < spec["min_frames"] or not result["bits"]:
+        print(f"BER GAP FAILED: only {result['frames']} superframes compared")
+        sys.exit(1)
+    rtl_ber = max(result["errors"], 1) / result["bits"]
+    print(f"RTL BER {rtl_ber:.3e} at {snr:.2f} dB ({result['errors']} of {result['bits']} bits, "
+          f"{result['frames']} superframes)")
+
+    # the SNR at which the model shows the RTL's BER, from points around it
+    for offset in (-0.5, -0.25, 0.25):
+        ber = model_ber(case, snr + offset)
+        if ber:
+            points.append((snr + offset, ber))
+    near = [p for p in points if abs(p[0] - snr) <= 1.0]
+    gap = snr - float(snr_at(near, rtl_ber))
+    print(f"BER gap {gap:.2f} dB (limit {limit} dB)")
+    (folder / "ber_gap.json").write_text(json.dumps({"snr_db": snr, "rtl_ber": rtl_ber, "gap_db": gap,
+                                                     "model_points": points, **result}, indent=2) + "\n")
+    ok = ok and gap <= limit and not result["short_frames"]
+    print("BER GAP PASSED" if ok else "BER GAP FAILED")
+    sys.exit(0 if ok else 1)
 
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("what", choices=["registers", "selftest", "selfcheck", "case"])
+    parser.add_argument("what", choices=["registers", "selftest", "selfcheck", "case", "ber"])
     parser.add_argument("case", nargs="?")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("-p", type=int, default=16)
@@ -364,7 +556,7 @@ def main():
     parser.add_argument("--plusarg", action="append", default=[], help="extra NAME=VALUE for the testbench")
     args = parser.parse_args()
     {"registers": run_registers, "selftest": run_selftest, "selfcheck": run_selfcheck,
-     "case": run_case}[args.what](args)
+     "case": run_case, "ber": run_ber}[args.what](args)
 
 
 if __name__ == "__main__":

@@ -2,4 +2,5 @@ tb_watchdog.sv
 tb_apb_bfm.sv
 tb_adc_bfm.sv
 tb_axis_sink.sv
+tb_set_check.sv
 tb_top.sv

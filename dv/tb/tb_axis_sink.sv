@@ -35,6 +35,7 @@ module tb_axis_sink #(
   int          log_fd = 0;
   int          frame_symbols = 0;  // data symbols per superframe, 0 skips the count
   bit          expect_qpsk = 1'b0;
+  bit          check_qpsk = 1'b1;
 
   longint      beats = 0;
   longint      symbols = 0;
@@ -128,7 +129,7 @@ module tb_axis_sink #(
         fail($sformatf("split %0d without TLAST, %0d slots", split, valid_slots));
       if (i_tlast && int'(split) > valid_slots)
         fail($sformatf("split %0d past %0d slots", split, valid_slots));
-      if (qpsk !== expect_qpsk) fail($sformatf("qpsk flag %b", qpsk));
+      if (check_qpsk && qpsk !== expect_qpsk) fail($sformatf("qpsk flag %b", qpsk));
 
       // slot contents
       for (int s = 0; s < SLOTS; s++) begin

@@ -18,10 +18,12 @@ module tb_top #(
   localparam logic [17:0] REG_CTRL = 18'h00010;
   localparam logic [17:0] REG_PSET_CMD = 18'h00014;
   localparam logic [17:0] REG_PSET_STATUS = 18'h00018;
+  localparam logic [17:0] REG_SCAN_DISP = 18'h0001C;
   localparam logic [17:0] REG_IRQ_STATUS = 18'h00020;
   localparam logic [17:0] REG_IRQ_ENABLE = 18'h00024;
   localparam logic [17:0] REG_SEQ_CTRL = 18'h00030;
   localparam logic [17:0] REG_SEQ_STATUS = 18'h00034;
+  localparam logic [17:0] REG_SEQ_TIMEOUT0 = 18'h00038;
   localparam logic [17:0] REG_SEQ_ACQ = 18'h00040;
   localparam logic [17:0] REG_LOS_CFG = 18'h00050;
   localparam logic [17:0] REG_PS_MODE = 18'h00100;
@@ -49,15 +51,27 @@ module tb_top #(
   localparam logic [17:0] WIN_SCAN = 18'h00800;
   localparam logic [17:0] WIN_SNAP = 18'h10000;
 
+  localparam int IRQ_COMMIT_DONE = 0;
   localparam int IRQ_SEQ_LOCKED = 1;
+  localparam int IRQ_SEQ_RETRY = 2;
   localparam int IRQ_LOS_ENTER = 3;
   localparam int IRQ_LOS_EXIT = 4;
   localparam int IRQ_SLIP = 6;
   localparam int IRQ_HDR_LOST = 7;
+  localparam int IRQ_SING = 8;
+  localparam int IRQ_COLLAPSE = 9;
   localparam int IRQ_DROP = 10;
+  localparam int IRQ_SNAP_DONE = 11;
   localparam int IRQ_ADC_GAP = 13;
   localparam int IRQ_STAGE_MET = 14;
 
+  localparam int PSET_PENDING = 0;
+  localparam int PSET_GEN_BUSY = 2;
+  localparam int PSET_IN_FLIGHT = 4;
+  localparam int PSET_TAG = 5;
+
+  localparam int STATE_IDLE = 0;
+  localparam int STATE_SCAN = 1;
   localparam int STATE_TIMING = 2;
   localparam int STATE_CMA = 3;
   localparam int STATE_FREQ = 4;
@@ -65,6 +79,7 @@ module tb_top #(
   localparam int STATE_FRAME = 6;
   localparam int STATE_DD = 7;
   localparam int STATE_LOCKED = 8;
+  localparam int STATE_LOS = 9;
 
   localparam logic [31:0] SEQ_EN = 32'h1;
   localparam logic [31:0] SEQ_HOLD = 32'h2;
@@ -172,6 +187,131 @@ module tb_top #(
 
   tb_watchdog watchdog (.i_clk(clk));
 
+
+  // ---------------------------------------------------------------------------
+  // Parameter set on every inter-unit stream
+  // ---------------------------------------------------------------------------
+  localparam int STREAMS = 9;
+
+  longint set_flips  [STREAMS];
+  longint set_errors;
+
+  tb_set_check #(
+      .NAME("front-end input")
+  ) set_in (
+      .i_clk      (clk),
+      .i_rst_n    (dut.dp_rst_n),
+      .i_valid    (1'b1),
+      .i_blk_start(dut.in_blk_start),
+      .i_set      (dut.in_set)
+  );
+  tb_set_check #(
+      .NAME("front end")
+  ) set_fe (
+      .i_clk      (clk),
+      .i_rst_n    (dut.dp_rst_n),
+      .i_valid    (dut.fe_sb.valid),
+      .i_blk_start(dut.fe_sb.blk_start),
+      .i_set      (dut.fe_sb.set)
+  );
+  tb_set_check #(
+      .NAME("dispersion compensator")
+  ) set_cdc (
+      .i_clk      (clk),
+      .i_rst_n    (dut.dp_rst_n),
+      .i_valid    (dut.cdc_sb.valid),
+      .i_blk_start(dut.cdc_sb.blk_start),
+      .i_set      (dut.cdc_sb.set)
+  );
+  tb_set_check #(
+      .NAME("timing recovery")
+  ) set_tr (
+      .i_clk      (clk),
+      .i_rst_n    (dut.dp_rst_n),
+      .i_valid    (dut.tr_sb.valid),
+      .i_blk_start(dut.tr_sb.blk_start),
+      .i_set      (dut.tr_sb.set)
+  );
+  tb_set_check #(
+      .NAME("MIMO filter")
+  ) set_mimo (
+      .i_clk      (clk),
+      .i_rst_n    (dut.dp_rst_n),
+      .i_valid    (dut.mimo_sb.valid),
+      .i_blk_start(dut.mimo_sb.blk_start),
+      .i_set      (dut.mimo_sb.set)
+  );
+  tb_set_check #(
+      .NAME("frequency estimator")
+  ) set_foe (
+      .i_clk      (clk),
+      .i_rst_n    (dut.dp_rst_n),
+      .i_valid    (dut.foe_sb.valid),
+      .i_blk_start(dut.foe_sb.blk_start),
+      .i_set      (dut.foe_sb.set)
+  );
+  tb_set_check #(
+      .NAME("carrier-phase estimator")
+  ) set_cpe (
+      .i_clk      (clk),
+      .i_rst_n    (dut.dp_rst_n),
+      .i_valid    (dut.cpe_sb.valid),
+      .i_blk_start(dut.cpe_sb.blk_start),
+      .i_set      (dut.cpe_sb.set)
+  );
+  tb_set_check #(
+      .NAME("frame sync")
+  ) set_fs (
+      .i_clk      (clk),
+      .i_rst_n    (dut.dp_rst_n),
+      .i_valid    (dut.fs_sb.valid),
+      .i_blk_start(dut.fs_sb.blk_start),
+      .i_set      (dut.fs_sb.set)
+  );
+  tb_set_check #(
+      .NAME("demapper")
+  ) set_dm (
+      .i_clk      (clk),
+      .i_rst_n    (dut.dp_rst_n),
+      .i_valid    (dut.dm_sb.valid),
+      .i_blk_start(dut.dm_sb.blk_start),
+      .i_set      (dut.dm_sb.set)
+  );
+
+  always_comb begin
+    set_flips[0] = set_in.flips;
+    set_flips[1] = set_fe.flips;
+    set_flips[2] = set_cdc.flips;
+    set_flips[3] = set_tr.flips;
+    set_flips[4] = set_mimo.flips;
+    set_flips[5] = set_foe.flips;
+    set_flips[6] = set_cpe.flips;
+    set_flips[7] = set_fs.flips;
+    set_flips[8] = set_dm.flips;
+    set_errors = set_in.errors + set_fe.errors + set_cdc.errors + set_tr.errors + set_mimo.errors
+        + set_foe.errors + set_cpe.errors + set_fs.errors + set_dm.errors;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Beat sizes after timing recovery
+  // ---------------------------------------------------------------------------
+  bit     count_beats = 1'b0;
+  longint short_beats = 0;
+  longint long_beats = 0;
+  longint short_long_pairs = 0;
+  int     last_count = P;
+
+  always @(posedge clk) begin
+    if (count_beats && dut.tr_sb.valid === 1'b1) begin
+      int count;
+      count = int'(dut.tr_count);
+      if (count == P - 1) short_beats++;
+      if (count == P + 1) long_beats++;
+      if ((count == P - 1 && last_count == P + 1) || (count == P + 1 && last_count == P - 1))
+        short_long_pairs++;
+      last_count = count;
+    end
+  end
   // ---------------------------------------------------------------------------
   // Checks and helpers
   // ---------------------------------------------------------------------------
@@ -195,6 +335,13 @@ module tb_top #(
   int    step_shift = 0;
   longint noise_cycle = -1;
   int    limit_scale = 1;
+  longint reset_cycle = 0;
+  int    los_blocks = 12;
+  int    commit_delta = 120;
+  longint fade_from = 0;
+  longint fade_to = 0;
+  int    switch_blocks = 48;
+  longint run_until = 0;
 
   task automatic check(input bit ok, input string what);
     checks++;
@@ -244,10 +391,50 @@ module tb_top #(
     rst_n <= 1'b1;
   endtask
 
+
+  // Beats between the two cycles are left out of the comparison by the driver.
+  task automatic skip_window(input longint from_cycle, input longint to_cycle);
+    int fd;
+    fd = $fopen({case_dir, "/windows.txt"}, "a");
+    $fwrite(fd, "%0d %0d\n", from_cycle, to_cycle);
+    $fclose(fd);
+  endtask
+
+  // A measured figure for the driver to print.
+  task automatic figure(input string line);
+    int fd;
+    fd = $fopen({case_dir, "/figures.txt"}, "a");
+    $fwrite(fd, "%s\n", line);
+    $fclose(fd);
+    $display("figure: %s", line);
+  endtask
+
+  // IRQ_STATUS bit, its enable and its write-one-to-clear, seen on o_irq.
+  task automatic check_irq(input int source, input string name);
+    logic [31:0] status;
+    rd(REG_IRQ_STATUS, status);
+    check(status[source], $sformatf("%s not raised", name));
+    if (!status[source]) return;
+    wr(REG_IRQ_ENABLE, 32'h0);
+    @(posedge clk);
+    check(irq == 1'b0, $sformatf("o_irq high with %s masked", name));
+    wr(REG_IRQ_ENABLE, 32'h1 << source);
+    @(posedge clk);
+    check(irq == 1'b1, $sformatf("o_irq low with %s enabled", name));
+    wr(REG_IRQ_STATUS, ~(32'h1 << source) & 32'h7FFF & ~status);
+    rd(REG_IRQ_STATUS, status);
+    check(status[source], $sformatf("%s cleared by a write to other bits", name));
+    wr(REG_IRQ_STATUS, 32'h1 << source);
+    rd(REG_IRQ_STATUS, status);
+    check(!status[source], $sformatf("%s not cleared by a write of 1", name));
+    @(posedge clk);
+    check(irq == 1'b0, $sformatf("o_irq high after %s was cleared", name));
+    wr(REG_IRQ_ENABLE, 32'h0);
+  endtask
   // ---------------------------------------------------------------------------
   // Link programming and acquisition
   // ---------------------------------------------------------------------------
-  task automatic program_link(input int staged_disp);
+  task automatic program_link_staged(input int staged_disp);
     bit met;
     wr(REG_IRQ_ENABLE, 32'h7FFF);
     wr(REG_PS_MODE, (llr_shift << 8) | qpsk);
@@ -264,7 +451,7 @@ module tb_top #(
   // LOS detector off during bring-up
   task automatic bring_up();
     wr(REG_LOS_CFG, 32'h0);
-    program_link(disp);
+    program_link_staged(disp);
   endtask
 
   // SEQ_STATUS.STAGE_MET belongs to the stage shown beside it and clears on
@@ -356,6 +543,8 @@ module tb_top #(
   // The demapper sends zero LLRs until the first noise window has closed. The
   // cycle of the first non-zero INV_VAR goes to the driver script, which
   // starts the comparison after it.
+  bit first_noise = 1'b1;
+
   task automatic wait_noise(output bit met);
     logic [31:0] data;
     int fd;
@@ -375,32 +564,69 @@ module tb_top #(
     $display("noise: INV_VAR %04h NOISE_VAR %04h at cycle %0d, %0d cycles after LOCKED",
              data[31:16], data[15:0], noise_cycle, noise_cycle - start);
     check(met, $sformatf("MON_NOISE.INV_VAR still zero %0d cycles after LOCKED", limit));
-    fd = $fopen({case_dir, "/noise_cycle.txt"}, "w");
-    $fwrite(fd, "%0d\n", met ? noise_cycle : -1);
-    $fclose(fd);
+    if (first_noise) begin
+      fd = $fopen({case_dir, "/noise_cycle.txt"}, "w");
+      $fwrite(fd, "%0d\n", met ? noise_cycle : -1);
+      $fclose(fd);
+      first_noise = 1'b0;
+    end
   endtask
 
-  // The sequencer runs the whole acquisition; the budget is 2^18 symbols per polarization.
-  task automatic acquire_sequencer(input longint start, output bit locked);
+  // Link settings alone, committed; every other register keeps its reset value.
+  task automatic program_link_settings();
+    wr(REG_PS_MODE, (llr_shift << 8) | qpsk);
+    wr(REG_PS_RING, (32'h50 << 8) | ring_ratio);
+    wr(REG_PS_FRAME, (frame_k << 16) | pilot_n);
+    wr(REG_PSET_CMD, 32'h1);
+    sink.frame_symbols = frame_k * (pilot_n - 1);
+    sink.expect_qpsk   = qpsk[0];
+  endtask
+
+  // SEQ_STATUS is read back to back, so LOCKED is seen at most one transfer late.
+  task automatic wait_locked(input longint start, input string what, output bit locked);
     logic [31:0] status;
     locked = 1'b0;
-    wr(REG_OUT_CTRL, 32'h80 | 32'h1);
-    wr(REG_SEQ_CTRL, 32'h1);
-    while (sink.cycle - start <= acq_limit + 64) begin
+    while (sink.cycle - start <= acq_limit) begin
       rd(REG_SEQ_STATUS, status);
       if (status[3:0] == STATE_LOCKED) begin
         locked = 1'b1;
         break;
       end
-      repeat (8) @(posedge clk);
     end
     lock_cycle = sink.cycle;
-    $display("acquisition: %0s after %0d cycles (%0d symbols per polarization, budget %0d)",
-             locked ? "LOCKED" : "not locked", lock_cycle - start, (lock_cycle - start) * P,
-             acq_limit * P);
+    figure($sformatf(
+           "acquisition from %s: %0s after %0d cycles, %0d symbols per polarization, budget %0d",
+           what,
+           locked ? "LOCKED" : "not locked",
+           lock_cycle - start,
+           (lock_cycle - start) * P,
+           acq_limit * P
+           ));
     check(locked, $sformatf(
-          "sequencer not LOCKED within %0d cycles, state %0d", acq_limit, status[3:0]));
+          "sequencer not LOCKED within %0d symbols from %s, state %0d, retries %0d",
+          acq_limit * P,
+          what,
+          status[3:0],
+          status[15:8]
+          ));
+    if (!locked) dump_status("acquisition");
+  endtask
+
+  // The sequencer runs with EN alone from the reset values, and the scan finds the dispersion.
+  task automatic start_link(output bit locked);
+    program_link_settings();
+    wr(REG_SEQ_CTRL, SEQ_EN);
+    wait_locked(reset_cycle, "reset", locked);
     if (locked) wait_noise(locked);
+  endtask
+
+  // After a reset or LOS the sequencer starts again by itself; the beats up to
+  // the new lock, and up to the new noise window after a reset, are left out.
+  task automatic relock(input longint from_cycle, input longint start, input string what,
+                        input bit new_noise, output bit locked);
+    wait_locked(start, what, locked);
+    if (locked && new_noise) wait_noise(locked);
+    skip_window(from_cycle, sink.cycle);
   endtask
 
   task automatic run_traffic(input int frames);
@@ -642,233 +868,17 @@ module tb_top #(
     check(!err, "W1C write with no strobe ended with PSLVERR");
   endtask
 
+
   // ---------------------------------------------------------------------------
-  // Decode and acquisition tests
+  // Reset with samples flowing
   // ---------------------------------------------------------------------------
-  task automatic test_decode_manual();
-    bit locked;
-    bring_up();
-    acquire_forced(locked);
-    if (!locked) return;
-    run_traffic(run_frames);
-    expect_clean_run();
-  endtask
-
-  // Transmit phase steps of pi/2 land on pilots; each must be repaired and counted.
-  task automatic test_slip_at_pilot();
-    bit locked;
-    logic [31:0] events, hdr, drops, status;
-    bring_up();
-    acquire_forced(locked);
-    if (!locked) return;
-    run_traffic(run_frames);
-    read_monitors(events, hdr, drops);
-    check(events[15:0] >= 1, "no slip counted for a pi/2 step at a pilot");
-    check(hdr[15:0] == 0, $sformatf("%0d header losses", hdr[15:0]));
-    rd(REG_IRQ_STATUS, status);
-    check(status[IRQ_SLIP], "SLIP status not raised");
-  endtask
-
-  task automatic test_acquire_sequencer();
-    bit locked;
-    longint start;
-    // The staged dispersion is zero, so the scan must find the link's own.
-    program_link(0);
-    start = sink.cycle;
-    acquire_sequencer(start, locked);
-    if (!locked) return;
-    run_traffic(run_frames);
-    expect_clean_run();
-  endtask
-
-  // Random TREADY at the given percentage; every drop must show as a disc beat.
-  task automatic test_backpressure();
-    bit locked;
-    logic [31:0] events, hdr, drops;
-    longint disc_before;
-    bring_up();
-    acquire_forced(locked);
-    if (!locked) return;
-    sink.set_ready(sink.READY_RANDOM, 92);
-    disc_before = sink.disc_beats;
-    run_traffic(run_frames);
-    sink.set_ready(sink.READY_HIGH);
-    read_monitors(events, hdr, drops);
-    check(sink.stall_cycles > 0, "TREADY never stalled a beat");
-    check(sink.disc_beats - disc_before >= ((drops > 0) ? 1 : 0), "drops without a disc beat");
-    $display("backpressure: %0d stall cycles, %0d drops, %0d disc beats", sink.stall_cycles, drops,
-             sink.disc_beats - disc_before);
-  endtask
-
-  // TREADY low long enough to fill the FIFO: drops, DROP status, disc on the next beat.
-  task automatic test_fifo_full();
-    bit locked;
-    logic [31:0] events, hdr, drops, status;
-    longint disc_before, beats_before;
-    bring_up();
-    acquire_forced(locked);
-    if (!locked) return;
-    run_traffic(2);
-    disc_before = sink.disc_beats;
-    sink.set_ready(sink.READY_LOW);
-    repeat (400) @(posedge clk);
-    check(tvalid, "TVALID dropped while TREADY was low");
-    beats_before = sink.beats;
-    sink.set_ready(sink.READY_HIGH);
-    run_traffic(4);
-    read_monitors(events, hdr, drops);
-    check(drops > 0, "no beat dropped with TREADY low for 400 cycles");
-    rd(REG_IRQ_STATUS, status);
-    check(status[IRQ_DROP], "DROP status not raised");
-    check(irq, "o_irq low with DROP enabled");
-    check(sink.disc_beats > disc_before, "no disc beat after the drops");
-    check(sink.beats - beats_before >= 8, "FIFO held fewer than its depth");
-  endtask
-
-  // LOS by an ADC gap while TREADY is held low; the presented beat must stay.
-  task automatic test_los_tready_low();
-    bit locked;
-    longint start;
-    logic [31:0] status;
-    longint disc_before;
-    // The staged dispersion is zero, so the scan must find the link's own.
-    program_link(0);
-    start = sink.cycle;
-    acquire_sequencer(start, locked);
-    if (!locked) return;
-    run_traffic(2);
-    sink.set_ready(sink.READY_LOW);
-    repeat (20) @(posedge clk);
-    adc.gap(12 * FFT_T);
-    repeat (12 * FFT_T) @(posedge clk);
-    rd(REG_SEQ_STATUS, status);
-    check(status[4] || status[3:0] == 9, $sformatf(
-          "no LOS after 12 blocks of ADC gap, status %08h", status));
-    rd(REG_IRQ_STATUS, status);
-    check(status[IRQ_LOS_ENTER], "LOS_ENTER not raised");
-    check(tvalid, "TVALID dropped during LOS with TREADY low");
-    disc_before = sink.disc_beats;
-    sink.set_ready(sink.READY_HIGH);
-    start = sink.cycle;
-    acquire_wait_relock(start);
-    rd(REG_IRQ_STATUS, status);
-    check(status[IRQ_LOS_EXIT], "LOS_EXIT not raised");
-    run_traffic(4);
-    check(sink.disc_beats > disc_before, "no disc beat after LOS");
-  endtask
-
-  task automatic acquire_wait_relock(input longint start);
-    logic [31:0] status;
-    bit locked = 1'b0;
-    while (sink.cycle - start <= acq_limit + 64) begin
-      rd(REG_SEQ_STATUS, status);
-      if (status[3:0] == STATE_LOCKED) begin
-        locked = 1'b1;
-        break;
-      end
-      repeat (8) @(posedge clk);
-    end
-    $display("re-acquisition: %0d cycles", sink.cycle - start);
-    check(locked, "no re-lock within the acquisition budget after LOS");
-  endtask
-
-  // Soft reset with TREADY held low: beat held, registers kept, first-cycle access after release.
-  task automatic test_soft_reset_tready_low();
-    bit locked;
-    logic [31:0] data;
-    logic err;
-    longint disc_before;
-    bring_up();
-    acquire_forced(locked);
-    if (!locked) return;
-    run_traffic(2);
-    sink.set_ready(sink.READY_LOW);
-    repeat (30) @(posedge clk);
-    wr(REG_CTRL, 32'h3);
-    repeat (100) @(posedge clk);
-    check(tvalid, "TVALID dropped during soft reset with TREADY low");
-    apb.apb_read(WIN_SCAN, data, err);
-    check(err, "scan read accepted during soft reset");
-    apb.apb_read(WIN_SNAP, data, err);
-    check(err, "snapshot read accepted during soft reset");
-    rd(REG_PS_FRAME, data);
-    check(data == ((frame_k << 16) | pilot_n), $sformatf("staging lost in soft reset: %08h", data));
-    wr(REG_CTRL, 32'h2);
-    apb.apb_read(WIN_SCAN, data, err, 1'b1);
-    check(!err, "scan read in the first cycle after the soft reset failed");
-    disc_before = sink.disc_beats;
-    sink.set_ready(sink.READY_HIGH);
-    relock_forced();
-    check(sink.disc_beats > disc_before, "no disc beat after the soft reset");
-  endtask
-
-  // After a soft reset the sequencer restarts at TIMING, still held, and
-  // the stages are forced again from the acquisition step size.
-  task automatic relock_forced();
-    bit locked;
-    acquire_forced(locked);
-    if (locked) run_traffic(4);
-  endtask
-
-  // i_rst_n alone in mid-traffic, then an APB access in the first cycle after release.
-  task automatic test_reset_mid_traffic();
-    bit locked;
-    logic [31:0] data;
-    logic err;
-    bring_up();
-    acquire_forced(locked);
-    if (!locked) return;
-    run_traffic(2);
-    repeat ($urandom_range(50)) @(posedge clk);
-    @(posedge clk);
-    rst_n <= 1'b0;
-    repeat (20) @(posedge clk);
-    rst_n <= 1'b1;
-    apb.apb_read(REG_ID, data, err, 1'b1);
-    check(!err && data == 32'h4753_5644, $sformatf(
-          "first-cycle read after reset: err %b data %08h", err, data));
-    check(apb.last_waits == 1, "first-cycle read wait states");
-    rd(REG_PS_FRAME, data);
-    check(data == 32'h0020_0040, $sformatf("staging not reset: %08h", data));
-    rd(REG_IRQ_ENABLE, data);
-    check(data == 0, "IRQ_ENABLE not reset");
-    bring_up();
-    acquire_forced(locked);
-    if (locked) run_traffic(4);
-  endtask
-
-  // Soft reset alone in mid-traffic, then an APB access in the first cycle after release.
-  task automatic test_soft_reset_mid_traffic();
-    bit locked;
-    logic [31:0] data;
-    logic err;
-    longint disc_before;
-    bring_up();
-    acquire_forced(locked);
-    if (!locked) return;
-    run_traffic(2);
-    wr(REG_CTRL, 32'h3);
-    repeat (3 * FFT_T) @(posedge clk);
-    rd(REG_SEQ_STATUS, data);
-    check(data[3:0] == 0, "sequencer not IDLE in the soft reset");
-    wr(REG_CTRL, 32'h2);
-    apb.apb_read(WIN_SNAP, data, err, 1'b1);
-    check(!err, "snapshot read in the first cycle after the soft reset failed");
-    rd(REG_IRQ_ENABLE, data);
-    check(data == 32'h7FFF, "IRQ_ENABLE lost in the soft reset");
-    disc_before = sink.disc_beats;
-    relock_forced();
-    check(sink.disc_beats > disc_before, "no disc beat after the soft reset");
-    expect_clean_run();
-  endtask
-
   // Each reset alone with samples flowing through the datapath, and an APB
   // access in the first cycle after each release; needs no frame lock.
   task automatic test_reset_access();
     logic [31:0] data;
     logic [31:0] tr;
     logic err;
-    program_link(disp);
+    program_link_staged(disp);
     rd(REG_TR_CTRL, tr);
     wr(REG_TR_CTRL, tr | 32'h4);
     wait_blocks(int'(tr[23:16]) + 2);
@@ -924,6 +934,547 @@ module tb_top #(
     check(data == 32'h4008_0C60, $sformatf("TR_CTRL not reset: %08h", data));
   endtask
 
+
+  // ---------------------------------------------------------------------------
+  // Bring-up: the stages forced by software
+  // ---------------------------------------------------------------------------
+  task automatic test_bringup();
+    bit locked;
+    bring_up();
+    acquire_forced(locked);
+    if (!locked) return;
+    run_traffic(run_frames);
+    expect_clean_run();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Traffic under automatic acquisition
+  // ---------------------------------------------------------------------------
+  task automatic test_decode();
+    bit locked;
+    start_link(locked);
+    if (!locked) return;
+    run_traffic(run_frames);
+    expect_clean_run();
+  endtask
+
+  // Acquisition from reset, then from the end of LOS, each within the budget.
+  task automatic test_acquire();
+    bit locked;
+    logic [31:0] status;
+    longint gap_start, gap_end;
+    start_link(locked);
+    if (!locked) return;
+    run_traffic(2);
+
+    gap_start = sink.cycle;
+    adc.gap(los_blocks * FFT_T);
+    repeat (los_blocks * FFT_T) @(posedge clk);
+    gap_end = sink.cycle;
+    rd(REG_SEQ_STATUS, status);
+    check(status[4] && status[3:0] == STATE_LOS, $sformatf(
+          "not in LOS after %0d blocks of ADC gap, status %08h", los_blocks, status));
+    rd(REG_IRQ_STATUS, status);
+    check(status[IRQ_LOS_ENTER], "LOS_ENTER not raised");
+    relock(gap_start, gap_end, "the end of LOS", 1'b0, locked);
+    rd(REG_IRQ_STATUS, status);
+    check(status[IRQ_LOS_EXIT], "LOS_EXIT not raised");
+    if (!locked) return;
+    run_traffic(run_frames);
+  endtask
+
+  // Transmit phase steps of pi/2 land on pilots; each must be repaired and counted.
+  task automatic test_slip_at_pilot();
+    bit locked;
+    logic [31:0] events, hdr, drops, status;
+    start_link(locked);
+    if (!locked) return;
+    run_traffic(run_frames);
+    while (sink.cycle < run_until) @(posedge clk);
+    read_monitors(events, hdr, drops);
+    check(events[15:0] >= 1, "no slip counted for a pi/2 step at a pilot");
+    check(hdr[15:0] == 0, $sformatf("%0d header losses", hdr[15:0]));
+    check(drops == 0, $sformatf("%0d beats dropped with TREADY high", drops));
+    rd(REG_IRQ_STATUS, status);
+    check(status[IRQ_SLIP], "SLIP status not raised");
+  endtask
+
+  // Random TREADY at the given percentage; every drop must show as a disc beat.
+  task automatic test_backpressure();
+    bit locked;
+    logic [31:0] events, hdr, drops;
+    longint disc_before;
+    start_link(locked);
+    if (!locked) return;
+    sink.set_ready(sink.READY_RANDOM, 92);
+    disc_before = sink.disc_beats;
+    run_traffic(run_frames);
+    sink.set_ready(sink.READY_HIGH);
+    read_monitors(events, hdr, drops);
+    check(sink.stall_cycles > 0, "TREADY never stalled a beat");
+    check(sink.disc_beats - disc_before >= ((drops > 0) ? 1 : 0), "drops without a disc beat");
+    check(hdr[15:0] == 0, $sformatf("%0d header losses", hdr[15:0]));
+    $display("backpressure: %0d stall cycles, %0d drops, %0d disc beats", sink.stall_cycles, drops,
+             sink.disc_beats - disc_before);
+  endtask
+
+  // TREADY low long enough to fill the FIFO: drops, DROP status, disc on the next beat.
+  task automatic test_fifo_full();
+    bit locked;
+    logic [31:0] events, hdr, drops, status;
+    longint disc_before, beats_before;
+    start_link(locked);
+    if (!locked) return;
+    wr(REG_IRQ_ENABLE, 32'h1 << IRQ_DROP);
+    run_traffic(2);
+    disc_before = sink.disc_beats;
+    sink.set_ready(sink.READY_LOW);
+    repeat (400) @(posedge clk);
+    check(tvalid, "TVALID dropped while TREADY was low");
+    beats_before = sink.beats;
+    sink.set_ready(sink.READY_HIGH);
+    run_traffic(4);
+    read_monitors(events, hdr, drops);
+    check(drops > 0, "no beat dropped with TREADY low for 400 cycles");
+    rd(REG_IRQ_STATUS, status);
+    check(status[IRQ_DROP], "DROP status not raised");
+    check(irq, "o_irq low with DROP enabled");
+    check(sink.disc_beats > disc_before, "no disc beat after the drops");
+    check(sink.beats - beats_before >= 8, "FIFO held fewer than its depth");
+  endtask
+
+  // LOS by an ADC gap while TREADY is held low; the presented beat must stay.
+  task automatic test_los_tready_low();
+    bit locked;
+    longint gap_start, gap_end;
+    logic [31:0] status;
+    longint disc_before;
+    start_link(locked);
+    if (!locked) return;
+    run_traffic(2);
+    sink.set_ready(sink.READY_LOW);
+    repeat (20) @(posedge clk);
+    gap_start = sink.cycle;
+    adc.gap(los_blocks * FFT_T);
+    repeat (los_blocks * FFT_T) @(posedge clk);
+    gap_end = sink.cycle;
+    rd(REG_SEQ_STATUS, status);
+    check(status[4] && status[3:0] == STATE_LOS, $sformatf(
+          "not in LOS after %0d blocks of ADC gap, status %08h", los_blocks, status));
+    rd(REG_IRQ_STATUS, status);
+    check(status[IRQ_LOS_ENTER], "LOS_ENTER not raised");
+    check(tvalid, "TVALID dropped during LOS with TREADY low");
+    disc_before = sink.disc_beats;
+    sink.set_ready(sink.READY_HIGH);
+    relock(gap_start, gap_end, "the end of LOS", 1'b0, locked);
+    rd(REG_IRQ_STATUS, status);
+    check(status[IRQ_LOS_EXIT], "LOS_EXIT not raised");
+    if (!locked) return;
+    run_traffic(4);
+    check(sink.disc_beats > disc_before, "no disc beat after LOS");
+  endtask
+
+  // Soft reset with TREADY held low: beat held, registers kept, first-cycle access after release.
+  task automatic test_soft_reset_tready_low();
+    bit locked;
+    logic [31:0] data;
+    logic err;
+    longint disc_before, from_cycle;
+    start_link(locked);
+    if (!locked) return;
+    run_traffic(2);
+    sink.set_ready(sink.READY_LOW);
+    repeat (30) @(posedge clk);
+    from_cycle = sink.cycle;
+    wr(REG_CTRL, 32'h1);
+    repeat (100) @(posedge clk);
+    check(tvalid, "TVALID dropped during soft reset with TREADY low");
+    apb.apb_read(WIN_SCAN, data, err);
+    check(err, "scan read accepted during soft reset");
+    apb.apb_read(WIN_SNAP, data, err);
+    check(err, "snapshot read accepted during soft reset");
+    rd(REG_PS_FRAME, data);
+    check(data == ((frame_k << 16) | pilot_n), $sformatf("staging lost in soft reset: %08h", data));
+    rd(REG_SEQ_CTRL, data);
+    check(data == SEQ_EN, $sformatf("SEQ_CTRL lost in soft reset: %08h", data));
+    wr(REG_CTRL, 32'h0);
+    apb.apb_read(WIN_SCAN, data, err, 1'b1);
+    check(!err, "scan read in the first cycle after the soft reset failed");
+    disc_before = sink.disc_beats;
+    sink.set_ready(sink.READY_HIGH);
+    relock(from_cycle, sink.cycle, "soft reset", 1'b1, locked);
+    if (!locked) return;
+    run_traffic(4);
+    check(sink.disc_beats > disc_before, "no disc beat after the soft reset");
+  endtask
+
+  // i_rst_n alone in mid-traffic, then an APB access in the first cycle after release.
+  task automatic test_reset_mid_traffic();
+    bit locked;
+    logic [31:0] data;
+    logic err;
+    longint from_cycle;
+    start_link(locked);
+    if (!locked) return;
+    run_traffic(2);
+    repeat ($urandom_range(50)) @(posedge clk);
+    @(posedge clk);
+    from_cycle = sink.cycle;
+    rst_n <= 1'b0;
+    repeat (20) @(posedge clk);
+    rst_n <= 1'b1;
+    reset_cycle = sink.cycle;
+    apb.apb_read(REG_ID, data, err, 1'b1);
+    check(!err && data == 32'h4753_5644, $sformatf(
+          "first-cycle read after reset: err %b data %08h", err, data));
+    check(apb.last_waits == 1, "first-cycle read wait states");
+    rd(REG_PS_FRAME, data);
+    check(data == 32'h0020_0040, $sformatf("staging not reset: %08h", data));
+    rd(REG_SEQ_CTRL, data);
+    check(data == 0, $sformatf("SEQ_CTRL not reset: %08h", data));
+    rd(REG_IRQ_ENABLE, data);
+    check(data == 0, "IRQ_ENABLE not reset");
+    program_link_settings();
+    wr(REG_SEQ_CTRL, SEQ_EN);
+    relock(from_cycle, reset_cycle, "reset in traffic", 1'b1, locked);
+    if (locked) run_traffic(4);
+  endtask
+
+  // Soft reset alone in mid-traffic, then an APB access in the first cycle after release.
+  task automatic test_soft_reset_mid_traffic();
+    bit locked;
+    logic [31:0] data;
+    logic err;
+    longint disc_before, from_cycle;
+    start_link(locked);
+    if (!locked) return;
+    wr(REG_IRQ_ENABLE, 32'h7FFF);
+    run_traffic(2);
+    from_cycle = sink.cycle;
+    wr(REG_CTRL, 32'h1);
+    repeat (3 * FFT_T) @(posedge clk);
+    rd(REG_SEQ_STATUS, data);
+    check(data[3:0] == 0, "sequencer not IDLE in the soft reset");
+    wr(REG_CTRL, 32'h0);
+    apb.apb_read(WIN_SNAP, data, err, 1'b1);
+    check(!err, "snapshot read in the first cycle after the soft reset failed");
+    rd(REG_IRQ_ENABLE, data);
+    check(data == 32'h7FFF, "IRQ_ENABLE lost in the soft reset");
+    disc_before = sink.disc_beats;
+    relock(from_cycle, sink.cycle, "soft reset", 1'b1, locked);
+    if (!locked) return;
+    run_traffic(4);
+    check(sink.disc_beats > disc_before, "no disc beat after the soft reset");
+    expect_clean_run();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Corner cases
+  // ---------------------------------------------------------------------------
+  // One polarization fades out under fast rotation, so both outputs lock to
+  // the other; the singularity must be detected, counted and recovered from.
+  task automatic test_singularity();
+    bit locked;
+    logic [31:0] events, hdr, drops, status;
+    start_link(locked);
+    if (!locked) return;
+    wr(REG_IRQ_STATUS, 32'h7FFF);
+    check(sink.cycle < fade_from, $sformatf(
+          "locked at cycle %0d, after the fade started at %0d", sink.cycle, fade_from));
+    while (sink.cycle < fade_to) @(posedge clk);
+    relock(fade_from, sink.cycle, "the end of the fade", 1'b0, locked);
+    read_monitors(events, hdr, drops);
+    check(events[31:16] >= 1, "no singularity counted");
+    rd(REG_IRQ_STATUS, status);
+    check(status[IRQ_SING], "SING status not raised");
+    if (!locked) return;
+    // the taps rebuilt from X still need DD to settle
+    wait_blocks(16);
+    skip_window(fade_from, sink.cycle);
+    run_traffic(run_frames);
+  endtask
+
+  // P - 1 and P + 1 beats back to back must reach the output with no symbol
+  // lost or repeated; the driver checks the symbol count of every superframe.
+  task automatic test_short_long();
+    bit locked;
+    start_link(locked);
+    if (!locked) return;
+    count_beats = 1'b1;
+    run_traffic(run_frames);
+    count_beats = 1'b0;
+    figure($sformatf(
+           "beats of P - 1 %0d, of P + 1 %0d, back to back %0d",
+           short_beats,
+           long_beats,
+           short_long_pairs
+           ));
+    check(short_beats > 0 && long_beats > 0, "no P - 1 or no P + 1 beat in the traffic");
+    check(short_long_pairs > 0, "no P - 1 and P + 1 beats back to back in the traffic");
+    expect_clean_run();
+  endtask
+
+  // Wait for a software commit to end; COMMIT_DONE must follow.
+  task automatic wait_commit(input string what, output bit done);
+    logic [31:0] status;
+    poll(REG_PSET_STATUS, 32'h1F, 32'h0, 80, what, done);
+    rd(REG_IRQ_STATUS, status);
+    check(status[IRQ_COMMIT_DONE], $sformatf("COMMIT_DONE not raised by %s", what));
+    wr(REG_IRQ_STATUS, 32'h1 << IRQ_COMMIT_DONE);
+  endtask
+
+  task automatic snapshot_flips(output longint flips[STREAMS]);
+    foreach (flips[k]) flips[k] = set_flips[k];
+  endtask
+
+  // Every unit must have seen each new set exactly once, on a block start.
+  task automatic check_flips(input longint flips_before[STREAMS], input int commits);
+    string names[STREAMS] = '{
+        "front-end input",
+        "front end",
+        "dispersion compensator",
+        "timing recovery",
+        "MIMO filter",
+        "frequency estimator",
+        "carrier-phase estimator",
+        "frame sync",
+        "demapper"
+    };
+    foreach (flips_before[k]) begin
+      check(set_flips[k] - flips_before[k] == commits, $sformatf(
+            "%s saw %0d set changes for %0d commits",
+            names[k],
+            set_flips[k] - flips_before[k],
+            commits
+            ));
+    end
+  endtask
+
+  function automatic logic [31:0] scanned_plus(input logic [31:0] scan, input int delta);
+    return 32'(signed'(scan[17:0]) + delta);
+  endfunction
+
+  // A dispersion change committed under traffic (DR-12).
+  task automatic test_commit_traffic();
+    bit locked, done;
+    logic [31:0] scan, data;
+    longint flips_before[STREAMS];
+    start_link(locked);
+    if (!locked) return;
+    run_traffic(4);
+    rd(REG_SCAN_DISP, scan);
+    check(scan[31], "SCAN_DISP not valid after LOCKED");
+    snapshot_flips(flips_before);
+    wr(REG_IRQ_STATUS, 32'h1 << IRQ_COMMIT_DONE);
+    wr(REG_CTRL, 32'h2);
+    wr(REG_PS_DISP, scanned_plus(scan, commit_delta));
+    wr(REG_PSET_CMD, 32'h1);
+    wait_commit("the dispersion commit", done);
+    rd(REG_ACTIVE + 18'h04, data);
+    check(data == scanned_plus(scan, commit_delta), $sformatf("active PS_DISP %08h", data));
+    run_traffic(run_frames);
+    check_flips(flips_before, 1);
+    expect_clean_run();
+  endtask
+
+  // A second commit requested while the first is in flight (DR-09).
+  task automatic test_commit_b2b();
+    bit locked, done, met;
+    logic [31:0] scan, data, status;
+    longint flips_before[STREAMS];
+    start_link(locked);
+    if (!locked) return;
+    run_traffic(4);
+    rd(REG_SCAN_DISP, scan);
+    check(scan[31], "SCAN_DISP not valid after LOCKED");
+    snapshot_flips(flips_before);
+    wr(REG_IRQ_STATUS, 32'h1 << IRQ_COMMIT_DONE);
+    wr(REG_CTRL, 32'h2);
+    wr(REG_PS_DISP, scanned_plus(scan, commit_delta));
+    wr(REG_PSET_CMD, 32'h1);
+    poll(REG_PSET_STATUS, 32'h1 << PSET_PENDING, 32'h0, 40, "first commit taken", met);
+    wr(REG_PS_DISP, scanned_plus(scan, 0));
+    wr(REG_PSET_CMD, 32'h1);
+    rd(REG_PSET_STATUS, status);
+    check(status[PSET_IN_FLIGHT] && status[PSET_PENDING], $sformatf(
+          "second commit not pending behind the first in flight, PSET_STATUS %08h", status));
+    poll(REG_PSET_STATUS, 32'h1 << PSET_IN_FLIGHT, 32'h0, 40, "first commit done", met);
+    rd(REG_IRQ_STATUS, status);
+    check(status[IRQ_COMMIT_DONE], "COMMIT_DONE not raised by the first commit");
+    wr(REG_IRQ_STATUS, 32'h1 << IRQ_COMMIT_DONE);
+    rd(REG_PSET_STATUS, status);
+    check(status[PSET_PENDING] || status[PSET_IN_FLIGHT], $sformatf(
+          "second commit lost when the first ended, PSET_STATUS %08h", status));
+    wait_commit("the second commit", done);
+    rd(REG_ACTIVE + 18'h04, data);
+    check(data == scanned_plus(scan, 0), $sformatf("active PS_DISP %08h after both", data));
+    run_traffic(run_frames);
+    check_flips(flips_before, 2);
+    expect_clean_run();
+  endtask
+
+  // Soft reset during generation and during an in-flight commit, each
+  // followed by a commit that must complete (DR-10); then acquisition.
+  task automatic test_commit_soft_reset();
+    bit locked, done, met;
+    logic [31:0] status, data, tag;
+    longint start;
+    wr(REG_PS_MODE, (llr_shift << 8) | qpsk);
+    wr(REG_PS_RING, (32'h50 << 8) | ring_ratio);
+    wr(REG_PS_FRAME, (frame_k << 16) | pilot_n);
+    sink.frame_symbols = frame_k * (pilot_n - 1);
+    sink.expect_qpsk   = qpsk[0];
+    wr(REG_IRQ_STATUS, 32'h7FFF);
+
+    // soft reset while the generator runs
+    wr(REG_PSET_CMD, 32'h1);
+    poll(REG_PSET_STATUS, 32'h1 << PSET_GEN_BUSY, 32'h1 << PSET_GEN_BUSY, 8, "generation", met);
+    wr(REG_CTRL, 32'h1);
+    rd(REG_PSET_STATUS, status);
+    check(status[PSET_PENDING], $sformatf("PENDING lost in the soft reset, %08h", status));
+    repeat (2 * FFT_T) @(posedge clk);
+    rd(REG_PSET_STATUS, status);
+    check(!status[PSET_GEN_BUSY], $sformatf("generation not stopped by the soft reset, %08h", status
+          ));
+    wr(REG_CTRL, 32'h0);
+    wait_commit("the commit after a soft reset in generation", done);
+    rd(REG_ACTIVE + 18'h24, data);
+    check(data == ((frame_k << 16) | pilot_n), $sformatf("active PS_FRAME %08h", data));
+
+    // soft reset with a commit in flight
+    wr(REG_CTRL, 32'h2);
+    wr(REG_PS_DISP, 32'd1000);
+    wr(REG_PSET_CMD, 32'h1);
+    poll(REG_PSET_STATUS, 32'h1 << PSET_IN_FLIGHT, 32'h1 << PSET_IN_FLIGHT, 40, "commit in flight",
+         met);
+    rd(REG_PSET_STATUS, tag);
+    wr(REG_CTRL, 32'h3);
+    repeat (2 * FFT_T) @(posedge clk);
+    rd(REG_PSET_STATUS, status);
+    check(!status[PSET_IN_FLIGHT], $sformatf("IN_FLIGHT kept in the soft reset, %08h", status));
+    check(status[PSET_TAG] == tag[PSET_TAG], "TAG changed by the soft reset");
+    wr(REG_CTRL, 32'h2);
+    wr(REG_IRQ_STATUS, 32'h1 << IRQ_COMMIT_DONE);
+    wr(REG_PS_DISP, 32'd2000);
+    wr(REG_PSET_CMD, 32'h1);
+    wait_commit("the commit after a soft reset in flight", done);
+    rd(REG_PSET_STATUS, status);
+    check(status[PSET_TAG] != tag[PSET_TAG],
+          "TAG did not flip for the commit after the soft reset");
+    rd(REG_ACTIVE + 18'h04, data);
+    check(data == 32'd2000, $sformatf("active PS_DISP %08h", data));
+
+    // automatic acquisition with the dispersion from the scan
+    wr(REG_CTRL, 32'h0);
+    start = sink.cycle;
+    wr(REG_SEQ_CTRL, SEQ_EN);
+    wait_locked(start, "the sequencer start", locked);
+    if (locked) wait_noise(locked);
+    if (!locked) return;
+    run_traffic(run_frames);
+    expect_clean_run();
+  endtask
+
+  // The link runs QPSK at low SNR while the receiver is set to ring 8QAM; the
+  // ring threshold collapses, and software then switches the mode to QPSK.
+  task automatic test_qpsk_switch();
+    bit locked, done;
+    logic [31:0] status;
+    longint start;
+    bit seen = 1'b0;
+    qpsk = 0;
+    program_link_settings();
+    sink.check_qpsk = 1'b0;
+    wr(REG_SEQ_CTRL, SEQ_EN);
+    start = sink.cycle;
+    while (sink.cycle - start < longint'(switch_blocks) * FFT_T && !seen) begin
+      rd(REG_IRQ_STATUS, status);
+      seen = status[IRQ_COLLAPSE];
+      repeat (FFT_T / 4) @(posedge clk);
+    end
+    check(seen, $sformatf(
+          "no ring collapse in ring 8QAM mode on the QPSK link within %0d blocks", switch_blocks));
+    qpsk = 1;
+    wr(REG_PS_MODE, (llr_shift << 8) | 1);
+    wr(REG_PSET_CMD, 32'h1);
+    wait_commit("the switch to QPSK", done);
+    sink.expect_qpsk = 1'b1;
+
+    // acquisition restarts in the new mode
+    wr(REG_SEQ_CTRL, 32'h0);
+    wr(REG_SEQ_CTRL, SEQ_EN);
+    start = sink.cycle;
+    relock(0, start, "the switch to QPSK", 1'b0, locked);
+    sink.check_qpsk = 1'b1;
+    if (!locked) return;
+    wait_noise(locked);
+    skip_window(0, sink.cycle);
+    if (!locked) return;
+    run_traffic(run_frames);
+    rd(REG_CPE_STATUS, status);
+    check(!status[1], "ring tracker still in collapse in QPSK mode");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Interrupts at the top
+  // ---------------------------------------------------------------------------
+  task automatic test_interrupts();
+    bit locked, met;
+    logic [31:0] status, events, hdr, drops;
+    longint gap_start;
+
+    // sources that need no lock
+    program_link_settings();
+    poll(REG_PSET_STATUS, 32'h1F, 32'h0, 40, "commit of the link settings", met);
+    check_irq(IRQ_COMMIT_DONE, "COMMIT_DONE");
+    adc.gap(3);
+    repeat (40) @(posedge clk);
+    check_irq(IRQ_ADC_GAP, "ADC_GAP");
+    wr(REG_MON_CTRL, 32'h2);
+    poll(REG_MON_SNAP, 32'h1, 32'h0, 400, "snapshot capture", met);
+    check_irq(IRQ_SNAP_DONE, "SNAP_DONE");
+    gap_start = sink.cycle;
+    adc.gap(los_blocks * FFT_T);
+    repeat (los_blocks * FFT_T) @(posedge clk);
+    check_irq(IRQ_LOS_ENTER, "LOS_ENTER");
+    repeat (4 * FFT_T) @(posedge clk);
+    check_irq(IRQ_LOS_EXIT, "LOS_EXIT");
+
+    // a one-block SCAN timeout forces a retry, then the reset value returns
+    wr(REG_SEQ_TIMEOUT0, 32'h1080_2801);
+    wr(REG_SEQ_CTRL, SEQ_EN);
+    poll(REG_SEQ_STATUS, 32'hFF00, 32'h0100, 8, "first retry", met);
+    wr(REG_SEQ_TIMEOUT0, 32'h1080_2840);
+    check_irq(IRQ_SEQ_RETRY, "SEQ_RETRY");
+    wr(REG_SEQ_CTRL, 32'h0);
+    wr(REG_IRQ_STATUS, 32'h7FFF);
+    reset_cycle = sink.cycle;
+    skip_window(0, sink.cycle);
+
+    // sources of the locked receiver
+    wr(REG_SEQ_CTRL, SEQ_EN);
+    wait_locked(reset_cycle, "the sequencer start", locked);
+    if (!locked) return;
+    check_irq(IRQ_STAGE_MET, "STAGE_MET");
+    check_irq(IRQ_SEQ_LOCKED, "SEQ_LOCKED");
+    wait_noise(locked);
+    run_traffic(2);
+    sink.set_ready(sink.READY_LOW);
+    repeat (400) @(posedge clk);
+    sink.set_ready(sink.READY_HIGH);
+    check_irq(IRQ_DROP, "DROP");
+    run_traffic(run_frames);
+    while (sink.cycle < run_until) @(posedge clk);
+    check_irq(IRQ_SLIP, "SLIP");
+
+    // a singularity threshold of 1 declares every tap set singular
+    wr(REG_ADAPT_CTRL, 32'h0008_0A18);
+    repeat (8 * FFT_T) @(posedge clk);
+    check_irq(IRQ_SING, "SING");
+    read_monitors(events, hdr, drops);
+    check(events[31:16] > 0, "SING raised with no singularity counted");
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -940,6 +1491,12 @@ module tb_top #(
     void'($value$plusargs("LLR_SHIFT=%d", llr_shift));
     void'($value$plusargs("FRAMES=%d", run_frames));
     void'($value$plusargs("ACQ_LIMIT=%d", acq_limit));
+    void'($value$plusargs("LOS_BLOCKS=%d", los_blocks));
+    void'($value$plusargs("COMMIT_DELTA=%d", commit_delta));
+    void'($value$plusargs("FADE_FROM=%d", fade_from));
+    void'($value$plusargs("FADE_TO=%d", fade_to));
+    void'($value$plusargs("SWITCH_BLOCKS=%d", switch_blocks));
+    void'($value$plusargs("RUN_UNTIL=%d", run_until));
     dump  = $test$plusargs("DUMP");
     probe = $test$plusargs("PROBE");
     void'($value$plusargs("CMA_BLOCKS=%d", cma_blocks));
@@ -957,27 +1514,40 @@ module tb_top #(
     else adc.open_files(case_dir);
     repeat (10) @(posedge clk);
     rst_n <= 1'b1;
+    @(posedge clk);
+    reset_cycle = sink.cycle;
 
     case (test_name)
       "registers":         test_registers();
-      "decode":            test_decode_manual();
-      "acquire":           test_acquire_sequencer();
-      "slip_at_pilot":     test_slip_at_pilot();
       "reset_access":      test_reset_access();
+      "bringup":           test_bringup();
+      "decode":            test_decode();
+      "acquire":           test_acquire();
+      "slip_at_pilot":     test_slip_at_pilot();
       "backpressure":      test_backpressure();
       "fifo_full":         test_fifo_full();
       "los_tready_low":    test_los_tready_low();
       "soft_reset_tready": test_soft_reset_tready_low();
       "reset_mid_traffic": test_reset_mid_traffic();
       "soft_reset_mid":    test_soft_reset_mid_traffic();
+      "singularity":       test_singularity();
+      "short_long":        test_short_long();
+      "commit_traffic":    test_commit_traffic();
+      "commit_b2b":        test_commit_b2b();
+      "commit_soft_reset": test_commit_soft_reset();
+      "qpsk_switch":       test_qpsk_switch();
+      "interrupts":        test_interrupts();
       default:             $fatal(1, "unknown test %s", test_name);
     endcase
 
     repeat (20) @(posedge clk);
     sink.close_log();
+    check(set_errors == 0, $sformatf("%0d beats of another set inside a block", set_errors));
     failures += int'(sink.errors) + int'(apb.errors);
     $display("sink: %0d beats, %0d symbols, %0d superframes checked, %0d disc beats, %0d flushed",
              sink.beats, sink.symbols, sink.frames_checked, sink.disc_beats, sink.flushed_beats);
+    $display("blocks seen: front end %0d, dispersion %0d, timing %0d, demapper %0d", set_fe.blocks,
+             set_cdc.blocks, set_tr.blocks, set_dm.blocks);
     if (failures == 0 && checks > 0) $display("TEST PASSED: %0d checks", checks);
     else $error("TEST FAILED: %0d failures in %0d checks", failures, checks);
     $finish;

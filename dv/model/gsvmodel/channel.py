@@ -28,6 +28,7 @@ class Link:
     adc_rms: float = 32.0          # LSB per real lane at the ADC
     adc_bits: int = 8
     phase_steps: list = field(default_factory=list)  # symbols where the transmit phase steps by pi/2
+    fade: list = field(default_factory=list)  # [first, last) symbol with the second input extinguished
 
 
 @dataclass
@@ -103,6 +104,24 @@ def fibre(samples, link, rng, fs=tx.SAMPLE_RATE):
         x, y = result
         result = np.stack([c * x - s * y, s * x + c * y])
     return result
+
+
+def polarization_fade(samples, first, last, ramp=256):
+    """Extinguish the second receiver input between two symbols.
+
+    Both equalizer outputs can then only lock to the first input, which is the
+    case the singularity test exists for. The edges ramp over a few hundred
+    samples so that no step reaches the front end.
+    """
+    gain = np.ones(samples.shape[-1])
+    a, b = 2 * first, min(2 * last, gain.size)
+    gain[a:b] = 0.0
+    edge = 0.5 + 0.5 * np.cos(np.linspace(0, np.pi, ramp))
+    gain[max(a - ramp, 0):a] = edge[ramp - (a - max(a - ramp, 0)):]
+    gain[b:b + ramp] = edge[::-1][:gain[b:b + ramp].size]
+    out = samples.copy()
+    out[1] = out[1] * gain
+    return out
 
 
 # -----------------------------------------------------------------------------
@@ -188,6 +207,8 @@ def run(case):
     for symbol in link.phase_steps:
         signal[:, 2 * symbol:] *= 1j
     signal = fibre(signal, link, rng)
+    if link.fade:
+        signal = polarization_fade(signal, *link.fade)
     if link.clock_ppm:
         signal = resample(signal, link.clock_ppm)
     signal, phase = carrier(signal, link, rng)

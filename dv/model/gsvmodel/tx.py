@@ -120,6 +120,12 @@ class Burst:
         return self.labels[:, mask]
 
 
+def data_index(frame, symbol):
+    """Data symbols of the stream ahead of a symbol index."""
+    whole, position = divmod(int(symbol), frame.length)
+    return whole * frame.data_per_frame + int(np.count_nonzero(frame.kinds()[:position] == KIND_DATA))
+
+
 def build_symbols(frame, nframes, rng):
     points, outer = constellation(frame.qpsk, frame.ring_ratio)
     nlabel = len(points)
