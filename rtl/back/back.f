@@ -12,5 +12,6 @@ gsv_out_fifo.sv
 gsv_out.sv
 gsv_mon_recip.sv
 gsv_mon_pilot.sv
+gsv_mon_blind.sv
 gsv_mon_snap.sv
 gsv_mon.sv

@@ -16,6 +16,10 @@ package gsv_back_pkg;
   localparam int SNAP_ADDR_W = 14;  // 16,384 words
   localparam int INV_VAR_W   = 16;
 
+  // Blind noise estimate, symbols sampled per beat and width of their sum
+  localparam int MON_BLIND_SYMS  = 4;
+  localparam int MON_BLIND_SUM_W = 25;
+
   typedef struct packed {
     logic       en;
     logic [6:0] hdr_thresh;   // correlation peak threshold
@@ -52,10 +56,13 @@ package gsv_back_pkg;
     logic [31:0] evm_count;
     logic [15:0] noise_var;
     logic [15:0] inv_var;
-    logic [15:0] slips;
+    logic [15:0] slips;           // repaired
     logic [15:0] sing;
     logic [15:0] hdr_loss;
     logic [31:0] drops;
+    logic [15:0] steps;           // CPE steps flagged
+    logic [15:0] slip_detect;
+    logic [15:0] slip_unrepaired;
     logic        snap_busy;
     logic        snap_done;   // pulse
   } mon_status_t;

@@ -28,7 +28,10 @@ module gsv_mon
     input  logic        [$clog2(P + 2)-1:0]      i_cpe_count,
     input  sym_t        [              P:0]      i_cpe_x,
     input  sym_t        [              P:0]      i_cpe_y,
-    input  logic                                 i_slip,
+    input  logic                                 i_step_event,
+    input  logic                                 i_slip_detect,
+    input  logic                                 i_slip_repair,
+    input  logic                                 i_slip_unrepaired,
     input  logic                                 i_sing,
     input  logic                                 i_hdr_lost,
     input  logic                                 i_drop,
@@ -45,7 +48,12 @@ module gsv_mon
   localparam int ERRORS_W = $clog2(4 * P + 5);
   localparam int WINDOW = 1024;
   localparam int WINDOW_SHIFT = $clog2(WINDOW);
-  localparam int NOISE_ACC_W = 40;
+  localparam int WINDOW_FIRST = 256;
+  localparam int WINDOW_FIRST_SHIFT = $clog2(WINDOW_FIRST);
+  localparam int BLIND_BEATS = 256;
+  localparam int BLIND_BEATS_W = $clog2(BLIND_BEATS);
+  localparam int BLIND_SHIFT = $clog2(BLIND_BEATS * MON_BLIND_SYMS);
+  localparam int NOISE_ACC_W = 32;
   localparam int N0_W = 24;
 
   // ---------------------------------------------------------------------------
@@ -54,8 +62,8 @@ module gsv_mon
   logic beat_valid;
   logic [PILOTS_W-1:0] beat_pilots;
   logic [ERRORS_W-1:0] beat_errors;
-  logic [39:0] beat_err_sum;
-  logic [39:0] beat_evm_sum;
+  logic [31:0] beat_noise_sum;
+  logic [31:0] beat_evm_sum;
 
   gsv_mon_pilot #(
       .P(P)
@@ -73,7 +81,7 @@ module gsv_mon
       .o_valid     (beat_valid),
       .o_pilots    (beat_pilots),
       .o_errors    (beat_errors),
-      .o_err_sum   (beat_err_sum),
+      .o_err_sum   (beat_noise_sum),
       .o_evm_sum   (beat_evm_sum)
   );
 
@@ -88,63 +96,159 @@ module gsv_mon
   logic [15:0] sing_r;
   logic [15:0] hdr_loss_r;
   logic [31:0] drops_r;
+  logic [15:0] steps_r;
+  logic [15:0] slip_detect_r;
+  logic [15:0] slip_unrepaired_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ber_errors_r <= '0;
-      ber_bits_r   <= '0;
-      evm_sum_r    <= '0;
-      evm_count_r  <= '0;
-      slips_r      <= '0;
-      sing_r       <= '0;
-      hdr_loss_r   <= '0;
-      drops_r      <= '0;
+      ber_errors_r      <= '0;
+      ber_bits_r        <= '0;
+      evm_sum_r         <= '0;
+      evm_count_r       <= '0;
+      slips_r           <= '0;
+      sing_r            <= '0;
+      hdr_loss_r        <= '0;
+      drops_r           <= '0;
+      steps_r           <= '0;
+      slip_detect_r     <= '0;
+      slip_unrepaired_r <= '0;
     end else begin
       if (beat_valid) begin
         ber_errors_r <= ber_errors_r + 32'(beat_errors);
         ber_bits_r   <= ber_bits_r + 32'({beat_pilots, 1'b0});
-        evm_sum_r    <= evm_sum_r + beat_evm_sum[31:0];
+        evm_sum_r    <= evm_sum_r + beat_evm_sum;
         evm_count_r  <= evm_count_r + 32'(beat_pilots);
       end
-      slips_r    <= slips_r + 16'(i_slip);
-      sing_r     <= sing_r + 16'(i_sing);
-      hdr_loss_r <= hdr_loss_r + 16'(i_hdr_lost);
-      drops_r    <= drops_r + 32'(i_drop);
+      slips_r           <= slips_r + 16'(i_slip_repair);
+      sing_r            <= sing_r + 16'(i_sing);
+      hdr_loss_r        <= hdr_loss_r + 16'(i_hdr_lost);
+      drops_r           <= drops_r + 32'(i_drop);
+      steps_r           <= steps_r + 16'(i_step_event);
+      slip_detect_r     <= slip_detect_r + 16'(i_slip_detect);
+      slip_unrepaired_r <= slip_unrepaired_r + 16'(i_slip_unrepaired);
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Noise variance over windows of at least WINDOW pilots
+  // Blind noise power from four symbols of every beat
   // ---------------------------------------------------------------------------
-  logic [NOISE_ACC_W-1:0] noise_acc_r;
-  logic [15:0] noise_pilots_r;
-  logic [NOISE_ACC_W-1:0] noise_acc_nxt;
-  logic [15:0] noise_pilots_nxt;
-  logic window_end;
+  logic blind_valid;
+  logic [MON_BLIND_SUM_W-1:0] blind_sum;
+  sym_t [MON_BLIND_SYMS-1:0] blind_sym;
+
+  assign blind_sym = {i_y[1], i_y[0], i_x[1], i_x[0]};
+
+  gsv_mon_blind u_blind (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_valid     (i_sb.valid),
+      .i_sym       (blind_sym),
+      .i_radius_in (i_radius_in),
+      .i_radius_out(i_radius_out),
+      .i_qpsk      (i_bank[i_sb.set].qpsk),
+      .o_valid     (blind_valid),
+      .o_sum       (blind_sum)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Pilot windows, a short first one after reset or loss of frame lock
+  // ---------------------------------------------------------------------------
+  logic pilot_ok_r;
+  logic [NOISE_ACC_W-1:0] pilot_acc_r;
+  logic [15:0] pilot_count_r;
+  logic [NOISE_ACC_W-1:0] pilot_acc_nxt;
+  logic [15:0] pilot_count_nxt;
+  logic pilot_end;
+  logic pilot_done_r;
+  logic pilot_short_r;
+  logic [NOISE_ACC_W-1:0] pilot_sum_r;
+
+  assign pilot_acc_nxt = pilot_acc_r + beat_noise_sum;
+  assign pilot_count_nxt = pilot_count_r + 16'(beat_pilots);
+  assign pilot_end = beat_valid && !i_hdr_lost &&
+      (pilot_count_nxt >= (pilot_ok_r ? 16'(WINDOW) : 16'(WINDOW_FIRST)));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pilot_ok_r    <= 1'b0;
+      pilot_acc_r   <= '0;
+      pilot_count_r <= '0;
+      pilot_done_r  <= 1'b0;
+      pilot_short_r <= 1'b0;
+      pilot_sum_r   <= '0;
+    end else begin
+      pilot_done_r <= pilot_end;
+      if (i_hdr_lost) begin
+        pilot_ok_r    <= 1'b0;
+        pilot_acc_r   <= '0;
+        pilot_count_r <= '0;
+      end else if (pilot_end) begin
+        pilot_ok_r    <= 1'b1;
+        pilot_acc_r   <= '0;
+        pilot_count_r <= '0;
+        pilot_sum_r   <= pilot_acc_nxt;
+        pilot_short_r <= !pilot_ok_r;
+      end else if (beat_valid) begin
+        pilot_acc_r   <= pilot_acc_nxt;
+        pilot_count_r <= pilot_count_nxt;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Blind windows of BLIND_BEATS beats
+  // ---------------------------------------------------------------------------
+  logic [NOISE_ACC_W-1:0] blind_acc_r;
+  logic [BLIND_BEATS_W-1:0] blind_beats_r;
+  logic blind_end;
+  logic blind_done_r;
+  logic [NOISE_ACC_W-1:0] blind_total_r;
+
+  assign blind_end = blind_valid && (blind_beats_r == BLIND_BEATS_W'(BLIND_BEATS - 1));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      blind_acc_r   <= '0;
+      blind_beats_r <= '0;
+      blind_done_r  <= 1'b0;
+      blind_total_r <= '0;
+    end else begin
+      blind_done_r <= blind_end;
+      if (blind_valid) begin
+        blind_acc_r   <= blind_end ? '0 : blind_acc_r + NOISE_ACC_W'(blind_sum);
+        blind_beats_r <= blind_beats_r + 1'b1;
+      end
+      if (blind_end) blind_total_r <= blind_acc_r + NOISE_ACC_W'(blind_sum);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // N0 from the window that closed, saturated
+  // ---------------------------------------------------------------------------
+  // Every term carries d / 64, so a window of 2^k symbols gives its mean by a
+  // shift of k - 6.
+  logic [NOISE_ACC_W-1:0] mean;
+  logic load_n0;
   logic [N0_W-1:0] n0_r;
   logic n0_pending_r;
   logic [15:0] noise_var_r;
 
-  assign noise_acc_nxt    = noise_acc_r + NOISE_ACC_W'(beat_err_sum);
-  assign noise_pilots_nxt = noise_pilots_r + 16'(beat_pilots);
-  assign window_end       = beat_valid && (noise_pilots_nxt >= 16'(WINDOW));
+  always_comb begin
+    if (pilot_done_r)
+      mean = pilot_sum_r >> (pilot_short_r ? WINDOW_FIRST_SHIFT - 6 : WINDOW_SHIFT - 6);
+    else mean = blind_total_r >> (BLIND_SHIFT - 6);
+  end
+
+  assign load_n0 = pilot_done_r || (blind_done_r && !pilot_ok_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      noise_acc_r    <= '0;
-      noise_pilots_r <= '0;
-      n0_r           <= '0;
-      noise_var_r    <= '0;
-    end else if (window_end) begin
-      logic [NOISE_ACC_W-WINDOW_SHIFT-1:0] mean;
-      mean = noise_acc_nxt[NOISE_ACC_W-1:WINDOW_SHIFT];
-      noise_acc_r    <= '0;
-      noise_pilots_r <= '0;
-      n0_r           <= (mean >= (NOISE_ACC_W - WINDOW_SHIFT)'(1 << N0_W)) ? '1 : N0_W'(mean);
-      noise_var_r    <= (mean >= (NOISE_ACC_W - WINDOW_SHIFT)'(1 << 18)) ? '1 : 16'(mean >> 2);
-    end else if (beat_valid) begin
-      noise_acc_r    <= noise_acc_nxt;
-      noise_pilots_r <= noise_pilots_nxt;
+      n0_r        <= '0;
+      noise_var_r <= '0;
+    end else if (load_n0) begin
+      n0_r        <= (mean[NOISE_ACC_W-1:N0_W] != '0) ? '1 : N0_W'(mean);
+      noise_var_r <= (mean[NOISE_ACC_W-1:18] != '0) ? '1 : 16'(mean >> 2);
     end
   end
 
@@ -161,7 +265,7 @@ module gsv_mon
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) n0_pending_r <= 1'b0;
-    else if (window_end) n0_pending_r <= 1'b1;
+    else if (load_n0) n0_pending_r <= 1'b1;
     else if (recip_start) n0_pending_r <= 1'b0;
   end
 
@@ -218,14 +322,17 @@ module gsv_mon
     if (!i_rst_n) begin
       latched_r <= '0;
     end else if (i_ctrl.latch) begin
-      latched_r.ber_errors <= ber_errors_r;
-      latched_r.ber_bits   <= ber_bits_r;
-      latched_r.evm_sum    <= evm_sum_r;
-      latched_r.evm_count  <= evm_count_r;
-      latched_r.slips      <= slips_r;
-      latched_r.sing       <= sing_r;
-      latched_r.hdr_loss   <= hdr_loss_r;
-      latched_r.drops      <= drops_r;
+      latched_r.ber_errors      <= ber_errors_r;
+      latched_r.ber_bits        <= ber_bits_r;
+      latched_r.evm_sum         <= evm_sum_r;
+      latched_r.evm_count       <= evm_count_r;
+      latched_r.slips           <= slips_r;
+      latched_r.sing            <= sing_r;
+      latched_r.hdr_loss        <= hdr_loss_r;
+      latched_r.drops           <= drops_r;
+      latched_r.steps           <= steps_r;
+      latched_r.slip_detect     <= slip_detect_r;
+      latched_r.slip_unrepaired <= slip_unrepaired_r;
     end
   end
 
@@ -240,13 +347,12 @@ module gsv_mon
   // ---------------------------------------------------------------------------
   // Unused inputs
   // ---------------------------------------------------------------------------
-  // Pilots lie on the outer ring and the snapshot reads slots below P - 1 only,
-  // so the inner radius, the bank, the tags and the snapshot counts go unused.
+  // The snapshot reads slots below P - 1 only, so its counts go unused, and
+  // only the mode bit of the bank is read.
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused;
-  assign unused = ^{i_radius_in, i_bank, i_mimo_count, i_cpe_count, i_sb.blk_start, i_sb.set,
-                    i_mimo_sb.blk_start, i_mimo_sb.set, i_cpe_sb.blk_start, i_cpe_sb.set,
-                    beat_evm_sum[39:32]};
+  assign unused = ^{i_bank, i_mimo_count, i_cpe_count, i_sb.blk_start,
+                    i_mimo_sb.blk_start, i_mimo_sb.set, i_cpe_sb.blk_start, i_cpe_sb.set};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------
@@ -257,6 +363,8 @@ module gsv_mon
       {o_status.snap_busy, o_status.snap_done, o_snap_ack}
   ));
   a_window_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) noise_pilots_r < 16'(WINDOW));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pilot_count_r < 16'(WINDOW));
+  a_one_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pilot_done_r |-> pilot_ok_r);
 
 endmodule

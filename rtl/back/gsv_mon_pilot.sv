@@ -21,8 +21,8 @@ module gsv_mon_pilot
     output logic                                    o_valid,
     output logic       [$clog2(2 * P + 3)-1:0]      o_pilots,
     output logic       [$clog2(4 * P + 5)-1:0]      o_errors,
-    output logic       [                 39:0]      o_err_sum,
-    output logic       [                 39:0]      o_evm_sum
+    output logic       [                 31:0]      o_err_sum,
+    output logic       [                 31:0]      o_evm_sum
 );
 
   localparam int SLOTS = P + 1;
@@ -31,7 +31,9 @@ module gsv_mon_pilot
   localparam int TREE = $clog2(N);
   localparam int ERR_W = SYM_W + 2;
   localparam int D2_W = 2 * ERR_W;
-  localparam int SUM_W = 40;
+  localparam int SUM_W = 32;
+  localparam int NOISE_DROP = 6;
+  localparam int NOISE_W = D2_W + 1 - NOISE_DROP;
   localparam int PILOTS_W = $clog2(2 * P + 3);
   localparam int ERRORS_W = $clog2(4 * P + 5);
   /* verilator lint_off UNUSEDPARAM */  // read by the monitor top
@@ -151,7 +153,7 @@ module gsv_mon_pilot
     end
   end
 
-  logic [N-1:0][D2_W:0] d2_r;
+  logic [N-1:0][NOISE_W-1:0] d2_r;
   logic [N-1:0][D2_W-7:0] evm_r;
   logic [N-1:0][1:0] pilot_in;
   logic [N-1:0][2:0] bits_in;
@@ -160,7 +162,7 @@ module gsv_mon_pilot
     for (int n = 0; n < N; n++) begin
       logic [D2_W:0] total;
       total = (D2_W + 1)'(re2_r[n]) + (D2_W + 1)'(im2_r[n]);
-      d2_r[n]  <= pilot_d2_r[n] ? total : '0;
+      d2_r[n]  <= pilot_d2_r[n] ? total[D2_W:NOISE_DROP] : '0;
       evm_r[n] <= pilot_d2_r[n] ? (D2_W - 6)'(total[D2_W:8]) : '0;
     end
   end
@@ -198,7 +200,7 @@ module gsv_mon_pilot
 
   gsv_adder_tree #(
       .N    (N),
-      .IN_W (D2_W + 1),
+      .IN_W (NOISE_W),
       .OUT_W(SUM_W)
   ) u_err (
       .i_clk(i_clk),
@@ -257,6 +259,9 @@ module gsv_mon_pilot
   // ---------------------------------------------------------------------------
   a_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> i_count <= COUNT_W'(SLOTS));
+  a_noise_headroom :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      d2_r[0][NOISE_W-1-:2] == 2'b00 && d2_r[N-1][NOISE_W-1-:2] == 2'b00);
   a_sums_signless :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_valid |-> !pilots[PILOTS_W] && !errors[ERRORS_W]);

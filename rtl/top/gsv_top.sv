@@ -490,7 +490,12 @@ module gsv_top
       .i_cpe_count (cpe_count),
       .i_cpe_x     (cpe_x),
       .i_cpe_y     (cpe_y),
-      .i_slip      (fs_status.slip),
+      // Frame sync exports no step or slip detection events yet, so the
+      // repaired slips come from its status pulse and the rest are tied off.
+      .i_step_event     (1'b0),
+      .i_slip_detect    (1'b0),
+      .i_slip_repair    (fs_status.slip),
+      .i_slip_unrepaired(1'b0),
       .i_sing      (adapt_status.sing_event),
       .i_hdr_lost  (fs_status.hdr_lost),
       .i_drop      (out_drop),

@@ -10,11 +10,14 @@ from pathlib import Path
 
 import numpy as np
 
-KIND_NONE, KIND_HEADER, KIND_PILOT, KIND_DATA = 0, 1, 2, 3
-WINDOW = 1024
-WORDS = 16384
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+from gsvmodel import mon  # noqa: E402
+from gsvmodel.mon import KIND_NONE, KIND_HEADER, KIND_PILOT, KIND_DATA, WORDS  # noqa: E402
+
 RECIP_WAIT = 150
 MASK32 = (1 << 32) - 1
+HEAD_W = 80
+SLOT_W = 56
 
 
 # -----------------------------------------------------------------------------
@@ -40,22 +43,6 @@ def snap_word(cycle, slot, point):
     return word
 
 
-def recip(n0):
-    if n0 <= 256:
-        return 65535
-    return min((2 ** 25 + n0) // (2 * n0), 65535)
-
-
-def gray(q):
-    return q ^ (q >> 1)
-
-
-def decide(re, im):
-    if abs(re) >= abs(im):
-        return 0 if re >= 0 else 2
-    return 1 if im >= 0 else 3
-
-
 # -----------------------------------------------------------------------------
 # Schedule
 # -----------------------------------------------------------------------------
@@ -73,6 +60,8 @@ def schedule(p, rng, mode):
         resets = set()
         pilot_n = 0
     radius = 1000
+    radius_in = 500
+    qpsk = False
     symbol = 0
     read_start = cycles - WORDS - 100
     for c in range(cycles):
@@ -82,7 +71,12 @@ def schedule(p, rng, mode):
         row["valid"] = pilot_n > 0 and rng.random() > 0.1
         if c % 200 == 0:
             radius = int(rng.integers(600, 1800))
+            radius_in = int(radius / rng.uniform(1.5, 3.0))
+        if c % 1300 == 0:
+            qpsk = bool(rng.random() < 0.4)
         row["radius"] = radius
+        row["radius_in"] = radius_in
+        row["qpsk"] = qpsk
         sigma = 80 + 170 * (c % 1000) / 1000
         if not pilot_n:
             row["kinds"] = [KIND_NONE] * slots
@@ -106,10 +100,12 @@ def schedule(p, rng, mode):
                 else:
                     kind = int(odd[s][1] * 4)
                 pol_syms = []
+                inner = kind == KIND_DATA and not qpsk and odd[s][1] < 0.5
                 for pol in range(2):
-                    angle = refs[s][pol] * math.pi / 2
-                    re = radius * math.cos(angle) + noise[s][pol][0]
-                    im = radius * math.sin(angle) + noise[s][pol][1]
+                    angle = refs[s][pol] * math.pi / 2 + (math.pi / 4 if inner else 0)
+                    ring = radius_in if inner else radius
+                    re = ring * math.cos(angle) + noise[s][pol][0]
+                    im = ring * math.sin(angle) + noise[s][pol][1]
                     if odd[s][2] < 0.02:
                         re, im = corner[s][pol]
                     if odd[s][3] < 0.02:
@@ -125,8 +121,11 @@ def schedule(p, rng, mode):
             symbol += count
         row["slip"] = rng.random() < 0.03
         row["sing"] = rng.random() < 0.02
-        row["hdr_lost"] = rng.random() < 0.02
+        row["hdr_lost"] = rng.random() < 0.002
         row["drop"] = rng.random() < 0.05
+        row["step"] = rng.random() < 0.02
+        row["slip_detect"] = rng.random() < 0.03
+        row["slip_unrepaired"] = rng.random() < 0.01
         row["latch"] = rng.random() < 0.01 or c == cycles - 30
         row["arm"], row["point"], row["decim"] = False, 0, 0
         if c in arms:
@@ -148,116 +147,8 @@ def schedule(p, rng, mode):
     return rows
 
 
-# -----------------------------------------------------------------------------
-# Model
-# -----------------------------------------------------------------------------
-def run_model(p, rows):
-    slots = p + 1
-    tree = math.ceil(math.log2(2 * slots))
-    beat_lag = 5 + tree
-    cycles = len(rows)
-
-    # per-beat pilot statistics
-    beats = []
-    for row in rows:
-        n = errors = evm = total = 0
-        if row["valid"]:
-            for s in range(min(row["count"], slots)):
-                if row["kinds"][s] != KIND_PILOT:
-                    continue
-                for pol in range(2):
-                    re, im = row["syms"][s][pol]
-                    q = row["refs"][s][pol]
-                    r = row["radius"]
-                    er, ei = [(re - r, im), (re, im - r), (re + r, im), (re, im + r)][q]
-                    d = er * er + ei * ei
-                    n += 1
-                    errors += bin(gray(decide(re, im)) ^ gray(q)).count("1")
-                    evm += d >> 8
-                    total += d
-        beats.append((n, errors, evm, total))
-
-    expect = []
-    windows = []
-    counters = [0] * 8
-    latched = [0] * 8
-    noise_var = 0
-    acc = acc_n = 0
-    seg_start = 0
-    busy = False
-    busy_hist = []
-    capture = None
-    image = {}
-    done_cycle = None
-    for t in range(cycles):
-        # state visible during cycle t, from edges up to the end of t - 1
-        if t > 0 and not rows[t - 1]["rst_n"]:
-            counters = [0] * 8
-            latched = [0] * 8
-            noise_var = 0
-            acc = acc_n = 0
-            seg_start = t
-            busy = False
-            capture = None
-        else:
-            if t > 0:
-                prev = rows[t - 1]
-                if prev["latch"]:
-                    latched = list(counters)
-                for i, key in enumerate(["slip", "sing", "hdr_lost", "drop"]):
-                    if prev[key]:
-                        width = 32 if key == "drop" else 16
-                        counters[4 + i] = (counters[4 + i] + 1) % (1 << width)
-                c = t - beat_lag
-                if c >= seg_start and rows[c]["valid"]:
-                    n, errors, evm, total = beats[c]
-                    counters[0] = (counters[0] + errors) & MASK32
-                    counters[1] = (counters[1] + 2 * n) & MASK32
-                    counters[2] = (counters[2] + evm) & MASK32
-                    counters[3] = (counters[3] + n) & MASK32
-                    acc += total
-                    acc_n += n
-                    if acc_n >= WINDOW:
-                        noise_var = min(acc >> 12, 65535)
-                        windows.append((t, recip(min(acc >> 10, 2 ** 24 - 1))))
-                        acc = acc_n = 0
-                # snapshot decisions in cycle t - 1
-                prev_busy = busy
-                if prev["arm"]:
-                    busy = True
-                    capture = {"point": prev["point"], "decim": prev["decim"], "skip": 0,
-                               "slot": 0, "word": 0}
-                elif prev_busy and capture is not None and source_valid(t - 1, capture["point"]):
-                    if capture["skip"] == 0:
-                        image[capture["word"]] = snap_word(t - 1, capture["slot"], capture["point"])
-                        capture["skip"] = capture["decim"]
-                        capture["slot"] = 0 if capture["slot"] == p - 2 else capture["slot"] + 1
-                        capture["word"] += 1
-                        if capture["word"] == WORDS:
-                            busy = False
-                            done_cycle = t
-                    else:
-                        capture["skip"] -= 1
-        busy_hist.append(busy)
-        entry = {"latched": list(latched), "noise_var": noise_var, "busy": busy,
-                 "done": done_cycle == t, "ack": False}
-
-        # read port, acknowledged two cycles after the request
-        if t >= 2 and rows[t - 2]["req"] and rows[t - 2]["rst_n"] and rows[t - 1]["rst_n"]:
-            refused = busy_hist[t - 2] or busy_hist[t - 1]
-            entry["ack"] = True
-            entry["err"] = refused
-            word = image.get(rows[t - 2]["addr"])
-            entry["data"] = 0 if refused else word
-        expect.append(entry)
-
-    for start, value in windows:
-        check = start + RECIP_WAIT
-        nxt = [w for w, _ in windows if w > start]
-        reset_between = any(not rows[r]["rst_n"] for r in range(start, min(check, cycles)))
-        if check < cycles and (not nxt or nxt[0] > check) and not reset_between:
-            expect[check]["recip"] = value
-    return expect, windows
+def model(p, rows):
+    return mon.run(p, rows, snap_word, source_valid, RECIP_WAIT)
 
 
 # -----------------------------------------------------------------------------
@@ -271,14 +162,14 @@ def main():
     out.mkdir(parents=True, exist_ok=True)
     rng = np.random.default_rng(seed)
     rows = schedule(p, rng, mode)
-    expect, windows = run_model(p, rows)
+    expect, windows = model(p, rows)
     # requests around the end of each capture, where the last write meets the read port
     ends = [t for t, e in enumerate(expect) if e["done"]]
     for t in ends:
         for r in range(t - 3, min(t + 2, len(rows))):
             rows[r]["req"] = True
     if ends:
-        expect, windows = run_model(p, rows)
+        expect, windows = model(p, rows)
 
     with open(out / "stim.hex", "w") as f:
         for row in rows:
@@ -287,9 +178,11 @@ def main():
             word |= int(row["hdr_lost"]) << 12 | int(row["drop"]) << 13
             word |= int(row["latch"]) << 14 | int(row["arm"]) << 15 | row["point"] << 16
             word |= row["decim"] << 17 | int(row["req"]) << 25 | row["addr"] << 26
-            word |= row["radius"] << 40
+            word |= row["radius"] << 40 | row["radius_in"] << 52 | int(row["qpsk"]) << 64
+            word |= int(row["step"]) << 65 | int(row["slip_detect"]) << 66
+            word |= int(row["slip_unrepaired"]) << 67
             for s in range(p + 1):
-                base = 64 + 56 * s
+                base = HEAD_W + SLOT_W * s
                 (xr, xi), (yr, yi) = row["syms"][s]
                 word |= (xr & 0xFFF) << base | (xi & 0xFFF) << (base + 12)
                 word |= (yr & 0xFFF) << (base + 24) | (yi & 0xFFF) << (base + 36)
@@ -301,13 +194,13 @@ def main():
             word = 0
             for i, value in enumerate(e["latched"]):
                 word |= value << (32 * i)
-            word |= e["noise_var"] << 256 | int(e["busy"]) << 272 | int(e["done"]) << 273
+            word |= e["noise_var"] << 352 | int(e["busy"]) << 368 | int(e["done"]) << 369
             if e["ack"]:
-                word |= 1 << 274 | int(e["err"]) << 275
+                word |= 1 << 370 | int(e["err"]) << 371
                 if e["data"] is not None:
-                    word |= 1 << 276 | e["data"] << 277
+                    word |= 1 << 372 | e["data"] << 373
             if "recip" in e:
-                word |= 1 << 309 | e["recip"] << 310
+                word |= 1 << 405 | e["recip"] << 406
             f.write(f"{word:x}\n")
     checks_recip = sum(1 for e in expect if "recip" in e)
     (out / "counts.txt").write_text(f"{len(rows)} {len(windows)} {checks_recip}\n")

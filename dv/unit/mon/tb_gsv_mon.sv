@@ -12,8 +12,9 @@ module tb_gsv_mon
   localparam int SLOTS = P + 1;
   localparam int COUNT_W = $clog2(P + 2);
   localparam int MAX_CYCLES = 65536;
-  localparam int STIM_W = 64 + 56 * SLOTS;
-  localparam int EXP_W = 326;
+  localparam int HEAD_W = 80;
+  localparam int STIM_W = HEAD_W + 56 * SLOTS;
+  localparam int EXP_W = 422;
 
   logic clk = 0;
   always #2 clk = ~clk;
@@ -36,7 +37,12 @@ module tb_gsv_mon
   sb_t                                cpe_sb;
   sym_t        [      SLOTS-1:0]      cpe_x;
   sym_t        [      SLOTS-1:0]      cpe_y;
-  logic                               slip;
+  logic                               slip_repair;
+  logic                               step_event;
+  logic                               slip_detect;
+  logic                               slip_unrepaired;
+  logic        [   RADIUS_W-1:0]      radius_in;
+  param_bank_t                        bank;
   logic                               sing;
   logic                               hdr_lost;
   logic                               drop;
@@ -60,9 +66,9 @@ module tb_gsv_mon
       .i_kind      (kind),
       .i_ref_x     (ref_x),
       .i_ref_y     (ref_y),
-      .i_radius_in (RADIUS_W'(400)),
+      .i_radius_in (radius_in),
       .i_radius_out(radius_out),
-      .i_bank      ('0),
+      .i_bank      (bank),
       .i_mimo_sb   (mimo_sb),
       .i_mimo_count(COUNT_W'(P)),
       .i_mimo_x    (mimo_x),
@@ -71,7 +77,10 @@ module tb_gsv_mon
       .i_cpe_count (COUNT_W'(P)),
       .i_cpe_x     (cpe_x),
       .i_cpe_y     (cpe_y),
-      .i_slip      (slip),
+      .i_step_event     (step_event),
+      .i_slip_detect    (slip_detect),
+      .i_slip_repair    (slip_repair),
+      .i_slip_unrepaired(slip_unrepaired),
       .i_sing      (sing),
       .i_hdr_lost  (hdr_lost),
       .i_drop      (drop),
@@ -114,9 +123,9 @@ module tb_gsv_mon
   // ---------------------------------------------------------------------------
   // Files from the model
   // ---------------------------------------------------------------------------
-  logic [STIM_W-1:0] stim[MAX_CYCLES];
-  logic [EXP_W-1:0] expect_mem[MAX_CYCLES];
   string dir;
+  int stim_fd;
+  int expect_fd;
   int cycles;
   int windows;
   int recip_checks;
@@ -131,7 +140,7 @@ module tb_gsv_mon
     sb = '0;
     sb.valid = row[1];
     count = row[2+:COUNT_W];
-    slip = row[10];
+    slip_repair = row[10];
     sing = row[11];
     hdr_lost = row[12];
     drop = row[13];
@@ -143,9 +152,16 @@ module tb_gsv_mon
     snap_req = row[25];
     snap_addr = row[39:26];
     radius_out = row[51:40];
+    radius_in = row[63:52];
+    bank = '0;
+    bank[0].qpsk = row[64];
+    bank[1].qpsk = row[64];
+    step_event = row[65];
+    slip_detect = row[66];
+    slip_unrepaired = row[67];
     // Slots are peeled off by shifts, because variable part-selects of wide words
     // were mis-evaluated by one simulator
-    slot_bits = row >> 64;
+    slot_bits = row >> HEAD_W;
     for (int s = 0; s < SLOTS; s++) begin
       x[s].re   = slot_bits[11:0];
       x[s].im   = slot_bits[23:12];
@@ -168,9 +184,7 @@ module tb_gsv_mon
     end
   endtask
 
-  task automatic check_outputs(input int cycle);
-    logic [EXP_W-1:0] want;
-    want = expect_mem[cycle];
+  task automatic check_outputs(input int cycle, input logic [EXP_W-1:0] want);
     compare("ber_errors", cycle, 64'(status.ber_errors), 64'(want[0+:32]));
     compare("ber_bits", cycle, 64'(status.ber_bits), 64'(want[32+:32]));
     compare("evm_sum", cycle, 64'(status.evm_sum), 64'(want[64+:32]));
@@ -179,14 +193,20 @@ module tb_gsv_mon
     compare("sing", cycle, 64'(status.sing), 64'(want[160+:16]));
     compare("hdr_loss", cycle, 64'(status.hdr_loss), 64'(want[192+:16]));
     compare("drops", cycle, 64'(status.drops), 64'(want[224+:32]));
-    compare("noise_var", cycle, 64'(status.noise_var), 64'(want[256+:16]));
-    compare("snap_busy", cycle, 64'(status.snap_busy), 64'(want[272]));
-    compare("snap_done", cycle, 64'(status.snap_done), 64'(want[273]));
-    compare("snap_ack", cycle, 64'(snap_ack), 64'(want[274]));
+    compare("steps", cycle, 64'(status.steps), 64'(want[256+:16]));
+    compare("slip_detect", cycle, 64'(status.slip_detect), 64'(want[288+:16]));
+    compare("slip_unrepaired", cycle, 64'(status.slip_unrepaired), 64'(want[320+:16]));
+    compare("noise_var", cycle, 64'(status.noise_var), 64'(want[352+:16]));
+    compare("snap_busy", cycle, 64'(status.snap_busy), 64'(want[368]));
+    compare("snap_done", cycle, 64'(status.snap_done), 64'(want[369]));
+    compare("snap_ack", cycle, 64'(snap_ack), 64'(want[370]));
     if (status.snap_done) done_seen++;
-    if (want[274]) compare("snap_err", cycle, 64'(snap_err), 64'(want[275]));
-    if (want[274] && want[276]) compare("snap_rdata", cycle, 64'(snap_rdata), 64'(want[277+:32]));
-    if (want[309]) compare("inv_var", cycle, 64'(status.inv_var), 64'(want[310+:16]));
+    if (want[370]) compare("snap_err", cycle, 64'(snap_err), 64'(want[371]));
+    if (want[370] && want[372]) compare("snap_rdata", cycle, 64'(snap_rdata), 64'(want[373+:32]));
+    if (want[405]) begin
+      compare("inv_var", cycle, 64'(status.inv_var), 64'(want[406+:16]));
+      if (status.inv_var == '0) $error("cycle %0d: zero reciprocal", cycle);
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -200,15 +220,24 @@ module tb_gsv_mon
     if ($fscanf(fd, "%d %d %d", cycles, windows, recip_checks) != 3) $fatal(1, "bad counts");
     $fclose(fd);
     if (cycles > MAX_CYCLES) $fatal(1, "too many cycles");
-    $readmemh({dir, "/stim.hex"}, stim);
-    $readmemh({dir, "/expect.hex"}, expect_mem);
+    stim_fd = $fopen({dir, "/stim.hex"}, "r");
+    expect_fd = $fopen({dir, "/expect.hex"}, "r");
+    if (stim_fd == 0 || expect_fd == 0) $fatal(1, "no stimulus or expected file in %s", dir);
 
+    // Rows are read one per cycle, because a whole file of P = 128 rows does
+    // not fit in memory
     apply('0, 0);
     for (int c = 0; c < cycles; c++) begin
+      logic [STIM_W-1:0] row;
+      logic [ EXP_W-1:0] want;
+      if ($fscanf(stim_fd, "%h\n", row) != 1) $fatal(1, "stimulus ends at row %0d", c);
+      if ($fscanf(expect_fd, "%h\n", want) != 1) $fatal(1, "expected file ends at row %0d", c);
       @(negedge clk);
-      if (c >= 3) check_outputs(c);
-      apply(stim[c], c);
+      if (c >= 3) check_outputs(c, want);
+      apply(row, c);
     end
+    $fclose(stim_fd);
+    $fclose(expect_fd);
     $display("%0d noise windows, %0d reciprocal checks, %0d captures done", windows, recip_checks,
              done_seen);
     if (errors == 0 && checks > 0) $display("TEST PASSED: %0d checks", checks);
