@@ -16,7 +16,7 @@ module gsv_mon_recip (
   localparam int MAX_STEPS = 32;
   localparam logic [15:0] SEED_OFFSET = 16'd46261;  // 48/17 in Q2.14
   localparam logic [15:0] SEED_SLOPE = 16'd30840;  // 32/17 in Q2.14
-  localparam logic [40:0] TARGET = 41'd1 << 25;
+  localparam logic [25:0] TARGET = 26'd1 << 25;
 
   typedef enum logic [3:0] {
     ST_IDLE,
@@ -44,8 +44,10 @@ module gsv_mon_recip (
   logic [1:0] iter_r;
   logic [5:0] steps_r;
   logic [31:0] low_r;
-  logic [40:0] below_r;
-  logic [40:0] above_r;
+  logic [25:0] upper_r;
+  logic [25:0] lower_r;
+  logic [25:0] prod_hi_r;
+  logic [42:0] twice;
   logic done_r;
 
   // ---------------------------------------------------------------------------
@@ -94,23 +96,34 @@ module gsv_mon_recip (
   end
 
   // ---------------------------------------------------------------------------
+  // Rounding check, 2 V N0 against 2^25 -+ N0, as 26-bit compares
+  // ---------------------------------------------------------------------------
+  logic fits_upper;
+  logic fits_lower;
+
+  assign twice      = {prod_hi_r, low_r[15:0], 1'b0};
+  assign fits_upper = (twice[42:26] == '0) && (twice[25:0] <= upper_r);
+  assign fits_lower = (twice[42:26] == '0) && (twice[25:0] <= lower_r);
+
+  // ---------------------------------------------------------------------------
   // Seed, Newton steps, scale, then exact rounding by unit steps
   // ---------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r  <= ST_IDLE;
-      value_r  <= '0;
-      shift_r  <= '0;
-      mant_r   <= '0;
-      y_r      <= '0;
-      recip_r  <= '0;
-      result_r <= '0;
-      iter_r   <= '0;
-      steps_r  <= '0;
-      low_r    <= '0;
-      below_r  <= '0;
-      above_r  <= '0;
-      done_r   <= 1'b0;
+      state_r   <= ST_IDLE;
+      value_r   <= '0;
+      shift_r   <= '0;
+      mant_r    <= '0;
+      y_r       <= '0;
+      recip_r   <= '0;
+      result_r  <= '0;
+      iter_r    <= '0;
+      steps_r   <= '0;
+      low_r     <= '0;
+      upper_r   <= '0;
+      lower_r   <= '0;
+      prod_hi_r <= '0;
+      done_r    <= 1'b0;
     end else begin
       done_r <= 1'b0;
       case (state_r)
@@ -130,7 +143,11 @@ module gsv_mon_recip (
             state_r <= ST_SEED;
           end
         end
-        ST_SEED:    state_r <= ST_SEED_DONE;
+        ST_SEED: begin
+          upper_r <= TARGET + value_r;
+          lower_r <= TARGET - value_r;
+          state_r <= ST_SEED_DONE;
+        end
         ST_SEED_DONE: begin
           y_r     <= SEED_OFFSET - mul_r[31:16];
           iter_r  <= '0;
@@ -161,18 +178,15 @@ module gsv_mon_recip (
           state_r <= ST_SUM;
         end
         ST_SUM: begin
-          logic [40:0] twice;
-          twice = ({9'd0, low_r} + {mul_r[24:0], 16'd0}) << 1;
-          below_r <= twice - {17'd0, value_r};
-          above_r <= twice + {17'd0, value_r};
-          state_r <= ST_CHECK;
+          prod_hi_r <= 26'(low_r[31:16]) + 26'(mul_r[24:0]);
+          state_r   <= ST_CHECK;
         end
         ST_CHECK: begin
           steps_r <= steps_r + 6'd1;
-          if (below_r > TARGET && recip_r > 16'd1 && steps_r < 6'(MAX_STEPS)) begin
+          if (!fits_upper && recip_r > 16'd1 && steps_r < 6'(MAX_STEPS)) begin
             recip_r <= recip_r - 16'd1;
             state_r <= ST_PROD_LO;
-          end else if (above_r <= TARGET && recip_r < 16'hFFFF && steps_r < 6'(MAX_STEPS)) begin
+          end else if (fits_lower && recip_r < 16'hFFFF && steps_r < 6'(MAX_STEPS)) begin
             recip_r <= recip_r + 16'd1;
             state_r <= ST_PROD_LO;
           end else begin
