@@ -123,6 +123,7 @@ module gsv_demap
         .RH_W     (RH_W)
     ) u_x (
         .i_clk             (i_clk),
+        .i_rst_n           (i_rst_n),
         .i_sym             (i_x[s]),
         .i_radius_out      (i_radius_out),
         .i_radius_out_sq_s1(radius_out_sq_r),
@@ -141,6 +142,7 @@ module gsv_demap
         .RH_W     (RH_W)
     ) u_y (
         .i_clk             (i_clk),
+        .i_rst_n           (i_rst_n),
         .i_sym             (i_y[s]),
         .i_radius_out      (i_radius_out),
         .i_radius_out_sq_s1(radius_out_sq_r),

@@ -10,6 +10,7 @@ module gsv_demap_slice
     parameter int RH_W      = 14
 ) (
     input  logic                 i_clk,
+    input  logic                 i_rst_n,
     input  sym_t                 i_sym,
     input  logic [ RADIUS_W-1:0] i_radius_out,
     input  logic [RADIUS2_W-1:0] i_radius_out_sq_s1,
@@ -209,5 +210,62 @@ module gsv_demap_slice
   end
 
   assign o_llr = llr_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  // The datapath has no reset, so the properties wait until every stage holds
+  // values that entered after reset. Synthesis drops this counter.
+  localparam int SETTLE = 10;
+  logic [3:0] settle_r;
+  logic       settled;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) settle_r <= '0;
+    else if (!settled) settle_r <= settle_r + 4'd1;
+  end
+
+  assign settled = settle_r == 4'(SETTLE);
+
+  metric_t [2:0] nearest;
+
+  always_comb begin
+    for (int b = 0; b < 3; b++) nearest[b] = min2(one_r[b], zero_r[b]);
+  end
+
+  // Every bit splits the same eight points, so all three see one nearest point
+  a_sets_partition :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !settled) !$isunknown(
+      {one_r, zero_r}
+  ) |-> nearest[0] == nearest[1] && nearest[1] == nearest[2]);
+  a_qpsk_inner_parked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !settled) i_qpsk_s2 === 1'b1 |=>
+      metric_r[1] == METRIC_MAX && metric_r[3] == METRIC_MAX &&
+      metric_r[5] == METRIC_MAX && metric_r[7] == METRIC_MAX);
+  a_diff_no_wrap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !settled) !$isunknown(
+      {one_r, zero_r}
+  ) |=> diff_r[0][METRIC_W-1] == ($past(
+      one_r[0]
+  ) < $past(
+      zero_r[0]
+  )) && diff_r[1][METRIC_W-1] == ($past(
+      one_r[1]
+  ) < $past(
+      zero_r[1]
+  )) && diff_r[2][METRIC_W-1] == ($past(
+      one_r[2]
+  ) < $past(
+      zero_r[2]
+  )));
+  a_llr_symmetric :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !settled) !$isunknown(
+      llr_r
+  ) |-> llr_r[0+:LLR_W] != {1'b1, {(LLR_W - 1) {1'b0}}} && llr_r[LLR_W+:LLR_W] !=
+      {1'b1, {(LLR_W - 1) {1'b0}}} && llr_r[2*LLR_W+:LLR_W] != {1'b1, {(LLR_W - 1) {1'b0}}});
+  a_masked_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !settled) i_keep_s9 === 1'b0 |=> llr_r == '0);
+  a_qpsk_no_b2 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !settled) i_qpsk_s9 === 1'b1 |=> llr_r[2*LLR_W+:LLR_W] == '0);
 
 endmodule
