@@ -20,6 +20,9 @@ package gsv_back_pkg;
   localparam int MON_BLIND_SYMS  = 4;
   localparam int MON_BLIND_SUM_W = 25;
 
+  // MIMO tap read address, filter above tap index
+  localparam int MON_TAP_ADDR_W  = 7;
+
   typedef struct packed {
     logic       en;
     logic [6:0] hdr_thresh;   // correlation peak threshold

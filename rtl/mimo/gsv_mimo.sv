@@ -23,6 +23,10 @@ module gsv_mimo
     input logic                       i_tap_load,
     input logic signed [OFFSET_W-1:0] i_offset,
 
+    // Tap read port for the monitors, {filter, index}, data one cycle later
+    input  logic [6:0] i_tap_raddr,
+    output tap_t       o_tap_rdata,
+
     output sb_t                    o_sb,
     output logic [$clog2(P+2)-1:0] o_count,
     output sym_t [            P:0] o_x,
@@ -159,6 +163,15 @@ module gsv_mimo
         else taps_mask_r[f][i] <= '0;
       end
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Tap read port, the taps as the filter applies them
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (i_tap_raddr[4:0] < 5'(MAX_TAPS))
+      o_tap_rdata <= taps_mask_r[i_tap_raddr[6:5]][i_tap_raddr[4:0]];
+    else o_tap_rdata <= '0;
   end
 
   // ---------------------------------------------------------------------------
