@@ -560,11 +560,17 @@ module gsv_mon_taps
           state_r <= ST_DONE;
         end
         ST_DONE: begin
-          residual_r     <= curvature_r[ANGLE_W] ? 16'((mul_r + 32'sd262144) >>> 19) :
-              -16'((mul_r + 32'sd262144) >>> 19);
+          if (!valid_r) begin
+            dgd_r      <= '0;
+            residual_r <= '0;
+          end else if (curvature_r[ANGLE_W]) begin
+            residual_r <= 16'((mul_r + 32'sd262144) >>> 19);
+          end else begin
+            residual_r <= -16'((mul_r + 32'sd262144) >>> 19);
+          end
           result_valid_r <= valid_r;
-          done_r <= 1'b1;
-          state_r <= ST_IDLE;
+          done_r         <= 1'b1;
+          state_r        <= ST_IDLE;
         end
         default:      state_r <= ST_IDLE;
       endcase
