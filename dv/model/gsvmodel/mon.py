@@ -241,3 +241,18 @@ def run(p, rows, snap_word, source_valid, recip_wait):
         if check < cycles and (not nxt or nxt[0] > check) and not reset_between:
             expect[check]["recip"] = value
     return expect, loads
+
+
+# -----------------------------------------------------------------------------
+# Operator estimates
+# -----------------------------------------------------------------------------
+def freq_khz(word, symbol_rate):
+    """Frequency offset of an NCO word (2^-32 turn per symbol), kHz."""
+    signed = word - (1 << 32) if word >= 1 << 31 else word
+    return signed * symbol_rate / 2 ** 32 / 1e3
+
+
+def snr_db(noise, radius_in, radius_out, qpsk):
+    """Es / N0 in dB, Es the mean energy of the constellation."""
+    energy = radius_out ** 2 if qpsk else (radius_in ** 2 + radius_out ** 2) / 2
+    return 10 * math.log10(energy / noise)

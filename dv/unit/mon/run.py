@@ -21,7 +21,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("p", type=int)
     parser.add_argument("seed", type=int)
-    parser.add_argument("mode", choices=["stats", "snap", "recip", "taps"])
+    parser.add_argument("mode", choices=["stats", "snap", "recip", "taps", "est"])
     parser.add_argument("--randinit", action="store_true")
     args = parser.parse_args()
 
@@ -33,17 +33,18 @@ def main():
         ok, output = sim.simulate([sim.ROOT / "rtl/common/common.f", tb_list], "tb_gsv_mon_recip",
                                   seed=args.seed, log=work / "sim.log")
         sim.main_exit(ok, output)
-    if args.mode == "taps":
-        gen = subprocess.run([sys.executable, str(HERE / "gen_taps.py"), str(args.seed),
+    if args.mode in ("taps", "est"):
+        gen = subprocess.run([sys.executable, str(HERE / f"gen_{args.mode}.py"), str(args.seed),
                               str(work)], capture_output=True, text=True)
         if gen.returncode != 0:
             sim.main_exit(False, gen.stdout + gen.stderr)
         tb_list = work / "tb.f"
         tb_list.write_text("".join(f"{path}\n" for path in [
-            sim.ROOT / "rtl/back/gsv_back_pkg.sv", sim.ROOT / "rtl/back/gsv_mon_taps.sv",
-            HERE / "tb_gsv_mon_taps.sv"]))
-        ok, output = sim.simulate([sim.ROOT / "rtl/common/common.f", tb_list], "tb_gsv_mon_taps",
-                                  seed=args.seed, plusargs=[f"DIR={work}"], log=work / "sim.log")
+            sim.ROOT / "rtl/back/gsv_back_pkg.sv", sim.ROOT / f"rtl/back/gsv_mon_{args.mode}.sv",
+            HERE / f"tb_gsv_mon_{args.mode}.sv"]))
+        ok, output = sim.simulate([sim.ROOT / "rtl/common/common.f", tb_list],
+                                  f"tb_gsv_mon_{args.mode}", seed=args.seed,
+                                  plusargs=[f"DIR={work}"], log=work / "sim.log")
         sim.main_exit(ok, output)
     gen = subprocess.run([sys.executable, str(HERE / "gen_mon.py"), str(args.p), str(args.seed),
                           str(work), args.mode], capture_output=True, text=True)
