@@ -66,6 +66,12 @@ package gsv_back_pkg;
     logic [15:0] steps;           // CPE steps flagged
     logic [15:0] slip_detect;
     logic [15:0] slip_unrepaired;
+    logic signed [31:0] freq_khz;  // frequency offset
+    logic signed [15:0] snr;       // Es / N0, 1/256 dB
+    logic        [15:0] dgd;       // 0.01 ps
+    logic signed [15:0] residual;  // residual dispersion, ps/nm
+    logic signed [31:0] disp;      // programmed plus residual, ps/nm
+    logic               taps_valid;
     logic        snap_busy;
     logic        snap_done;   // pulse
   } mon_status_t;

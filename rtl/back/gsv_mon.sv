@@ -8,40 +8,43 @@ module gsv_mon
 #(
     parameter int P = 16
 ) (
-    input  logic                                 i_clk,
-    input  logic                                 i_rst_n,
-    input  sb_t                                  i_sb,
-    input  logic        [$clog2(P + 2)-1:0]      i_count,
-    input  sym_t        [              P:0]      i_x,
-    input  sym_t        [              P:0]      i_y,
-    input  slot_kind_e  [              P:0]      i_kind,
-    input  logic        [              P:0][1:0] i_ref_x,
-    input  logic        [              P:0][1:0] i_ref_y,
-    input  logic        [     RADIUS_W-1:0]      i_radius_in,
-    input  logic        [     RADIUS_W-1:0]      i_radius_out,
-    input  param_bank_t                          i_bank,
-    input  sb_t                                  i_mimo_sb,
-    input  logic        [$clog2(P + 2)-1:0]      i_mimo_count,
-    input  sym_t        [              P:0]      i_mimo_x,
-    input  sym_t        [              P:0]      i_mimo_y,
-    input  sb_t                                  i_cpe_sb,
-    input  logic        [$clog2(P + 2)-1:0]      i_cpe_count,
-    input  sym_t        [              P:0]      i_cpe_x,
-    input  sym_t        [              P:0]      i_cpe_y,
-    input  logic                                 i_step_event,
-    input  logic                                 i_slip_detect,
-    input  logic                                 i_slip_repair,
-    input  logic                                 i_slip_unrepaired,
-    input  logic                                 i_sing,
-    input  logic                                 i_hdr_lost,
-    input  logic                                 i_drop,
-    input  mon_ctrl_t                            i_ctrl,
-    output mon_status_t                          o_status,
-    input  logic                                 i_snap_req,
-    input  logic        [  SNAP_ADDR_W-1:0]      i_snap_addr,
-    output logic                                 o_snap_ack,
-    output logic                                 o_snap_err,
-    output logic        [             31:0]      o_snap_rdata
+    input  logic                                  i_clk,
+    input  logic                                  i_rst_n,
+    input  sb_t                                   i_sb,
+    input  logic        [ $clog2(P + 2)-1:0]      i_count,
+    input  sym_t        [               P:0]      i_x,
+    input  sym_t        [               P:0]      i_y,
+    input  slot_kind_e  [               P:0]      i_kind,
+    input  logic        [               P:0][1:0] i_ref_x,
+    input  logic        [               P:0][1:0] i_ref_y,
+    input  logic        [      RADIUS_W-1:0]      i_radius_in,
+    input  logic        [      RADIUS_W-1:0]      i_radius_out,
+    input  param_bank_t                           i_bank,
+    input  sb_t                                   i_mimo_sb,
+    input  logic        [ $clog2(P + 2)-1:0]      i_mimo_count,
+    input  sym_t        [               P:0]      i_mimo_x,
+    input  sym_t        [               P:0]      i_mimo_y,
+    input  sb_t                                   i_cpe_sb,
+    input  logic        [ $clog2(P + 2)-1:0]      i_cpe_count,
+    input  sym_t        [               P:0]      i_cpe_x,
+    input  sym_t        [               P:0]      i_cpe_y,
+    input  logic                                  i_step_event,
+    input  logic                                  i_slip_detect,
+    input  logic                                  i_slip_repair,
+    input  logic                                  i_slip_unrepaired,
+    input  logic                                  i_sing,
+    input  logic                                  i_hdr_lost,
+    input  logic                                  i_drop,
+    input  logic        [         NCO_W-1:0]      i_nco_freq,
+    output logic        [MON_TAP_ADDR_W-1:0]      o_tap_raddr,
+    input  tap_t                                  i_tap_rdata,
+    input  mon_ctrl_t                             i_ctrl,
+    output mon_status_t                           o_status,
+    input  logic                                  i_snap_req,
+    input  logic        [   SNAP_ADDR_W-1:0]      i_snap_addr,
+    output logic                                  o_snap_ack,
+    output logic                                  o_snap_err,
+    output logic        [              31:0]      o_snap_rdata
 );
 
   localparam int PILOTS_W = $clog2(2 * P + 3);
@@ -285,6 +288,70 @@ module gsv_mon
   end
 
   // ---------------------------------------------------------------------------
+  // Estimates, started and published at block starts
+  // ---------------------------------------------------------------------------
+  logic taps_busy;
+  logic taps_valid;
+  logic [15:0] taps_dgd;
+  logic signed [15:0] taps_residual;
+  logic est_busy;
+  logic signed [31:0] est_freq;
+  logic signed [15:0] est_snr;
+
+  gsv_mon_taps u_taps (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_start    (i_sb.blk_start && !taps_busy),
+      .o_tap_raddr(o_tap_raddr),
+      .i_tap_rdata(i_tap_rdata),
+      .o_busy     (taps_busy),
+      .o_done     (),
+      .o_valid    (taps_valid),
+      .o_dgd      (taps_dgd),
+      .o_residual (taps_residual)
+  );
+
+  gsv_mon_est u_est (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_start     (i_sb.blk_start && !est_busy),
+      .i_freq      (i_nco_freq),
+      .i_noise     (n0_r),
+      .i_radius_in (i_radius_in),
+      .i_radius_out(i_radius_out),
+      .i_qpsk      (i_bank[i_sb.set].qpsk),
+      .o_busy      (est_busy),
+      .o_done      (),
+      .o_freq_khz  (est_freq),
+      .o_snr       (est_snr)
+  );
+
+  logic signed [31:0] freq_khz_r;
+  logic signed [15:0] snr_r;
+  logic [15:0] dgd_r;
+  logic signed [15:0] residual_r;
+  logic signed [31:0] disp_r;
+  logic taps_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      freq_khz_r   <= '0;
+      snr_r        <= '0;
+      dgd_r        <= '0;
+      residual_r   <= '0;
+      disp_r       <= '0;
+      taps_valid_r <= 1'b0;
+    end else if (i_sb.blk_start) begin
+      freq_khz_r   <= est_freq;
+      snr_r        <= est_snr;
+      dgd_r        <= taps_dgd;
+      residual_r   <= taps_residual;
+      disp_r       <= 32'(i_bank[i_sb.set].disp) + 32'(taps_residual);
+      taps_valid_r <= taps_valid;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Snapshot
   // ---------------------------------------------------------------------------
   logic snap_busy;
@@ -337,11 +404,17 @@ module gsv_mon
   end
 
   always_comb begin
-    o_status           = latched_r;
-    o_status.noise_var = noise_var_r;
-    o_status.inv_var   = inv_var_r;
-    o_status.snap_busy = snap_busy;
-    o_status.snap_done = snap_done;
+    o_status            = latched_r;
+    o_status.noise_var  = noise_var_r;
+    o_status.inv_var    = inv_var_r;
+    o_status.snap_busy  = snap_busy;
+    o_status.snap_done  = snap_done;
+    o_status.freq_khz   = freq_khz_r;
+    o_status.snr        = snr_r;
+    o_status.dgd        = dgd_r;
+    o_status.residual   = residual_r;
+    o_status.disp       = disp_r;
+    o_status.taps_valid = taps_valid_r;
   end
 
   // ---------------------------------------------------------------------------
@@ -351,7 +424,7 @@ module gsv_mon
   // only the mode bit of the bank is read.
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused;
-  assign unused = ^{i_bank, i_mimo_count, i_cpe_count, i_sb.blk_start,
+  assign unused = ^{i_bank, i_mimo_count, i_cpe_count,
                     i_mimo_sb.blk_start, i_mimo_sb.set, i_cpe_sb.blk_start, i_cpe_sb.set};
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -24,8 +24,8 @@ module gsv_mimo
     input logic signed [OFFSET_W-1:0] i_offset,
 
     // Tap read port for the monitors, {filter, index}, data one cycle later
-    input  logic [6:0] i_tap_raddr,
-    output tap_t       o_tap_rdata,
+    input  logic [6:0] i_tap_addr,
+    output tap_t       o_tap_data,
 
     output sb_t                    o_sb,
     output logic [$clog2(P+2)-1:0] o_count,
@@ -169,9 +169,8 @@ module gsv_mimo
   // Tap read port, the taps as the filter applies them
   // ---------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
-    if (i_tap_raddr[4:0] < 5'(MAX_TAPS))
-      o_tap_rdata <= taps_mask_r[i_tap_raddr[6:5]][i_tap_raddr[4:0]];
-    else o_tap_rdata <= '0;
+    if (i_tap_addr[4:0] < 5'(MAX_TAPS)) o_tap_data <= taps_mask_r[i_tap_addr[6:5]][i_tap_addr[4:0]];
+    else o_tap_data <= '0;
   end
 
   // ---------------------------------------------------------------------------

@@ -270,6 +270,10 @@ module gsv_top
       .o_offset    (tap_offset)
   );
 
+  // Tap read port of the monitors
+  logic [MON_TAP_ADDR_W-1:0] mon_tap_raddr;
+  tap_t                      mon_tap_rdata;
+
   gsv_mimo #(
       .P(P)
   ) u_mimo (
@@ -285,6 +289,8 @@ module gsv_top
       .i_taps    (taps),
       .i_tap_load(tap_load),
       .i_offset  (tap_offset),
+      .i_tap_addr(mon_tap_raddr),
+      .o_tap_data(mon_tap_rdata),
       .o_sb      (mimo_sb),
       .o_count   (mimo_count),
       .o_x       (mimo_x),
@@ -470,42 +476,45 @@ module gsv_top
   gsv_mon #(
       .P(P)
   ) u_mon (
-      .i_clk       (i_clk),
-      .i_rst_n     (dp_rst_n),
-      .i_sb        (fs_sb),
-      .i_count     (fs_count),
-      .i_x         (fs_x),
-      .i_y         (fs_y),
-      .i_kind      (fs_kind),
-      .i_ref_x     (fs_ref_x),
-      .i_ref_y     (fs_ref_y),
-      .i_radius_in (cpe_status.radius_in),
-      .i_radius_out(cpe_status.radius_out),
-      .i_bank      (bank),
-      .i_mimo_sb   (mimo_sb),
-      .i_mimo_count(mimo_count),
-      .i_mimo_x    (mimo_x),
-      .i_mimo_y    (mimo_y),
-      .i_cpe_sb    (cpe_sb),
-      .i_cpe_count (cpe_count),
-      .i_cpe_x     (cpe_x),
-      .i_cpe_y     (cpe_y),
+      .i_clk            (i_clk),
+      .i_rst_n          (dp_rst_n),
+      .i_sb             (fs_sb),
+      .i_count          (fs_count),
+      .i_x              (fs_x),
+      .i_y              (fs_y),
+      .i_kind           (fs_kind),
+      .i_ref_x          (fs_ref_x),
+      .i_ref_y          (fs_ref_y),
+      .i_radius_in      (cpe_status.radius_in),
+      .i_radius_out     (cpe_status.radius_out),
+      .i_bank           (bank),
+      .i_mimo_sb        (mimo_sb),
+      .i_mimo_count     (mimo_count),
+      .i_mimo_x         (mimo_x),
+      .i_mimo_y         (mimo_y),
+      .i_cpe_sb         (cpe_sb),
+      .i_cpe_count      (cpe_count),
+      .i_cpe_x          (cpe_x),
+      .i_cpe_y          (cpe_y),
       // Frame sync exports no step or slip detection events yet, so the
       // repaired slips come from its status pulse and the rest are tied off.
       .i_step_event     (1'b0),
       .i_slip_detect    (1'b0),
       .i_slip_repair    (fs_status.slip),
       .i_slip_unrepaired(1'b0),
-      .i_sing      (adapt_status.sing_event),
-      .i_hdr_lost  (fs_status.hdr_lost),
-      .i_drop      (out_drop),
-      .i_ctrl      (mon_ctrl),
-      .o_status    (mon_status),
-      .i_snap_req  (snap_req),
-      .i_snap_addr (snap_addr),
-      .o_snap_ack  (snap_ack),
-      .o_snap_err  (snap_err),
-      .o_snap_rdata(snap_rdata)
+      .i_sing           (adapt_status.sing_event),
+      .i_hdr_lost       (fs_status.hdr_lost),
+      .i_drop           (out_drop),
+      .i_nco_freq       (foe_status.freq),
+      .o_tap_raddr      (mon_tap_raddr),
+      .i_tap_rdata      (mon_tap_rdata),
+      .i_ctrl           (mon_ctrl),
+      .o_status         (mon_status),
+      .i_snap_req       (snap_req),
+      .i_snap_addr      (snap_addr),
+      .o_snap_ack       (snap_ack),
+      .o_snap_err       (snap_err),
+      .o_snap_rdata     (snap_rdata)
   );
 
 endmodule

@@ -256,3 +256,13 @@ def snr_db(noise, radius_in, radius_out, qpsk):
     """Es / N0 in dB, Es the mean energy of the constellation."""
     energy = radius_out ** 2 if qpsk else (radius_in ** 2 + radius_out ** 2) / 2
     return 10 * math.log10(energy / noise)
+
+
+KHZ_PER_WORD = 41667          # symbol rate / 1 kHz / 2^32, in units of 2^-22
+
+
+def freq_register(word):
+    """MON_FREQ for an NCO word: round(|word| K / 2^22), halves away from zero."""
+    signed = word - (1 << 32) if word >= 1 << 31 else word
+    value = (abs(signed) * KHZ_PER_WORD + (1 << 21)) >> 22
+    return -value if signed < 0 else value

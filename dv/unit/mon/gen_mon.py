@@ -16,7 +16,7 @@ from gsvmodel.mon import KIND_NONE, KIND_HEADER, KIND_PILOT, KIND_DATA, WORDS  #
 
 RECIP_WAIT = 150
 MASK32 = (1 << 32) - 1
-HEAD_W = 80
+HEAD_W = 128
 SLOT_W = 56
 
 
@@ -62,6 +62,8 @@ def schedule(p, rng, mode):
     radius = 1000
     radius_in = 500
     qpsk = False
+    nco_word = 0
+    disp = 0
     symbol = 0
     read_start = cycles - WORDS - 100
     for c in range(cycles):
@@ -121,6 +123,13 @@ def schedule(p, rng, mode):
             symbol += count
         row["slip"] = rng.random() < 0.03
         row["sing"] = rng.random() < 0.02
+        if c % 700 == 0 and c < cycles - 1000:
+            nco_word = int(rng.integers(0, 1 << 32))
+        if c % 1500 == 0 and c < cycles - 1000:
+            disp = int(rng.integers(-(1 << 17), 1 << 17))
+        row["blk_start"] = c % 64 == 5
+        row["nco_word"] = nco_word
+        row["disp"] = disp
         row["hdr_lost"] = rng.random() < 0.002
         row["drop"] = rng.random() < 0.05
         row["step"] = rng.random() < 0.02
@@ -180,7 +189,8 @@ def main():
             word |= row["decim"] << 17 | int(row["req"]) << 25 | row["addr"] << 26
             word |= row["radius"] << 40 | row["radius_in"] << 52 | int(row["qpsk"]) << 64
             word |= int(row["step"]) << 65 | int(row["slip_detect"]) << 66
-            word |= int(row["slip_unrepaired"]) << 67
+            word |= int(row["slip_unrepaired"]) << 67 | int(row["blk_start"]) << 68
+            word |= row["nco_word"] << 69 | (row["disp"] & 0x3FFFF) << 101
             for s in range(p + 1):
                 base = HEAD_W + SLOT_W * s
                 (xr, xi), (yr, yi) = row["syms"][s]
@@ -203,7 +213,9 @@ def main():
                 word |= 1 << 405 | e["recip"] << 406
             f.write(f"{word:x}\n")
     checks_recip = sum(1 for e in expect if "recip" in e)
-    (out / "counts.txt").write_text(f"{len(rows)} {len(windows)} {checks_recip}\n")
+    khz = mon.freq_register(rows[-1]["nco_word"])
+    (out / "counts.txt").write_text(
+        f"{len(rows)} {len(windows)} {checks_recip} {khz} {rows[-1]['disp']}\n")
 
 
 if __name__ == "__main__":

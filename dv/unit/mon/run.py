@@ -13,8 +13,8 @@ HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parents[1]))
 import sim  # noqa: E402
 
-MON_FILES = ["gsv_back_pkg.sv", "gsv_mon_pilot.sv", "gsv_mon_blind.sv", "gsv_mon_recip.sv",
-             "gsv_mon_snap.sv", "gsv_mon.sv"]
+MON_FILES = ["gsv_back_pkg.sv", "gsv_mon_pilot.sv", "gsv_mon_blind.sv", "gsv_mon_taps.sv",
+             "gsv_mon_est.sv", "gsv_mon_recip.sv", "gsv_mon_snap.sv", "gsv_mon.sv"]
 
 
 def main():

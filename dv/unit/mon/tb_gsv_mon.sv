@@ -12,7 +12,7 @@ module tb_gsv_mon
   localparam int SLOTS = P + 1;
   localparam int COUNT_W = $clog2(P + 2);
   localparam int MAX_CYCLES = 65536;
-  localparam int HEAD_W = 80;
+  localparam int HEAD_W = 128;
   localparam int STIM_W = HEAD_W + 56 * SLOTS;
   localparam int EXP_W = 422;
 
@@ -22,76 +22,90 @@ module tb_gsv_mon
   // ---------------------------------------------------------------------------
   // Device under test
   // ---------------------------------------------------------------------------
-  logic                               rst_n;
-  sb_t                                sb;
-  logic        [    COUNT_W-1:0]      count;
-  sym_t        [      SLOTS-1:0]      x;
-  sym_t        [      SLOTS-1:0]      y;
-  slot_kind_e  [      SLOTS-1:0]      kind;
-  logic        [      SLOTS-1:0][1:0] ref_x;
-  logic        [      SLOTS-1:0][1:0] ref_y;
-  logic        [   RADIUS_W-1:0]      radius_out;
-  sb_t                                mimo_sb;
-  sym_t        [      SLOTS-1:0]      mimo_x;
-  sym_t        [      SLOTS-1:0]      mimo_y;
-  sb_t                                cpe_sb;
-  sym_t        [      SLOTS-1:0]      cpe_x;
-  sym_t        [      SLOTS-1:0]      cpe_y;
-  logic                               slip_repair;
-  logic                               step_event;
-  logic                               slip_detect;
-  logic                               slip_unrepaired;
-  logic        [   RADIUS_W-1:0]      radius_in;
-  param_bank_t                        bank;
-  logic                               sing;
-  logic                               hdr_lost;
-  logic                               drop;
-  mon_ctrl_t                          ctrl;
-  mon_status_t                        status;
-  logic                               snap_req;
-  logic        [SNAP_ADDR_W-1:0]      snap_addr;
-  logic                               snap_ack;
-  logic                               snap_err;
-  logic        [           31:0]      snap_rdata;
+  logic                                  rst_n;
+  sb_t                                   sb;
+  logic        [       COUNT_W-1:0]      count;
+  sym_t        [         SLOTS-1:0]      x;
+  sym_t        [         SLOTS-1:0]      y;
+  slot_kind_e  [         SLOTS-1:0]      kind;
+  logic        [         SLOTS-1:0][1:0] ref_x;
+  logic        [         SLOTS-1:0][1:0] ref_y;
+  logic        [      RADIUS_W-1:0]      radius_out;
+  sb_t                                   mimo_sb;
+  sym_t        [         SLOTS-1:0]      mimo_x;
+  sym_t        [         SLOTS-1:0]      mimo_y;
+  sb_t                                   cpe_sb;
+  sym_t        [         SLOTS-1:0]      cpe_x;
+  sym_t        [         SLOTS-1:0]      cpe_y;
+  logic                                  slip_repair;
+  logic                                  step_event;
+  logic                                  slip_detect;
+  logic                                  slip_unrepaired;
+  logic        [      RADIUS_W-1:0]      radius_in;
+  param_bank_t                           bank;
+  logic        [         NCO_W-1:0]      nco_freq;
+  logic        [MON_TAP_ADDR_W-1:0]      tap_raddr;
+  tap_t                                  tap_rdata;
+  logic                                  sing;
+  logic                                  hdr_lost;
+  logic                                  drop;
+  mon_ctrl_t                             ctrl;
+  mon_status_t                           status;
+  logic                                  snap_req;
+  logic        [   SNAP_ADDR_W-1:0]      snap_addr;
+  logic                                  snap_ack;
+  logic                                  snap_err;
+  logic        [              31:0]      snap_rdata;
 
   gsv_mon #(
       .P(P)
   ) u_dut (
-      .i_clk       (clk),
-      .i_rst_n     (rst_n),
-      .i_sb        (sb),
-      .i_count     (count),
-      .i_x         (x),
-      .i_y         (y),
-      .i_kind      (kind),
-      .i_ref_x     (ref_x),
-      .i_ref_y     (ref_y),
-      .i_radius_in (radius_in),
-      .i_radius_out(radius_out),
-      .i_bank      (bank),
-      .i_mimo_sb   (mimo_sb),
-      .i_mimo_count(COUNT_W'(P)),
-      .i_mimo_x    (mimo_x),
-      .i_mimo_y    (mimo_y),
-      .i_cpe_sb    (cpe_sb),
-      .i_cpe_count (COUNT_W'(P)),
-      .i_cpe_x     (cpe_x),
-      .i_cpe_y     (cpe_y),
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_sb             (sb),
+      .i_count          (count),
+      .i_x              (x),
+      .i_y              (y),
+      .i_kind           (kind),
+      .i_ref_x          (ref_x),
+      .i_ref_y          (ref_y),
+      .i_radius_in      (radius_in),
+      .i_radius_out     (radius_out),
+      .i_bank           (bank),
+      .i_mimo_sb        (mimo_sb),
+      .i_mimo_count     (COUNT_W'(P)),
+      .i_mimo_x         (mimo_x),
+      .i_mimo_y         (mimo_y),
+      .i_cpe_sb         (cpe_sb),
+      .i_cpe_count      (COUNT_W'(P)),
+      .i_cpe_x          (cpe_x),
+      .i_cpe_y          (cpe_y),
       .i_step_event     (step_event),
       .i_slip_detect    (slip_detect),
       .i_slip_repair    (slip_repair),
       .i_slip_unrepaired(slip_unrepaired),
-      .i_sing      (sing),
-      .i_hdr_lost  (hdr_lost),
-      .i_drop      (drop),
-      .i_ctrl      (ctrl),
-      .o_status    (status),
-      .i_snap_req  (snap_req),
-      .i_snap_addr (snap_addr),
-      .o_snap_ack  (snap_ack),
-      .o_snap_err  (snap_err),
-      .o_snap_rdata(snap_rdata)
+      .i_sing           (sing),
+      .i_hdr_lost       (hdr_lost),
+      .i_drop           (drop),
+      .i_nco_freq       (nco_freq),
+      .o_tap_raddr      (tap_raddr),
+      .i_tap_rdata      (tap_rdata),
+      .i_ctrl           (ctrl),
+      .o_status         (status),
+      .i_snap_req       (snap_req),
+      .i_snap_addr      (snap_addr),
+      .o_snap_ack       (snap_ack),
+      .o_snap_err       (snap_err),
+      .o_snap_rdata     (snap_rdata)
   );
+
+  // ---------------------------------------------------------------------------
+  // Centre-spike taps, which the analysis reads as no DGD and no dispersion
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    tap_rdata <= '0;
+    if (tap_raddr == {2'd0, 5'd15} || tap_raddr == {2'd3, 5'd15}) tap_rdata.re <= TAP_W'(4096);
+  end
 
   // ---------------------------------------------------------------------------
   // Snapshot sources, the same formula as the generator
@@ -129,6 +143,8 @@ module tb_gsv_mon
   int cycles;
   int windows;
   int recip_checks;
+  int est_khz;
+  int est_disp;
   int errors = 0;
   int checks = 0;
   int done_seen = 0;
@@ -139,6 +155,7 @@ module tb_gsv_mon
     rst_n = row[0];
     sb = '0;
     sb.valid = row[1];
+    sb.blk_start = row[68];
     count = row[2+:COUNT_W];
     slip_repair = row[10];
     sing = row[11];
@@ -159,6 +176,9 @@ module tb_gsv_mon
     step_event = row[65];
     slip_detect = row[66];
     slip_unrepaired = row[67];
+    nco_freq = row[69+:NCO_W];
+    bank[0].disp = row[101+:DISP_W];
+    bank[1].disp = row[101+:DISP_W];
     // Slots are peeled off by shifts, because variable part-selects of wide words
     // were mis-evaluated by one simulator
     slot_bits = row >> HEAD_W;
@@ -217,10 +237,11 @@ module tb_gsv_mon
     if (!$value$plusargs("DIR=%s", dir)) $fatal(1, "+DIR missing");
     fd = $fopen({dir, "/counts.txt"}, "r");
     if (fd == 0) $fatal(1, "no counts file in %s", dir);
-    if ($fscanf(fd, "%d %d %d", cycles, windows, recip_checks) != 3) $fatal(1, "bad counts");
+    if ($fscanf(fd, "%d %d %d %d %d", cycles, windows, recip_checks, est_khz, est_disp) != 5)
+      $fatal(1, "bad counts");
     $fclose(fd);
     if (cycles > MAX_CYCLES) $fatal(1, "too many cycles");
-    stim_fd = $fopen({dir, "/stim.hex"}, "r");
+    stim_fd   = $fopen({dir, "/stim.hex"}, "r");
     expect_fd = $fopen({dir, "/expect.hex"}, "r");
     if (stim_fd == 0 || expect_fd == 0) $fatal(1, "no stimulus or expected file in %s", dir);
 
@@ -238,6 +259,12 @@ module tb_gsv_mon
     end
     $fclose(stim_fd);
     $fclose(expect_fd);
+    // estimates published at the last block starts of the run
+    compare("freq_khz", cycles, 64'(status.freq_khz), 64'(est_khz));
+    compare("taps_valid", cycles, 64'(status.taps_valid), 64'(1));
+    compare("dgd", cycles, 64'(status.dgd), 64'(0));
+    compare("residual", cycles, 64'(status.residual), 64'(0));
+    compare("disp", cycles, 64'(status.disp), 64'(est_disp));
     $display("%0d noise windows, %0d reciprocal checks, %0d captures done", windows, recip_checks,
              done_seen);
     if (errors == 0 && checks > 0) $display("TEST PASSED: %0d checks", checks);
