@@ -12,5 +12,8 @@ gsv_out_fifo.sv
 gsv_out.sv
 gsv_mon_recip.sv
 gsv_mon_pilot.sv
+gsv_mon_blind.sv
+gsv_mon_taps.sv
+gsv_mon_est.sv
 gsv_mon_snap.sv
 gsv_mon.sv
