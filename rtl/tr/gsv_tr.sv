@@ -40,6 +40,10 @@ module gsv_tr
   localparam int FARROW_LEAD = 2;
   localparam int FARROW_LAT = 7;
   localparam int META_LAT = NCO_LAT + FARROW_LAT;
+  localparam int TED_WIN = (P >= 64) ? 1 : 64 / P;
+  localparam int TED_DET_LAT = 14 + $clog2(2 * P + 1);
+  localparam int DET_AGE = META_LAT + TED_DET_LAT;
+  localparam int CORR_LAT = 3;
 
   typedef struct packed {
     smp_t x;
@@ -219,6 +223,8 @@ module gsv_tr
   logic                      det_valid;
   logic signed [  DET_W-1:0] det_re;
   logic signed [  DET_W-1:0] det_im;
+  logic signed [  DET_W-1:0] trace_re;
+  logic signed [  DET_W-1:0] trace_im;
   logic                      freq_done;
   logic                      locked;
 
@@ -239,13 +245,18 @@ module gsv_tr
       .o_angle    (ted_angle),
       .o_det_re   (det_re),
       .o_det_im   (det_im),
+      .o_trace_re (trace_re),
+      .o_trace_im (trace_im),
       .o_det_valid(det_valid)
   );
 
   gsv_tr_loop #(
-      .P      (P),
-      .ANGLE_W(ANGLE_W),
-      .DET_W  (DET_W)
+      .P       (P),
+      .ANGLE_W (ANGLE_W),
+      .DET_W   (DET_W),
+      .WIN     (TED_WIN),
+      .DET_AGE (DET_AGE),
+      .CORR_LAT(CORR_LAT)
   ) u_loop (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -255,6 +266,8 @@ module gsv_tr
       .i_det_valid (det_valid),
       .i_det_re    (det_re),
       .i_det_im    (det_im),
+      .i_trace_re  (trace_re),
+      .i_trace_im  (trace_im),
       .o_delta     (loop_delta),
       .o_corr_valid(loop_corr_valid),
       .o_corr      (loop_corr),
@@ -388,6 +401,8 @@ module gsv_tr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) el_valid |-> !(mark_here && pending_r));
   a_farrow_latency :
   assert property (@(posedge i_clk) u_farrow.LATENCY == FARROW_LAT && u_farrow.LEAD == FARROW_LEAD);
+  a_ted_latency :
+  assert property (@(posedge i_clk) u_ted.DET_LATENCY == TED_DET_LAT && u_ted.WIN == TED_WIN);
   a_nco_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     u_nco.LATENCY == NCO_LAT && nco_valid == valid_pipe_r[NCO_LAT-1]);

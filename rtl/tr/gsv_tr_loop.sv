@@ -1,5 +1,5 @@
 // =============================================================================
-// gsv_tr_loop.sv : PI timing loop and clock-frequency preload
+// gsv_tr_loop.sv : PI timing loop, clock-frequency preload and lock
 // =============================================================================
 
 module gsv_tr_loop
@@ -8,7 +8,10 @@ module gsv_tr_loop
 #(
     parameter int P = 16,
     parameter int ANGLE_W = 12,
-    parameter int DET_W = 16
+    parameter int DET_W = 16,
+    parameter int WIN = 4,
+    parameter int DET_AGE = 40,
+    parameter int CORR_LAT = 3
 ) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
@@ -20,6 +23,8 @@ module gsv_tr_loop
     input  logic                      i_det_valid,
     input  logic signed [  DET_W-1:0] i_det_re,
     input  logic signed [  DET_W-1:0] i_det_im,
+    input  logic signed [  DET_W-1:0] i_trace_re,
+    input  logic signed [  DET_W-1:0] i_trace_im,
     output logic signed [DELTA_W-1:0] o_delta,
     output logic                      o_corr_valid,
     output logic signed [DELTA_W+2:0] o_corr,
@@ -43,13 +48,10 @@ module gsv_tr_loop
   localparam int PROD_W = 2 * DET_W + 2;
   localparam int RSUM_W = PROD_W + 9;
   localparam int FREQ_ANGLE_W = 16;
-  localparam int LOCK_LOG = 6;
-  localparam int LOCK_SUM_W = ANGLE_W + LOCK_LOG;
 
   typedef logic signed [WIDE_W-1:0] wide_t;
 
   typedef logic signed [PROD_W-1:0] prod_t;
-
   typedef logic signed [INTEG_W-1:0] integ_t;
 
   localparam wide_t DELTA_LIM = wide_t'(1) <<< (FRAC_W - 3 - LOG_2P);
@@ -62,8 +64,6 @@ module gsv_tr_loop
     return value;
   endfunction
 
-
-
   // ---------------------------------------------------------------------------
   // Frequency measurement state
   // ---------------------------------------------------------------------------
@@ -75,7 +75,7 @@ module gsv_tr_loop
 
   meas_state_e meas_state_r;
   logic        measuring;
-
+  logic        settling;
   assign measuring = meas_state_r != MEAS_IDLE;
 
   // ---------------------------------------------------------------------------
@@ -96,7 +96,7 @@ module gsv_tr_loop
   wide_t  preload;
   logic   preload_valid;
 
-  assign track    = i_err_valid && i_ctrl.loop_en && !i_ctrl.hold && !measuring;
+  assign track = i_err_valid && i_ctrl.loop_en && !i_ctrl.hold && !measuring && !settling;
   assign err_wide = wide_t'(i_err) <<< (FRAC_W - ANGLE_W);
   assign err_fine = integ_t'(i_err) <<< (FRAC_W - ANGLE_W + EXTRA);
 
@@ -136,11 +136,8 @@ module gsv_tr_loop
     end
   end
 
-  assign delta_r      = wide_t'(integ_r >>> EXTRA);
-
-  assign o_delta      = DELTA_W'(delta_r);
-  assign o_corr_valid = update_r;
-  assign o_corr       = CORR_W'(prop_r);
+  assign delta_r = wide_t'(integ_r >>> EXTRA);
+  assign o_delta = DELTA_W'(delta_r);
 
   // ---------------------------------------------------------------------------
   // Determinant rotation over blocks
@@ -170,9 +167,12 @@ module gsv_tr_loop
   logic                      last_prod_r;
   logic                      rot_done_r;
   logic        [        7:0] blocks;
+  logic                      jump_done;
+  logic                      last_block_next;
 
-  assign blocks    = (i_ctrl.freq_blocks == '0) ? 8'd1 : i_ctrl.freq_blocks;
+  assign blocks = (i_ctrl.freq_blocks == '0) ? 8'd1 : i_ctrl.freq_blocks;
   assign block_end = i_det_valid && !i_ctrl.hold && (beat_r == (LOG_BLOCK + 1)'(BLOCK_BEATS - 1));
+  assign last_block_next = meas_state_r == MEAS_RUN && !first_r && block_r + 8'd1 == blocks;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -220,7 +220,7 @@ module gsv_tr_loop
         end
         default: begin
           last_r <= 1'b0;
-          if (preload_valid) meas_state_r <= MEAS_IDLE;
+          if (jump_done) meas_state_r <= MEAS_IDLE;
         end
       endcase
     end
@@ -279,17 +279,48 @@ module gsv_tr_loop
     end
   end
 
+  // Trace of the block, for the symbol half of the phase
+  logic signed [SUM_W-1:0] trace_sum_re_r;
+  logic signed [SUM_W-1:0] trace_sum_im_r;
+  logic signed [DET_W-1:0] trace_re_r;
+  logic signed [DET_W-1:0] trace_im_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      trace_sum_re_r <= '0;
+      trace_sum_im_r <= '0;
+    end else if (meas_state_r != MEAS_RUN || block_end) begin
+      trace_sum_re_r <= '0;
+      trace_sum_im_r <= '0;
+    end else if (i_det_valid && !i_ctrl.hold) begin
+      trace_sum_re_r <= trace_sum_re_r + SUM_W'(i_trace_re);
+      trace_sum_im_r <= trace_sum_im_r + SUM_W'(i_trace_im);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (block_end && meas_state_r == MEAS_RUN) begin
+      trace_re_r <= DET_W'((trace_sum_re_r + SUM_W'(i_trace_re)) >>> LOG_BLOCK);
+      trace_im_r <= DET_W'((trace_sum_im_r + SUM_W'(i_trace_im)) >>> LOG_BLOCK);
+    end
+  end
+
   // ---------------------------------------------------------------------------
-  // Rotation angle
+  // Angles of the rotation, the last block and its trace
   // ---------------------------------------------------------------------------
+  // One CORDIC takes the three vectors on successive cycles, so the three
+  // angles leave it on successive cycles too.
   localparam int ROT_SH_W = $clog2(RSUM_W);
 
   logic        [    ROT_SH_W-1:0] rot_sh;
   logic        [    ROT_SH_W-1:0] rot_sh_r;
-  logic                           norm_valid_r;
-  logic                           angle_in_valid_r;
+  logic        [             2:0] feed_r;
+  logic                           feed_last_r;
   logic signed [       DET_W-1:0] rot_n_re_r;
   logic signed [       DET_W-1:0] rot_n_im_r;
+  logic                           cordic_in_valid;
+  logic signed [       DET_W-1:0] cordic_in_re;
+  logic signed [       DET_W-1:0] cordic_in_im;
   logic                           angle_valid;
   logic signed [FREQ_ANGLE_W-1:0] angle;
   /* verilator lint_off UNUSEDSIGNAL */  // magnitude is not needed
@@ -305,21 +336,30 @@ module gsv_tr_loop
     end
   end
 
+  // feed_r: 0 normalize the rotation, 1 rotation, 2 block, then the trace
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      norm_valid_r     <= 1'b0;
-      angle_in_valid_r <= 1'b0;
-    end else begin
-      norm_valid_r     <= rot_done_r;
-      angle_in_valid_r <= norm_valid_r;
-    end
+    if (!i_rst_n) feed_r <= '0;
+    else feed_r <= {feed_r[1:0], rot_done_r};
   end
 
   always_ff @(posedge i_clk) begin
     if (rot_done_r) rot_sh_r <= rot_sh;
-    if (norm_valid_r) begin
+    if (feed_r[0]) begin
       rot_n_re_r <= DET_W'(rot_re_r >>> rot_sh_r);
       rot_n_im_r <= DET_W'(rot_im_r >>> rot_sh_r);
+    end
+  end
+
+  always_comb begin
+    cordic_in_valid = |feed_r[2:1] || feed_last_r;
+    cordic_in_re    = rot_n_re_r;
+    cordic_in_im    = rot_n_im_r;
+    if (feed_r[2]) begin
+      cordic_in_re = cur_re_r;
+      cordic_in_im = cur_im_r;
+    end else if (feed_last_r) begin
+      cordic_in_re = trace_re_r;
+      cordic_in_im = trace_im_r;
     end
   end
 
@@ -330,39 +370,89 @@ module gsv_tr_loop
   ) u_cordic (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(angle_in_valid_r),
-      .i_re   (rot_n_re_r),
-      .i_im   (rot_n_im_r),
+      .i_valid(cordic_in_valid),
+      .i_re   (cordic_in_re),
+      .i_im   (cordic_in_im),
       .o_valid(angle_valid),
       .o_angle(angle),
       .o_mag  (angle_mag)
   );
 
-  // Angle in 2^-16 turns per NNEW samples, delta in 2^-FRAC_W per sample
+  // ---------------------------------------------------------------------------
+  // Delta preload and phase jump
+  // ---------------------------------------------------------------------------
+  // Phases below are in 2^-16 T/2 samples over 17 bits, so they wrap modulo
+  // one symbol. The block phase is the determinant angle, moved by one T/2
+  // sample towards the trace angle when they differ by more than half a
+  // sample, so that sample 0 of a symbol is the T/2 phase of higher power.
+  // The rotation then carries that phase forward to the first beat spaced by
+  // the new delta, which is one beat ahead of the first beat the jump moves.
+  localparam int PHASE_W = FREQ_ANGLE_W + 1;
   localparam int NNEW_LOG = $clog2(NNEW);
   localparam int ANGLE_SHIFT = FRAC_W - NNEW_LOG - FREQ_ANGLE_W;
+  localparam int JUMP_LAT = 30;
+  localparam int AGE_HALF = 2 * (JUMP_LAT + CORR_LAT - 1 + DET_AGE) + BLOCK_BEATS + WIN - 2;
+  localparam int AGE_W = $clog2(AGE_HALF + 1) + 1;
+  localparam int AGE_PROD_W = FREQ_ANGLE_W + AGE_W;
 
-  wide_t preload_step;
+  typedef logic signed [PHASE_W-1:0] phase_t;
 
-  if (ANGLE_SHIFT >= 0) begin : g_up
-    assign preload_step = wide_t'(angle) <<< ANGLE_SHIFT;
-  end else begin : g_down
-    assign preload_step = wide_t'(angle) >>> (-ANGLE_SHIFT);
+  localparam phase_t HALF_SAMPLE = phase_t'(1) <<< (FREQ_ANGLE_W - 1);
+  localparam phase_t ONE_SAMPLE = phase_t'(1) <<< FREQ_ANGLE_W;
+
+  logic        [             2:0] angle_index_r;
+  logic signed [FREQ_ANGLE_W-1:0] rot_angle_r;
+  phase_t                         block_phase_r;
+  phase_t                         trace_phase_r;
+  logic        [             3:0] jump_pipe_r;
+  logic signed [  AGE_PROD_W-1:0] age_prod_r;
+  phase_t                         half_diff_r;
+  phase_t                         resolved_r;
+  phase_t                         now_phase_r;
+  wide_t                          preload_step;
+  wide_t                          preload_raw_r;
+  wide_t                          preload_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) feed_last_r <= 1'b0;
+    else feed_last_r <= feed_r[2];
   end
-
-  wide_t preload_raw_r;
-  logic  preload_raw_valid_r;
-  wide_t preload_r;
-  logic  preload_valid_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      preload_raw_valid_r <= 1'b0;
-      preload_valid_r     <= 1'b0;
-    end else begin
-      preload_raw_valid_r <= angle_valid && meas_state_r == MEAS_ANGLE;
-      preload_valid_r     <= preload_raw_valid_r;
+      angle_index_r <= '0;
+    end else if (meas_state_r != MEAS_ANGLE) begin
+      angle_index_r <= '0;
+    end else if (angle_valid) begin
+      angle_index_r <= angle_index_r + 3'd1;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (angle_valid && angle_index_r == 3'd0) rot_angle_r <= angle;
+    if (angle_valid && angle_index_r == 3'd1) block_phase_r <= phase_t'(angle);
+    if (angle_valid && angle_index_r == 3'd2) trace_phase_r <= phase_t'(angle) <<< 1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) jump_pipe_r <= '0;
+    else jump_pipe_r <= {jump_pipe_r[2:0], angle_valid && angle_index_r == 3'd2};
+  end
+
+  always_ff @(posedge i_clk) begin
+    age_prod_r  <= AGE_PROD_W'(rot_angle_r) * AGE_PROD_W'(AGE_HALF);
+    half_diff_r <= trace_phase_r - block_phase_r;
+    if (half_diff_r >= HALF_SAMPLE) resolved_r <= block_phase_r + ONE_SAMPLE;
+    else if (half_diff_r < -HALF_SAMPLE) resolved_r <= block_phase_r - ONE_SAMPLE;
+    else resolved_r <= block_phase_r;
+    now_phase_r <= resolved_r + phase_t'(age_prod_r >>> (LOG_BLOCK + 1));
+  end
+
+  // Rotation in 2^-16 turns per NNEW samples, delta in 2^-FRAC_W per sample
+  if (ANGLE_SHIFT >= 0) begin : g_up
+    assign preload_step = wide_t'(rot_angle_r) <<< ANGLE_SHIFT;
+  end else begin : g_down
+    assign preload_step = wide_t'(rot_angle_r) >>> (-ANGLE_SHIFT);
   end
 
   always_ff @(posedge i_clk) begin
@@ -370,7 +460,7 @@ module gsv_tr_loop
     preload_r     <= clamp(preload_raw_r, DELTA_LIM);
   end
 
-  assign preload_valid = preload_valid_r;
+  assign preload_valid = jump_pipe_r[3];
   assign preload       = preload_r;
 
   always_ff @(posedge i_clk) begin
@@ -379,35 +469,157 @@ module gsv_tr_loop
   end
 
   // ---------------------------------------------------------------------------
-  // Lock: mean |error| over 2^LOCK_LOG updates
+  // Jump in steps of at most a quarter sample, then wait out the loop delay
   // ---------------------------------------------------------------------------
-  localparam logic [LOCK_SUM_W-1:0] LOCK_ON = LOCK_SUM_W'(1) << (ANGLE_W - 4 + LOCK_LOG);
-  localparam logic [LOCK_SUM_W-1:0] LOCK_OFF = LOCK_SUM_W'(1) << (ANGLE_W - 3 + LOCK_LOG);
+  // The first step is issued in the cycle that loads delta, so both reach the
+  // same beat. Errors of beats that the jump has not reached are dropped.
+  localparam int BLANK = CORR_LAT + WIN + DET_AGE + ANGLE_W + 1;
+  localparam int BLANK_W = $clog2(BLANK + 1);
 
-  logic [LOCK_LOG-1:0]   lock_count_r;
-  logic [LOCK_SUM_W-1:0] lock_sum_r;
-  logic [ANGLE_W-1:0]    err_abs;
+  typedef enum logic [1:0] {
+    JUMP_IDLE  = 2'd0,
+    JUMP_SLEW  = 2'd1,
+    JUMP_BLANK = 2'd2
+  } jump_state_e;
 
-  assign err_abs = i_err[ANGLE_W-1] ? ANGLE_W'(-i_err) : ANGLE_W'(i_err);
+  jump_state_e               jump_state_r;
+  wide_t                     rest_r;
+  wide_t                     rest_step;
+  wide_t                     first_jump;
+  wide_t                     first_step;
+  logic                      slew_valid_r;
+  wide_t                     slew_step_r;
+  logic        [BLANK_W-1:0] blank_r;
+
+  assign first_jump = -(wide_t'(now_phase_r) <<< (FRAC_W - FREQ_ANGLE_W));
+  assign first_step = clamp(first_jump, CORR_LIM);
+  assign rest_step  = clamp(rest_r, CORR_LIM);
+  assign settling   = jump_state_r != JUMP_IDLE;
+  assign jump_done  = jump_state_r == JUMP_BLANK;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      jump_state_r <= JUMP_IDLE;
+      rest_r       <= '0;
+      slew_valid_r <= 1'b0;
+      slew_step_r  <= '0;
+      blank_r      <= '0;
+    end else begin
+      slew_valid_r <= 1'b0;
+      case (jump_state_r)
+        JUMP_IDLE: begin
+          if (preload_valid) begin
+            jump_state_r <= JUMP_SLEW;
+            rest_r       <= first_jump - first_step;
+            slew_valid_r <= 1'b1;
+            slew_step_r  <= first_step;
+          end
+        end
+        JUMP_SLEW: begin
+          blank_r <= BLANK_W'(BLANK);
+          if (rest_r == '0) begin
+            jump_state_r <= JUMP_BLANK;
+          end else if (i_err_valid && !i_ctrl.hold) begin
+            rest_r       <= rest_r - rest_step;
+            slew_valid_r <= 1'b1;
+            slew_step_r  <= rest_step;
+          end
+        end
+        default: begin
+          if (i_err_valid) blank_r <= blank_r - 1'b1;
+          if (blank_r == '0 || (i_err_valid && blank_r == BLANK_W'(1))) jump_state_r <= JUMP_IDLE;
+        end
+      endcase
+    end
+  end
+
+  assign o_corr_valid = update_r || slew_valid_r;
+  assign o_corr       = CORR_W'(slew_valid_r ? slew_step_r : prop_r);
+
+  // ---------------------------------------------------------------------------
+  // Lock: bias and spread of the error over blocks of NNEW samples
+  // ---------------------------------------------------------------------------
+  // LOCKED sets after LOCK_BLOCKS blocks in a row in which both the mean error
+  // and the mean magnitude of the error are small, and clears after one
+  // block in which either is large. The mean alone passes a loop that slips
+  // cycles, and the magnitude alone fails at 12 dB on short windows.
+  localparam int LOCK_BLOCKS = 2;
+  localparam int LOCK_SUM_W = ANGLE_W + LOG_BLOCK + 1;
+  localparam int BIAS_ON = 1 << (ANGLE_W - 3 + LOG_BLOCK);
+  localparam int BIAS_OFF = 3 << (ANGLE_W - 4 + LOG_BLOCK);
+  localparam int SPREAD_ON = 1 << (ANGLE_W - 3 + LOG_BLOCK);
+  localparam int SPREAD_OFF = 3 << (ANGLE_W - 4 + LOG_BLOCK);
+
+  typedef logic signed [LOCK_SUM_W:0] lock_sum_t;
+
+  logic                         lock_track_r;
+  logic        [   ANGLE_W-1:0] err_abs;
+  logic signed [   ANGLE_W-1:0] err_r;
+  logic        [ LOG_BLOCK-1:0] lock_count_r;
+  logic        [LOCK_SUM_W-1:0] lock_sum_r;
+  lock_sum_t                    bias_sum_r;
+  logic                         judge_r;
+  logic        [LOCK_SUM_W-1:0] spread_total_r;
+  lock_sum_t                    bias_total_r;
+  logic        [           1:0] good_r;
+  logic                         lock_hold;
+
+  assign lock_hold = !i_ctrl.loop_en || measuring || settling;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lock_track_r <= 1'b0;
+    end else begin
+      lock_track_r <= track;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    err_abs <= i_err[ANGLE_W-1] ? ANGLE_W'(-i_err) : ANGLE_W'(i_err);
+    err_r   <= i_err;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || lock_hold) begin
       lock_count_r <= '0;
       lock_sum_r   <= '0;
-      o_locked     <= 1'b0;
-    end else if (!i_ctrl.loop_en || measuring) begin
-      lock_count_r <= '0;
-      lock_sum_r   <= '0;
-      o_locked     <= 1'b0;
-    end else if (track) begin
-      lock_count_r <= lock_count_r + 1'b1;
-      if (lock_count_r == '1) begin
-        lock_sum_r <= '0;
-        if (lock_sum_r + LOCK_SUM_W'(err_abs) < LOCK_ON) o_locked <= 1'b1;
-        else if (lock_sum_r + LOCK_SUM_W'(err_abs) > LOCK_OFF) o_locked <= 1'b0;
-      end else begin
-        lock_sum_r <= lock_sum_r + LOCK_SUM_W'(err_abs);
+      bias_sum_r   <= '0;
+      judge_r      <= 1'b0;
+    end else begin
+      judge_r <= 1'b0;
+      if (lock_track_r) begin
+        lock_count_r <= lock_count_r + 1'b1;
+        if (lock_count_r == '1) begin
+          spread_total_r <= lock_sum_r + LOCK_SUM_W'(err_abs);
+          bias_total_r   <= bias_sum_r + lock_sum_t'(err_r);
+          judge_r        <= 1'b1;
+          lock_sum_r     <= '0;
+          bias_sum_r     <= '0;
+        end else begin
+          lock_sum_r <= lock_sum_r + LOCK_SUM_W'(err_abs);
+          bias_sum_r <= bias_sum_r + lock_sum_t'(err_r);
+        end
       end
+    end
+  end
+
+  logic block_good;
+  logic block_bad;
+
+  assign block_good = spread_total_r < LOCK_SUM_W'(SPREAD_ON) &&
+      bias_total_r < lock_sum_t'(BIAS_ON) && bias_total_r > -lock_sum_t'(BIAS_ON);
+  assign block_bad = spread_total_r > LOCK_SUM_W'(SPREAD_OFF) ||
+      bias_total_r > lock_sum_t'(BIAS_OFF) || bias_total_r < -lock_sum_t'(BIAS_OFF);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || lock_hold) begin
+      good_r   <= '0;
+      o_locked <= 1'b0;
+    end else if (judge_r) begin
+      if (!block_good) good_r <= '0;
+      else if (good_r != 2'(LOCK_BLOCKS)) good_r <= good_r + 2'd1;
+      if (block_good && good_r == 2'(LOCK_BLOCKS - 1)) o_locked <= 1'b1;
+      else if (block_bad) o_locked <= 1'b0;
     end
   end
 
@@ -419,16 +631,28 @@ module gsv_tr_loop
     delta_r <= DELTA_LIM && delta_r >= -DELTA_LIM);
   a_corr_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_corr_valid |-> (prop_r <= CORR_LIM && prop_r >= -CORR_LIM));
+    o_corr_valid |-> (wide_t'(o_corr) <= CORR_LIM && wide_t'(o_corr) >= -CORR_LIM));
   a_integ_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     integ_r <= INTEG_LIM && integ_r >= -INTEG_LIM);
   a_corr_follows_error :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_corr_valid |-> $past(track));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_corr_valid |-> ($past(
+      track
+  ) || slew_valid_r));
   a_no_track_while_measuring :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) measuring |-> !track);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (measuring || settling) |-> !track);
+  a_one_correction_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(update_r && slew_valid_r));
   a_done_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_freq_done |=> !o_freq_done);
+  a_jump_within_symbol :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    preload_valid |-> (first_jump <= (CORR_LIM <<< 2) && first_jump >= -(CORR_LIM <<< 2)));
+  a_jump_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (block_end && last_block_next) |-> ##(JUMP_LAT) slew_valid_r);
+  a_unlocked_without_loop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_ctrl.loop_en |=> !o_locked);
   a_hold_freezes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_ctrl.hold && $past(
       i_ctrl.hold

@@ -21,6 +21,8 @@ module gsv_tr_ted
     output logic signed [      ANGLE_W-1:0] o_angle,
     output logic signed [        DET_W-1:0] o_det_re,
     output logic signed [        DET_W-1:0] o_det_im,
+    output logic signed [        DET_W-1:0] o_trace_re,
+    output logic signed [        DET_W-1:0] o_trace_im,
     output logic                            o_det_valid
 );
 
@@ -399,6 +401,21 @@ module gsv_tr_ted
   end
 
   // ---------------------------------------------------------------------------
+  // Trace, Mxx + Myy, alongside the determinant
+  // ---------------------------------------------------------------------------
+  // The trace is the sum of the two principal-state tones, so its angle gives
+  // the timing modulo one symbol where the determinant gives it modulo T/2.
+  localparam int TRACE_DEPTH = 5;
+
+  cplx_t [TRACE_DEPTH-1:0] trace_r;
+
+  always_ff @(posedge i_clk) begin
+    trace_r[0].re <= (m_xx_r.re >>> 1) + (m_yy_r.re >>> 1);
+    trace_r[0].im <= (m_xx_r.im >>> 1) + (m_yy_r.im >>> 1);
+    for (int s = 1; s < TRACE_DEPTH; s++) trace_r[s] <= trace_r[s-1];
+  end
+
+  // ---------------------------------------------------------------------------
   // Determinant to DET_W bits and its angle
   // ---------------------------------------------------------------------------
   localparam int DET_SH_W = $clog2(DET_FULL_W);
@@ -432,6 +449,9 @@ module gsv_tr_ted
   // Valid pipe from the window sum to the CORDIC input
   // ---------------------------------------------------------------------------
   localparam int TAIL = 9;
+  /* verilator lint_off UNUSEDPARAM */  // read by the caller
+  localparam int DET_LATENCY = HEAD + TREE_LAT + 1 + TAIL;
+  /* verilator lint_on UNUSEDPARAM */
 
   logic [ TAIL-1:0] tail_r;
   logic             cordic_valid;
@@ -463,6 +483,8 @@ module gsv_tr_ted
 
   assign o_det_re    = det_n_re_r;
   assign o_det_im    = det_n_im_r;
+  assign o_trace_re  = DET_W'(trace_r[TRACE_DEPTH-1].re);
+  assign o_trace_im  = DET_W'(trace_r[TRACE_DEPTH-1].im);
   assign o_det_valid = tail_r[TAIL-1];
 
   // ---------------------------------------------------------------------------

@@ -16,11 +16,11 @@ import numpy as np
 
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parent.parent.parent
-sys.path.insert(0, str(HERE))
 sys.path.insert(0, str(ROOT / "dv"))
+sys.path.insert(0, str(ROOT / "dv" / "model"))
 
 import sim  # noqa: E402
-import tr_signal as sig  # noqa: E402
+from gsvmodel import timing  # noqa: E402
 
 FILELISTS = [ROOT / "rtl/common/common.f", ROOT / "rtl/tr/tr.f", HERE / "tb_tr.f"]
 SMP_W = 10
@@ -30,6 +30,11 @@ NNEW = 2048
 # Error bounds, interpolated samples against the ideal samples
 RMS_ERR_DB = -24.0
 TAG_TOL = 0.05
+
+# Noisy runs: mean timing offset after lock, and the timing stage of the
+# acquisition budget in symbols
+OFFSET_TOL = 0.1
+TIMING_BUDGET = 20 * 1024
 
 
 # -----------------------------------------------------------------------------
@@ -57,18 +62,29 @@ def pack_beats(path, xs, ys, valid, blk, bset):
 class Stream:
     """ADC-side samples with a clock offset, DGD and a polarization rotation."""
 
-    def __init__(self, p, beats, ppm, dgd, psp, out, seed, delay=0.0, phi=0.3):
+    def __init__(self, p, beats, ppm, dgd, psp, out, seed, delay=0.0, phi=0.3, snr=None, qpsk=False,
+                 drop_at=-1):
         rng = np.random.default_rng(seed)
         self.p = p
         self.period = 0.5 / (1.0 + ppm * 1e-6)
         self.delay = delay
         count = int(beats * p * 1.01) + 200
-        sx = sig.symbols(rng, count)
-        sy = sig.symbols(rng, count)
-        self.channel = sig.Channel(sx, sy, dgd, psp, out, phi)
+        sx = timing.symbols(rng, count, qpsk)
+        sy = timing.symbols(rng, count, qpsk)
+        self.channel = timing.Channel(sx, sy, dgd, psp, out, phi)
         n = np.arange(beats * 2 * p)
         self.t0 = 60.0
-        rx, ry = self.channel.sample(self.t0 + delay + n * self.period)
+        times = self.t0 + delay + n * self.period
+        if snr is None:
+            rx, ry = self.channel.sample(times)
+        else:
+            rx, ry = self.channel.sample_noisy(times, snr, rng)
+        if drop_at >= 0:
+            # Signal removed from beat drop_at on, the noise left as it was
+            cut = drop_at * 2 * p
+            clean_x, clean_y = self.channel.sample(times[cut:])
+            rx[cut:] -= clean_x
+            ry[cut:] -= clean_y
         qx = quantize(rx.real) + 1j * quantize(rx.imag)
         qy = quantize(ry.real) + 1j * quantize(ry.imag)
         self.x = qx.reshape(beats, 2 * p)
@@ -131,13 +147,17 @@ def check_chain(stream, beats, args):
     on_time = "even" if (grid[lag] % 2 == 0) else "odd"
     print(f"RMS error {rms_db:.1f} dB (bound {RMS_ERR_DB} dB), worst {20 * np.log10(worst):.1f} dB,"
           f" slot sample 0 at {on_time} T/2 points")
-    if rms_db > RMS_ERR_DB:
+    if args.snr is None and rms_db > RMS_ERR_DB:
         failures.append(f"RMS error {rms_db:.1f} dB above {RMS_ERR_DB} dB")
+    if args.centre and on_time != "even":
+        failures.append("slot sample 0 at the transitions, not at the symbol centres")
 
     # Residual timing offset, least squares on the derivative
     deriv = (np.roll(ref_x, -1) - np.roll(ref_x, 1)) / 2
     resid = np.real(np.vdot(deriv[1:-1], (out_x - ref_x)[1:-1])) / np.real(np.vdot(deriv[1:-1], deriv[1:-1]))
     print(f"mean timing offset {resid:+.4f} T/2")
+    if args.snr is not None and abs(resid) > OFFSET_TOL:
+        failures.append(f"mean timing offset {resid:+.4f} T/2 beyond {OFFSET_TOL}")
 
     # Block tags after the elastic stage
     t_out0 = grid[lag] / 2.0
@@ -173,6 +193,11 @@ def check_chain(stream, beats, args):
     return failures[:20]
 
 
+# Cycles from an input beat to the detector, then the blocks LOCKED may take to clear
+DROP_DELAY = 60
+DROP_BLOCKS = 4
+
+
 def check_stress(beats, args):
     """Counts and pairing only, for a loop driven hard enough to dither across the wrap."""
     counts = np.array([b["count"] for b in beats])
@@ -188,16 +213,46 @@ def check_stress(beats, args):
     return failures
 
 
+def check_lock_time(output, args):
+    """Symbols from FREQ_EST to LOCKED against the timing stage of the budget."""
+    if not args.budget:
+        return []
+    times = [int(line.split()[-2]) for line in output.splitlines() if line.startswith("timing lock ")]
+    if not times:
+        return ["no lock time reported"]
+    print(f"symbols to timing lock {times}, budget {TIMING_BUDGET}")
+    return [f"timing lock after {t} symbols, over {TIMING_BUDGET}" for t in times if t > TIMING_BUDGET]
+
+
+def check_drop(beats, args):
+    """LOCKED before the signal is removed, clear within DROP_BLOCKS blocks after, and never again."""
+    block_beats = NNEW // (2 * args.p)
+    settle = args.drop_at + DROP_DELAY + DROP_BLOCKS * block_beats
+    before = [b["locked"] for b in beats if b["cycle"] < args.drop_at]
+    after = [b["locked"] for b in beats if b["cycle"] >= settle]
+    print(f"locked in {sum(before)} of {len(before)} beats before the drop, "
+          f"{sum(after)} of {len(after)} beats from cycle {settle}")
+    failures = []
+    if not any(before):
+        failures.append("never locked before the signal was removed")
+    if not after:
+        failures.append("no beat after the settling time")
+    if any(after):
+        failures.append(f"LOCKED still set {DROP_BLOCKS} blocks after the signal was removed")
+    return failures
+
+
 def run_chain(args):
     path = sim.build_dir(f"tr/chain_{args.name}")
     beats = args.beats
-    stream = Stream(args.p, beats, args.ppm, args.dgd, args.psp, args.out, args.seed, args.delay)
+    stream = Stream(args.p, beats, args.ppm, args.dgd, args.psp, args.out, args.seed, args.delay,
+                    snr=args.snr, qpsk=args.qpsk, drop_at=args.drop_at)
     pack_beats(path / "stim.hex", stream.x, stream.y, stream.valid, stream.blk, stream.set)
-    plus = [f"stim={path / 'stim.hex'}", f"dump={path / 'dump.txt'}", f"beats={beats}",
+    plus = [*args.plus, f"stim={path / 'stim.hex'}", f"dump={path / 'dump.txt'}", f"beats={beats}",
             f"freq_at={args.freq_at}", f"blocks={args.blocks}", f"kp={args.kp}", f"ki={args.ki}"]
     if args.rst_at >= 0:
         plus += [f"rst_at={args.rst_at}", "rst_len=9"]
-    if args.stress:
+    if args.stress or args.drop_at >= 0:
         plus += ["nolock"]
     ok, output = sim.simulate(FILELISTS, "tb_tr", args.seed, plus, {"P": args.p},
                               log=path / "sim.log", randinit="gsv_tr" if args.randinit else None)
@@ -205,7 +260,13 @@ def run_chain(args):
     if not ok:
         return False
     dump = read_dump_with_resets(path / "dump.txt")
-    failures = check_stress(dump, args) if args.stress else check_chain(stream, dump, args)
+    if args.stress:
+        failures = check_stress(dump, args)
+    elif args.drop_at >= 0:
+        failures = check_drop(dump, args)
+    else:
+        failures = check_chain(stream, dump, args)
+    failures += check_lock_time(output, args)
     for text in failures:
         print("CHECK FAILED:", text)
     return not failures
@@ -271,7 +332,7 @@ def run_ted(args):
     summary = []
     for dgd, psp, out in states:
         count = TED_BEATS * n_beat // 2 + 200
-        chan = sig.Channel(sig.symbols(rng, count), sig.symbols(rng, count), dgd, psp, out, phase)
+        chan = timing.Channel(timing.symbols(rng, count), timing.symbols(rng, count), dgd, psp, out, phase)
         for tau in taus:
             # Random 2P - 1, 2P, 2P + 1 sample beats, running parity kept
             counts = rng.choice([2 * p - 1, 2 * p, 2 * p + 1], TED_BEATS, p=[0.25, 0.5, 0.25])
@@ -296,9 +357,9 @@ def run_ted(args):
                 lines.append(f"{word:x}")
                 # Model: float detector over the same sliding span
                 lo = max(0, pos + c - window)
-                m = sig.tone_matrix(qx[lo - 1 if lo else 0:pos + c], qy[lo - 1 if lo else 0:pos + c],
-                                    (lo - 1) % 2 if lo else 0, 0.5)
-                model.append(np.angle(sig.det2(m)) / 2 / np.pi)
+                m = timing.tone_matrix(qx[lo - 1 if lo else 0:pos + c], qy[lo - 1 if lo else 0:pos + c],
+                                       (lo - 1) % 2 if lo else 0, 0.5)
+                model.append(timing.timing_error(m))
                 pos += int(c)
             ref = float(np.mean(model[TED_SKIP:]))
             bounds.append((tau, ref))
@@ -367,13 +428,19 @@ def main():
     parser.add_argument("--out", type=float, default=0.0)
     parser.add_argument("--delay", type=float, default=0.0)
     parser.add_argument("--freq-at", type=int, default=100)
-    parser.add_argument("--blocks", type=int, default=8)
+    parser.add_argument("--blocks", type=int, default=4)
     parser.add_argument("--kp", type=int, default=6)
     parser.add_argument("--ki", type=int, default=12)
     parser.add_argument("--rst-at", type=int, default=-1)
     parser.add_argument("--need-pairs", action="store_true")
     parser.add_argument("--stress", action="store_true")
     parser.add_argument("--randinit", action="store_true")
+    parser.add_argument("--plus", action="append", default=[])
+    parser.add_argument("--snr", type=float, default=None)
+    parser.add_argument("--qpsk", action="store_true")
+    parser.add_argument("--drop-at", type=int, default=-1)
+    parser.add_argument("--centre", action="store_true")
+    parser.add_argument("--budget", action="store_true")
     args = parser.parse_args()
     runner = {"chain": run_chain, "ted": run_ted, "elastic": run_elastic, "formal": run_formal}
     ok = runner[args.test](args)

@@ -64,6 +64,8 @@ module tb_tr
   int locked_cycles = 0;
   int since_reset = 0;
   int reset_cycles = 0;
+  int freq_cycle = -1;
+  int lock_cycle = -1;
   string stim_file;
   string dump_file;
 
@@ -102,6 +104,11 @@ module tb_tr
       end
       if (status.locked && locked_cycles == 0) $display("cycle %0d: locked", cycle);
       if (status.locked) locked_cycles++;
+      if (status.locked && freq_cycle >= 0 && lock_cycle < 0) begin
+        lock_cycle = cycle;
+        $display("timing lock %0d cycles after FREQ_EST, %0d symbols", lock_cycle - freq_cycle,
+                 (lock_cycle - freq_cycle) * P);
+      end
     end
     if (!rst_n && reset_cycles > 0) begin
       checks++;
@@ -149,6 +156,8 @@ module tb_tr
   task automatic acquire();
     ctrl.loop_en  = 1'b0;
     ctrl.freq_est = 1'b1;
+    freq_cycle    = cycle;
+    lock_cycle    = -1;
     @(negedge clk);
     ctrl.freq_est = 1'b0;
   endtask

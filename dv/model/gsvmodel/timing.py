@@ -1,19 +1,19 @@
 # =============================================================================
-# tr_signal.py : timing-recovery stimulus and reference models
+# timing.py : clock-offset channel and clock-tone detector reference
 # =============================================================================
 
 import numpy as np
 
-BAUD = 42.67e9
-T_PS = 1e12 / BAUD
-ROLLOFF = 0.2
+from . import channel, tx
+
+SYMBOL_PS = 1e12 / tx.SYMBOL_RATE
 SPAN = 24
 
 
 # -----------------------------------------------------------------------------
 # Pulse and symbols
 # -----------------------------------------------------------------------------
-def rrc(t, beta=ROLLOFF):
+def rrc(t, beta=tx.ROLL_OFF):
     """Unit-energy root-raised-cosine pulse, t in symbols."""
     t = np.asarray(t, dtype=float)
     out = np.empty_like(t)
@@ -29,16 +29,14 @@ def rrc(t, beta=ROLLOFF):
     return out
 
 
-def symbols(rng, count, ring_ratio=2.0):
-    """Ring 8QAM, unit mean power."""
-    m = rng.integers(0, 8, count)
-    radius = np.where(m % 2 == 0, ring_ratio, 1.0)
-    radius = radius / np.sqrt(np.mean(np.array([ring_ratio, 1.0]) ** 2))
-    return radius * np.exp(1j * np.pi / 4 * m)
+def symbols(rng, count, qpsk=False, ring_ratio=2.0):
+    """Random points of the link constellation, unit mean power."""
+    points, _ = tx.constellation(qpsk, ring_ratio)
+    return points[rng.integers(0, points.size, count)]
 
 
 # -----------------------------------------------------------------------------
-# Channel: Jones matrix with DGD between principal states
+# Jones channel with DGD between principal states, sampled at any time
 # -----------------------------------------------------------------------------
 def unitary(theta, phi=0.0):
     """Rotation by theta with phase phi between the axes."""
@@ -53,7 +51,7 @@ class Channel:
         self.src = np.vstack([sx, sy])
         self.v = unitary(np.deg2rad(psp_deg), phi)
         self.u = unitary(np.deg2rad(out_deg), -phi)
-        self.half = dgd_ps / T_PS / 2
+        self.half = dgd_ps / SYMBOL_PS / 2
         self.z = self.v.conj().T @ self.src
 
     def _pulse_sum(self, comp, t):
@@ -66,20 +64,26 @@ class Channel:
         return acc
 
     def sample(self, t):
-        """Received X and Y at times t (in symbols)."""
+        """Received X and Y at times t in symbols, noiseless."""
         z0 = self._pulse_sum(self.z[0], t - self.half)
         z1 = self._pulse_sum(self.z[1], t + self.half)
         out = self.u @ np.vstack([z0, z1])
         return out[0], out[1]
 
+    def sample_noisy(self, t, snr_db, rng):
+        """Received X and Y with ASE noise at Es/N0 snr_db per polarization."""
+        x, y = self.sample(t)
+        noisy = channel.add_noise(np.vstack([x, y]), snr_db, rng)
+        return noisy[0], noisy[1]
+
 
 # -----------------------------------------------------------------------------
-# Polarization-diverse detector (reference, floating point)
+# Polarization-diverse clock-tone detector
 # -----------------------------------------------------------------------------
 def tone_matrix(rx, ry, parity0, gain):
     """Clock-tone matrix of one run of samples, parity0 the running parity of rx[0].
 
-    Terms are centred on samples 1 .. n-2 of the run.
+    Terms are centred on samples 1 to n - 2 of the run.
     """
     r = np.vstack([rx, ry])
     n = r.shape[1]
@@ -98,3 +102,13 @@ def tone_matrix(rx, ry, parity0, gain):
 
 def det2(m):
     return m[0, 0] * m[1, 1] - m[0, 1] * m[1, 0]
+
+
+def timing_error(m):
+    """Timing offset in T/2 samples, in [-1/2, 1/2), from the determinant."""
+    return np.angle(det2(m)) / (2 * np.pi)
+
+
+def centre_power(m):
+    """Even minus odd sample power, positive when the even samples are symbol centres."""
+    return float(np.real(m[0, 0] + m[1, 1]))
