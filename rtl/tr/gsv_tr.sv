@@ -154,6 +154,8 @@ module gsv_tr
       .MU_W(MU_W)
   ) u_farrow (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(nco_valid),
       .i_win_x(win_x_r),
       .i_win_y(win_y_r),
       .i_base (nco_base),

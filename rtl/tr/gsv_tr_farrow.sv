@@ -9,6 +9,8 @@ module gsv_tr_farrow
     parameter int MU_W = 10
 ) (
     input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  logic                     i_valid,
     input  smp_t [2*P+3:0]           i_win_x,
     input  smp_t [2*P+3:0]           i_win_y,
     input  logic [  2*P:0][     1:0] i_base,
@@ -209,6 +211,61 @@ module gsv_tr_farrow
       o_x[m].im = y_r[1][m];
       o_y[m].re = y_r[2][m];
       o_y[m].im = y_r[3][m];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  // i_valid marks the cycle of i_base and i_mu, LEAD cycles after the window.
+  // At mu = 0 the polynomial passes through its basepoint, so the output is
+  // the window sample at the basepoint, exactly.
+  localparam logic [1:0] BASE_ILLEGAL = 2'b10;
+
+  function automatic int mu6_error(logic [MU_W-1:0] mu, logic [MU6_W-1:0] mu6);
+    return 3 * int'(mu6) - 4 * int'(mu);
+  endfunction
+
+  // Lanes near the top of the beat have no coefficient set for a later
+  // basepoint, so the exactness checks cover only the sets that exist.
+  for (genvar m = 0; m < OUT_N; m++) begin : g_check
+    a_base_legal :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> i_base[m] != BASE_ILLEGAL);
+    a_mu6_scale :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+        i_valid
+    ) |-> (mu6_error(
+        mu_r[m], mu6_r[m]
+    ) <= 2 && mu6_error(
+        mu_r[m], mu6_r[m]
+    ) >= -2));
+    a_exact_late :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_valid && i_mu[m] == '0 && i_base[m] == 2'b11) |-> ##LATENCY
+      (o_x[m] == $past(
+        i_win_x[m+1], LATENCY + LEAD
+    ) && o_y[m] == $past(
+        i_win_y[m+1], LATENCY + LEAD
+    )));
+    if (m + 1 < BASE_N) begin : g_on
+      a_exact_on :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (i_valid && i_mu[m] == '0 && i_base[m] == 2'b00) |-> ##LATENCY
+        (o_x[m] == $past(
+          i_win_x[m+2], LATENCY + LEAD
+      ) && o_y[m] == $past(
+          i_win_y[m+2], LATENCY + LEAD
+      )));
+    end
+    if (m + 2 < BASE_N) begin : g_early
+      a_exact_early :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (i_valid && i_mu[m] == '0 && i_base[m] == 2'b01) |-> ##LATENCY
+        (o_x[m] == $past(
+          i_win_x[m+3], LATENCY + LEAD
+      ) && o_y[m] == $past(
+          i_win_y[m+3], LATENCY + LEAD
+      )));
     end
   end
 
