@@ -20,6 +20,7 @@ module gsv_foe
     input  param_bank_t                                  i_bank,
     input  foe_ctrl_t                                    i_ctrl,
     output foe_status_t                                  o_status,
+    output logic signed [        NCO_W-1:0]              o_residual,
     output sb_t                                          o_sb,
     output logic        [$clog2(P + 2)-1:0]              o_count,
     output sym_t        [              P:0]              o_x,
@@ -292,11 +293,38 @@ module gsv_foe
   );
 
   // ---------------------------------------------------------------------------
+  // Loop gain
+  // ---------------------------------------------------------------------------
+  // The first update after ctrl.first is taken at gain 1. Gear g then holds
+  // for 2^g updates, so the word is close to the running mean of the
+  // estimates until the gain reaches 2^-shift.
+  logic [ 3:0] gear_r;
+  logic [15:0] gear_left_r;
+  logic [ 3:0] gain_shift;
+
+  assign gain_shift = first_r ? 4'd0 : ((gear_r < i_ctrl.shift) ? gear_r : i_ctrl.shift);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_ctrl.first) begin
+      gear_r      <= '0;
+      gear_left_r <= '0;
+    end else if (update_r && gear_r < i_ctrl.shift) begin
+      if (gear_left_r == '0) begin
+        gear_r      <= gear_r + 4'd1;
+        gear_left_r <= (16'd2 << gear_r) - 16'd1;
+      end else begin
+        gear_left_r <= gear_left_r - 16'd1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Frequency word
   // ---------------------------------------------------------------------------
   // The residual is angle / 4 turns per symbol, so the angle word lands at bit
   // 14 of the 32-bit frequency word.
   logic signed [NCO_W-1:0] residual;
+  logic signed [NCO_W-1:0] residual_r;
   logic signed [NCO_W-1:0] delta_r;
   logic                    delta_valid_r;
   logic                    accept;
@@ -307,20 +335,25 @@ module gsv_foe
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      residual_r    <= '0;
       delta_r       <= '0;
       delta_valid_r <= 1'b0;
       update_r      <= 1'b0;
       freq_r        <= '0;
     end else begin
       delta_valid_r <= accept && !i_ctrl.hold && i_ctrl.en;
-      delta_r       <= first_r ? residual : (residual >>> i_ctrl.shift);
       update_r      <= delta_valid_r;
+      if (accept) begin
+        residual_r <= residual;
+        delta_r    <= residual >>> gain_shift;
+      end
       if (delta_valid_r) freq_r <= freq_r + delta_r;
     end
   end
 
   assign o_status.update = update_r;
   assign o_status.freq   = freq_r;
+  assign o_residual      = residual_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -334,6 +367,10 @@ module gsv_foe
   assert property (@(posedge i_clk) disable iff (!i_rst_n) launch_r |-> ##CORDIC_LAT angle_valid);
   a_launch_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) launch_r |=> !launch_r);
+  a_gain_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) gain_shift <= i_ctrl.shift);
+  a_residual_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) update_r |-> $stable(residual_r));
   a_beats_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == EST_ACC |-> beats_r < target);
 

@@ -71,6 +71,9 @@ module gsv_top
   adapt_status_t                   adapt_status;
   foe_ctrl_t                       foe_ctrl;
   foe_status_t                     foe_status;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the sequencer once its input lands
+  logic        [       NCO_W-1:0]  foe_residual;
+  /* verilator lint_on UNUSEDSIGNAL */
   cpe_ctrl_t                       cpe_ctrl;
   cpe_status_t                     cpe_status;
   fs_ctrl_t                        fs_ctrl;
@@ -307,25 +310,26 @@ module gsv_top
   gsv_foe #(
       .P(P)
   ) u_foe (
-      .i_clk   (i_clk),
-      .i_rst_n (dp_rst_n),
-      .i_sb    (mimo_sb),
-      .i_count (mimo_count),
-      .i_x     (mimo_x),
-      .i_y     (mimo_y),
-      .i_seq   (mimo_seq),
-      .i_err   (mimo_err),
-      .i_thresh(cpe_status.thresh),
-      .i_bank  (bank),
-      .i_ctrl  (foe_ctrl),
-      .o_status(foe_status),
-      .o_sb    (foe_sb),
-      .o_count (foe_count),
-      .o_x     (foe_x),
-      .o_y     (foe_y),
-      .o_seq   (foe_seq),
-      .o_err   (foe_err),
-      .o_phase (foe_phase)
+      .i_clk     (i_clk),
+      .i_rst_n   (dp_rst_n),
+      .i_sb      (mimo_sb),
+      .i_count   (mimo_count),
+      .i_x       (mimo_x),
+      .i_y       (mimo_y),
+      .i_seq     (mimo_seq),
+      .i_err     (mimo_err),
+      .i_thresh  (cpe_status.thresh),
+      .i_bank    (bank),
+      .i_ctrl    (foe_ctrl),
+      .o_status  (foe_status),
+      .o_residual(foe_residual),
+      .o_sb      (foe_sb),
+      .o_count   (foe_count),
+      .o_x       (foe_x),
+      .o_y       (foe_y),
+      .o_seq     (foe_seq),
+      .o_err     (foe_err),
+      .o_phase   (foe_phase)
   );
 
   // ---------------------------------------------------------------------------

@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # =============================================================================
-# run.py : carrier unit tests, NumPy stimulus, testbench and NumPy checks
+# run.py : carrier unit tests against the reference model
 # =============================================================================
 
 import argparse
@@ -11,6 +11,7 @@ HERE = Path(__file__).resolve().parent
 ROOT = HERE.parent.parent.parent
 sys.path.insert(0, str(HERE))
 sys.path.insert(0, str(ROOT / "dv"))
+sys.path.insert(0, str(ROOT / "dv" / "model"))
 
 import sim  # noqa: E402
 
@@ -18,29 +19,29 @@ FILELISTS = [ROOT / "rtl/common/common.f", ROOT / "rtl/carrier/carrier.f", HERE 
 
 
 def run_foe(args, path):
-    import foe_gen
-    cycles, meta = foe_gen.generate(path, args.p, args.seed, args.case)
-    print(f"{cycles} cycles, offset {meta['delta'] * foe_gen.cm.SYMBOL_RATE / 1e9:+.2f} GHz")
+    import foe_test
+    cycles, meta = foe_test.generate(path, args.p, args.seed, args.case)
+    print(f"{cycles} cycles, offset {meta['delta'] * foe_test.tx.SYMBOL_RATE / 1e9:+.2f} GHz")
     ok, output = sim.simulate(FILELISTS, "tb_foe", args.seed, [f"dir={path}"], {"P": args.p},
                               log=path / "sim.log",
                               randinit="gsv_foe" if args.randinit else None)
     if not ok:
         return False, output
-    errors, checks, report = foe_gen.check(path, meta)
+    errors, checks, report = foe_test.check(path, meta)
     output += "\n".join(["", "NumPy checks:"] + report + [f"{checks} checks, {errors} errors", ""])
     return errors == 0 and checks > 0, output
 
 
 def run_cpe(args, path):
-    import cpe_gen
-    cycles, meta = cpe_gen.generate(path, args.p, args.seed, args.case)
+    import cpe_test
+    cycles, meta = cpe_test.generate(path, args.p, args.seed, args.case)
     print(f"{cycles} cycles, case {args.case}")
     ok, output = sim.simulate(FILELISTS, "tb_cpe", args.seed, [f"dir={path}"], {"P": args.p},
                               log=path / "sim.log",
                               randinit="gsv_cpe" if args.randinit else None)
     if not ok:
         return False, output
-    errors, checks, report = cpe_gen.check(path, meta)
+    errors, checks, report = cpe_test.check(path, meta)
     output += "\n".join(["", "NumPy checks:"] + report + [f"{checks} checks, {errors} errors", ""])
     return errors == 0 and checks > 0, output
 

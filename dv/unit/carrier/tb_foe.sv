@@ -27,6 +27,7 @@ module tb_foe
   param_bank_t                             bank;
   foe_ctrl_t                               ctrl;
   foe_status_t                             status;
+  logic        [   NCO_W-1:0]              residual;
   sb_t                                     out_sb;
   logic        [ COUNT_W-1:0]              out_count;
   sym_t        [   SLOTS-1:0]              out_x;
@@ -40,25 +41,26 @@ module tb_foe
   gsv_foe #(
       .P(P)
   ) u_dut (
-      .i_clk   (clk),
-      .i_rst_n (rst_n),
-      .i_sb    (sb),
-      .i_count (count),
-      .i_x     (x),
-      .i_y     (y),
-      .i_seq   (seq),
-      .i_err   (err),
-      .i_thresh(thresh),
-      .i_bank  (bank),
-      .i_ctrl  (ctrl),
-      .o_status(status),
-      .o_sb    (out_sb),
-      .o_count (out_count),
-      .o_x     (out_x),
-      .o_y     (out_y),
-      .o_seq   (out_seq),
-      .o_err   (out_err),
-      .o_phase (out_phase)
+      .i_clk     (clk),
+      .i_rst_n   (rst_n),
+      .i_sb      (sb),
+      .i_count   (count),
+      .i_x       (x),
+      .i_y       (y),
+      .i_seq     (seq),
+      .i_err     (err),
+      .i_thresh  (thresh),
+      .i_bank    (bank),
+      .i_ctrl    (ctrl),
+      .o_status  (status),
+      .o_residual(residual),
+      .o_sb      (out_sb),
+      .o_count   (out_count),
+      .o_x       (out_x),
+      .o_y       (out_y),
+      .o_seq     (out_seq),
+      .o_err     (out_err),
+      .o_phase   (out_phase)
   );
 
   // ---------------------------------------------------------------------------
@@ -164,8 +166,8 @@ module tb_foe
   endtask
 
   task automatic write_cycle();
-    $fwrite(out_fd, "%0d %0d %h %0d %0d %0d %0d %h", rst_n, status.update, status.freq,
-            out_sb.valid, out_sb.blk_start, out_count, out_seq, out_err);
+    $fwrite(out_fd, "%0d %0d %h %h %0d %0d %0d %0d %h", rst_n, status.update, status.freq,
+            residual, out_sb.valid, out_sb.blk_start, out_count, out_seq, out_err);
     for (int i = 0; i < SLOTS; i++) begin
       $fwrite(out_fd, " %h %h %h %h %h", out_x[i].re, out_x[i].im, out_y[i].re, out_y[i].im,
               out_phase[i]);
@@ -194,7 +196,7 @@ module tb_foe
         end else begin
           got = expect_q.pop_front();
           checks++;
-          if (got != '{out_sb.blk_start, out_sb.set, out_count, out_seq, out_err}) begin
+          if (got != beat_t'{out_sb.blk_start, out_sb.set, out_count, out_seq, out_err}) begin
             $error("beat fields differ at cycle %0d", cycles);
             errors++;
           end

@@ -40,6 +40,7 @@ module tb_tags
 
   /* verilator lint_off UNUSEDSIGNAL */
   foe_status_t                              foe_status;
+  logic        [    NCO_W-1:0]              foe_residual;
   sb_t                                      foe_sb;
   logic        [  COUNT_W-1:0]              foe_count;
   sym_t        [    SLOTS-1:0]              foe_x;
@@ -68,25 +69,26 @@ module tb_tags
   gsv_foe #(
       .P(P)
   ) u_foe (
-      .i_clk   (clk),
-      .i_rst_n (rst_n),
-      .i_sb    (sb),
-      .i_count (count),
-      .i_x     (x),
-      .i_y     (y),
-      .i_seq   (seq),
-      .i_err   (err),
-      .i_thresh(RADIUS_W'(300)),
-      .i_bank  (bank),
-      .i_ctrl  (foe_ctrl),
-      .o_status(foe_status),
-      .o_sb    (foe_sb),
-      .o_count (foe_count),
-      .o_x     (foe_x),
-      .o_y     (foe_y),
-      .o_seq   (foe_seq),
-      .o_err   (foe_err),
-      .o_phase (foe_phase)
+      .i_clk     (clk),
+      .i_rst_n   (rst_n),
+      .i_sb      (sb),
+      .i_count   (count),
+      .i_x       (x),
+      .i_y       (y),
+      .i_seq     (seq),
+      .i_err     (err),
+      .i_thresh  (RADIUS_W'(300)),
+      .i_bank    (bank),
+      .i_ctrl    (foe_ctrl),
+      .o_status  (foe_status),
+      .o_residual(foe_residual),
+      .o_sb      (foe_sb),
+      .o_count   (foe_count),
+      .o_x       (foe_x),
+      .o_y       (foe_y),
+      .o_seq     (foe_seq),
+      .o_err     (foe_err),
+      .o_phase   (foe_phase)
   );
 
   gsv_cpe #(

@@ -1,31 +1,30 @@
 # =============================================================================
-# carrier_model.py : NumPy reference for the carrier estimators
+# carrier.py : frequency and phase estimators, bit-level reference
 # =============================================================================
 
 import numpy as np
 
-SYMBOL_RATE = 42.67e9
+from . import tx
+
 CORDIC_GAIN = 1.6467602581210654
+CORDIC_GAIN_Q14 = 26980
 PHASE_SCALE = 1 << 16
 WORD_SCALE = 1 << 32
+BLOCK_LIMIT = 4096
+TRACKER_SHIFT = 12
+WARM_BLOCKS = 8
 
 
 # -----------------------------------------------------------------------------
-# Constellations and stream packing
+# Symbol streams
 # -----------------------------------------------------------------------------
-def ring_radii(ratio):
-    """Inner and outer radius of unit-power ring 8QAM."""
-    inner = np.sqrt(2.0 / (1.0 + ratio * ratio))
-    return inner, ratio * inner
-
-
 def ring_symbols(rng, n, ratio, qpsk=False):
-    """Return (symbols, m) with m the angle index 0..7 (even m outer)."""
+    """Return (symbols, m) at unit mean power, m the angle index 0..7 (even m outer)."""
     if qpsk:
         q = rng.integers(0, 4, n)
         return np.exp(1j * np.pi / 2 * q), 2 * q
     m = rng.integers(0, 8, n)
-    inner, outer = ring_radii(ratio)
+    inner, outer = tx.ring_radii(ratio)
     radius = np.where(m % 2 == 0, outer, inner)
     return radius * np.exp(1j * np.pi / 4 * m), m
 
@@ -39,6 +38,33 @@ def beat_counts(rng, beats, p, odd_fraction=0.15):
     return counts
 
 
+def carrier_beats(rng, counts, valid, slots, amplitude, ratio, qpsk, phase, snr_db=None,
+                  one_ring=None):
+    """Symbols of both polarizations per cycle, with the carrier phase applied.
+
+    phase(k, pol) gives the carrier phase in radians of stream symbol k, and
+    one_ring(cycle) sends QPSK points in ring 8QAM mode where it is true.
+    """
+    noise = 0.0 if snr_db is None else amplitude / np.sqrt(2) * 10 ** (-snr_db / 20)
+    cycles = len(counts)
+    x = np.zeros((cycles, slots), complex)
+    y = np.zeros((cycles, slots), complex)
+    position = 0
+    for c in range(cycles):
+        if not valid[c]:
+            continue
+        n = int(counts[c])
+        k = position + np.arange(n)
+        single = qpsk or (one_ring is not None and one_ring(c))
+        for pol, out in ((0, x), (1, y)):
+            s, _ = ring_symbols(rng, n, ratio, single)
+            out[c, :n] = amplitude * s * np.exp(1j * phase(k, pol))
+            if noise:
+                out[c, :n] += noise * (rng.standard_normal(n) + 1j * rng.standard_normal(n))
+        position += n
+    return x, y
+
+
 def quantize(z, width=12):
     top = (1 << (width - 1)) - 1
     re = np.clip(np.round(z.real), -top - 1, top).astype(np.int64)
@@ -46,22 +72,18 @@ def quantize(z, width=12):
     return re, im
 
 
-def to_hex(value, width):
-    return format(int(value) & ((1 << width) - 1), "x")
-
-
-def hex_value(text):
-    """Value of a hex field; unknown bits read as zero."""
-    return int(text.lower().replace("x", "0").replace("z", "0"), 16)
-
-
 def signed(value, width):
     value = int(value) & ((1 << width) - 1)
     return value - (1 << width) if value >> (width - 1) else value
 
 
+def wrap(value):
+    """Turns into [-1/2, 1/2)."""
+    return (value + 0.5) % 1.0 - 0.5
+
+
 # -----------------------------------------------------------------------------
-# Sine-cosine table and exact rotation
+# Sine-cosine table and rotation
 # -----------------------------------------------------------------------------
 def sincos(phase16):
     """Cosine and sine as the table gives them, 1.0 = 4096, 10-bit phase."""
@@ -97,9 +119,14 @@ def rotate(re, im, phase16, inverse=False, out_w=12):
 # -----------------------------------------------------------------------------
 # Frequency estimator
 # -----------------------------------------------------------------------------
+def scaled_thresh(thresh):
+    """Threshold in CORDIC scale, truncated as the estimators form it."""
+    return (int(thresh) * CORDIC_GAIN_Q14) >> 14
+
+
 def outer_class(magnitude, thresh):
     """Ring class as the estimators compare it, in CORDIC scale."""
-    return np.floor(CORDIC_GAIN * magnitude) >= (int(thresh) * 26980) >> 14
+    return np.floor(CORDIC_GAIN * magnitude) >= scaled_thresh(thresh)
 
 
 def foe_sum(z, prev, thresh, qpsk=False):
@@ -116,8 +143,29 @@ def foe_sum(z, prev, thresh, qpsk=False):
     return np.sum(weight * np.exp(1j * delta))
 
 
+def residual_word(angle_turns):
+    """Residual of an estimate in NCO units, from the angle of its sum."""
+    return angle_turns / 4 * WORD_SCALE
+
+
+def gain_shifts(updates, shift):
+    """Loop gain exponent of each update after ctrl.first: gear g holds 2^g updates."""
+    out = []
+    gear = 0
+    left = 0
+    for _ in range(updates):
+        out.append(min(gear, shift))
+        if gear < shift:
+            if left == 0:
+                left = (2 << gear) - 1
+                gear += 1
+            else:
+                left -= 1
+    return out
+
+
 def nco_phases(base, freq, slots):
-    """Slot phases of one beat as 16-bit turns, and the 32-bit base."""
+    """Slot phases of one beat as 16-bit turns, from the 32-bit base."""
     full = (base + np.arange(slots, dtype=np.int64) * freq) % WORD_SCALE
     return full >> 16
 
@@ -181,7 +229,65 @@ def cpe_reference_joint(z_x, z_y, outer_x, outer_y, weight_in, weight_out, lengt
     joint = np.angle(sum_x + sum_y * np.exp(1j * offset)) / (2 * np.pi)
     results = []
     for z, outer, angle1 in ((z_x, outer_x, joint),
-                             (z_y, outer_y, (joint - offset / (2 * np.pi) + 0.5) % 1.0 - 0.5)):
+                             (z_y, outer_y, wrap(joint - offset / (2 * np.pi)))):
         phase, increment = unwrap_refine(z, outer, angle1, length2)
         results.append((phase, increment, angle1))
     return results
+
+
+def dd_error(z, outer, radius_in, radius_out, phase, nco_phase):
+    """Decision error of a corrected symbol, turned back to the equalizer output."""
+    if outer:
+        horizontal = abs(z.real) >= abs(z.imag)
+        d = (np.sign(z.real) if horizontal else 1j * np.sign(z.imag)) * radius_out
+    else:
+        d = (np.sign(z.real) + 1j * np.sign(z.imag)) * radius_in / np.sqrt(2)
+    return (d - z) * np.exp(2j * np.pi * (phase + nco_phase)), d
+
+
+# -----------------------------------------------------------------------------
+# Ring tracker
+# -----------------------------------------------------------------------------
+def tracker_blocks(blocks, ratio, qpsk, ring_min, recover):
+    """Block-by-block float model of the tracker.
+
+    blocks is a list of (tag, magnitudes), one entry per block end, with the
+    magnitudes of both polarizations in symbol scale. Returns one state per
+    block: measured and collapse radii, and the collapse flag.
+    """
+    inner = outer = mean = 0.0
+    collapse_inner = 256.0 / CORDIC_GAIN
+    ratio = round(ratio * 64) / 64
+    gain_ratio = (1 + ratio * ratio) / 2
+    gain = 2.0 ** -TRACKER_SHIFT
+    warm = 0
+    collapse = False
+    good = 0
+    states = []
+    for tag, mag in blocks:
+        thresh = 0.0 if qpsk else mean
+        is_outer = mag >= thresh
+        n_in, n_out = np.sum(~is_outer), np.sum(is_outer)
+        s_in, s_out = np.sum(mag[~is_outer]), np.sum(mag[is_outer])
+        power = np.sum(mag * mag)
+        mean += (s_in + s_out - (n_in + n_out) * mean) * gain
+        if not qpsk:
+            inner += (s_in - n_in * inner) * gain
+        outer += (s_out - n_out * outer) * gain
+        collapse_inner += CORDIC_GAIN * (power - len(mag) * gain_ratio * collapse_inner ** 2) / 2 ** 25
+        ratio_ok = outer >= ring_min * inner
+        if warm < WARM_BLOCKS:
+            warm += 1
+        elif qpsk:
+            collapse = False
+        elif not collapse and not ratio_ok:
+            collapse, good = True, 0
+        elif collapse and ratio_ok:
+            good += 1
+            if good >= max(recover, 1):
+                collapse, good = False, 0
+        elif collapse:
+            good = 0
+        states.append(dict(tag=tag, inner=inner, outer=outer, collapse=collapse,
+                           collapse_inner=collapse_inner, collapse_outer=ratio * collapse_inner))
+    return states

@@ -1,10 +1,11 @@
 # =============================================================================
-# cpe_gen.py : carrier-phase estimator stimulus and checks
+# cpe_test.py : carrier-phase estimator stimulus files and checks
 # =============================================================================
 
 import numpy as np
 
-import carrier_model as cm
+from gsvmodel import carrier as cm
+from gsvmodel import tx
 
 AMPLITUDE = 600.0
 # Bound on the unwrapped phase against the NumPy estimator, turns (0.7 degree)
@@ -40,6 +41,15 @@ CASES = {
 JOINT_OFFSET = {"joint8": np.pi / 8, "joint4": np.pi / 4}
 
 
+def to_hex(value, width):
+    return format(int(value) & ((1 << width) - 1), "x")
+
+
+def hex_value(text):
+    """Value of a hex field; unknown bits read as zero."""
+    return int(text.lower().replace("x", "0").replace("z", "0"), 16)
+
+
 def ramp_phase(k, ramp):
     return 0.1 + ramp * k
 
@@ -58,47 +68,37 @@ def generate(path, p, seed, case):
     ratio_code = int(round(ratio * 64))
     ring_min = int(round(1.3 * 64))
     recover = 4
-    noise = 0.0 if snr_db is None else AMPLITUDE / np.sqrt(2) * 10 ** (-snr_db / 20)
     switch = cycles // 2 if case == "collapse" else None
     beats_per_block = 1024 // p
 
-    position = 0
+    valid = valid & (rst == 1)
+    y_phase = 0.4 - JOINT_OFFSET[case] if case in JOINT_OFFSET else -0.9
+    x, y = cm.carrier_beats(rng, counts, valid, slots, AMPLITUDE, ratio, qpsk,
+                            lambda k, pol: ramp_phase(k, ramp) + (0.4 if pol == 0 else y_phase),
+                            snr_db, one_ring=(lambda c: c < switch) if switch is not None else None)
+
     beat = 0
     lines = []
     for c in range(cycles):
         n = int(counts[c])
-        x = np.zeros(slots, complex)
-        y = np.zeros(slots, complex)
-        is_valid = bool(valid[c] and rst[c])
+        is_valid = bool(valid[c])
         phase = (rng.integers(0, 1 << 16) + np.arange(slots) * 2311) % (1 << 16)
         err = 0
         blk = 0
         if is_valid:
-            k = position + np.arange(n)
-            one_ring = switch is not None and c < switch
-            sx, _ = cm.ring_symbols(rng, n, ratio, qpsk or one_ring)
-            sy, _ = cm.ring_symbols(rng, n, ratio, qpsk or one_ring)
-            rot = np.exp(1j * ramp_phase(k, ramp))
-            x[:n] = AMPLITUDE * sx * rot * np.exp(0.4j)
-            y_phase = 0.4 - JOINT_OFFSET[case] if case in JOINT_OFFSET else -0.9
-            y[:n] = AMPLITUDE * sy * rot * np.exp(1j * y_phase)
-            if noise:
-                x[:n] += noise * (rng.standard_normal(n) + 1j * rng.standard_normal(n))
-                y[:n] += noise * (rng.standard_normal(n) + 1j * rng.standard_normal(n))
             for slot in rng.choice(n, err_slots, replace=False):
                 err |= 1 << int(slot)
             blk = int(beat % beats_per_block == 0)
-            position += n
             beat += 1
-        xr, xi = cm.quantize(x)
-        yr, yi = cm.quantize(y)
+        xr, xi = cm.quantize(x[c])
+        yr, yi = cm.quantize(y[c])
         fields = [rst[c], 1, 0, 1, recover, int(qpsk), window, window2, 6, 10, ratio_code,
                   ring_min, int(is_valid), blk, 0, n, c & 0xFF, int(case in JOINT_OFFSET)]
         text = " ".join(format(v, "x") for v in fields) + " " + format(err, "x")
         symbols = []
         for i in range(slots):
-            symbols += [cm.to_hex(xr[i], 12), cm.to_hex(xi[i], 12), cm.to_hex(yr[i], 12),
-                        cm.to_hex(yi[i], 12), format(int(phase[i]), "x")]
+            symbols += [to_hex(xr[i], 12), to_hex(xi[i], 12), to_hex(yr[i], 12),
+                        to_hex(yi[i], 12), format(int(phase[i]), "x")]
         lines.append(text + " " + " ".join(symbols))
     (path / "stim.txt").write_text("\n".join(lines) + "\n")
     (path / "param.txt").write_text(f"{cycles}\n")
@@ -140,24 +140,24 @@ def read_output(path, slots, err_slots):
         row = dict(rst=number[0], radii_valid=number[1], radius_in=number[2],
                    radius_out=number[3], thresh=number[4], collapse=number[5],
                    valid=number[6], blk=number[7], count=number[8])
-        outer_x, outer_y = cm.hex_value(f[9]), cm.hex_value(f[10])
-        step_x, step_y = cm.hex_value(f[11]), cm.hex_value(f[12])
+        outer_x, outer_y = hex_value(f[9]), hex_value(f[10])
+        step_x, step_y = hex_value(f[11]), hex_value(f[12])
         row["outer_x"] = np.array([(outer_x >> i) & 1 for i in range(slots)])
         row["outer_y"] = np.array([(outer_y >> i) & 1 for i in range(slots)])
         row["step_x"] = np.array([cm.signed((step_x >> (2 * i)) & 3, 2) for i in range(slots)])
         row["step_y"] = np.array([cm.signed((step_y >> (2 * i)) & 3, 2) for i in range(slots)])
-        sym = [cm.signed(cm.hex_value(v), 12) for v in f[13:13 + 4 * slots]]
+        sym = [cm.signed(hex_value(v), 12) for v in f[13:13 + 4 * slots]]
         row["x"] = np.array([sym[4 * i] + 1j * sym[4 * i + 1] for i in range(slots)])
         row["y"] = np.array([sym[4 * i + 2] + 1j * sym[4 * i + 3] for i in range(slots)])
         rest = f[13 + 4 * slots:]
-        row["dd_valid"] = cm.hex_value(rest[0])
+        row["dd_valid"] = hex_value(rest[0])
         row["dd_seq"] = int(rest[1]) if rest[1].isdigit() else 0
         entries = []
         for e in range(err_slots):
             v = rest[2 + 5 * e: 7 + 5 * e]
             entries.append(dict(slot=int(v[0]) if v[0].isdigit() else 0,
-                                x=cm.signed(cm.hex_value(v[1]), 12) + 1j * cm.signed(cm.hex_value(v[2]), 12),
-                                y=cm.signed(cm.hex_value(v[3]), 12) + 1j * cm.signed(cm.hex_value(v[4]), 12)))
+                                x=cm.signed(hex_value(v[1]), 12) + 1j * cm.signed(hex_value(v[2]), 12),
+                                y=cm.signed(hex_value(v[3]), 12) + 1j * cm.signed(hex_value(v[4]), 12)))
         row["dd"] = entries
         rows.append(row)
     return rows
@@ -183,10 +183,6 @@ def segments(items, key_reset="rst"):
 # -----------------------------------------------------------------------------
 # Checks
 # -----------------------------------------------------------------------------
-def wrap(value):
-    return (value + 0.5) % 1.0 - 0.5
-
-
 def symbols(rows, key):
     return np.concatenate([row[key][:row["count"]] for row in rows])
 
@@ -228,7 +224,7 @@ def check(path, meta):
 def check_phase(meta, seg_in, seg_out, number):
     errors = checks = 0
     report = []
-    inner, outer_radius = cm.ring_radii(meta["ratio"])
+    inner, outer_radius = tx.ring_radii(meta["ratio"])
     thresh = AMPLITUDE * (inner + outer_radius) / 2
     first = min(WARMUP_BEATS, len(seg_out) // 2)
     inputs = {pol: symbols(seg_in, pol) for pol in ("x", "y")}
@@ -252,8 +248,8 @@ def check_phase(meta, seg_in, seg_out, number):
         keep = keep[np.abs(z_out[keep]) > 0]
         phase_rtl = np.angle(z_in[keep] * np.conj(z_out[keep])) / (2 * np.pi)
         # The quadrant after reset is arbitrary, so one offset per segment
-        offset = np.round(4 * wrap(phase_rtl[0] - phase_ref[keep[0]])) / 4
-        diff = wrap(phase_rtl - phase_ref[keep] - offset)
+        offset = np.round(4 * cm.wrap(phase_rtl[0] - phase_ref[keep[0]])) / 4
+        diff = cm.wrap(phase_rtl - phase_ref[keep] - offset)
         worst = np.max(np.abs(diff))
         bad = int(np.sum(np.abs(diff) > PHASE_TOL))
         checks += len(keep)
@@ -274,7 +270,7 @@ def check_phase(meta, seg_in, seg_out, number):
                       f"{step_bad} differ from NumPy")
 
         # A quadrant step in the corrected phase without a flag
-        jumps = np.abs(wrap(np.diff(phase_rtl) - np.diff(phase_ref[keep])))
+        jumps = np.abs(cm.wrap(np.diff(phase_rtl) - np.diff(phase_ref[keep])))
         unflagged = int(np.sum((jumps > 0.125) & (steps[keep[1:]] == 0)))
         checks += len(jumps)
         errors += unflagged
@@ -286,7 +282,7 @@ def check_phase(meta, seg_in, seg_out, number):
 def check_dd(meta, stim, out):
     errors = checks = 0
     report = []
-    inner, outer_radius = cm.ring_radii(meta["ratio"])
+    inner, outer_radius = tx.ring_radii(meta["ratio"])
     thresh = AMPLITUDE * (inner + outer_radius) / 2
     in_segments = segments(stim)
     reference = {}
@@ -328,13 +324,8 @@ def check_dd(meta, stim, out):
             for pol in ("x", "y"):
                 z_in, outer, phase_ref = reference[(source["cycle"], pol)]
                 z = z_in[slot] * np.exp(-2j * np.pi * phase_ref[slot])
-                if outer[slot]:
-                    horizontal = abs(z.real) >= abs(z.imag)
-                    d = (np.sign(z.real) if horizontal else 1j * np.sign(z.imag)) * row["radius_out"]
-                else:
-                    d = (np.sign(z.real) + 1j * np.sign(z.imag)) * row["radius_in"] / np.sqrt(2)
-                nco = source["phase"][slot] / 65536.0
-                expect = (d - z) * np.exp(2j * np.pi * (phase_ref[slot] + nco))
+                expect, d = cm.dd_error(z, outer[slot], row["radius_in"], row["radius_out"],
+                                        phase_ref[slot], source["phase"][slot] / 65536.0)
                 got = entry[pol]
                 tol = DD_TOL + DD_TOL_FRACTION * abs(d)
                 miss = max(abs(got.real - expect.real), abs(got.imag - expect.imag))
@@ -351,58 +342,29 @@ def check_dd(meta, stim, out):
     return errors, checks, report
 
 
-def tracker_model(meta, stim, out_rows):
-    """Block-by-block float model of the tracker; returns per-block states."""
-    inner = outer = mean = 0.0
-    collapse_inner = 256.0 / cm.CORDIC_GAIN
-    ratio = round(meta["ratio"] * 64) / 64
-    gain_ratio = (1 + ratio * ratio) / 2
-    warm = 0
-    collapse = False
-    recover = 0
-    states = []
+def tracker_model(meta, stim):
+    """Blocks of the stimulus, each closed by the next blk_start, through the model."""
+    blocks = []
     block = []
     for row in stim:
         if not row["rst"] or not row["valid"]:
             continue
         if row["blk"]:
-            z = np.concatenate([np.concatenate([r["x"][:r["count"]], r["y"][:r["count"]]])
-                                for r in block]) if block else np.zeros(0)
-            mag = np.abs(z)
-            thresh = 0.0 if meta["qpsk"] else mean
-            is_outer = mag >= thresh
-            n_in, n_out = np.sum(~is_outer), np.sum(is_outer)
-            s_in, s_out = np.sum(mag[~is_outer]), np.sum(mag[is_outer])
-            power = np.sum(mag * mag)
-            mean += (s_in + s_out - (n_in + n_out) * mean) / 4096
-            if not meta["qpsk"]:
-                inner += (s_in - n_in * inner) / 4096
-            outer += (s_out - n_out * outer) / 4096
-            collapse_inner += cm.CORDIC_GAIN * (power - len(z) * gain_ratio * collapse_inner ** 2) / 2 ** 25
-            ratio_ok = outer >= meta["ring_min"] * inner
-            if warm < 8:
-                warm += 1
-            elif meta["qpsk"]:
-                collapse = False
-            elif not collapse and not ratio_ok:
-                collapse, recover = True, 0
-            elif collapse and ratio_ok:
-                recover += 1
-                if recover >= meta["recover"]:
-                    collapse, recover = False, 0
-            elif collapse:
-                recover = 0
-            states.append(dict(cycle=row["cycle"], inner=inner, outer=outer, collapse=collapse,
-                               collapse_inner=collapse_inner, collapse_outer=ratio * collapse_inner))
+            mag = np.abs(np.concatenate([np.concatenate([r["x"][:r["count"]], r["y"][:r["count"]]])
+                                         for r in block])) if block else np.zeros(0)
+            blocks.append((row["cycle"], mag))
             block = []
         block.append(row)
+    states = cm.tracker_blocks(blocks, meta["ratio"], meta["qpsk"], meta["ring_min"], meta["recover"])
+    for state in states:
+        state["cycle"] = state.pop("tag")
     return states
 
 
 def check_tracker(meta, stim, out):
     errors = checks = 0
     report = []
-    states = tracker_model(meta, stim, out)
+    states = tracker_model(meta, stim)
     final = states[-1]
     last = out[-1]
     if final["collapse"]:
@@ -418,7 +380,7 @@ def check_tracker(meta, stim, out):
         report.append(f"radius {name}: {got}, model {expect:.1f} ({miss:.4f})")
         if miss > RADIUS_TOL:
             errors += 1
-    inner_true, outer_true = cm.ring_radii(meta["ratio"])
+    inner_true, outer_true = tx.ring_radii(meta["ratio"])
     if meta["qpsk"] or meta["case"] == "collapse":
         truth = None
     else:

@@ -1,0 +1,259 @@
+# =============================================================================
+# foe_test.py : frequency estimator stimulus files and checks
+# =============================================================================
+
+import numpy as np
+
+from gsvmodel import carrier as cm
+from gsvmodel import tx
+
+AMPLITUDE = 600.0
+# Bound on the frequency word from PULL_IN cycles after the first update
+# request on: 20 MHz at 42.67 GBd
+FREQ_TOL_HZ = 20e6
+PULL_IN = 200
+# Bound on each estimate's fourth-power angle against NumPy, turns
+ANGLE_TOL = 2.0 ** -11
+# CORDIC magnitude error at the class threshold, CORDIC-scale LSB
+CLASS_TIE = 2
+# Estimates left out of the residual spread after each first update
+SPREAD_SKIP = 4
+
+# The spread cases check the word from SETTLE cycles after the first update
+# request on, when the gear of the loop gain has reached 2^-3.
+SETTLE = 2500
+
+# name: offset Hz, SNR dB, ratio, QPSK, linewidth Hz, beats, shift, cycles
+CASES = {
+    "pos": (3e9, 18.0, 2.0, False, 0.0, 32, 3, 5000),
+    "neg": (-3e9, 18.0, 2.0, False, 0.0, 32, 3, 5000),
+    "reset": (-3e9, 18.0, 2.0, False, 0.0, 32, 3, 8000),
+    "edge12p": (3e9, 12.0, 2.0, False, 300e3, 64, 6, 12000),
+    "edge12n": (-3e9, 12.0, 2.0, False, 300e3, 64, 6, 12000),
+    "zero20": (0.0, 20.0, 2.0, False, 0.0, 64, 6, 12000),
+    "ratio30": (1e9, 18.0, 3.0, False, 300e3, 64, 6, 12000),
+    "ratio15": (1e9, 16.0, 1.5, False, 300e3, 64, 6, 12000),
+    "qpsk12": (3e9, 12.0, 2.0, True, 300e3, 64, 6, 12000),
+}
+
+
+def to_hex(value, width):
+    return format(int(value) & ((1 << width) - 1), "x")
+
+
+def hex_value(text):
+    """Value of a hex field; unknown bits read as zero."""
+    return int(text.lower().replace("x", "0").replace("z", "0"), 16)
+
+
+def nco_latency(p):
+    return int(np.ceil(np.log2(int(np.ceil(np.log2(p + 1))) + 1)))
+
+
+def est_latency(p):
+    return 17 + 5 + int(np.ceil(np.log2(2 * (p + 1))))
+
+
+def generate(path, p, seed, case):
+    rng = np.random.default_rng(seed)
+    slots = p + 1
+    offset_hz, snr_db, ratio, qpsk, linewidth, beats, shift, cycles = CASES[case]
+    reset_at = 2500 if case == "reset" else None
+
+    counts = cm.beat_counts(rng, cycles, p)
+    valid = rng.random(cycles) > 0.05
+    rst = np.ones(cycles, int)
+    rst[:4] = 0
+    first = np.zeros(cycles, int)
+    first[8] = 1
+    if reset_at is not None:
+        rst[reset_at:reset_at + 5] = 0
+        first[reset_at + 10] = 1
+    valid = valid & (rst == 1)
+
+    inner, outer = tx.ring_radii(ratio)
+    thresh = int(round(AMPLITUDE * (inner + outer) / 2))
+    delta = offset_hz / tx.SYMBOL_RATE
+    total = int(np.sum(counts[valid]))
+    walk = np.cumsum(rng.standard_normal(total) * np.sqrt(2 * np.pi * linewidth / tx.SYMBOL_RATE))
+    x, y = cm.carrier_beats(rng, counts, valid, slots, AMPLITUDE, ratio, qpsk,
+                            lambda k, pol: 2 * np.pi * delta * k + 0.3 + walk[k], snr_db)
+
+    lines = []
+    for c in range(cycles):
+        n = int(counts[c])
+        xr, xi = cm.quantize(x[c])
+        yr, yi = cm.quantize(y[c])
+        err = 1 << int(rng.integers(0, n))
+        fields = [rst[c], 1, first[c], 0, shift, beats, thresh, int(qpsk),
+                  int(valid[c]), int(c % 64 == 0), 0, n, c & 0xFF]
+        text = " ".join(format(v, "x") for v in fields) + " " + format(err, "x")
+        symbols = []
+        for i in range(slots):
+            symbols += [to_hex(xr[i], 12), to_hex(xi[i], 12), to_hex(yr[i], 12), to_hex(yi[i], 12)]
+        lines.append(text + " " + " ".join(symbols))
+    (path / "stim.txt").write_text("\n".join(lines) + "\n")
+
+    freq_expect = int(round(delta * cm.WORD_SCALE))
+    freq_tol = int(round(FREQ_TOL_HZ / tx.SYMBOL_RATE * cm.WORD_SCALE))
+    pull_in = PULL_IN if beats == 32 else SETTLE
+    starts = np.nonzero(first)[0] + pull_in
+    ends = list(starts[1:] - pull_in - 10) + [cycles]
+    windows = " ".join(f"{s} {e}" for s, e in zip(starts, ends))
+    (path / "param.txt").write_text(f"{cycles} {freq_expect} {freq_tol} {len(starts)} {windows}\n")
+    meta = dict(p=p, thresh=thresh, first=np.nonzero(first)[0].tolist(), qpsk=qpsk,
+                rst=rst.tolist(), shift=shift, beats=beats, delta=delta)
+    return cycles, meta
+
+
+def read_output(path, slots):
+    rows = []
+    for line in (path / "out.txt").read_text().split("\n"):
+        if not line.strip():
+            continue
+        f = line.split()
+        row = dict(rst=int(f[0]), update=int(f[1]), freq=cm.signed(hex_value(f[2]), 32),
+                   residual=cm.signed(hex_value(f[3]), 32), valid=int(f[4]), count=int(f[6]),
+                   x=np.zeros(slots, complex), y=np.zeros(slots, complex),
+                   phase=np.zeros(slots, np.int64))
+        for i in range(slots):
+            base = 9 + 5 * i
+            xr, xi, yr, yi = (cm.signed(hex_value(f[base + j]), 12) for j in range(4))
+            row["x"][i] = xr + 1j * xi
+            row["y"][i] = yr + 1j * yi
+            row["phase"][i] = hex_value(f[base + 4])
+        rows.append(row)
+    return rows
+
+
+def check_rotator(rows, stim, p):
+    """Rotator against the table model, and the NCO phase recurrence."""
+    slots = p + 1
+    lat_nco = nco_latency(p)
+    latency = 1 + lat_nco + 4
+    errors = checks = 0
+    report = []
+    by_cycle = {}
+    for c, f in enumerate(stim):
+        if int(f[8], 16) and int(f[0], 16):
+            parts = [np.array([cm.signed(int(f[14 + 4 * i + j], 16), 12) for i in range(slots)])
+                     for j in range(4)]
+            by_cycle[c] = (int(f[11], 16), *parts)
+
+    base = 0
+    rot_bad = nco_bad = 0
+    for t, row in enumerate(rows):
+        if row["rst"] == 0:
+            base = 0
+        if not row["valid"]:
+            continue
+        source = by_cycle.get(t - latency + 1)
+        if source is None:
+            errors += 1
+            report.append(f"output at cycle {t} has no input")
+            continue
+        n, xr, xi, yr, yi = source
+        ref_x = cm.rotate(xr, xi, row["phase"])
+        ref_y = cm.rotate(yr, yi, row["phase"])
+        got = (row["x"].real.astype(np.int64), row["x"].imag.astype(np.int64),
+               row["y"].real.astype(np.int64), row["y"].imag.astype(np.int64))
+        for i in range(n):
+            checks += 1
+            if (ref_x[0][i], ref_x[1][i], ref_y[0][i], ref_y[1][i]) != tuple(g[i] for g in got):
+                rot_bad += 1
+        freq = rows[t - lat_nco - 5]["freq"] if t - lat_nco - 5 >= 0 else 0
+        checks += 1
+        if not np.array_equal(cm.nco_phases(base, freq % cm.WORD_SCALE, slots), row["phase"]):
+            nco_bad += 1
+        base = (base + n * freq) % cm.WORD_SCALE
+    if rot_bad:
+        errors += rot_bad
+        report.append(f"rotator: {rot_bad} symbols differ from the table model")
+    if nco_bad:
+        errors += nco_bad
+        report.append(f"NCO: {nco_bad} beats with slot phases off the recurrence")
+    return errors, checks, report
+
+
+def check(path, meta):
+    """Return (errors, checks, report lines)."""
+    p = meta["p"]
+    rows = read_output(path, p + 1)
+    stim = [line.split() for line in (path / "stim.txt").read_text().split("\n") if line.strip()]
+    errors, checks, report = check_rotator(rows, stim, p)
+
+    # Each estimate against the NumPy estimator on the same rotated beats, and
+    # each word change against the residual and the gear of the loop gain
+    k_lat = est_latency(p) + 17 + 3
+    first_lines = meta["first"]
+    worst = 0.0
+    estimates = 0
+    gain_bad = 0
+    spread = []
+    prev_freq = 0
+    since_first = 0
+    for u, row in enumerate(rows):
+        if row["rst"] == 0:
+            prev_freq = 0
+            since_first = 0
+            continue
+        if u - 1 in first_lines:
+            since_first = 0
+        if not row["update"]:
+            prev_freq = row["freq"]
+            continue
+        change = cm.signed(row["freq"] - prev_freq, 32)
+        prev_freq = row["freq"]
+        shift = cm.gain_shifts(since_first + 1, meta["shift"])[-1]
+        checks += 1
+        if change != row["residual"] >> shift:
+            gain_bad += 1
+        if since_first >= SPREAD_SKIP:
+            spread.append(row["residual"])
+        since_first += 1
+
+        angle_rtl = row["residual"] * 4 / cm.WORD_SCALE
+        last = u - k_lat
+        group = [t for t in range(last, -1, -1) if rows[t]["valid"]][:meta["beats"]]
+        group.sort()
+        if len(group) < meta["beats"]:
+            continue
+        prev_t = [t for t in range(group[0] - 1, -1, -1) if rows[t]["valid"]]
+        zx = np.concatenate([rows[t]["x"][:rows[t]["count"]] for t in group])
+        zy = np.concatenate([rows[t]["y"][:rows[t]["count"]] for t in group])
+        prev_x = rows[prev_t[0]]["x"][rows[prev_t[0]]["count"] - 1] if prev_t else 0
+        prev_y = rows[prev_t[0]]["y"][rows[prev_t[0]]["count"] - 1] if prev_t else 0
+        total = (cm.foe_sum(zx, prev_x, meta["thresh"], meta["qpsk"])
+                 + cm.foe_sum(zy, prev_y, meta["thresh"], meta["qpsk"]))
+        angle_ref = np.angle(total) / (2 * np.pi)
+        diff = cm.wrap(angle_rtl - angle_ref)
+        # A symbol within the CORDIC magnitude error of the threshold may take
+        # either class, which turns its two terms by half a turn.
+        ambiguous = 0.0
+        if not meta["qpsk"]:
+            for z, prev in ((zx, prev_x), (zy, prev_y)):
+                chain = np.abs(np.concatenate([[prev], z]))
+                near = np.abs(np.floor(cm.CORDIC_GAIN * chain) - cm.scaled_thresh(meta["thresh"])) <= CLASS_TIE
+                weight = chain[1:] + chain[:-1]
+                touched = near[1:] | near[:-1]
+                ambiguous += 2 * np.sum(weight[touched])
+        tol = ANGLE_TOL + ambiguous / abs(total) / (2 * np.pi)
+        worst = max(worst, abs(diff))
+        estimates += 1
+        checks += 1
+        if abs(diff) > tol:
+            errors += 1
+            report.append(f"estimate at cycle {u}: angle {angle_rtl:.5f} turns, NumPy {angle_ref:.5f}")
+    if gain_bad:
+        errors += gain_bad
+        report.append(f"{gain_bad} word changes differ from the residual at the loop gain")
+    report.append(f"{estimates} estimates, worst angle difference {worst:.6f} turns")
+    if spread:
+        hz = np.array(spread) / cm.WORD_SCALE * tx.SYMBOL_RATE
+        report.append(f"residual after {SPREAD_SKIP} updates: {len(spread)} estimates, mean "
+                      f"{np.mean(hz) / 1e6:+.2f} MHz, std {np.std(hz) / 1e6:.2f} MHz "
+                      f"({np.std(spread):.0f} LSB), largest {np.max(np.abs(hz)) / 1e6:.2f} MHz")
+    if estimates == 0:
+        errors += 1
+        report.append("no estimate was checked")
+    return errors, checks, report
