@@ -28,6 +28,11 @@ class Link:
     adc_rms: float = 32.0          # LSB per real lane at the ADC
     adc_bits: int = 8
     phase_steps: list = field(default_factory=list)  # symbols where the transmit phase steps by pi/2
+    iq_gain: tuple = (1.0, 1.0)    # Q over I amplitude, X and Y
+    iq_phase: tuple = (0.0, 0.0)   # Q axis error, degrees, X and Y
+    lane_skew: tuple = (0.0, 0.0, 0.0, 0.0)  # XI, XQ, YI, YQ delay, samples
+    lane_dc: tuple = (0.0, 0.0, 0.0, 0.0)    # XI, XQ, YI, YQ offset, LSB
+    transients: list = field(default_factory=list)  # [first sample, samples, amplitude gain]
 
 
 @dataclass
@@ -88,7 +93,9 @@ def fibre(samples, link, rng, fs=tx.SAMPLE_RATE):
         into = random_unitary(rng)
     else:
         into = psp_rotation(link.psp_angle, rng)
-    out = random_unitary(rng) if link.mixing else np.eye(2)
+    # Without mixing the receiver sees the launch axes, so only the DGD couples
+    # the polarizations.
+    out = random_unitary(rng) if link.mixing else into.conj().T
     tau = link.dgd * 1e-12
     delay = np.stack([np.exp(-1j * np.pi * f * tau), np.exp(1j * np.pi * f * tau)])
     spec = np.einsum("ij,jn->in", into, spec)
@@ -157,13 +164,52 @@ def add_noise(samples, snr_db, rng):
     return samples + noise * np.sqrt(variance / 2)
 
 
+def receiver_lanes(samples, link):
+    """Real lanes of the coherent receiver: IQ imbalance and lane skew."""
+    lanes = []
+    for pol in range(2):
+        phase = np.radians(link.iq_phase[pol])
+        i_part = samples[pol].real
+        q_part = link.iq_gain[pol] * (np.cos(phase) * samples[pol].imag + np.sin(phase) * samples[pol].real)
+        lanes += [i_part, q_part]
+    lanes = np.stack(lanes)
+    f = np.fft.fftfreq(lanes.shape[-1])
+    for lane, skew in enumerate(link.lane_skew):
+        if skew:
+            lanes[lane] = np.fft.ifft(np.fft.fft(lanes[lane]) * np.exp(-2j * np.pi * f * skew)).real
+    return lanes
+
+
 def quantize(samples, link):
-    """Scale to adc_rms LSB per real lane, round, clip to the ADC range."""
+    """Scale to adc_rms LSB per real lane, add the lane offsets, round, clip."""
     top = 2 ** (link.adc_bits - 1)
     rms = np.sqrt(np.mean(np.abs(samples) ** 2) / 2)
-    scaled = samples * (link.adc_rms / rms)
-    lanes = np.stack([scaled[0].real, scaled[0].imag, scaled[1].real, scaled[1].imag])
+    lanes = receiver_lanes(samples * (link.adc_rms / rms), link)
+    lanes = lanes + np.asarray(link.lane_dc, dtype=float)[:, None]
+    for first, count, gain in link.transients:
+        lanes[:, first:first + count] *= gain
     return np.clip(np.round(lanes), -top, top - 1).astype(np.int64)
+
+
+# -----------------------------------------------------------------------------
+# Symbol-rate channel at the frame-sync input
+# -----------------------------------------------------------------------------
+def symbol_channel(symbols, swap, quarters, wander, snr_db, delay, rng):
+    """What the equalizer and carrier loops may leave for frame sync.
+
+    symbols: [2, n] transmitted points. swap exchanges the polarizations,
+    quarters [2, n] is the quarter-turn count of each received polarization
+    (its quadrant and any slip), wander a residual phase in radians, and
+    delay [2] whole symbols of noise ahead of each polarization.
+    """
+    sent = symbols[::-1] if swap else symbols
+    n = symbols.shape[-1]
+    out = np.zeros((2, n), complex)
+    for pol in range(2):
+        z = sent[pol] * 1j ** (np.asarray(quarters[pol]) % 4) * np.exp(1j * np.asarray(wander))
+        z = add_noise(z, snr_db, rng)
+        out[pol] = np.concatenate([rng.normal(size=delay[pol]) * 0.5 + 0j, z])[:n]
+    return out
 
 
 # -----------------------------------------------------------------------------

@@ -15,11 +15,15 @@ SETS_QPSK = (((2, 4), (0, 6)),
 
 
 def metrics(x, y, radius_in, radius_out):
-    """Eight metrics 4 (|z - s_m|^2 - |z|^2) in LSB^2 / 4, last axis m."""
-    x = np.asarray(x, dtype=object)
-    y = np.asarray(y, dtype=object)
-    ro = int(radius_out)
-    ri = int(radius_in)
+    """Eight metrics 4 (|z - s_m|^2 - |z|^2) in LSB^2 / 4, last axis m.
+
+    Every argument may be an array, and they broadcast together. The largest
+    metric is below 2^31, so int64 holds every product exactly.
+    """
+    x = np.asarray(x, dtype=np.int64)
+    y = np.asarray(y, dtype=np.int64)
+    ro = np.asarray(radius_out, dtype=np.int64)
+    ri = np.asarray(radius_in, dtype=np.int64)
     rh = (ri * 46341 + 8192) >> 14
     u = x + y
     v = y - x
@@ -29,24 +33,35 @@ def metrics(x, y, radius_in, radius_out):
     pv = rh * v
     outer = 4 * ro * ro
     inner = 4 * ri * ri
-    return np.stack([outer - 8 * px, inner - 2 * pu, outer - 8 * py, inner - 2 * pv,
-                     outer + 8 * px, inner + 2 * pu, outer + 8 * py, inner + 2 * pv], axis=-1)
+    return np.stack(np.broadcast_arrays(outer - 8 * px, inner - 2 * pu, outer - 8 * py, inner - 2 * pv,
+                                        outer + 8 * px, inner + 2 * pu, outer + 8 * py, inner + 2 * pv),
+                    axis=-1)
 
 
 def _min(values, index):
-    return np.min(np.stack([values[..., m] for m in index], axis=-1), axis=-1)
+    return np.min(values[..., list(index)], axis=-1)
 
 
 def llr(x, y, radius_in, radius_out, inv_var, llr_shift, qpsk):
-    """LLRs of one polarization, last axis b0, b1, b2 (b2 zero in QPSK mode)."""
+    """LLRs of one polarization, last axis b0, b1, b2 (b2 zero in QPSK mode).
+
+    Every argument may be an array, and they broadcast together.
+    """
     met = metrics(x, y, radius_in, radius_out)
-    sets = SETS_QPSK if qpsk else SETS_8QAM
-    out = np.zeros(met.shape[:-1] + (3,), dtype=np.int64)
-    for bit, (ones, zeros) in enumerate(sets):
+    shape = met.shape[:-1]
+    qpsk = np.broadcast_to(np.asarray(qpsk, dtype=bool), shape)
+    shift = 21 + np.broadcast_to(np.asarray(llr_shift, dtype=np.int64), shape)
+    scale = np.broadcast_to(np.asarray(inv_var, dtype=np.int64), shape)
+    out = np.zeros(shape + (3,), dtype=np.int64)
+    for bit in range(3):
+        ones, zeros = SETS_8QAM[bit]
         d = _min(met, ones) - _min(met, zeros)
-        t = (d * int(inv_var)) >> (21 + int(llr_shift))
-        value = np.vectorize(lambda a: max(-LLR_MAX, min(LLR_MAX, (a + 1) >> 1)), otypes=[object])(t)
-        out[..., bit] = value.astype(np.int64)
+        if bit < 2:
+            ones, zeros = SETS_QPSK[bit]
+            d = np.where(qpsk, _min(met, ones) - _min(met, zeros), d)
+        t = (d * scale) >> shift
+        value = np.clip((t + 1) >> 1, -LLR_MAX, LLR_MAX)
+        out[..., bit] = np.where(qpsk, 0, value) if bit == 2 else value
     return out
 
 

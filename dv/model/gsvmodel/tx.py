@@ -54,20 +54,22 @@ def ring_radii(ratio):
     return inner, ratio * inner
 
 
-def constellation(qpsk, ratio):
-    """Points indexed by label, and the outer radius used for header and pilots."""
+def ring_points(qpsk, ratio):
+    """Points in angle order (m pi/4, or q pi/2 in QPSK), and the outer radius."""
     if qpsk:
-        q = np.arange(4)
-        points = np.exp(1j * np.pi / 2 * q)
-        by_label = np.zeros(4, complex)
-        by_label[q ^ (q >> 1)] = points
-        return by_label, 1.0
+        return np.exp(1j * np.pi / 2 * np.arange(4)), 1.0
     inner, outer = ring_radii(ratio)
     m = np.arange(8)
     radius = np.where(m % 2 == 0, outer, inner)
-    points = radius * np.exp(1j * np.pi / 4 * m)
-    by_label = np.zeros(8, complex)
-    by_label[m ^ (m >> 1)] = points
+    return radius * np.exp(1j * np.pi / 4 * m), outer
+
+
+def constellation(qpsk, ratio):
+    """Points indexed by label, and the outer radius used for header and pilots."""
+    points, outer = ring_points(qpsk, ratio)
+    index = np.arange(points.size)
+    by_label = np.zeros(points.size, complex)
+    by_label[index ^ (index >> 1)] = points
     return by_label, outer
 
 

@@ -1,17 +1,18 @@
 #!/usr/bin/env python3
 # =============================================================================
-# run.py : front-end test against the NumPy model
+# run.py : front-end test against the reference model
 # =============================================================================
 """usage: run.py P SEED [CYCLES] [--randinit]"""
 
 import argparse
-import subprocess
 import sys
 from pathlib import Path
 
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parents[1]))
+sys.path.insert(0, str(HERE.parents[1] / "model"))
 import sim  # noqa: E402
+from gsvmodel.unit import fe as stimulus  # noqa: E402
 
 
 def main():
@@ -23,12 +24,9 @@ def main():
     args = parser.parse_args()
 
     work = sim.build_dir(f"fe/fe_p{args.p}_s{args.seed}")
-    gen = subprocess.run([sys.executable, str(HERE / "gen_fe.py"), str(args.p), str(args.seed),
-                          str(work), str(args.cycles)], capture_output=True, text=True)
-    if gen.returncode != 0:
-        sim.main_exit(False, gen.stdout + gen.stderr)
+    stimulus.generate(args.p, args.seed, work, args.cycles)
     tb_list = work / "tb.f"
-    tb_list.write_text(f"{HERE / 'tb_gsv_fe.sv'}\n")
+    tb_list.write_text(f"{sim.ROOT / 'dv/tb/tb_adc_bfm.sv'}\n{HERE / 'tb_gsv_fe.sv'}\n")
     ok, output = sim.simulate([sim.ROOT / "rtl/common/common.f", sim.ROOT / "rtl/fe/fe.f", tb_list],
                               "tb_gsv_fe", seed=args.seed, params={"P": args.p},
                               plusargs=[f"DIR={work}"],

@@ -11,7 +11,7 @@ module tb_gsv_fe
 
   localparam int N = 2 * P;
   localparam int MAX_CYCLES = 4000;
-  localparam int STIM_W = 128 + 4 * N * ADC_W;
+  localparam int STIM_W = 128;
   localparam int EXP_W = 2 + 4 * N * 10;
 
   logic clk = 0;
@@ -53,6 +53,20 @@ module tb_gsv_fe
   );
 
   // ---------------------------------------------------------------------------
+  // ADC lanes
+  // ---------------------------------------------------------------------------
+  tb_adc_bfm #(
+      .P(P)
+  ) u_adc (
+      .i_clk  (clk),
+      .o_valid(adc_valid),
+      .o_xi   (adc[0]),
+      .o_xq   (adc[1]),
+      .o_yi   (adc[2]),
+      .o_yq   (adc[3])
+  );
+
+  // ---------------------------------------------------------------------------
   // Files from the model
   // ---------------------------------------------------------------------------
   logic [STIM_W-1:0] stim[MAX_CYCLES];
@@ -74,9 +88,12 @@ module tb_gsv_fe
   logic [STIM_W-1:0] samples;
   logic [EXP_W-1:0] expected;
 
-  task automatic apply(input logic [STIM_W-1:0] row);
+  task automatic apply(input logic [STIM_W-1:0] row, input int cycle);
     rst_n = row[0];
-    adc_valid = row[1];
+    if (cycle >= 0 && adc_valid !== row[1]) begin
+      errors++;
+      $error("cycle %0d: ADC valid %b, the schedule has %b", cycle, adc_valid, row[1]);
+    end
     blk_start = row[2];
     set = row[3];
     ctrl = '0;
@@ -99,13 +116,12 @@ module tb_gsv_fe
       bank[s].agc_target = samples[19:4];
       samples = samples >> 20;
     end
-    samples = row >> 128;
-    for (int lane = 0; lane < 4; lane++) begin
-      for (int i = 0; i < N; i++) begin
-        adc[lane][i] = samples[7:0];
-        samples = samples >> 8;
-      end
-    end
+  endtask
+
+  // The streamer decides a beat one cycle ahead of the row that the DUT
+  // samples with it, so a gap is requested while the row before is applied.
+  task automatic schedule_gap(input int cycle);
+    if (cycle < cycles && !stim[cycle][1]) u_adc.gap(1);
   endtask
 
   function automatic logic [9:0] got_sample(int lane, int i);
@@ -192,11 +208,14 @@ module tb_gsv_fe
     if (powers > 0) $readmemh({dir, "/power.hex"}, power_mem);
     $readmemh({dir, "/gain.hex"}, gain_mem);
 
-    apply('0);
+    apply('0, -1);
+    u_adc.open_files(dir);
+    schedule_gap(0);
     for (int c = 0; c < cycles; c++) begin
       @(negedge clk);
       check_outputs(c);
-      apply(stim[c]);
+      apply(stim[c], c);
+      schedule_gap(c + 1);
     end
     @(negedge clk);
     check_outputs(cycles);

@@ -1,18 +1,40 @@
-#!/usr/bin/env python3
 # =============================================================================
-# gen_fe.py : front-end stimulus and expected results
+# fe.py : front-end unit stimulus and expected results
 # =============================================================================
-"""usage: gen_fe.py P SEED OUTDIR [CYCLES]"""
 
-import sys
 from pathlib import Path
 
 import numpy as np
 
-from fe_model import Beat, FrontEnd
+from .. import channel, fe, tx
 
 LATENCY = 12
 BLOCK_SAMPLES = 2048
+
+
+# -----------------------------------------------------------------------------
+# Line signal
+# -----------------------------------------------------------------------------
+def signal(rng, p, cycles, seed):
+    """ADC lanes with lane DC, IQ imbalance, skew and a power burst.
+
+    The clock offset is left out, because it adds nothing to a bit-exact check
+    and its resampler takes most of the generation time.
+    """
+    n = 2 * p * cycles
+    frame = tx.Frame(64, 16)
+    frames = -(-(n + 4096) // (2 * frame.length))
+    burst = [2 * p * (cycles // 3), 2 * p * 20, 4.0]
+    link = channel.Link(dispersion=float(rng.uniform(-60000, 60000)), dgd=float(rng.uniform(0, 40)),
+                        linewidth=300e3, freq_offset=float(rng.uniform(-3e9, 3e9)), snr=20.0,
+                        adc_rms=float(rng.uniform(25, 45)),
+                        iq_gain=tuple(float(v) for v in rng.uniform(0.7, 1.3, 2)),
+                        iq_phase=tuple(float(v) for v in rng.uniform(-17, 17, 2)),
+                        lane_skew=tuple(float(v) for v in rng.uniform(-2, 2, 4)),
+                        lane_dc=tuple(float(v) for v in rng.uniform(-8, 8, 4)),
+                        transients=[burst])
+    capture = channel.run(channel.Case("fe", seed=seed, frames=frames, frame=frame, link=link))
+    return capture.lanes[:, :n]
 
 
 # -----------------------------------------------------------------------------
@@ -26,38 +48,16 @@ def random_bank_set(rng):
             "agc_target": int(rng.integers(12000, 30000))}
 
 
-def signal(rng, p, cycles):
-    """ADC lanes with DC, IQ imbalance, a few full-scale bursts, and noise."""
-    n = 2 * p * cycles
-    lanes = np.zeros((4, n))
-    for pol in range(2):
-        symbols = rng.choice([-1.0, 1.0], size=(2, n // 2 + 1))
-        base = np.repeat(symbols, 2, axis=1)[:, :n]
-        base = 0.5 * (base + np.roll(base, 1, axis=1))
-        amp = rng.uniform(25, 45)
-        phase = rng.uniform(-0.3, 0.3)
-        gain_q = rng.uniform(0.7, 1.3)
-        i_part = amp * base[0]
-        q_part = amp * gain_q * (np.sin(phase) * base[0] + np.cos(phase) * base[1])
-        lanes[2 * pol] = i_part + rng.uniform(-8, 8) + rng.normal(0, 4, n)
-        lanes[2 * pol + 1] = q_part + rng.uniform(-8, 8) + rng.normal(0, 4, n)
-    burst = slice(2 * p * (cycles // 3), 2 * p * (cycles // 3 + 20))
-    lanes[:, burst] *= 4.0
-    return np.clip(np.round(lanes), -128, 127).astype(np.int64)
-
-
-def main():
-    p = int(sys.argv[1])
-    seed = int(sys.argv[2])
-    out = Path(sys.argv[3])
-    cycles = int(sys.argv[4]) if len(sys.argv) > 4 else 3000
+def generate(p, seed, out, cycles=3000):
+    """Write the control rows, lane files and expected results; return the counts."""
+    out = Path(out)
     out.mkdir(parents=True, exist_ok=True)
     rng = np.random.default_rng(seed)
     n = 2 * p
     lt = n.bit_length() - 1
     blk_beats = BLOCK_SAMPLES // n
 
-    samples = signal(rng, p, cycles)
+    samples = signal(rng, p, cycles, seed)
     bank = [random_bank_set(rng), random_bank_set(rng)]
     tag = 0
     flip_cycle = -1000
@@ -74,7 +74,10 @@ def main():
     reset_span = range(reset_at, reset_at + 3)
     ctrl_base = {"gsop_shift": int(rng.integers(2, 6)), "agc_shift": int(rng.integers(2, 5))}
 
+    # The ADC streamer sends the next lane line on every valid beat only, so
+    # the samples of invalid beats are never sent and the model sees zeros.
     rows = []
+    sent = 0
     for c in range(cycles):
         rst_n = c >= 3 and c not in reset_span
         blk_start = c % blk_beats == 0
@@ -89,9 +92,12 @@ def main():
         ctrl["dc_en"] = c not in dc_off
         ctrl["gsop_en"] = c not in gsop_off
         ctrl["agc_en"] = c not in agc_off
-        lanes = samples[:, c * n:(c + 1) * n]
-        rows.append((rst_n, Beat(valid, blk_start, tag, ctrl,
-                                 lanes, [dict(bank[0]), dict(bank[1])])))
+        lanes = np.zeros((4, n), dtype=np.int64)
+        if valid:
+            lanes = samples[:, sent * n:(sent + 1) * n]
+            sent += 1
+        rows.append((rst_n, fe.Beat(valid, blk_start, tag, ctrl, lanes, [dict(bank[0]), dict(bank[1])])))
+    channel.write_lanes(samples[:, :sent * n], out, p)
 
     # -------------------------------------------------------------------------
     # Model, one segment per reset
@@ -106,7 +112,7 @@ def main():
             gains.append(None)
             continue
         if model is None:
-            model = FrontEnd(p)
+            model = fe.FrontEnd(p)
             beat_cycles = []
         result = model.step(beat)
         beat_cycles.append(c)
@@ -118,7 +124,7 @@ def main():
         # a reset before the blk_start beat reaches the power stage loses its result
         lost = any(not rows[r][0] for r in range(c, min(c + 3 + lt, cycles)))
         if not lost and c + 4 + lt <= cycles:
-            powers.extend(model.powers)
+            powers.extend(power[1:] for power in model.powers)
         model.powers.clear()
         # gain in the next cycle shows the updates of beats LT + 16 cycles older
         done = sum(1 for bc in beat_cycles if bc <= c + 1 - 16 - lt)
@@ -141,9 +147,6 @@ def main():
                     word |= (beat.bank[s]["skew"][lane] & 0x1FF) << (base + 9 * lane)
                 word |= beat.bank[s]["dc_shift"] << (base + 36)
                 word |= beat.bank[s]["agc_target"] << (base + 40)
-            flat = beat.lanes.reshape(-1)
-            for i, v in enumerate(flat):
-                word |= (int(v) & 0xFF) << (128 + 8 * i)
             f.write(f"{word:x}\n")
     with open(out / "expect.hex", "w") as f:
         for blk_start, tag_out, data in expect:
@@ -158,7 +161,4 @@ def main():
         for g in gains:
             f.write("0\n" if g is None else f"{1 << 32 | g[1] << 16 | g[0]:x}\n")
     (out / "counts.txt").write_text(f"{cycles} {len(expect)} {len(powers)} {gaps}\n")
-
-
-if __name__ == "__main__":
-    main()
+    return cycles, len(expect), len(powers), gaps
