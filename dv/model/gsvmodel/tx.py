@@ -11,6 +11,7 @@ SAMPLE_RATE = 85.333e9
 HEADER_LEN = 64
 ROLL_OFF = 0.2
 
+KIND_NONE = 0
 KIND_HEADER = 1
 KIND_PILOT = 2
 KIND_DATA = 3
@@ -106,6 +107,15 @@ class Frame:
         kind[:HEADER_LEN] = KIND_HEADER
         kind[HEADER_LEN::self.pilot_n] = KIND_PILOT
         return kind
+
+    def references(self):
+        """QPSK index of header and pilot symbols by position, [2, length], 0 on data."""
+        ref = np.zeros((2, self.length), dtype=np.int64)
+        hx, hy = header_indices()
+        px, py = pilot_indices(self.frame_k)
+        ref[0, :HEADER_LEN], ref[1, :HEADER_LEN] = hx, hy
+        ref[0, HEADER_LEN::self.pilot_n], ref[1, HEADER_LEN::self.pilot_n] = px, py
+        return ref
 
 
 @dataclass

@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # =============================================================================
-# run.py : back-end unit tests, stimulus from NumPy, check in the testbench
+# run.py : back-end unit tests, stimulus from the reference model
 # =============================================================================
 
 import argparse
@@ -9,16 +9,16 @@ from pathlib import Path
 
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parent.parent.parent
-sys.path.insert(0, str(HERE))
 sys.path.insert(0, str(ROOT / "dv"))
+sys.path.insert(0, str(ROOT / "dv/model"))
 
 import sim  # noqa: E402
+from gsvmodel.unit import demap as demap_gen, framesync as fs_gen, outport as out_gen  # noqa: E402
 
 FILELISTS = [ROOT / "rtl/common/common.f", ROOT / "rtl/back/back.f", HERE / "tb.f"]
 
 
 def run_demap(args, path):
-    import demap_gen
     beats, checks = demap_gen.generate(path, args.p + 1, args.seed)
     print(f"{beats} beats, {checks} data slots")
     return sim.simulate(FILELISTS, "tb_demap", args.seed, [f"dir={path}"], {"P": args.p},
@@ -26,7 +26,6 @@ def run_demap(args, path):
 
 
 def run_out(args, path):
-    import out_gen
     cycles, beats, checks = out_gen.generate(path, args.p, args.seed, args.case)
     print(f"{cycles} cycles, {beats} packed beats, {checks} symbols")
     plusargs = [f"dir={path}"] + (["nodrop"] if args.case.startswith("nodrop") else [])
@@ -35,7 +34,6 @@ def run_out(args, path):
 
 
 def run_fs(args, path):
-    import fs_gen
     truth = fs_gen.generate(path, args.p, args.seed, args.case)
     print(f"N {truth['pilot_n']} K {truth['frame_k']} swap {truth['swap']} "
           f"quadrants {[int(q) for q in truth['quadrant']]} delays {truth['delay']}")

@@ -1,55 +1,27 @@
 # =============================================================================
-# out_gen.py : output port stimulus and expected packed beats
+# outport.py : output port unit stimulus and expected packed beats
 # =============================================================================
 
 import math
 
 import numpy as np
 
-KIND_HEADER, KIND_PILOT, KIND_DATA = 1, 2, 3
+from .. import outport, tx
 
 
 class Labeler:
-    """Slot kinds of a superframe stream, symbol by symbol."""
+    """Slot kinds of a superframe stream, symbol by symbol, from a random position."""
 
     def __init__(self, pilot_n, frame_k, rng):
-        self.n, self.k = pilot_n, frame_k
-        self.length = 64 + pilot_n * frame_k
+        frame = tx.Frame(pilot_n, frame_k)
+        self.kinds = frame.kinds()
+        self.length = frame.length
         self.pos = int(rng.integers(self.length))
 
     def next(self):
         pos = self.pos
         self.pos = (self.pos + 1) % self.length
-        if pos < 64:
-            return KIND_HEADER, False
-        if (pos - 64) % self.n == 0:
-            return KIND_PILOT, False
-        return KIND_DATA, pos == self.length - 1
-
-
-def pack_model(beats, slots):
-    """Packed beats from the taken input beats, as the port must send them."""
-    out = []
-    stage = []
-    gap = True
-    qpsk = 0
-    for beat in beats:
-        if not beat["take"]:
-            if stage:
-                out.append(dict(syms=stage, disc=gap, qpsk=qpsk, cycles=[c for _, _, c in stage],
-                                flush=True, cause=beat["cause"]))
-            stage = []
-            gap = True
-            continue
-        qpsk = beat["qpsk"]
-        for tag, last in beat["syms"]:
-            stage.append((tag, last, beat["cycle"]))
-            if len(stage) == slots:
-                out.append(dict(syms=stage, disc=gap, qpsk=qpsk, cycles=[c for _, _, c in stage],
-                                flush=False, cause=""))
-                gap = False
-                stage = []
-    return out
+        return int(self.kinds[pos]), pos == self.length - 1
 
 
 def generate(path, p, seed, case):
@@ -124,7 +96,7 @@ def generate(path, p, seed, case):
         if valid[c]:
             for s in range(count):
                 kind, end = labeler.next()
-                if kind == KIND_DATA:
+                if kind == tx.KIND_DATA:
                     data[s] = 1
                     last[s] = int(end)
                     tags[s] = tag
@@ -149,7 +121,7 @@ def generate(path, p, seed, case):
             risky[max(0, c - 400):c + 1] = True
 
     beats.append(dict(take=False, syms=[], qpsk=qpsk, cycle=cycles, cause="stream"))
-    expected = pack_model(beats, slots)
+    expected = outport.pack(beats, slots)
     with open(path / "stim.txt", "w") as f:
         for r, dr, v, lk, e, d, t, q, data, last, words in stim:
             dmask = sum(int(b) << s for s, b in enumerate(data))

@@ -1,21 +1,12 @@
 # =============================================================================
-# fs_gen.py : frame sync stimulus and the check of its output
+# framesync.py : frame sync unit stimulus and the check of its output
 # =============================================================================
 
 import numpy as np
 
-import back_model as model
+from .. import channel, tx
 
 SCALE = 700.0
-
-
-def ring(qpsk, ratio):
-    if qpsk:
-        return np.exp(1j * np.pi / 2 * np.arange(4)), 1.0
-    inner = np.sqrt(2.0 / (1.0 + ratio * ratio))
-    m = np.arange(8)
-    radius = np.where(m % 2 == 0, ratio * inner, inner)
-    return radius * np.exp(1j * np.pi / 4 * m), ratio * inner
 
 
 def derotate(re, im, q):
@@ -53,37 +44,30 @@ def generate(path, p, seed, case):
         miss_max = 3
 
     # Transmitted superframes, structure by position
-    hx, hy = model.headers()
-    px, py = model.pilots(frame_k)
-    points, outer = ring(qpsk, ratio)
+    frame = tx.Frame(pilot_n, frame_k, qpsk, ratio)
+    points, outer = tx.ring_points(qpsk, ratio)
     start = int(rng.integers(length))
     total = frames * length
     t = np.arange(total)
     pos = (t + start) % length
-    kind = np.where(pos < 64, model.KIND_HEADER,
-                    np.where((pos - 64) % pilot_n == 0, model.KIND_PILOT, model.KIND_DATA))
-    interval = np.clip((pos - 64) // pilot_n, 0, frame_k - 1)
-    ref = np.zeros((2, total), dtype=int)
-    ref[0] = np.where(kind == model.KIND_HEADER, hx[pos % 64],
-                      np.where(kind == model.KIND_PILOT, px[interval], 0))
-    ref[1] = np.where(kind == model.KIND_HEADER, hy[pos % 64],
-                      np.where(kind == model.KIND_PILOT, py[interval], 0))
-    tx = points[rng.integers(len(points), size=(2, total))]
-    known = kind != model.KIND_DATA
+    kind = frame.kinds()[pos].astype(int)
+    ref = frame.references()[:, pos]
+    sent = points[rng.integers(len(points), size=(2, total))]
+    known = kind != tx.KIND_DATA
     stop = None
     if case.endswith("loss"):
         # Headers stop after the fourth superframe boundary
         stop = np.nonzero((pos == 0) & (t > 3 * length))[0][0]
-        known &= ~((kind == model.KIND_HEADER) & (t >= stop))
+        known &= ~((kind == tx.KIND_HEADER) & (t >= stop))
     for pol in range(2):
-        tx[pol, known] = outer * np.exp(1j * np.pi / 2 * ref[pol, known])
+        sent[pol, known] = outer * np.exp(1j * np.pi / 2 * ref[pol, known])
 
     # Slips, wrong single pilots and step flags, by transmitted symbol
     turns = np.zeros((2, total), dtype=int)
     flags = np.zeros((2, total), dtype=int)
     slips = []
     lone = 0
-    pilot_t = np.nonzero(kind == model.KIND_PILOT)[0]
+    pilot_t = np.nonzero(kind == tx.KIND_PILOT)[0]
     if case.startswith(("slip", "fo")):
         # One slip per received output, in different superframes after lock
         for o, frame in ((0, 4), (1, 6)):
@@ -104,7 +88,7 @@ def generate(path, p, seed, case):
         for n, tp in enumerate(pilot_t):
             if n % 3 == 1:
                 o = int(rng.integers(2))
-                tx[o ^ swap, tp] *= 1j ** int(rng.integers(1, 4))
+                sent[o ^ swap, tp] *= 1j ** int(rng.integers(1, 4))
         # A flagged step that is never a slip
         lone_t = int(np.nonzero((pos == 64 + pilot_n // 2) & (t >= 5 * length))[0][0])
         flags[0, lone_t] = 1
@@ -115,14 +99,12 @@ def generate(path, p, seed, case):
         wander = 0.3 * np.sin(2 * np.pi * t / 1500.0)
 
     # Channel: swap, quadrant, noise, per-polarization delay
-    sent = tx[::-1] if swap else tx
-    sigma = np.sqrt(10 ** (-snr_db / 10) / 2)
+    quarters = np.asarray(quadrant)[:, None] + turns
+    received = channel.symbol_channel(sent, swap, quarters, wander, snr_db, delay, rng)
     rx = []
     step_in = []
     for o in range(2):
-        z = sent[o] * 1j ** ((quadrant[o] + turns[o]) % 4) * np.exp(1j * wander)
-        z = z + sigma * (rng.normal(size=total) + 1j * rng.normal(size=total))
-        z = np.concatenate([rng.normal(size=delay[o]) * 0.5 + 0j, z])[:total]
+        z = received[o]
         rx.append(np.stack([np.clip(np.round(z.real * SCALE), -2047, 2047),
                             np.clip(np.round(z.imag * SCALE), -2047, 2047)]).astype(int))
         step_in.append(np.concatenate([np.zeros(delay[o], dtype=int), flags[o]])[:total])
@@ -205,7 +187,7 @@ def check_segment(labelled, truth, earliest, errors):
             break
         want = [truth["kind"][t], truth["ref"][0][t], truth["ref"][1][t],
                 int(truth["pos"][t] == length - 1), ex[0][t], ex[1][t], ey[0][t], ey[1][t]]
-        if truth["kind"][t] == model.KIND_DATA:
+        if truth["kind"][t] == tx.KIND_DATA:
             want[1:3] = [0, 0]
         got = [kind, refx, refy, last, xr, xi, yr, yi]
         for o in range(2):
@@ -250,7 +232,7 @@ def check(path, p, truth):
         slots = v[8:]
         for s in range(count):
             kind, refx, refy, last, xr, xi, yr, yi = slots[8 * s:8 * s + 8]
-            if kind != model.KIND_NONE:
+            if kind != tx.KIND_NONE:
                 segments[-1].append((kind, refx, refy, last, xr, xi, yr, yi))
     if counters is None:
         return ["no counter line in the dump"], 0

@@ -1,19 +1,10 @@
 # =============================================================================
-# demap_gen.py : demapper stimulus and expected LLRs
+# demap.py : demapper unit stimulus and expected LLRs
 # =============================================================================
 
 import numpy as np
 
-import back_model as model
-
-
-def ring_points(qpsk, ratio):
-    if qpsk:
-        return np.exp(1j * np.pi / 2 * np.arange(4)), 1.0
-    inner = np.sqrt(2.0 / (1.0 + ratio * ratio))
-    m = np.arange(8)
-    radius = np.where(m % 2 == 0, ratio * inner, inner)
-    return radius * np.exp(1j * np.pi / 4 * m), ratio * inner
+from .. import channel, demap, tx
 
 
 def segment(rng, slots, beats, mode):
@@ -38,16 +29,15 @@ def segment(rng, slots, beats, mode):
         else:
             qpsk = mode == "qpsk"
             ratio = {"r15": 1.5, "r30": 3.0, "qpsk": 1.5}[mode]
-            points, outer = ring_points(qpsk, ratio)
+            points, outer = tx.ring_points(qpsk, ratio)
             scale = rng.uniform(500, 1500) / outer
             snr_db = rng.uniform(5, 25)
             n0 = scale * scale / 10 ** (snr_db / 10)
             beat["ro"] = int(round(outer * scale * rng.uniform(0.97, 1.03)))
             beat["ri"] = int(round(outer * scale / ratio * rng.uniform(0.97, 1.03)))
-            beat["iv"] = int(min(65535, round(2 ** 24 / n0)))
+            beat["iv"] = demap.inv_var(n0)
             index = rng.integers(len(points), size=(2, slots))
-            noise = (rng.normal(size=(2, slots)) + 1j * rng.normal(size=(2, slots))) * np.sqrt(n0 / 2)
-            z = points[index] * scale + noise
+            z = channel.add_noise(points[index], snr_db, rng) * scale
             sym = np.stack([z[0].real, z[0].imag, z[1].real, z[1].imag])
             beat["sym"] = np.clip(np.round(sym), -2048, 2047).astype(np.int64)
         out.append(beat)
@@ -73,16 +63,16 @@ def generate(path, slots, seed):
         for beat, bank in zip(beats, banks):
             qpsk, shift = bank[beat["set"]]
             sym = beat["sym"]
-            lx = model.demap_bits(sym[0], sym[1], beat["ri"], beat["ro"], beat["iv"], shift, qpsk)
-            ly = model.demap_bits(sym[2], sym[3], beat["ri"], beat["ro"], beat["iv"], shift, qpsk)
+            lx = demap.llr(sym[0], sym[1], beat["ri"], beat["ro"], beat["iv"], shift, qpsk)
+            ly = demap.llr(sym[2], sym[3], beat["ri"], beat["ro"], beat["iv"], shift, qpsk)
             head = [beat["valid"], beat["set"], beat["count"], beat["ri"], beat["ro"], beat["iv"],
                     bank[0][0], bank[0][1], bank[1][0], bank[1][1]]
             fields = []
             result = [beat["valid"], beat["count"]]
             for s in range(slots):
-                data = int(beat["valid"] and s < beat["count"] and beat["kind"][s] == model.KIND_DATA)
+                data = int(beat["valid"] and s < beat["count"] and beat["kind"][s] == tx.KIND_DATA)
                 fields += [sym[0][s], sym[1][s], sym[2][s], sym[3][s], beat["kind"][s], beat["sf_last"][s]]
-                word = model.llr_slot([lx[b][s] for b in range(3)], [ly[b][s] for b in range(3)]) if data else 0
+                word = demap.pack_slot(lx[s], ly[s]) if data else 0
                 result += [data, beat["sf_last"][s] & data, f"{word:010x}"]
                 checks += data
             stim.write(" ".join(str(int(v)) for v in head + fields) + "\n")
