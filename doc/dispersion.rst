@@ -330,9 +330,12 @@ Scan metric                 FFT_T rows, FFT_W/8 x 32 bits           1R1W RAM    
 The FFT core is tested alone against numpy.fft, and the whole unit against a
 double-precision NumPy overlap-save of the same input blocks with the exact
 coefficients of section 7.5.1, which wrap the same way as the hardware. The unit
-tests use a 2 samples per symbol RRC (roll-off 0.2) signal with random points
-on two rings at eight angles, an RMS of 120 LSB per component, the channel dispersion and a
-frequency offset. The SQNR of every output block must reach 35 dB, and the
+tests take their signal from the channel generator of the reference model
+(section 15.1). It carries ring 8QAM superframes at ring ratio 2.0, shaped at
+2 samples per symbol with roll-off 0.2, with the channel dispersion and a
+frequency offset and no noise, and is scaled to an RMS of 120 LSB per
+component. In cdc_scan_dgd the principal states sit at 45 degrees to the
+receiver axes. The SQNR of every output block must reach 35 dB, and the
 sideband must match the input delayed by the unit latency in every cycle.
 The core tests allow twice the rounding noise predicted from the widths of
 section 7.4.2. The table lists the results of ``make test T='cdc_*'``, with the
@@ -345,18 +348,18 @@ cdc_fft_p16_forward     core, P = 16, 4 random blocks                           
 cdc_fft_p16_inverse     core, P = 16, 4 random blocks                                66.0 dB
 cdc_fft_p128_forward    core, P = 128, 2 random blocks                               66.0 dB
 cdc_fft_p128_inverse    core, P = 128, 2 random blocks                               66.2 dB
-cdc_sqnr_pos_up         +60,000 ps/nm, +3 GHz                                        51.7 dB  51.4 dB
+cdc_sqnr_pos_up         +60,000 ps/nm, +3 GHz                                        51.8 dB  51.4 dB
 cdc_sqnr_pos_down       +60,000 ps/nm, -3 GHz                                        51.7 dB  51.1 dB
-cdc_sqnr_neg_up         -60,000 ps/nm, +3 GHz                                        51.7 dB  51.1 dB
-cdc_sqnr_neg_down       -60,000 ps/nm, -3 GHz                                        51.8 dB  51.4 dB
-cdc_commit              three commits under traffic, each block with its own set     50.8 dB  46.0 dB
-cdc_reset               reset in mid-traffic from a random start state               51.8 dB  51.5 dB
-cdc_sqnr_p128           P = 128, -60,000 ps/nm, +3 GHz                               51.7 dB  51.3 dB
-cdc_commit_p128         P = 128, three commits under traffic                         51.1 dB  45.4 dB
+cdc_sqnr_neg_up         -60,000 ps/nm, +3 GHz                                        51.7 dB  51.2 dB
+cdc_sqnr_neg_down       -60,000 ps/nm, -3 GHz                                        51.7 dB  51.4 dB
+cdc_commit              three commits under traffic, each block with its own set     50.8 dB  43.1 dB
+cdc_reset               reset in mid-traffic from a random start state               51.8 dB  51.6 dB
+cdc_sqnr_p128           P = 128, -60,000 ps/nm, +3 GHz                               51.7 dB  51.2 dB
+cdc_commit_p128         P = 128, three commits under traffic                         51.6 dB  48.3 dB
 cdc_ready_hard          hard reset in mid-traffic, no generation after it            51.8 dB  51.7 dB
 cdc_ready_soft          datapath reset in mid-traffic, no generation after it        51.7 dB  51.4 dB
-cdc_ready_flip          no bank ready after reset, bank 1 generated, set flips to 1  51.7 dB  51.3 dB
-cdc_ready_flip_p128     P = 128, as cdc_ready_flip                                   51.7 dB  51.3 dB
+cdc_ready_flip          no bank ready after reset, bank 1 generated, set flips to 1  51.6 dB  51.3 dB
+cdc_ready_flip_p128     P = 128, as cdc_ready_flip                                   51.7 dB  51.2 dB
 ======================  ===========================================================  =======  =======
 
 The core tests measure an error power of 1.0 LSB squared per component
@@ -375,7 +378,7 @@ metrics read back are within 2 % RMS of the model.
 ======================  ===========================================  ==========  ===============
 Test                    Case                                         Peak        Metric error
 ======================  ===========================================  ==========  ===============
-cdc_scan                +30,000 ps/nm, +1.5 GHz                      109         0.03 %
+cdc_scan                +30,000 ps/nm, +1.5 GHz                      109         0.02 %
 cdc_scan_dgd            -55,000 ps/nm, -3 GHz, 45 degrees, 11.7 ps   311 (-201)  0.04 %
 cdc_scan_p128           P = 128, +60,000 ps/nm, +3 GHz               218         0.04 %
 ======================  ===========================================  ==========  ===============

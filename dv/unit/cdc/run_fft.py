@@ -11,54 +11,13 @@ from pathlib import Path
 import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 import sim  # noqa: E402
+from gsvmodel.cdfilter import NFFT, noise_bound, permuted_rows  # noqa: E402
 
 HERE = Path(__file__).resolve().parent
-NFFT = 4096
 RMS = 2000.0          # per component, transform data units
 SCALE_SHIFTS = 6      # one shift on every odd stage of twelve
-
-
-def bit_reverse(value, width):
-    return int(f"{value:0{width}b}"[::-1], 2) if width else 0
-
-
-def permuted_rows(spectrum, fft_w, fft_t):
-    """Row j holds bins bitrev(j) + fft_t k2, k2 = 0 .. fft_w - 1."""
-    width = fft_t.bit_length() - 1
-    rows = np.empty((fft_t, fft_w), dtype=complex)
-    for j in range(fft_t):
-        rows[j] = spectrum[bit_reverse(j, width) + fft_t * np.arange(fft_w)]
-    return rows
-
-
-def noise_bound(p, inverse):
-    """Output noise power per component predicted from the rounding points.
-
-    A shifted butterfly rounds to half an LSB (variance 1/8), a twiddle
-    multiply to one LSB (variance 1/12). Later stages double the power, and a
-    shifted one then quarters it.
-    """
-    fft_w = 4 * p
-    fft_t = NFFT // fft_w
-    t_bits = fft_t.bit_length() - 1
-    w_bits = fft_w.bit_length() - 1
-    stages = []  # (twiddle after the stage) in processing order
-    temporal = [d > 1 for d in (fft_t >> (s + 1) for s in range(t_bits))]
-    spatial = [(fft_w >> (s + 1)) > 1 for s in range(w_bits)]
-    if not inverse:
-        stages = temporal[:-1] + [True] + spatial
-    else:
-        # the inverse multiplies ahead of a stage: fold it onto the stage before
-        dit = [(1 << s) > 1 for s in range(t_bits)]
-        stages = spatial[:-1] + [True] + dit[1:] + [False]
-    power = 0.0
-    for index, twiddle_after in enumerate(stages):
-        gain = 0.5 if index % 2 == 1 else 2.0
-        power = power * gain + (0.125 if index % 2 == 1 else 0.0)
-        if twiddle_after:
-            power += 1.0 / 12.0
-    return power
 
 
 def main():
