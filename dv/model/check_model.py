@@ -12,7 +12,7 @@ from pathlib import Path
 import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
-from gsvmodel import cdfilter, channel, demap, fe, genie, mimo, rx_float, tx  # noqa: E402
+from gsvmodel import cdfilter, channel, demap, fe, genie, mimo, outport, rx_float, tx  # noqa: E402
 
 ROOT = Path(__file__).resolve().parents[2]
 FIGURES = ROOT / "build" / "dv" / "model_figures.json"
@@ -124,6 +124,52 @@ def check_channel(chk):
     got = channel.resample(tone, 200.0)
     want = np.exp(2j * np.pi * 0.11 * np.arange(got.shape[1]) * (1 + 200e-6))
     chk.expect(evm_db(got[0, 100:-100], want[100:-100]) < -60, "resampler accuracy")
+
+    # receiver lanes: IQ imbalance, skew, offsets and transients
+    rng = np.random.default_rng(13)
+    quiet = (rng.normal(size=(2, 200000)) + 1j * rng.normal(size=(2, 200000))) / np.sqrt(2)
+    link = channel.Link(adc_rms=20.0, adc_bits=10, iq_gain=(0.8, 1.25), iq_phase=(10.0, -20.0),
+                        lane_dc=(3.0, -5.0, 0.0, 7.0), transients=[[1000, 500, 4.0]])
+    lanes = channel.quantize(quiet, link).astype(float)
+    steady = np.delete(lanes, np.s_[1000:1500], axis=1)
+    chk.expect(np.allclose(steady.mean(axis=1), link.lane_dc, atol=0.2), f"lane offsets {steady.mean(axis=1)}")
+    centred = steady - steady.mean(axis=1)[:, None]
+    for pol in range(2):
+        i_lane, q_lane = centred[2 * pol], centred[2 * pol + 1]
+        gain = np.sqrt(np.mean(q_lane ** 2) / np.mean(i_lane ** 2))
+        angle = np.degrees(np.arcsin(np.mean(i_lane * q_lane) / np.sqrt(np.mean(i_lane ** 2) * np.mean(q_lane ** 2))))
+        chk.expect(abs(gain - link.iq_gain[pol]) < 0.01, f"IQ gain {gain:.3f} of polarization {pol}")
+        chk.expect(abs(angle - link.iq_phase[pol]) < 0.5, f"IQ phase {angle:.2f} degrees of polarization {pol}")
+    burst = np.sqrt(np.mean(lanes[0, 1000:1500] ** 2)) / np.sqrt(np.mean(steady[0] ** 2))
+    chk.expect(abs(burst - 4.0) < 0.4, f"transient gain {burst:.2f}")
+    tone = np.exp(2j * np.pi * 0.01 * np.arange(20000))[None, :].repeat(2, axis=0)
+    skewed = channel.receiver_lanes(tone, channel.Link(lane_skew=(0.0, 0.0, 1.25, -0.5)))
+    for lane, delay in ((2, 1.25), (3, -0.5)):
+        want = np.cos(2 * np.pi * 0.01 * (np.arange(20000) - delay)) if lane == 2 else \
+            np.sin(2 * np.pi * 0.01 * (np.arange(20000) - delay))
+        chk.expect(np.max(np.abs(skewed[lane, 100:-100] - want[100:-100])) < 1e-9, f"lane {lane} skew")
+
+    # without mixing the receiver sees the launch axes, and the DGD alone couples
+    link = channel.Link(dgd=0.0, psp_angle=30.0, mixing=False)
+    probe = np.random.default_rng(2).normal(size=(2, 4096)) + 0j
+    chk.expect(np.allclose(channel.fibre(probe, link, np.random.default_rng(8)), probe), "unmixed channel at zero DGD")
+    link = channel.Link(dgd=11.7, psp_angle=45.0, mixing=False)
+    pulse = np.zeros((2, 4096), complex)
+    pulse[0, 0] = 1
+    resp = np.fft.fft(channel.fibre(pulse, link, np.random.default_rng(8)), axis=-1)
+    f = np.fft.fftfreq(4096) * tx.SAMPLE_RATE
+    chk.expect(np.allclose(np.abs(resp[0]), np.abs(np.cos(np.pi * f * 11.7e-12)), atol=1e-9),
+               "unmixed DGD at 45 degrees is not a half-and-half split")
+
+    # symbol-rate channel at the frame-sync input
+    symbols = np.exp(1j * np.pi / 2 * np.random.default_rng(4).integers(0, 4, (2, 40000)))
+    quarters = np.zeros((2, 40000), dtype=np.int64)
+    quarters[0], quarters[1, 20000:] = 1, 3
+    out = channel.symbol_channel(symbols, 1, quarters, 0.0, 15.0, (3, 0), np.random.default_rng(6))
+    err = out[0, 3:] - 1j * symbols[1, :-3]
+    level = -10 * np.log10(np.mean(np.abs(err) ** 2))
+    chk.expect(abs(level - 15.0) < 0.1, f"symbol channel noise {level:.2f} dB")
+    chk.expect(np.mean(np.abs(out[1, 20000:] - (-1j) * symbols[0, 20000:])) < 0.3, "symbol channel slip")
 
     # ADC codes and lane files
     case = channel.Case("sanity", seed=11, frames=3, frame=frame,
@@ -282,6 +328,17 @@ def check_demap(chk):
             if qpsk:
                 chk.expect(np.all(got[:, 2] == 0), "QPSK b2 not zero")
             chk.expect(got.min() >= -31 and got.max() <= 31, "LLR range")
+    x = rng.integers(-2048, 2048, 3000)
+    y = rng.integers(-2048, 2048, 3000)
+    radius_in = rng.integers(0, 4096, 3000)
+    radius_out = rng.integers(0, 4096, 3000)
+    scale = rng.integers(0, 65536, 3000)
+    shift = rng.integers(0, 8, 3000)
+    qpsk = rng.integers(0, 2, 3000).astype(bool)
+    together = demap.llr(x, y, radius_in, radius_out, scale, shift, qpsk)
+    alone = np.array([demap.llr(x[k], y[k], int(radius_in[k]), int(radius_out[k]), int(scale[k]), int(shift[k]),
+                                bool(qpsk[k])) for k in range(0, 3000, 7)])
+    chk.expect(np.array_equal(together[::7], alone), "demap with per-symbol settings")
     zero = demap.llr(np.array([300]), np.array([-20]), 500, 1000, 0, 0, False)
     chk.expect(np.all(zero == 0), "zero noise scale")
     word = demap.pack_slot([1, -2, 31], [-31, 0, 5])
@@ -318,6 +375,29 @@ def check_mimo(chk):
 
         chk.expect(np.array_equal(ox[ok], rnd(full_x[idx[ok]])), f"MIMO X taps {num_taps} offset {offset}")
         chk.expect(np.array_equal(oy[ok], rnd(full_y[idx[ok]])), f"MIMO Y taps {num_taps} offset {offset}")
+
+
+def check_outport(chk):
+    rng = np.random.default_rng(29)
+    slots = 17
+    beats = []
+    tag = 1
+    for cycle in range(3000):
+        take = rng.random() > 0.03
+        count = int(rng.integers(0, slots + 1))
+        syms = [(tag + k, 0) for k in range(count)] if take else []
+        tag += count
+        beats.append(dict(take=take, syms=syms, qpsk=0, cycle=cycle, cause="" if take else "stream"))
+    beats.append(dict(take=False, syms=[], qpsk=0, cycle=3000, cause="stream"))
+    packed = outport.pack(beats, slots)
+    sent = [t for beat in beats if beat["take"] for t, _ in beat["syms"]]
+    got = [t for beat in packed for t, _, _ in beat["syms"]]
+    chk.expect(got == sent, "packed symbols differ from the taken ones")
+    chk.expect(all(len(beat["syms"]) == slots or beat["flush"] for beat in packed), "short beat not flushed")
+    chk.expect(all(beat["flush"] for beat in packed if len(beat["syms"]) < slots), "full beat flushed")
+    after_flush = [packed[k + 1]["disc"] for k in range(len(packed) - 1) if packed[k]["flush"]]
+    chk.expect(packed[0]["disc"] and after_flush and all(after_flush), "disc after a gap")
+    chk.expect(not all(beat["disc"] for beat in packed), "disc on every beat")
 
 
 def check_fe(chk):
@@ -408,7 +488,7 @@ def check_cd(chk):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("what", choices=["channel", "receiver", "ber", "demap", "mimo", "fe", "cd"])
+    parser.add_argument("what", choices=["channel", "receiver", "ber", "demap", "mimo", "fe", "cd", "outport"])
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--frames", type=int, default=48)
     args = parser.parse_args()
@@ -425,6 +505,8 @@ def main():
         check_fe(chk)
     elif args.what == "cd":
         check_cd(chk)
+    elif args.what == "outport":
+        check_outport(chk)
     else:
         check_mimo(chk)
     sys.exit(chk.finish())
