@@ -6,7 +6,9 @@ The block is verified against one transaction-level reference model in
 NumPy, written from this specification and from the line signal of section 3
 without reference to the RTL. The model generates the line signal and the
 channel, decodes it in double precision, and holds bit-exact copies of the
-front end, the MIMO filter and the demapper. A module-based testbench drives
+front end, the MIMO filter and the demapper. The top-level tests and the unit
+tests of the front end, the dispersion compensator and the back end take their
+channel, stimulus and expected values from this one model. A module-based testbench drives
 ``gsv_top`` with bus-functional models, and every expected value comes from
 the model or from an independent NumPy computation. Each test is one line of a
 ``tests.txt`` file and runs through the simulator. The testbench is also built
@@ -30,7 +32,8 @@ Dispersion              phase pi lambda^2 D f^2 / c at 1550 nm, so the compensat
                         coefficient exp(-j a D ks^2) with the reset CD_SCALE undoes it
 Polarization            random unitary input rotation (or principal states at a set angle),
                         DGD as a delay of plus and minus half the DGD on the principal
-                        states, random unitary output rotation
+                        states, random unitary output rotation, or without mixing the
+                        inverse of the input rotation, so the receiver sees the launch axes
 Rotation in time        optional rotation of the Jones vector at a set rate in rad/us
 Clock offset            the ADC samples at t_k = k (1 + ppm 1e-6) line samples, 64-tap
                         Kaiser-windowed sinc interpolation
@@ -39,12 +42,24 @@ Phase noise             Wiener process, increment variance 2 pi linewidth / 85.3
 Phase steps             optional pi/2 steps of the transmit phase at set symbols
 ASE noise               complex Gaussian, SNR = Es/N0 per polarization for unit symbol
                         energy, so the noise variance per sample is 10^(-SNR/10)
-ADC                     each real lane scaled to 32 LSB RMS, rounded, clipped to 8 bits
+IQ imbalance            Q lane = g (cos phi Q + sin phi I) per polarization, gain g and
+                        angle phi set per polarization, after the noise
+Lane skew               a constant fractional delay per real lane, applied in the frequency
+                        domain
+ADC                     each real lane scaled to 32 LSB RMS (adc_rms), a set offset added
+                        per lane, optional power transients (a gain over a span of
+                        samples), rounded, clipped to 8 bits (adc_bits)
 ======================  ===================================================================
 
 Phase steps are applied ahead of the fibre. A step at the local oscillator
 would be spread over the dispersion memory by the compensator and would no
 longer land on one symbol.
+
+The frame sync unit is driven at the symbol rate. Its channel takes the
+transmitted symbols, exchanges the polarizations when asked, turns each by a
+number of quarter turns that may step at a set symbol (a slip), adds a
+residual phase and the ASE noise above, and puts a few noise symbols ahead
+of each polarization as a relative delay.
 
 15.2 Reference receiver
 =======================
@@ -68,17 +83,85 @@ test SNR minus 0.25 dB. The RTL may show at most E + 3 sqrt(E) + 1 errors,
 where E is that bound times the bits compared. An LLR of zero counts as an
 error.
 
-15.3 Bit-exact blocks
-=====================
+15.3 Model parts and bounds
+===========================
 
-The front end follows its section 3 and 4 arithmetic, including the loop
-latencies. The MIMO filter takes a given tap set, offset and tap count per
-symbol. The demapper computes the metrics, set minima, scaling and
-saturation of its section 12.2. The overlap-save reference uses the
-coefficients exp(-j 2 pi CD_SCALE 2^-40 D ks^2) (-j)^k with the window of
-block b starting NNEW/2 samples before the block, so that the upper half of
-the inverse transform is block b. These models are for the unit testbenches
-and for the SQNR check of the dispersion filter, which must reach 35 dB.
+Each part of the model is either bit-exact, so that the RTL must match it in
+every bit, or held to a stated bound. The unit tests compare the RTL with the
+bit-exact parts in every valid beat. The table lists the parts, the bound that
+applies and the tests that hold it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 40 20 16
+
+   * - Part
+     - Definition
+     - Bound
+     - Tests
+   * - Front end
+     - the arithmetic of sections 6.3 and 6.4 beat by beat, with the
+       parameter set of each beat's tag and the loop latencies: skew filter
+       table, DC mean, Gram-Schmidt, AGC, block power and AGC gain readout
+     - exact
+     - fe_*, model_fe_exact
+   * - MIMO filter
+     - given tap set, offset and tap count per symbol
+     - exact
+     - model_mimo_exact
+   * - Demapper
+     - metrics, set minima, scaling and saturation of section 12.2, with
+       radii, noise scale, shift and mode per symbol
+     - exact against the RTL, one LSB against double-precision max-log
+     - back_demap_*, model_demap_exact
+   * - Output packing
+     - compaction, staging beat, flush at a gap and the disc flag of
+       section 12.7, in symbol order
+     - exact, a beat lost to a drop or a reset window is matched to its cause
+     - back_out_*, model_outport_packing
+   * - Frame sync
+     - swap, quadrant, per-polarization delay and the labels of every
+       position of the superframe of section 3
+     - exact, except that a slip may leave the old rotation up to the first
+       pilot after it
+     - back_fs_*
+   * - Compensator framing
+     - block phase, set, primed state and bank ready flags of section 7.2.3,
+       with the latencies of its table
+     - exact sideband in every cycle
+     - cdc_*
+   * - Dispersion filter
+     - overlap-save in double precision with NumPy's FFT and the
+       coefficients exp(-j 2 pi CD_SCALE 2^-40 D ks^2) (-j)^k, window of block
+       b from NNEW/2 samples before the block, so that the upper half of the
+       inverse transform is block b
+     - every block at least 35 dB SQNR, error mean per block and component
+       at most 3/64 LSB plus five standard errors
+     - cdc_sqnr_*, cdc_commit*, cdc_reset, cdc_ready_*, cdc_scan*
+   * - Transform core
+     - NumPy's FFT scaled by 2^-6, in the data order of section 7.3
+     - error power at most twice the rounding noise predicted from the widths
+     - cdc_fft_*
+   * - Scan metric
+     - pooled clock-tone products of section 7.7.1 in the unit's scaling
+     - 512 metrics within 2 % RMS, peak at the model's and within one
+       candidate of the channel dispersion
+     - cdc_scan*
+   * - Overlap-save framing
+     - the model filter against full-length filtering of the same channel
+     - 35 dB, and 25 dB with the reset CD_SCALE
+     - model_cd_reference
+   * - Reference receiver
+     - double precision, section 15.2
+     - at most 1.0 dB from genie-phase AWGN detection at BER 1e-2
+     - model_ber_bisection, model_receiver_edges
+
+The unit stimulus comes from the model as well. The front-end test takes a
+full channel with lane offsets, IQ imbalance, lane skew and a power transient
+of four times the amplitude, and streams it through tb_adc_bfm. The
+compensator tests take the channel without noise at 120 LSB RMS and 10 bits.
+The demapper test takes noisy ring points and corner values, and the frame
+sync test the symbol-rate channel.
 
 15.4 Testbench
 ==============
@@ -135,7 +218,9 @@ a failing GATE line fails the regression.
    * - model_channel
      - header and pilot sequences, labels, back-to-back EVM, dispersion round
        trip and spread, DGD from the Jones matrix, noise level, phase-noise
-       variance, resampler, ADC range and RMS, lane file order
+       variance, resampler, lane offsets, IQ gain and angle, transient gain,
+       lane skew, the unmixed channel, the symbol-rate channel, ADC range and
+       RMS, lane file order
      - as stated in each check
      - GATE, pass
    * - model_receiver_edges
@@ -159,14 +244,19 @@ a failing GATE line fails the regression.
      - exact
      - GATE, pass
    * - model_demap_exact
-     - LLRs against double-precision max-log, range, QPSK b2, zero scale, slot
-       packing
+     - LLRs against double-precision max-log, range, QPSK b2, settings per
+       symbol against one symbol at a time, zero scale, slot packing
      - one LSB
      - GATE, pass
    * - model_cd_reference
      - pass-through at zero dispersion, CD_SCALE reset value, overlap-save
        framing against full-length filtering at plus and minus 60,000 ps/nm
      - 35 dB
+     - GATE, pass
+   * - model_outport_packing
+     - symbol order, full beats except at a gap, flushed beats, disc after a
+       gap
+     - exact
      - GATE, pass
    * - tb_bfm_selftest, tb_bfm_selftest_verilator
      - APB, ADC and AXI4-Stream BFMs in both simulators
