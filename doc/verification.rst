@@ -2,17 +2,17 @@
 15. Verification
 ================
 
-The block is verified against one transaction-level reference model in
-NumPy, written from this specification and from the line signal of section 3
-without reference to the RTL. The model generates the line signal and the
-channel, decodes it in double precision, and holds bit-exact copies of the
-front end, the MIMO filter and the demapper. The top-level tests and the unit
-tests of the front end, the dispersion compensator and the back end take their
-channel, stimulus and expected values from this one model. A module-based testbench drives
-``gsv_top`` with bus-functional models, and every expected value comes from
-the model or from an independent NumPy computation. Each test is one line of a
-``tests.txt`` file and runs through the simulator. The testbench is also built
-in Verilator with assertions on, for coverage.
+The block is verified against one transaction-level reference model in NumPy,
+written from this specification and from the line signal of section 3 without
+reference to the RTL. The model generates the line signal and the channel,
+decodes it in double precision, and holds bit-exact copies of the front end,
+the MIMO filter and the demapper. The top-level tests and the unit tests of
+the front end, the dispersion compensator and the back end take their channel,
+stimulus and expected values from this one model. A module-based testbench
+drives ``gsv_top`` with bus-functional models, and every expected value comes
+from the model or from an independent NumPy computation. Each test is one line
+of a ``tests.txt`` file and runs through the simulator. The testbench is also
+built in Verilator with assertions on, for coverage.
 
 15.1 Channel generator
 ======================
