@@ -32,12 +32,12 @@ module gsv_fe
   // ---------------------------------------------------------------------------
   // Stage numbers, register k holds a beat k + 1 cycles after its input
   // ---------------------------------------------------------------------------
-  localparam int ST_S1 = 4;
+  localparam int ST_S1 = 5;
   localparam int ST_DC_SUM = ST_S1 + LT;
-  localparam int ST_GSOP_SUM = 10 + LT;
-  localparam int ST_AGC_SUM = 13 + LT;
+  localparam int ST_GSOP_SUM = 11 + LT;
+  localparam int ST_AGC_SUM = 14 + LT;
   localparam int ST_POWER_SUM = 2 + LT;
-  localparam int ST_OUT = 11;
+  localparam int ST_OUT = 12;
   localparam int DEPTH = ST_AGC_SUM + 1;
   /* verilator lint_off UNUSEDPARAM */  // read through the instance by the integration
   localparam int LATENCY = ST_OUT + 1;

@@ -53,6 +53,8 @@ module gsv_fe_skew
   logic [HIST-1:0][ADC_W-1:0] hist_r;
   logic [N+HIST-1:0][ADC_W-1:0] window;
   logic signed [ADC_W-1:0] shifted[SPAN];
+  logic signed [ADC_W-1:0] shifted_r[SPAN];
+  logic signed [COEF_W-1:0] coef_d_r[FIR_TAPS];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) hist_r <= '0;
@@ -73,6 +75,13 @@ module gsv_fe_skew
     end
   end
 
+  // The selected window is registered, so the lane-wide select fan-out and
+  // the tap products fall in separate stages
+  always_ff @(posedge i_clk) begin
+    shifted_r <= shifted;
+    coef_d_r  <= coef_r;
+  end
+
   // ---------------------------------------------------------------------------
   // Taps, then a three-level sum
   // ---------------------------------------------------------------------------
@@ -86,7 +95,7 @@ module gsv_fe_skew
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < N; i++) begin
       for (int k = 0; k < FIR_TAPS; k++) begin
-        prod_r[i][k] <= PROD_W'(coef_r[k]) * PROD_W'(shifted[7+i-k]);
+        prod_r[i][k] <= PROD_W'(coef_d_r[k]) * PROD_W'(shifted_r[7+i-k]);
       end
     end
   end

@@ -11,7 +11,7 @@ import numpy as np
 
 from fe_model import Beat, FrontEnd
 
-LATENCY = 12
+LATENCY = 13
 BLOCK_SAMPLES = 2048
 
 
@@ -120,8 +120,8 @@ def main():
         if not lost and c + 4 + lt <= cycles:
             powers.extend(model.powers)
         model.powers.clear()
-        # gain in the next cycle shows the updates of beats LT + 16 cycles older
-        done = sum(1 for bc in beat_cycles if bc <= c + 1 - 16 - lt)
+        # gain in the next cycle shows the updates of beats LT + 17 cycles older
+        done = sum(1 for bc in beat_cycles if bc <= c + 1 - 17 - lt)
         agc = model.agc[done]
         gains.append((int(agc[0] >> 12), int(agc[1] >> 12)))
 
