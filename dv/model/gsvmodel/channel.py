@@ -1,5 +1,7 @@
-# ======================================================================# channel.py : fibre, receiver front-end and ADC impairments
-# ======================================================================
+# =============================================================================
+# channel.py : fibre, receiver front-end and ADC impairments
+# =============================================================================
+
 import json
 from dataclasses import dataclass, field, asdict
 from pathlib import Path
