@@ -540,15 +540,17 @@ module gsv_tr_loop
   // Lock: bias and spread of the error over blocks of NNEW samples
   // ---------------------------------------------------------------------------
   // LOCKED sets after LOCK_BLOCKS blocks in a row in which both the mean error
-  // and the mean magnitude of the error are small, and clears after one
-  // block in which either is large. The mean alone passes a loop that slips
-  // cycles, and the magnitude alone fails at 12 dB on short windows.
+  // and the mean magnitude of the error are small and the mean has moved
+  // little since the block before, and clears after one block in which
+  // either is large. A loop that slips cycles slowly passes the first two
+  // tests in some blocks but moves its mean by more than DRIFT_ON per block.
   localparam int LOCK_BLOCKS = 2;
   localparam int LOCK_SUM_W = ANGLE_W + LOG_BLOCK + 1;
   localparam int BIAS_ON = 1 << (ANGLE_W - 3 + LOG_BLOCK);
   localparam int BIAS_OFF = 3 << (ANGLE_W - 4 + LOG_BLOCK);
   localparam int SPREAD_ON = 1 << (ANGLE_W - 3 + LOG_BLOCK);
   localparam int SPREAD_OFF = 3 << (ANGLE_W - 4 + LOG_BLOCK);
+  localparam int DRIFT_ON = 3 << (ANGLE_W - 5 + LOG_BLOCK);
 
   typedef logic signed [LOCK_SUM_W:0] lock_sum_t;
 
@@ -563,6 +565,12 @@ module gsv_tr_loop
   lock_sum_t                    bias_total_r;
   logic        [           1:0] good_r;
   logic                         lock_hold;
+  logic                         verdict_r;
+  logic                         block_good_r;
+  logic                         block_bad_r;
+  lock_sum_t                    last_bias_r;
+  lock_sum_t                    drift_r;
+  logic                         steady;
 
   assign lock_hold = !i_ctrl.loop_en || measuring || settling;
 
@@ -610,16 +618,36 @@ module gsv_tr_loop
       bias_total_r < lock_sum_t'(BIAS_ON) && bias_total_r > -lock_sum_t'(BIAS_ON);
   assign block_bad = spread_total_r > LOCK_SUM_W'(SPREAD_OFF) ||
       bias_total_r > lock_sum_t'(BIAS_OFF) || bias_total_r < -lock_sum_t'(BIAS_OFF);
+  assign steady = drift_r < lock_sum_t'(DRIFT_ON) && drift_r > -lock_sum_t'(DRIFT_ON);
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || lock_hold) begin
+      verdict_r <= 1'b0;
+    end else begin
+      verdict_r <= judge_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (judge_r) begin
+      block_good_r <= block_good;
+      block_bad_r  <= block_bad;
+      drift_r      <= bias_total_r - last_bias_r;
+      last_bias_r  <= bias_total_r;
+    end
+  end
+
+  // The first good block of a run has no drift to meet
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || lock_hold) begin
       good_r   <= '0;
       o_locked <= 1'b0;
-    end else if (judge_r) begin
-      if (!block_good) good_r <= '0;
+    end else if (verdict_r) begin
+      if (!block_good_r) good_r <= '0;
+      else if (good_r != 2'd0 && !steady) good_r <= 2'd1;
       else if (good_r != 2'(LOCK_BLOCKS)) good_r <= good_r + 2'd1;
-      if (block_good && good_r == 2'(LOCK_BLOCKS - 1)) o_locked <= 1'b1;
-      else if (block_bad) o_locked <= 1'b0;
+      if (block_good_r && steady && good_r == 2'(LOCK_BLOCKS - 1)) o_locked <= 1'b1;
+      else if (block_bad_r) o_locked <= 1'b0;
     end
   end
 

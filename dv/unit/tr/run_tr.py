@@ -145,10 +145,14 @@ def check_chain(stream, beats, args):
     rms_db = 10 * np.log10(np.mean(np.abs(err) ** 2) / np.mean(np.abs(ref) ** 2))
     worst = np.max(np.abs(err)) / np.sqrt(np.mean(np.abs(ref) ** 2))
     on_time = "even" if (grid[lag] % 2 == 0) else "odd"
-    print(f"RMS error {rms_db:.1f} dB (bound {RMS_ERR_DB} dB), worst {20 * np.log10(worst):.1f} dB,"
+    # With noise the bound is the input noise power plus the interpolation bound
+    bound_db = RMS_ERR_DB
+    if args.snr is not None:
+        bound_db = 10 * np.log10(10 ** (-args.snr / 10) + 10 ** (RMS_ERR_DB / 10))
+    print(f"RMS error {rms_db:.1f} dB (bound {bound_db:.1f} dB), worst {20 * np.log10(worst):.1f} dB,"
           f" slot sample 0 at {on_time} T/2 points")
-    if args.snr is None and rms_db > RMS_ERR_DB:
-        failures.append(f"RMS error {rms_db:.1f} dB above {RMS_ERR_DB} dB")
+    if rms_db > bound_db:
+        failures.append(f"RMS error {rms_db:.1f} dB above {bound_db:.1f} dB")
     if args.centre and on_time != "even":
         failures.append("slot sample 0 at the transitions, not at the symbol centres")
 
@@ -242,6 +246,13 @@ def check_drop(beats, args):
     return failures
 
 
+def check_never_locked(beats):
+    """A loop that cannot pull in must never report LOCKED."""
+    locked = sum(b["locked"] for b in beats)
+    print(f"locked in {locked} of {len(beats)} output beats")
+    return [f"LOCKED set in {locked} beats of a loop that never locks"] if locked else []
+
+
 def run_chain(args):
     path = sim.build_dir(f"tr/chain_{args.name}")
     beats = args.beats
@@ -252,8 +263,10 @@ def run_chain(args):
             f"freq_at={args.freq_at}", f"blocks={args.blocks}", f"kp={args.kp}", f"ki={args.ki}"]
     if args.rst_at >= 0:
         plus += [f"rst_at={args.rst_at}", "rst_len=9"]
-    if args.stress or args.drop_at >= 0:
+    if args.stress or args.drop_at >= 0 or args.loop_only:
         plus += ["nolock"]
+    if args.loop_only:
+        plus += ["loop_only"]
     ok, output = sim.simulate(FILELISTS, "tb_tr", args.seed, plus, {"P": args.p},
                               log=path / "sim.log", randinit="gsv_tr" if args.randinit else None)
     print(output[-1500:])
@@ -264,6 +277,8 @@ def run_chain(args):
         failures = check_stress(dump, args)
     elif args.drop_at >= 0:
         failures = check_drop(dump, args)
+    elif args.loop_only:
+        failures = check_never_locked(dump)
     else:
         failures = check_chain(stream, dump, args)
     failures += check_lock_time(output, args)
@@ -441,6 +456,7 @@ def main():
     parser.add_argument("--drop-at", type=int, default=-1)
     parser.add_argument("--centre", action="store_true")
     parser.add_argument("--budget", action="store_true")
+    parser.add_argument("--loop-only", action="store_true")
     args = parser.parse_args()
     runner = {"chain": run_chain, "ted": run_ted, "elastic": run_elastic, "formal": run_formal}
     ok = runner[args.test](args)

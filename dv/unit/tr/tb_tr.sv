@@ -188,13 +188,18 @@ module tb_tr
     in_y             = '0;
     rst_n            = 1'b0;
     freq_request     = freq_at;
+    // Loop closed from reset, with no frequency measurement
+    if ($test$plusargs("loop_only")) begin
+      ctrl.loop_en = 1'b1;
+      freq_request = -1;
+    end
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
     for (int b = 0; b < beats; b++) begin
       load_beat(b);
       if (b == rst_at) rst_n = 1'b0;
-      if (b == rst_at + rst_len) begin
+      if (rst_at >= 0 && b == rst_at + rst_len) begin
         rst_n        = 1'b1;
         ctrl.loop_en = 1'b0;
         freq_request = b + freq_at;
@@ -207,7 +212,7 @@ module tb_tr
     repeat (80) @(negedge clk);
 
     checks++;
-    if (freq_done_seen != (rst_at >= 0 ? 2 : 1)) begin
+    if (freq_done_seen != ($test$plusargs("loop_only") ? 0 : rst_at >= 0 ? 2 : 1)) begin
       errors++;
       $error("frequency preload done %0d times", freq_done_seen);
     end
