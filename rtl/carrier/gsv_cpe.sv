@@ -24,8 +24,6 @@ module gsv_cpe
     output logic        [           $clog2(P + 2)-1:0]                    o_count,
     output sym_t        [                         P:0]                    o_x,
     output sym_t        [                         P:0]                    o_y,
-    output logic        [                         P:0]                    o_outer_x,
-    output logic        [                         P:0]                    o_outer_y,
     output logic        [                         P:0][              1:0] o_step_x,
     output logic        [                         P:0][              1:0] o_step_y,
     output logic        [((P >= 16) ? P / 16 : 1)-1:0]                    o_dd_valid,
@@ -282,6 +280,8 @@ module gsv_cpe
       .o_data (beat_pol)
   );
 
+  // The ring class stays inside the unit. It goes with its beat to the DD
+  // errors, and the back end classifies from the exported threshold itself.
   gsv_carrier_delay #(
       .W(2 * SLOTS),
       .N(POL_LAT - CLASS_LAT)
@@ -322,7 +322,6 @@ module gsv_cpe
   slot_t [SLOTS-1:0]            align_slot;
   logic                         align_blk_start;
   logic                         align_set;
-  logic                         set_align_r;
 
   gsv_cpe_align #(
       .P     (P),
@@ -344,11 +343,6 @@ module gsv_cpe
       .o_slot (align_slot)
   );
 
-  // Invalid beats take the tag of the beat in their own cycle
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) set_align_r <= 1'b0;
-    else set_align_r <= sb_pol.set;
-  end
 
   // ---------------------------------------------------------------------------
   // Corrected symbols
@@ -432,7 +426,7 @@ module gsv_cpe
   always_comb begin
     sb_align.valid     = align_valid;
     sb_align.blk_start = align_valid && align_blk_start;
-    sb_align.set       = align_valid ? align_set : set_align_r;
+    sb_align.set       = align_set;
     out_align.count    = align_beat.count;
     out_align.seq      = align_beat.seq;
     out_align.err      = align_beat.err;
@@ -467,12 +461,10 @@ module gsv_cpe
       .o_data (sb_rot)
   );
 
-  assign o_sb      = sb_rot;
-  assign o_count   = out_rot.count;
-  assign o_outer_x = out_rot.outer_x;
-  assign o_outer_y = out_rot.outer_y;
-  assign o_step_x  = out_rot.step_x;
-  assign o_step_y  = out_rot.step_y;
+  assign o_sb     = sb_rot;
+  assign o_count  = out_rot.count;
+  assign o_step_x = out_rot.step_x;
+  assign o_step_y = out_rot.step_y;
 
   // ---------------------------------------------------------------------------
   // Decision-directed errors

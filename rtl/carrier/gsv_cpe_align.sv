@@ -109,6 +109,18 @@ module gsv_cpe_align #(
     o_beat <= beat_r[DEPTH-1];
   end
 
+  // Every cycle carries the tag of the oldest beat inside the unit: the beat
+  // sent, else the oldest one held, else the beat at the input. Tags then
+  // leave in input order on valid and invalid cycles alike.
+  logic [TAG_W-1:0] oldest_tag;
+
+  always_comb begin
+    oldest_tag = i_tag;
+    for (int d = 0; d < DEPTH; d++) begin
+      if (fill_r == FILL_W'(d + 1)) oldest_tag = tag_r[d];
+    end
+  end
+
   // The tag is reset so that the sideband is never unknown. The wide beat
   // record is not, since it is read only with o_valid.
   always_ff @(posedge i_clk) begin
@@ -117,7 +129,7 @@ module gsv_cpe_align #(
       o_tag   <= '0;
     end else begin
       o_valid <= i_valid && fill_r == FILL_W'(DEPTH);
-      o_tag   <= tag_r[DEPTH-1];
+      o_tag   <= oldest_tag;
     end
   end
 
@@ -127,6 +139,11 @@ module gsv_cpe_align #(
   a_choice_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       fill_r == FILL_W'(DEPTH) |-> choice_r < CHOICE_W'(CHOICES));
+  a_tag_sent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && fill_r == FILL_W'(DEPTH) |=> o_tag == $past(
+      tag_r[DEPTH-1]
+  ));
   a_tag_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_tag));
   a_count_range :

@@ -339,10 +339,6 @@ module gsv_top
   logic [COUNT_W-1:0]      cpe_count;
   sym_t [  SLOTS-1:0]      cpe_x;
   sym_t [  SLOTS-1:0]      cpe_y;
-  /* verilator lint_off UNUSEDSIGNAL */  // the back end classifies rings itself from the tracked threshold
-  logic [  SLOTS-1:0]      cpe_outer_x;
-  logic [  SLOTS-1:0]      cpe_outer_y;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [  SLOTS-1:0][1:0] cpe_step_x;
   logic [  SLOTS-1:0][1:0] cpe_step_y;
 
@@ -365,8 +361,6 @@ module gsv_top
       .o_count   (cpe_count),
       .o_x       (cpe_x),
       .o_y       (cpe_y),
-      .o_outer_x (cpe_outer_x),
-      .o_outer_y (cpe_outer_y),
       .o_step_x  (cpe_step_x),
       .o_step_y  (cpe_step_y),
       .o_dd_valid(dd_valid),

@@ -140,16 +140,13 @@ def read_output(path, slots, err_slots):
         row = dict(rst=number[0], radii_valid=number[1], radius_in=number[2],
                    radius_out=number[3], thresh=number[4], collapse=number[5],
                    valid=number[6], blk=number[7], count=number[8])
-        outer_x, outer_y = hex_value(f[9]), hex_value(f[10])
-        step_x, step_y = hex_value(f[11]), hex_value(f[12])
-        row["outer_x"] = np.array([(outer_x >> i) & 1 for i in range(slots)])
-        row["outer_y"] = np.array([(outer_y >> i) & 1 for i in range(slots)])
+        step_x, step_y = hex_value(f[9]), hex_value(f[10])
         row["step_x"] = np.array([cm.signed((step_x >> (2 * i)) & 3, 2) for i in range(slots)])
         row["step_y"] = np.array([cm.signed((step_y >> (2 * i)) & 3, 2) for i in range(slots)])
-        sym = [cm.signed(hex_value(v), 12) for v in f[13:13 + 4 * slots]]
+        sym = [cm.signed(hex_value(v), 12) for v in f[11:11 + 4 * slots]]
         row["x"] = np.array([sym[4 * i] + 1j * sym[4 * i + 1] for i in range(slots)])
         row["y"] = np.array([sym[4 * i + 2] + 1j * sym[4 * i + 3] for i in range(slots)])
-        rest = f[13 + 4 * slots:]
+        rest = f[11 + 4 * slots:]
         row["dd_valid"] = hex_value(rest[0])
         row["dd_seq"] = int(rest[1]) if rest[1].isdigit() else 0
         entries = []

@@ -30,8 +30,6 @@ module tb_cpe
   logic        [  COUNT_W-1:0]              out_count;
   sym_t        [    SLOTS-1:0]              out_x;
   sym_t        [    SLOTS-1:0]              out_y;
-  logic        [    SLOTS-1:0]              outer_x;
-  logic        [    SLOTS-1:0]              outer_y;
   logic        [    SLOTS-1:0][        1:0] step_x;
   logic        [    SLOTS-1:0][        1:0] step_y;
   logic        [ERR_SLOTS-1:0]              dd_valid;
@@ -61,8 +59,6 @@ module tb_cpe
       .o_count   (out_count),
       .o_x       (out_x),
       .o_y       (out_y),
-      .o_outer_x (outer_x),
-      .o_outer_y (outer_y),
       .o_step_x  (step_x),
       .o_step_y  (step_y),
       .o_dd_valid(dd_valid),
@@ -143,9 +139,9 @@ module tb_cpe
   endtask
 
   task automatic write_cycle();
-    $fwrite(out_fd, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %h %h %h %h", rst_n, status.radii_valid,
+    $fwrite(out_fd, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %h %h", rst_n, status.radii_valid,
             status.radius_in, status.radius_out, status.thresh, status.collapse, out_sb.valid,
-            out_sb.blk_start, out_count, outer_x, outer_y, step_x, step_y);
+            out_sb.blk_start, out_count, step_x, step_y);
     for (int i = 0; i < SLOTS; i++) begin
       $fwrite(out_fd, " %h %h %h %h", out_x[i].re, out_x[i].im, out_y[i].re, out_y[i].im);
     end

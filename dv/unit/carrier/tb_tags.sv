@@ -53,8 +53,6 @@ module tb_tags
   logic        [  COUNT_W-1:0]              cpe_count;
   sym_t        [    SLOTS-1:0]              cpe_x;
   sym_t        [    SLOTS-1:0]              cpe_y;
-  logic        [    SLOTS-1:0]              outer_x;
-  logic        [    SLOTS-1:0]              outer_y;
   logic        [    SLOTS-1:0][        1:0] step_x;
   logic        [    SLOTS-1:0][        1:0] step_y;
   logic        [ERR_SLOTS-1:0]              dd_valid;
@@ -110,8 +108,6 @@ module tb_tags
       .o_count   (cpe_count),
       .o_x       (cpe_x),
       .o_y       (cpe_y),
-      .o_outer_x (outer_x),
-      .o_outer_y (outer_y),
       .o_step_x  (step_x),
       .o_step_y  (step_y),
       .o_dd_valid(dd_valid),
@@ -134,13 +130,16 @@ module tb_tags
   // ---------------------------------------------------------------------------
   // Scoreboard
   // ---------------------------------------------------------------------------
-  // Input sidebands are kept by cycle since reset. An invalid output takes the
-  // tag of the input beat one unit latency back. A valid CPE output carries the
-  // tag of its own beat, which the realignment holds back by DEPTH valid beats,
-  // so those are matched in order against the valid inputs.
+  // Input sidebands are kept by cycle since reset. A valid CPE output carries
+  // the tag of its own beat, which the realignment holds back by DEPTH valid
+  // beats, so valid outputs are matched in order against the valid inputs. An
+  // invalid output carries the tag of the oldest beat inside the unit: the
+  // oldest valid beat not yet sent once it has reached the realignment, else
+  // the input beat one unit latency back. Tags then leave in input order.
   typedef struct packed {
     logic blk_start;
     logic set;
+    int   cycle;
   } tag_t;
 
   sb_t history[HISTORY];
@@ -150,7 +149,10 @@ module tb_tags
   int checks = 0;
   int errors = 0;
   int invalid_checks = 0;
+  int held_checks = 0;
+  int origin;
   sb_t expect_sb;
+  logic expect_set;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -159,7 +161,7 @@ module tb_tags
     end else begin
       since_reset <= since_reset + 1;
       history[since_reset%HISTORY] = sb;
-      if (sb.valid) cpe_queue.push_back('{sb.blk_start, sb.set});
+      if (sb.valid) cpe_queue.push_back('{sb.blk_start, sb.set, since_reset});
 
       if ($isunknown(foe_sb) || $isunknown(cpe_sb)) begin
         $error("cycle %0d: unknown sideband, foe %b, cpe %b", cycles, foe_sb, cpe_sb);
@@ -179,11 +181,17 @@ module tb_tags
 
       // Phase estimator, invalid beats
       if (since_reset >= CPE_LATENCY && !cpe_sb.valid) begin
-        expect_sb = history[(since_reset-CPE_LATENCY)%HISTORY];
+        origin = since_reset - CPE_LATENCY;
+        if (cpe_queue.size() > 0 && cpe_queue[0].cycle <= origin) begin
+          expect_set = cpe_queue[0].set;
+          held_checks++;
+        end else begin
+          expect_set = history[origin%HISTORY].set;
+        end
         checks++;
         invalid_checks++;
-        if (cpe_sb.set !== expect_sb.set || cpe_sb.blk_start !== 1'b0) begin
-          $error("cycle %0d: idle cpe sideband %b, expected set %b", cycles, cpe_sb, expect_sb.set);
+        if (cpe_sb.set !== expect_set || cpe_sb.blk_start !== 1'b0) begin
+          $error("cycle %0d: idle cpe sideband %b, expected set %b", cycles, cpe_sb, expect_set);
           errors++;
         end
       end
@@ -264,8 +272,9 @@ module tb_tags
     for (int c = 0; c < TRAFFIC_CYCLES; c++) drive($urandom_range(3) != 0, 1'b1);
     for (int c = 0; c < IDLE_CYCLES; c++) drive(1'b0, 1'b1);
 
-    $display("%0d checks, %0d on invalid beats", checks, invalid_checks);
-    if (errors == 0 && checks > 0 && invalid_checks > 0)
+    $display("%0d checks, %0d on invalid beats, %0d of them behind held beats", checks,
+             invalid_checks, held_checks);
+    if (errors == 0 && checks > 0 && invalid_checks > 0 && held_checks > 0)
       $display("TEST PASSED: %0d checks", checks);
     else $error("TEST FAILED: %0d errors, %0d checks", errors, checks);
     $finish;
