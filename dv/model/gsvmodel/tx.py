@@ -11,6 +11,7 @@ SAMPLE_RATE = 85.333e9
 HEADER_LEN = 64
 ROLL_OFF = 0.2
 
+KIND_NONE = 0
 KIND_HEADER = 1
 KIND_PILOT = 2
 KIND_DATA = 3
@@ -54,20 +55,22 @@ def ring_radii(ratio):
     return inner, ratio * inner
 
 
-def constellation(qpsk, ratio):
-    """Points indexed by label, and the outer radius used for header and pilots."""
+def ring_points(qpsk, ratio):
+    """Points in angle order (m pi/4, or q pi/2 in QPSK), and the outer radius."""
     if qpsk:
-        q = np.arange(4)
-        points = np.exp(1j * np.pi / 2 * q)
-        by_label = np.zeros(4, complex)
-        by_label[q ^ (q >> 1)] = points
-        return by_label, 1.0
+        return np.exp(1j * np.pi / 2 * np.arange(4)), 1.0
     inner, outer = ring_radii(ratio)
     m = np.arange(8)
     radius = np.where(m % 2 == 0, outer, inner)
-    points = radius * np.exp(1j * np.pi / 4 * m)
-    by_label = np.zeros(8, complex)
-    by_label[m ^ (m >> 1)] = points
+    return radius * np.exp(1j * np.pi / 4 * m), outer
+
+
+def constellation(qpsk, ratio):
+    """Points indexed by label, and the outer radius used for header and pilots."""
+    points, outer = ring_points(qpsk, ratio)
+    index = np.arange(points.size)
+    by_label = np.zeros(points.size, complex)
+    by_label[index ^ (index >> 1)] = points
     return by_label, outer
 
 
@@ -105,6 +108,15 @@ class Frame:
         kind[HEADER_LEN::self.pilot_n] = KIND_PILOT
         return kind
 
+    def references(self):
+        """QPSK index of header and pilot symbols by position, [2, length], 0 on data."""
+        ref = np.zeros((2, self.length), dtype=np.int64)
+        hx, hy = header_indices()
+        px, py = pilot_indices(self.frame_k)
+        ref[0, :HEADER_LEN], ref[1, :HEADER_LEN] = hx, hy
+        ref[0, HEADER_LEN::self.pilot_n], ref[1, HEADER_LEN::self.pilot_n] = px, py
+        return ref
+
 
 @dataclass
 class Burst:
@@ -118,6 +130,12 @@ class Burst:
     def data_labels(self):
         mask = self.kinds == KIND_DATA
         return self.labels[:, mask]
+
+
+def data_index(frame, symbol):
+    """Data symbols of the stream ahead of a symbol index."""
+    whole, position = divmod(int(symbol), frame.length)
+    return whole * frame.data_per_frame + int(np.count_nonzero(frame.kinds()[:position] == KIND_DATA))
 
 
 def build_symbols(frame, nframes, rng):
