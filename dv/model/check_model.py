@@ -12,7 +12,7 @@ from pathlib import Path
 import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
-from gsvmodel import cdfilter, channel, demap, fe, genie, mimo, rx_float, tx  # noqa: E402
+from gsvmodel import cdfilter, channel, demap, fe, genie, mimo, rx_float, taps, tx  # noqa: E402
 
 ROOT = Path(__file__).resolve().parents[2]
 FIGURES = ROOT / "build" / "dv" / "model_figures.json"
@@ -406,9 +406,31 @@ def check_cd(chk):
         print(f"{disp:9.0f} ps/nm  framing {floor:5.1f} dB  with reset CD_SCALE {residual:5.1f} dB")
 
 
+def check_taps(chk, seed):
+    """Tap analysis of ideal 31-tap inverses against the link they invert."""
+    rng = np.random.default_rng(seed)
+    worst_dgd = worst_residual = 0.0
+    for _ in range(200):
+        residual = rng.uniform(-600, 600)
+        dgd = rng.uniform(0, 44)
+        tap_set = taps.equalizer_taps(residual, dgd, rng.uniform(0, 90), rng.uniform(0, 2 * np.pi),
+                                      output=channel.random_unitary(rng),
+                                      scale=rng.uniform(1000, 6000))
+        result = taps.analyse(tap_set)
+        worst_dgd = max(worst_dgd, abs(result["dgd"] - dgd))
+        worst_residual = max(worst_residual, abs(result["residual"] - residual))
+    print(f"worst DGD error {worst_dgd:.2f} ps, worst residual error {worst_residual:.1f} ps/nm")
+    chk.expect(worst_dgd <= 4.0, f"DGD error {worst_dgd:.2f} ps above 4 ps")
+    chk.expect(worst_residual <= 60.0, f"residual error {worst_residual:.1f} ps/nm above 60 ps/nm")
+    identity = taps.analyse(taps.equalizer_taps())
+    chk.expect(abs(identity["dgd"]) < 1e-6 and abs(identity["residual"]) < 1e-6,
+               "centre spike gives DGD or dispersion")
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("what", choices=["channel", "receiver", "ber", "demap", "mimo", "fe", "cd"])
+    parser.add_argument("what", choices=["channel", "receiver", "ber", "demap", "mimo", "fe", "cd",
+                                         "taps"])
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--frames", type=int, default=48)
     args = parser.parse_args()
@@ -425,6 +447,8 @@ def main():
         check_fe(chk)
     elif args.what == "cd":
         check_cd(chk)
+    elif args.what == "taps":
+        check_taps(chk, args.seed)
     else:
         check_mimo(chk)
     sys.exit(chk.finish())
