@@ -12,7 +12,7 @@ from pathlib import Path
 import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
-from gsvmodel import cdfilter, channel, demap, fe, genie, mimo, rx_float, taps, tx  # noqa: E402
+from gsvmodel import cdfilter, channel, demap, fe, genie, mimo, mon, rx_float, taps, tx  # noqa: E402
 
 ROOT = Path(__file__).resolve().parents[2]
 FIGURES = ROOT / "build" / "dv" / "model_figures.json"
@@ -427,10 +427,27 @@ def check_taps(chk, seed):
                "centre spike gives DGD or dispersion")
 
 
+def check_blind(chk, seed):
+    """Blind noise estimate against the true N0 on ring 8QAM of ratio 2."""
+    rng = np.random.default_rng(seed)
+    outer, inner = 1000, 500
+    points = np.array([outer * 1j ** k for k in range(4)] +
+                      [inner * np.exp(1j * np.pi / 4) * 1j ** k for k in range(4)])
+    energy = np.mean(np.abs(points) ** 2)
+    for snr, low, high in ((10, 0.85, 1.02), (13, 0.97, 1.02), (20, 0.98, 1.02)):
+        noise = energy / 10 ** (snr / 10)
+        z = rng.choice(points, 20000) + np.array([1, 1j]) @ rng.normal(0, np.sqrt(noise / 2), (2, 20000))
+        d = [mon.blind_distance(int(round(v.real)), int(round(v.imag)), inner, outer, False)
+             for v in z]
+        ratio = float(np.mean(d) / noise)
+        print(f"blind N0 / N0 at {snr} dB: {ratio:.3f}")
+        chk.expect(low <= ratio <= high, f"blind N0 ratio {ratio:.3f} at {snr} dB")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("what", choices=["channel", "receiver", "ber", "demap", "mimo", "fe", "cd",
-                                         "taps"])
+                                         "taps", "blind"])
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--frames", type=int, default=48)
     args = parser.parse_args()
@@ -449,6 +466,8 @@ def main():
         check_cd(chk)
     elif args.what == "taps":
         check_taps(chk, args.seed)
+    elif args.what == "blind":
+        check_blind(chk, args.seed)
     else:
         check_mimo(chk)
     sys.exit(chk.finish())
