@@ -119,8 +119,8 @@ i_inv_var is a 16-bit unsigned integer V = round(2^24 / N0), saturated to
 65,535, where N0 is the mean of |z - s|^2 (I and Q error together) in squared
 LSB of the 12-bit symbol. The monitors produce it from a decision-directed
 estimate before frame lock and from the pilots after it (section 13.4). A
-symbol scale with the outer radius near 1,000 LSB at 10 to 20 dB SNR puts V
-between about 150 and 1,700. While V is 0, every LLR is 0. V is 0 only after
+symbol scale with the outer radius near 1,000 LSB and a ring ratio of 2 at
+10 to 20 dB SNR puts V between about 270 and 2,700. While V is 0, every LLR is 0. V is 0 only after
 reset, until the first noise window of 256 beats has closed, which is long
 before the sequencer reaches LOCKED.
 
