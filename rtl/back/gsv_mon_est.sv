@@ -32,6 +32,7 @@ module gsv_mon_est
     ST_FREQ_LO,
     ST_FREQ_SUM,
     ST_FREQ_ROUND,
+    ST_FREQ_SIGN,
     ST_RADII,
     ST_ENERGY,
     ST_NORM,
@@ -39,6 +40,7 @@ module gsv_mon_est
     ST_BIT,
     ST_DIFF,
     ST_SCALE,
+    ST_ROUND,
     ST_DONE
   } state_e;
 
@@ -74,6 +76,7 @@ module gsv_mon_est
   logic [3:0] bit_r;
   logic signed [LOG_FRAC+5:0] diff_r;
   logic signed [15:0] snr_r;
+  logic [31:0] rounded_r;
   logic done_r;
 
   // ---------------------------------------------------------------------------
@@ -148,6 +151,7 @@ module gsv_mon_est
       bit_r        <= '0;
       diff_r       <= '0;
       snr_r        <= '0;
+      rounded_r    <= '0;
       done_r       <= 1'b0;
     end else begin
       done_r <= 1'b0;
@@ -175,9 +179,11 @@ module gsv_mon_est
           state_r    <= ST_FREQ_ROUND;
         end
         ST_FREQ_ROUND: begin
-          logic [31:0] rounded;
-          rounded = (freq_sum_r + 32'd32) >> 6;
-          freq_r  <= negative_r ? -$signed(rounded) : $signed(rounded);
+          rounded_r <= (freq_sum_r + 32'd32) >> 6;
+          state_r   <= ST_FREQ_SIGN;
+        end
+        ST_FREQ_SIGN: begin
+          freq_r  <= negative_r ? -$signed(rounded_r) : $signed(rounded_r);
           state_r <= ST_RADII;
         end
 
@@ -232,12 +238,14 @@ module gsv_mon_est
           diff_r  <= $signed({1'b0, log_energy_r}) - $signed({1'b0, log_r});
           state_r <= ST_SCALE;
         end
-        ST_SCALE: state_r <= ST_DONE;
+        ST_SCALE: state_r <= ST_ROUND;
+        ST_ROUND: begin
+          rounded_r <= (mul_r + 32'd4096) >> 13;
+          state_r   <= ST_DONE;
+        end
         ST_DONE: begin
-          logic [31:0] db;
-          db = (mul_r + 32'd4096) >> 13;
           if (noise_r == '0 || energy_r == '0) snr_r <= (noise_r == '0) ? SNR_MAX : -SNR_MAX;
-          else snr_r <= diff_r[LOG_FRAC+5] ? -$signed(16'(db)) : $signed(16'(db));
+          else snr_r <= diff_r[LOG_FRAC+5] ? -$signed(16'(rounded_r)) : $signed(16'(rounded_r));
           done_r  <= 1'b1;
           state_r <= ST_IDLE;
         end

@@ -78,6 +78,7 @@ module gsv_mon_taps
     ST_F_CORDIC,
     ST_SCALE_MUL,
     ST_SCALE,
+    ST_ROUND,
     ST_DONE
   } state_e;
 
@@ -226,6 +227,10 @@ module gsv_mon_taps
   logic signed [ANGLE_W:0] curvature_r;
   logic [15:0] dgd_r;
   logic signed [15:0] residual_r;
+  logic signed [15:0] rounded_r;
+  logic signed [ANGLE_W-1:0] rise_r;
+  logic signed [ANGLE_W-1:0] fall_r;
+  logic signed [ANGLE_W:0] second_r;
   logic valid_r;
   logic result_valid_r;
   logic done_r;
@@ -557,16 +562,18 @@ module gsv_mon_taps
         ST_SCALE_MUL: state_r <= ST_SCALE;
         ST_SCALE: begin
           dgd_r   <= 16'((mul_r + 32'sd32768) >>> 16);
-          state_r <= ST_DONE;
+          state_r <= ST_ROUND;
+        end
+        ST_ROUND: begin
+          rounded_r <= 16'((mul_r + 32'sd262144) >>> 19);
+          state_r   <= ST_DONE;
         end
         ST_DONE: begin
           if (!valid_r) begin
             dgd_r      <= '0;
             residual_r <= '0;
-          end else if (curvature_r[ANGLE_W]) begin
-            residual_r <= 16'((mul_r + 32'sd262144) >>> 19);
           end else begin
-            residual_r <= -16'((mul_r + 32'sd262144) >>> 19);
+            residual_r <= curvature_r[ANGLE_W] ? rounded_r : -rounded_r;
           end
           result_valid_r <= valid_r;
           done_r         <= 1'b1;
@@ -712,18 +719,18 @@ module gsv_mon_taps
       end
 
       // curvature of arg det H, first differences wrapped to half a turn
+      ST_F_NORM: begin
+        rise_r <= $signed(angle_r[2] - angle_r[4]);
+        fall_r <= $signed(angle_r[4] - angle_r[3]);
+      end
+
       ST_F_CORDIC: begin
+        if (issue_r == 3'd0) second_r <= (ANGLE_W + 1)'(rise_r) - (ANGLE_W + 1)'(fall_r);
         if (cordic_out_valid) begin
-          logic signed [ANGLE_W-1:0] rise;
-          logic signed [ANGLE_W-1:0] fall;
-          logic signed [  ANGLE_W:0] second;
           phi_r <= cordic_angle;
-          rise   = $signed(angle_r[2] - angle_r[4]);
-          fall   = $signed(angle_r[4] - angle_r[3]);
-          second = (ANGLE_W + 1)'(rise) - (ANGLE_W + 1)'(fall);
-          if (second > CURVE_MAX) curvature_r <= CURVE_MAX;
-          else if (second < -CURVE_MAX) curvature_r <= -CURVE_MAX;
-          else curvature_r <= second;
+          if (second_r > CURVE_MAX) curvature_r <= CURVE_MAX;
+          else if (second_r < -CURVE_MAX) curvature_r <= -CURVE_MAX;
+          else curvature_r <= second_r;
         end
       end
 
