@@ -291,6 +291,8 @@ module gsv_mon
   // Estimates, started and published at block starts
   // ---------------------------------------------------------------------------
   logic taps_busy;
+  logic taps_done;
+  logic est_done;
   logic taps_valid;
   logic [15:0] taps_dgd;
   logic signed [15:0] taps_residual;
@@ -305,7 +307,7 @@ module gsv_mon
       .o_tap_raddr(o_tap_raddr),
       .i_tap_rdata(i_tap_rdata),
       .o_busy     (taps_busy),
-      .o_done     (),
+      .o_done     (taps_done),
       .o_valid    (taps_valid),
       .o_dgd      (taps_dgd),
       .o_residual (taps_residual)
@@ -321,7 +323,7 @@ module gsv_mon
       .i_radius_out(i_radius_out),
       .i_qpsk      (i_bank[i_sb.set].qpsk),
       .o_busy      (est_busy),
-      .o_done      (),
+      .o_done      (est_done),
       .o_freq_khz  (est_freq),
       .o_snr       (est_snr)
   );
@@ -420,11 +422,12 @@ module gsv_mon
   // ---------------------------------------------------------------------------
   // Unused inputs
   // ---------------------------------------------------------------------------
-  // The snapshot reads slots below P - 1 only, so its counts go unused, and
-  // only the mode bit of the bank is read.
+  // The snapshot reads slots below P - 1 only, so its counts go unused. Only
+  // the mode and dispersion of the bank are read, and the estimates are
+  // published at block starts whatever the engines' done pulses.
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused;
-  assign unused = ^{i_bank, i_mimo_count, i_cpe_count,
+  assign unused = ^{i_bank, i_mimo_count, i_cpe_count, taps_done, est_done,
                     i_mimo_sb.blk_start, i_mimo_sb.set, i_cpe_sb.blk_start, i_cpe_sb.set};
   /* verilator lint_on UNUSEDSIGNAL */
 

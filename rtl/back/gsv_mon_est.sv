@@ -23,7 +23,7 @@ module gsv_mon_est
   localparam logic [15:0] DB_PER_OCTAVE = 16'd24660;  // 10 log10(2), Q13
   localparam int LOG_FRAC = 8;
   localparam int MANT_W = 16;
-  localparam int POWER_W = 25;
+  localparam int ENERGY_W = 25;
   localparam logic signed [15:0] SNR_MAX = 16'sh7FFF;
 
   typedef enum logic [3:0] {
@@ -63,9 +63,9 @@ module gsv_mon_est
   logic [31:0] high_r;
   logic [31:0] freq_sum_r;
   logic signed [31:0] freq_r;
-  logic [POWER_W-1:0] energy_r;
-  logic [POWER_W-1:0] outer_sq_r;
-  logic [POWER_W-1:0] noise_r;
+  logic [ENERGY_W-1:0] energy_r;
+  logic [ENERGY_W-1:0] outer_sq_r;
+  logic [ENERGY_W-1:0] noise_r;
   logic qpsk_r;
   logic [RADIUS_W-1:0] radius_in_r;
   logic [RADIUS_W-1:0] radius_out_r;
@@ -82,14 +82,14 @@ module gsv_mon_est
   // ---------------------------------------------------------------------------
   // Leading one of a power
   // ---------------------------------------------------------------------------
-  logic [POWER_W-1:0] log_in;
+  logic [ENERGY_W-1:0] log_in;
   logic [4:0] lead;
 
   assign log_in = which_r ? noise_r : energy_r;
 
   always_comb begin
     lead = '0;
-    for (int b = 0; b < POWER_W; b++) if (log_in[b]) lead = 5'(b);
+    for (int b = 0; b < ENERGY_W; b++) if (log_in[b]) lead = 5'(b);
   end
 
   // ---------------------------------------------------------------------------
@@ -160,7 +160,7 @@ module gsv_mon_est
           if (i_start) begin
             negative_r   <= i_freq[NCO_W-1];
             magnitude_r  <= i_freq[NCO_W-1] ? -i_freq : i_freq;
-            noise_r      <= POWER_W'(i_noise);
+            noise_r      <= ENERGY_W'(i_noise);
             qpsk_r       <= i_qpsk;
             radius_in_r  <= i_radius_in;
             radius_out_r <= i_radius_out;
@@ -190,13 +190,13 @@ module gsv_mon_est
         // Es = ro^2 in QPSK, (ri^2 + ro^2) / 2 in 8QAM
         ST_RADII: state_r <= ST_ENERGY;
         ST_ENERGY: begin
-          outer_sq_r <= POWER_W'(mul_r);
+          outer_sq_r <= ENERGY_W'(mul_r);
           state_r    <= ST_NORM;
           which_r    <= 1'b0;
         end
         ST_NORM: begin
           energy_r <= qpsk_r ? outer_sq_r :
-              POWER_W'(((POWER_W + 1)'(outer_sq_r) + (POWER_W + 1)'(mul_r)) >> 1);
+              ENERGY_W'(((ENERGY_W + 1)'(outer_sq_r) + (ENERGY_W + 1)'(mul_r)) >> 1);
           state_r <= ST_SQUARE;
           bit_r <= 4'(LOG_FRAC);
         end

@@ -160,7 +160,9 @@ module gsv_mon_pilot
 
   always_ff @(posedge i_clk) begin
     for (int n = 0; n < N; n++) begin
+      /* verilator lint_off UNUSEDSIGNAL */  // bits below the noise and EVM terms
       logic [D2_W:0] total;
+      /* verilator lint_on UNUSEDSIGNAL */
       total = (D2_W + 1)'(re2_r[n]) + (D2_W + 1)'(im2_r[n]);
       d2_r[n]  <= pilot_d2_r[n] ? total[D2_W:NOISE_DROP] : '0;
       evm_r[n] <= pilot_d2_r[n] ? (D2_W - 6)'(total[D2_W:8]) : '0;

@@ -144,8 +144,8 @@ module gsv_mon_recip (
           end
         end
         ST_SEED: begin
-          upper_r <= TARGET + value_r;
-          lower_r <= TARGET - value_r;
+          upper_r <= TARGET + 26'(value_r);
+          lower_r <= TARGET - 26'(value_r);
           state_r <= ST_SEED_DONE;
         end
         ST_SEED_DONE: begin

@@ -22,7 +22,6 @@ module gsv_mon_taps
   localparam int VAL_W = 16;
   localparam int FILTERS = 4;
   localparam int FREQS = 3;
-  localparam int H_VALUES = FILTERS * FREQS * 2;
   localparam int PRODUCTS = 14;
   localparam int M_STEPS = 4 * PRODUCTS;
   localparam int W_STEPS = 7;
@@ -30,7 +29,6 @@ module gsv_mon_taps
   localparam int ANGLE_W = 16;
   localparam int CORDIC_IN_W = 18;
   localparam int MAG_W = CORDIC_IN_W + 1;
-  localparam int CORDIC_LATENCY = ANGLE_W + 1;
   localparam int ISSUES = 5;
   localparam int DRAIN = 3;
   localparam logic signed [VAL_W-1:0] SQRT_GAIN = 16'sd21026;  // sqrt(1.64676) in Q14
@@ -256,8 +254,12 @@ module gsv_mon_taps
   // ---------------------------------------------------------------------------
   // Tap read address and multiplier operands
   // ---------------------------------------------------------------------------
+  // The operand stage reads the sources of a product and the accumulate
+  // stage its target, so each leaves the other fields unused.
+  /* verilator lint_off UNUSEDSIGNAL */
   product_t product;
   product_t product_d2;
+  /* verilator lint_on UNUSEDSIGNAL */
   val_t x_re;
   val_t x_im;
   val_t y_re;
