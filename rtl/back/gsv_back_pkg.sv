@@ -16,6 +16,13 @@ package gsv_back_pkg;
   localparam int SNAP_ADDR_W = 14;  // 16,384 words
   localparam int INV_VAR_W   = 16;
 
+  // Blind noise estimate, symbols sampled per beat and width of their sum
+  localparam int MON_BLIND_SYMS  = 4;
+  localparam int MON_BLIND_SUM_W = 25;
+
+  // MIMO tap read address, filter above tap index
+  localparam int MON_TAP_ADDR_W  = 7;
+
   typedef struct packed {
     logic       en;
     logic [6:0] hdr_thresh;   // correlation peak threshold
@@ -52,10 +59,19 @@ package gsv_back_pkg;
     logic [31:0] evm_count;
     logic [15:0] noise_var;
     logic [15:0] inv_var;
-    logic [15:0] slips;
+    logic [15:0] slips;           // repaired
     logic [15:0] sing;
     logic [15:0] hdr_loss;
     logic [31:0] drops;
+    logic [15:0] steps;           // CPE steps flagged
+    logic [15:0] slip_detect;
+    logic [15:0] slip_unrepaired;
+    logic signed [31:0] freq_khz;  // frequency offset
+    logic signed [15:0] snr;       // Es / N0, 1/256 dB
+    logic        [15:0] dgd;       // 0.01 ps
+    logic signed [15:0] residual;  // residual dispersion, ps/nm
+    logic signed [31:0] disp;      // programmed plus residual, ps/nm
+    logic               taps_valid;
     logic        snap_busy;
     logic        snap_done;   // pulse
   } mon_status_t;

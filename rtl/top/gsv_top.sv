@@ -72,6 +72,9 @@ module gsv_top
   adapt_status_t                   adapt_status;
   foe_ctrl_t                       foe_ctrl;
   foe_status_t                     foe_status;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the sequencer once its input lands
+  logic        [       NCO_W-1:0]  foe_residual;
+  /* verilator lint_on UNUSEDSIGNAL */
   cpe_ctrl_t                       cpe_ctrl;
   cpe_status_t                     cpe_status;
   fs_ctrl_t                        fs_ctrl;
@@ -272,6 +275,10 @@ module gsv_top
       .o_offset    (tap_offset)
   );
 
+  // Tap read port of the monitors
+  logic [MON_TAP_ADDR_W-1:0] mon_tap_raddr;
+  tap_t                      mon_tap_rdata;
+
   gsv_mimo #(
       .P(P)
   ) u_mimo (
@@ -287,6 +294,8 @@ module gsv_top
       .i_taps    (taps),
       .i_tap_load(tap_load),
       .i_offset  (tap_offset),
+      .i_tap_addr(mon_tap_raddr),
+      .o_tap_data(mon_tap_rdata),
       .o_sb      (mimo_sb),
       .o_count   (mimo_count),
       .o_x       (mimo_x),
@@ -309,25 +318,26 @@ module gsv_top
   gsv_foe #(
       .P(P)
   ) u_foe (
-      .i_clk   (i_clk),
-      .i_rst_n (dp_rst_n),
-      .i_sb    (mimo_sb),
-      .i_count (mimo_count),
-      .i_x     (mimo_x),
-      .i_y     (mimo_y),
-      .i_seq   (mimo_seq),
-      .i_err   (mimo_err),
-      .i_thresh(cpe_status.thresh),
-      .i_bank  (bank),
-      .i_ctrl  (foe_ctrl),
-      .o_status(foe_status),
-      .o_sb    (foe_sb),
-      .o_count (foe_count),
-      .o_x     (foe_x),
-      .o_y     (foe_y),
-      .o_seq   (foe_seq),
-      .o_err   (foe_err),
-      .o_phase (foe_phase)
+      .i_clk     (i_clk),
+      .i_rst_n   (dp_rst_n),
+      .i_sb      (mimo_sb),
+      .i_count   (mimo_count),
+      .i_x       (mimo_x),
+      .i_y       (mimo_y),
+      .i_seq     (mimo_seq),
+      .i_err     (mimo_err),
+      .i_thresh  (cpe_status.thresh),
+      .i_bank    (bank),
+      .i_ctrl    (foe_ctrl),
+      .o_status  (foe_status),
+      .o_residual(foe_residual),
+      .o_sb      (foe_sb),
+      .o_count   (foe_count),
+      .o_x       (foe_x),
+      .o_y       (foe_y),
+      .o_seq     (foe_seq),
+      .o_err     (foe_err),
+      .o_phase   (foe_phase)
   );
 
   // ---------------------------------------------------------------------------
@@ -337,10 +347,6 @@ module gsv_top
   logic [COUNT_W-1:0]      cpe_count;
   sym_t [  SLOTS-1:0]      cpe_x;
   sym_t [  SLOTS-1:0]      cpe_y;
-  /* verilator lint_off UNUSEDSIGNAL */  // the back end classifies rings itself from the tracked threshold
-  logic [  SLOTS-1:0]      cpe_outer_x;
-  logic [  SLOTS-1:0]      cpe_outer_y;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [  SLOTS-1:0][1:0] cpe_step_x;
   logic [  SLOTS-1:0][1:0] cpe_step_y;
 
@@ -363,8 +369,6 @@ module gsv_top
       .o_count   (cpe_count),
       .o_x       (cpe_x),
       .o_y       (cpe_y),
-      .o_outer_x (cpe_outer_x),
-      .o_outer_y (cpe_outer_y),
       .o_step_x  (cpe_step_x),
       .o_step_y  (cpe_step_y),
       .o_dd_valid(dd_valid),
@@ -480,37 +484,45 @@ module gsv_top
   gsv_mon #(
       .P(P)
   ) u_mon (
-      .i_clk       (i_clk),
-      .i_rst_n     (dp_rst_n),
-      .i_sb        (fs_sb),
-      .i_count     (fs_count),
-      .i_x         (fs_x),
-      .i_y         (fs_y),
-      .i_kind      (fs_kind),
-      .i_ref_x     (fs_ref_x),
-      .i_ref_y     (fs_ref_y),
-      .i_radius_in (cpe_status.radius_in),
-      .i_radius_out(cpe_status.radius_out),
-      .i_bank      (bank),
-      .i_mimo_sb   (mimo_sb),
-      .i_mimo_count(mimo_count),
-      .i_mimo_x    (mimo_x),
-      .i_mimo_y    (mimo_y),
-      .i_cpe_sb    (cpe_sb),
-      .i_cpe_count (cpe_count),
-      .i_cpe_x     (cpe_x),
-      .i_cpe_y     (cpe_y),
-      .i_slip      (fs_status.slip),
-      .i_sing      (adapt_status.sing_event),
-      .i_hdr_lost  (fs_status.hdr_lost),
-      .i_drop      (out_drop),
-      .i_ctrl      (mon_ctrl),
-      .o_status    (mon_status),
-      .i_snap_req  (snap_req),
-      .i_snap_addr (snap_addr),
-      .o_snap_ack  (snap_ack),
-      .o_snap_err  (snap_err),
-      .o_snap_rdata(snap_rdata)
+      .i_clk            (i_clk),
+      .i_rst_n          (dp_rst_n),
+      .i_sb             (fs_sb),
+      .i_count          (fs_count),
+      .i_x              (fs_x),
+      .i_y              (fs_y),
+      .i_kind           (fs_kind),
+      .i_ref_x          (fs_ref_x),
+      .i_ref_y          (fs_ref_y),
+      .i_radius_in      (cpe_status.radius_in),
+      .i_radius_out     (cpe_status.radius_out),
+      .i_bank           (bank),
+      .i_mimo_sb        (mimo_sb),
+      .i_mimo_count     (mimo_count),
+      .i_mimo_x         (mimo_x),
+      .i_mimo_y         (mimo_y),
+      .i_cpe_sb         (cpe_sb),
+      .i_cpe_count      (cpe_count),
+      .i_cpe_x          (cpe_x),
+      .i_cpe_y          (cpe_y),
+      // Frame sync exports no step or slip detection events yet, so the
+      // repaired slips come from its status pulse and the rest are tied off.
+      .i_step_event     (1'b0),
+      .i_slip_detect    (1'b0),
+      .i_slip_repair    (fs_status.slip),
+      .i_slip_unrepaired(1'b0),
+      .i_sing           (adapt_status.sing_event),
+      .i_hdr_lost       (fs_status.hdr_lost),
+      .i_drop           (out_drop),
+      .i_nco_freq       (foe_status.freq),
+      .o_tap_raddr      (mon_tap_raddr),
+      .i_tap_rdata      (mon_tap_rdata),
+      .i_ctrl           (mon_ctrl),
+      .o_status         (mon_status),
+      .i_snap_req       (snap_req),
+      .i_snap_addr      (snap_addr),
+      .o_snap_ack       (snap_ack),
+      .o_snap_err       (snap_err),
+      .o_snap_rdata     (snap_rdata)
   );
 
 endmodule
