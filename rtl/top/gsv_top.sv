@@ -73,7 +73,7 @@ module gsv_top
   foe_ctrl_t                       foe_ctrl;
   foe_status_t                     foe_status;
   /* verilator lint_off UNUSEDSIGNAL */  // read by the sequencer once its input lands
-  logic        [       NCO_W-1:0]  foe_residual;
+  logic          [      NCO_W-1:0] foe_residual;
   /* verilator lint_on UNUSEDSIGNAL */
   cpe_ctrl_t                       cpe_ctrl;
   cpe_status_t                     cpe_status;
@@ -389,36 +389,37 @@ module gsv_top
   logic       [  SLOTS-1:0][1:0] fs_ref_x;
   logic       [  SLOTS-1:0][1:0] fs_ref_y;
   logic       [  SLOTS-1:0]      fs_sf_last;
+  logic                          fs_step_event;
+  logic                          fs_slip_detect;
+  logic                          fs_slip_repair;
+  logic                          fs_slip_unrepaired;
 
   gsv_fs #(
       .P(P)
   ) u_fs (
-      .i_clk    (i_clk),
-      .i_rst_n  (dp_rst_n),
-      .i_sb     (cpe_sb),
-      .i_count  (cpe_count),
-      .i_x      (cpe_x),
-      .i_y      (cpe_y),
-      .i_step_x (cpe_step_x),
-      .i_step_y (cpe_step_y),
-      .i_bank   (bank),
-      .i_ctrl   (fs_ctrl),
-      .o_status (fs_status),
-      .o_sb     (fs_sb),
-      .o_count  (fs_count),
-      .o_x      (fs_x),
-      .o_y      (fs_y),
-      .o_kind   (fs_kind),
-      .o_ref_x  (fs_ref_x),
-      .o_ref_y  (fs_ref_y),
-      .o_sf_last(fs_sf_last),
-      // The monitors have no inputs for these events yet
-      /* verilator lint_off PINCONNECTEMPTY */
-      .o_step_event     (),
-      .o_slip_detect    (),
-      .o_slip_repair    (),
-      .o_slip_unrepaired()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .i_clk            (i_clk),
+      .i_rst_n          (dp_rst_n),
+      .i_sb             (cpe_sb),
+      .i_count          (cpe_count),
+      .i_x              (cpe_x),
+      .i_y              (cpe_y),
+      .i_step_x         (cpe_step_x),
+      .i_step_y         (cpe_step_y),
+      .i_bank           (bank),
+      .i_ctrl           (fs_ctrl),
+      .o_status         (fs_status),
+      .o_sb             (fs_sb),
+      .o_count          (fs_count),
+      .o_x              (fs_x),
+      .o_y              (fs_y),
+      .o_kind           (fs_kind),
+      .o_ref_x          (fs_ref_x),
+      .o_ref_y          (fs_ref_y),
+      .o_sf_last        (fs_sf_last),
+      .o_step_event     (fs_step_event),
+      .o_slip_detect    (fs_slip_detect),
+      .o_slip_repair    (fs_slip_repair),
+      .o_slip_unrepaired(fs_slip_unrepaired)
   );
 
   // ---------------------------------------------------------------------------
@@ -504,12 +505,10 @@ module gsv_top
       .i_cpe_count      (cpe_count),
       .i_cpe_x          (cpe_x),
       .i_cpe_y          (cpe_y),
-      // Frame sync exports no step or slip detection events yet, so the
-      // repaired slips come from its status pulse and the rest are tied off.
-      .i_step_event     (1'b0),
-      .i_slip_detect    (1'b0),
-      .i_slip_repair    (fs_status.slip),
-      .i_slip_unrepaired(1'b0),
+      .i_step_event     (fs_step_event),
+      .i_slip_detect    (fs_slip_detect),
+      .i_slip_repair    (fs_slip_repair),
+      .i_slip_unrepaired(fs_slip_unrepaired),
       .i_sing           (adapt_status.sing_event),
       .i_hdr_lost       (fs_status.hdr_lost),
       .i_drop           (out_drop),
