@@ -45,24 +45,81 @@ register that changes in the same cycle as SEQ_STATUS.STATE.
 5.2 Lock criteria
 =================
 
-Each stage has one criterion. The table lists them.
+Each stage has one criterion, and each criterion is a property of the signal
+in that stage, so a stage cannot be left on a value carried over from the one
+before. The table lists them.
 
 =======  ============================================================================================
 Stage    Criterion
 =======  ============================================================================================
 SCAN     scan_done has arrived and the sequencer commit of the scanned dispersion has completed
 TIMING   freq_done has arrived and timing recovery reports locked
-CMA      in the RDE part, an adaptation update with error_power at most RDE_THRESH
-FREQ     two successive frequency estimates in the stage whose NCO words differ by at most FREQ_TOL
+CMA      in the RDE part, RDE_UPDATES adaptation updates in a row with error_power at most RDE_THRESH
+FREQ     a residual window whose n estimates (n at least 1) sum to at most n x FREQ_TOL in magnitude
 PHASE    radii_valid high and collapse low at PHASE_BLOCKS successive block starts
 FRAME    frame sync reports locked
-DD       an adaptation update with error_power at most DD_THRESH
+DD       DD_UPDATES adaptation updates in a row with error_power at most DD_THRESH
 LOCKED   none, the state is kept while frame sync stays locked
 =======  ============================================================================================
 
+A count of 0 in SEQ_CRIT counts as 1. An update above the threshold starts
+the count of updates again. The first update after the mode changes (to RDE
+inside CMA, to DD on entry to DD) is not counted, because the mode reaches
+the adaptation a few cycles after the sequencer sets it and that update can
+hold errors of the previous mode.
+
+The frequency criterion uses the residual of each estimate, taken before the
+loop gain (the NCO change the estimate calls for at gain 1). FREQ is divided
+into windows of FREQ_BLOCKS block starts from the stage entry. At the end of
+each window the residuals of the estimates that arrived in it are summed as
+signed numbers in units of 2^8 NCO steps, and the window passes when the
+magnitude of the sum is at most n x (FREQ_TOL / 2^8) for n estimates. A
+window without estimates does not pass. The mean is used because a single
+estimate at the reset estimator settings has a spread of the same order as
+the tolerance.
+
+The table gives the reset values of the criteria and their basis.
+
+==============  ==========  ==========================================================================
+Field           Reset       Basis
+==============  ==========  ==========================================================================
+RDE_THRESH      0x0020      about 5 times a converged RDE at 20 dB, far under the RDE start after CMA
+DD_THRESH       0x0080      about 5 times a converged DD at 20 dB
+RDE_UPDATES     8           more than the longest run under RDE_THRESH of a link whose carrier did not lock
+DD_UPDATES      8           as RDE_UPDATES
+FREQ_TOL        0x400000    Rs / 1024 (41.7 MHz), half the slowest phase ramp the phase estimator tracks
+FREQ_BLOCKS     4           about 3 estimates at P = 16 and 1 at P = 128 at the reset estimator settings
+PHASE_BLOCKS    4           four block updates of the ring tracker
+==============  ==========  ==========================================================================
+
+A residual of Rs / 1024 turns the phase by 2 pi / 1024 (6.1 mrad) per
+symbol, half the slowest ramp (0.012 rad per symbol at a window of 64) that
+the phase estimator is tested to track, so a loop that passes leaves the
+phase estimator in its working range. A loop that has not pulled in shows
+the whole offset, up to 3 GHz or 72 times the tolerance.
+
+The table lists the values seen in the top-level cases at P = 16 (seed 1)
+from which the thresholds were set. Each row names the test.
+
+==========================  ====================  ======================================================
+Quantity                    Value                 Test
+==========================  ====================  ======================================================
+ERROR_POWER, first RDE      200 to 270            top_clean, the four updates after the change from CMA
+ERROR_POWER, converged RDE  0 to 6                top_clean, after about 20 RDE updates
+ERROR_POWER, converged DD   12 to 27              top_clean, in DD and LOCKED
+Longest run under 0x0020    7 updates             top_acq_dgd_35p2, whose carrier did not lock
+Longest run under 0x0020    17 updates            top_ratio_1p5, RDE converged but the carrier did not lock
+Residual after pull-in      within 30 MHz         top_clean, single estimates
+Residual, no carrier lock   plus and minus 5 GHz  top_ratio_1p5 and top_acq_dgd_35p2
+==========================  ====================  ======================================================
+
+ERROR_POWER is an average of squared errors whose scale follows the signal
+level and the noise, so at 12 dB, where the noise is 6.3 times that at 20 dB,
+a converged equalizer sits close to the thresholds. No 12 dB case acquired
+in these runs, so that margin is not measured.
+
 A met criterion sets SEQ_STATUS.STAGE_MET and the STAGE_MET interrupt status.
-Without HOLD the sequencer moves to the next stage in the cycle after. The
-difference of two NCO words is taken modulo 2^32 as a signed number. In
+Without HOLD the sequencer moves to the next stage in the cycle after. In
 LOCKED a loss of frame lock returns the sequencer to FRAME, which is not a
 retry.
 

@@ -167,7 +167,7 @@
 
 #define GSV_SEQ_FREQ_TOL                    0x048u
 #define GSV_SEQ_FREQ_TOL_FREQ_TOL_SHIFT     0u
-#define GSV_SEQ_FREQ_TOL_FREQ_TOL_MASK      0x0000FFFFu
+#define GSV_SEQ_FREQ_TOL_FREQ_TOL_MASK      0x00FFFFFFu
 
 #define GSV_SCAN_STEP                       0x04Cu
 #define GSV_SCAN_STEP_STEP_SHIFT            0u
@@ -178,6 +178,14 @@
 #define GSV_LOS_CFG_POWER_THRESH_MASK       0x0000FFFFu
 #define GSV_LOS_CFG_BLOCKS_SHIFT            16u
 #define GSV_LOS_CFG_BLOCKS_MASK             0x00FF0000u
+
+#define GSV_SEQ_CRIT                        0x054u
+#define GSV_SEQ_CRIT_RDE_UPDATES_SHIFT      0u
+#define GSV_SEQ_CRIT_RDE_UPDATES_MASK       0x000000FFu
+#define GSV_SEQ_CRIT_DD_UPDATES_SHIFT       8u
+#define GSV_SEQ_CRIT_DD_UPDATES_MASK        0x0000FF00u
+#define GSV_SEQ_CRIT_FREQ_BLOCKS_SHIFT      16u
+#define GSV_SEQ_CRIT_FREQ_BLOCKS_MASK       0x00FF0000u
 
 /* -----------------------------------------------------------------------------
  * Parameter set: staging (RW, shadowed) and active copy (RO), same layout

@@ -51,6 +51,7 @@ module gsv_ctrl
     input  adapt_status_t                   i_adapt_status,
     output foe_ctrl_t                       o_foe_ctrl,
     input  foe_status_t                     i_foe_status,
+    input  logic signed   [      NCO_W-1:0] i_foe_residual,
     output cpe_ctrl_t                       o_cpe_ctrl,
     input  cpe_status_t                     i_cpe_status,
     output fs_ctrl_t                        o_fs_ctrl,
@@ -157,7 +158,10 @@ module gsv_ctrl
   logic        [        7:0]      phase_blocks;
   logic        [       15:0]      rde_thresh;
   logic        [       15:0]      dd_thresh;
-  logic        [       15:0]      freq_tol;
+  logic        [       23:0]      freq_tol;
+  logic        [        7:0]      rde_updates;
+  logic        [        7:0]      dd_updates;
+  logic        [        7:0]      freq_blocks;
   logic signed [       15:0]      scan_step;
   logic        [POWER_W-1:0]      los_thresh;
   logic        [        7:0]      los_blocks;
@@ -221,6 +225,9 @@ module gsv_ctrl
       .o_rde_thresh  (rde_thresh),
       .o_dd_thresh   (dd_thresh),
       .o_freq_tol    (freq_tol),
+      .o_rde_updates (rde_updates),
+      .o_dd_updates  (dd_updates),
+      .o_freq_blocks (freq_blocks),
       .o_scan_step   (scan_step),
       .o_los_thresh  (los_thresh),
       .o_los_blocks  (los_blocks),
@@ -344,7 +351,10 @@ module gsv_ctrl
       .i_phase_blocks(phase_blocks),
       .i_rde_thresh  (rde_thresh),
       .i_dd_thresh   (dd_thresh),
+      .i_rde_updates (rde_updates),
+      .i_dd_updates  (dd_updates),
       .i_freq_tol    (freq_tol),
+      .i_freq_blocks (freq_blocks),
       .i_los         (los),
       .i_scan_result (scan_result),
       .i_seq_busy    (seq_busy),
@@ -354,7 +364,7 @@ module gsv_ctrl
       .i_adapt_update(i_adapt_status.update),
       .i_error_power (i_adapt_status.error_power),
       .i_foe_update  (i_foe_status.update),
-      .i_foe_freq    (i_foe_status.freq),
+      .i_foe_residual(i_foe_residual),
       .i_radii_valid (i_cpe_status.radii_valid),
       .i_collapse    (i_cpe_status.collapse),
       .i_fs_locked   (i_fs_status.locked),

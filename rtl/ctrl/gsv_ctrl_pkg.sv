@@ -50,6 +50,7 @@ package gsv_ctrl_pkg;
   localparam addr_t SEQ_FREQ_TOL_OFS = 18'h048;
   localparam addr_t SCAN_STEP_OFS = 18'h04C;
   localparam addr_t LOS_CFG_OFS = 18'h050;
+  localparam addr_t SEQ_CRIT_OFS = 18'h054;
 
   // Parameter set, staging at 0x100 and active copy at 0x200
   localparam addr_t STAGE_OFS = 18'h100;
@@ -182,6 +183,7 @@ package gsv_ctrl_pkg;
   localparam index_t I_SEQ_FREQ_TOL = SEQ_FREQ_TOL_OFS[REG_W+1:2];
   localparam index_t I_SCAN_STEP = SCAN_STEP_OFS[REG_W+1:2];
   localparam index_t I_LOS_CFG = LOS_CFG_OFS[REG_W+1:2];
+  localparam index_t I_SEQ_CRIT = SEQ_CRIT_OFS[REG_W+1:2];
   localparam index_t I_STAGE = STAGE_OFS[REG_W+1:2];
   localparam index_t I_ACTIVE = ACTIVE_OFS[REG_W+1:2];
   localparam index_t I_FE_CTRL = FE_CTRL_OFS[REG_W+1:2];
@@ -226,6 +228,8 @@ package gsv_ctrl_pkg;
   localparam word_t SEQ_THRESH_MASK = 32'hFFFF_FFFF;
   localparam word_t HALF_MASK = 32'h0000_FFFF;
   localparam word_t LOS_CFG_MASK = 32'h00FF_FFFF;
+  localparam word_t SEQ_CRIT_MASK = 32'h00FF_FFFF;
+  localparam word_t SEQ_FREQ_TOL_MASK = 32'h00FF_FFFF;
   localparam word_t FE_CTRL_MASK = 32'h0000_FF0F;
   localparam word_t CDC_CTRL_MASK = 32'h0000_FF01;
   localparam word_t TR_CTRL_MASK = 32'hFFFF_0FF3;
@@ -258,6 +262,7 @@ package gsv_ctrl_pkg;
     word_t seq_freq_tol;
     word_t scan_step;
     word_t los_cfg;
+    word_t seq_crit;
     word_t fe_ctrl;
     word_t cdc_ctrl;
     word_t tr_ctrl;
@@ -278,10 +283,11 @@ package gsv_ctrl_pkg;
   localparam word_t SEQ_TIMEOUT0_RESET = 32'h1080_2840;  // FREQ 16, CMA 128, TIMING 40, SCAN 64
   localparam word_t SEQ_TIMEOUT1_RESET = 32'h0050_4010;  // DD 80, FRAME 64, PHASE 16
   localparam word_t SEQ_ACQ_RESET = 32'h0000_0420;  // PHASE_BLOCKS 4, CMA_BLOCKS 32
-  localparam word_t SEQ_THRESH_RESET = 32'h0400_0800;  // DD 0x0400, RDE 0x0800
-  localparam word_t SEQ_FREQ_TOL_RESET = 32'h0000_1000;
+  localparam word_t SEQ_THRESH_RESET = 32'h0080_0020;  // DD 0x0080, RDE 0x0020
+  localparam word_t SEQ_FREQ_TOL_RESET = 32'h0040_0000;  // Rs / 1024, 41.7 MHz
   localparam word_t SCAN_STEP_RESET = 32'h0000_0112;  // 274 ps/nm per candidate
   localparam word_t LOS_CFG_RESET = 32'h0004_0040;  // 4 blocks under 0x0040
+  localparam word_t SEQ_CRIT_RESET = 32'h0004_0808;  // FREQ 4 blocks, DD 8 and RDE 8 updates
 
   localparam word_t PS_MODE_RESET = 32'h0000_0000;
   localparam word_t PS_DISP_RESET = 32'h0000_0000;

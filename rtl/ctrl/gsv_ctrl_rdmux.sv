@@ -138,6 +138,7 @@ module gsv_ctrl_rdmux
         I_SEQ_FREQ_TOL: rdata = i_words.seq_freq_tol;
         I_SCAN_STEP:    rdata = i_words.scan_step;
         I_LOS_CFG:      rdata = i_words.los_cfg;
+        I_SEQ_CRIT:     rdata = i_words.seq_crit;
         I_FE_CTRL:      rdata = i_words.fe_ctrl;
         I_CDC_CTRL:     rdata = i_words.cdc_ctrl;
         I_TR_CTRL:      rdata = i_words.tr_ctrl;

@@ -58,7 +58,10 @@ module gsv_ctrl_regs
     output logic        [        7:0]      o_phase_blocks,
     output logic        [       15:0]      o_rde_thresh,
     output logic        [       15:0]      o_dd_thresh,
-    output logic        [       15:0]      o_freq_tol,
+    output logic        [        7:0]      o_rde_updates,
+    output logic        [        7:0]      o_dd_updates,
+    output logic        [       23:0]      o_freq_tol,
+    output logic        [        7:0]      o_freq_blocks,
     output logic signed [       15:0]      o_scan_step,
     output logic        [POWER_W-1:0]      o_los_thresh,
     output logic        [        7:0]      o_los_blocks,
@@ -105,6 +108,7 @@ module gsv_ctrl_regs
   word_t                         seq_freq_tol_r;
   word_t                         scan_step_r;
   word_t                         los_cfg_r;
+  word_t                         seq_crit_r;
   ps_words_t                     stage_r;
   word_t                         fe_ctrl_r;
   word_t                         cdc_ctrl_r;
@@ -156,6 +160,7 @@ module gsv_ctrl_regs
           seq_freq_tol: seq_freq_tol_r,
           scan_step: scan_step_r,
           los_cfg: los_cfg_r,
+          seq_crit: seq_crit_r,
           fe_ctrl: fe_ctrl_r,
           cdc_ctrl: cdc_ctrl_r,
           tr_ctrl: tr_ctrl_r,
@@ -240,6 +245,7 @@ module gsv_ctrl_regs
       seq_freq_tol_r <= SEQ_FREQ_TOL_RESET;
       scan_step_r    <= SCAN_STEP_RESET;
       los_cfg_r      <= LOS_CFG_RESET;
+      seq_crit_r     <= SEQ_CRIT_RESET;
       stage_r        <= PS_RESET;
       fe_ctrl_r      <= FE_CTRL_RESET;
       cdc_ctrl_r     <= CDC_CTRL_RESET;
@@ -264,9 +270,10 @@ module gsv_ctrl_regs
         I_SEQ_TIMEOUT1: seq_timeout1_r <= merge(seq_timeout1_r, i_wdata, i_strb, SEQ_TIMEOUT1_MASK);
         I_SEQ_ACQ: seq_acq_r <= merge(seq_acq_r, i_wdata, i_strb, SEQ_ACQ_MASK);
         I_SEQ_THRESH: seq_thresh_r <= merge(seq_thresh_r, i_wdata, i_strb, SEQ_THRESH_MASK);
-        I_SEQ_FREQ_TOL: seq_freq_tol_r <= merge(seq_freq_tol_r, i_wdata, i_strb, HALF_MASK);
+        I_SEQ_FREQ_TOL: seq_freq_tol_r <= merge(seq_freq_tol_r, i_wdata, i_strb, SEQ_FREQ_TOL_MASK);
         I_SCAN_STEP: scan_step_r <= merge(scan_step_r, i_wdata, i_strb, HALF_MASK);
         I_LOS_CFG: los_cfg_r <= merge(los_cfg_r, i_wdata, i_strb, LOS_CFG_MASK);
+        I_SEQ_CRIT: seq_crit_r <= merge(seq_crit_r, i_wdata, i_strb, SEQ_CRIT_MASK);
         I_FE_CTRL: fe_ctrl_r <= merge(fe_ctrl_r, i_wdata, i_strb, FE_CTRL_MASK);
         I_CDC_CTRL: cdc_ctrl_r <= merge(cdc_ctrl_r, i_wdata, i_strb, CDC_CTRL_MASK);
         I_TR_CTRL: tr_ctrl_r <= merge(tr_ctrl_r, i_wdata, i_strb, TR_CTRL_MASK);
@@ -351,7 +358,10 @@ module gsv_ctrl_regs
   assign o_phase_blocks = seq_acq_r[15:8];
   assign o_rde_thresh = seq_thresh_r[15:0];
   assign o_dd_thresh = seq_thresh_r[31:16];
-  assign o_freq_tol = seq_freq_tol_r[15:0];
+  assign o_freq_tol = seq_freq_tol_r[23:0];
+  assign o_rde_updates = seq_crit_r[7:0];
+  assign o_dd_updates = seq_crit_r[15:8];
+  assign o_freq_blocks = seq_crit_r[23:16];
   assign o_scan_step = scan_step_r[15:0];
   assign o_los_thresh = los_cfg_r[15:0];
   assign o_los_blocks = los_cfg_r[23:16];

@@ -20,22 +20,25 @@ module gsv_ctrl_seq
     input logic [ 7:0]      i_phase_blocks,
     input logic [15:0]      i_rde_thresh,
     input logic [15:0]      i_dd_thresh,
-    input logic [15:0]      i_freq_tol,
+    input logic [ 7:0]      i_rde_updates,
+    input logic [ 7:0]      i_dd_updates,
+    input logic [23:0]      i_freq_tol,
+    input logic [ 7:0]      i_freq_blocks,
 
     // unit status
-    input logic             i_los,
-    input logic             i_scan_result,
-    input logic             i_seq_busy,
-    input logic             i_freq_done,
-    input logic             i_tr_locked,
-    input logic             i_elastic_err,
-    input logic             i_adapt_update,
-    input logic [     15:0] i_error_power,
-    input logic             i_foe_update,
-    input logic [NCO_W-1:0] i_foe_freq,
-    input logic             i_radii_valid,
-    input logic             i_collapse,
-    input logic             i_fs_locked,
+    input logic                    i_los,
+    input logic                    i_scan_result,
+    input logic                    i_seq_busy,
+    input logic                    i_freq_done,
+    input logic                    i_tr_locked,
+    input logic                    i_elastic_err,
+    input logic                    i_adapt_update,
+    input logic        [     15:0] i_error_power,
+    input logic                    i_foe_update,
+    input logic signed [NCO_W-1:0] i_foe_residual,
+    input logic                    i_radii_valid,
+    input logic                    i_collapse,
+    input logic                    i_fs_locked,
 
     // unit drive
     output logic        o_seq_commit,
@@ -69,61 +72,142 @@ module gsv_ctrl_seq
   localparam int STAGE_FRAME = 5;
   localparam int STAGE_DD = 6;
 
-  seq_state_e             state_r;
-  seq_state_e             state_nxt;
-  logic                   step_r;  // second step inside SCAN, TIMING and CMA
-  logic                   step_nxt;
-  logic                   enter;
-  logic                   met_r;
-  logic                   met_nxt;
-  logic                   criterion;
-  logic       [     15:0] blocks_r;
-  logic       [      7:0] retries_r;
-  logic                   retry;
-  seq_state_e             restart_state;
-  logic       [      7:0] timeout;
-  logic                   timed_out;
-  logic                   failed;
-  logic                   busy_seen_r;
-  logic       [      7:0] good_blocks_r;
+  seq_state_e        state_r;
+  seq_state_e        state_nxt;
+  logic              step_r;  // second step inside SCAN, TIMING and CMA
+  logic              step_nxt;
+  logic              enter;
+  logic              met_r;
+  logic              met_nxt;
+  logic              criterion;
+  logic       [15:0] blocks_r;
+  logic       [ 7:0] retries_r;
+  logic              retry;
+  seq_state_e        restart_state;
+  logic       [ 7:0] timeout;
+  logic              timed_out;
+  logic              failed;
+  logic              busy_seen_r;
+  logic       [ 7:0] good_blocks_r;
 
   // ---------------------------------------------------------------------------
-  // Frequency settling, two estimates within tolerance
+  // Error power runs in RDE and DD
   // ---------------------------------------------------------------------------
-  logic       [NCO_W-1:0] freq_prev_r;
-  logic                   freq_prev_valid_r;
-  logic       [NCO_W-1:0] freq_diff_r;
-  logic                   freq_diff_valid_r;
-  logic                   freq_settled;
-  logic       [     15:0] freq_tol_neg;
+  // A run counts successive adaptation updates at or under the threshold of
+  // the mode. The first update after the mode changes is skipped, because the
+  // mode reaches the adaptation a few cycles after the sequencer sets it.
+  logic              mode_start;
+  logic              update_r;
+  logic              power_low_r;
+  logic              skip_r;
+  logic       [ 7:0] power_run_r;
+  logic       [ 7:0] rde_need;
+  logic       [ 7:0] dd_need;
 
-  assign freq_tol_neg = -i_freq_tol;
+  assign rde_need = (i_rde_updates == '0) ? 8'd1 : i_rde_updates;
+  assign dd_need  = (i_dd_updates == '0) ? 8'd1 : i_dd_updates;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || enter) begin
-      freq_prev_r       <= '0;
-      freq_prev_valid_r <= 1'b0;
-      freq_diff_r       <= '0;
-      freq_diff_valid_r <= 1'b0;
+    if (!i_rst_n) begin
+      update_r    <= 1'b0;
+      power_low_r <= 1'b0;
     end else begin
-      freq_diff_valid_r <= 1'b0;
-      if (i_foe_update) begin
-        freq_prev_r       <= i_foe_freq;
-        freq_prev_valid_r <= 1'b1;
-        freq_diff_r       <= i_foe_freq - freq_prev_r;
-        freq_diff_valid_r <= freq_prev_valid_r;
+      update_r    <= i_adapt_update;
+      power_low_r <= i_error_power <= ((state_r == SEQ_DD) ? i_dd_thresh : i_rde_thresh);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || enter || mode_start) begin
+      skip_r      <= 1'b1;
+      power_run_r <= '0;
+    end else if (update_r) begin
+      skip_r <= 1'b0;
+      if (skip_r || !power_low_r) begin
+        power_run_r <= '0;
+      end else if (power_run_r != '1) begin
+        power_run_r <= power_run_r + 1'b1;
       end
     end
   end
 
-  always_comb begin
-    freq_settled = 1'b0;
-    if (freq_diff_valid_r) begin
-      if (freq_diff_r[NCO_W-1:16] == '0) begin
-        freq_settled = freq_diff_r[15:0] <= i_freq_tol;
-      end else if (freq_diff_r[NCO_W-1:16] == '1) begin
-        freq_settled = (i_freq_tol != '0) && (freq_diff_r[15:0] >= freq_tol_neg);
+  // ---------------------------------------------------------------------------
+  // Frequency residual windows
+  // ---------------------------------------------------------------------------
+  // The residuals of the estimates in each window of FREQ_BLOCKS blocks are
+  // summed, and the window passes when their mean is within the tolerance,
+  // |sum| <= n x FREQ_TOL for n >= 1 estimates. Sums are kept in units of
+  // 2^8 NCO steps so that 255 of them fit in 32 bits.
+  localparam int SUM_SHIFT = 8;
+
+  logic                    foe_valid_r;
+  logic signed [NCO_W-1:0] residual_r;
+  logic        [      7:0] window_blocks_r;
+  logic        [      7:0] window_need;
+  logic                    window_end;
+  logic signed [     31:0] sum_r;
+  logic        [      7:0] estimates_r;
+  logic                    judge_r;
+  logic        [     31:0] sum_abs_r;
+  logic        [      7:0] judge_estimates_r;
+  logic                    compare_r;
+  logic        [     31:0] compare_abs_r;
+  logic        [     31:0] allowed_r;
+  logic                    freq_met_r;
+
+  logic        [     31:0] allowed;
+
+  assign window_need = (i_freq_blocks == '0) ? 8'd1 : i_freq_blocks;
+  assign allowed     = 32'(judge_estimates_r) * 32'(i_freq_tol);
+  assign window_end  = i_blk_start && (window_blocks_r + 8'd1 >= window_need);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      foe_valid_r <= 1'b0;
+      residual_r  <= '0;
+    end else begin
+      foe_valid_r <= i_foe_update;
+      residual_r  <= i_foe_residual;
+    end
+  end
+
+  // Window sums
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || enter) begin
+      window_blocks_r <= '0;
+      sum_r           <= '0;
+      estimates_r     <= '0;
+    end else if (window_end) begin
+      window_blocks_r <= '0;
+      sum_r           <= foe_valid_r ? 32'(residual_r >>> SUM_SHIFT) : '0;
+      estimates_r     <= 8'(foe_valid_r);
+    end else begin
+      if (i_blk_start) window_blocks_r <= window_blocks_r + 8'd1;
+      if (foe_valid_r && (estimates_r != '1)) begin
+        sum_r       <= sum_r + 32'(residual_r >>> SUM_SHIFT);
+        estimates_r <= estimates_r + 8'd1;
       end
+    end
+  end
+
+  // Judgement, magnitude then product then compare
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || enter) begin
+      judge_r           <= 1'b0;
+      sum_abs_r         <= '0;
+      judge_estimates_r <= '0;
+      compare_r         <= 1'b0;
+      compare_abs_r     <= '0;
+      allowed_r         <= '0;
+      freq_met_r        <= 1'b0;
+    end else begin
+      judge_r           <= window_end;
+      sum_abs_r         <= sum_r[31] ? -sum_r : sum_r;
+      judge_estimates_r <= estimates_r;
+      compare_r         <= judge_r && (judge_estimates_r != '0);
+      compare_abs_r     <= sum_abs_r;
+      allowed_r         <= allowed >> SUM_SHIFT;
+      if (compare_r && (compare_abs_r <= allowed_r)) freq_met_r <= 1'b1;
     end
   end
 
@@ -135,13 +219,11 @@ module gsv_ctrl_seq
     case (state_r)
       SEQ_SCAN:   criterion = step_r && busy_seen_r && !i_seq_busy;
       SEQ_TIMING: criterion = step_r && i_tr_locked;
-      SEQ_CMA:
-      criterion = step_r && i_adapt_update && (i_error_power <= i_rde_thresh);
-      SEQ_FREQ:   criterion = freq_settled;
+      SEQ_CMA:    criterion = step_r && (power_run_r >= rde_need);
+      SEQ_FREQ:   criterion = freq_met_r;
       SEQ_PHASE:  criterion = good_blocks_r >= i_phase_blocks;
       SEQ_FRAME:  criterion = i_fs_locked;
-      SEQ_DD:
-      criterion = i_adapt_update && (i_error_power <= i_dd_thresh);
+      SEQ_DD:     criterion = power_run_r >= dd_need;
       default:    criterion = 1'b0;
     endcase
   end
@@ -227,6 +309,8 @@ module gsv_ctrl_seq
       met_nxt  = 1'b0;
     end
   end
+
+  assign mode_start = (state_r == SEQ_CMA) && !step_r && step_nxt;
 
   // ---------------------------------------------------------------------------
   // State registers

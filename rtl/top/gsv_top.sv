@@ -72,9 +72,7 @@ module gsv_top
   adapt_status_t                   adapt_status;
   foe_ctrl_t                       foe_ctrl;
   foe_status_t                     foe_status;
-  /* verilator lint_off UNUSEDSIGNAL */  // read by the sequencer once its input lands
   logic          [      NCO_W-1:0] foe_residual;
-  /* verilator lint_on UNUSEDSIGNAL */
   cpe_ctrl_t                       cpe_ctrl;
   cpe_status_t                     cpe_status;
   fs_ctrl_t                        fs_ctrl;
@@ -127,6 +125,7 @@ module gsv_top
       .i_adapt_status(adapt_status),
       .o_foe_ctrl    (foe_ctrl),
       .i_foe_status  (foe_status),
+      .i_foe_residual(foe_residual),
       .o_cpe_ctrl    (cpe_ctrl),
       .i_cpe_status  (cpe_status),
       .o_fs_ctrl     (fs_ctrl),

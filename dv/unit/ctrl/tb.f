@@ -5,4 +5,5 @@
 ../../../rtl/carrier/gsv_carrier_pkg.sv
 ../../../rtl/back/gsv_back_pkg.sv
 -F ../../../rtl/ctrl/ctrl.f
+../../tb/tb_apb_bfm.sv
 tb_ctrl.sv

@@ -27,7 +27,8 @@ module tb_ctrl
   localparam logic [17:0] SEQ_CTRL = 18'h030, SEQ_STATUS = 18'h034;
   localparam logic [17:0] SEQ_TIMEOUT0 = 18'h038, SEQ_TIMEOUT1 = 18'h03C, SEQ_ACQ = 18'h040;
   localparam logic [17:0] SEQ_THRESH = 18'h044, SEQ_FREQ_TOL = 18'h048, SCAN_STEP = 18'h04C;
-  localparam logic [17:0] LOS_CFG = 18'h050, STAGE = 18'h100, ACTIVE = 18'h200;
+  localparam logic [17:0] LOS_CFG = 18'h050, SEQ_CRIT = 18'h054;
+  localparam logic [17:0] STAGE = 18'h100, ACTIVE = 18'h200;
   localparam logic [17:0] FE_CTRL = 18'h300, CDC_CTRL = 18'h304, TR_CTRL = 18'h308;
   localparam logic [17:0] ADAPT_CTRL = 18'h30C, FOE_CTRL = 18'h310, CPE_CTRL = 18'h314;
   localparam logic [17:0] FS_CTRL = 18'h318, OUT_CTRL = 18'h31C, MON_CTRL = 18'h320;
@@ -94,10 +95,11 @@ module tb_ctrl
     regs.push_back('{SEQ_TIMEOUT0, K_RW, 32'h1080_2840, 32'hFFFF_FFFF});
     regs.push_back('{SEQ_TIMEOUT1, K_RW, 32'h0050_4010, 32'h00FF_FFFF});
     regs.push_back('{SEQ_ACQ, K_RW, 32'h0000_0420, 32'h0000_FFFF});
-    regs.push_back('{SEQ_THRESH, K_RW, 32'h0400_0800, 32'hFFFF_FFFF});
-    regs.push_back('{SEQ_FREQ_TOL, K_RW, 32'h0000_1000, 32'h0000_FFFF});
+    regs.push_back('{SEQ_THRESH, K_RW, 32'h0080_0020, 32'hFFFF_FFFF});
+    regs.push_back('{SEQ_FREQ_TOL, K_RW, 32'h0040_0000, 32'h00FF_FFFF});
     regs.push_back('{SCAN_STEP, K_RW, 32'h0000_0112, 32'h0000_FFFF});
     regs.push_back('{LOS_CFG, K_RW, 32'h0004_0040, 32'h00FF_FFFF});
+    regs.push_back('{SEQ_CRIT, K_RW, 32'h0004_0808, 32'h00FF_FFFF});
     for (int i = 0; i < 10; i++) begin
       regs.push_back('{STAGE + 18'(4 * i), K_RW, STAGE_RESET[i], STAGE_MASK[i]});
       regs.push_back('{ACTIVE + 18'(4 * i), K_RO, STAGE_RESET[i], 32'h0});
@@ -144,6 +146,7 @@ module tb_ctrl
   logic          [           31:0] prdata;
   logic                            pready;
   logic                            pslverr;
+  logic          [            2:0] pprot;
   logic                            irq;
   logic                            dp_rst_n;
   param_bank_t                     bank;
@@ -163,6 +166,7 @@ module tb_ctrl
   adapt_status_t                   adapt_status;
   foe_ctrl_t                       foe_ctrl;
   foe_status_t                     foe_status;
+  logic          [           31:0] foe_residual;
   cpe_ctrl_t                       cpe_ctrl;
   cpe_status_t                     cpe_status;
   fs_ctrl_t                        fs_ctrl;
@@ -188,7 +192,7 @@ module tb_ctrl
       .i_paddr       (paddr),
       .i_pwdata      (pwdata),
       .i_pstrb       (pstrb),
-      .i_pprot       (3'b000),
+      .i_pprot       (pprot),
       .o_prdata      (prdata),
       .o_pready      (pready),
       .o_pslverr     (pslverr),
@@ -211,6 +215,7 @@ module tb_ctrl
       .i_adapt_status(adapt_status),
       .o_foe_ctrl    (foe_ctrl),
       .i_foe_status  (foe_status),
+      .i_foe_residual(foe_residual),
       .o_cpe_ctrl    (cpe_ctrl),
       .i_cpe_status  (cpe_status),
       .o_fs_ctrl     (fs_ctrl),
@@ -247,47 +252,55 @@ module tb_ctrl
   end
 
   // ---------------------------------------------------------------------------
-  // APB BFM
+  // APB requester
   // ---------------------------------------------------------------------------
+  tb_apb_bfm u_apb (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .o_psel   (psel),
+      .o_penable(penable),
+      .o_pwrite (pwrite),
+      .o_paddr  (paddr),
+      .o_pwdata (pwdata),
+      .o_pstrb  (pstrb),
+      .o_pprot  (pprot),
+      .i_prdata (prdata),
+      .i_pready (pready),
+      .i_pslverr(pslverr)
+  );
+
   int     last_waits;
   longint last_first_access;  // cycle of the first access phase
   int     hook_source = -1;  // status pulse driven during a transfer
   int     hook_phase = 0;  // 0 in the setup cycle, 1 in the first access cycle
+
+  logic   access_r = 1'b0;
+
+  always @(posedge clk) access_r <= psel && penable && !pready;
+
+  always @(negedge clk) begin
+    if (psel && penable && !access_r) last_first_access = cycle;
+  end
 
   // With now set, the setup phase starts in the current cycle, which must
   // have been entered by a posedge just before.
   task automatic apb_xfer(input bit write, input logic [17:0] addr, input logic [31:0] wdata,
                           input logic [3:0] strb, output logic [31:0] rdata, output bit err,
                           input bit now = 1'b0);
-    int waits;
-    if (!now) @(posedge clk);
-    psel    <= 1'b1;
-    penable <= 1'b0;
-    pwrite  <= write;
-    paddr   <= addr;
-    pwdata  <= wdata;
-    pstrb   <= write ? strb : 4'b0000;
-    if (hook_source >= 0 && hook_phase == 0) drive_pulse(hook_source, 1'b1);
-    @(posedge clk);
-    penable <= 1'b1;
-    if (hook_source >= 0) drive_pulse(hook_source, hook_phase == 1);
-    waits = 0;
-    forever begin
-      @(negedge clk);
-      if (waits == 0) last_first_access = cycle;
-      if (pready) break;
-      waits++;
-      if (waits > 20) $fatal(1, "no PREADY for 0x%05h", addr);
-      @(posedge clk);
-      if (hook_source >= 0 && waits == 1) drive_pulse(hook_source, 1'b0);
-    end
-    rdata = prdata;
-    err = pslverr;
-    last_waits = waits;
-    @(posedge clk);
-    psel    <= 1'b0;
-    penable <= 1'b0;
-    pwrite  <= 1'b0;
+    logic error;
+    fork
+      u_apb.transfer(write, addr, wdata, strb, rdata, error, now);
+      if (hook_source >= 0) begin
+        if (!now) @(posedge clk);
+        if (hook_phase == 0) drive_pulse(hook_source, 1'b1);
+        @(posedge clk);
+        drive_pulse(hook_source, hook_phase == 1);
+        @(posedge clk);
+        drive_pulse(hook_source, 1'b0);
+      end
+    join
+    err        = error;
+    last_waits = u_apb.last_waits;
   endtask
 
   task automatic apb_write(input logic [17:0] addr, input logic [31:0] data,
@@ -341,8 +354,8 @@ module tb_ctrl
     end
   end
 
-  assign lat_mask = (MAX_LAT'(1) << tail_lat) - 1;
-  assign tail_set = line_tag[tail_lat-1];
+  assign lat_mask   = (MAX_LAT'(1) << tail_lat) - 1;
+  assign tail_set   = line_tag[tail_lat-1];
   assign tail_valid = line_real[tail_lat-1];
 
   function automatic bit bank_in_use(bit which);
@@ -482,6 +495,7 @@ module tb_ctrl
     tr_status                   = '0;
     adapt_status                = '0;
     foe_status                  = '0;
+    foe_residual                = '0;
     cpe_status                  = '0;
     fs_status                   = '0;
     out_drop                    = 1'b0;
@@ -565,7 +579,7 @@ module tb_ctrl
       18'h00C,
       18'h028,
       18'h02C,
-      18'h054,
+      18'h058,
       18'h0FC,
       18'h128,
       18'h1FC,
@@ -1402,17 +1416,21 @@ module tb_ctrl
     @(negedge clk);
     check(irq, "o_irq before reset");
 
-    @(posedge clk);
-    psel    <= 1'b1;
-    penable <= 1'b0;
-    pwrite  <= 1'b0;
-    paddr   <= SNAP_WIN + 18'h10;
-    @(posedge clk);
-    penable <= 1'b1;
-    @(posedge clk);
-    rst_n   <= 1'b0;
-    psel    <= 1'b0;
-    penable <= 1'b0;
+    // A snapshot read cut off by the reset in its first access cycle. The
+    // requester waits for PREADY, so the transfer is abandoned and its pins
+    // are returned to idle here.
+    fork
+      begin
+        logic [31:0] lost;
+        logic        lost_err;
+        u_apb.transfer(1'b0, SNAP_WIN + 18'h10, 32'h0, 4'h0, lost, lost_err);
+      end
+    join_none
+    repeat (3) @(posedge clk);
+    disable fork;
+    rst_n           <= 1'b0;
+    u_apb.o_psel    <= 1'b0;
+    u_apb.o_penable <= 1'b0;
     repeat (4) begin
       @(negedge clk);
       check(!pready, "PREADY in reset");
@@ -1497,19 +1515,23 @@ module tb_ctrl
     adapt_status.update <= 1'b1;
     @(posedge clk);
     adapt_status.update <= 1'b0;
-    wait_cycles(3);
+    wait_cycles(6);
   endtask
 
-  task automatic foe_update(input logic [31:0] freq);
+  task automatic foe_update(input logic [31:0] residual);
     @(posedge clk);
-    foe_status.freq   <= freq;
+    foe_residual      <= residual;
     foe_status.update <= 1'b1;
     @(posedge clk);
     foe_status.update <= 1'b0;
     wait_cycles(4);
   endtask
 
+  // FREQ windows of 256 cycles at every P
+  localparam int FREQ_WINDOW = 256;
+
   task automatic test_seq();
+    longint freq_entry;
     int earlier;
     int pulses;
     longint flip_at;
@@ -1518,6 +1540,8 @@ module tb_ctrl
     apb_write(SEQ_TIMEOUT0, 32'h0);
     apb_write(SEQ_TIMEOUT1, 32'h0);
     apb_write(SEQ_ACQ, 32'h0000_0203);
+    apb_write(SEQ_CRIT, (32'(FREQ_WINDOW / FFT_T) << 16) | 32'h0000_0202);
+    apb_write(SEQ_THRESH, 32'h0400_0800);
     apb_write(IRQ_ENABLE, 32'h0);
 
     // register values that the sequencer must override
@@ -1563,18 +1587,30 @@ module tb_ctrl
     wait_cycles(2);
     expect_drive(0, 1, 2, 1, 1, 0, 0, 0, "RDE");
     check(foe_first_pulses == earlier + 1, "FOE FIRST on entry to RDE");
-    adapt_update(16'h0801);
-    expect_state(S_CMA, "error above the RDE threshold");
+    adapt_update(16'h0100);
     adapt_update(16'h0800);
-    expect_state(S_FREQ, "error at the RDE threshold");
+    expect_state(S_CMA, "first RDE update counted");
+    adapt_update(16'h0801);
+    adapt_update(16'h0800);
+    expect_state(S_CMA, "run broken by an error above the RDE threshold");
+    adapt_update(16'h0100);
+    freq_entry = cycle;
+    expect_state(S_FREQ, "two errors at or under the RDE threshold");
     expect_drive(0, 1, 2, 1, 1, 0, 0, 0, "FREQ");
 
-    // FREQ
-    foe_update(32'h0001_0000);
-    foe_update(32'h0001_2000);
-    expect_state(S_FREQ, "frequency still moving");
-    foe_update(32'h0001_1800);
-    expect_state(S_PHASE, "frequency settled");
+    // FREQ, the last estimate of the first window is within the tolerance
+    // but the mean is not, and the first of the second window is not but the
+    // mean is
+    foe_update(32'h0100_0000);
+    foe_update(32'h0020_0000);
+    wait_cycles(int'(freq_entry + FREQ_WINDOW + 40 - cycle));
+    expect_state(S_FREQ, "mean residual above the tolerance");
+    foe_update(32'h0060_0000);
+    foe_update(32'hFFE0_0000);
+    wait_cycles(int'(freq_entry + 2 * FREQ_WINDOW - 40 - cycle));
+    expect_state(S_FREQ, "second window still open");
+    wait_cycles(60);
+    expect_state(S_PHASE, "mean residual within the tolerance");
     expect_drive(0, 1, 2, 1, 1, 1, 0, 0, "PHASE");
 
     // PHASE
@@ -1590,11 +1626,13 @@ module tb_ctrl
     fs_status.locked = 1'b1;
     wait_state(S_DD, 10, "frame lock");
     expect_drive(0, 1, 3, 1, 1, 1, 1, 0, "DD");
-    adapt_update(16'h0401);
-    expect_state(S_DD, "error above the DD threshold");
-    apb_write(IRQ_ENABLE, 32'h1 << B_LOCKED);
     adapt_update(16'h0100);
-    expect_state(S_LOCKED, "DD converged");
+    adapt_update(16'h0401);
+    adapt_update(16'h0100);
+    expect_state(S_DD, "one error under the DD threshold after the first update");
+    apb_write(IRQ_ENABLE, 32'h1 << B_LOCKED);
+    adapt_update(16'h0400);
+    expect_state(S_LOCKED, "two errors at or under the DD threshold");
     expect_drive(0, 1, 3, 1, 1, 1, 1, 1, "LOCKED");
     check(irq, "SEQ_LOCKED interrupt");
     apb_write(IRQ_STATUS, 32'h7FFF);
@@ -1808,13 +1846,7 @@ module tb_ctrl
   initial begin
     string test;
     int    value;
-    psel    = 1'b0;
-    penable = 1'b0;
-    pwrite  = 1'b0;
-    paddr   = '0;
-    pwdata  = '0;
-    pstrb   = '0;
-    rst_n   = 1'b0;
+    rst_n = 1'b0;
     cdc_status.gen_busy = 1'b0;
     cdc_status.gen_done = 1'b0;
     idle_status();
