@@ -9,6 +9,7 @@ gsv_foe.sv
 gsv_cpe_window.sv
 gsv_cpe_unwrap.sv
 gsv_cpe_joint.sv
+gsv_cpe_refine.sv
 gsv_cpe_pol.sv
 gsv_cpe_align.sv
 gsv_cpe_dd.sv

@@ -8,24 +8,29 @@ package gsv_carrier_pkg;
 
   localparam int PHASE_W = 16;  // per-slot phase, turns
 
+  // Pipeline depths shared by the units
+  localparam int SINCOS_LAT = 2;  // phase to table value
+  localparam int ROTATE_LAT = SINCOS_LAT + 4;  // phase and symbol to rotated symbol
+  localparam int JOINT_LAT = ROTATE_LAT + 2;  // stage 1 sums through the joint option
+
   typedef struct packed {
     logic       en;
-    logic       hold;      // freeze the NCO frequency
-    logic       first;     // pulse, next update at gain 1
-    logic [3:0] shift;     // tracking gain 2^-k
-    logic [7:0] beats;     // beats per estimate
+    logic       hold;   // freeze the NCO frequency
+    logic       first;  // pulse, next update at gain 1
+    logic [3:0] shift;  // tracking gain 2^-k
+    logic [7:0] beats;  // beats per estimate
   } foe_ctrl_t;
 
   typedef struct packed {
-    logic             update;    // pulse per estimate
-    logic [NCO_W-1:0] freq;      // NCO frequency word
+    logic             update;  // pulse per estimate
+    logic [NCO_W-1:0] freq;    // NCO frequency word
   } foe_status_t;
 
   typedef struct packed {
     logic       en;
-    logic       hold;             // freeze the ring tracker
+    logic       hold;            // freeze the ring tracker
     logic       tracker_en;
-    logic [7:0] recover_blocks;   // blocks above the minimum ratio to leave collapse
+    logic [7:0] recover_blocks;  // blocks above the minimum ratio to leave collapse
   } cpe_ctrl_t;
 
   typedef struct packed {

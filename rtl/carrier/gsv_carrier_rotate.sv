@@ -3,6 +3,8 @@
 // =============================================================================
 
 module gsv_carrier_rotate
+  import gsv_carrier_pkg::SINCOS_LAT;
+  import gsv_carrier_pkg::ROTATE_LAT;
   import gsv_carrier_rom_pkg::*;
 #(
     parameter int NUM     = 1,
@@ -21,7 +23,7 @@ module gsv_carrier_rotate
 
   // INVERSE = 0 multiplies by exp(-j 2 pi phase), INVERSE = 1 by exp(+j 2 pi phase)
   /* verilator lint_off UNUSEDPARAM */  // documented latency
-  localparam int LATENCY = 4;
+  localparam int LATENCY = ROTATE_LAT;
   /* verilator lint_on UNUSEDPARAM */
   localparam int COEF_W = 14;
   localparam int PROD_W = IN_W + COEF_W;
@@ -35,22 +37,35 @@ module gsv_carrier_rotate
   logic signed [COEF_W-1:0] sin_nxt;
   logic signed [COEF_W-1:0] cos_r;
   logic signed [COEF_W-1:0] sin_r;
+  logic signed [NUM-1:0][IN_W-1:0] re_table;
+  logic signed [NUM-1:0][IN_W-1:0] im_table;
   logic signed [NUM-1:0][IN_W-1:0] re_r;
   logic signed [NUM-1:0][IN_W-1:0] im_r;
 
   gsv_carrier_sincos #(
       .PHASE_W(PHASE_W)
   ) u_sincos (
+      .i_clk  (i_clk),
       .i_phase(i_phase),
       .o_cos  (cos_nxt),
       .o_sin  (sin_nxt)
   );
 
+  gsv_carrier_delay #(
+      .W(2 * NUM * IN_W),
+      .N(SINCOS_LAT)
+  ) u_delay_sym (
+      .i_clk  (i_clk),
+      .i_rst_n(1'b1),
+      .i_data ({i_re, i_im}),
+      .o_data ({re_table, im_table})
+  );
+
   always_ff @(posedge i_clk) begin
     cos_r <= cos_nxt;
     sin_r <= sin_nxt;
-    re_r  <= i_re;
-    im_r  <= i_im;
+    re_r  <= re_table;
+    im_r  <= im_table;
   end
 
   // ---------------------------------------------------------------------------
@@ -111,9 +126,9 @@ module gsv_carrier_rotate
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  // The coefficients hold table values from the first clock edge on.
+  // The table register starts from any value, so its first cycles are skipped.
   a_coefficient_range :
-  assert property (@(posedge i_clk) ##1 !$isunknown(
+  assert property (@(posedge i_clk) ##SINCOS_LAT !$isunknown(
       cos_nxt
   ) |=> cos_r <= 14'sd4096 && cos_r >= -14'sd4096 && sin_r <= 14'sd4096 && sin_r >= -14'sd4096);
 

@@ -41,14 +41,14 @@ module gsv_cpe
   localparam int CORDIC_LAT = 17;
   localparam int PREFIX_LAT = $clog2(SLOTS);
   localparam int SUM_LAT = 1 + PREFIX_LAT + 3;
-  localparam int JOINT_LAT = 6;
   localparam int WINDOW_LAT = SUM_LAT + JOINT_LAT + CORDIC_LAT + 1;
   localparam int WINDOW2_LAT = SUM_LAT + CORDIC_LAT;
   localparam int UNWRAP_LAT = 1 + PREFIX_LAT + 2;
   localparam int CLASS_LAT = CORDIC_LAT + 1;
-  localparam int POL_LAT = CORDIC_LAT + 3 + WINDOW_LAT + UNWRAP_LAT + 4 + 1 + WINDOW2_LAT + 1;
+  localparam int POL_LAT = CORDIC_LAT + 3 + SINCOS_LAT + WINDOW_LAT + UNWRAP_LAT + ROTATE_LAT + 1
+      + WINDOW2_LAT + 1;
   localparam int LAG = MAX_WIN;
-  localparam int ROT_LAT = 4;
+  localparam int ROT_LAT = ROTATE_LAT;
   /* verilator lint_off UNUSEDPARAM */  // documented latency
   localparam int LATENCY = 1 + POL_LAT + 1 + ROT_LAT;
   localparam int DD_LATENCY = LATENCY + 1 + PREFIX_LAT + 2 + ROT_LAT;
@@ -176,7 +176,7 @@ module gsv_cpe
   // ---------------------------------------------------------------------------
   gsv_carrier_delay #(
       .W    (1),
-      .N    (CORDIC_LAT + 3 + SUM_LAT),
+      .N    (CORDIC_LAT + 3 + SINCOS_LAT + SUM_LAT),
       .RESET(1'b1)
   ) u_delay_joint (
       .i_clk  (i_clk),

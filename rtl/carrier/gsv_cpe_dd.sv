@@ -4,6 +4,7 @@
 
 module gsv_cpe_dd
   import gsv_pkg::*;
+  import gsv_carrier_pkg::*;
 #(
     parameter int P = 16
 ) (
@@ -32,7 +33,7 @@ module gsv_cpe_dd
   localparam int COUNT_W = $clog2(P + 2);
   localparam int ERR_SLOTS = (P >= 16) ? P / 16 : 1;
   localparam int PREFIX_LAT = $clog2(SLOTS);
-  localparam int ROT_LAT = 4;
+  localparam int ROT_LAT = ROTATE_LAT;
   localparam int DIFF_W = SYM_W + 1;
   /* verilator lint_off UNUSEDPARAM */  // documented latency
   localparam int LATENCY = 1 + PREFIX_LAT + 1 + 1 + ROT_LAT;

@@ -2,7 +2,9 @@
 // gsv_cpe_joint.sv : joint stage 1 sum of both polarizations
 // =============================================================================
 
-module gsv_cpe_joint #(
+module gsv_cpe_joint
+  import gsv_carrier_pkg::*;
+#(
     parameter int P     = 16,
     parameter int SUM_W = 24
 ) (
@@ -28,12 +30,12 @@ module gsv_cpe_joint #(
   // returned at half scale so that it fits SUM_W.
   localparam int SLOTS = P + 1;
   localparam int CUT = SUM_W - 16;
-  localparam int ROT_LAT = 4;
+  localparam int ROT_LAT = ROTATE_LAT;
   localparam int ANGLE_W = 16;
   localparam int CROSS_W = 26;
   localparam int LEAK = 4;
   /* verilator lint_off UNUSEDPARAM */  // documented latency
-  localparam int LATENCY = 1 + ROT_LAT + 1;
+  localparam int LATENCY = JOINT_LAT;
   /* verilator lint_on UNUSEDPARAM */
 
   // ---------------------------------------------------------------------------

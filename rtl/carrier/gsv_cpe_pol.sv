@@ -4,6 +4,7 @@
 
 module gsv_cpe_pol
   import gsv_pkg::*;
+  import gsv_carrier_pkg::*;
 #(
     parameter int P = 16
 ) (
@@ -42,19 +43,16 @@ module gsv_cpe_pol
   localparam int CORDIC_LAT = ANGLE_W + 1;
   localparam int PREFIX_LAT = $clog2(SLOTS);
   localparam int SUM_LAT = 1 + PREFIX_LAT + 3;
-  localparam int JOINT_LAT = 6;
   localparam int WINDOW_LAT = SUM_LAT + JOINT_LAT + CORDIC_LAT + 1;
-  localparam int WINDOW2_LAT = SUM_LAT + CORDIC_LAT;
   localparam int UNWRAP_LAT = 1 + PREFIX_LAT + 2;
-  localparam int ROT_LAT = 4;
-  localparam int LAG = MAX_WIN / 2;
+  localparam int TERM_LAT = SINCOS_LAT + 2;
+  localparam int ALIGN_LAT = TERM_LAT + WINDOW_LAT + UNWRAP_LAT;
   localparam int TERM_W = 18;
-  localparam int TERM2_W = SYM_W + 2;
   localparam int SUM_W = TERM_W + 6;
-  localparam int SUM2_W = TERM2_W + 7;
   /* verilator lint_off UNUSEDPARAM */  // documented latency
   localparam int CLASS_LAT = CORDIC_LAT + 1;
-  localparam int LATENCY = CORDIC_LAT + 3 + WINDOW_LAT + UNWRAP_LAT + ROT_LAT + 1 + WINDOW2_LAT + 1;
+  localparam int REFINE_LAT = ROTATE_LAT + 1 + SUM_LAT + CORDIC_LAT + 1;
+  localparam int LATENCY = CLASS_LAT + ALIGN_LAT + REFINE_LAT;
   /* verilator lint_on UNUSEDPARAM */
 
   // ---------------------------------------------------------------------------
@@ -154,13 +152,12 @@ module gsv_cpe_pol
   // ---------------------------------------------------------------------------
   logic signed [  SLOTS-1:0][      13:0] cos_r;
   logic signed [  SLOTS-1:0][      13:0] sin_r;
+  logic        [  SLOTS-1:0][       3:0] weight_table;
   logic        [  SLOTS-1:0][       3:0] weight_phasor_r;
   logic        [  SLOTS-1:0][TERM_W-1:0] term_re_r;
   logic        [  SLOTS-1:0][TERM_W-1:0] term_im_r;
-  logic                                  valid_phasor_r;
-  logic        [COUNT_W-1:0]             count_phasor_r;
-  logic                                  valid_term_r;
-  logic        [COUNT_W-1:0]             count_term_r;
+  logic                                  valid_term;
+  logic        [COUNT_W-1:0]             count_term;
   logic        [        6:0]             length_term;
 
   for (genvar i = 0; i < SLOTS; i++) begin : g_phasor
@@ -170,6 +167,7 @@ module gsv_cpe_pol
     gsv_carrier_sincos #(
         .PHASE_W(ANGLE_W)
     ) u_sincos (
+        .i_clk  (i_clk),
         .i_phase(power_angle_r[i]),
         .o_cos  (cos_value),
         .o_sin  (sin_value)
@@ -178,35 +176,31 @@ module gsv_cpe_pol
     always_ff @(posedge i_clk) begin
       cos_r[i]           <= cos_value;
       sin_r[i]           <= sin_value;
-      weight_phasor_r[i] <= weight_r[i];
+      weight_phasor_r[i] <= weight_table[i];
       term_re_r[i]       <= TERM_W'($signed({1'b0, weight_phasor_r[i]}) * $signed(cos_r[i]));
       term_im_r[i]       <= TERM_W'($signed({1'b0, weight_phasor_r[i]}) * $signed(sin_r[i]));
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      valid_phasor_r <= 1'b0;
-      count_phasor_r <= '0;
-      valid_term_r   <= 1'b0;
-      count_term_r   <= '0;
-    end else begin
-      valid_phasor_r <= valid_class_r;
-      count_phasor_r <= count_class_r;
-      valid_term_r   <= valid_phasor_r;
-      count_term_r   <= count_phasor_r;
-    end
-  end
-
   gsv_carrier_delay #(
-      .W    (7),
-      .N    (2),
-      .RESET(1'b1)
-  ) u_delay_length (
+      .W(4 * SLOTS),
+      .N(SINCOS_LAT)
+  ) u_delay_weight (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_data (length_class_r),
-      .o_data (length_term)
+      .i_data (weight_r),
+      .o_data (weight_table)
+  );
+
+  gsv_carrier_delay #(
+      .W    (1 + COUNT_W + 7),
+      .N    (TERM_LAT),
+      .RESET(1'b1)
+  ) u_delay_term (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_data ({valid_class_r, count_class_r, length_class_r}),
+      .o_data ({valid_term, count_term, length_term})
   );
 
   // ---------------------------------------------------------------------------
@@ -227,8 +221,8 @@ module gsv_cpe_pol
   ) u_window (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
-      .i_valid (valid_term_r),
-      .i_count (count_term_r),
+      .i_valid (valid_term),
+      .i_count (count_term),
       .i_length(length_term),
       .i_re    (term_re_r),
       .i_im    (term_im_r),
@@ -325,298 +319,28 @@ module gsv_cpe_pol
   );
 
   // ---------------------------------------------------------------------------
-  // Symbols and classes LAG positions back, aligned with stage 1
+  // Stage 2
   // ---------------------------------------------------------------------------
-  typedef struct packed {
-    sym_t sym;
-    logic outer;
-  } lag_sym_t;
-
-  lag_sym_t [    SLOTS-1:0] lag_sym;
-  lag_sym_t [    SLOTS-1:0] lag_sym_r;
-  lag_sym_t [    SLOTS-1:0] lag_sym_stage2;
-  /* verilator lint_off UNUSEDSIGNAL */  // only the lagged slots are read
-  lag_sym_t [LAG+SLOTS-1:0] lag_sym_window;
-  /* verilator lint_on UNUSEDSIGNAL */
-  lag_sym_t [    SLOTS-1:0] class_sym;
-
-  always_comb begin
-    for (int i = 0; i < SLOTS; i++) class_sym[i] = '{sym: sym_class_r[i], outer: outer_r[i]};
-  end
-
-  gsv_slot_window #(
-      .P(P),
-      .H(LAG),
-      .W($bits(lag_sym_t))
-  ) u_lag_sym (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_valid (valid_class_r),
-      .i_count (count_class_r),
-      .i_data  (class_sym),
-      .o_window(lag_sym_window)
+  gsv_cpe_refine #(
+      .P        (P),
+      .ALIGN_LAT(ALIGN_LAT)
+  ) u_refine (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_class_valid (valid_class_r),
+      .i_class_count (count_class_r),
+      .i_class_sym   (sym_class_r),
+      .i_class_outer (outer_r),
+      .i_length2     (length2_class_r),
+      .i_stage1_valid(valid_unwrap),
+      .i_stage1_count(count_unwrap),
+      .i_stage1_phase(phase_unwrap),
+      .i_stage1_step (step_unwrap),
+      .o_valid       (o_valid),
+      .o_count       (o_count),
+      .o_phase       (o_phase),
+      .o_step        (o_step)
   );
-
-  assign lag_sym = lag_sym_window[SLOTS-1:0];
-
-  always_ff @(posedge i_clk) lag_sym_r <= lag_sym;
-
-  gsv_carrier_delay #(
-      .W(SLOTS * $bits(lag_sym_t)),
-      .N(2 + WINDOW_LAT + UNWRAP_LAT - 1)
-  ) u_delay_lag_sym (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_data (lag_sym_r),
-      .o_data (lag_sym_stage2)
-  );
-
-  // ---------------------------------------------------------------------------
-  // Stage 2 rotation by the stage 1 phase
-  // ---------------------------------------------------------------------------
-  logic signed [  SLOTS-1:0][SYM_W-1:0] rot_re;
-  logic signed [  SLOTS-1:0][SYM_W-1:0] rot_im;
-  logic        [  SLOTS-1:0]            outer_rot;
-  logic        [  SLOTS-1:0]            outer_stage2;
-  logic                                 valid_rot;
-  logic        [COUNT_W-1:0]            count_rot;
-
-  for (genvar i = 0; i < SLOTS; i++) begin : g_rotate
-    gsv_carrier_rotate #(
-        .NUM    (1),
-        .IN_W   (SYM_W),
-        .OUT_W  (SYM_W),
-        .PHASE_W(16)
-    ) u_rotate (
-        .i_clk  (i_clk),
-        .i_phase(phase_unwrap[i]),
-        .i_re   (lag_sym_stage2[i].sym.re),
-        .i_im   (lag_sym_stage2[i].sym.im),
-        .o_re   (rot_re[i]),
-        .o_im   (rot_im[i])
-    );
-  end
-
-  always_comb begin
-    for (int i = 0; i < SLOTS; i++) outer_stage2[i] = lag_sym_stage2[i].outer;
-  end
-
-  gsv_carrier_delay #(
-      .W(SLOTS),
-      .N(ROT_LAT)
-  ) u_delay_outer (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_data (outer_stage2),
-      .o_data (outer_rot)
-  );
-
-  gsv_carrier_delay #(
-      .W    (1 + COUNT_W),
-      .N    (ROT_LAT),
-      .RESET(1'b1)
-  ) u_delay_rot (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_data ({valid_unwrap, count_unwrap}),
-      .o_data ({valid_rot, count_rot})
-  );
-
-  // ---------------------------------------------------------------------------
-  // Ring-aware decision, z d* up to the ring's scale
-  // ---------------------------------------------------------------------------
-  // Inner decisions lie at odd multiples of pi/4, so z d* is formed as
-  // z (sign re - j sign im) and carries a factor sqrt(2) on that ring.
-  logic [  SLOTS-1:0][TERM2_W-1:0] error_re_r;
-  logic [  SLOTS-1:0][TERM2_W-1:0] error_im_r;
-  logic                            valid_error_r;
-  logic [COUNT_W-1:0]              count_error_r;
-  logic [        6:0]              length2_term;
-  logic [        6:0]              length2_error;
-
-  always_ff @(posedge i_clk) begin
-    for (int i = 0; i < SLOTS; i++) begin
-      logic signed [TERM2_W-1:0] re;
-      logic signed [TERM2_W-1:0] im;
-      logic signed [TERM2_W-1:0] abs_re;
-      logic signed [TERM2_W-1:0] abs_im;
-      re     = TERM2_W'($signed(rot_re[i]));
-      im     = TERM2_W'($signed(rot_im[i]));
-      abs_re = re[TERM2_W-1] ? -re : re;
-      abs_im = im[TERM2_W-1] ? -im : im;
-      if (outer_rot[i]) begin
-        if (abs_re >= abs_im) begin
-          error_re_r[i] <= re[TERM2_W-1] ? -re : re;
-          error_im_r[i] <= re[TERM2_W-1] ? -im : im;
-        end else begin
-          error_re_r[i] <= im[TERM2_W-1] ? -im : im;
-          error_im_r[i] <= im[TERM2_W-1] ? re : -re;
-        end
-      end else begin
-        error_re_r[i] <= (re[TERM2_W-1] ? -re : re) + (im[TERM2_W-1] ? -im : im);
-        error_im_r[i] <= (re[TERM2_W-1] ? -im : im) - (im[TERM2_W-1] ? -re : re);
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      valid_error_r <= 1'b0;
-      count_error_r <= '0;
-    end else begin
-      valid_error_r <= valid_rot;
-      count_error_r <= count_rot;
-    end
-  end
-
-  gsv_carrier_delay #(
-      .W    (7),
-      .N    (WINDOW_LAT + UNWRAP_LAT + ROT_LAT + 1),
-      .RESET(1'b1)
-  ) u_delay_length2 (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_data (length2_term),
-      .o_data (length2_error)
-  );
-
-  gsv_carrier_delay #(
-      .W    (7),
-      .N    (2),
-      .RESET(1'b1)
-  ) u_delay_length2_term (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_data (length2_class_r),
-      .o_data (length2_term)
-  );
-
-  // ---------------------------------------------------------------------------
-  // Stage 2 window
-  // ---------------------------------------------------------------------------
-  logic                            valid_refine;
-  logic [COUNT_W-1:0]              count_refine;
-  logic [  SLOTS-1:0][ANGLE_W-1:0] refine_angle;
-
-  logic                            valid_sum2;
-  logic [COUNT_W-1:0]              count_sum2;
-  logic [  SLOTS-1:0][ SUM2_W-1:0] sum2_re;
-  logic [  SLOTS-1:0][ SUM2_W-1:0] sum2_im;
-  /* verilator lint_off UNUSEDSIGNAL */  // one valid is checked, magnitudes unused
-  logic [  SLOTS-1:0]              refine_valid;
-  logic [  SLOTS-1:0][        7:0] refine_mag;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  gsv_cpe_window #(
-      .P    (P),
-      .IN_W (TERM2_W),
-      .SUM_W(SUM2_W)
-  ) u_window2 (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_valid (valid_error_r),
-      .i_count (count_error_r),
-      .i_length(length2_error),
-      .i_re    (error_re_r),
-      .i_im    (error_im_r),
-      .o_valid (valid_sum2),
-      .o_count (count_sum2),
-      .o_re    (sum2_re),
-      .o_im    (sum2_im)
-  );
-
-  for (genvar i = 0; i < SLOTS; i++) begin : g_refine
-    gsv_cordic #(
-        .IN_W   (SUM2_W),
-        .ANGLE_W(ANGLE_W),
-        .MAG_W  (8)
-    ) u_cordic (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_valid(valid_sum2),
-        .i_re   (sum2_re[i]),
-        .i_im   (sum2_im[i]),
-        .o_valid(refine_valid[i]),
-        .o_angle(refine_angle[i]),
-        .o_mag  (refine_mag[i])
-    );
-  end
-
-  gsv_carrier_delay #(
-      .W    (1 + COUNT_W),
-      .N    (CORDIC_LAT),
-      .RESET(1'b1)
-  ) u_delay_refine (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_data ({valid_sum2, count_sum2}),
-      .o_data ({valid_refine, count_refine})
-  );
-
-  // ---------------------------------------------------------------------------
-  // Stage 1 phase and steps LAG positions back, aligned with stage 2
-  // ---------------------------------------------------------------------------
-  typedef struct packed {
-    logic [15:0] phase;
-    logic [1:0]  step;
-  } lag_phase_t;
-
-  lag_phase_t [    SLOTS-1:0] unwrap_phase;
-  /* verilator lint_off UNUSEDSIGNAL */  // only the lagged slots are read
-  lag_phase_t [LAG+SLOTS-1:0] lag_phase_window;
-  /* verilator lint_on UNUSEDSIGNAL */
-  lag_phase_t [    SLOTS-1:0] lag_phase_r;
-  lag_phase_t [    SLOTS-1:0] lag_phase_stage2;
-
-  always_comb begin
-    for (int i = 0; i < SLOTS; i++)
-    unwrap_phase[i] = '{phase: phase_unwrap[i], step: step_unwrap[i]};
-  end
-
-  gsv_slot_window #(
-      .P(P),
-      .H(LAG),
-      .W($bits(lag_phase_t))
-  ) u_lag_phase (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_valid (valid_unwrap),
-      .i_count (count_unwrap),
-      .i_data  (unwrap_phase),
-      .o_window(lag_phase_window)
-  );
-
-  always_ff @(posedge i_clk) lag_phase_r <= lag_phase_window[SLOTS-1:0];
-
-  gsv_carrier_delay #(
-      .W(SLOTS * $bits(lag_phase_t)),
-      .N(ROT_LAT + 1 + WINDOW2_LAT - 1)
-  ) u_delay_lag_phase (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_data (lag_phase_r),
-      .o_data (lag_phase_stage2)
-  );
-
-  // ---------------------------------------------------------------------------
-  // Total phase
-  // ---------------------------------------------------------------------------
-  always_ff @(posedge i_clk) begin
-    for (int i = 0; i < SLOTS; i++) begin
-      o_phase[i] <= lag_phase_stage2[i].phase + refine_angle[i];
-      o_step[i]  <= lag_phase_stage2[i].step;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_valid <= 1'b0;
-      o_count <= '0;
-    end else begin
-      o_valid <= valid_refine;
-      o_count <= count_refine;
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -628,10 +352,8 @@ module gsv_cpe_pol
       i_valid |-> (i_count >= COUNT_W'(P - 1) && i_count <= COUNT_W'(P + 1)));
   a_joint_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sum_valid[0] == valid_angle);
-  a_refine_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) refine_valid[0] == valid_refine);
-  a_stage_counts :
+  a_term_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      valid_refine |-> count_refine >= COUNT_W'(P - 1));
+      valid_term |-> (count_term >= COUNT_W'(P - 1) && count_term <= COUNT_W'(P + 1)));
 
 endmodule

@@ -62,11 +62,12 @@ module gsv_cpe_window
     if (!i_rst_n) begin
       valid_term_r  <= 1'b0;
       count_term_r  <= '0;
-      length_term_r <= '0;
+      length_term_r <= 7'(MIN_WIN);
     end else begin
-      valid_term_r  <= i_valid;
-      count_term_r  <= i_count;
-      length_term_r <= i_length;
+      valid_term_r <= i_valid;
+      count_term_r <= i_count;
+      length_term_r <= (i_length < 7'(MIN_WIN)) ? 7'(MIN_WIN) :
+                       (i_length > 7'(MAX_WIN)) ? 7'(MAX_WIN) : i_length;
     end
   end
 
@@ -77,7 +78,17 @@ module gsv_cpe_window
   logic [  SLOTS-1:0][SUM_W-1:0] prefix_im;
   logic                          valid_prefix;
   logic [COUNT_W-1:0]            count_prefix;
-  logic [        6:0]            length_prefix;
+  logic [        5:0]            span_back_term;
+  logic [        5:0]            span_ahead_term;
+  logic [        5:0]            span_back_prefix;
+  logic [        5:0]            span_ahead_prefix;
+
+  // Slot i of the output is the symbol LAG positions before input slot i. Its
+  // window reaches span_back symbols back and span_ahead symbols ahead, with
+  // span_back = length / 2 and span_ahead = length - 1 - span_back, which is
+  // length plus the complement of span_back.
+  assign span_back_term  = length_term_r[6:1];
+  assign span_ahead_term = 6'(length_term_r + ~{1'b0, span_back_term});
 
   gsv_prefix #(
       .N(SLOTS),
@@ -98,14 +109,14 @@ module gsv_cpe_window
   );
 
   gsv_carrier_delay #(
-      .W    (1 + COUNT_W + 7),
+      .W    (1 + COUNT_W + 12),
       .N    (PREFIX_LAT),
       .RESET(1'b1)
   ) u_delay_prefix (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_data ({valid_term_r, count_term_r, length_term_r}),
-      .o_data ({valid_prefix, count_prefix, length_prefix})
+      .i_data ({valid_term_r, count_term_r, span_back_term, span_ahead_term}),
+      .o_data ({valid_prefix, count_prefix, span_back_prefix, span_ahead_prefix})
   );
 
   // ---------------------------------------------------------------------------
@@ -116,7 +127,8 @@ module gsv_cpe_window
   sum_t               carry_r;
   logic               valid_running_r;
   logic [COUNT_W-1:0] count_running_r;
-  logic [        6:0] length_running_r;
+  logic [   SPAN-1:0] end_select_r;
+  logic [   SPAN-1:0] start_select_r;
 
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < SLOTS; i++) begin
@@ -125,12 +137,15 @@ module gsv_cpe_window
     end
   end
 
+  // The window ends are decoded here, so that the next stage is a plain
+  // one-hot mux.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      carry_r          <= '0;
-      valid_running_r  <= 1'b0;
-      count_running_r  <= '0;
-      length_running_r <= 7'(MIN_WIN);
+      carry_r         <= '0;
+      valid_running_r <= 1'b0;
+      count_running_r <= '0;
+      end_select_r    <= SPAN'(1);
+      start_select_r  <= SPAN'(1);
     end else begin
       if (valid_prefix) begin
         carry_r.re <= carry_r.re + prefix_re[SLOTS-1];
@@ -138,27 +153,21 @@ module gsv_cpe_window
       end
       valid_running_r <= valid_prefix;
       count_running_r <= count_prefix;
-      length_running_r <= (length_prefix < 7'(MIN_WIN)) ? 7'(MIN_WIN) :
-                          (length_prefix > 7'(MAX_WIN)) ? 7'(MAX_WIN) : length_prefix;
+      for (int k = 0; k < SPAN; k++) begin
+        end_select_r[k]   <= span_ahead_prefix == 6'(MIN_WIN / 2 - 1 + k);
+        start_select_r[k] <= span_back_prefix == 6'(MIN_WIN / 2 + k);
+      end
     end
   end
 
   // ---------------------------------------------------------------------------
   // Window ends by length
   // ---------------------------------------------------------------------------
-  // Slot i of the output is the symbol LAG positions before input slot i. Its
-  // window reaches span_back symbols back and span_ahead symbols ahead, with
-  // span_back = length / 2 and span_ahead = length - 1 - span_back.
   sum_t [HIST+SLOTS-1:0] window;
   sum_t [     SLOTS-1:0] end_r;
   sum_t [     SLOTS-1:0] start_r;
-  logic [           5:0] span_back;
-  logic [           5:0] span_ahead;
   logic                  valid_ends_r;
   logic [   COUNT_W-1:0] count_ends_r;
-
-  assign span_back  = length_running_r[6:1];
-  assign span_ahead = 6'(length_running_r - 7'd1 - {1'b0, span_back});
 
   gsv_slot_window #(
       .P(P),
@@ -175,12 +184,17 @@ module gsv_cpe_window
 
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < SLOTS; i++) begin
-      end_r[i]   <= '0;
-      start_r[i] <= '0;
+      sum_t end_sum;
+      sum_t start_sum;
+      end_sum   = '0;
+      start_sum = '0;
       for (int k = 0; k < SPAN; k++) begin
-        if (span_ahead == 6'(MIN_WIN / 2 - 1 + k)) end_r[i] <= window[HIST-LAG+i+MIN_WIN/2-1+k];
-        if (span_back == 6'(MIN_WIN / 2 + k)) start_r[i] <= window[HIST-LAG-1+i-MIN_WIN/2-k];
+        end_sum = end_sum | (window[HIST-LAG+i+MIN_WIN/2-1+k] & {$bits(sum_t) {end_select_r[k]}});
+        start_sum = start_sum |
+            (window[HIST-LAG-1+i-MIN_WIN/2-k] & {$bits(sum_t) {start_select_r[k]}});
       end
+      end_r[i]   <= end_sum;
+      start_r[i] <= start_sum;
     end
   end
 
@@ -219,7 +233,16 @@ module gsv_cpe_window
   // ---------------------------------------------------------------------------
   a_length_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      length_running_r >= 7'(MIN_WIN) && length_running_r <= 7'(MAX_WIN));
+      length_term_r >= 7'(MIN_WIN) && length_term_r <= 7'(MAX_WIN));
+  a_span_sum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      7'(span_back_term) + 7'(span_ahead_term) + 7'd1 == length_term_r);
+  a_select_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_running_r |-> $onehot(
+      end_select_r
+  ) && $onehot(
+      start_select_r
+  ));
   a_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid |-> (i_count >= COUNT_W'(P - 1) && i_count <= COUNT_W'(P + 1)));

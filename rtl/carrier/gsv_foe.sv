@@ -36,11 +36,11 @@ module gsv_foe
   localparam int SLOTS = P + 1;
   localparam int COUNT_W = $clog2(P + 2);
   localparam int NCO_LAT = $clog2($clog2(SLOTS) + 1);
-  localparam int ROT_LAT = 4;
+  localparam int ROT_LAT = ROTATE_LAT;
   localparam int ANGLE_W = 16;
   localparam int CORDIC_LAT = ANGLE_W + 1;
   localparam int TREE_LAT = $clog2(2 * SLOTS);
-  localparam int EST_LAT = CORDIC_LAT + 5 + TREE_LAT;
+  localparam int EST_LAT = CORDIC_LAT + 5 + SINCOS_LAT + TREE_LAT;
   localparam int SUM_W = 14 + TREE_LAT;
   localparam int ACC_W = SUM_W + 8;
   localparam int ANGLE_IN_W = ACC_W - 4;

@@ -4,6 +4,7 @@
 
 module gsv_foe_est
   import gsv_pkg::*;
+  import gsv_carrier_pkg::*;
 #(
     parameter int P = 16
 ) (
@@ -31,7 +32,7 @@ module gsv_foe_est
   localparam int TREE_LAT = $clog2(LEAVES);
   localparam int SUM_W = TERM_W + TREE_LAT;
   /* verilator lint_off UNUSEDPARAM */  // documented latency
-  localparam int LATENCY = CORDIC_LAT + 5 + TREE_LAT;
+  localparam int LATENCY = CORDIC_LAT + 5 + SINCOS_LAT + TREE_LAT;
   /* verilator lint_on UNUSEDPARAM */
 
   // CORDIC magnitude gain, 2^14 x 1.646760
@@ -177,7 +178,18 @@ module gsv_foe_est
   // ---------------------------------------------------------------------------
   logic signed [LEAVES-1:0][        13:0] cos_r;
   logic signed [LEAVES-1:0][        13:0] sin_r;
+  logic        [LEAVES-1:0][WEIGHT_W-1:0] weight_table;
   logic        [LEAVES-1:0][WEIGHT_W-1:0] weight_phasor_r;
+
+  gsv_carrier_delay #(
+      .W(LEAVES * WEIGHT_W),
+      .N(SINCOS_LAT)
+  ) u_delay_weight (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_data (weight_r),
+      .o_data (weight_table)
+  );
 
   for (genvar n = 0; n < LEAVES; n++) begin : g_phasor
     logic signed [13:0] cos_value;
@@ -186,6 +198,7 @@ module gsv_foe_est
     gsv_carrier_sincos #(
         .PHASE_W(ANGLE_W)
     ) u_sincos (
+        .i_clk  (i_clk),
         .i_phase(delta_r[n/SLOTS][n%SLOTS]),
         .o_cos  (cos_value),
         .o_sin  (sin_value)
@@ -194,7 +207,7 @@ module gsv_foe_est
     always_ff @(posedge i_clk) begin
       cos_r[n]           <= cos_value;
       sin_r[n]           <= sin_value;
-      weight_phasor_r[n] <= weight_r[n/SLOTS][n%SLOTS];
+      weight_phasor_r[n] <= weight_table[n];
     end
   end
 
@@ -250,7 +263,7 @@ module gsv_foe_est
 
   gsv_carrier_delay #(
       .W    (1),
-      .N    (3 + TREE_LAT),
+      .N    (3 + SINCOS_LAT + TREE_LAT),
       .RESET(1'b1)
   ) u_delay_valid (
       .i_clk  (i_clk),

@@ -8,6 +8,8 @@ from gsvmodel import carrier as cm
 from gsvmodel import tx
 
 AMPLITUDE = 600.0
+SINCOS_LAT = 2
+ROTATE_LAT = SINCOS_LAT + 4
 # Bound on the frequency word from PULL_IN cycles after the first update
 # request on: 20 MHz at 42.67 GBd
 FREQ_TOL_HZ = 20e6
@@ -51,7 +53,7 @@ def nco_latency(p):
 
 
 def est_latency(p):
-    return 17 + 5 + int(np.ceil(np.log2(2 * (p + 1))))
+    return 17 + 5 + SINCOS_LAT + int(np.ceil(np.log2(2 * (p + 1))))
 
 
 def generate(path, p, seed, case):
@@ -130,7 +132,7 @@ def check_rotator(rows, stim, p):
     """Rotator against the table model, and the NCO phase recurrence."""
     slots = p + 1
     lat_nco = nco_latency(p)
-    latency = 1 + lat_nco + 4
+    latency = 1 + lat_nco + ROTATE_LAT
     errors = checks = 0
     report = []
     by_cycle = {}
@@ -161,7 +163,8 @@ def check_rotator(rows, stim, p):
             checks += 1
             if (ref_x[0][i], ref_x[1][i], ref_y[0][i], ref_y[1][i]) != tuple(g[i] for g in got):
                 rot_bad += 1
-        freq = rows[t - lat_nco - 5]["freq"] if t - lat_nco - 5 >= 0 else 0
+        back = lat_nco + ROTATE_LAT + 1
+        freq = rows[t - back]["freq"] if t - back >= 0 else 0
         checks += 1
         if not np.array_equal(cm.nco_phases(base, freq % cm.WORD_SCALE, slots), row["phase"]):
             nco_bad += 1

@@ -12,7 +12,7 @@ module tb_foe
   localparam int SLOTS = P + 1;
   localparam int COUNT_W = $clog2(P + 2);
   localparam int NCO_LAT = $clog2($clog2(SLOTS) + 1);
-  localparam int LATENCY = 1 + NCO_LAT + 4;
+  localparam int LATENCY = 1 + NCO_LAT + ROTATE_LAT;
   localparam int MAX_CYCLES = 400000;
 
   logic                                    clk = 1'b0;

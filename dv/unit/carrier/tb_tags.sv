@@ -17,9 +17,10 @@ module tb_tags
   localparam int ERR_SLOTS = (P >= 16) ? P / 16 : 1;
   localparam int PREFIX_LAT = $clog2(SLOTS);
   localparam int SUM_LAT = 1 + PREFIX_LAT + 3;
-  localparam int POL_LAT = 17 + 3 + (SUM_LAT + 24) + (PREFIX_LAT + 3) + 5 + (SUM_LAT + 17) + 1;
-  localparam int CPE_LATENCY = POL_LAT + 6;
-  localparam int FOE_LATENCY = 1 + $clog2($clog2(SLOTS) + 1) + 4;
+  localparam int POL_LAT = 17 + 3 + SINCOS_LAT + (SUM_LAT + JOINT_LAT + 18) + (PREFIX_LAT + 3)
+      + (ROTATE_LAT + 1) + (SUM_LAT + 17) + 1;
+  localparam int CPE_LATENCY = 1 + POL_LAT + 1 + ROTATE_LAT;
+  localparam int FOE_LATENCY = 1 + $clog2($clog2(SLOTS) + 1) + ROTATE_LAT;
   localparam int HISTORY = 256;
   localparam int IDLE_CYCLES = 300;
   localparam int TRAFFIC_CYCLES = 1500;
