@@ -44,11 +44,17 @@ and so on, the samples form one continuous T/2 stream.
 
 The pairing follows a running parity of the samples emitted since reset:
 sample 0 of a symbol always has an even index in that stream. The detector
-locks the sample grid to the T/2 grid of the signal (section 8.5), and it
-cannot tell whether the even samples are the symbol centres or the
-transitions, because the determinant is the same for both. The MIMO filter
-takes T/2-spaced taps and absorbs that half-symbol ambiguity, as it absorbs
-the DGD. The unit tests see both cases.
+locks the sample grid to the T/2 grid of the signal (section 8.5), and its
+determinant cannot tell the symbol centres from the transitions. The
+frequency measurement therefore also takes the angle of the trace of the
+tone matrix, which gives the timing modulo one symbol, and the phase jump
+that follows it (section 8.6) places sample 0 on the T/2 phase of higher
+power. That is the symbol centre of the mean timing of the two principal
+states for a DGD below T/2, and the centre of each principal state for a
+DGD near T. At a DGD of T/2 or 3T/2 the trace vanishes and the two phases are
+equivalent, one principal state being T/4 early and the other T/4 late in
+either, so the choice is free there. A loop closed without a frequency
+measurement leaves the half-symbol choice to the MIMO filter.
 
 8.3 Phase accumulator
 =====================
@@ -131,7 +137,9 @@ adder trees, and a sliding sum over WIN beats (WIN = max(1, 64 / P), so
 4 at P = 16 and 1 at P = 128) gives at least 128 samples per estimate. The
 sums are normalized by a common shift to 15 bits, the determinant is
 normalized to 16 bits, and the CORDIC gives its angle in 12 bits of a turn.
-The angle is the error, positive when the samples are late.
+The angle is the error, positive when the samples are late. The trace
+Mxx + Myy leaves the detector beside the determinant for the frequency
+measurement (section 8.6.1).
 
 8.6 Loop
 ========
@@ -161,25 +169,84 @@ Integral path, total                                 48         51
 Sliding sum, mean extra delay in beats               1.5        0
 ===================================================  =========  ==========
 
+8.6.1 Acquisition
+-----------------
+
 At P = 128 a latency of 50 beats is 6,400 symbols, so the loop alone is too
-slow to pull in 200 ppm. A pulse on FREQ_EST therefore measures the clock
-frequency first. The loop stops tracking and the unit sums the determinant
-over each block of NNEW / (2P) beats (64 at P = 16, 8 at P = 128). It then
-accumulates the product of each block sum with the conjugate of the previous
-one over FREQ_BLOCKS products (FREQ_BLOCKS + 1 blocks, 0 counts as 1), and
-the CORDIC angle r of that sum, in turns per block, is the clock offset times
-NNEW. The preload subtracts r / NNEW from delta, which is unambiguous to
-244 ppm. FREQ_DONE pulses when delta is loaded. A block here is counted
-from the first detector output after FREQ_EST, not from blk_start.
+slow to pull in 200 ppm, and a PI loop of that delay cannot settle a large
+phase error within the timing stage of the acquisition budget. A pulse on
+FREQ_EST therefore measures the clock frequency and the phase, loads both in
+one step and only then hands over to the loop. The loop stops tracking and
+the unit sums the determinant and the trace of the tone matrix over each
+block of NNEW / (2P) beats (64 at P = 16, 8 at P = 128). It accumulates the
+product of each block sum of the determinant with the conjugate of the
+previous one over FREQ_BLOCKS products (FREQ_BLOCKS + 1 blocks, 0 counts as
+1, reset value 4), and the CORDIC angle r of that sum, in turns per block, is
+the clock offset times NNEW. The preload subtracts r / NNEW from delta, which
+is unambiguous to 244 ppm. A block here is counted from the first detector
+output after FREQ_EST, not from blk_start.
 
-The unit reports LOCKED from the mean magnitude of e over 64 updates. LOCKED
-sets when the mean is under 1/16 sample and clears when it is over 1/8
-sample. It is clear while LOOP_EN is low, during a frequency measurement and
-after reset.
+The same CORDIC then gives the angle of the last block sum of the
+determinant, which is the timing phase at the centre of that block modulo
+T/2, and the angle of its trace, which is the phase modulo one symbol. The
+determinant phase is moved by one T/2 sample when the two differ by more
+than half a sample (section 8.2), and r times the age of the block, in
+blocks, carries the phase forward to the first beat spaced by the new delta.
+The age is fixed by the pipeline and given in the table with the other
+acquisition figures. The negated phase is the jump, within plus or minus one
+sample. It is applied in steps of at most 1/4 sample on successive beats,
+the first in the cycle that loads delta. FREQ_DONE pulses when delta is
+loaded. The loop then drops the detector outputs of the beats that
+the jump has not reached (BLANK updates) and closes. The residual phase
+error seen in the tests after the jump is at most about 0.06 T/2, because
+the S-curve of the detector is not exactly linear.
 
-HOLD freezes delta, the integrator and the frequency measurement, and no
-correction is made while it is set. The accumulator keeps running at the
-held delta, so the output stream continues.
+The table lists the fixed acquisition times. They hold with input on every
+cycle. A gap in the input delays the beats but not the pipeline, so the jump
+then lands with a small error that the loop removes.
+
+===================================================  ============  =============
+Step                                                 P = 16        P = 128
+===================================================  ============  =============
+Measurement, FREQ_BLOCKS + 1 blocks (reset 4)        320 beats     40 beats
+Last block to first jump step (JUMP_LAT)             30 cycles     30 cycles
+Age of the last block at the first new beat          95 beats      68.5 beats
+Jump                                                 1 to 4 beats  1 to 4 beats
+Detector outputs dropped after the jump (BLANK)      50            50
+Lock detection, LOCK_BLOCKS blocks                   128 beats     16 beats
+===================================================  ============  =============
+
+From FREQ_EST to LOCKED at 12 dB, acquisition took 535 to 536 cycles at P = 16
+(8,576 symbols in tr_lock_qpsk_12db and tr_lock_8qam_12db) and 141 to 144
+cycles at P = 128 (18,048 to 18,432 symbols in tr_lock_qpsk_12db_p128,
+tr_lock_8qam_12db_p128 and tr_centre_p128), against the 20,480 symbols of the
+timing stage of the acquisition budget.
+
+8.6.2 Lock
+----------
+
+LOCKED is judged over blocks of NNEW / (2P) loop updates from the error e, in
+T/2 samples. A block is good when the mean of e and the mean magnitude of e
+are both under 1/8, and a run of good blocks is steady when the mean of e
+moves by less than 3/32 from one block to the next. LOCKED sets at the end of
+a run of steady good blocks and clears at the end of a block in which the mean
+of e or its mean magnitude is over 3/16. The mean of e alone is small in some
+blocks of a loop that slips cycles, and the mean magnitude alone is near 0.06
+at 12 dB for the 128-sample detector windows of P = 16, which is why the two
+are combined.
+
+The run is LOCK_BLOCKS = 2 blocks long after a frequency preload and
+OPEN_BLOCKS = 8 blocks otherwise. After the preload the residual offset is far
+inside what the proportional path holds, so the loop cannot slip. A loop
+closed on an unmeasured offset just beyond that range (near 60 ppm at P = 128)
+passes zero error slowly once per slip, and such a passage meets the tests of
+two blocks but not of eight. A preload counts until LOOP_EN next falls. LOCKED
+is clear while LOOP_EN is low, during a frequency measurement, the jump and
+the dropped updates that follow it, and after reset.
+
+HOLD freezes delta, the integrator, the frequency measurement and the jump,
+and no correction is made while it is set. The accumulator keeps running at
+the held delta, so the output stream continues.
 
 8.7 Elastic stage
 =================
@@ -217,8 +284,8 @@ kp_shift           4      proportional gain 2^-kp_shift
 ki_shift           4      integral gain 2^-(ki_shift + 4) per beat
 freq_blocks        8      block products in the measurement
 ted_gain           8      quadrature weight of the detector, value / 256
-freq_done          1      pulse, delta preloaded
-locked             1      loop locked (section 8.6)
+freq_done          1      pulse, delta preloaded and phase jump started
+locked             1      loop locked (section 8.6.2)
 delta              24     loop frequency, 2^-24 sample per sample
 fill               8      elastic fill in samples, 0 to 4
 elastic_err        1      pulse, beat with an illegal sample count
@@ -240,61 +307,85 @@ first block start after reset, the tag follows slot 0 of each beat.
 8.10 Verification
 =================
 
-The tests run at P = 16, and three at P = 128, from NumPy stimulus (roll-off 0.2 RRC, two samples
-per symbol, a clock offset by resampling, and a unitary polarization rotation
-with DGD between principal states) and check against NumPy references. Every
-testbench has a cycle watchdog and runs with the assertions on. The table
-lists the tests and the results measured.
+The tests run from NumPy stimulus made by the timing part of the reference
+model (roll-off 0.2 RRC, two samples per symbol, a clock offset by resampling,
+a unitary polarization rotation with DGD between principal states, and ASE
+noise at a given Es/N0) and check against the ideal samples of the same
+channel and against the NumPy detector. Every testbench has a cycle watchdog
+and runs with the assertions on, including the check that the parity of
+every beat entering the elastic stage equals its odd-sample state. With
+noise the RMS bound is the input noise power plus -24 dB. The symbols to
+lock are counted from FREQ_EST to LOCKED and held to the 20,480 symbols of
+the timing stage of the acquisition budget (section 5.7). The table lists
+the tests and the results measured.
 
-=========================  ==========================================================  ===================================
-Test                       Checks                                                      Result
-=========================  ==========================================================  ===================================
-tr_ted_scurve              mean angle at offsets -0.3 to 0.3 T/2 for 8 states, DGD     all 56 cases within bounds, slope
-                           0 to 40 ps (11.7 and 35.2 ps at 45 degrees), random         0.98 to 1.04 T/2 per T/2
-                           2P - 1, 2P, 2P + 1 beats. Bound: correct sign, slope
-                           0.6 to 1.4, within 0.03 T/2 of the NumPy detector
-tr_ted_scurve_p128         the same at P = 128 (sliding sum of one beat)               all 56 cases within bounds
-tr_ted_cross               offsets -0.45, -0.4, 0.4, 0.45 T/2, DGD 11.7 and 35.2 ps,   all 8 cases within bounds
-                           principal states at 0, output rotated 45 degrees with a
-                           quarter-turn phase, so that the XY cross term dominates.
-                           Same bounds
-tr_ted_cross_p128          the same at P = 128                                         all 8 cases within bounds
-tr_elastic                 sequence-tagged samples, random counts and gaps, back to    pass, over 1,100 back-to-back
-                           back P - 1 and P + 1, illegal count, reset                  P - 1 / P + 1 beats
-tr_elastic_p128            the same at P = 128                                          pass
-tr_elastic_proof           SymbiYosys k-induction at P = 2 and P = 4 (depth 8)         proved, unbounded
-tr_ppm_plus                +200 ppm, 11.7 ps DGD at 45 degrees, after lock: RMS        -28.9 dB, preload 3,354 of 3,355
-                           error under -24 dB against ideal samples, block tags
-tr_ppm_minus               -200 ppm, 35.2 ps DGD at 45 degrees, same checks            -29.0 dB, preload -3,352
-tr_ppm_plus_dither         +200 ppm with KP_SHIFT = 1, so that the phase crosses the   pass, back-to-back beats seen,
-                           wrap back and forth: counts, parity assertion, no           no assertion fails
-                           elastic error, back-to-back P - 1 / P + 1 beats
-tr_ppm_minus_dither        the same at -200 ppm                                        pass
-tr_reset_mid_traffic       reset in mid-traffic from a random state, re-acquisition,   -28.6 dB after re-lock
-                           same checks after the second lock
-tr_p128_ppm_minus          P = 128, -200 ppm, 35.2 ps DGD at 45 degrees                -28.0 dB, preload -3,364,
-                                                                                       locked 385 beats after FREQ_DONE
-=========================  ==========================================================  ===================================
-
-With the reset values, acquisition at P = 128 takes 106 beats from FREQ_EST to
-FREQ_DONE (FREQ_BLOCKS = 8) and another 385 beats until LOCKED, so about
-63,000 symbols in all. With FREQ_BLOCKS = 2 the same case took 58 beats to
-FREQ_DONE and 129 beats more to LOCKED (about 24,000 symbols), with a preload
-error of 23 LSB (1.4 ppm). The time to LOCKED after the preload depends on
-the initial phase error and is bounded by the loop latency of section 8.6.
+=============================  ==========================================================  ===================================
+Test                           Checks                                                      Result
+=============================  ==========================================================  ===================================
+tr_ted_scurve                  mean angle at offsets -0.3 to 0.3 T/2 for 8 states, DGD     all 56 cases within bounds, slope
+                               0 to 40 ps (11.7 and 35.2 ps at 45 degrees), random         0.98 to 1.04 T/2 per T/2
+                               2P - 1, 2P, 2P + 1 beats. Bound: correct sign, slope
+                               0.6 to 1.4, within 0.03 T/2 of the NumPy detector
+tr_ted_scurve_p128             the same at P = 128 (sliding sum of one beat)               all 56 cases within bounds
+tr_ted_cross                   offsets -0.45, -0.4, 0.4, 0.45 T/2, DGD 11.7 and 35.2 ps,   all 8 cases within bounds
+                               principal states at 0, output rotated 45 degrees with a
+                               quarter-turn phase, so that the XY cross term dominates.
+                               Same bounds
+tr_ted_cross_p128              the same at P = 128                                         all 8 cases within bounds
+tr_elastic                     sequence-tagged samples, random counts and gaps, back to    pass, over 1,100 back-to-back
+                               back P - 1 and P + 1, illegal count, reset                  P - 1 / P + 1 beats
+tr_elastic_p128                the same at P = 128                                         pass
+tr_elastic_proof               SymbiYosys k-induction at P = 2 and P = 4 (depth 8)         proved, unbounded
+tr_ppm_plus                    +200 ppm, 11.7 ps DGD at 45 degrees, after lock: RMS        -29.4 dB, preload 3,338 of 3,355,
+                               error under -24 dB against ideal samples, block tags        8,576 symbols to lock
+tr_ppm_minus                   -200 ppm, 35.2 ps DGD at 45 degrees, same checks            -29.5 dB, preload -3,380
+tr_ppm_plus_dither             +200 ppm with KP_SHIFT = 1, so that the phase crosses the   pass, back-to-back beats seen,
+                               wrap back and forth: counts, parity assertion, no           no assertion fails
+                               elastic error, back-to-back P - 1 / P + 1 beats
+tr_ppm_minus_dither            the same at -200 ppm                                        pass
+tr_reset_mid_traffic           reset in mid-traffic from a random state, re-acquisition,   -28.8 dB after re-lock, 8,544
+                               same checks after the second lock                           symbols to the second lock
+tr_p128_ppm_minus              P = 128, -200 ppm, 35.2 ps DGD at 45 degrees                -28.9 dB, preload -3,375,
+                                                                                           18,176 symbols to lock
+tr_chain_back_to_back          0.3 ppm, 14 dB, phase set so that the loop settles at the   5 pairs back to back, -14.0 dB
+                               wrap, reset gains: back-to-back P - 1 / P + 1 beats         (bound -13.6 dB)
+                               through the whole unit, parity assertion, RMS, tags
+tr_lock_qpsk_12db              QPSK, 12 dB, +200 ppm, 11.7 ps DGD at 45 degrees: lock      8,576 symbols, -13.0 dB, offset
+                               within the budget, RMS, mean timing offset under 0.1 T/2    -0.0004 T/2
+tr_lock_8qam_12db              ring 8QAM, 12 dB, -200 ppm, 35.2 ps at 45 degrees, same     8,576 symbols, -13.0 dB
+tr_lock_qpsk_12db_p128         P = 128, QPSK, 12 dB, -200 ppm, 35.2 ps at 45 degrees       18,048 symbols, -12.8 dB, offset
+                                                                                           -0.056 T/2
+tr_lock_8qam_12db_p128         P = 128, ring 8QAM, 12 dB, +200 ppm, 11.7 ps at 45          18,304 symbols, -13.0 dB
+                               degrees
+tr_lock_clears_on_loss         12 dB, +150 ppm, signal removed after lock, noise kept:     set before, clear from 4 blocks
+                               LOCKED set before, clear 4 blocks after and then on         after the loss
+tr_lock_clears_on_loss_p128    the same at P = 128, -150 ppm                               set before, clear after
+tr_lock_open_loop_p128         P = 128, +200 ppm, 12 dB, loop closed from reset without    never set in 800 beats
+                               the frequency measurement: LOCKED never set
+tr_lock_slow_slip_p128         P = 128, +60 ppm, 12 dB, loop closed from reset without     never set in 800 beats
+                               the frequency measurement, so that it slips slowly:
+                               LOCKED never set
+tr_lock_loop_only              +100 ppm, 12 dB, loop closed from reset without the         locked from output beat 1,571,
+                               frequency measurement: the loop pulls in and LOCKED sets    -12.9 dB
+tr_centre                      12 dB, +100 ppm, no DGD, signal T/2 off the sample grid:    sample 0 on the centres, 8,560
+                               sample 0 of every symbol on the symbol centre               symbols to lock
+tr_centre_p128                 P = 128, 12 dB, -100 ppm, 40 ps DGD at 30 degrees, same     sample 0 on the centres, 18,432
+                                                                                           symbols to lock
+=============================  ==========================================================  ===================================
 
 The proof drives samples numbered in sequence, assumes only legal counts and
 proves that the outputs carry consecutive numbers, that the pending count
 equals the fill, and that the fill and the output count stay in range.
 
+The interpolator carries assertions that every basepoint code is -1, 0 or
++1, that the mu / 6 factor is within 2/3 LSB of its exact value, and that at
+mu = 0 every output equals its basepoint sample exactly.
+
 8.11 Not built
 ==============
 
-The half-symbol ambiguity of section 8.2 is not resolved here. The
-chain does not produce back-to-back P - 1 and P + 1 beats at plus or minus
-200 ppm with the reset gains, because the loop correction per beat is far
-smaller than the phase step needed to cross the wrap twice in a row. The
-dither tests reach that case with a high proportional gain, and the direct
-test and the proof of the elastic stage cover it in full. A gap in the input
-stream delays the last beat before it until the next valid beat, because the
-interpolator needs two samples of lookahead.
+The two-block lock run after a preload relies on the measurement being
+within its range of plus or minus 244 ppm. A gap in the input stream delays
+the last beat before it until the next valid beat, because the interpolator
+needs two samples of lookahead, and it moves the beat on which the phase
+jump lands, which the loop then corrects.

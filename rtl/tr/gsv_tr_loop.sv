@@ -544,7 +544,12 @@ module gsv_tr_loop
   // little since the block before, and clears after one block in which
   // either is large. A loop that slips cycles slowly passes the first two
   // tests in some blocks but moves its mean by more than DRIFT_ON per block.
+  // A loop closed on an unmeasured offset just beyond the hold range of the
+  // proportional path passes zero error slowly once per slip, so without a
+  // frequency preload since LOOP_EN rose the run must be OPEN_BLOCKS long.
   localparam int LOCK_BLOCKS = 2;
+  localparam int OPEN_BLOCKS = 8;
+  localparam int RUN_W = $clog2(OPEN_BLOCKS + 1);
   localparam int LOCK_SUM_W = ANGLE_W + LOG_BLOCK + 1;
   localparam int BIAS_ON = 1 << (ANGLE_W - 3 + LOG_BLOCK);
   localparam int BIAS_OFF = 3 << (ANGLE_W - 4 + LOG_BLOCK);
@@ -563,7 +568,9 @@ module gsv_tr_loop
   logic                         judge_r;
   logic        [LOCK_SUM_W-1:0] spread_total_r;
   lock_sum_t                    bias_total_r;
-  logic        [           1:0] good_r;
+  logic        [     RUN_W-1:0] good_r;
+  logic        [     RUN_W-1:0] need;
+  logic                         measured_r;
   logic                         lock_hold;
   logic                         verdict_r;
   logic                         block_good_r;
@@ -637,6 +644,22 @@ module gsv_tr_loop
     end
   end
 
+  // A preload counts until the loop is next opened
+  logic loop_en_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      loop_en_r  <= 1'b0;
+      measured_r <= 1'b0;
+    end else begin
+      loop_en_r <= i_ctrl.loop_en;
+      if (preload_valid) measured_r <= 1'b1;
+      else if (loop_en_r && !i_ctrl.loop_en) measured_r <= 1'b0;
+    end
+  end
+
+  assign need = measured_r ? RUN_W'(LOCK_BLOCKS) : RUN_W'(OPEN_BLOCKS);
+
   // The first good block of a run has no drift to meet
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || lock_hold) begin
@@ -644,9 +667,9 @@ module gsv_tr_loop
       o_locked <= 1'b0;
     end else if (verdict_r) begin
       if (!block_good_r) good_r <= '0;
-      else if (good_r != 2'd0 && !steady) good_r <= 2'd1;
-      else if (good_r != 2'(LOCK_BLOCKS)) good_r <= good_r + 2'd1;
-      if (block_good_r && steady && good_r == 2'(LOCK_BLOCKS - 1)) o_locked <= 1'b1;
+      else if (good_r != '0 && !steady) good_r <= RUN_W'(1);
+      else if (good_r != need) good_r <= good_r + 1'b1;
+      if (block_good_r && steady && good_r == need - 1'b1) o_locked <= 1'b1;
       else if (block_bad_r) o_locked <= 1'b0;
     end
   end

@@ -263,7 +263,7 @@ def run_chain(args):
             f"freq_at={args.freq_at}", f"blocks={args.blocks}", f"kp={args.kp}", f"ki={args.ki}"]
     if args.rst_at >= 0:
         plus += [f"rst_at={args.rst_at}", "rst_len=9"]
-    if args.stress or args.drop_at >= 0 or args.loop_only:
+    if args.stress or args.drop_at >= 0 or args.never_lock:
         plus += ["nolock"]
     if args.loop_only:
         plus += ["loop_only"]
@@ -277,7 +277,7 @@ def run_chain(args):
         failures = check_stress(dump, args)
     elif args.drop_at >= 0:
         failures = check_drop(dump, args)
-    elif args.loop_only:
+    elif args.never_lock:
         failures = check_never_locked(dump)
     else:
         failures = check_chain(stream, dump, args)
@@ -457,6 +457,7 @@ def main():
     parser.add_argument("--centre", action="store_true")
     parser.add_argument("--budget", action="store_true")
     parser.add_argument("--loop-only", action="store_true")
+    parser.add_argument("--never-lock", action="store_true")
     args = parser.parse_args()
     runner = {"chain": run_chain, "ted": run_ted, "elastic": run_elastic, "formal": run_formal}
     ok = runner[args.test](args)
