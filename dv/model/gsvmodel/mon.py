@@ -233,6 +233,17 @@ def run(p, rows, snap_word, source_valid, recip_wait):
             entry["data"] = 0 if refused else word
         expect.append(entry)
 
+    # from the first reciprocal after reset on, inv_var is never 0 again
+    first = None
+    for t in range(cycles):
+        if t > 0 and not rows[t - 1]["rst_n"]:
+            first = None
+        elif first is None:
+            done = [w for w, _ in loads if w <= t - recip_wait]
+            if done and all(rows[r]["rst_n"] for r in range(done[-1] - 1, t)):
+                first = t
+        expect[t]["scaled"] = first is not None
+
     # the reciprocal of a load is checked when no later load or reset can reach it
     for start, value in loads:
         check = start + recip_wait

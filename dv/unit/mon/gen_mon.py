@@ -15,6 +15,7 @@ from gsvmodel import mon  # noqa: E402
 from gsvmodel.mon import KIND_NONE, KIND_HEADER, KIND_PILOT, KIND_DATA, WORDS  # noqa: E402
 
 RECIP_WAIT = 150
+LOCK_CYCLE = 900           # slots are labelled from here on, as after frame lock
 MASK32 = (1 << 32) - 1
 HEAD_W = 128
 SLOT_W = 56
@@ -93,7 +94,9 @@ def schedule(p, rng, mode):
             for s in range(slots):
                 if s < count:
                     index = symbol + s
-                    if index % 2000 < 64:
+                    if c < LOCK_CYCLE:
+                        kind = KIND_NONE
+                    elif index % 2000 < 64:
                         kind = KIND_HEADER
                     elif index % pilot_n == 0:
                         kind = KIND_PILOT
@@ -211,6 +214,7 @@ def main():
                     word |= 1 << 372 | e["data"] << 373
             if "recip" in e:
                 word |= 1 << 405 | e["recip"] << 406
+            word |= int(e.get("scaled", False)) << 422
             f.write(f"{word:x}\n")
     checks_recip = sum(1 for e in expect if "recip" in e)
     khz = mon.freq_register(rows[-1]["nco_word"])

@@ -14,7 +14,7 @@ module tb_gsv_mon
   localparam int MAX_CYCLES = 65536;
   localparam int HEAD_W = 128;
   localparam int STIM_W = HEAD_W + 56 * SLOTS;
-  localparam int EXP_W = 422;
+  localparam int EXP_W = 423;
 
   logic clk = 0;
   always #2 clk = ~clk;
@@ -223,6 +223,10 @@ module tb_gsv_mon
     if (status.snap_done) done_seen++;
     if (want[370]) compare("snap_err", cycle, 64'(snap_err), 64'(want[371]));
     if (want[370] && want[372]) compare("snap_rdata", cycle, 64'(snap_rdata), 64'(want[373+:32]));
+    if (want[422] && status.inv_var == '0) begin
+      errors++;
+      if (errors < 30) $error("cycle %0d: inv_var is 0 after the first noise window", cycle);
+    end
     if (want[405]) begin
       compare("inv_var", cycle, 64'(status.inv_var), 64'(want[406+:16]));
       if (status.inv_var == '0) $error("cycle %0d: zero reciprocal", cycle);
