@@ -11,7 +11,7 @@ from pathlib import Path
 import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
-from gsvmodel import mon  # noqa: E402
+from gsvmodel import mon, taps  # noqa: E402
 from gsvmodel.mon import KIND_NONE, KIND_HEADER, KIND_PILOT, KIND_DATA, WORDS  # noqa: E402
 
 RECIP_WAIT = 150
@@ -217,9 +217,18 @@ def main():
             word |= int(e.get("scaled", False)) << 422
             f.write(f"{word:x}\n")
     checks_recip = sum(1 for e in expect if "recip" in e)
+    # one tap set for the whole run, analysed by the model
+    tap_set = taps.equalizer_taps(residual=120.0, dgd=18.0, psp_angle=30.0, psp_phase=0.4)
+    analysis = taps.analyse(tap_set)
+    with open(out / "taps.txt", "w") as f:
+        for row in tap_set:
+            for value in row:
+                f.write(f"{int(value.real)} {int(value.imag)}\n")
+    dgd = round(analysis["dgd"] * 100)
+    residual = round(analysis["residual"])
     khz = mon.freq_register(rows[-1]["nco_word"])
     (out / "counts.txt").write_text(
-        f"{len(rows)} {len(windows)} {checks_recip} {khz} {rows[-1]['disp']}\n")
+        f"{len(rows)} {len(windows)} {checks_recip} {khz} {rows[-1]['disp']} {dgd} {residual}\n")
 
 
 if __name__ == "__main__":

@@ -100,11 +100,13 @@ module tb_gsv_mon
   );
 
   // ---------------------------------------------------------------------------
-  // Centre-spike taps, which the analysis reads as no DGD and no dispersion
+  // MIMO tap bank, one set from the model for the whole run
   // ---------------------------------------------------------------------------
+  tap_t tap_bank[4][MAX_TAPS];
+
   always_ff @(posedge clk) begin
-    tap_rdata <= '0;
-    if (tap_raddr == {2'd0, 5'd15} || tap_raddr == {2'd3, 5'd15}) tap_rdata.re <= TAP_W'(4096);
+    if (tap_raddr[4:0] < 5'(MAX_TAPS)) tap_rdata <= tap_bank[tap_raddr[6:5]][tap_raddr[4:0]];
+    else tap_rdata <= '0;
   end
 
   // ---------------------------------------------------------------------------
@@ -145,6 +147,8 @@ module tb_gsv_mon
   int recip_checks;
   int est_khz;
   int est_disp;
+  int est_dgd;
+  int est_residual;
   int errors = 0;
   int checks = 0;
   int done_seen = 0;
@@ -204,6 +208,15 @@ module tb_gsv_mon
     end
   endtask
 
+  task automatic near(input string what, input int cycle, input int got, input int want,
+                      input int tolerance);
+    checks++;
+    if (got > want + tolerance || got < want - tolerance) begin
+      errors++;
+      $error("cycle %0d: %s is %0d, model %0d", cycle, what, got, want);
+    end
+  endtask
+
   task automatic check_outputs(input int cycle, input logic [EXP_W-1:0] want);
     compare("ber_errors", cycle, 64'(status.ber_errors), 64'(want[0+:32]));
     compare("ber_bits", cycle, 64'(status.ber_bits), 64'(want[32+:32]));
@@ -241,8 +254,30 @@ module tb_gsv_mon
     if (!$value$plusargs("DIR=%s", dir)) $fatal(1, "+DIR missing");
     fd = $fopen({dir, "/counts.txt"}, "r");
     if (fd == 0) $fatal(1, "no counts file in %s", dir);
-    if ($fscanf(fd, "%d %d %d %d %d", cycles, windows, recip_checks, est_khz, est_disp) != 5)
+    if ($fscanf(
+            fd,
+            "%d %d %d %d %d %d %d",
+            cycles,
+            windows,
+            recip_checks,
+            est_khz,
+            est_disp,
+            est_dgd,
+            est_residual
+        ) != 7)
       $fatal(1, "bad counts");
+    $fclose(fd);
+    fd = $fopen({dir, "/taps.txt"}, "r");
+    if (fd == 0) $fatal(1, "no taps file in %s", dir);
+    for (int f = 0; f < 4; f++) begin
+      for (int i = 0; i < MAX_TAPS; i++) begin
+        int re;
+        int im;
+        if ($fscanf(fd, "%d %d\n", re, im) != 2) $fatal(1, "short taps file");
+        tap_bank[f][i].re = TAP_W'(re);
+        tap_bank[f][i].im = TAP_W'(im);
+      end
+    end
     $fclose(fd);
     if (cycles > MAX_CYCLES) $fatal(1, "too many cycles");
     stim_fd   = $fopen({dir, "/stim.hex"}, "r");
@@ -265,10 +300,12 @@ module tb_gsv_mon
     $fclose(expect_fd);
     // estimates published at the last block starts of the run
     compare("freq_khz", cycles, 64'(status.freq_khz), 64'(est_khz));
+    // the analysis itself is held to the model in its own test, so 0.3 ps and
+    // 3 ps/nm here
     compare("taps_valid", cycles, 64'(status.taps_valid), 64'(1));
-    compare("dgd", cycles, 64'(status.dgd), 64'(0));
-    compare("residual", cycles, 64'(status.residual), 64'(0));
-    compare("disp", cycles, 64'(status.disp), 64'(est_disp));
+    near("dgd", cycles, int'(status.dgd), est_dgd, 30);
+    near("residual", cycles, int'(status.residual), est_residual, 3);
+    compare("disp", cycles, 64'(status.disp), 64'(est_disp + int'(status.residual)));
     $display("%0d noise windows, %0d reciprocal checks, %0d captures done", windows, recip_checks,
              done_seen);
     if (errors == 0 && checks > 0) $display("TEST PASSED: %0d checks", checks);
