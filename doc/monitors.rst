@@ -278,7 +278,8 @@ is within 3.1 ps and 49 ps/nm of the link (``model_taps_truth``).
 -----------------------
 
 The NCO word w (signed, 2^-32 turn per symbol) is sampled when the engine
-starts. One LSB is 42.67 GBd / 2^32 = 9.934 Hz, and the register is
+starts. A positive word removes a positive offset, since the rotator turns
+the symbols by exp(-j 2 pi phase). One LSB is 42.67 GBd / 2^32 = 9.934 Hz, and the register is
 
   ``freq_khz`` = sign(w) floor( (abs(w) 41,667 + 2^21) / 2^22 )
 
@@ -327,6 +328,11 @@ the link, so a link with more dispersion than the programmed value reads a
 positive residual. A common phase, a delay of the tap window and the state of
 polarization cancel in both. The reference computation of this section in
 double precision is the one of the reference model.
+
+The engine reads the 124 taps one per four cycles, about 500 cycles in all,
+while the adaptation goes on updating them, so one analysis can combine taps
+from a few successive updates. The tracking updates are small, so the effect
+on the estimates is small too.
 
 The engine scales each group of values by a power of two so that the largest
 fills 14 to 16 bits, and evaluates the three arctangents, the magnitudes and
