@@ -103,7 +103,7 @@ Field                Width   Meaning
 ``dgd``              16      DGD in units of 0.01 ps (section 13.6.3)
 ``residual``         16      residual dispersion in ps/nm, signed (section 13.6.3)
 ``disp``             32      dispersion of bank[set] plus ``residual``, ps/nm, signed
-``taps_valid``       1       the last tap analysis saw non-zero taps
+``taps_valid``       1       the last tap analysis had a non-singular response
 ``snap_busy``        1       capture in progress, live
 ``snap_done``        1       pulse, the last word of a capture was written
 ===================  ======  =====================================================
@@ -337,7 +337,8 @@ on the estimates is small too.
 The engine scales each group of values by a power of two so that the largest
 fills 14 to 16 bits, and evaluates the three arctangents, the magnitudes and
 the final angle with one 15-stage CORDIC. The square root is taken bit by bit
-with the multiplier. When every tap is zero, ``taps_valid`` is 0 and both
+with the multiplier. When M is zero or all three determinants are zero, as
+for all-zero taps or a singular response, ``taps_valid`` is 0 and both
 estimates read 0. ``disp`` is the dispersion of bank[``i_sb.set``] at the
 block start plus the residual.
 

@@ -78,7 +78,9 @@ def analyse(taps):
     omega = 2 * np.pi * DELTA * tx.SYMBOL_RATE
     beta = -curvature / (2 * omega ** 2)       # s^2, per polarization
     d_si = beta * 2 * np.pi * channel.LIGHT_SPEED / channel.WAVELENGTH ** 2
-    return {"dgd": float(dgd), "residual": float(d_si / 1e-3)}
+    dets = [np.linalg.det(h) for h in (plus, minus, zero)]
+    valid = bool(np.any(np.abs(m) > 0) and np.any(np.abs(dets) > 0))
+    return {"dgd": float(dgd), "residual": float(d_si / 1e-3), "valid": valid}
 
 
 def dgd_range():

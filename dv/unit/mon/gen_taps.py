@@ -19,6 +19,12 @@ RESIDUAL_TOL = 3      # ps/nm
 def cases(rng):
     yield "identity", taps.equalizer_taps()
     yield "zero", np.zeros((4, taps.MAX_TAPS), complex)
+    singular = np.zeros((4, taps.MAX_TAPS), complex)
+    singular[:, taps.CENTRE] = taps.SPIKE
+    yield "singular", singular
+    tiny = np.zeros((4, taps.MAX_TAPS), complex)
+    tiny[0, taps.CENTRE] = tiny[3, taps.CENTRE] = 3
+    yield "tiny", tiny
     for residual in (-800, -400, -150, -40, 40, 150, 400, 800):
         yield f"cd_{residual}", taps.equalizer_taps(residual=residual)
     for dgd in (2, 10, 25, 40, 45):
@@ -32,6 +38,17 @@ def cases(rng):
             residual=residual, dgd=dgd, psp_angle=float(rng.uniform(0, 90)),
             psp_phase=float(rng.uniform(0, 2 * np.pi)), output=channel.random_unitary(rng),
             scale=float(rng.uniform(400, 6000)))
+    for n in range(8):
+        tap_set = taps.equalizer_taps(
+            residual=float(rng.uniform(-300, 300)), dgd=float(rng.uniform(0, 40)),
+            psp_angle=float(rng.uniform(0, 90)), output=channel.random_unitary(rng),
+            scale=float(rng.uniform(100, 8000)))
+        spread = rng.uniform(0, 60)
+        tap_set += np.round(rng.normal(0, spread, tap_set.shape) +
+                            1j * rng.normal(0, spread, tap_set.shape))
+        tap_set.real = np.clip(tap_set.real, -taps.TAP_MAX - 1, taps.TAP_MAX)
+        tap_set.imag = np.clip(tap_set.imag, -taps.TAP_MAX - 1, taps.TAP_MAX)
+        yield f"noisy_{n}", tap_set
 
 
 def main():
@@ -41,12 +58,10 @@ def main():
     rng = np.random.default_rng(seed)
     lines = []
     for name, tap_set in cases(rng):
-        valid = int(np.any(tap_set != 0))
-        dgd = residual = 0
-        if valid:
-            result = taps.analyse(tap_set)
-            dgd = round(result["dgd"] * 100)
-            residual = round(result["residual"])
+        result = taps.analyse(tap_set)
+        valid = int(result["valid"])
+        dgd = round(result["dgd"] * 100) if valid else 0
+        residual = round(result["residual"]) if valid else 0
         lines.append(f"{name} {dgd} {residual} {DGD_TOL} {RESIDUAL_TOL} {valid}")
         for row in tap_set:
             for value in row:
