@@ -23,6 +23,7 @@ module gsv_mon_taps
   localparam int FILTERS = 4;
   localparam int FREQS = 3;
   localparam int PRODUCTS = 14;
+  localparam int TABLE_ROWS = 16;
   localparam int M_STEPS = 4 * PRODUCTS;
   localparam int W_STEPS = 7;
   localparam int SQRT_BITS = 15;
@@ -103,7 +104,8 @@ module gsv_mon_taps
   localparam logic [1:0] FM = 2'(F_MINUS);
   localparam logic [1:0] FZ = 2'(F_ZERO);
 
-  localparam product_t PRODUCT_TABLE[PRODUCTS] = '{
+  // The last two rows pad the table to a power of two and are never used
+  localparam product_t PRODUCT_TABLE[TABLE_ROWS] = '{
       '{A, FP, D, FM, 3'(T_M00), 1'b0},
       '{B, FP, C, FM, 3'(T_M00), 1'b1},
       '{D, FP, A, FM, 3'(T_M11), 1'b0},
@@ -117,7 +119,9 @@ module gsv_mon_taps
       '{A, FM, D, FM, 3'(T_DET_MINUS), 1'b0},
       '{B, FM, C, FM, 3'(T_DET_MINUS), 1'b1},
       '{A, FZ, D, FZ, 3'(T_DET_ZERO), 1'b0},
-      '{B, FZ, C, FZ, 3'(T_DET_ZERO), 1'b1}
+      '{B, FZ, C, FZ, 3'(T_DET_ZERO), 1'b1},
+      '{A, FZ, A, FZ, 3'(T_DET_ZERO), 1'b0},
+      '{A, FZ, A, FZ, 3'(T_DET_ZERO), 1'b0}
   };
 
   // ---------------------------------------------------------------------------
@@ -269,11 +273,40 @@ module gsv_mon_taps
   assign product    = PRODUCT_TABLE[mstep_d1_r[5:2]];
   assign product_d2 = PRODUCT_TABLE[mstep_d2_r[5:2]];
 
+  // Matrix accumulate: the real part takes Xr Yr - Xi Yi, the imaginary part
+  // Xr Yi + Xi Yr, each negated for the subtracted products of the table
+  logic m_part;
+  logic m_subtract;
+  acc_t m_sel;
+  acc_t m_sum;
+
+  assign m_part = mstep_d2_r[1];
+  assign m_subtract = product_d2.negate ^ (mstep_d2_r[1:0] == 2'd1);
+
   always_comb begin
-    x_re = h_r[product.x_filter][product.x_freq][0];
-    x_im = h_r[product.x_filter][product.x_freq][1];
-    y_re = h_r[product.y_filter][product.y_freq][0];
-    y_im = h_r[product.y_filter][product.y_freq][1];
+    m_sel = '0;
+    for (int t = 0; t < TARGETS; t++) begin
+      if (product_d2.target == 3'(t)) m_sel = m_acc_r[t][m_part];
+    end
+    m_sum = m_subtract ? m_sel - mul_r : m_sel + mul_r;
+  end
+
+  // Frequency code 3 never occurs, and reads as zero
+  always_comb begin
+    x_re = '0;
+    x_im = '0;
+    y_re = '0;
+    y_im = '0;
+    for (int q = 0; q < FREQS; q++) begin
+      if (product.x_freq == 2'(q)) begin
+        x_re = h_r[product.x_filter][q][0];
+        x_im = h_r[product.x_filter][q][1];
+      end
+      if (product.y_freq == 2'(q)) begin
+        y_re = h_r[product.y_filter][q][0];
+        y_im = h_r[product.y_filter][q][1];
+      end
+    end
   end
 
   always_comb begin
@@ -644,18 +677,8 @@ module gsv_mon_taps
       end
 
       ST_MATRIX: begin
-        if (mstep_valid_d2_r) begin
-          case (mstep_d2_r[1:0])
-            2'd0:
-            m_acc_r[product_d2.target][0] <= product_d2.negate ?
-                m_acc_r[product_d2.target][0] - mul_r : m_acc_r[product_d2.target][0] + mul_r;
-            2'd1:
-            m_acc_r[product_d2.target][0] <= product_d2.negate ?
-                m_acc_r[product_d2.target][0] + mul_r : m_acc_r[product_d2.target][0] - mul_r;
-            default:
-            m_acc_r[product_d2.target][1] <= product_d2.negate ?
-                m_acc_r[product_d2.target][1] - mul_r : m_acc_r[product_d2.target][1] + mul_r;
-          endcase
+        for (int t = 0; t < TARGETS; t++) begin
+          if (mstep_valid_d2_r && product_d2.target == 3'(t)) m_acc_r[t][m_part] <= m_sum;
         end
       end
 
