@@ -11,7 +11,7 @@ TOP      := gsv_top
 SIZES    := 16 128
 T        ?= *
 
-.PHONY: all lint lint-verilator lint-slang test elab mutants mutants-all clean
+.PHONY: all lint lint-verilator lint-slang test elab synth mutants mutants-all clean
 
 all: lint test elab
 
@@ -48,6 +48,14 @@ elab:
 	  $(ELAB_CMD) --top $(TOP) -G P=$$p -F $(FILELIST) > $(BUILD)/elab/p$$p.log 2>&1 \
 	    || { tail -40 $(BUILD)/elab/p$$p.log; exit 1; }; \
 	done
+
+# -----------------------------------------------------------------------------
+# Synthesis of the shipped size, unit by unit, ASAP7 slow corner
+# -----------------------------------------------------------------------------
+synth:
+	@mkdir -p $(BUILD)/synth
+	@$(SYNTH_CMD) syn/units.txt --out $(BUILD)/synth --sdc syn/gsv.sdc --filelist $(FILELIST) \
+	  $(SYNTH_LIBS)
 
 # -----------------------------------------------------------------------------
 # Mutants: rows whose unit has joined CI, or every row
