@@ -476,11 +476,10 @@ def run_ber(args):
     target, limit = spec["target_ber"], spec["gap_limit_db"]
     folder = sim.build_dir(f"dv/ber_p{args.p}_s{args.seed}")
     frame = tx.Frame(**spec["frame"])
-    frames = math.ceil(case_cycles(spec, args.p) * args.p / frame.length) + 2
-    case = channel.Case(spec["name"], seed=spec["seed"], frames=frames, frame=frame,
+    case = channel.Case(spec["name"], seed=spec["seed"], frames=spec["model_frames"], frame=frame,
                         link=channel.Link(**{**spec["link"], "snr": 12.0}))
 
-    # model SNR at the target by bisection on the case's own channel
+    # model SNR at the target by bisection, on a shorter burst of the same link
     points = []
     lo, hi = 10.0, 14.0
     for _ in range(6):

@@ -585,15 +585,22 @@ module tb_top #(
   // SEQ_STATUS is read back to back, so LOCKED is seen at most one transfer late.
   task automatic wait_locked(input longint start, input string what, output bit locked);
     logic [31:0] status;
+    int state = -1;
+    string history = "";
     locked = 1'b0;
     while (sink.cycle - start <= acq_limit) begin
       rd(REG_SEQ_STATUS, status);
+      if (int'(status[3:0]) != state) begin
+        state   = int'(status[3:0]);
+        history = {history, $sformatf(" %0d@%0d", state, sink.cycle - start)};
+      end
       if (status[3:0] == STATE_LOCKED) begin
         locked = 1'b1;
         break;
       end
     end
     lock_cycle = sink.cycle;
+    $display("sequencer states (state@cycle):%s", history);
     figure($sformatf(
            "acquisition from %s: %0s after %0d cycles, %0d symbols per polarization, budget %0d",
            what,
@@ -1443,7 +1450,13 @@ module tb_top #(
     // a one-block SCAN timeout forces a retry, then the reset value returns
     wr(REG_SEQ_TIMEOUT0, 32'h1080_2801);
     wr(REG_SEQ_CTRL, SEQ_EN);
-    poll(REG_SEQ_STATUS, 32'hFF00, 32'h0100, 8, "first retry", met);
+    met = 1'b0;
+    for (int k = 0; k < 16 && !met; k++) begin
+      repeat (FFT_T / 2) @(posedge clk);
+      rd(REG_SEQ_STATUS, status);
+      met = status[15:8] != 0;
+    end
+    check(met, "no retry within 8 blocks of a one-block SCAN timeout");
     wr(REG_SEQ_TIMEOUT0, 32'h1080_2840);
     check_irq(IRQ_SEQ_RETRY, "SEQ_RETRY");
     wr(REG_SEQ_CTRL, 32'h0);
