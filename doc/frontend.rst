@@ -20,7 +20,7 @@ and leaves with ``valid`` low. The three loops (DC, Gram-Schmidt, AGC) update
 once per valid beat from sums over that beat, formed by pipelined adder trees,
 so each loop acts on later beats with a fixed latency given in section 6.4.
 
-The front end is bit-exact against the reference model. Sections 3 and 4 are
+The front end is bit-exact against the reference model. Sections 6.3 and 6.4 are
 the complete definition of its arithmetic.
 
 6.2 Interface
