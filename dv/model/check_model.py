@@ -12,7 +12,7 @@ from pathlib import Path
 import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
-from gsvmodel import cdfilter, channel, demap, fe, genie, mimo, outport, rx_float, tx  # noqa: E402
+from gsvmodel import cdfilter, channel, demap, fe, genie, mimo, mon, outport, rx_float, taps, tx  # noqa: E402
 
 ROOT = Path(__file__).resolve().parents[2]
 FIGURES = ROOT / "build" / "dv" / "model_figures.json"
@@ -486,9 +486,48 @@ def check_cd(chk):
         print(f"{disp:9.0f} ps/nm  framing {floor:5.1f} dB  with reset CD_SCALE {residual:5.1f} dB")
 
 
+def check_taps(chk, seed):
+    """Tap analysis of ideal 31-tap inverses against the link they invert."""
+    rng = np.random.default_rng(seed)
+    worst_dgd = worst_residual = 0.0
+    for _ in range(200):
+        residual = rng.uniform(-600, 600)
+        dgd = rng.uniform(0, 44)
+        tap_set = taps.equalizer_taps(residual, dgd, rng.uniform(0, 90), rng.uniform(0, 2 * np.pi),
+                                      output=channel.random_unitary(rng),
+                                      scale=rng.uniform(1000, 6000))
+        result = taps.analyse(tap_set)
+        worst_dgd = max(worst_dgd, abs(result["dgd"] - dgd))
+        worst_residual = max(worst_residual, abs(result["residual"] - residual))
+    print(f"worst DGD error {worst_dgd:.2f} ps, worst residual error {worst_residual:.1f} ps/nm")
+    chk.expect(worst_dgd <= 4.0, f"DGD error {worst_dgd:.2f} ps above 4 ps")
+    chk.expect(worst_residual <= 60.0, f"residual error {worst_residual:.1f} ps/nm above 60 ps/nm")
+    identity = taps.analyse(taps.equalizer_taps())
+    chk.expect(abs(identity["dgd"]) < 1e-6 and abs(identity["residual"]) < 1e-6,
+               "centre spike gives DGD or dispersion")
+
+
+def check_blind(chk, seed):
+    """Blind noise estimate against the true N0 on ring 8QAM of ratio 2."""
+    rng = np.random.default_rng(seed)
+    outer, inner = 1000, 500
+    points = np.array([outer * 1j ** k for k in range(4)] +
+                      [inner * np.exp(1j * np.pi / 4) * 1j ** k for k in range(4)])
+    energy = np.mean(np.abs(points) ** 2)
+    for snr, low, high in ((10, 0.85, 1.02), (13, 0.97, 1.02), (20, 0.98, 1.02)):
+        noise = energy / 10 ** (snr / 10)
+        z = rng.choice(points, 20000) + np.array([1, 1j]) @ rng.normal(0, np.sqrt(noise / 2), (2, 20000))
+        d = [mon.blind_distance(int(round(v.real)), int(round(v.imag)), inner, outer, False)
+             for v in z]
+        ratio = float(np.mean(d) / noise)
+        print(f"blind N0 / N0 at {snr} dB: {ratio:.3f}")
+        chk.expect(low <= ratio <= high, f"blind N0 ratio {ratio:.3f} at {snr} dB")
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("what", choices=["channel", "receiver", "ber", "demap", "mimo", "fe", "cd", "outport"])
+    parser.add_argument("what", choices=["channel", "receiver", "ber", "demap", "mimo", "fe", "cd",
+                                         "outport", "taps", "blind"])
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--frames", type=int, default=48)
     args = parser.parse_args()
@@ -507,6 +546,10 @@ def main():
         check_cd(chk)
     elif args.what == "outport":
         check_outport(chk)
+    elif args.what == "taps":
+        check_taps(chk, args.seed)
+    elif args.what == "blind":
+        check_blind(chk, args.seed)
     else:
         check_mimo(chk)
     sys.exit(chk.finish())

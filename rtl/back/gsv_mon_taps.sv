@@ -22,15 +22,14 @@ module gsv_mon_taps
   localparam int VAL_W = 16;
   localparam int FILTERS = 4;
   localparam int FREQS = 3;
-  localparam int H_VALUES = FILTERS * FREQS * 2;
   localparam int PRODUCTS = 14;
+  localparam int TABLE_ROWS = 16;
   localparam int M_STEPS = 4 * PRODUCTS;
   localparam int W_STEPS = 7;
   localparam int SQRT_BITS = 15;
   localparam int ANGLE_W = 16;
   localparam int CORDIC_IN_W = 18;
   localparam int MAG_W = CORDIC_IN_W + 1;
-  localparam int CORDIC_LATENCY = ANGLE_W + 1;
   localparam int ISSUES = 5;
   localparam int DRAIN = 3;
   localparam logic signed [VAL_W-1:0] SQRT_GAIN = 16'sd21026;  // sqrt(1.64676) in Q14
@@ -78,6 +77,7 @@ module gsv_mon_taps
     ST_F_CORDIC,
     ST_SCALE_MUL,
     ST_SCALE,
+    ST_ROUND,
     ST_DONE
   } state_e;
 
@@ -104,7 +104,8 @@ module gsv_mon_taps
   localparam logic [1:0] FM = 2'(F_MINUS);
   localparam logic [1:0] FZ = 2'(F_ZERO);
 
-  localparam product_t PRODUCT_TABLE[PRODUCTS] = '{
+  // The last two rows pad the table to a power of two and are never used
+  localparam product_t PRODUCT_TABLE[TABLE_ROWS] = '{
       '{A, FP, D, FM, 3'(T_M00), 1'b0},
       '{B, FP, C, FM, 3'(T_M00), 1'b1},
       '{D, FP, A, FM, 3'(T_M11), 1'b0},
@@ -118,7 +119,9 @@ module gsv_mon_taps
       '{A, FM, D, FM, 3'(T_DET_MINUS), 1'b0},
       '{B, FM, C, FM, 3'(T_DET_MINUS), 1'b1},
       '{A, FZ, D, FZ, 3'(T_DET_ZERO), 1'b0},
-      '{B, FZ, C, FZ, 3'(T_DET_ZERO), 1'b1}
+      '{B, FZ, C, FZ, 3'(T_DET_ZERO), 1'b1},
+      '{A, FZ, A, FZ, 3'(T_DET_ZERO), 1'b0},
+      '{A, FZ, A, FZ, 3'(T_DET_ZERO), 1'b0}
   };
 
   // ---------------------------------------------------------------------------
@@ -226,6 +229,10 @@ module gsv_mon_taps
   logic signed [ANGLE_W:0] curvature_r;
   logic [15:0] dgd_r;
   logic signed [15:0] residual_r;
+  logic signed [15:0] rounded_r;
+  logic signed [ANGLE_W-1:0] rise_r;
+  logic signed [ANGLE_W-1:0] fall_r;
+  logic signed [ANGLE_W:0] second_r;
   logic valid_r;
   logic result_valid_r;
   logic done_r;
@@ -251,8 +258,12 @@ module gsv_mon_taps
   // ---------------------------------------------------------------------------
   // Tap read address and multiplier operands
   // ---------------------------------------------------------------------------
+  // The operand stage reads the sources of a product and the accumulate
+  // stage its target, so each leaves the other fields unused.
+  /* verilator lint_off UNUSEDSIGNAL */
   product_t product;
   product_t product_d2;
+  /* verilator lint_on UNUSEDSIGNAL */
   val_t x_re;
   val_t x_im;
   val_t y_re;
@@ -262,11 +273,40 @@ module gsv_mon_taps
   assign product    = PRODUCT_TABLE[mstep_d1_r[5:2]];
   assign product_d2 = PRODUCT_TABLE[mstep_d2_r[5:2]];
 
+  // Matrix accumulate: the real part takes Xr Yr - Xi Yi, the imaginary part
+  // Xr Yi + Xi Yr, each negated for the subtracted products of the table
+  logic m_part;
+  logic m_subtract;
+  acc_t m_sel;
+  acc_t m_sum;
+
+  assign m_part = mstep_d2_r[1];
+  assign m_subtract = product_d2.negate ^ (mstep_d2_r[1:0] == 2'd1);
+
   always_comb begin
-    x_re = h_r[product.x_filter][product.x_freq][0];
-    x_im = h_r[product.x_filter][product.x_freq][1];
-    y_re = h_r[product.y_filter][product.y_freq][0];
-    y_im = h_r[product.y_filter][product.y_freq][1];
+    m_sel = '0;
+    for (int t = 0; t < TARGETS; t++) begin
+      if (product_d2.target == 3'(t)) m_sel = m_acc_r[t][m_part];
+    end
+    m_sum = m_subtract ? m_sel - mul_r : m_sel + mul_r;
+  end
+
+  // Frequency code 3 never occurs, and reads as zero
+  always_comb begin
+    x_re = '0;
+    x_im = '0;
+    y_re = '0;
+    y_im = '0;
+    for (int q = 0; q < FREQS; q++) begin
+      if (product.x_freq == 2'(q)) begin
+        x_re = h_r[product.x_filter][q][0];
+        x_im = h_r[product.x_filter][q][1];
+      end
+      if (product.y_freq == 2'(q)) begin
+        y_re = h_r[product.y_filter][q][0];
+        y_im = h_r[product.y_filter][q][1];
+      end
+    end
   end
 
   always_comb begin
@@ -557,16 +597,18 @@ module gsv_mon_taps
         ST_SCALE_MUL: state_r <= ST_SCALE;
         ST_SCALE: begin
           dgd_r   <= 16'((mul_r + 32'sd32768) >>> 16);
-          state_r <= ST_DONE;
+          state_r <= ST_ROUND;
+        end
+        ST_ROUND: begin
+          rounded_r <= 16'((mul_r + 32'sd262144) >>> 19);
+          state_r   <= ST_DONE;
         end
         ST_DONE: begin
           if (!valid_r) begin
             dgd_r      <= '0;
             residual_r <= '0;
-          end else if (curvature_r[ANGLE_W]) begin
-            residual_r <= 16'((mul_r + 32'sd262144) >>> 19);
           end else begin
-            residual_r <= -16'((mul_r + 32'sd262144) >>> 19);
+            residual_r <= curvature_r[ANGLE_W] ? rounded_r : -rounded_r;
           end
           result_valid_r <= valid_r;
           done_r         <= 1'b1;
@@ -635,18 +677,8 @@ module gsv_mon_taps
       end
 
       ST_MATRIX: begin
-        if (mstep_valid_d2_r) begin
-          case (mstep_d2_r[1:0])
-            2'd0:
-            m_acc_r[product_d2.target][0] <= product_d2.negate ?
-                m_acc_r[product_d2.target][0] - mul_r : m_acc_r[product_d2.target][0] + mul_r;
-            2'd1:
-            m_acc_r[product_d2.target][0] <= product_d2.negate ?
-                m_acc_r[product_d2.target][0] + mul_r : m_acc_r[product_d2.target][0] - mul_r;
-            default:
-            m_acc_r[product_d2.target][1] <= product_d2.negate ?
-                m_acc_r[product_d2.target][1] - mul_r : m_acc_r[product_d2.target][1] + mul_r;
-          endcase
+        for (int t = 0; t < TARGETS; t++) begin
+          if (mstep_valid_d2_r && product_d2.target == 3'(t)) m_acc_r[t][m_part] <= m_sum;
         end
       end
 
@@ -712,18 +744,18 @@ module gsv_mon_taps
       end
 
       // curvature of arg det H, first differences wrapped to half a turn
+      ST_F_NORM: begin
+        rise_r <= $signed(angle_r[2] - angle_r[4]);
+        fall_r <= $signed(angle_r[4] - angle_r[3]);
+      end
+
       ST_F_CORDIC: begin
+        if (issue_r == 3'd0) second_r <= (ANGLE_W + 1)'(rise_r) - (ANGLE_W + 1)'(fall_r);
         if (cordic_out_valid) begin
-          logic signed [ANGLE_W-1:0] rise;
-          logic signed [ANGLE_W-1:0] fall;
-          logic signed [  ANGLE_W:0] second;
           phi_r <= cordic_angle;
-          rise   = $signed(angle_r[2] - angle_r[4]);
-          fall   = $signed(angle_r[4] - angle_r[3]);
-          second = (ANGLE_W + 1)'(rise) - (ANGLE_W + 1)'(fall);
-          if (second > CURVE_MAX) curvature_r <= CURVE_MAX;
-          else if (second < -CURVE_MAX) curvature_r <= -CURVE_MAX;
-          else curvature_r <= second;
+          if (second_r > CURVE_MAX) curvature_r <= CURVE_MAX;
+          else if (second_r < -CURVE_MAX) curvature_r <= -CURVE_MAX;
+          else curvature_r <= second_r;
         end
       end
 
