@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # =============================================================================
-# gen_mon.py : monitor stimulus and expected results from the datasheet
+# gen_mon.py : monitor stimulus, expected results from the reference model
 # =============================================================================
 """usage: gen_mon.py P SEED OUTDIR MODE   (MODE stats or snap)"""
 
