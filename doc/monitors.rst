@@ -153,8 +153,8 @@ enters the sums as its term floor(d / 64), so a window of 2^k symbols gives
 
   ``noise_var`` = min( floor(S / 2^(k - 4)), 65,535 )
 
-with S the sum of the terms of the window. The floor makes N0 low by less
-than 64, which is 1 % of N0 at 20 dB SNR with an outer radius of 1,000 LSB.
+with S the sum of the terms of the window. The floors make N0 low by at most
+64, which is 1 % of N0 at 20 dB SNR with an outer radius of 1,000 LSB.
 
 13.4.2 Pilot windows
 --------------------
