@@ -7,6 +7,7 @@ gsv_cdc_cmul.sv
 gsv_cdc_sdf.sv
 gsv_cdc_twiddle.sv
 gsv_cdc_temporal.sv
+gsv_cdc_spatial_stage.sv
 gsv_cdc_spatial.sv
 gsv_cdc_fft.sv
 gsv_cdc_framer.sv

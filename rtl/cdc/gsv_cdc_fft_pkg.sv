@@ -62,16 +62,25 @@ package gsv_cdc_fft_pkg;
     return result;
   endfunction
 
-  // exp(-j 2 pi index / 4096) in Q14
-  function automatic cplx_t twiddle(input logic [INDEX_W-1:0] index);
-    logic [9:0] offset;
-    logic signed [DATA_W-1:0] near;
-    logic signed [DATA_W-1:0] far;
+  // Quarter-wave offsets of a twiddle index into the sine table
+  function automatic int near_offset(input int index);
+    return index % 1024;
+  endfunction
+
+  function automatic int far_offset(input int index);
+    return 1024 - (index % 1024);
+  endfunction
+
+  function automatic logic [1:0] quadrant_of(input int index);
+    return 2'(index / 1024);
+  endfunction
+
+  // exp(-j 2 pi index / 4096) in Q14 from the two table values of its offsets
+  function automatic cplx_t twiddle_of(input logic [1:0] quadrant,
+                                       input logic signed [DATA_W-1:0] near,
+                                       input logic signed [DATA_W-1:0] far);
     cplx_t result;
-    offset = index[9:0];
-    near   = SINE[{1'b0, offset}];
-    far    = SINE[11'd1024-{1'b0, offset}];
-    case (index[11:10])
+    case (quadrant)
       2'd0: begin
         result.re = far;
         result.im = -near;
@@ -90,6 +99,15 @@ package gsv_cdc_fft_pkg;
       end
     endcase
     return result;
+  endfunction
+
+  // Table read at run time. Constant factors index SINE where they are
+  // declared and call twiddle_of, because a constant function that reads the
+  // table costs the elaboration a copy of it on every call.
+  function automatic cplx_t twiddle(input logic [INDEX_W-1:0] index);
+    logic [9:0] offset;
+    offset = index[9:0];
+    return twiddle_of(index[11:10], SINE[{1'b0, offset}], SINE[11'd1024-{1'b0, offset}]);
   endfunction
 
   // Saturate a wide signed value to DATA_W

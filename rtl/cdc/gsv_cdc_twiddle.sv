@@ -27,22 +27,17 @@ module gsv_cdc_twiddle
   typedef cplx_t [POINTS-1:0] table_t;
 
   // ---------------------------------------------------------------------------
-  // Twiddle tables, one per lane for the cross twiddle, else one shared
+  // Twiddle exponents, one table per lane for the cross twiddle, else one shared
   // ---------------------------------------------------------------------------
-  function automatic table_t lane_table(input int lane);
-    table_t result;
-    for (int u = 0; u < POINTS; u++) begin
-      int exponent;
-      if (CROSS) begin
-        exponent = lane * bit_reverse(u, POINT_BITS);
-      end else begin
-        exponent = ((u % SPAN) >= SPAN / 2) ? (u % (SPAN / 2)) * (gsv_pkg::NFFT / SPAN) : 0;
-      end
-      if (INVERSE) exponent = -exponent;
-      exponent  = ((exponent % gsv_pkg::NFFT) + gsv_pkg::NFFT) % gsv_pkg::NFFT;
-      result[u] = twiddle(INDEX_W'(exponent));
+  function automatic int table_index(input int lane, input int u);
+    int exponent;
+    if (CROSS) begin
+      exponent = lane * bit_reverse(u, POINT_BITS);
+    end else begin
+      exponent = ((u % SPAN) >= SPAN / 2) ? (u % (SPAN / 2)) * (gsv_pkg::NFFT / SPAN) : 0;
     end
-    return result;
+    if (INVERSE) exponent = -exponent;
+    return ((exponent % gsv_pkg::NFFT) + gsv_pkg::NFFT) % gsv_pkg::NFFT;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -63,9 +58,24 @@ module gsv_cdc_twiddle
   // Multipliers
   // ---------------------------------------------------------------------------
   for (genvar t = 0; t < LANE_TABLES; t++) begin : g_table
-    localparam table_t TABLE = lane_table(t);
-    cplx_t factor;
-    assign factor = TABLE[position];
+    table_t table_w;
+    cplx_t  factor;
+
+    for (genvar u = 0; u < POINTS; u++) begin : g_point
+      localparam int INDEX = table_index(t, u);
+      assign table_w[u] = twiddle_of(
+          quadrant_of(
+              INDEX
+          ),
+          gsv_cdc_sine_pkg::SINE[near_offset(
+              INDEX
+          )],
+          gsv_cdc_sine_pkg::SINE[far_offset(
+              INDEX)]
+      );
+    end
+
+    assign factor = table_w[position];
   end
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane
