@@ -103,7 +103,7 @@ Field                Width   Meaning
 ``dgd``              16      DGD in units of 0.01 ps (section 13.6.3)
 ``residual``         16      residual dispersion in ps/nm, signed (section 13.6.3)
 ``disp``             32      dispersion of bank[set] plus ``residual``, ps/nm, signed
-``taps_valid``       1       the last tap analysis saw non-zero taps
+``taps_valid``       1       the last tap analysis had a non-singular response
 ``snap_busy``        1       capture in progress, live
 ``snap_done``        1       pulse, the last word of a capture was written
 ===================  ======  =====================================================
@@ -153,8 +153,8 @@ enters the sums as its term floor(d / 64), so a window of 2^k symbols gives
 
   ``noise_var`` = min( floor(S / 2^(k - 4)), 65,535 )
 
-with S the sum of the terms of the window. The floor makes N0 low by less
-than 64, which is 1 % of N0 at 20 dB SNR with an outer radius of 1,000 LSB.
+with S the sum of the terms of the window. The floors make N0 low by at most
+64, which is 1 % of N0 at 20 dB SNR with an outer radius of 1,000 LSB.
 
 13.4.2 Pilot windows
 --------------------
@@ -278,7 +278,8 @@ is within 3.1 ps and 49 ps/nm of the link (``model_taps_truth``).
 -----------------------
 
 The NCO word w (signed, 2^-32 turn per symbol) is sampled when the engine
-starts. One LSB is 42.67 GBd / 2^32 = 9.934 Hz, and the register is
+starts. A positive word removes a positive offset, since the rotator turns
+the symbols by exp(-j 2 pi phase). One LSB is 42.67 GBd / 2^32 = 9.934 Hz, and the register is
 
   ``freq_khz`` = sign(w) floor( (abs(w) 41,667 + 2^21) / 2^22 )
 
@@ -328,10 +329,16 @@ positive residual. A common phase, a delay of the tap window and the state of
 polarization cancel in both. The reference computation of this section in
 double precision is the one of the reference model.
 
+The engine reads the 124 taps one per four cycles, about 500 cycles in all,
+while the adaptation goes on updating them, so one analysis can combine taps
+from a few successive updates. The tracking updates are small, so the effect
+on the estimates is small too.
+
 The engine scales each group of values by a power of two so that the largest
 fills 14 to 16 bits, and evaluates the three arctangents, the magnitudes and
 the final angle with one 15-stage CORDIC. The square root is taken bit by bit
-with the multiplier. When every tap is zero, ``taps_valid`` is 0 and both
+with the multiplier. When M is zero or all three determinants are zero, as
+for all-zero taps or a singular response, ``taps_valid`` is 0 and both
 estimates read 0. ``disp`` is the dispersion of bank[``i_sb.set``] at the
 block start plus the residual.
 
