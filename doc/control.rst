@@ -70,11 +70,11 @@ hold errors of the previous mode.
 
 The frequency criterion uses the residual of each estimate, taken before the
 loop gain (the NCO change the estimate calls for at gain 1). FREQ is divided
-into windows of FREQ_BLOCKS block starts from the stage entry. At the end of
-each window the residuals of the estimates that arrived in it are summed as
-signed numbers in units of 2^8 NCO steps, and the window passes when the
-magnitude of the sum is at most n x (FREQ_TOL / 2^8) for n estimates. A
-window without estimates does not pass. The mean is used because a single
+into windows of FREQ_BLOCKS block starts from the stage entry. Each residual
+is shifted right by 8 bits, rounding toward minus infinity, and the shifted
+residuals of the n estimates that arrive in a window are summed. At the end
+of the window it passes when the magnitude of the sum is at most
+n x FREQ_TOL / 2^8, rounded down. A window without estimates does not pass. The mean is used because a single
 estimate at the reset estimator settings has a spread of the same order as
 the tolerance.
 
@@ -230,16 +230,39 @@ Stage handovers                                        120 cycles               
 Total                                                                               12,608         1,849           236,672
 =====================================================  ===========================  =============  ==============  ===============
 
-At P = 16 the total is 201,728 symbols. The acquisition tests at P = 16 and
-P = 128 measure the real figure against 2^18 symbols.
+At P = 16 the total is 201,728 symbols.
+
+The next table sets the measured time of each stage beside its allowance,
+from the sequencer state changes in the test named, seed 1. The scan row
+covers the scan and the dispersion commit, which share the SCAN state, and
+every row includes the handover into the next stage.
+
+==========================  =========  ==============  ========  =================================
+Stage                       Allowance  Measured        Symbols   Test
+                            P = 16     P = 16 cycles   P = 16
+==========================  =========  ==============  ========  =================================
+Scan and dispersion commit  1,728      2,561           40,976    top_clean
+Timing                      1,280      794             12,704    top_clean
+CMA then RDE                4,096      2,581           41,296    top_clean
+Frequency and phase         768        767             12,272    top_clean
+Frame lock                  2,056      166             2,656     top_clean
+DD                          2,560      217             3,472     top_clean
+Total from reset            12,608     7,108           113,728   top_clean
+==========================  =========  ==============  ========  =================================
+
+The scan and commit exceed their allowance at P = 16 by 833 cycles, and the
+total stays within the budget. The two were not timed apart. The frame lock of top_clean (K = 32, N = 64) is far from
+the longest superframe that its allowance covers.
 
 5.8 Bring-up procedure
 ======================
 
-The steps below bring the block from ``i_rst_n`` to LOCKED with the sequencer
-held and every stage forced by software. The lock thresholds and step sizes
-given are the values measured to work at P = 16. Automatic progression with
-the reset values is not yet shown to acquire.
+Normal operation is automatic progression from the reset values, with only
+the link settings written (modulation, ring ratio, N and K) before EN is
+set. The steps below are a bring-up aid. They bring the block from
+``i_rst_n`` to LOCKED with the sequencer held and every stage forced by
+software, so that each stage can be watched alone. The step sizes given are
+the values measured to work at P = 16.
 
 1. Release ``i_rst_n`` and start the ADC stream. Write LOS_CFG to 0 so that
    no loss of signal is declared during bring-up.
