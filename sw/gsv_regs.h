@@ -297,8 +297,6 @@
 #define GSV_ADAPT_CTRL_SING_EN_MASK         0x00000010u
 #define GSV_ADAPT_CTRL_REINIT_SHIFT         5u
 #define GSV_ADAPT_CTRL_REINIT_MASK          0x00000020u
-#define GSV_ADAPT_CTRL_STEP_SHIFT_SHIFT     8u
-#define GSV_ADAPT_CTRL_STEP_SHIFT_MASK      0x00000F00u
 #define GSV_ADAPT_CTRL_SING_SHIFT_SHIFT     12u
 #define GSV_ADAPT_CTRL_SING_SHIFT_MASK      0x0000F000u
 #define GSV_ADAPT_CTRL_ACC_BEATS_SHIFT      16u
@@ -357,6 +355,18 @@
 #define GSV_MON_CTRL_SNAP_POINT_MASK        0x00000004u
 #define GSV_MON_CTRL_SNAP_DECIM_SHIFT       8u
 #define GSV_MON_CTRL_SNAP_DECIM_MASK        0x0000FF00u
+
+#define GSV_ADAPT_STEP                      0x328u
+#define GSV_ADAPT_STEP_CMA_STEP_SHIFT       0u
+#define GSV_ADAPT_STEP_CMA_STEP_MASK        0x0000000Fu
+#define GSV_ADAPT_STEP_RDE_STEP_SHIFT       4u
+#define GSV_ADAPT_STEP_RDE_STEP_MASK        0x000000F0u
+#define GSV_ADAPT_STEP_DD_STEP_SHIFT        8u
+#define GSV_ADAPT_STEP_DD_STEP_MASK         0x00000F00u
+#define GSV_ADAPT_STEP_GEAR_SHIFT           12u
+#define GSV_ADAPT_STEP_GEAR_MASK            0x00003000u
+#define GSV_ADAPT_STEP_GEAR_UPDATES_SHIFT   16u
+#define GSV_ADAPT_STEP_GEAR_UPDATES_MASK    0x00FF0000u
 
 /* -----------------------------------------------------------------------------
  * Unit status, read only

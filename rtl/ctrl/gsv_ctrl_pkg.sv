@@ -76,6 +76,7 @@ package gsv_ctrl_pkg;
   localparam addr_t FS_CTRL_OFS = 18'h318;
   localparam addr_t OUT_CTRL_OFS = 18'h31C;
   localparam addr_t MON_CTRL_OFS = 18'h320;
+  localparam addr_t ADAPT_STEP_OFS = 18'h328;
 
   // Unit status
   localparam addr_t FE_POWER_OFS = 18'h400;
@@ -193,6 +194,7 @@ package gsv_ctrl_pkg;
   localparam index_t I_FS_CTRL = FS_CTRL_OFS[REG_W+1:2];
   localparam index_t I_OUT_CTRL = OUT_CTRL_OFS[REG_W+1:2];
   localparam index_t I_MON_CTRL = MON_CTRL_OFS[REG_W+1:2];
+  localparam index_t I_ADAPT_STEP = ADAPT_STEP_OFS[REG_W+1:2];
   localparam index_t I_FE_POWER = FE_POWER_OFS[REG_W+1:2];
   localparam index_t I_FE_GAIN = FE_GAIN_OFS[REG_W+1:2];
   localparam index_t I_CDC_STATUS = CDC_STATUS_OFS[REG_W+1:2];
@@ -229,7 +231,8 @@ package gsv_ctrl_pkg;
   localparam word_t FE_CTRL_MASK = 32'h0000_FF0F;
   localparam word_t CDC_CTRL_MASK = 32'h0000_FF01;
   localparam word_t TR_CTRL_MASK = 32'hFFFF_0FF3;
-  localparam word_t ADAPT_CTRL_MASK = 32'h00FF_FF1F;
+  localparam word_t ADAPT_CTRL_MASK = 32'h00FF_F01F;
+  localparam word_t ADAPT_STEP_MASK = 32'h00FF_3FFF;
   localparam word_t FOE_CTRL_MASK = 32'h0000_FFF3;
   localparam word_t CPE_CTRL_MASK = 32'h0000_FF07;
   localparam word_t FS_CTRL_MASK = 32'h0000_7FF3;
@@ -267,6 +270,7 @@ package gsv_ctrl_pkg;
     word_t fs_ctrl;
     word_t out_ctrl;
     word_t mon_ctrl;
+    word_t adapt_step;
   } reg_words_t;
 
   // ---------------------------------------------------------------------------
@@ -297,7 +301,8 @@ package gsv_ctrl_pkg;
   localparam word_t FE_CTRL_RESET = 32'h0000_880E;
   localparam word_t CDC_CTRL_RESET = 32'h0000_1000;
   localparam word_t TR_CTRL_RESET = 32'h4008_0C60;
-  localparam word_t ADAPT_CTRL_RESET = 32'h0008_4A18;
+  localparam word_t ADAPT_CTRL_RESET = 32'h0008_4018;
+  localparam word_t ADAPT_STEP_RESET = 32'h0010_0A77;  // 16 updates per gear, gear 0, DD 10, RDE 7, CMA 7
   localparam word_t FOE_CTRL_RESET = 32'h0000_1060;
   localparam word_t CPE_CTRL_RESET = 32'h0000_0800;
   localparam word_t FS_CTRL_RESET = 32'h0000_3032;

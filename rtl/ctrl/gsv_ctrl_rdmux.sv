@@ -147,6 +147,7 @@ module gsv_ctrl_rdmux
         I_FS_CTRL:      rdata = i_words.fs_ctrl;
         I_OUT_CTRL:     rdata = i_words.out_ctrl;
         I_MON_CTRL:     rdata = i_words.mon_ctrl;
+        I_ADAPT_STEP:   rdata = i_words.adapt_step;
         default: begin
           read_only = 1'b1;
           case (i_index)

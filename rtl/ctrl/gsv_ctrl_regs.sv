@@ -115,6 +115,7 @@ module gsv_ctrl_regs
   word_t                         fs_ctrl_r;
   word_t                         out_ctrl_r;
   word_t                         mon_ctrl_r;
+  word_t                         adapt_step_r;
 
   logic                          commit_r;
   logic                          force_r;
@@ -164,7 +165,8 @@ module gsv_ctrl_regs
           cpe_ctrl: cpe_ctrl_r,
           fs_ctrl: fs_ctrl_r,
           out_ctrl: out_ctrl_r,
-          mon_ctrl: mon_ctrl_r
+          mon_ctrl: mon_ctrl_r,
+          adapt_step: adapt_step_r
       };
 
   gsv_ctrl_capture u_capture (
@@ -250,6 +252,7 @@ module gsv_ctrl_regs
       fs_ctrl_r      <= FS_CTRL_RESET;
       out_ctrl_r     <= OUT_CTRL_RESET;
       mon_ctrl_r     <= MON_CTRL_RESET;
+      adapt_step_r   <= ADAPT_STEP_RESET;
     end else if (write) begin
       for (int k = 0; k < PS_WORDS; k++) begin
         if (staging && (ps_index == 4'(k))) begin
@@ -276,6 +279,7 @@ module gsv_ctrl_regs
         I_FS_CTRL: fs_ctrl_r <= merge(fs_ctrl_r, i_wdata, i_strb, FS_CTRL_MASK);
         I_OUT_CTRL: out_ctrl_r <= merge(out_ctrl_r, i_wdata, i_strb, OUT_CTRL_MASK);
         I_MON_CTRL: mon_ctrl_r <= merge(mon_ctrl_r, i_wdata, i_strb, MON_CTRL_MASK);
+        I_ADAPT_STEP: adapt_step_r <= merge(adapt_step_r, i_wdata, i_strb, ADAPT_STEP_MASK);
         default: ;
       endcase
     end
@@ -381,7 +385,11 @@ module gsv_ctrl_regs
   assign o_adapt_ctrl = '{
           mode: adapt_mode_e'(adapt_ctrl_r[1:0]),
           hold: adapt_ctrl_r[2],
-          step_shift: adapt_ctrl_r[11:8],
+          cma_step: adapt_step_r[3:0],
+          rde_step: adapt_step_r[7:4],
+          dd_step: adapt_step_r[11:8],
+          gear: adapt_step_r[13:12],
+          gear_updates: adapt_step_r[23:16],
           acc_beats: adapt_ctrl_r[23:16],
           center_en: adapt_ctrl_r[3],
           sing_en: adapt_ctrl_r[4],

@@ -5,6 +5,7 @@
 module gsv_adapt
   import gsv_pkg::*;
   import gsv_mimo_pkg::*;
+  import gsv_adapt_rom_pkg::*;
 #(
     parameter  int P         = 128,
     localparam int ERR_SLOTS = (P >= 16) ? P / 16 : 1
@@ -23,7 +24,7 @@ module gsv_adapt
     output logic [            P:0]      o_in_err,
 
     // MIMO output beat
-    /* verilator lint_off UNUSEDSIGNAL */  // only valid is needed here
+    /* verilator lint_off UNUSEDSIGNAL */  // blk_start is not needed here
     input sb_t                    i_out_sb,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [$clog2(P+2)-1:0] i_out_count,
@@ -38,11 +39,6 @@ module gsv_adapt
     input logic [ERR_SLOTS-1:0][$clog2(P+2)-1:0] i_dd_slot,
     input sym_t [ERR_SLOTS-1:0]                  i_dd_err_x,
     input sym_t [ERR_SLOTS-1:0]                  i_dd_err_y,
-
-    // Ring radii
-    input logic [RADIUS_W-1:0] i_radius_in,
-    input logic [RADIUS_W-1:0] i_radius_out,
-    input logic [RADIUS_W-1:0] i_thresh,
 
     input  param_bank_t   i_bank,
     input  adapt_ctrl_t   i_ctrl,
@@ -74,6 +70,10 @@ module gsv_adapt
   localparam int ROW_ADDR_W = $clog2(DELAY_ROWS);
   localparam int ROW_W = ERR_SLOTS * (WIN_SYM * SYM_BITS + COUNT_W + 1) + SEQ_W + OFFSET_W;
   localparam int DD_SHIFT = 3;
+  localparam int QPSK_LEVEL = 64;  // ring ratio 1
+  localparam int NORM_SHIFT = 12;
+  localparam int EMA_FRAC = 4;
+  localparam int EMA_SHIFT = 3;
 
   typedef logic [SYM_BITS-1:0] sym_bits_t;
 
@@ -206,40 +206,52 @@ module gsv_adapt
   // Errors: CMA and RDE from the MIMO output, DD from the CPE
   // ---------------------------------------------------------------------------
   logic                                        mode_active;
+  logic                                        mode_change;
   logic                                        use_dd;
+  ring_level_t                                 level_r;
   logic                                        cma_valid;
+  adapt_mode_e                                 cma_mode;
   logic        [    SEQ_W-1:0]                 cma_seq;
   logic        [ERR_SLOTS-1:0]                 cma_slot_valid;
   logic signed [ERR_SLOTS-1:0][1:0][ERR_W-1:0] cma_err_re;
   logic signed [ERR_SLOTS-1:0][1:0][ERR_W-1:0] cma_err_im;
+  logic signed [ERR_SLOTS-1:0][1:0][ERR_W-1:0] cma_diff;
 
   assign mode_active = (i_ctrl.mode != ADAPT_OFF) && !i_ctrl.hold;
   assign use_dd      = (i_ctrl.mode == ADAPT_DD);
 
+  // RDE levels are fixed by the programmed ratio, so the tracked radii cannot pull them.
+  always_ff @(posedge i_clk) begin
+    if (i_bank[i_out_sb.set].qpsk) level_r <= RING_LEVEL[QPSK_LEVEL];
+    else level_r <= RING_LEVEL[i_bank[i_out_sb.set].ring_ratio];
+  end
+
   gsv_adapt_error #(
       .P(P)
   ) u_error (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_rde       (i_ctrl.mode == ADAPT_RDE),
-      .i_radius_in (i_radius_in),
-      .i_radius_out(i_radius_out),
-      .i_thresh    (i_thresh),
-      .i_valid     (i_out_sb.valid),
-      .i_x         (i_out_x),
-      .i_y         (i_out_y),
-      .i_seq       (i_out_seq),
-      .i_err       (i_out_err),
-      .o_valid     (cma_valid),
-      .o_seq       (cma_seq),
-      .o_err_valid (cma_slot_valid),
-      .o_err_re    (cma_err_re),
-      .o_err_im    (cma_err_im)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_mode     (i_ctrl.mode),
+      .i_level    (level_r),
+      .i_valid    (i_out_sb.valid),
+      .i_x        (i_out_x),
+      .i_y        (i_out_y),
+      .i_seq      (i_out_seq),
+      .i_err      (i_out_err),
+      .o_valid    (cma_valid),
+      .o_mode     (cma_mode),
+      .o_seq      (cma_seq),
+      .o_err_valid(cma_slot_valid),
+      .o_err_re   (cma_err_re),
+      .o_err_im   (cma_err_im),
+      .o_diff     (cma_diff)
   );
 
   // Read the row in the cycle the error is ready, so row and error meet one cycle later
   logic                                                err_valid_r;
   logic                                                err_dd_r;
+  logic                                                err_mode_ok_r;
+  logic signed [ERR_SLOTS-1:0][        1:0][ERR_W-1:0] err_diff_r;
   logic        [    SEQ_W-1:0]                         err_seq_r;
   logic        [ERR_SLOTS-1:0]                         err_slot_valid_r;
   logic        [ERR_SLOTS-1:0][COUNT_W-1:0]            err_slot_r;
@@ -257,10 +269,13 @@ module gsv_adapt
     end
   end
 
+  // An error formed under another mode is dropped, so a block after a mode change holds only its own mode.
   always_ff @(posedge i_clk) begin
-    err_dd_r   <= use_dd;
-    err_seq_r  <= rd_seq;
-    err_slot_r <= i_dd_slot;
+    err_dd_r      <= use_dd;
+    err_mode_ok_r <= use_dd || (cma_mode == i_ctrl.mode);
+    err_seq_r     <= rd_seq;
+    err_slot_r    <= i_dd_slot;
+    err_diff_r    <= cma_diff;
     if (use_dd) begin
       err_slot_valid_r <= i_dd_valid;
       for (int j = 0; j < ERR_SLOTS; j++) begin
@@ -292,10 +307,11 @@ module gsv_adapt
 
   // A row written under another offset had its taps aligned differently, so it is skipped.
   assign row_match = (row_seq == err_seq_r) && (row_offset == o_offset);
-  assign grad_valid = err_valid_r && row_match && mode_active;
+  assign grad_valid = err_valid_r && err_mode_ok_r && row_match && mode_active && !mode_change;
   assign grad_slot_valid = err_slot_valid_r & row_slot_valid;
 
   logic                                       grad_clear;
+  logic                                       grad_restart;
   logic                                       grad_enable;
   logic                                       grad_beat;
   logic signed [3:0][MAX_TAPS-1:0][ACC_W-1:0] acc_re;
@@ -312,6 +328,7 @@ module gsv_adapt
       .i_err_im    (err_im_r),
       .i_window    (row_window),
       .i_clear     (grad_clear),
+      .i_restart   (grad_restart),
       .i_enable    (grad_enable),
       .o_beat      (grad_beat),
       .o_acc_re    (acc_re),
@@ -319,40 +336,80 @@ module gsv_adapt
   );
 
   // ---------------------------------------------------------------------------
-  // Error power, slot 0 of both polarizations
+  // Error power, slot 0 of both polarizations, normalized to the symbol power
   // ---------------------------------------------------------------------------
-  logic [        3:0][2*ERR_W-1:0] err_sq_r;
-  logic                            err_sq_valid_r;
-  /* verilator lint_off UNUSEDSIGNAL */  // the low half is below the reported LSB
-  logic [2*ERR_W+1:0]              err_pow_r;
+  // Lanes: X re, X im, Y re, Y im for DD, X and Y radius differences for CMA and RDE
+  logic signed [          3:0][  ERR_W-1:0] lane;
+  logic        [    ERR_W-1:0]              norm;
+  logic signed [          3:0][2*ERR_W-1:0] lane_prod_r;
+  logic signed [          3:0][  ERR_W-1:0] lane_scaled_r;
+  logic        [          3:0][2*ERR_W-1:0] lane_sq_r;
+  /* verilator lint_off UNUSEDSIGNAL */  // the low bits are below the reported LSB
+  logic        [  2*ERR_W+1:0]              beat_pow_r;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                            err_pow_valid_r;
-  logic [       15:0]              err_ema_r;
-  logic [       15:0]              err_pow_sat;
+  logic        [          1:0][  2*ERR_W:0] pol_pow_r;
+  logic        [          4:0]              pow_valid_r;
+  logic        [         15:0]              beat_pow_sat;
+  logic        [15+EMA_FRAC:0]              err_ema_r;
+  logic                                     ema_fresh_r;
 
-  always_ff @(posedge i_clk) begin
-    err_sq_r[0] <= (2 * ERR_W)'($signed(err_re_r[0][0]) * $signed(err_re_r[0][0]));
-    err_sq_r[1] <= (2 * ERR_W)'($signed(err_im_r[0][0]) * $signed(err_im_r[0][0]));
-    err_sq_r[2] <= (2 * ERR_W)'($signed(err_re_r[0][1]) * $signed(err_re_r[0][1]));
-    err_sq_r[3] <= (2 * ERR_W)'($signed(err_im_r[0][1]) * $signed(err_im_r[0][1]));
-    err_pow_r   <= (2 * ERR_W + 2)'(err_sq_r[0]) + (2 * ERR_W + 2)'(err_sq_r[1]) +
-                   (2 * ERR_W + 2)'(err_sq_r[2]) + (2 * ERR_W + 2)'(err_sq_r[3]);
+  function automatic logic signed [ERR_W-1:0] sat_lane(input logic signed [2*ERR_W-1:0] value);
+    if (value > (2 * ERR_W)'(32767)) return ERR_W'(32767);
+    if (value < -(2 * ERR_W)'(32768)) return ERR_W'(-32768);
+    return value[ERR_W-1:0];
+  endfunction
+
+  always_comb begin
+    if (err_dd_r) begin
+      lane[0] = $signed(err_re_r[0][0]) >>> DD_SHIFT;
+      lane[1] = $signed(err_im_r[0][0]) >>> DD_SHIFT;
+      lane[2] = $signed(err_re_r[0][1]) >>> DD_SHIFT;
+      lane[3] = $signed(err_im_r[0][1]) >>> DD_SHIFT;
+      norm    = level_r.dd_norm;
+    end else begin
+      lane[0] = err_diff_r[0][0];
+      lane[1] = '0;
+      lane[2] = err_diff_r[0][1];
+      lane[3] = '0;
+      norm    = level_r.rde_norm;
+    end
   end
 
-  assign err_pow_sat = (err_pow_r[2*ERR_W+1:16] > (2 * ERR_W + 2 - 16)'(16'hffff)) ? 16'hffff :
-                       err_pow_r[31:16];
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < 4; k++) begin
+      lane_prod_r[k] <= (2 * ERR_W)'($signed(lane[k]) * $signed({1'b0, norm}));
+      lane_scaled_r[k] <= sat_lane($signed(lane_prod_r[k]) >>> NORM_SHIFT);
+      lane_sq_r[k] <= (2 * ERR_W)'($signed(lane_scaled_r[k]) * $signed(lane_scaled_r[k]));
+    end
+    pol_pow_r[0] <= (2 * ERR_W + 1)'(lane_sq_r[0]) + (2 * ERR_W + 1)'(lane_sq_r[1]);
+    pol_pow_r[1] <= (2 * ERR_W + 1)'(lane_sq_r[2]) + (2 * ERR_W + 1)'(lane_sq_r[3]);
+    beat_pow_r   <= (2 * ERR_W + 2)'(pol_pow_r[0]) + (2 * ERR_W + 2)'(pol_pow_r[1]);
+  end
+
+  // mean of the two polarizations, 2^16 is a power equal to the symbol power
+  assign beat_pow_sat = (beat_pow_r[2*ERR_W+1:9] > (2 * ERR_W - 7)'(16'hffff)) ? 16'hffff :
+                        beat_pow_r[24:9];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      err_sq_valid_r  <= 1'b0;
-      err_pow_valid_r <= 1'b0;
-      err_ema_r       <= '0;
+      pow_valid_r <= '0;
+      err_ema_r   <= '0;
+      ema_fresh_r <= 1'b1;
     end else begin
-      err_sq_valid_r  <= grad_valid && grad_slot_valid[0];
-      err_pow_valid_r <= err_sq_valid_r;
-      if (err_pow_valid_r) begin
-        err_ema_r <= 16'($signed({1'b0, err_ema_r}) + ((18'($signed({1'b0, err_pow_sat})) -
-                                                        18'($signed({1'b0, err_ema_r}))) >>> 4));
+      pow_valid_r <= {pow_valid_r[3:0], grad_valid && grad_slot_valid[0]};
+      if (mode_change || i_ctrl.reinit) begin
+        ema_fresh_r <= 1'b1;
+      end else if (pow_valid_r[4]) begin
+        ema_fresh_r <= 1'b0;
+        if (ema_fresh_r) err_ema_r <= {beat_pow_sat, EMA_FRAC'(0)};
+        else
+          err_ema_r <= (16 + EMA_FRAC)'($signed(
+              {1'b0, err_ema_r}
+          ) + (($signed(
+              {2'b00, beat_pow_sat, EMA_FRAC'(0)}
+          ) - $signed(
+              {2'b00, err_ema_r}
+          )) >>> EMA_SHIFT));
       end
     end
   end
@@ -363,34 +420,35 @@ module gsv_adapt
   logic update;
   logic sing_event;
 
-  gsv_adapt_update u_update (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_active     (mode_active),
-      .i_reinit     (i_ctrl.reinit),
-      .i_step_shift (i_ctrl.step_shift),
-      .i_acc_beats  (i_ctrl.acc_beats),
-      .i_center_en  (i_ctrl.center_en),
-      .i_sing_en    (i_ctrl.sing_en),
-      .i_sing_shift (i_ctrl.sing_shift),
-      .i_half_taps  (i_bank[i_in_sb.set].num_taps[4:1]),
-      .i_grad_beat  (grad_beat),
-      .i_acc_re     (acc_re),
-      .i_acc_im     (acc_im),
-      .o_grad_enable(grad_enable),
-      .o_grad_clear (grad_clear),
-      .o_taps       (o_taps),
-      .o_tap_load   (o_tap_load),
-      .o_offset     (o_offset),
-      .o_update     (update),
-      .o_sing_event (sing_event)
+  gsv_adapt_update #(
+      .P(P)
+  ) u_update (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_active      (mode_active),
+      .i_reinit      (i_ctrl.reinit),
+      .i_mode        (i_ctrl.mode),
+      .i_ctrl        (i_ctrl),
+      .i_half_taps   (i_bank[i_in_sb.set].num_taps[4:1]),
+      .i_grad_beat   (grad_beat),
+      .i_acc_re      (acc_re),
+      .i_acc_im      (acc_im),
+      .o_grad_enable (grad_enable),
+      .o_grad_clear  (grad_clear),
+      .o_grad_restart(grad_restart),
+      .o_taps        (o_taps),
+      .o_tap_load    (o_tap_load),
+      .o_offset      (o_offset),
+      .o_update      (update),
+      .o_mode_change (mode_change),
+      .o_sing_event  (sing_event)
   );
 
   logic [15:0] error_power_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) error_power_r <= '0;
-    else if (update) error_power_r <= err_ema_r;
+    else if (update) error_power_r <= err_ema_r[15+EMA_FRAC:EMA_FRAC];
   end
 
   assign o_status.update       = update;

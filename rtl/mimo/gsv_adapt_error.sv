@@ -5,6 +5,7 @@
 module gsv_adapt_error
   import gsv_pkg::*;
   import gsv_mimo_pkg::*;
+  import gsv_adapt_rom_pkg::*;
 #(
     parameter  int P         = 128,
     localparam int ERR_SLOTS = (P >= 16) ? P / 16 : 1,
@@ -13,10 +14,10 @@ module gsv_adapt_error
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic                i_rde,
-    input logic [RADIUS_W-1:0] i_radius_in,
-    input logic [RADIUS_W-1:0] i_radius_out,
-    input logic [RADIUS_W-1:0] i_thresh,
+    input adapt_mode_e i_mode,
+    /* verilator lint_off UNUSEDSIGNAL */  // the error power scales are read by the caller
+    input ring_level_t i_level,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     input logic             i_valid,
     input sym_t [      P:0] i_x,
@@ -25,10 +26,12 @@ module gsv_adapt_error
     input logic [      P:0] i_err,
 
     output logic                                        o_valid,
+    output adapt_mode_e                                 o_mode,
     output logic        [    SEQ_W-1:0]                 o_seq,
     output logic        [ERR_SLOTS-1:0]                 o_err_valid,
     output logic signed [ERR_SLOTS-1:0][1:0][ERR_W-1:0] o_err_re,
-    output logic signed [ERR_SLOTS-1:0][1:0][ERR_W-1:0] o_err_im
+    output logic signed [ERR_SLOTS-1:0][1:0][ERR_W-1:0] o_err_im,
+    output logic signed [ERR_SLOTS-1:0][1:0][ERR_W-1:0] o_diff
 );
 
   // ---------------------------------------------------------------------------
@@ -61,12 +64,13 @@ module gsv_adapt_error
   // ---------------------------------------------------------------------------
   // Control pipeline
   // ---------------------------------------------------------------------------
-  logic [   STAGES-1:0]                valid_r;
-  logic [   STAGES-1:0][    SEQ_W-1:0] seq_r;
-  logic [   STAGES-1:0][ERR_SLOTS-1:0] slot_valid_r;
+  logic        [   STAGES-1:0]                valid_r;
+  logic        [   STAGES-1:0][    SEQ_W-1:0] seq_r;
+  adapt_mode_e [   STAGES-1:0]                mode_r;
+  logic        [   STAGES-1:0][ERR_SLOTS-1:0] slot_valid_r;
 
-  logic [ERR_SLOTS-1:0]                slot_valid;
-  sym_t [ERR_SLOTS-1:0][          1:0] pick;
+  logic        [ERR_SLOTS-1:0]                slot_valid;
+  sym_t        [ERR_SLOTS-1:0][          1:0] pick;
 
   always_comb begin
     for (int j = 0; j < ERR_SLOTS; j++) begin
@@ -97,24 +101,30 @@ module gsv_adapt_error
   end
 
   always_ff @(posedge i_clk) begin
-    seq_r[0] <= i_seq;
-    for (int d = 1; d < STAGES; d++) seq_r[d] <= seq_r[d-1];
+    seq_r[0]  <= i_seq;
+    mode_r[0] <= i_mode;
+    for (int d = 1; d < STAGES; d++) begin
+      seq_r[d]  <= seq_r[d-1];
+      mode_r[d] <= mode_r[d-1];
+    end
   end
 
   // ---------------------------------------------------------------------------
-  // Radii, squared once per cycle
+  // Fixed ring levels of the programmed ratio
   // ---------------------------------------------------------------------------
   logic [POW_W-1:0] thresh2_r;
   logic [POW_W-1:0] inner2_r;
   logic [POW_W-1:0] outer2_r;
-  logic             rde_r;
+  logic             rde;
 
   always_ff @(posedge i_clk) begin
-    thresh2_r <= i_thresh * i_thresh;
-    inner2_r  <= i_radius_in * i_radius_in;
-    outer2_r  <= i_radius_out * i_radius_out;
-    rde_r     <= i_rde;
+    thresh2_r <= POW_W'(i_level.thresh2);
+    inner2_r  <= POW_W'(i_level.inner2);
+    outer2_r  <= POW_W'(i_level.outer2);
   end
+
+  // mode of the beat now at the radius choice
+  assign rde = (mode_r[2] == ADAPT_RDE);
 
   // ---------------------------------------------------------------------------
   // Error per slot and polarization
@@ -151,7 +161,7 @@ module gsv_adapt_error
       // radius choice
       always_ff @(posedge i_clk) begin
         power2_r <= power_r;
-        if (!rde_r) target_r <= CMA_R2;
+        if (!rde) target_r <= CMA_R2;
         else if (power_r > thresh2_r) target_r <= outer2_r;
         else target_r <= inner2_r;
       end
@@ -172,13 +182,24 @@ module gsv_adapt_error
         err_im_r <= sat_prod(prod_im_r >>> PROD_SHIFT);
       end
 
+      // radius difference, kept for the error power
+      err_t scale_d1_r;
+      err_t scale_d2_r;
+
+      always_ff @(posedge i_clk) begin
+        scale_d1_r <= scale_r;
+        scale_d2_r <= scale_d1_r;
+      end
+
       assign o_err_re[j][a] = err_re_r;
       assign o_err_im[j][a] = err_im_r;
+      assign o_diff[j][a]   = scale_d2_r;
     end
   end
 
   assign o_valid     = valid_r[STAGES-1];
   assign o_seq       = seq_r[STAGES-1];
+  assign o_mode      = mode_r[STAGES-1];
   assign o_err_valid = slot_valid_r[STAGES-1];
 
   // ---------------------------------------------------------------------------

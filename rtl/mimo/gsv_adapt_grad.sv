@@ -22,6 +22,7 @@ module gsv_adapt_grad
     input logic        [ERR_SLOTS-1:0][WIN_SYM-1:0][4*$bits(smp_t)-1:0] i_window,
 
     input  logic                                       i_clear,
+    input  logic                                       i_restart,
     input  logic                                       i_enable,
     output logic                                       o_beat,
     output logic signed [3:0][MAX_TAPS-1:0][ACC_W-1:0] o_acc_re,
@@ -155,9 +156,14 @@ module gsv_adapt_grad
   // ---------------------------------------------------------------------------
   // Block accumulators, saturating
   // ---------------------------------------------------------------------------
+  // A restart closes the block in the cycle it is read, and a beat arriving
+  // in that cycle opens the next block.
   acc_t [3:0][MAX_TAPS-1:0] acc_re_r;
   acc_t [3:0][MAX_TAPS-1:0] acc_im_r;
   logic                     beat_r;
+  logic                     take;
+
+  assign take = valid_r[LATENCY-1] && i_enable;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -166,9 +172,12 @@ module gsv_adapt_grad
       beat_r   <= 1'b0;
     end else begin
       beat_r <= valid_r[LATENCY-1] && i_enable;
-      if (valid_r[LATENCY-1] && i_enable) begin
-        for (int f = 0; f < 4; f++) begin
-          for (int i = 0; i < MAX_TAPS; i++) begin
+      for (int f = 0; f < 4; f++) begin
+        for (int i = 0; i < MAX_TAPS; i++) begin
+          if (i_restart) begin
+            acc_re_r[f][i] <= take ? grad_re[f][i] : '0;
+            acc_im_r[f][i] <= take ? grad_im[f][i] : '0;
+          end else if (take) begin
             acc_re_r[f][i] <= sat_add(acc_re_r[f][i], grad_re[f][i]);
             acc_im_r[f][i] <= sat_add(acc_im_r[f][i], grad_im[f][i]);
           end

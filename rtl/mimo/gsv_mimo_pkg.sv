@@ -19,13 +19,17 @@ package gsv_mimo_pkg;
 
   typedef struct packed {
     adapt_mode_e mode;
-    logic        hold;        // freeze taps
-    logic [3:0]  step_shift;  // tap step 2^-k
-    logic [7:0]  acc_beats;   // beats per block update
+    logic        hold;          // freeze taps
+    logic [3:0]  cma_step;      // tap step 2^-(8 + k) per mode
+    logic [3:0]  rde_step;
+    logic [3:0]  dd_step;
+    logic [1:0]  gear;          // larger step after a mode entry, 2^gear
+    logic [7:0]  gear_updates;  // updates per gear
+    logic [7:0]  acc_beats;     // beats per block update
     logic        center_en;
     logic        sing_en;
-    logic [3:0]  sing_shift;  // singularity threshold 2^-k of tap energy
-    logic        reinit;      // pulse, load centre-spike taps
+    logic [3:0]  sing_shift;    // singularity threshold 2^-k of tap energy
+    logic        reinit;        // pulse, load centre-spike taps
   } adapt_ctrl_t;
 
   typedef struct packed {
@@ -33,7 +37,7 @@ package gsv_mimo_pkg;
     logic signed [OFFSET_W-1:0] offset;        // window offset c
     logic                       center_limit;  // c at its limit
     logic                       sing_event;    // pulse
-    logic [15:0]                error_power;   // mean error power of the last update
+    logic [15:0]                error_power;   // normalized error power at the last update
   } adapt_status_t;
 
 endpackage

@@ -289,3 +289,64 @@ def write_bits(burst, folder):
     lines = [f"{x:x} {y:x}" for x, y in labels.T]
     (folder / "tx_labels.txt").write_text("\n".join(lines) + "\n")
     return labels.shape[1]
+
+
+# -----------------------------------------------------------------------------
+# Equalizer channel: symbols, pulse, polarization mixing, DGD and noise at T/2
+# -----------------------------------------------------------------------------
+EQ_ROLL_OFF = 0.2
+
+
+def eq_symbols(rng, fmt, count, ratio=2.0):
+    """QPSK or ring 8QAM at unit mean power, and the symbol labels."""
+    if fmt == "qpsk":
+        index = rng.integers(0, 4, size=(2, count))
+        return np.exp(1j * np.pi / 2 * index), index
+    inner = np.sqrt(2.0 / (1.0 + ratio ** 2))
+    index = rng.integers(0, 8, size=(2, count))
+    radius = np.where(index % 2 == 0, ratio * inner, inner)
+    return radius * np.exp(1j * np.pi / 4 * index), index
+
+
+def raised_cosine(span, roll_off=EQ_ROLL_OFF):
+    t = np.arange(-2 * span, 2 * span + 1) / 2.0
+    with np.errstate(divide="ignore", invalid="ignore"):
+        pulse = np.sinc(t) * np.cos(np.pi * roll_off * t) / (1 - (2 * roll_off * t) ** 2)
+    edge = np.isclose(np.abs(2 * roll_off * t), 1.0)
+    pulse[edge] = np.pi / 4 * np.sinc(1 / (2 * roll_off))
+    return pulse
+
+
+def unit_rotation(rng):
+    """Random 2x2 unitary from one complex unit vector."""
+    a = rng.normal(size=2) + 1j * rng.normal(size=2)
+    a /= np.linalg.norm(a)
+    return np.array([[a[0], -np.conj(a[1])], [a[1], np.conj(a[0])]])
+
+
+def real_rotation(angle):
+    return np.array([[np.cos(angle), -np.sin(angle)], [np.sin(angle), np.cos(angle)]])
+
+
+def eq_channel(symbols, rng, u_in, u_out, dgd, snr_db, rms):
+    """symbols: (2, n). Returns (2, 2n) received T/2 samples, symbol n at 2n.
+    dgd is in T/2 samples, split over the two principal axes."""
+    count = symbols.shape[1]
+    up = np.zeros((2, 2 * count), dtype=complex)
+    up[:, ::2] = symbols
+    pulse = raised_cosine(16)
+    shaped = np.array([np.convolve(up[p], pulse)[len(pulse) // 2:len(pulse) // 2 + 2 * count]
+                       for p in range(2)])
+    mixed = u_in @ shaped
+    freq = np.fft.fftfreq(2 * count)
+    delay = np.exp(-1j * np.pi * freq * dgd)
+    spectrum = np.fft.fft(mixed, axis=1)
+    spectrum[0] *= delay
+    spectrum[1] *= np.conj(delay)
+    received = u_out @ np.fft.ifft(spectrum, axis=1)
+    power = np.mean(np.abs(received) ** 2)
+    noise = np.sqrt(power / 2 * 10 ** (-snr_db / 10))
+    received = received + noise * (rng.normal(size=received.shape)
+                                   + 1j * rng.normal(size=received.shape))
+    received *= rms / np.sqrt(np.mean(np.abs(received) ** 2))
+    return received

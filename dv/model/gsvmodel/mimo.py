@@ -11,7 +11,8 @@ OUT_MAX = 2047
 
 
 def tap_mask(num_taps):
-    half = (int(num_taps) - 1) // 2 if num_taps % 2 else (int(num_taps) - 2) // 2
+    # an even count acts as the next odd one
+    half = int(num_taps) >> 1
     return np.abs(np.arange(MAX_TAPS) - CENTRE) <= half
 
 
@@ -65,3 +66,97 @@ def filter_stream(x, y, taps, offsets, num_taps):
     out_x = _round(xxr + xyr) + 1j * _round(xxi + xyi)
     out_y = _round(yxr + yyr) + 1j * _round(yxi + yyi)
     return out_x, out_y
+
+
+# -----------------------------------------------------------------------------
+# Beat-by-beat filter, bit-exact, as the unit sees it
+# -----------------------------------------------------------------------------
+HIST = 23      # symbols of history
+UNITY = 4096
+LATENCY = 12   # cycles from input beat to output beat
+
+
+def _cmul(h_re, h_im, s_re, s_im):
+    return h_re * s_re - h_im * s_im, h_re * s_im + h_im * s_re
+
+
+class BeatFilter:
+    """Filter state: history of HIST symbols, active taps and window offset."""
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        # history[k, j, pol]: symbol k (oldest first), sample j, pol 0 = x
+        self.hist_re = np.zeros((HIST, 2, 2), dtype=np.int64)
+        self.hist_im = np.zeros((HIST, 2, 2), dtype=np.int64)
+        self.taps_re = np.zeros((4, MAX_TAPS), dtype=np.int64)
+        self.taps_im = np.zeros((4, MAX_TAPS), dtype=np.int64)
+        self.taps_re[FILT_XX, CENTRE] = UNITY
+        self.taps_re[FILT_YY, CENTRE] = UNITY
+        self.offset = 0
+
+    def load(self, taps_re, taps_im, offset):
+        self.taps_re = np.array(taps_re, dtype=np.int64).reshape(4, MAX_TAPS)
+        self.taps_im = np.array(taps_im, dtype=np.int64).reshape(4, MAX_TAPS)
+        self.offset = int(offset)
+
+    def beat(self, count, num_taps, x_re, x_im, y_re, y_im):
+        """x_*[s, j]: slot s, sample j. Returns out[slot, pol] re and im for
+        slots below count and updates the history."""
+        cur_re = np.stack([x_re[:count], y_re[:count]], axis=-1).astype(np.int64)
+        cur_im = np.stack([x_im[:count], y_im[:count]], axis=-1).astype(np.int64)
+        win_re = np.concatenate([self.hist_re, cur_re]).reshape(-1, 2)
+        win_im = np.concatenate([self.hist_im, cur_im]).reshape(-1, 2)
+        mask = tap_mask(num_taps)
+        t_re = np.where(mask, self.taps_re, 0)
+        t_im = np.where(mask, self.taps_im, 0)
+        out_re = np.zeros((count, 2), dtype=np.int64)
+        out_im = np.zeros((count, 2), dtype=np.int64)
+        for s in range(count):
+            # flat sample index of sample 2n - 7 + 2c - i within the window
+            m = 2 * (HIST + s) - 7 + 2 * self.offset
+            idx = m - np.arange(MAX_TAPS)
+            for a in range(2):
+                acc_re = 0
+                acc_im = 0
+                for b in range(2):
+                    f = 2 * a + b
+                    pr, pi = _cmul(t_re[f], t_im[f], win_re[idx, b], win_im[idx, b])
+                    acc_re += int(pr.sum())
+                    acc_im += int(pi.sum())
+                out_re[s, a] = _round(acc_re)
+                out_im[s, a] = _round(acc_im)
+        self.hist_re = np.concatenate([self.hist_re, cur_re])[-HIST:]
+        self.hist_im = np.concatenate([self.hist_im, cur_im])[-HIST:]
+        return out_re, out_im
+
+
+# -----------------------------------------------------------------------------
+# Adaptation levels and error power
+# -----------------------------------------------------------------------------
+CMA_RADIUS = 1024
+
+
+def ring_levels(ratio, qpsk=False):
+    """Inner and outer RDE radii at the CMA level of a ring ratio, and the mean
+    symbol power there. The CMA modulus R gives E|y|^4 = R^2 E|y|^2."""
+    r = 1.0 if qpsk else max(ratio, 1.0)
+    inner2 = CMA_RADIUS ** 2 * (1 + r * r) / (1 + r ** 4)
+    power = inner2 * (1 + r * r) / 2
+    return np.sqrt(inner2), r * np.sqrt(inner2), power
+
+
+def error_power(mode, y=None, dd_error=None, ratio=2.0, qpsk=False):
+    """ERROR_POWER of a set of error samples, before the smoothing, in units
+    of 2^-16. CMA and RDE: (R^2 - |y|^2)^2 / (2 P^2). DD: |d|^2 / P."""
+    inner, outer, power = ring_levels(ratio, qpsk)
+    if mode == "dd":
+        value = np.mean(np.abs(dd_error) ** 2) / power
+    else:
+        if mode == "cma":
+            target = CMA_RADIUS ** 2
+        else:
+            target = np.where(np.abs(y) > (inner + outer) / 2, outer ** 2, inner ** 2)
+        value = np.mean((target - np.abs(y) ** 2) ** 2) / (2 * power ** 2)
+    return min(65535.0, 65536.0 * value)

@@ -3,10 +3,14 @@
 # =============================================================================
 
 import argparse
+import json
 import sys
 from pathlib import Path
 
 import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+from gsvmodel import mimo  # noqa: E402
 
 WINDOW = 4000
 
@@ -50,8 +54,8 @@ def main():
     parser.add_argument("--no-sing", action="store_true", help="fail on any singularity event")
     parser.add_argument("--collapse", action="store_true",
                         help="some window must show both outputs on one source")
-    parser.add_argument("--rings", type=float, nargs=2, default=None,
-                        help="inner and outer radius: judge the ring dispersion instead")
+    parser.add_argument("--rings", action="store_true",
+                        help="judge the dispersion about the RDE rings of the ratio instead")
     parser.add_argument("--limit", action="store_true", help="center_limit must end set")
     parser.add_argument("--offset", type=int, nargs=2, default=None,
                         help="lowest and highest accepted final window offset")
@@ -70,7 +74,9 @@ def main():
     last = out[:, -WINDOW:]
 
     # error power and dispersion
-    measure = dispersion if args.rings is None else (lambda z: ring_dispersion(z, *args.rings))
+    meta = json.loads((folder / "meta.json").read_text())
+    inner, outer, _ = mimo.ring_levels(meta.get("ratio", 2.0), meta["fmt"] == "qpsk")
+    measure = (lambda z: ring_dispersion(z, inner, outer)) if args.rings else dispersion
     for pol in range(2):
         before, after = measure(first[pol]), measure(last[pol])
         print(f"output {pol}: dispersion {before:.3f} -> {after:.3f}, "
@@ -93,6 +99,16 @@ def main():
             errors.append(f"final offset {offset}, expected {args.offset[0]} to {args.offset[1]}")
     else:
         errors.append("no updates logged")
+
+    # blocks of 1,024 symbols until the dispersion stays within 1.5 times its final value
+    block = 1024
+    for pol in range(2):
+        trace = [measure(out[pol, k:k + block]) for k in range(0, out.shape[1] - block + 1, block)]
+        limit = max(1.5 * measure(last[pol]), args.max_dispersion)
+        settle = len(trace)
+        while settle > 0 and trace[settle - 1] <= limit:
+            settle -= 1
+        print(f"output {pol}: within {limit:.3f} from block {settle} of {len(trace)}")
 
     # separation
     match = np.zeros((2, 2))

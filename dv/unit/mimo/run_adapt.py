@@ -4,77 +4,151 @@
 # =============================================================================
 
 import argparse
+import json
 import subprocess
 import sys
 from pathlib import Path
 
+import numpy as np
+
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
 sys.path.insert(0, str(ROOT / "dv"))
+sys.path.insert(0, str(ROOT / "dv" / "model"))
 
 import sim  # noqa: E402
+from gsvmodel import channel  # noqa: E402
+
+
+def channel_options(words):
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--cycles", type=int, default=20000)
+    parser.add_argument("--fmt", default="qpsk")
+    parser.add_argument("--ratio", type=float, default=2.0)
+    parser.add_argument("--dgd", type=float, default=0.6, help="T/2 samples")
+    parser.add_argument("--snr", type=float, default=25.0)
+    parser.add_argument("--rms", type=float, default=150.0)
+    parser.add_argument("--angle", type=float, default=None,
+                        help="real rotation in degrees instead of random unitaries")
+    parser.add_argument("--delay", type=int, default=0, help="T/2 samples, both polarizations")
+    return parser.parse_args(words)
+
+
+def write_stimulus(options, p, seed, out):
+    """Beats of P - 1, P or P + 1 symbols from the equalizer channel of the model."""
+    rng = np.random.default_rng(seed)
+    slots = p + 1
+    counts = [int(rng.choice([p - 1, p, p + 1])) for _ in range(options.cycles)]
+    for start in range(100, options.cycles - 20, 500):
+        for k in range(10):
+            counts[start + k] = p - 1 if k % 2 == 0 else p + 1
+    total = sum(counts)
+
+    tx, index = channel.eq_symbols(rng, options.fmt, total + 64, options.ratio)
+    if options.angle is None:
+        u_in, u_out = channel.unit_rotation(rng), channel.unit_rotation(rng)
+    else:
+        u_in, u_out = channel.real_rotation(np.radians(options.angle)), np.eye(2)
+    rx = channel.eq_channel(tx, rng, u_in, u_out, options.dgd, options.snr, options.rms)
+    rx = np.roll(rx, options.delay, axis=1)
+    rx_re = np.clip(np.round(rx.real), -512, 511).astype(int)
+    rx_im = np.clip(np.round(rx.imag), -512, 511).astype(int)
+
+    lines = []
+    pos = 0
+    for count in counts:
+        line = [1, count]
+        for s in range(slots):
+            n = pos + s if s < count else pos
+            for j in range(2):
+                k = 2 * n + j
+                line += [rx_re[0, k], rx_im[0, k], rx_re[1, k], rx_im[1, k]]
+        lines.append(" ".join(str(int(v)) for v in line))
+        pos += count
+    (out / "adapt_stim.txt").write_text("\n".join(lines) + "\n")
+    np.save(out / "tx.npy", tx[:, :total])
+    if options.fmt == "qpsk":
+        (out / "tx_q.txt").write_text("\n".join(f"{a} {b}" for a, b in index[:, :total].T) + "\n")
+    (out / "meta.json").write_text(json.dumps({"symbols": total, "fmt": options.fmt,
+                                               "ratio": options.ratio, "cycles": options.cycles}))
+    print(f"{options.cycles} cycles, {total} symbols, "
+          f"input rms {np.sqrt(np.mean(rx_re**2 + rx_im**2)):.1f}")
 
 # channel options, testbench plusargs, checker options
 CASES = {
     "cma": (
         ["--cycles", "8000"],
-        ["step=6", "acc=8", "center=1", "sing=1"],
+        ["acc=8", "center=1", "sing=1"],
         ["--max-dispersion", "0.03", "--no-sing"],
     ),
     "cma_reset": (
         ["--cycles", "12000"],
-        ["step=6", "acc=8", "center=1", "sing=1", "reset_at=3000", "reinit_at=7000",
+        ["acc=8", "center=1", "sing=1", "reset_at=3000", "reinit_at=7000",
          "hold_from=5000", "hold_to=5600"],
         ["--max-dispersion", "0.06", "--no-sing"],
     ),
     "dd": (
         ["--cycles", "6000", "--angle", "20", "--dgd", "0.4"],
-        ["mode=3", "step=8", "acc=8", "dd_lat=100", "dd_radius=600", "center=1", "sing=1"],
+        ["mode=3", "acc=8", "dd_lat=100", "dd_radius=600", "center=1", "sing=1"],
         ["--max-dispersion", "0.06", "--no-sing"],
     ),
     "dd_chain": (
         ["--cycles", "6000", "--angle", "20", "--dgd", "0.4"],
-        ["mode=3", "step=8", "acc=8", "dd_lat=140", "dd_radius=600", "center=1", "sing=1"],
+        ["mode=3", "acc=8", "dd_lat=140", "dd_radius=600", "center=1", "sing=1"],
         ["--max-dispersion", "0.06", "--no-sing"],
     ),
     "sing": (
         ["--cycles", "8000", "--angle", "20", "--dgd", "0"],
-        ["mode=3", "step=8", "acc=8", "dd_lat=90", "dd_radius=600", "sing=1", "sing_shift=4",
+        ["mode=3", "dd_step=9", "gear=1", "acc=8", "dd_lat=90", "dd_radius=600", "sing=1", "sing_shift=4",
          "swap_until=2500"],
         ["--max-dispersion", "0.06", "--sing-events", "1", "--collapse"],
     ),
     "rde": (
-        ["--cycles", "10000", "--fmt", "8qam"],
-        ["step=6", "acc=8", "center=1", "sing=1", "rde_at=4000", "radius_in=555",
-         "radius_out=1111"],
-        ["--max-dispersion", "0.03", "--rings", "555", "1111", "--no-sing"],
+        ["--cycles", "6000", "--fmt", "8qam"],
+        ["acc=8", "center=1", "sing=1", "rde_at=2048"],
+        ["--max-dispersion", "0.03", "--rings", "--no-sing"],
+    ),
+    "rde_1p5": (
+        ["--cycles", "6000", "--fmt", "8qam", "--ratio", "1.5"],
+        ["acc=8", "center=1", "sing=1", "rde_at=2048", "ratio=96"],
+        ["--max-dispersion", "0.03", "--rings", "--no-sing"],
+    ),
+    "rde_3p0": (
+        ["--cycles", "6000", "--fmt", "8qam", "--ratio", "3.0"],
+        ["acc=8", "center=1", "sing=1", "rde_at=2048", "ratio=192"],
+        ["--max-dispersion", "0.03", "--rings", "--no-sing"],
+    ),
+    "rde128": (
+        ["--cycles", "800", "--fmt", "8qam"],
+        ["acc=8", "center=1", "sing=1", "rde_at=256"],
+        ["--max-dispersion", "0.03", "--rings", "--no-sing"],
     ),
     "center_limit": (
         ["--cycles", "8000", "--angle", "0", "--dgd", "0", "--delay", "1", "--snr", "20",
          "--rms", "75"],
-        ["mode=3", "step=8", "acc=8", "dd_lat=80", "dd_radius=600", "center=1",
+        ["mode=3", "acc=8", "dd_lat=80", "dd_radius=600", "center=1",
          "train_lag=17"],
         ["--max-dispersion", "0.1", "--offset", "-4", "-4", "--limit", "--no-sing"],
     ),
     "cma128": (
         ["--cycles", "800"],
-        ["step=8", "acc=8", "center=1", "sing=1"],
+        ["acc=8", "center=1", "sing=1"],
         ["--max-dispersion", "0.03", "--no-sing"],
     ),
     "dd128": (
         ["--cycles", "600", "--angle", "20", "--dgd", "0.4"],
-        ["mode=3", "step=10", "acc=8", "dd_lat=90", "dd_radius=600", "center=1", "sing=1"],
+        ["mode=3", "acc=8", "dd_lat=90", "dd_radius=600", "center=1", "sing=1"],
         ["--max-dispersion", "0.06", "--no-sing"],
     ),
     "tag_overrun": (
         ["--cycles", "2000", "--angle", "20", "--dgd", "0.4"],
-        ["mode=3", "step=8", "acc=8", "dd_lat=253", "dd_radius=600"],
+        ["mode=3", "acc=8", "dd_lat=253", "dd_radius=600"],
         [],
     ),
     "center": (
         ["--cycles", "6000", "--angle", "0", "--dgd", "0", "--delay", "1", "--snr", "20",
          "--rms", "75"],
-        ["mode=3", "step=8", "acc=8", "dd_lat=80", "dd_radius=600", "center=1",
+        ["mode=3", "acc=8", "dd_lat=80", "dd_radius=600", "center=1",
          "train_lag=15"],
         ["--max-dispersion", "0.1", "--offset", "-3", "-2", "--no-sing"],
     ),
@@ -88,18 +162,20 @@ def main():
     parser.add_argument("--randinit", action="store_true")
     parser.add_argument("--p", type=int, default=16)
     parser.add_argument("--cycles", type=int, default=None, help="override the case length")
+    parser.add_argument("--tag", default="", help="output folder suffix")
+    parser.add_argument("--plusarg", action="append", default=[], help="extra testbench NAME=VALUE")
+    parser.add_argument("--channel", action="append", default=[], help="extra channel option")
+    parser.add_argument("--check", action="append", default=[], help="extra checker option")
     args = parser.parse_args()
 
-    channel, plusargs, checks = CASES[args.case]
+    link, plusargs, checks = CASES[args.case]
     if args.cycles is not None:
-        channel = channel + ["--cycles", str(args.cycles)]
-    out = sim.build_dir(f"mimo/adapt_{args.case}_p{args.p}_s{args.seed}")
-    gen = subprocess.run([sys.executable, str(HERE / "gen_adapt.py"), "--seed", str(args.seed),
-                          "--p", str(args.p), "--out", str(out)] + channel,
-                         capture_output=True, text=True)
-    print(gen.stdout + gen.stderr)
-    if gen.returncode != 0:
-        sys.exit(1)
+        link = link + ["--cycles", str(args.cycles)]
+    link = link + [word for option in args.channel for word in option.split()]
+    plusargs = args.plusarg + plusargs
+    checks = checks + [word for option in args.check for word in option.split()]
+    out = sim.build_dir(f"mimo/adapt_{args.case}_p{args.p}_s{args.seed}{args.tag}")
+    write_stimulus(channel_options(link), args.p, args.seed, out)
 
     ok, output = sim.simulate([ROOT / "rtl/common/common.f", ROOT / "rtl/mimo/mimo.f",
                                HERE / "tb_adapt.f"], "tb_gsv_adapt", seed=args.seed,

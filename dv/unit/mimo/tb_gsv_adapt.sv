@@ -44,43 +44,37 @@ module tb_gsv_adapt
   logic          [ERR_SLOTS-1:0][COUNT_W-1:0] dd_slot;
   sym_t          [ERR_SLOTS-1:0]              dd_err_x;
   sym_t          [ERR_SLOTS-1:0]              dd_err_y;
-  logic          [ RADIUS_W-1:0]              radius_in;
-  logic          [ RADIUS_W-1:0]              radius_out;
-  logic          [ RADIUS_W-1:0]              thresh;
   adapt_ctrl_t                                ctrl;
   adapt_status_t                              status;
 
   gsv_adapt #(
       .P(P)
   ) u_adapt (
-      .i_clk       (clk),
-      .i_rst_n     (rst_n),
-      .i_in_sb     (in_sb),
-      .i_in_count  (in_count),
-      .i_in_x      (in_x),
-      .i_in_y      (in_y),
-      .o_in_seq    (in_seq),
-      .o_in_err    (in_err),
-      .i_out_sb    (out_sb),
-      .i_out_count (out_count),
-      .i_out_x     (out_x),
-      .i_out_y     (out_y),
-      .i_out_seq   (out_seq),
-      .i_out_err   (out_err),
-      .i_dd_valid  (dd_valid),
-      .i_dd_seq    (dd_seq),
-      .i_dd_slot   (dd_slot),
-      .i_dd_err_x  (dd_err_x),
-      .i_dd_err_y  (dd_err_y),
-      .i_radius_in (radius_in),
-      .i_radius_out(radius_out),
-      .i_thresh    (thresh),
-      .i_bank      (bank),
-      .i_ctrl      (ctrl),
-      .o_status    (status),
-      .o_taps      (taps),
-      .o_tap_load  (tap_load),
-      .o_offset    (offset)
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_in_sb    (in_sb),
+      .i_in_count (in_count),
+      .i_in_x     (in_x),
+      .i_in_y     (in_y),
+      .o_in_seq   (in_seq),
+      .o_in_err   (in_err),
+      .i_out_sb   (out_sb),
+      .i_out_count(out_count),
+      .i_out_x    (out_x),
+      .i_out_y    (out_y),
+      .i_out_seq  (out_seq),
+      .i_out_err  (out_err),
+      .i_dd_valid (dd_valid),
+      .i_dd_seq   (dd_seq),
+      .i_dd_slot  (dd_slot),
+      .i_dd_err_x (dd_err_x),
+      .i_dd_err_y (dd_err_y),
+      .i_bank     (bank),
+      .i_ctrl     (ctrl),
+      .o_status   (status),
+      .o_taps     (taps),
+      .o_tap_load (tap_load),
+      .o_offset   (offset)
   );
 
   gsv_mimo #(
@@ -327,8 +321,22 @@ module tb_gsv_adapt
     ctrl = '0;
     ctrl.mode = ADAPT_CMA;
     if ($value$plusargs("mode=%d", value)) ctrl.mode = adapt_mode_e'(value);
-    ctrl.step_shift = 4'd6;
-    if ($value$plusargs("step=%d", value)) ctrl.step_shift = 4'(value);
+    // reset values of ADAPT_STEP
+    ctrl.cma_step = 4'd7;
+    ctrl.rde_step = 4'd7;
+    ctrl.dd_step = 4'd10;
+    ctrl.gear = 2'd0;
+    if ($value$plusargs("step=%d", value)) begin
+      ctrl.cma_step = 4'(value);
+      ctrl.rde_step = 4'(value);
+      ctrl.dd_step  = 4'(value);
+    end
+    if ($value$plusargs("cma_step=%d", value)) ctrl.cma_step = 4'(value);
+    if ($value$plusargs("rde_step=%d", value)) ctrl.rde_step = 4'(value);
+    if ($value$plusargs("dd_step=%d", value)) ctrl.dd_step = 4'(value);
+    if ($value$plusargs("gear=%d", value)) ctrl.gear = 2'(value);
+    ctrl.gear_updates = 8'd16;
+    if ($value$plusargs("gear_updates=%d", value)) ctrl.gear_updates = 8'(value);
     ctrl.acc_beats = 8'd8;
     if ($value$plusargs("acc=%d", value)) ctrl.acc_beats = 8'(value);
     if ($value$plusargs("center=%d", value)) ctrl.center_en = value[0];
@@ -362,13 +370,17 @@ module tb_gsv_adapt
     void'($value$plusargs("dd_at=%d", dd_cycle));
     rde_cycle = -1;
     void'($value$plusargs("rde_at=%d", rde_cycle));
-    radius_in  = 12'd300;
-    radius_out = 12'd800;
-    if ($value$plusargs("radius_in=%d", value)) radius_in = RADIUS_W'(value);
-    if ($value$plusargs("radius_out=%d", value)) radius_out = RADIUS_W'(value);
-    thresh = RADIUS_W'((int'(radius_in) + int'(radius_out)) / 2);
-
     bank = '0;
+    bank[0].ring_ratio = 8'd128;
+    bank[1].ring_ratio = 8'd128;
+    if ($value$plusargs("ratio=%d", value)) begin
+      bank[0].ring_ratio = 8'(value);
+      bank[1].ring_ratio = 8'(value);
+    end
+    if ($value$plusargs("qpsk=%d", value)) begin
+      bank[0].qpsk = value[0];
+      bank[1].qpsk = value[0];
+    end
     bank[0].num_taps = 5'd31;
     bank[1].num_taps = 5'd31;
     if ($value$plusargs("num_taps=%d", value)) begin
