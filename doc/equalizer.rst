@@ -189,10 +189,7 @@ i_dd_seq          in   SEQ_W                tag of the beat the DD errors belong
 i_dd_slot         in   ERR_SLOTS x COUNT_W  slot of DD error j
 i_dd_err_x        in   ERR_SLOTS x sym_t    DD error d - z of X, in the filter output frame
 i_dd_err_y        in   ERR_SLOTS x sym_t    DD error d - z of Y, in the filter output frame
-i_radius_in       in   12                   tracked inner radius
-i_radius_out      in   12                   tracked outer radius
-i_thresh          in   12                   ring threshold
-i_bank            in   param_bank_t         parameter banks, num_taps
+i_bank            in   param_bank_t         parameter banks, num_taps, qpsk, ring_ratio
 i_ctrl            in   adapt_ctrl_t         mode and controls (section 9.14)
 o_status          out  adapt_status_t       status (section 9.14)
 o_taps            out  tap_set_t            tap set, to the filter's i_taps
@@ -256,9 +253,25 @@ polarization at the error slot. The table gives the three forms, with
 Mode    Error                       R
 ======  ==========================  =============================================================
 CMA     e = y (R^2 - ``|y|^2``)     1024
-RDE     e = y (R^2 - ``|y|^2``)     i_radius_out if ``|y|^2`` > i_thresh^2, else i_radius_in
+RDE     e = y (R^2 - ``|y|^2``)     Ro if ``|y|^2`` > Rt^2, else Ri
 DD      e = 8 d                     d = i_dd_err, the decision error d - z
 ======  ==========================  =============================================================
+
+The RDE radii are fixed levels, not the radii the ring tracker reports. CMA
+converges where E``|y|^4`` = R^2 E``|y|^2``, so for a ring ratio r the rings
+settle at
+
+.. code-block:: text
+
+   Ri^2 = R^2 (1 + r^2) / (1 + r^4)      Ro^2 = r^2 Ri^2      Rt^2 = ((1 + r) / 2)^2 Ri^2
+
+and RDE keeps them there. The tracker averages ``|z|``, which lies above the
+ring radius in noise, so RDE against the tracked radii would shrink the
+signal a little at every pass through the loop. r is ring_ratio / 64 of the
+output beat's set, taken as 1 below 64 and in QPSK, where all three radii are
+R. The squares come from a constant table of 256 entries
+(gsv_adapt_rom_pkg, written by gen_adapt_rom.py). At ratio 2 the radii are
+555 and 1111, at 1.5 they are 750 and 1125, and at 3 they are 358 and 1073.
 
 For CMA and RDE the radius difference is scaled to 16 bits before the
 product and the product is scaled back to 16 bits:
@@ -269,8 +282,9 @@ product and the product is scaled back to 16 bits:
    e = sat16((y * q) >> 8)            on I and Q
 
 The DD error is scaled by 8 to keep resolution in the 16-bit error once the
-loop has converged. The DD loop also contains the latency of the
-carrier-phase estimator, so it needs a smaller step than CMA (section 9.16).
+loop has converged. Every error carries the mode it was formed in. An error
+whose mode differs from the current mode is not used, so after a mode change
+no error of the old mode reaches the gradient.
 
 9.12 Gradient and update
 ========================
@@ -280,24 +294,43 @@ tap i is e_a conj(b[m - i]), with b[m - i] the sample that tap i used for
 that symbol. Products are exact (27 bits), the error slots of one beat are
 added, and the sum is accumulated in 32-bit accumulators that saturate. A
 block ends with the acc_beats-th accumulated beat, and an acc_beats value of
-zero is taken as one. The update then takes 16 cycles, during which arriving
-errors are not used, and the next block begins with the first error after the
-load. The taps update as
+zero is taken as one. The accumulators are read and restarted in the same
+cycle, so accumulation never pauses and every error is used. The taps update
+as
 
 .. code-block:: text
 
-   k     = 8 + step_shift
+   k     = 8 + B + step - gear
    delta = (G + 2^(k-1)) >> k
    h     = sat14(h + sat16(delta))
 
-and taps outside the tap count of section 9.5 (bank[set] of the beat on
+where step is the step of the current mode (cma_step, rde_step or dd_step),
+gear is the gear in force and B = floor(log2(ERR_SLOTS) / 2) (0 at P = 16,
+1 at P = 128). A beat at P = 128 sums eight error slots, and the loop delay of
+about 30 cycles is eight times as many symbols as at P = 16, so the step per
+error is scaled by about 1/sqrt(ERR_SLOTS) to let one setting serve both
+builds. Taps outside the tap count of section 9.5 (bank[set] of the beat on
 i_in_* at the block end) are set to zero.
+
+The update takes three cycles after the block end (rounding add, shift and
+saturation, tap add) and the load follows in the fourth. A block end waits
+until the previous update has left the pipeline. The errors of the next block
+still come from beats filtered with the old taps for about 30 cycles, which
+the step values allow for.
+
+After a mode change or REINIT the gear starts at the programmed gear and
+drops by one after every gear_updates updates, so each mode begins with a
+step 2^gear larger and ends at its own step. A mode change also clears the
+accumulators, ends an update in progress and holds the gradient cleared for
+8 cycles, so the first update after the change is computed only from errors
+of the new mode.
 
 9.13 Centering and singularity
 ==============================
 
 At every block end the energy profile of the current taps is checked before
-the update is applied. With E_i = (sum over the four filters of
+the update is applied. The tests see a tap load 15 cycles later, so for 15
+cycles after a load no move and no rebuild is made. With E_i = (sum over the four filters of
 ``|h_ab[i]|^2``) >> 12, the centroid test is done without a divide:
 
 .. code-block:: text
@@ -309,7 +342,8 @@ If the taps are late (energy on old samples), every tap moves two positions
 towards tap 0 and c decreases by one. If they are early, every tap moves two
 positions towards tap 30 and c increases by one. The two taps shifted in are
 zero, and the filter output is unchanged apart from the taps shifted out. The
-gradient of that block is discarded. A move that would take c past plus or
+gradient of that block is discarded, and the accumulators are cleared and
+held for 8 cycles, as after a rebuild. A move that would take c past plus or
 minus 4 is not made, and center_limit is set while c sits at either limit.
 
 The singularity test uses the DC response of the current taps. With
@@ -352,7 +386,11 @@ Field         Width   Meaning
 ============  ======  ===========================================================
 mode          2       ADAPT_OFF, ADAPT_CMA, ADAPT_RDE or ADAPT_DD
 hold          1       taps frozen and gradient discarded
-step_shift    4       update step 2^-(8 + step_shift)
+cma_step      4       CMA step, 2^-(8 + B + cma_step)
+rde_step      4       RDE step, as cma_step
+dd_step       4       DD step, as cma_step
+gear          2       step 2^gear larger at a mode entry
+gear_updates  8       updates per gear
 acc_beats     8       error beats per update
 center_en     1       centering enabled
 sing_en       1       singularity test enabled
@@ -362,8 +400,8 @@ reinit        1       pulse, load the centre spike with c = 0
 
 With mode ADAPT_OFF or hold high, no update is made and the gradient is
 cleared. A reinit pulse loads the centre spike and c = 0 in any mode, clears
-the gradient and ends an update in progress. The table lists the status
-fields.
+the gradient, restarts the gear and ends an update in progress. The table
+lists the status fields.
 
 ============  ======  ===========================================================
 Field         Width   Meaning
@@ -372,12 +410,31 @@ update        1       pulse with every load from an update
 offset        4       window offset c in force
 center_limit  1       c is at plus or minus 4
 sing_event    1       pulse, Y taps rebuilt
-error_power   16      smoothed error power, taken at the last update
+error_power   16      normalized error power, taken at the last update
 ============  ======  ===========================================================
 
-The error power is formed from error slot 0 of every used beat as
-p = min((``|e_x|^2`` + ``|e_y|^2``) >> 16, 65535) and smoothed as
-ema = ema + (p - ema) / 16 (arithmetic shift by 4).
+The error power compares the error of the current mode with the mean symbol
+power P = (Ri^2 + Ro^2) / 2 at the levels of section 9.11, so that one
+threshold serves every modulation and ring ratio. It is formed from error
+slot 0 of every beat whose errors enter the gradient. For CMA and RDE, with q
+the 16-bit radius difference of section 9.11, and for DD, with d the 12-bit
+decision error, each polarization gives
+
+.. code-block:: text
+
+   CMA, RDE   v = sat16((q * rde_norm) >> 12)              p = v^2
+   DD         v = sat16((d.re * dd_norm) >> 12), likewise w of d.im   p = v^2 + w^2
+
+   rde_norm = round(2^16 / (4 sqrt(2) c))     dd_norm = round(2^14 / sqrt(c))
+   c        = P / 1024^2 = (1 + r^2)^2 / (2 (1 + r^4))
+
+so p / 256 is 65,536 (R^2 - ``|y|^2``)^2 / (2 P^2) or 65,536 ``|d|^2`` / P. The
+beat value is (p_x + p_y) >> 9, saturated to 16 bits, and it is smoothed as
+e = e + (b - e) / 8 with four fraction bits. The first beat after a mode
+change or reinit loads e directly, and error_power takes the integer part of
+e at every update pulse. A converged RDE or DD loop therefore reads about
+65,536 / SNR. CMA on ring 8QAM keeps a floor from the two rings, about 16,000
+at ratio 2, so CMA is never judged by this value.
 
 9.15 Modules and assertions
 ===========================
@@ -395,6 +452,7 @@ gsv_adapt_grad         gradient products and block accumulators
 gsv_adapt_update       block control, tap update, centering and rebuild choice
 gsv_adapt_center       energy profile and centroid test
 gsv_adapt_sing         DC determinant test
+gsv_adapt_rom_pkg      ring levels and error power scales per ratio
 =====================  =============================================================
 
 The table lists the concurrent assertions at the end of the modules.
@@ -420,22 +478,26 @@ a_one_direction          gsv_adapt_center  never late and early at once, energy 
 a_energy_positive        gsv_adapt_sing    the energy input is not negative
 a_load_source            gsv_adapt_update  a load comes only from reinit or an update
 a_offset_range           gsv_adapt_update  the offset stays in -4 to +4
+a_block_after_update     gsv_adapt_update  a block ends only once the previous update has left
+a_fresh_after_mode       gsv_adapt_update  no update in the 8 cycles after a mode change
 =======================  ================  ====================================================
 
 9.16 Verification
 =================
 
-The filter is checked bit-exactly against a NumPy model written from sections
-9.2 to 9.7. The adaptation is closed around the filter on a NumPy channel
-(random unitary rotations, DGD and noise over a raised-cosine pulse with
-roll-off 0.2) at P = 16, and the outputs are judged by the normalized
-dispersion var(``|y|^2``) / mean(``|y|^2``)^2 (for RDE, of ``|y|^2`` about the nearer
-ring) and by their best correlation with the two sources. DD errors are
+The filter is checked bit-exactly against the beat filter of the reference
+model, written from sections 9.2 to 9.7. The adaptation is closed around the
+filter on the equalizer channel of the reference model (random unitary
+rotations, DGD and noise over a raised-cosine pulse with roll-off 0.2), and
+the outputs are judged by the normalized dispersion var(``|y|^2``) /
+mean(``|y|^2``)^2 (for RDE, of ``|y|^2`` about the nearer ring of section
+9.11) and by their best correlation with the two sources. DD errors are
 formed in the testbench from hard QPSK decisions and returned after a fixed
-latency. Every run starts with input RMS 150 (75 for centering), acc_beats
-of 8 and the assertions on. In every run the testbench also compares each
-delay-line row, as it is written, with the samples the filter multiplies for
-that slot. The table lists the cases.
+latency. Every run starts with input RMS 150 (75 for centering), acc_beats of
+8, the reset steps of ADAPT_STEP unless the table says otherwise, and the
+assertions on, a_row_tag among them. In every run the testbench also compares
+each delay-line row, as it is written, with the samples the filter multiplies
+for that slot. The table lists the cases.
 
 =============  ==================================================================================
 Test           Case and pass condition
@@ -443,27 +505,44 @@ Test           Case and pass condition
 filter         random data, taps and offsets, every tap count, mixed counts with 15/17 runs,
                loads mid-stream and back to back, reset mid-traffic, bit-exact at P = 16
                (700 and 1,000 cycles, one from a random start state) and at P = 128 (200 cycles)
-cma            QPSK, random unitaries, DGD 0.3 T, 25 dB, step_shift 6, dispersion below 0.03,
+cma            QPSK, random unitaries, DGD 0.3 T, 25 dB, dispersion below 0.03,
                each output above 0.9 on its own source and below 0.3 on the other
 reset          as cma with a reset at cycle 3000, hold from 5000 to 5600 (no update may
                appear) and a reinit at 7000, converged at the end
-rde            ring 8QAM (ratio 2), CMA to cycle 4000 and then RDE, ring dispersion below 0.03
-dd             QPSK, 20 degree rotation, DGD 0.2 T, step_shift 8, DD latency 100 cycles,
+rde            ring 8QAM at ratios 2, 1.5 and 3, CMA for 2,048 cycles (32 blocks) and then RDE,
+               ring dispersion below 0.03
+dd             QPSK, 20 degree rotation, DGD 0.2 T, DD latency 100 cycles,
                dispersion below 0.06 and separated
-sing           as dd, with the Y error taken from the X decisions until cycle 2500, so both
-               outputs lock to X, then normal DD. At least one rebuild, separated at the end
+sing           as dd with dd_step 9 and gear 1, the Y error taken from the X decisions until cycle 2500,
+               so both outputs lock to X, then normal DD. At least one rebuild, separated
 center         data-aided errors 3.5 symbols late, final offset -2 or -3, converged
 center limit   data-aided errors 5.5 symbols late, c walks to -4 and stops there with
                center_limit set, converged
-cma, P = 128   as cma over 800 cycles with step_shift 8
-dd, P = 128    as dd over 600 cycles with step_shift 10 and DD latency 90 cycles
+cma, P = 128   as cma over 800 cycles
+rde, P = 128   as rde at ratio 2, CMA for 256 cycles (32 blocks), over 800 cycles
+dd, P = 128    as dd over 600 cycles with DD latency 90 cycles
 dd chain       as dd with the DD latency of the whole chain, 140 cycles
 tag overrun    DD latency 253 cycles, a_row_tag must fire
 =============  ==================================================================================
 
-With CMA at step_shift 5 one of the channels diverged while another converged,
-so step_shift 6 is the smallest value that has been seen to work at P = 16 and
-this input level. At P = 128 each beat brings eight error slots instead of one,
-and CMA at step_shift 9 had not converged after 800 cycles while step_shift 8
-had, so the step must be chosen for the build. The cma, reset, rde, dd and center cases also fail on any singularity
-event, and none occurred.
+The cma, reset, rde, dd and center cases also fail on any singularity event.
+The checker prints, for each output, the first block of 1,024 symbols after
+which the dispersion stays within 1.5 times its final value. The table lists
+the figures of the rde cases (mimo_adapt_rde, mimo_adapt_rde_1p5,
+mimo_adapt_rde_3p0 and mimo_adapt_rde_p128, seed 1, 25 dB) against the 64 blocks
+that acquisition gives CMA and RDE together.
+
+==========  =====  =================================  =====================
+Ratio       P      Blocks to settle, X and Y          RDE error power, end
+==========  =====  =================================  =====================
+2           16     35, 36                             188
+1.5         16     32, 33                             182
+3           16     40, 39                             202
+2           128    63, 59                             191
+==========  =====  =================================  =====================
+
+At P = 128 the loop delay of about 30 cycles is 3,840 symbols, and it bounds
+the CMA step. There cma_step 5 diverged, cma_step 6 left the outputs mixed
+after RDE, and the reset value 7 does not reach the RDE levels within 32
+blocks, so RDE starts from a partly converged state and the pair settles
+after about 60 of the 64 blocks.

@@ -285,7 +285,6 @@ Offset  Register      Field           Bits     Access  Reset    Seq  Meaning
 0x30C   ADAPT_CTRL    CENTER_EN       3        RW      1        no
 0x30C   ADAPT_CTRL    SING_EN         4        RW      1        no
 0x30C   ADAPT_CTRL    REINIT          5        W1P     0        no   load centre-spike taps
-0x30C   ADAPT_CTRL    STEP_SHIFT      11:8     RW      10       no   tap step 2^-k
 0x30C   ADAPT_CTRL    SING_SHIFT      15:12    RW      4        no   singularity threshold 2^-k
 0x30C   ADAPT_CTRL    ACC_BEATS       23:16    RW      8        no   beats per block update
 0x310   FOE_CTRL      EN              0        RW      0        yes
@@ -307,10 +306,18 @@ Offset  Register      Field           Bits     Access  Reset    Seq  Meaning
 0x320   MON_CTRL      SNAP_ARM        1        W1P     0        no   arm a snapshot capture
 0x320   MON_CTRL      SNAP_POINT      2        RW      0        no   0 MIMO output, 1 CPE output
 0x320   MON_CTRL      SNAP_DECIM      15:8     RW      0        no   beats skipped between captures
+0x328   ADAPT_STEP    CMA_STEP        3:0      RW      7        no   CMA tap step 2^-(k + 8 + B), B below
+0x328   ADAPT_STEP    RDE_STEP        7:4      RW      7        no   RDE tap step, as CMA_STEP
+0x328   ADAPT_STEP    DD_STEP         11:8     RW      10       no   DD tap step, as CMA_STEP
+0x328   ADAPT_STEP    GEAR            13:12    RW      0        no   step 2^GEAR larger after a mode entry
+0x328   ADAPT_STEP    GEAR_UPDATES    23:16    RW      16       no   updates before each gear shift
 ======  ============  ==============  =======  ======  =======  ===  ==========================================
 
 The register reads back what software wrote, not the value driven by the
 sequencer.
+
+In the ADAPT_STEP steps, B is 0 at P = 16 and 1 at P = 128 (floor of half of
+log2(P / 16)), so one set of values serves both builds.
 
 4.5.5 Unit status
 -----------------
@@ -333,7 +340,7 @@ Offset  Register      Field         Bits     Access  Reset    Meaning
 0x414   TR_DELTA      DELTA         31:0     RO      live     loop frequency, sign extended from 24 bits
 0x418   ADAPT_STATUS  OFFSET        3:0      RO      live     window offset c, signed
 0x418   ADAPT_STATUS  CENTER_LIMIT  4        RO      live
-0x418   ADAPT_STATUS  ERROR_POWER   31:16    RO      live     error power of the last update
+0x418   ADAPT_STATUS  ERROR_POWER   31:16    RO      0        normalized error power, captured on update
 0x41C   FOE_FREQ      FREQ          31:0     RO      live     NCO frequency word
 0x420   CPE_STATUS    RADII_VALID   0        RO      live
 0x420   CPE_STATUS    COLLAPSE      1        RO      live
@@ -345,6 +352,24 @@ Offset  Register      Field         Bits     Access  Reset    Meaning
 0x428   FS_STATUS     QUADRANT_X    5:4      RO      live
 0x428   FS_STATUS     QUADRANT_Y    7:6      RO      live
 ======  ============  ============  =======  ======  =======  ==========================================
+
+ERROR_POWER measures the error of the current adaptation mode only, relative
+to the mean symbol power P at the fixed ring levels, with 65,536 standing for
+a ratio of 1 (saturated at 65,535). P is (Ri^2 + Ro^2) / 2 with the RDE radii
+Ri and Ro of the equalizer section, so P = 1024^2 in QPSK. Each sample is
+taken from error slot 0 of a beat whose error enters the gradient, as the mean
+of the X and Y polarizations of
+
+.. code-block:: text
+
+   CMA, RDE   (R^2 - |y|^2)^2 / (2 P^2)     R = 1024 (CMA) or the ring radius (RDE)
+   DD         |d|^2 / P                     d the decision error from the CPE
+
+so that a converged RDE or DD loop reads about 65,536 / SNR whatever the
+modulation or ring ratio. The samples are smoothed as e = e + (p - e) / 8,
+and the first sample after a mode change or REINIT loads e directly. The
+field takes e at every update pulse. The arithmetic is given in the
+equalizer section.
 
 4.5.6 Monitor counters
 ----------------------
