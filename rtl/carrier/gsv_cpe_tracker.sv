@@ -363,12 +363,15 @@ module gsv_cpe_tracker
       warmup_r   <= '0;
       collapse_r <= 1'b0;
       recover_r  <= '0;
+    end else if (i_qpsk) begin
+      // QPSK mode clears collapse at once rather than at the next block end,
+      // so the flag never reads set in that mode.
+      if (stage_r[2] && warmup_r != 4'(WARMUP)) warmup_r <= warmup_r + 4'd1;
+      collapse_r <= 1'b0;
+      recover_r  <= '0;
     end else if (stage_r[2]) begin
       if (warmup_r != 4'(WARMUP)) warmup_r <= warmup_r + 4'd1;
-      if (i_qpsk) begin
-        collapse_r <= 1'b0;
-        recover_r  <= '0;
-      end else if (!collapse_r) begin
+      if (!collapse_r) begin
         if (warmup_r == 4'(WARMUP) && !ratio_ok) begin
           collapse_r <= 1'b1;
           recover_r  <= '0;
@@ -444,6 +447,6 @@ module gsv_cpe_tracker
   a_block_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) block_valid_r |=> !block_valid_r [* 5]);
   a_collapse_not_qpsk :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_qpsk && stage_r[2] |=> !collapse_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_qpsk |=> !collapse_r);
 
 endmodule

@@ -248,12 +248,13 @@ def dd_error(z, outer, radius_in, radius_out, phase, nco_phase):
 # -----------------------------------------------------------------------------
 # Ring tracker
 # -----------------------------------------------------------------------------
-def tracker_blocks(blocks, ratio, qpsk, ring_min, recover):
+def tracker_blocks(blocks, ratio, ring_min, recover):
     """Block-by-block float model of the tracker.
 
-    blocks is a list of (tag, magnitudes), one entry per block end, with the
-    magnitudes of both polarizations in symbol scale. Returns one state per
-    block: measured and collapse radii, and the collapse flag.
+    blocks is a list of (tag, magnitudes, qpsk), one entry per block end, with
+    the magnitudes of both polarizations in symbol scale and the mode of the
+    block. Returns one state per block: measured and collapse radii, and the
+    collapse flag.
     """
     inner = outer = mean = 0.0
     collapse_inner = 256.0 / CORDIC_GAIN
@@ -264,7 +265,7 @@ def tracker_blocks(blocks, ratio, qpsk, ring_min, recover):
     collapse = False
     good = 0
     states = []
-    for tag, mag in blocks:
+    for tag, mag, qpsk in blocks:
         thresh = 0.0 if qpsk else mean
         is_outer = mag >= thresh
         n_in, n_out = np.sum(~is_outer), np.sum(is_outer)

@@ -19,6 +19,8 @@ RADIUS_TOL = 0.03
 DD_TOL = 4
 DD_TOL_FRACTION = 0.02
 WARMUP_BEATS = 1600
+# Cycles from a mode change at the input to the tracker status
+MODE_DELAY = 24
 
 CASES = {
     # name: ratio, qpsk, window, window2, ramp rad/symbol, cycles, snr_db
@@ -32,6 +34,8 @@ CASES = {
     "tracker30": (3.0, False, 32, 32, 0.0, 3000, 20.0),
     "trackerqpsk": (2.0, True, 32, 32, 0.0, 3000, 20.0),
     "collapse": (2.5, False, 32, 32, 0.0, 6000, 20.0),
+    "qpskswitch": (2.0, False, 32, 32, 0.0, 6000, 12.0),
+    "collapseqpsk": (2.0, False, 32, 32, 0.0, 6000, 20.0),
     "dd": (2.0, False, 32, 32, 0.004, 4000, 25.0),
     "joint8": (2.0, False, 32, 32, 0.012, 3000, None),
     "joint4": (2.0, False, 32, 32, -0.012, 3000, None),
@@ -68,14 +72,24 @@ def generate(path, p, seed, case):
     ratio_code = int(round(ratio * 64))
     ring_min = int(round(1.3 * 64))
     recover = 4
-    switch = cycles // 2 if case == "collapse" else None
+    switch = cycles // 2 if case in ("collapse", "qpskswitch", "collapseqpsk") else None
+    # Ring 8QAM in 8QAM mode until the switch, QPSK in QPSK mode after it
+    qpsk_from = switch if case in ("qpskswitch", "collapseqpsk") else None
+    if case == "qpskswitch":
+        one_ring = lambda c: c >= switch  # noqa: E731
+    elif case == "collapseqpsk":
+        one_ring = lambda c: True  # noqa: E731
+    elif switch is not None:
+        one_ring = lambda c: c < switch  # noqa: E731
+    else:
+        one_ring = None
     beats_per_block = 1024 // p
 
     valid = valid & (rst == 1)
     y_phase = 0.4 - JOINT_OFFSET[case] if case in JOINT_OFFSET else -0.9
     x, y = cm.carrier_beats(rng, counts, valid, slots, AMPLITUDE, ratio, qpsk,
                             lambda k, pol: ramp_phase(k, ramp) + (0.4 if pol == 0 else y_phase),
-                            snr_db, one_ring=(lambda c: c < switch) if switch is not None else None)
+                            snr_db, one_ring=one_ring)
 
     beat = 0
     lines = []
@@ -92,7 +106,8 @@ def generate(path, p, seed, case):
             beat += 1
         xr, xi = cm.quantize(x[c])
         yr, yi = cm.quantize(y[c])
-        fields = [rst[c], 1, 0, 1, recover, int(qpsk), window, window2, 6, 10, ratio_code,
+        mode = qpsk or (qpsk_from is not None and c >= qpsk_from)
+        fields = [rst[c], 1, 0, 1, recover, int(mode), window, window2, 6, 10, ratio_code,
                   ring_min, int(is_valid), blk, 0, n, c & 0xFF, int(case in JOINT_OFFSET)]
         text = " ".join(format(v, "x") for v in fields) + " " + format(err, "x")
         symbols = []
@@ -103,7 +118,7 @@ def generate(path, p, seed, case):
     (path / "stim.txt").write_text("\n".join(lines) + "\n")
     (path / "param.txt").write_text(f"{cycles}\n")
     meta = dict(p=p, case=case, ratio=ratio, qpsk=qpsk, window=window, window2=window2,
-                ramp=ramp, ring_min=ring_min / 64, recover=recover, switch=switch,
+                ramp=ramp, ring_min=ring_min / 64, recover=recover, switch=switch, qpsk_from=qpsk_from,
                 beats_per_block=beats_per_block)
     return cycles, meta
 
@@ -118,7 +133,7 @@ def read_stimulus(path, slots):
         if not f:
             continue
         values = [int(v, 16) for v in f]
-        row = dict(cycle=c, rst=values[0], valid=values[12], blk=values[13], count=values[15],
+        row = dict(cycle=c, rst=values[0], qpsk=values[5], valid=values[12], blk=values[13], count=values[15],
                    seq=values[16], joint=values[17], err=values[18])
         sym = values[19:]
         row["x"] = np.array([cm.signed(sym[5 * i], 12) + 1j * cm.signed(sym[5 * i + 1], 12)
@@ -210,7 +225,7 @@ def check(path, meta):
         errors += e
         checks += c
         report += r
-    if case.startswith("tracker") or case == "collapse":
+    if case.startswith("tracker") or case in ("collapse", "qpskswitch", "collapseqpsk"):
         e, c, r = check_tracker(meta, stim, out)
         errors += e
         checks += c
@@ -349,10 +364,10 @@ def tracker_model(meta, stim):
         if row["blk"]:
             mag = np.abs(np.concatenate([np.concatenate([r["x"][:r["count"]], r["y"][:r["count"]]])
                                          for r in block])) if block else np.zeros(0)
-            blocks.append((row["cycle"], mag))
+            blocks.append((row["cycle"], mag, bool(block[-1]["qpsk"]) if block else bool(row["qpsk"])))
             block = []
         block.append(row)
-    states = cm.tracker_blocks(blocks, meta["ratio"], meta["qpsk"], meta["ring_min"], meta["recover"])
+    states = cm.tracker_blocks(blocks, meta["ratio"], meta["ring_min"], meta["recover"])
     for state in states:
         state["cycle"] = state.pop("tag")
     return states
@@ -362,11 +377,12 @@ def check_tracker(meta, stim, out):
     errors = checks = 0
     report = []
     states = tracker_model(meta, stim)
+    final_qpsk = meta["qpsk"] or meta["qpsk_from"] is not None
     final = states[-1]
     last = out[-1]
     if final["collapse"]:
         expect_in, expect_out = final["collapse_inner"], final["collapse_outer"]
-    elif meta["qpsk"]:
+    elif final_qpsk:
         expect_in = expect_out = final["outer"]
     else:
         expect_in, expect_out = final["inner"], final["outer"]
@@ -378,7 +394,7 @@ def check_tracker(meta, stim, out):
         if miss > RADIUS_TOL:
             errors += 1
     inner_true, outer_true = tx.ring_radii(meta["ratio"])
-    if meta["qpsk"] or meta["case"] == "collapse":
+    if final_qpsk or meta["case"] == "collapse":
         truth = None
     else:
         truth = (AMPLITUDE * inner_true, AMPLITUDE * outer_true)
@@ -390,7 +406,7 @@ def check_tracker(meta, stim, out):
             report.append(f"radius {name} against the constellation: {got}, {expect:.1f} ({miss:.4f})")
             if miss > 2 * RADIUS_TOL:
                 errors += 1
-    expect_thresh = 0 if meta["qpsk"] else (last["radius_in"] + last["radius_out"]) // 2
+    expect_thresh = 0 if final_qpsk else (last["radius_in"] + last["radius_out"]) // 2
     checks += 1
     if abs(last["thresh"] - expect_thresh) > 1:
         errors += 1
@@ -402,6 +418,16 @@ def check_tracker(meta, stim, out):
 
     if meta["case"] == "collapse":
         e, c, r = check_collapse(meta, states, out)
+        errors += e
+        checks += c
+        report += r
+    elif meta["case"] == "qpskswitch":
+        e, c, r = check_qpsk_switch(meta, states, out)
+        errors += e
+        checks += c
+        report += r
+    elif meta["case"] == "collapseqpsk":
+        e, c, r = check_collapse_qpsk(meta, states, out)
         errors += e
         checks += c
         report += r
@@ -447,4 +473,61 @@ def check_collapse(meta, states, out):
         if rtl_exit - switch < meta["recover"] * meta["beats_per_block"] * 0.9:
             errors += 1
             report.append("collapse left before the recovery count")
+    return errors, checks, report
+
+
+def check_qpsk_switch(meta, states, out):
+    """No collapse on either side of the switch, radii of the ring 8QAM side."""
+    errors = checks = 0
+    report = []
+    switch = meta["qpsk_from"]
+    before = [s for s in states if s["cycle"] < switch]
+    probe = out[min(before[-1]["cycle"] + 40, switch - 1)]
+    for name, got, expect in (("inner", probe["radius_in"], before[-1]["inner"]),
+                              ("outer", probe["radius_out"], before[-1]["outer"])):
+        checks += 1
+        miss = abs(got - expect) / expect
+        report.append(f"radius {name} before the switch: {got}, model {expect:.1f} ({miss:.4f})")
+        if miss > RADIUS_TOL:
+            errors += 1
+    collapsed = [t for t, row in enumerate(out) if row["collapse"]]
+    model_collapsed = [s["cycle"] for s in states if s["collapse"]]
+    late = [t for t, row in enumerate(out) if t >= switch + MODE_DELAY and row["thresh"] != 0]
+    report.append(f"{len(collapsed)} cycles with collapse, model {len(model_collapsed)} blocks; "
+                  f"threshold {probe['thresh']} before the switch at {switch}, "
+                  f"{len(late)} cycles with a threshold after it")
+    checks += 3
+    if collapsed:
+        errors += 1
+        report.append(f"collapse set at cycle {collapsed[0]}")
+    if model_collapsed:
+        errors += 1
+        report.append(f"model collapsed at cycle {model_collapsed[0]}")
+    if late:
+        errors += 1
+        report.append(f"threshold not zero at cycle {late[0]}, QPSK mode since {switch}")
+    return errors, checks, report
+
+
+def check_collapse_qpsk(meta, states, out):
+    """Collapse on a single ring in 8QAM mode, cleared at once by QPSK mode."""
+    errors = checks = 0
+    report = []
+    switch = meta["qpsk_from"]
+    block = meta["beats_per_block"] * 1.1 + 40
+    model_entry = next((s["cycle"] for s in states if s["collapse"]), None)
+    rtl_entry = next((t for t, row in enumerate(out) if row["collapse"]), None)
+    late = [t for t, row in enumerate(out) if t >= switch + MODE_DELAY and row["collapse"]]
+    report.append(f"collapse entry at cycle {rtl_entry}, model {model_entry}; "
+                  f"{len(late)} cycles with collapse from {MODE_DELAY} cycles after the switch at {switch}")
+    checks += 3
+    if rtl_entry is None or model_entry is None or abs(rtl_entry - model_entry) > block:
+        errors += 1
+        report.append("collapse entry off by more than one block")
+    if rtl_entry is not None and rtl_entry >= switch:
+        errors += 1
+        report.append("collapse not entered in 8QAM mode")
+    if late:
+        errors += 1
+        report.append(f"collapse still set at cycle {late[0]}")
     return errors, checks, report

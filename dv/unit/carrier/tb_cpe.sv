@@ -13,6 +13,7 @@ module tb_cpe
   localparam int COUNT_W = $clog2(P + 2);
   localparam int ERR_SLOTS = (P >= 16) ? P / 16 : 1;
   localparam int MAX_CYCLES = 400000;
+  localparam int MODE_DELAY = 24;
 
   logic                                     clk = 1'b0;
   logic                                     rst_n;
@@ -91,6 +92,7 @@ module tb_cpe
   int    field[19];
   logic [SLOTS-1:0] err_field;
   int    value;
+  int    qpsk_cycles = 0;
 
   typedef struct packed {
     logic               blk_start;
@@ -174,7 +176,9 @@ module tb_cpe
           end
         end
       end
-      if (status.collapse && bank[0].qpsk) begin
+      // The mode reaches the tracker MODE_DELAY cycles after the bank
+      qpsk_cycles = bank[0].qpsk ? qpsk_cycles + 1 : 0;
+      if (status.collapse && qpsk_cycles > MODE_DELAY) begin
         $error("collapse flagged in QPSK mode");
         errors++;
       end
