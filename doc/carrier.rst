@@ -7,8 +7,9 @@ Carrier recovery is split into two units. The frequency estimator
 every slot, and estimates the residual offset from its own output. The
 carrier-phase estimator (``gsv_cpe``) tracks the two ring radii, estimates the
 phase of every symbol in two stages, unwraps it across slots and beats, and
-returns the corrected symbols, their ring class, the quadrant steps and the
-decision-directed (DD) errors for the adaptation.
+returns the corrected symbols, the quadrant steps and the decision-directed
+(DD) errors for the adaptation. The ring class of each symbol stays inside the
+phase estimator, and the back end classifies from the exported threshold.
 
 Both units take a beat every cycle and never stall. Angles are formed by the
 common CORDIC, so the estimates do not depend on the signal level. All phases
@@ -33,7 +34,9 @@ Ring ratio and minimum ratio      8 bits, 6 fraction bits
 ================================  ==============================================
 
 The sine-cosine table is a quarter-wave table of 256 entries in a generated
-package. A 16-bit phase is rounded to 1/1024 turn before the lookup.
+package. A 16-bit phase is rounded to 1/1024 turn in one stage, the entry is
+read in the next, and the quadrant signs are applied in the register of the
+user, so a table value follows its phase by 3 cycles.
 
 10.2 Frequency estimator
 ========================
@@ -74,10 +77,22 @@ accumulated. The angle A of the sum, from a CORDIC, is four times the residual
 offset, so the residual is A / 4 turn per symbol, unambiguous to Rs / 8
 (5.3 GHz at 42.67 GBd).
 
-The word is updated as f = f + A / 4 on the first update after ``ctrl.first``
-and as f = f + (A / 4) 2^-shift otherwise. In the 32-bit word A / 4 is the
-16-bit angle shifted left by 14. ``ctrl.hold`` suppresses the update and its
-pulse. ``ctrl.en`` low stops the estimates and keeps the word. After each
+The amplitude sum as weight suits both rings. In the reference model, at 1,024
+symbols per polarization, its spread stays within 20 % of the best of unit,
+product and per-ring weights over ratios 1.5 to 3.0, QPSK and 12 to 20 dB,
+whereas unit weights lose 40 % at ratio 3.0 and 12 dB and product weights
+lose 60 % at 20 dB. Averaging is what narrows the estimate, so the estimate
+length and the gear of the loop gain below carry the noise budget.
+
+Each estimate leaves as a signed residual r = A / 4 in NCO units (the 16-bit
+angle shifted left by 14) on ``o_residual``, valid with the ``update`` pulse
+and held until the next one. The word is then updated as f = f + r 2^-g. The
+gear g is 0 for the first update after reset or ``ctrl.first`` and rises by
+one after 2^g updates at gear g (one update at gear 0, two at gear 1, four at
+gear 2) until it reaches ``ctrl.shift``, where it stays. The word therefore
+follows the running mean of the estimates during pull-in and tracks at
+2^-shift afterwards. ``ctrl.hold`` suppresses the update, its pulse and the
+gear count. ``ctrl.en`` low stops the estimates and keeps the word. After each
 group the estimator waits until the new word has reached the beat sums
 (table below), so every estimate is built from symbols rotated with one word.
 ``ctrl.first`` also restarts the group in progress.
@@ -89,6 +104,8 @@ Field               Width     Meaning
 ==================  ========  ============================================
 ``update``          1         pulse when the word changes
 ``freq``            32        frequency word, turns per symbol x 2^32
+``o_residual``      32        signed residual of the last estimate, NCO
+                              units, valid with ``update``
 ==================  ========  ============================================
 
 10.3 Ring tracker
@@ -124,7 +141,11 @@ tracker leaves collapse after ``ctrl.recover_blocks`` consecutive blocks with
 a measured ratio of at least ``ring_min`` (0 and 1 both mean one block).
 
 In QPSK mode every symbol is classed outer, r_in is held at zero, both exported
-radii equal r_out, the threshold is zero and collapse is never set.
+radii equal r_out, the threshold is zero and collapse is never set. A switch
+into QPSK mode clears collapse in the cycle after the mode reaches the tracker,
+not at the next block end. After a switch back to 8QAM mode r_in grows again
+from zero, so collapse cannot be entered until the measured ratio has fallen
+below ``ring_min``.
 
 The table gives the status fields.
 
@@ -212,16 +233,20 @@ found at a window offset equal to the sum of the last DEPTH counts, which has
 beats after reset are not sent.
 
 The sideband (valid, ``blk_start`` and ``set``) travels in reset flops beside
-the beat record, so ``o_sb`` is defined from the first cycle after reset. A
-valid output beat carries the tag of its own beat. An invalid output beat
-carries the ``set`` tag of the input beat one unit latency earlier (the
-phase estimator latency in section 10.5), with ``blk_start`` low, so that the
-tag drains through the unit while no data flows. The frequency estimator passes its
-whole sideband with its own latency.
+the beat record, so ``o_sb`` is defined from the first cycle after reset.
+Every output beat carries the ``set`` tag of the oldest beat inside the unit,
+so tags leave in the order of their beats. A valid output beat carries the tag
+of its own beat. An invalid output beat carries the tag of the oldest valid
+beat that the realignment still holds, or, when it holds none, the tag of the
+input beat one unit latency earlier (the phase estimator latency in section
+10.5), with ``blk_start`` low. A new tag therefore reaches the output only
+after every beat of the old tag has left. Since the realignment holds the last
+DEPTH valid beats until more arrive, a tag change drains through an idle unit
+only once DEPTH further valid beats have entered. The frequency estimator
+passes its whole sideband with its own latency.
 
 Each symbol is rotated by exp(-j 2 pi phi_k) and leaves on ``o_x`` and ``o_y``
-with its class (``o_outer_x``, ``o_outer_y``) and step flag (``o_step_x``,
-``o_step_y``). ``ctrl.en`` low forces the phase to zero and the step flags to
+with its step flag (``o_step_x``, ``o_step_y``). ``ctrl.en`` low forces the phase to zero and the step flags to
 zero and stops the DD errors.
 
 10.4.6 DD errors
@@ -248,38 +273,46 @@ registers from the input port to the output port.
 =================================================================  ========  =========
 Path                                                               P = 16    P = 128
 =================================================================  ========  =========
-Frequency estimator, input to rotated output                       8         9
-Rotated output to beat sum                                         28        31
-Last beat of an estimate at the input to the new word              56        60
-New word to the first output rotated with it                       8         9
-Idle cycles after each estimate                                    58        62
-Phase estimator, input to output, plus DEPTH valid beats           99        108
-DD error after its corrected beat                                  11        14
+Frequency estimator, input to rotated output                       10        11
+Rotated output to beat sum                                         30        33
+Last beat of an estimate at the input to the new word              60        64
+New word to the first output rotated with it                       10        11
+Idle cycles after each estimate                                    62        66
+Phase estimator, input to output, plus DEPTH valid beats           107       116
+DD error after its corrected beat                                  13        16
 =================================================================  ========  =========
 
-The frequency loop delay is therefore 64 cycles at P = 16 and 69 cycles at
-P = 128 (8,832 symbols). With every beat valid, a symbol leaves the phase
-estimator 104 cycles (P = 16) or 109 cycles (P = 128) after it entered, and
-its DD error 11 or 14 cycles later.
+The frequency loop delay is therefore 70 cycles at P = 16 and 75 cycles at
+P = 128 (9,600 symbols). With every beat valid, an estimate of B beats takes
+B + 62 cycles at P = 16 and B + 66 cycles at P = 128, so at the reset value of
+``ctrl.beats`` the sequencer sees one residual every 126 cycles (about two
+blocks) at P = 16 and every 130 cycles (about 16 blocks) at P = 128. A symbol
+leaves the phase estimator 112 cycles (P = 16) or 117 cycles (P = 128) after
+it entered, and its DD error 13 or 16 cycles later.
 
 10.6 Verification
 =================
 
-The unit tests drive each estimator from NumPy stimulus and compare against
-a NumPy implementation of the algorithms above. The table states the bounds
-that the tests hold the units to, and the results at the regression seeds.
+The unit tests drive each estimator with symbol streams from the carrier
+module of the reference model (``gsvmodel.carrier``) and compare the outputs
+against the same module, which implements the algorithms above at bit level
+where the RTL is exact and in double precision elsewhere. The table states
+the bounds that the tests hold the units to, and the results at the
+regression seeds (``make test T='carrier_*'``).
 
 =================================  =====================================  =================
 Quantity                           Bound                                  Worst seen
 =================================  =====================================  =================
 Rotator output and slot phases     bit-exact                              exact
-Angle of each frequency estimate   2^-11 turn of NumPy, plus class ties   3.7e-4 turn
-Frequency word after pull-in       20 MHz (2,013,108 LSB)                 11.3 MHz
+Angle of each frequency estimate   2^-11 turn of NumPy, plus class ties   4.5e-4 turn
+Word change per update             residual shifted by the gear exactly   exact
+Frequency word after pull-in       20 MHz (2,013,108 LSB)                 12.3 MHz
 Phase                              0.002 turn of NumPy                    0.00121 turn
 Step flags                         equal to NumPy outside ties            none differ
 Unflagged quadrant steps           none                                   none
 Radii                              3 % of the NumPy block model           0.6 %
 Collapse entry and exit            one block of the NumPy model           within one block
+Collapse in QPSK mode              never, 24 cycles after the switch      never
 DD error, each component           4 + 0.02 abs(d) of NumPy               0.31 of the bound
 Phase, joint option                0.002 turn of the joint NumPy model    0.00087 turn
 =================================  =====================================  =================
@@ -289,7 +322,10 @@ scaled threshold. It may take either class, so the bound on an estimate grows
 by the share of the sum carried by the two terms that such a symbol touches.
 The frequency word is checked on every cycle from 200 cycles after
 ``ctrl.first`` on, for offsets of plus and minus 3 GHz at 18 dB SNR with
-32 beats per estimate and a shift of 3. The phase is compared after one
+32 beats per estimate and a shift of 3. The cases at the SNRs of the
+top-level tests run 64 beats per estimate and a shift of 6, with 300 kHz
+linewidth where the top-level case has it, and check the word from 2,500
+cycles after ``ctrl.first`` on. The phase is compared after one
 quadrant offset per reset. A step flag may differ from NumPy only where
 NumPy's angle, or its angle difference, is within 0.01 turn of half a turn,
 where the two sides of the tie move the flag by one symbol.
@@ -301,17 +337,43 @@ at P = 16, 13 at P = 128) and 0.012 to 0.02 rad per symbol at a window of 64
 one beat at a window of 64 is not tested, since the fourth-power window sum
 of such a ramp cancels. The tracker tests run ring ratios 1.5 and 3.0 and
 QPSK mode at 20 dB, and a single ring in 8QAM mode followed by ratio 2.5 for
-collapse entry and recovery. The joint option runs with Y turned by pi/8 and
+collapse entry and recovery. Two tracker tests switch to QPSK mode halfway:
+ring 8QAM at 12 dB followed by QPSK, where the threshold must fall to zero
+and collapse never set, and a collapsed single ring at 20 dB, where collapse
+must clear. The joint option runs with Y turned by pi/8 and
 by pi/4 against X, where an unaligned sum would cancel, and its NumPy model
 turns Y by the angle of the sum of S_x S_y* over the run. Reset is applied in
 mid-traffic in both units, once from a random initial state.
+
+The table gives the spread of the residual on ``o_residual`` at P = 16 with
+64 beats per estimate (1,024 symbols per polarization), over the estimates
+after the fourth update, and the test that measured it. The spread scales as
+the inverse square root of the estimate length, so the P = 128 test
+(``carrier_foe_pull_128``, 32 beats of 128 symbols at 18 dB) shows 3.0 MHz.
+
+============================  ========  ======  =========  ==========  ===========  ==========================
+Signal                        Offset    SNR     Mean       Std. dev.   LSB          Test
+============================  ========  ======  =========  ==========  ===========  ==========================
+Ring 8QAM, ratio 2.0          0         20 dB   +0.5 MHz   3.9 MHz     392,086      ``carrier_foe_zero20``
+Ring 8QAM, ratio 2.0          +3 GHz    12 dB   +1.0 MHz   36.8 MHz    3,702,420    ``carrier_foe_edge12_pos``
+Ring 8QAM, ratio 2.0          -3 GHz    12 dB   +2.0 MHz   38.4 MHz    3,865,817    ``carrier_foe_edge12_neg``
+Ring 8QAM, ratio 3.0          +1 GHz    18 dB   +0.3 MHz   11.1 MHz    1,120,993    ``carrier_foe_ratio30``
+Ring 8QAM, ratio 1.5          +1 GHz    16 dB   +1.5 MHz   15.2 MHz    1,525,205    ``carrier_foe_ratio15``
+QPSK                          +3 GHz    12 dB   +0.3 MHz   15.4 MHz    1,551,479    ``carrier_foe_qpsk12``
+============================  ========  ======  =========  ==========  ===========  ==========================
+
+The largest single residual in these runs is 94 MHz (9.5 million LSB), in
+the 12 dB ring 8QAM cases. The equalizer output at the top level adds noise
+of its own, so the tolerance of a settling test on the residual must leave
+room above these figures.
 
 A tag test drives both units together from an unknown initial state. It holds
 valid low for 300 cycles with ``set`` toggling, then runs traffic with gaps
 and a reset in mid-traffic. It requires ``o_sb`` to be known on every cycle
 after reset, the frequency estimator sideband to equal the input delayed by
 its latency, and the phase estimator tags to follow the rule of section
-10.4.5 on valid and invalid beats.
+10.4.5 on valid and invalid beats, including invalid beats behind beats that
+the realignment holds.
 
 10.7 Limits
 ===========
@@ -324,6 +386,12 @@ partial windows.
 The phase estimator delays every beat by about 100 cycles before the
 realignment. Delays that hold more than 4,096 bits run as circular buffers
 in the 1R1W RAM wrapper, which at P = 128 is a large register-file array.
+
+A single ring seen in 8QAM mode is split at its mean amplitude, and noise
+spreads the two class means apart. In the reference model at 12 dB the
+measured ratio of such a ring is 1.32, above a ``ring_min`` of 1.25, so
+collapse is not detected at that SNR, while at 16 dB (1.20) and 20 dB (1.12)
+it is. The switch to QPSK mode is what sets the threshold to zero at low SNR.
 
 The joint option tracks the inter-polarization offset from slot 0 of each
 beat only, which is enough for the slowly varying rotation it corrects. Its
