@@ -352,8 +352,9 @@ Offset  Register      Field         Bits     Access  Reset    Meaning
 A write of MON_CTRL.LATCH copies every counter of the monitors into the
 registers below in one cycle, the cycle after the LATCH pulse, so the set is
 coherent whether the monitors present running or latched counters. Counters
-wrap. N0 is the mean of abs(z - s) squared over pilots, in squared LSB of the
-12-bit symbols, as section 13 defines it. A read that
+wrap. N0 is the mean of abs(z - s) squared, in squared LSB of the 12-bit
+symbols, over the pilots after frame lock and over four symbols of every beat
+before it, as section 13.4 defines it. A read that
 starts after the LATCH write has completed returns the copied set. The table lists
 them. All are RO and reset to 0, except MON_SNAP, which is live.
 
@@ -371,6 +372,29 @@ Offset  Register      Field         Bits     Meaning
 0x518   MON_HDR_LOSS  HDR_LOSS      15:0     header losses
 0x51C   MON_DROPS     DROPS         31:0     output beats dropped
 0x520   MON_SNAP      SNAP_BUSY     0        snapshot capture in progress, live
+0x524   MON_SLIPS     DETECTED      15:0     cycle slips detected
+0x524   MON_SLIPS     UNREPAIRED    31:16    cycle slips found and left unrepaired
+0x528   MON_STEPS     STEPS         15:0     CPE phase steps flagged
+======  ============  ============  =======  ==========================================
+
+4.5.7 Monitor estimates
+-----------------------
+
+The estimate registers are RO and live. Each changes only in the cycle after
+a block start at the frame-sync output, and all read 0 after a reset until the
+first estimates are published, a few blocks later. Signed fields are two's
+complement, and a 16-bit signed field is sign extended to 32 bits. Section
+13.6 defines each estimate and gives its accuracy. The table lists them.
+
+======  ============  ============  =======  ==========================================
+Offset  Register      Field         Bits     Meaning
+======  ============  ============  =======  ==========================================
+0x52C   MON_FREQ      FREQ          31:0     frequency offset from the NCO word, kHz, signed
+0x530   MON_SNR       SNR           31:0     Es / N0, 1/256 dB, signed
+0x534   MON_DGD       DGD           15:0     DGD from the MIMO taps, 0.01 ps
+0x534   MON_DGD       VALID         31       the last tap analysis had a non-singular response
+0x538   MON_CD        RESIDUAL      31:0     residual dispersion from the MIMO taps, ps/nm, signed
+0x53C   MON_CD_TOTAL  DISP          31:0     dispersion of the active set plus RESIDUAL, ps/nm, signed
 ======  ============  ============  =======  ==========================================
 
 4.6 Parameter sets and commit

@@ -241,10 +241,6 @@ Counter                Input                       Source
 ``drops``              ``i_drop``                  output port, beat dropped
 =====================  ==========================  =====================================
 
-In this release frame sync exports only its repaired-slip pulse, so the top
-level ties ``i_slip_detect``, ``i_slip_unrepaired`` and ``i_step_event`` to
-zero and those three counters stay at 0.
-
 13.6 Estimates
 ==============
 

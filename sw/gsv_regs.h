@@ -454,4 +454,31 @@
 #define GSV_MON_SNAP_SNAP_BUSY_SHIFT        0u
 #define GSV_MON_SNAP_SNAP_BUSY_MASK         0x00000001u
 
+#define GSV_MON_SLIPS                       0x524u
+#define GSV_MON_SLIPS_DETECTED_SHIFT        0u
+#define GSV_MON_SLIPS_DETECTED_MASK         0x0000FFFFu
+#define GSV_MON_SLIPS_UNREPAIRED_SHIFT      16u
+#define GSV_MON_SLIPS_UNREPAIRED_MASK       0xFFFF0000u
+
+#define GSV_MON_STEPS                       0x528u
+#define GSV_MON_STEPS_STEPS_SHIFT           0u
+#define GSV_MON_STEPS_STEPS_MASK            0x0000FFFFu
+
+/* -----------------------------------------------------------------------------
+ * Monitor estimates, live, changed only at block starts
+ * ----------------------------------------------------------------------------- */
+#define GSV_MON_FREQ                        0x52Cu    /* kHz, signed */
+
+#define GSV_MON_SNR                         0x530u    /* 1/256 dB, signed */
+
+#define GSV_MON_DGD                         0x534u
+#define GSV_MON_DGD_DGD_SHIFT               0u        /* 0.01 ps */
+#define GSV_MON_DGD_DGD_MASK                0x0000FFFFu
+#define GSV_MON_DGD_VALID_SHIFT             31u
+#define GSV_MON_DGD_VALID_MASK              0x80000000u
+
+#define GSV_MON_CD                          0x538u    /* residual, ps/nm, signed */
+
+#define GSV_MON_CD_TOTAL                    0x53Cu    /* ps/nm, signed */
+
 #endif /* GSV_REGS_H */

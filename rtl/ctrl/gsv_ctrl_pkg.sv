@@ -100,6 +100,15 @@ package gsv_ctrl_pkg;
   localparam addr_t MON_HDR_LOSS_OFS = 18'h518;
   localparam addr_t MON_DROPS_OFS = 18'h51C;
   localparam addr_t MON_SNAP_OFS = 18'h520;
+  localparam addr_t MON_SLIPS_OFS = 18'h524;
+  localparam addr_t MON_STEPS_OFS = 18'h528;
+
+  // Monitor estimates, published at block starts
+  localparam addr_t MON_FREQ_OFS = 18'h52C;
+  localparam addr_t MON_SNR_OFS = 18'h530;
+  localparam addr_t MON_DGD_OFS = 18'h534;
+  localparam addr_t MON_CD_OFS = 18'h538;
+  localparam addr_t MON_CD_TOTAL_OFS = 18'h53C;
 
   // ---------------------------------------------------------------------------
   // Constant values
@@ -213,6 +222,13 @@ package gsv_ctrl_pkg;
   localparam index_t I_MON_HDR_LOSS = MON_HDR_LOSS_OFS[REG_W+1:2];
   localparam index_t I_MON_DROPS = MON_DROPS_OFS[REG_W+1:2];
   localparam index_t I_MON_SNAP = MON_SNAP_OFS[REG_W+1:2];
+  localparam index_t I_MON_SLIPS = MON_SLIPS_OFS[REG_W+1:2];
+  localparam index_t I_MON_STEPS = MON_STEPS_OFS[REG_W+1:2];
+  localparam index_t I_MON_FREQ = MON_FREQ_OFS[REG_W+1:2];
+  localparam index_t I_MON_SNR = MON_SNR_OFS[REG_W+1:2];
+  localparam index_t I_MON_DGD = MON_DGD_OFS[REG_W+1:2];
+  localparam index_t I_MON_CD = MON_CD_OFS[REG_W+1:2];
+  localparam index_t I_MON_CD_TOTAL = MON_CD_TOTAL_OFS[REG_W+1:2];
 
   // ---------------------------------------------------------------------------
   // Writable bits, pulse bits excluded

@@ -192,6 +192,13 @@ module gsv_ctrl_rdmux
             I_MON_HDR_LOSS: rdata = {16'd0, i_mon.hdr_loss};
             I_MON_DROPS:    rdata = i_mon.drops;
             I_MON_SNAP:     rdata = {31'd0, i_mon_status.snap_busy};
+            I_MON_SLIPS:    rdata = {i_mon.slip_unrepaired, i_mon.slip_detect};
+            I_MON_STEPS:    rdata = {16'd0, i_mon.steps};
+            I_MON_FREQ:     rdata = i_mon_status.freq_khz;
+            I_MON_SNR:      rdata = word_t'(signed'(i_mon_status.snr));
+            I_MON_DGD:      rdata = {i_mon_status.taps_valid, 15'd0, i_mon_status.dgd};
+            I_MON_CD:       rdata = word_t'(signed'(i_mon_status.residual));
+            I_MON_CD_TOTAL: rdata = i_mon_status.disp;
             default: begin
               hit   = 1'b0;
               rdata = '0;

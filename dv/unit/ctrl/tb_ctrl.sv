@@ -575,7 +575,7 @@ module tb_ctrl
       18'h3FC,
       18'h42C,
       18'h4FC,
-      18'h524,
+      18'h540,
       18'h7FC
   };
   localparam logic [17:0] UNMAPPED_FAR[5] = '{
