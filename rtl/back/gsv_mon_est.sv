@@ -26,7 +26,7 @@ module gsv_mon_est
   localparam int ENERGY_W = 25;
   localparam logic signed [15:0] SNR_MAX = 16'sh7FFF;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     ST_IDLE,
     ST_FREQ_HI,
     ST_FREQ_LO,
@@ -36,6 +36,8 @@ module gsv_mon_est
     ST_RADII,
     ST_ENERGY,
     ST_NORM,
+    ST_LEAD,
+    ST_SHIFT,
     ST_SQUARE,
     ST_BIT,
     ST_DIFF,
@@ -84,6 +86,7 @@ module gsv_mon_est
   // ---------------------------------------------------------------------------
   logic [ENERGY_W-1:0] log_in;
   logic [4:0] lead;
+  logic [4:0] lead_r;
 
   assign log_in = which_r ? noise_r : energy_r;
 
@@ -149,6 +152,7 @@ module gsv_mon_est
       log_r        <= '0;
       log_energy_r <= '0;
       bit_r        <= '0;
+      lead_r       <= '0;
       diff_r       <= '0;
       snr_r        <= '0;
       rounded_r    <= '0;
@@ -197,22 +201,22 @@ module gsv_mon_est
         ST_NORM: begin
           energy_r <= qpsk_r ? outer_sq_r :
               ENERGY_W'(((ENERGY_W + 1)'(outer_sq_r) + (ENERGY_W + 1)'(mul_r)) >> 1);
-          state_r <= ST_SQUARE;
-          bit_r <= 4'(LOG_FRAC);
+          state_r <= ST_LEAD;
         end
 
         // log2 by repeated squaring of the mantissa, one fraction bit per square
-        ST_SQUARE: begin
-          if (bit_r == 4'(LOG_FRAC)) begin
-            if (lead >= 5'd15) mant_r <= MANT_W'(log_in >> (lead - 5'd15));
-            else mant_r <= MANT_W'(log_in << (5'd15 - lead));
-            log_r   <= (LOG_FRAC + 5)'({lead, {LOG_FRAC{1'b0}}});
-            state_r <= ST_SQUARE;
-            bit_r   <= bit_r - 4'd1;
-          end else begin
-            state_r <= ST_BIT;
-          end
+        ST_LEAD: begin
+          lead_r  <= lead;
+          state_r <= ST_SHIFT;
         end
+        ST_SHIFT: begin
+          if (lead_r >= 5'd15) mant_r <= MANT_W'(log_in >> (lead_r - 5'd15));
+          else mant_r <= MANT_W'(log_in << (5'd15 - lead_r));
+          log_r   <= (LOG_FRAC + 5)'({lead_r, {LOG_FRAC{1'b0}}});
+          bit_r   <= 4'(LOG_FRAC - 1);
+          state_r <= ST_SQUARE;
+        end
+        ST_SQUARE: state_r <= ST_BIT;
         ST_BIT: begin
           if (mul_r[31]) begin
             mant_r <= mul_r[31:16];
@@ -224,8 +228,7 @@ module gsv_mon_est
             if (!which_r) begin
               log_energy_r <= log_r | (mul_r[31] ? (LOG_FRAC + 5)'(1) : '0);
               which_r      <= 1'b1;
-              bit_r        <= 4'(LOG_FRAC);
-              state_r      <= ST_SQUARE;
+              state_r      <= ST_LEAD;
             end else begin
               state_r <= ST_DIFF;
             end
@@ -238,7 +241,7 @@ module gsv_mon_est
           diff_r  <= $signed({1'b0, log_energy_r}) - $signed({1'b0, log_r});
           state_r <= ST_SCALE;
         end
-        ST_SCALE: state_r <= ST_ROUND;
+        ST_SCALE:  state_r <= ST_ROUND;
         ST_ROUND: begin
           rounded_r <= (mul_r + 32'd4096) >> 13;
           state_r   <= ST_DONE;
@@ -249,7 +252,7 @@ module gsv_mon_est
           done_r  <= 1'b1;
           state_r <= ST_IDLE;
         end
-        default:  state_r <= ST_IDLE;
+        default:   state_r <= ST_IDLE;
       endcase
     end
   end
