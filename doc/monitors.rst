@@ -245,7 +245,7 @@ Counter                Input                       Source
 ==============
 
 Both engines start in the cycle of a block start in which they are idle. The
-estimate engine takes about 45 cycles and the tap engine about 655, so each
+estimate engine takes about 50 cycles and the tap engine about 655, so each
 runs again at the first block start after it finishes. At P = 16, where a
 block is 64 cycles, the frequency and SNR change at every block start and the
 tap analysis at about every eleventh. The table gives the format,
