@@ -48,6 +48,7 @@ PATH_RULES = [
     ("port_row", re.compile(rf"\s+{NUM}\s+{NUM} [v^]\s+[0-9]+\s+{NUM}\s+{NUM}\s+\S+ .*")),
     ("arrival", re.compile(rf"\s+({NUM})\s+arrival at (\S+)( \(\S+\))?")),
     ("required", re.compile(rf"\s+({NUM})\s+required")),
+    ("port_delay", re.compile(rf"\s+{NUM}\s+{NUM}\s+(input|output) delay( and latency)?")),
     ("slack", re.compile(rf"\s+({NUM})\s+slack \((MET|VIOLATED|met|violated)\)")),
     ("blank", re.compile(r"\s*")),
 ]
@@ -120,7 +121,8 @@ def parse_results(folder):
                 break
         else:
             raise ReportError(f"results.rpt:{number}: unparsed line: {line[:120]}")
-    missing = [key for key in RESULTS if key not in values]
+    # the note on ideal clocks is printed only where a path misses
+    missing = [key for key in RESULTS if key not in values and key != "note"]
     if missing:
         raise ReportError(f"results.rpt lacks {', '.join(missing)}")
     return values
@@ -243,13 +245,21 @@ def read_units(path):
 def run_unit(unit, args):
     folder = args.out / unit["name"]
     folder.mkdir(parents=True, exist_ok=True)
-    for stale in folder.glob("*.rpt"):
-        stale.unlink()
     log = folder / "synth.log"
+    if not args.collect:
+        for stale in folder.glob("*.rpt"):
+            stale.unlink()
     cmd = ["gatesyn", str(ROOT / "tools" / "synth.tcl"), unit["top"], unit["params"],
            str(folder), str(args.sdc), str(args.filelist), str(args.threads), unit["boxes"]]
     cmd += args.libs
     start = time.time()
+    if args.collect:
+        row = {"name": unit["name"], "top": unit["top"], "params": unit["params"],
+               "group": unit["group"], "wall": 0.0, "rss_mb": 0}
+        if not log.exists() or "[BASE-009]" not in log.read_text():
+            row["error"] = "not run to its end"
+            return row
+        return read_reports(row, unit, folder, log, args)
     with open(log, "w") as out:
         cap = args.memory_gb << 30
         proc = subprocess.Popen(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
@@ -269,6 +279,10 @@ def run_unit(unit, args):
         tail = [line for line in log.read_text().splitlines() if line.startswith("ERROR")][:3]
         row["error"] = f"synthesis exit {code} (address space cap {args.memory_gb} GB): " + " | ".join(tail)
         return row
+    return read_reports(row, unit, folder, log, args)
+
+
+def read_reports(row, unit, folder, log, args):
     try:
         results = parse_results(folder)
         row.update(results)
@@ -388,6 +402,7 @@ def main():
     parser.add_argument("--threads", type=int, default=2)
     parser.add_argument("--only", default="*")
     parser.add_argument("--timeout", type=int, default=1200)
+    parser.add_argument("--collect", action="store_true", help="read the reports of earlier runs only")
     # A run past this address space fails, so that one unit cannot starve a shared machine
     parser.add_argument("--memory-gb", type=int, default=10)
     parser.add_argument("libs", nargs="+")

@@ -37,5 +37,7 @@ SYNTH_THREADS ?= 2
 SYNTH_ONLY    ?= *
 SYNTH_TIMEOUT ?= 1200
 SYNTH_MEM_GB  ?= 10
+# SYNTH_COLLECT=1 reads the reports of earlier runs again without synthesizing
+SYNTH_COLLECT ?=
 SYNTH_CMD      = python3 tools/synth.py --jobs $(SYNTH_JOBS) --threads $(SYNTH_THREADS) --only '$(SYNTH_ONLY)' \
-                 --timeout $(SYNTH_TIMEOUT) --memory-gb $(SYNTH_MEM_GB)
+                 --timeout $(SYNTH_TIMEOUT) --memory-gb $(SYNTH_MEM_GB) $(if $(SYNTH_COLLECT),--collect)
