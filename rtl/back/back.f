@@ -4,6 +4,8 @@ gsv_fs_corr.sv
 gsv_fs_pos.sv
 gsv_fs_pilot.sv
 gsv_fs_repair.sv
+gsv_fs_search.sv
+gsv_fs_align.sv
 gsv_fs.sv
 gsv_demap_slice.sv
 gsv_demap.sv
@@ -12,5 +14,8 @@ gsv_out_fifo.sv
 gsv_out.sv
 gsv_mon_recip.sv
 gsv_mon_pilot.sv
+gsv_mon_blind.sv
+gsv_mon_taps.sv
+gsv_mon_est.sv
 gsv_mon_snap.sv
 gsv_mon.sv
