@@ -35,6 +35,8 @@ Polarization            random unitary input rotation (or principal states at a 
                         states, random unitary output rotation, or without mixing the
                         inverse of the input rotation, so the receiver sees the launch axes
 Rotation in time        optional rotation of the Jones vector at a set rate in rad/us
+Polarization fade       optional extinction of the second receiver input between two
+                        symbols, with raised-cosine edges of 256 samples
 Clock offset            the ADC samples at t_k = k (1 + ppm 1e-6) line samples, 64-tap
                         Kaiser-windowed sinc interpolation
 Frequency offset        exp(j 2 pi f0 t) on the ADC sample grid
@@ -180,25 +182,74 @@ tb_apb_bfm            apb_write and apb_read tasks, wait-state count, PRDATA zer
 tb_axis_sink          TREADY high, low, random or scripted, AXI4-Stream hold assertions,
                       mask, split and pad checks, data symbols per superframe, beat log
 tb_watchdog           $fatal after the cycle limit of the run
+tb_set_check          one per inter-unit stream, on the sideband nets of ``gsv_top``: a
+                      block takes the set of its first valid beat, every later valid beat
+                      of the block must carry it, and set changes are counted
 tb_bfm_selftest       BFMs against a small APB responder, an independent file reader and a
                       superframe source with random TVALID
 ====================  ====================================================================
 
-A decode test follows the bring-up procedure of the section on acquisition
-control. It commits the link settings, runs the sequencer under HOLD and
-forces each stage when STAGE_MET is set, and then collects superframes. HOLD
-also stops the sequencer timeouts, so the testbench gives each stage its own
-limit in blocks (TIMING 40, CMA CMA_BLOCKS + 128, FREQ 32, PHASE 32, FRAME 64
-plus two superframes, DD 80). The acquisition tests let the sequencer run
-without HOLD instead.
+Nine set checkers watch the front-end input and the outputs of the front end,
+the dispersion compensator, timing recovery, the MIMO filter, the frequency
+estimator, the carrier-phase estimator, frame sync and the demapper in every
+top-level test. Each starts again at the first block start after a datapath
+reset. A beat of another set inside a block fails the test.
+
+15.4.1 Automatic acquisition
+----------------------------
+
+Every traffic test runs the receiver the way it is meant to run. The testbench
+writes PS_MODE, PS_RING and PS_FRAME, then PSET_CMD.COMMIT, and then SEQ_CTRL
+with EN alone. Every other register keeps its reset value, so the dispersion
+comes from the scan. Acquisition is timed from the release of ``i_rst_n`` to
+the first read of SEQ_STATUS that shows LOCKED, and the test fails when it
+takes more than 2^18 symbols per polarization. SEQ_STATUS is read back to back,
+so the figure is at most one transfer late. After a soft reset or LOS the
+sequencer starts again by itself, and after ``i_rst_n`` the link settings are
+written again. The new acquisition is timed from the release, or from the end
+of the ADC gap for LOS, against the same budget.
+
+Only top_bringup follows the bring-up procedure of the section on acquisition
+control. It commits the link settings with DISP_SEL set, runs the sequencer
+under HOLD and forces each stage when STAGE_MET is set. HOLD also stops the
+sequencer timeouts, so the testbench gives each stage its own limit in blocks
+(TIMING 40, CMA CMA_BLOCKS + 128, FREQ 32, PHASE 32, FRAME 64 plus two
+superframes, DD 80).
+
+15.4.2 Stream comparison
+------------------------
 
 Once LOCKED is reached, the testbench latches the monitors until
 MON_NOISE.INV_VAR is non-zero and passes that cycle to the driver script.
 Beats logged before it, and the zero-LLR beats that follow it, are left out.
-The driver script then finds the first superframe from TLAST and split,
-compares the LLR signs of every complete superframe with the transmitted
-bits, superframe by superframe after each discontinuity, and applies the
-model bound.
+The testbench also marks the stretch from a reset, an ADC gap or a fade up to
+the new lock (after a reset, up to the new noise window), and these beats are
+left out the same way. The driver script then finds the first superframe from
+TLAST and split, compares the LLR signs of every complete superframe with the
+transmitted bits, superframe by superframe after each discontinuity, and
+applies the model bound. A superframe whose data symbol count differs from
+K (N - 1) fails the test, so a symbol lost or repeated anywhere in the chain
+is caught.
+
+The corrupted span of a phase step is measured from the same comparison. It
+is the run of data symbols in error on either polarization that starts at
+most four symbols before the step and within one pilot interval after it,
+where gaps of up to three correct symbols do not end the run. It must not
+exceed N - 1 data symbols, one pilot interval.
+
+15.4.3 BER at the impairment corner
+-----------------------------------
+
+``make ber`` compares the RTL with the model at the impairment corner
+(60,000 ps/nm, 40 ps DGD with a random rotation, 3 GHz, 300 kHz and 200 ppm,
+N = 64, K = 16). It finds the SNR at which the model's BER is 1e-2 on the
+channel of the test by six bisection steps between 10 and 14 dB, runs the RTL
+at that SNR under automatic acquisition for 60 superframes, and finds the SNR
+at which the model shows the RTL's BER from a line fitted to log BER through
+the model points within 1 dB. The difference is the gap, which must not
+exceed 0.25 dB. A run that does not lock fails. The target takes about
+15 minutes on a loaded machine, mostly in the model runs, so it is not part
+of ``make test``.
 
 15.5 Tests and status
 =====================
@@ -265,15 +316,16 @@ a failing GATE line fails the regression.
    * - tb_ber_check_selftest
      - the stream comparison on synthetic beat logs: clean, flipped LLRs, a
        dropped beat with and without its disc flag, zero-LLR beats ahead of
-       the first noise window ending inside a superframe
+       the first noise window ending inside a superframe, a marked window
+       inside the stream, corrupted spans from an error map
      - exact
      - GATE, pass
    * - top_registers
      - reset values, read-write, read-only and hole PSLVERR, wait states per
        window, PSTRB, sign extension, staging refused while PENDING, commit,
-       ADC_GAP, W1C and o_irq (448 checks)
+       ADC_GAP, W1C and o_irq (449 checks), no set mixed in a block
      - exact
-     - GATE, the checks pass, the run fails on a_coef_range (15.7)
+     - GATE, pass
    * - tb_top_verilator_accept
      - Verilator accepts tb_top with the whole design at P = 16
      - no error
@@ -288,66 +340,122 @@ a failing GATE line fails the regression.
        cycle after it, registers kept or reset, PREADY and TVALID low in
        reset, first-cycle read and write after i_rst_n
      - exact
-     - KNOWN, its 59 checks pass but the DUT assertion a_coef_range fails
-   * - top_clean
-     - stage-by-stage decode of a clean signal at 20 dB with no impairment
-       and no polarization mixing
+     - GATE, pass
+   * - top_bringup
+     - the bring-up procedure: link committed with DISP_SEL set, sequencer
+       under HOLD, each stage forced on STAGE_MET, then decode of a clean
+       signal at 20 dB
      - model bound
      - KNOWN, FREQ not met within 32 blocks
-   * - top_edge_plus, top_edge_minus, top_edge_mixed_a, top_edge_mixed_b
-     - stage-by-stage decode at plus and minus 60,000 ps/nm, 3 GHz and
-       200 ppm, 300 kHz, 40 ps DGD with a random rotation, at 12 dB; frame
-       lock, symbols per superframe, no slip or header loss
-     - model bound
-     - KNOWN, top_edge_plus fails at timing lock, others not run
-   * - top_acq_dgd_11p7, top_acq_dgd_35p2
-     - sequencer acquisition with the scan at DGD 11.7 and 35.2 ps, principal
-       states at 45 degrees, then decode
+   * - top_clean
+     - decode of a clean signal at 20 dB under automatic acquisition
      - 2^18 symbols, model bound
-     - KNOWN, 11.7 ps stays in SCAN, 35.2 ps not run
+     - KNOWN, not LOCKED within 2^18 symbols (15.7)
+   * - top_edge_plus, top_edge_minus, top_edge_mixed_a, top_edge_mixed_b
+     - decode at plus and minus 60,000 ps/nm, 3 GHz and 200 ppm in four
+       sign combinations, 300 kHz, 40 ps DGD with a random rotation, 12 dB;
+       no slip, header loss or drop
+     - 2^18 symbols, model bound
+     - KNOWN, not LOCKED within 2^18 symbols (15.7)
+   * - top_edge_plus_p128
+     - top_edge_plus at the shipped P = 128, acquisition from reset and decode
+     - 2^18 symbols, model bound
+     - KNOWN, not LOCKED within 2^18 symbols (15.7)
+   * - top_rotation
+     - decode under a polarization rotation of 0.5 rad/us
+     - 2^18 symbols, model bound
+     - KNOWN, not LOCKED within 2^18 symbols (15.7)
    * - top_ratio_1p5, top_ratio_3p0, top_qpsk
-     - header lock and slip-free decode at ring ratios 1.5 (N 32, K 8) and
-       3.0 (N 256, K 64) and in QPSK mode
-     - model bound, no slip
-     - KNOWN, 1.5 locks and fails the bound, 3.0 fails in FREQ, QPSK fails at
-       timing lock
+     - decode at ring ratios 1.5 (N 32, K 8) and 3.0 (N 256, K 64) and in
+       QPSK mode (DR-02)
+     - 2^18 symbols, model bound
+     - KNOWN, not LOCKED within 2^18 symbols (15.7)
+   * - top_acq_dgd_11p7, top_acq_dgd_35p2
+     - acquisition from reset and from the end of a 12-block ADC gap (LOS) at
+       DGD 11.7 and 35.2 ps with principal states at 45 degrees (DR-01), then
+       decode
+     - 2^18 symbols each, model bound
+     - KNOWN, not LOCKED within 2^18 symbols (15.7)
+   * - top_acq_corner_plus, top_acq_corner_minus
+     - the same at the corners of the range (DR-07): plus 60,000 ps/nm,
+       3 GHz, 200 ppm with N 256 and K 64, and minus 60,000 ps/nm, 3 GHz,
+       200 ppm with N 32 and K 8, both with 40 ps, 300 kHz and 12 dB
+     - 2^18 symbols each, model bound
+     - KNOWN, not LOCKED within 2^18 symbols (15.7)
    * - top_backpressure
      - random TREADY at 92 percent, every drop followed by a disc beat
      - model bound
-     - KNOWN, not run
+     - KNOWN, not LOCKED within 2^18 symbols (15.7)
    * - top_fifo_full
-     - TREADY low for 400 cycles, drops, DROP status and interrupt, disc beat,
-       TVALID held
+     - TREADY low for 400 cycles: drops, DROP status and interrupt, disc beat,
+       TVALID held (DR-11)
      - exact
-     - KNOWN, fails at frame lock
+     - KNOWN, not LOCKED within 2^18 symbols (15.7)
    * - top_los_tready_low
      - LOS from an ADC gap with TREADY low, LOS_ENTER and LOS_EXIT, presented
-       beat held, re-acquisition, disc beat
+       beat held, re-acquisition, disc beat (DR-11)
      - 2^18 symbols
-     - KNOWN, not run
-   * - top_soft_reset_tready, top_soft_reset_mid
-     - soft reset with TREADY low and in traffic, registers kept, scan and
-       snapshot reads refused during it and accepted in the first cycle after
-     - exact
-     - KNOWN, soft_reset_mid fails at frame lock, the other not run
-   * - top_reset_mid_traffic
-     - i_rst_n in traffic, first-cycle register read after release, registers
-       reset, re-acquisition
-     - exact
-     - KNOWN, fails at frame lock
-   * - top_rotation
-     - decode under a polarization rotation of 0.5 rad/us
-     - model bound
-     - KNOWN, not run
+     - KNOWN, not LOCKED within 2^18 symbols (15.7)
+   * - top_soft_reset_tready
+     - soft reset with TREADY low: beat held, registers kept, scan and
+       snapshot reads refused, first-cycle scan read after the release,
+       re-acquisition (DR-11)
+     - 2^18 symbols, exact
+     - KNOWN, not LOCKED within 2^18 symbols (15.7)
+   * - top_reset_mid_traffic, top_soft_reset_mid
+     - i_rst_n alone and soft reset alone in traffic, an APB access in the
+       first cycle after each release, registers reset or kept,
+       re-acquisition and decode
+     - 2^18 symbols, exact
+     - KNOWN, not LOCKED within 2^18 symbols (15.7)
    * - top_slip_at_pilot
-     - pi/2 transmit phase steps exactly at pilots at 3 GHz, slip counted,
-       corrupted span within one pilot interval
-     - model bound
-     - KNOWN, not run
-   * - top_edge_plus_p128
-     - top_edge_plus at the shipped P = 128
-     - model bound
-     - KNOWN, not run
+     - pi/2 transmit phase steps exactly at pilots at plus 3 GHz and
+       60,000 ps/nm; slip counted and raised, corrupted span from the LLR
+       stream
+     - span at most one pilot interval, model bound
+     - KNOWN, not LOCKED within 2^18 symbols (15.7)
+   * - top_singularity
+     - a 40,000-symbol fade of one receiver input under a rotation of
+       0.5 rad/us after lock: singularity counted and raised, lock regained,
+       decode after it against the model without the fade. No figure is
+       specified for the recovery, so it is held to the acquisition budget
+       from the end of the fade.
+     - 2^18 symbols, model bound
+     - KNOWN, not LOCKED within 2^18 symbols (15.7)
+   * - top_short_long
+     - 30 ppm at 14 dB, P - 1 and P + 1 beats back to back out of timing
+       recovery while locked; no symbol lost or repeated at the output
+     - exact count, model bound
+     - KNOWN, not LOCKED within 2^18 symbols (15.7)
+   * - top_commit_traffic
+     - a dispersion change committed under traffic (DR-12): COMMIT_DONE, the
+       active value, one set change at every stream, no set mixed in a block,
+       no slip or header loss
+     - exact, model bound
+     - KNOWN, not LOCKED within 2^18 symbols (15.7)
+   * - top_commit_b2b
+     - a second commit requested while the first is in flight (DR-09): it
+       stays pending, both complete, two set changes at every stream
+     - exact, model bound
+     - KNOWN, not LOCKED within 2^18 symbols (15.7)
+   * - top_commit_soft_reset
+     - soft reset during coefficient generation and during an in-flight
+       commit, each followed by a commit that must complete (DR-10), then
+       acquisition and decode
+     - exact, 2^18 symbols, model bound
+     - KNOWN, not LOCKED within 2^18 symbols (15.7)
+   * - top_qpsk_switch
+     - a QPSK link at 9 dB received in ring 8QAM mode until the ring tracker
+       collapses, then switched to QPSK by a commit and acquired again
+     - COLLAPSE raised, 2^18 symbols, model bound
+     - KNOWN, not LOCKED within 2^18 symbols (15.7)
+   * - top_interrupts
+     - every interrupt source at the top with its enable, a write of 1 to the
+       other bits, its write-one-to-clear and o_irq: COMMIT_DONE, ADC_GAP,
+       SNAP_DONE, LOS_ENTER, LOS_EXIT, SEQ_RETRY, STAGE_MET, SEQ_LOCKED, DROP,
+       SLIP and SING
+     - exact
+     - KNOWN, not LOCKED within 2^18 symbols (15.7)
 
 15.6 Measured figures
 =====================
@@ -369,46 +477,42 @@ Residual with the reset CD_SCALE at 60,000 ps/nm       29.9 dB       model_cd_re
 =================
 
 The table lists the known issues of the top-level tests, as seen on the last
-run of each line.
+run of each line. The sequencer's state history is printed by every test that
+waits for LOCKED.
 
 ==============================  ==============================================================
 Test                            Reason
 ==============================  ==============================================================
-every test with a commit        the DUT assertion a_coef_range of the dispersion compensator
-                                (coefficient generator and the filter multipliers) fails
-                                during or after coefficient generation, also at 0 ps/nm, so
-                                the simulator ends the run with a failure. It did not fire in
-                                the last runs of top_clean, top_qpsk, top_ratio_1p5 and
-                                top_ratio_3p0.
-top_clean and the ring 8QAM     during FREQ the NCO word moves by 0x1800 to 0x2300 between
-decode tests                    successive estimates, more than FREQ_TOL (0x1000), so FREQ is
-                                met late or not at all. top_clean needed 68 blocks, beyond the
-                                testbench limit of 32.
-top_clean, top_ratio_1p5        once locked, the RTL BER is far above the model bound. With
-                                three times the stage limits (LIMIT_SCALE=3), top_clean shows
-                                46 errors in 471,744 bits at 20 dB where the model has none.
-                                top_ratio_1p5 shows a BER of 8.0e-3 against a bound of 2.1e-4.
-                                Both runs count singularity events (45 and 30).
-top_qpsk, top_edge_plus and     at 12 dB, 40 ps DGD and 200 ppm, TR_STATUS.LOCKED does not set
-the other edge cases            within 40 blocks, although TR_DELTA holds -196 ppm after the
-                                frequency measurement. top_qpsk (-200 ppm) was still not
-                                locked after 120 blocks.
-top_acq_dgd_11p7,               the sequencer is still in SCAN when the 2^18-symbol budget
-top_acq_dgd_35p2, LOS test      ends
-top_slip_at_pilot               frame sync repairs a slip only at the next header (section
-                                11.6), so the corrupted span is up to one superframe, not one
-                                pilot interval
+every test under automatic      the sequencer does not reach LOCKED within 2^18 symbols from
+acquisition (all top-level      reset. SCAN takes 2,560 cycles (40 blocks) against the 1,728
+tests except top_registers,     cycles of scan and commit in the plan. With 20,000 ps/nm or
+top_reset_access and            less, TIMING is met after about 800 cycles and CMA after
+top_bringup)                    about 2,030, and FREQ then times out after 16 blocks, so the
+                                sequencer restarts from SCAN and is in its third try when the
+                                budget ends. At the corners (60,000 ps/nm, 40 ps, 200 ppm,
+                                12 dB) TIMING timed out after 40 blocks on every try.
+top_bringup                     with the stages forced, FREQ is not met within 32 blocks,
+                                because the NCO word moves by more than FREQ_TOL between
+                                successive estimates.
+top_ratio_1p5                   the run did not end within 20 minutes and was stopped, where
+                                the other tests end in 2 to 5 minutes.
 top_registers_verilator         the Verilator build of the whole design did not finish within
                                 the 30-minute limit of one test
 ==============================  ==============================================================
 
+The checks that come before LOCKED pass where a test has them:
+top_commit_soft_reset (both soft resets, the commits after them, TAG and
+active values), top_interrupts (COMMIT_DONE, ADC_GAP, SNAP_DONE, LOS_ENTER,
+LOS_EXIT and SEQ_RETRY with enable, write-one-to-clear and o_irq), and the
+set checkers in every run.
+
 Every top-level test starts ``gsv_top`` from a random two-state initial
-value. The decode tests write a beat log. When the driver gets ``--dump``, the
-testbench also prints the status registers after the timing and frame stages
+value. The decode tests write a beat log. When the driver gets ``--dump``,
+top_bringup also prints the status registers after the timing and frame stages
 and takes snapshots of the MIMO output after CMA and of the CPE output after a
 failed frame search, and the driver summarizes each as a ring histogram and a
 fourth-power coherence. A case file, or the driver option ``--plusarg``, may
-add plusargs to vary the acquisition (CMA_BLOCKS, STEP_SHIFT, and LIMIT_SCALE,
-which multiplies the stage limits). With the plusarg DUMP alone the testbench
+add plusargs to vary the forced acquisition of top_bringup (CMA_BLOCKS,
+STEP_SHIFT, and LIMIT_SCALE, which multiplies the stage limits). With the plusarg DUMP alone the testbench
 traces the timing, adaptation, frequency and CPE status while it polls each
 stage, and takes no snapshot.
