@@ -278,7 +278,7 @@ Offset  Register      Field           Bits     Access  Reset    Seq  Meaning
 0x308   TR_CTRL       FREQ_EST        2        W1P     0        or   measure clock frequency and preload
 0x308   TR_CTRL       KP_SHIFT        7:4      RW      6        no   proportional gain 2^-k, 0 acts as 1
 0x308   TR_CTRL       KI_SHIFT        11:8     RW      12       no   integral gain 2^-k
-0x308   TR_CTRL       FREQ_BLOCKS     23:16    RW      8        no   blocks in the frequency measurement
+0x308   TR_CTRL       FREQ_BLOCKS     23:16    RW      4        no   blocks in the frequency measurement
 0x308   TR_CTRL       TED_GAIN        31:24    RW      0x40     no   quadrature weight of the detector, n / 256
 0x30C   ADAPT_CTRL    MODE            1:0      RW      0        yes  0 off, 1 CMA, 2 RDE, 3 DD
 0x30C   ADAPT_CTRL    HOLD            2        RW      0        or   freeze taps

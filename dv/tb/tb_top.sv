@@ -938,7 +938,7 @@ module tb_top #(
     rd(REG_CTRL, data);
     check(data == 0, $sformatf("CTRL not reset: %08h", data));
     rd(REG_TR_CTRL, data);
-    check(data == 32'h4008_0C60, $sformatf("TR_CTRL not reset: %08h", data));
+    check(data == 32'h4004_0C60, $sformatf("TR_CTRL not reset: %08h", data));
   endtask
 
 

@@ -296,7 +296,7 @@ package gsv_ctrl_pkg;
 
   localparam word_t FE_CTRL_RESET = 32'h0000_880E;
   localparam word_t CDC_CTRL_RESET = 32'h0000_1000;
-  localparam word_t TR_CTRL_RESET = 32'h4008_0C60;
+  localparam word_t TR_CTRL_RESET = 32'h4004_0C60;
   localparam word_t ADAPT_CTRL_RESET = 32'h0008_4A18;
   localparam word_t FOE_CTRL_RESET = 32'h0000_1060;
   localparam word_t CPE_CTRL_RESET = 32'h0000_0800;

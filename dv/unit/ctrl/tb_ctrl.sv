@@ -104,7 +104,7 @@ module tb_ctrl
     end
     regs.push_back('{FE_CTRL, K_RW, 32'h0000_880E, 32'h0000_FF0F});
     regs.push_back('{CDC_CTRL, K_RW, 32'h0000_1000, 32'h0000_FF01});
-    regs.push_back('{TR_CTRL, K_RW, 32'h4008_0C60, 32'hFFFF_0FF3});
+    regs.push_back('{TR_CTRL, K_RW, 32'h4004_0C60, 32'hFFFF_0FF3});
     regs.push_back('{ADAPT_CTRL, K_RW, 32'h0008_4A18, 32'h00FF_FF1F});
     regs.push_back('{FOE_CTRL, K_RW, 32'h0000_1060, 32'h0000_FFF3});
     regs.push_back('{CPE_CTRL, K_RW, 32'h0000_0800, 32'h0000_FF07});
