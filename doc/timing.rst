@@ -229,11 +229,12 @@ LOCKED is judged over blocks of NNEW / (2P) loop updates from the error e, in
 T/2 samples. A block is good when the mean of e and the mean magnitude of e
 are both under 1/8, and a run of good blocks is steady when the mean of e
 moves by less than 3/32 from one block to the next. LOCKED sets at the end of
-a run of steady good blocks and clears at the end of a block in which the mean
-of e or its mean magnitude is over 3/16. The mean of e alone is small in some
-blocks of a loop that slips cycles, and the mean magnitude alone is near 0.06
-at 12 dB for the 128-sample detector windows of P = 16, which is why the two
-are combined.
+a run of steady good blocks. It clears at the end of the second block in a row
+in which the mean of e or its mean magnitude is over 3/16, because at 12 dB
+the loop wanders by up to about 0.1 T/2 between blocks at P = 16 and a single
+block can cross that bound. The mean of e alone is small in some blocks of a
+loop that slips cycles, and the mean magnitude alone is near 0.06 at 12 dB for
+the 128-sample detector windows of P = 16, which is why the two are combined.
 
 The run is LOCK_BLOCKS = 2 blocks long after a frequency preload and
 OPEN_BLOCKS = 8 blocks otherwise. After the preload the residual offset is far

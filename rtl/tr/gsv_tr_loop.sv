@@ -539,12 +539,12 @@ module gsv_tr_loop
   // ---------------------------------------------------------------------------
   // Lock: bias and spread of the error over blocks of NNEW samples
   // ---------------------------------------------------------------------------
-  // LOCKED sets after LOCK_BLOCKS blocks in a row in which both the mean error
-  // and the mean magnitude of the error are small and the mean has moved
-  // little since the block before, and clears after one block in which
-  // either is large. A loop that slips cycles slowly passes the first two
-  // tests in some blocks but moves its mean by more than DRIFT_ON per block.
-  // A loop closed on an unmeasured offset just beyond the hold range of the
+  // LOCKED sets after a run of blocks in which both the mean error and the
+  // mean magnitude of the error are small and the mean has moved little
+  // since the block before, and clears after two blocks in a row in which
+  // either is large. A loop that slips cycles passes the first two tests in
+  // some blocks but moves its mean by more than DRIFT_ON per block. A loop
+  // closed on an unmeasured offset just beyond the hold range of the
   // proportional path passes zero error slowly once per slip, so without a
   // frequency preload since LOOP_EN rose the run must be OPEN_BLOCKS long.
   localparam int LOCK_BLOCKS = 2;
@@ -571,6 +571,7 @@ module gsv_tr_loop
   logic        [     RUN_W-1:0] good_r;
   logic        [     RUN_W-1:0] need;
   logic                         measured_r;
+  logic                         bad_r;
   logic                         lock_hold;
   logic                         verdict_r;
   logic                         block_good_r;
@@ -664,13 +665,15 @@ module gsv_tr_loop
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || lock_hold) begin
       good_r   <= '0;
+      bad_r    <= 1'b0;
       o_locked <= 1'b0;
     end else if (verdict_r) begin
       if (!block_good_r) good_r <= '0;
       else if (good_r != '0 && !steady) good_r <= RUN_W'(1);
       else if (good_r != need) good_r <= good_r + 1'b1;
+      bad_r <= block_bad_r;
       if (block_good_r && steady && good_r == need - 1'b1) o_locked <= 1'b1;
-      else if (block_bad_r) o_locked <= 1'b0;
+      else if (block_bad_r && bad_r) o_locked <= 1'b0;
     end
   end
 

@@ -20,7 +20,7 @@ sys.path.insert(0, str(ROOT / "dv"))
 sys.path.insert(0, str(ROOT / "dv" / "model"))
 
 import sim  # noqa: E402
-from gsvmodel import timing  # noqa: E402
+from gsvmodel import channel, timing  # noqa: E402
 
 FILELISTS = [ROOT / "rtl/common/common.f", ROOT / "rtl/tr/tr.f", HERE / "tb_tr.f"]
 SMP_W = 10
@@ -63,7 +63,7 @@ class Stream:
     """ADC-side samples with a clock offset, DGD and a polarization rotation."""
 
     def __init__(self, p, beats, ppm, dgd, psp, out, seed, delay=0.0, phi=0.3, snr=None, qpsk=False,
-                 drop_at=-1):
+                 drop_at=-1, carrier=None):
         rng = np.random.default_rng(seed)
         self.p = p
         self.period = 0.5 / (1.0 + ppm * 1e-6)
@@ -85,6 +85,11 @@ class Stream:
             clean_x, clean_y = self.channel.sample(times[cut:])
             rx[cut:] -= clean_x
             ry[cut:] -= clean_y
+        if carrier is not None:
+            offset, linewidth = carrier
+            link = channel.Link(freq_offset=offset, linewidth=linewidth)
+            turned, _ = channel.carrier(np.vstack([rx, ry]), link, rng)
+            rx, ry = turned[0], turned[1]
         qx = quantize(rx.real) + 1j * quantize(rx.imag)
         qy = quantize(ry.real) + 1j * quantize(ry.imag)
         self.x = qx.reshape(beats, 2 * p)
@@ -257,7 +262,8 @@ def run_chain(args):
     path = sim.build_dir(f"tr/chain_{args.name}")
     beats = args.beats
     stream = Stream(args.p, beats, args.ppm, args.dgd, args.psp, args.out, args.seed, args.delay,
-                    snr=args.snr, qpsk=args.qpsk, drop_at=args.drop_at)
+                    snr=args.snr, qpsk=args.qpsk, drop_at=args.drop_at,
+                    carrier=(args.freq_offset, args.linewidth) if args.freq_offset or args.linewidth else None)
     pack_beats(path / "stim.hex", stream.x, stream.y, stream.valid, stream.blk, stream.set)
     plus = [*args.plus, f"stim={path / 'stim.hex'}", f"dump={path / 'dump.txt'}", f"beats={beats}",
             f"freq_at={args.freq_at}", f"blocks={args.blocks}", f"kp={args.kp}", f"ki={args.ki}"]
@@ -458,6 +464,8 @@ def main():
     parser.add_argument("--budget", action="store_true")
     parser.add_argument("--loop-only", action="store_true")
     parser.add_argument("--never-lock", action="store_true")
+    parser.add_argument("--freq-offset", type=float, default=0.0)
+    parser.add_argument("--linewidth", type=float, default=0.0)
     args = parser.parse_args()
     runner = {"chain": run_chain, "ted": run_ted, "elastic": run_elastic, "formal": run_formal}
     ok = runner[args.test](args)
