@@ -159,13 +159,15 @@ the T-th block start, counting a block start in the cycle of entry. LOCKED, LOS 
 the count goes on, so a stage whose count has passed its timeout restarts as
 soon as HOLD is cleared.
 
-The default timeouts are about twice the stage budgets of section 5.7. The
-table lists them.
+The default timeouts are about twice the stage budgets of section 5.7, except
+SCAN. The scan and its commit were measured at 106 blocks at P = 128 (852
+cycles in top_clean with the timeouts off), so the SCAN timeout is 128
+blocks. The table lists them.
 
 =======  ===============  ==========================
 Stage    Timeout, blocks  Register field
 =======  ===============  ==========================
-SCAN     64               SEQ_TIMEOUT0.SCAN
+SCAN     128              SEQ_TIMEOUT0.SCAN
 TIMING   40               SEQ_TIMEOUT0.TIMING
 CMA      128              SEQ_TIMEOUT0.CMA
 FREQ     16               SEQ_TIMEOUT0.FREQ
@@ -233,26 +235,31 @@ Total                                                                           
 At P = 16 the total is 201,728 symbols.
 
 The next table sets the measured time of each stage beside its allowance,
-from the sequencer state changes in the test named, seed 1. The scan row
-covers the scan and the dispersion commit, which share the SCAN state, and
-every row includes the handover into the next stage.
+from the sequencer state changes in top_clean (seed 1) at both sizes. The
+scan row covers the scan and the dispersion commit, which share the SCAN
+state, and every row includes the handover into the next stage. The
+P = 128 run was made with the timeouts off, because its scan outlasts the
+former SCAN timeout of 64 blocks.
 
-==========================  =========  ==============  ========  =================================
-Stage                       Allowance  Measured        Symbols   Test
-                            P = 16     P = 16 cycles   P = 16
-==========================  =========  ==============  ========  =================================
-Scan and dispersion commit  1,728      2,561           40,976    top_clean
-Timing                      1,280      794             12,704    top_clean
-CMA then RDE                4,096      2,581           41,296    top_clean
-Frequency and phase         768        767             12,272    top_clean
-Frame lock                  2,056      166             2,656     top_clean
-DD                          2,560      217             3,472     top_clean
-Total from reset            12,608     7,108           113,728   top_clean
-==========================  =========  ==============  ========  =================================
+==========================  =========  ========  =========  ========
+Stage                       Allowance  Measured  Allowance  Measured
+                            P = 16     P = 16    P = 128    P = 128
+==========================  =========  ========  =========  ========
+Scan and dispersion commit  1,728      2,561     384        852
+Timing                      1,280      794       160        178
+CMA then RDE                4,096      2,581     512        559
+Frequency and phase         768        767       96         98
+Frame lock                  2,056      166       257        33
+DD                          2,560      217       320        219
+Total from reset, cycles    12,608     7,108     1,849      1,964
+Total, symbols              201,728    113,728   236,672    251,392
+==========================  =========  ========  =========  ========
 
-The scan and commit exceed their allowance at P = 16 by 833 cycles, and the
-total stays within the budget. The two were not timed apart. The frame lock of top_clean (K = 32, N = 64) is far from
-the longest superframe that its allowance covers.
+The scan and commit exceed their allowance by 833 cycles at P = 16 and 468
+cycles at P = 128, and the two were not timed apart. Both totals stay within
+the budget, at P = 128 by 84 cycles (10,752 symbols) only. The frame lock of
+top_clean (K = 32, N = 64) is far from the longest superframe that its
+allowance covers.
 
 5.8 Bring-up procedure
 ======================

@@ -199,7 +199,7 @@ Offset  Register      Field         Bits     Access  Reset        Sh   Meaning
 0x034   SEQ_STATUS    STAGE_MET     5        RO      0            no   lock criterion of the stage met, held until a stage is entered
 0x034   SEQ_STATUS    RETRIES       15:8     RO      0            no   restarts from SCAN, saturating
 0x034   SEQ_STATUS    STAGE_BLOCKS  31:16    RO      0            no   blocks since the stage was entered
-0x038   SEQ_TIMEOUT0  SCAN          7:0      RW      64           no   SCAN timeout
+0x038   SEQ_TIMEOUT0  SCAN          7:0      RW      128          no   SCAN timeout
 0x038   SEQ_TIMEOUT0  TIMING        15:8     RW      40           no   TIMING timeout
 0x038   SEQ_TIMEOUT0  CMA           23:16    RW      128          no   CMA timeout
 0x038   SEQ_TIMEOUT0  FREQ          31:24    RW      16           no   FREQ timeout
