@@ -479,6 +479,12 @@ module gsv_ctrl_seq
   a_los_holds :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_los_hold == (state_r == SEQ_LOS));
 
+  a_window_restart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) window_end |=> window_blocks_r == '0);
+
+  a_skip_first_update :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) update_r && skip_r |=> power_run_r == '0);
+
   a_pulses_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_seq_commit |=> !o_seq_commit);
 `endif
