@@ -493,8 +493,8 @@ the outputs are judged by the normalized dispersion var(``|y|^2``) /
 mean(``|y|^2``)^2 (for RDE, of ``|y|^2`` about the nearer ring of section
 9.11) and by their best correlation with the two sources. DD errors are
 formed in the testbench from hard QPSK decisions and returned after a fixed
-latency. Every run starts with input RMS 150 (75 for centering), acc_beats of
-8, the reset steps of ADAPT_STEP unless the table says otherwise, and the
+latency. Every run starts with input RMS 150 (75 for centering, 181 for the
+rde cases, the level at the reset AGC target), acc_beats of 8, the reset steps of ADAPT_STEP unless the table says otherwise, and the
 assertions on, a_row_tag among them. In every run the testbench also compares
 each delay-line row, as it is written, with the samples the filter multiplies
 for that slot. The table lists the cases.
@@ -535,14 +535,16 @@ that acquisition gives CMA and RDE together.
 ==========  =====  =================================  =====================
 Ratio       P      Blocks to settle, X and Y          RDE error power, end
 ==========  =====  =================================  =====================
-2           16     35, 36                             188
-1.5         16     32, 33                             182
-3           16     40, 39                             202
-2           128    63, 59                             191
+2           16     34, 35                             198
+1.5         16     26, 17                             187
+3           16     40, 39                             215
+2           128    80, 78                             283
 ==========  =====  =================================  =====================
 
 At P = 128 the loop delay of about 30 cycles is 3,840 symbols, and it bounds
-the CMA step. There cma_step 5 diverged, cma_step 6 left the outputs mixed
-after RDE, and the reset value 7 does not reach the RDE levels within 32
-blocks, so RDE starts from a partly converged state and the pair settles
-after about 60 of the 64 blocks.
+the step. At input RMS 150 cma_step 5 diverged there and cma_step 6 left the
+outputs mixed after RDE. At RMS 181, the level the front end delivers at its
+reset AGC target, rde_step 7 became unstable at P = 128, and at P = 16 cma_step
+7 left ring 8QAM at ratio 3 mixed with 18 dB and a DGD of 0.85 T. The reset
+steps (8 for CMA and RDE) are stable in all of these cases, and at P = 128 the
+pair settles after about 80 blocks, beyond the 64 of the budget.

@@ -306,8 +306,8 @@ Offset  Register      Field           Bits     Access  Reset    Seq  Meaning
 0x320   MON_CTRL      SNAP_ARM        1        W1P     0        no   arm a snapshot capture
 0x320   MON_CTRL      SNAP_POINT      2        RW      0        no   0 MIMO output, 1 CPE output
 0x320   MON_CTRL      SNAP_DECIM      15:8     RW      0        no   beats skipped between captures
-0x328   ADAPT_STEP    CMA_STEP        3:0      RW      7        no   CMA tap step 2^-(k + 8 + B), B below
-0x328   ADAPT_STEP    RDE_STEP        7:4      RW      7        no   RDE tap step, as CMA_STEP
+0x328   ADAPT_STEP    CMA_STEP        3:0      RW      8        no   CMA tap step 2^-(k + 8 + B), B below
+0x328   ADAPT_STEP    RDE_STEP        7:4      RW      8        no   RDE tap step, as CMA_STEP
 0x328   ADAPT_STEP    DD_STEP         11:8     RW      10       no   DD tap step, as CMA_STEP
 0x328   ADAPT_STEP    GEAR            13:12    RW      0        no   step 2^GEAR larger after a mode entry
 0x328   ADAPT_STEP    GEAR_UPDATES    23:16    RW      16       no   updates before each gear shift

@@ -302,7 +302,7 @@ package gsv_ctrl_pkg;
   localparam word_t CDC_CTRL_RESET = 32'h0000_1000;
   localparam word_t TR_CTRL_RESET = 32'h4008_0C60;
   localparam word_t ADAPT_CTRL_RESET = 32'h0008_4018;
-  localparam word_t ADAPT_STEP_RESET = 32'h0010_0A77;  // 16 updates per gear, gear 0, DD 10, RDE 7, CMA 7
+  localparam word_t ADAPT_STEP_RESET = 32'h0010_0A88;  // 16 updates per gear, gear 0, DD 10, RDE 8, CMA 8
   localparam word_t FOE_CTRL_RESET = 32'h0000_1060;
   localparam word_t CPE_CTRL_RESET = 32'h0000_0800;
   localparam word_t FS_CTRL_RESET = 32'h0000_3032;

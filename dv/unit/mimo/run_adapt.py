@@ -104,22 +104,22 @@ CASES = {
         ["--max-dispersion", "0.06", "--sing-events", "1", "--collapse"],
     ),
     "rde": (
-        ["--cycles", "6000", "--fmt", "8qam"],
+        ["--cycles", "6000", "--fmt", "8qam", "--rms", "181"],
         ["acc=8", "center=1", "sing=1", "rde_at=2048"],
         ["--max-dispersion", "0.03", "--rings", "--no-sing"],
     ),
     "rde_1p5": (
-        ["--cycles", "6000", "--fmt", "8qam", "--ratio", "1.5"],
+        ["--cycles", "6000", "--fmt", "8qam", "--ratio", "1.5", "--rms", "181"],
         ["acc=8", "center=1", "sing=1", "rde_at=2048", "ratio=96"],
         ["--max-dispersion", "0.03", "--rings", "--no-sing"],
     ),
     "rde_3p0": (
-        ["--cycles", "6000", "--fmt", "8qam", "--ratio", "3.0"],
+        ["--cycles", "6000", "--fmt", "8qam", "--ratio", "3.0", "--rms", "181"],
         ["acc=8", "center=1", "sing=1", "rde_at=2048", "ratio=192"],
         ["--max-dispersion", "0.03", "--rings", "--no-sing"],
     ),
     "rde128": (
-        ["--cycles", "800", "--fmt", "8qam"],
+        ["--cycles", "800", "--fmt", "8qam", "--rms", "181"],
         ["acc=8", "center=1", "sing=1", "rde_at=256"],
         ["--max-dispersion", "0.03", "--rings", "--no-sing"],
     ),
