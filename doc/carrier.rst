@@ -219,7 +219,7 @@ of 2^-4 per beat, and takes its angle D = 4 (phi_x - phi_y) from a CORDIC. The
 joint sum S_x + S_y exp(j 2 pi D), at half scale, then feeds the CORDICs of
 both polarizations, and Y subtracts D from its angle, so A_y stays near
 4 phi_y. Unwrapping and stage 2 remain per polarization. The joint stage
-takes 6 cycles and stays in the path when the option is off, so the latency
+takes 8 cycles and stays in the path when the option is off, so the latency
 does not depend on the option.
 
 10.4.5 Realignment and outputs
@@ -284,9 +284,9 @@ DD error after its corrected beat                                  13        16
 
 The frequency loop delay is therefore 70 cycles at P = 16 and 75 cycles at
 P = 128 (9,600 symbols). With every beat valid, an estimate of B beats takes
-B + 62 cycles at P = 16 and B + 66 cycles at P = 128, so at the reset value of
-``ctrl.beats`` the sequencer sees one residual every 126 cycles (about two
-blocks) at P = 16 and every 130 cycles (about 16 blocks) at P = 128. A symbol
+B + 63 cycles at P = 16 and B + 67 cycles at P = 128, so at the reset value of
+``ctrl.beats`` the sequencer sees one residual every 127 cycles (two blocks)
+at P = 16 and every 131 cycles (16 blocks) at P = 128. A symbol
 leaves the phase estimator 112 cycles (P = 16) or 117 cycles (P = 128) after
 it entered, and its DD error 13 or 16 cycles later.
 
@@ -383,7 +383,7 @@ their history, so the absolute quadrant of each polarization is arbitrary
 until frame sync resolves it, and the first 64 positions carry estimates from
 partial windows.
 
-The phase estimator delays every beat by about 100 cycles before the
+The phase estimator delays every beat by about 110 cycles before the
 realignment. Delays that hold more than 4,096 bits run as circular buffers
 in the 1R1W RAM wrapper, which at P = 128 is a large register-file array.
 

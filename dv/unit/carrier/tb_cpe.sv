@@ -170,7 +170,7 @@ module tb_cpe
         end else begin
           got = expect_q.pop_front();
           checks++;
-          if (got != '{out_sb.blk_start, out_count}) begin
+          if (got != beat_t'{out_sb.blk_start, out_count}) begin
             $error("beat %0d: count %0d, expected %0d", cycles, out_count, got.count);
             errors++;
           end
