@@ -138,6 +138,7 @@ module gsv_ctrl_rdmux
         I_SEQ_FREQ_TOL: rdata = i_words.seq_freq_tol;
         I_SCAN_STEP:    rdata = i_words.scan_step;
         I_LOS_CFG:      rdata = i_words.los_cfg;
+        I_SEQ_CRIT:     rdata = i_words.seq_crit;
         I_FE_CTRL:      rdata = i_words.fe_ctrl;
         I_CDC_CTRL:     rdata = i_words.cdc_ctrl;
         I_TR_CTRL:      rdata = i_words.tr_ctrl;
@@ -147,6 +148,7 @@ module gsv_ctrl_rdmux
         I_FS_CTRL:      rdata = i_words.fs_ctrl;
         I_OUT_CTRL:     rdata = i_words.out_ctrl;
         I_MON_CTRL:     rdata = i_words.mon_ctrl;
+        I_ADAPT_STEP:   rdata = i_words.adapt_step;
         default: begin
           read_only = 1'b1;
           case (i_index)
@@ -192,6 +194,13 @@ module gsv_ctrl_rdmux
             I_MON_HDR_LOSS: rdata = {16'd0, i_mon.hdr_loss};
             I_MON_DROPS:    rdata = i_mon.drops;
             I_MON_SNAP:     rdata = {31'd0, i_mon_status.snap_busy};
+            I_MON_SLIPS:    rdata = {i_mon.slip_unrepaired, i_mon.slip_detect};
+            I_MON_STEPS:    rdata = {16'd0, i_mon.steps};
+            I_MON_FREQ:     rdata = i_mon_status.freq_khz;
+            I_MON_SNR:      rdata = word_t'(signed'(i_mon_status.snr));
+            I_MON_DGD:      rdata = {i_mon_status.taps_valid, 15'd0, i_mon_status.dgd};
+            I_MON_CD:       rdata = word_t'(signed'(i_mon_status.residual));
+            I_MON_CD_TOTAL: rdata = i_mon_status.disp;
             default: begin
               hit   = 1'b0;
               rdata = '0;
