@@ -247,9 +247,10 @@ channel of the test by six bisection steps between 10 and 14 dB, runs the RTL
 at that SNR under automatic acquisition for 60 superframes, and finds the SNR
 at which the model shows the RTL's BER from a line fitted to log BER through
 the model points within 1 dB. The difference is the gap, which must not
-exceed 0.25 dB. A run that does not lock fails. The target takes about
-15 minutes on a loaded machine, mostly in the model runs, so it is not part
-of ``make test``.
+exceed 0.25 dB. A run that does not lock fails. On a loaded machine the
+target took 9 minutes up to the failure at lock, about 5 of them in the six
+model runs, and a run that locks adds three model runs and the traffic, so it
+is not part of ``make test``.
 
 15.5 Tests and status
 =====================
@@ -446,7 +447,8 @@ a failing GATE line fails the regression.
      - KNOWN, not LOCKED within 2^18 symbols (15.7)
    * - top_qpsk_switch
      - a QPSK link at 9 dB received in ring 8QAM mode until the ring tracker
-       collapses, then switched to QPSK by a commit and acquired again
+       collapses (within 160 blocks), then switched to QPSK by a commit and
+       acquired again from a restart of the sequencer
      - COLLAPSE raised, 2^18 symbols, model bound
      - KNOWN, not LOCKED within 2^18 symbols (15.7)
    * - top_interrupts

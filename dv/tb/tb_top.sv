@@ -340,7 +340,7 @@ module tb_top #(
   int    commit_delta = 120;
   longint fade_from = 0;
   longint fade_to = 0;
-  int    switch_blocks = 48;
+  int    switch_blocks = 160;
   longint run_until = 0;
 
   task automatic check(input bit ok, input string what);
