@@ -115,7 +115,8 @@ found by a test or by reading, with its reason. Tests marked KNOWN in the
    the equalizer, not in the data path order.
 2. Acquisition time, the slip-free run of 4 million symbols and the RTL BER
    against the model are not measured, because the tests of item 1 do not
-   pass yet. No acquisition-time test (DR-07) is written.
+   pass yet. The acquisition-time tests (DR-07, `top_acq_*`) and `make ber`
+   are written and fail at lock.
 3. The reset values of the sequencer's lock thresholds (RDE_THRESH,
    DD_THRESH) are met by any equalizer state, the DD criterion can be met by
    an update left over from RDE, and the reset STEP_SHIFT of 10 is too slow
