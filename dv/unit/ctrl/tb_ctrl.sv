@@ -107,7 +107,7 @@ module tb_ctrl
     regs.push_back('{FE_CTRL, K_RW, 32'h0000_880E, 32'h0000_FF0F});
     regs.push_back('{CDC_CTRL, K_RW, 32'h0000_1000, 32'h0000_FF01});
     regs.push_back('{TR_CTRL, K_RW, 32'h4004_0C60, 32'hFFFF_0FF3});
-    regs.push_back('{ADAPT_CTRL, K_RW, 32'h0008_4A18, 32'h00FF_FF1F});
+    regs.push_back('{ADAPT_CTRL, K_RW, 32'h0008_4018, 32'h00FF_F01F});
     regs.push_back('{FOE_CTRL, K_RW, 32'h0000_4060, 32'h0000_FFF3});
     regs.push_back('{CPE_CTRL, K_RW, 32'h0000_0800, 32'h0000_FF07});
     regs.push_back('{FS_CTRL, K_RW, 32'h0000_3032, 32'h0000_7FF3});
@@ -783,10 +783,10 @@ module tb_ctrl
     check(foe_first_pulses == earlier + 1, "FOE FIRST pulse count");
     apb_read_check(FOE_CTRL, 32'h0000_1060);
     earlier = reinit_pulses;
-    apb_write(ADAPT_CTRL, 32'h0008_4A38);
+    apb_write(ADAPT_CTRL, 32'h0008_4038);
     wait_cycles(2);
     check(reinit_pulses == earlier + 1, "REINIT pulse count");
-    apb_read_check(ADAPT_CTRL, 32'h0008_4A18);
+    apb_read_check(ADAPT_CTRL, 32'h0008_4018);
     earlier = snap_arm_pulses;
     apb_write(MON_CTRL, 32'h0000_0002);
     wait_cycles(2);
