@@ -83,8 +83,8 @@ The table gives the reset values of the criteria and their basis.
 ==============  ==========  ==========================================================================
 Field           Reset       Basis
 ==============  ==========  ==========================================================================
-RDE_THRESH      0x0020      about 5 times a converged RDE at 20 dB, far under the RDE start after CMA
-DD_THRESH       0x0080      about 5 times a converged DD at 20 dB
+RDE_THRESH      0x2000      an error 9 dB under the symbol power, above a converged RDE at 12 dB (3,500 to 5,000)
+DD_THRESH       0x2000      as RDE_THRESH, since a converged DD reads about 65,536 / SNR
 RDE_UPDATES     8           more than the longest run under RDE_THRESH of a link whose carrier did not lock
 DD_UPDATES      8           as RDE_UPDATES
 FREQ_TOL        0x400000    Rs / 1024 (41.7 MHz), half the slowest phase ramp the phase estimator tracks

@@ -208,8 +208,8 @@ Offset  Register      Field         Bits     Access  Reset        Sh   Meaning
 0x03C   SEQ_TIMEOUT1  DD            23:16    RW      80           no   DD timeout
 0x040   SEQ_ACQ       CMA_BLOCKS    7:0      RW      32           no   blocks of CMA before RDE
 0x040   SEQ_ACQ       PHASE_BLOCKS  15:8     RW      4            no   blocks of stable radii for PHASE
-0x044   SEQ_THRESH    RDE_THRESH    15:0     RW      0x0020       no   highest error power counted in RDE
-0x044   SEQ_THRESH    DD_THRESH     31:16    RW      0x0080       no   highest error power counted in DD
+0x044   SEQ_THRESH    RDE_THRESH    15:0     RW      0x2000       no   highest error power counted in RDE
+0x044   SEQ_THRESH    DD_THRESH     31:16    RW      0x2000       no   highest error power counted in DD
 0x048   SEQ_FREQ_TOL  FREQ_TOL      23:0     RW      0x400000     no   mean frequency residual that ends FREQ, NCO units
 0x04C   SCAN_STEP     STEP          15:0     RW      274          no   ps/nm per scan candidate, signed
 0x050   LOS_CFG       POWER_THRESH  15:0     RW      0x0040       no   pre-AGC power below which a block is low
