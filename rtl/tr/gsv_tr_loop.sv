@@ -387,6 +387,7 @@ module gsv_tr_loop
   // sample, so that sample 0 of a symbol is the T/2 phase of higher power.
   // The rotation then carries that phase forward to the first beat spaced by
   // the new delta, which is one beat ahead of the first beat the jump moves.
+  // resolved_r and now_phase_r hold the phase negated, which is the jump.
   localparam int PHASE_W = FREQ_ANGLE_W + 1;
   localparam int NNEW_LOG = $clog2(NNEW);
   localparam int ANGLE_SHIFT = FRAC_W - NNEW_LOG - FREQ_ANGLE_W;
@@ -442,10 +443,10 @@ module gsv_tr_loop
   always_ff @(posedge i_clk) begin
     age_prod_r  <= AGE_PROD_W'(rot_angle_r) * AGE_PROD_W'(AGE_HALF);
     half_diff_r <= trace_phase_r - block_phase_r;
-    if (half_diff_r >= HALF_SAMPLE) resolved_r <= block_phase_r + ONE_SAMPLE;
-    else if (half_diff_r < -HALF_SAMPLE) resolved_r <= block_phase_r - ONE_SAMPLE;
-    else resolved_r <= block_phase_r;
-    now_phase_r <= resolved_r + phase_t'(age_prod_r >>> (LOG_BLOCK + 1));
+    if (half_diff_r >= HALF_SAMPLE) resolved_r <= -ONE_SAMPLE - block_phase_r;
+    else if (half_diff_r < -HALF_SAMPLE) resolved_r <= ONE_SAMPLE - block_phase_r;
+    else resolved_r <= -block_phase_r;
+    now_phase_r <= resolved_r - phase_t'(age_prod_r >>> (LOG_BLOCK + 1));
   end
 
   // Rotation in 2^-16 turns per NNEW samples, delta in 2^-FRAC_W per sample
@@ -484,18 +485,37 @@ module gsv_tr_loop
 
   jump_state_e               jump_state_r;
   wide_t                     rest_r;
-  wide_t                     rest_step;
   wide_t                     first_jump;
-  wide_t                     first_step;
   logic                      slew_valid_r;
   wide_t                     slew_step_r;
   logic        [BLANK_W-1:0] blank_r;
 
-  assign first_jump = -(wide_t'(now_phase_r) <<< (FRAC_W - FREQ_ANGLE_W));
-  assign first_step = clamp(first_jump, CORR_LIM);
-  assign rest_step  = clamp(rest_r, CORR_LIM);
-  assign settling   = jump_state_r != JUMP_IDLE;
-  assign jump_done  = jump_state_r == JUMP_BLANK;
+  // Step and remainder from two adds side by side, not a clamp then a subtract
+  typedef struct packed {
+    wide_t step;
+    wide_t rest;
+  } split_t;
+
+  function automatic split_t split(wide_t value);
+    wide_t  over;
+    wide_t  under;
+    split_t out;
+    over  = value - CORR_LIM;
+    under = value + CORR_LIM;
+    if (!over[WIDE_W-1] && over != '0) out = '{step: CORR_LIM, rest: over};
+    else if (under[WIDE_W-1]) out = '{step: -CORR_LIM, rest: under};
+    else out = '{step: value, rest: '0};
+    return out;
+  endfunction
+
+  split_t first_split;
+  split_t rest_split;
+
+  assign first_jump = wide_t'(now_phase_r) <<< (FRAC_W - FREQ_ANGLE_W);
+  assign first_split = split(first_jump);
+  assign rest_split = split(rest_r);
+  assign settling = jump_state_r != JUMP_IDLE;
+  assign jump_done = jump_state_r == JUMP_BLANK;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -510,9 +530,9 @@ module gsv_tr_loop
         JUMP_IDLE: begin
           if (preload_valid) begin
             jump_state_r <= JUMP_SLEW;
-            rest_r       <= first_jump - first_step;
+            rest_r       <= first_split.rest;
             slew_valid_r <= 1'b1;
-            slew_step_r  <= first_step;
+            slew_step_r  <= first_split.step;
           end
         end
         JUMP_SLEW: begin
@@ -520,9 +540,9 @@ module gsv_tr_loop
           if (rest_r == '0) begin
             jump_state_r <= JUMP_BLANK;
           end else if (i_err_valid && !i_ctrl.hold) begin
-            rest_r       <= rest_r - rest_step;
+            rest_r       <= rest_split.rest;
             slew_valid_r <= 1'b1;
-            slew_step_r  <= rest_step;
+            slew_step_r  <= rest_split.step;
           end
         end
         default: begin
