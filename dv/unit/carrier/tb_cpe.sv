@@ -13,6 +13,7 @@ module tb_cpe
   localparam int COUNT_W = $clog2(P + 2);
   localparam int ERR_SLOTS = (P >= 16) ? P / 16 : 1;
   localparam int MAX_CYCLES = 400000;
+  localparam int MODE_DELAY = 24;
 
   logic                                     clk = 1'b0;
   logic                                     rst_n;
@@ -91,6 +92,7 @@ module tb_cpe
   int    field[19];
   logic [SLOTS-1:0] err_field;
   int    value;
+  int    qpsk_cycles = 0;
 
   typedef struct packed {
     logic               blk_start;
@@ -168,13 +170,15 @@ module tb_cpe
         end else begin
           got = expect_q.pop_front();
           checks++;
-          if (got != '{out_sb.blk_start, out_count}) begin
+          if (got != beat_t'{out_sb.blk_start, out_count}) begin
             $error("beat %0d: count %0d, expected %0d", cycles, out_count, got.count);
             errors++;
           end
         end
       end
-      if (status.collapse && bank[0].qpsk) begin
+      // The mode reaches the tracker MODE_DELAY cycles after the bank
+      qpsk_cycles = bank[0].qpsk ? qpsk_cycles + 1 : 0;
+      if (status.collapse && qpsk_cycles > MODE_DELAY) begin
         $error("collapse flagged in QPSK mode");
         errors++;
       end
