@@ -186,24 +186,24 @@ the clock offset times NNEW. The preload subtracts r / NNEW from delta, which
 is unambiguous to 244 ppm. A block here is counted from the first detector
 output after FREQ_EST, not from blk_start.
 
-The same CORDIC then gives the angle of the last block sum of the
-determinant, which is the timing phase at the centre of that block modulo
-T/2, and the angle of its trace, which is the phase modulo one symbol. The
-determinant phase is moved by one T/2 sample when the two differ by more
-than half a sample (section 8.2), and r times the age of the block, in
-blocks, carries the phase forward to the first beat spaced by the new delta.
-The age is fixed by the pipeline and given in the table with the other
-acquisition figures. The negated phase is the jump, within plus or minus one
-sample. It is applied in steps of at most 1/4 sample on successive beats,
-the first in the cycle that loads delta. FREQ_DONE pulses when delta is
-loaded. The loop then drops the detector outputs of the beats that
-the jump has not reached (BLANK updates) and closes. The residual phase
-error seen in the tests after the jump is at most about 0.06 T/2, because
-the S-curve of the detector is not exactly linear.
+The same CORDIC then gives the angle of the last block sum of the determinant,
+which is the timing phase at the centre of that block modulo T/2, and the
+angle of its trace, which is the phase modulo one symbol. The determinant
+phase is moved by one T/2 sample when the two differ by more than half a
+sample (section 8.2), and r times the age of the block, in blocks, carries the
+phase forward to the first beat spaced by the new delta. The age is fixed by
+the pipeline and given in the table with the other acquisition figures. The
+negated phase is the jump, within plus or minus one sample. It is applied in
+steps of at most 1/4 sample on successive beats, the first in the cycle that
+loads delta. FREQ_DONE pulses when delta is loaded. The loop then drops the
+detector outputs of the beats that the jump has not reached (BLANK updates)
+and closes. The phase error left after the jump was up to about 0.06 T/2 in
+the tests, and the loop removes it.
 
 The table lists the fixed acquisition times. They hold with input on every
 cycle. A gap in the input delays the beats but not the pipeline, so the jump
-then lands with a small error that the loop removes.
+then lands with an error that the loop must remove. No test covers acquisition
+with gaps in the input.
 
 ===================================================  ============  =============
 Step                                                 P = 16        P = 128
@@ -217,10 +217,10 @@ Lock detection, LOCK_BLOCKS blocks                   128 beats     16 beats
 ===================================================  ============  =============
 
 From FREQ_EST to LOCKED at 12 dB, acquisition took 535 to 536 cycles at P = 16
-(8,576 symbols in tr_lock_qpsk_12db and tr_lock_8qam_12db) and 141 to 144
-cycles at P = 128 (18,048 to 18,432 symbols in tr_lock_qpsk_12db_p128,
-tr_lock_8qam_12db_p128 and tr_centre_p128), against the 20,480 symbols of the
-timing stage of the acquisition budget.
+(8,560 to 8,576 symbols in tr_lock_qpsk_12db, tr_lock_8qam_12db and tr_centre)
+and 141 to 144 cycles at P = 128 (18,048 to 18,432 symbols in
+tr_lock_qpsk_12db_p128, tr_lock_8qam_12db_p128 and tr_centre_p128), against
+the 20,480 symbols of the timing stage of the acquisition budget.
 
 8.6.2 Lock
 ----------
