@@ -340,7 +340,8 @@ QPSK mode at 20 dB, and a single ring in 8QAM mode followed by ratio 2.5 for
 collapse entry and recovery. Two tracker tests switch to QPSK mode halfway:
 ring 8QAM at 12 dB followed by QPSK, where the threshold must fall to zero
 and collapse never set, and a collapsed single ring at 20 dB, where collapse
-must clear. The joint option runs with Y turned by pi/8 and
+must clear. A further tracker test drops the signal amplitude by 3 dB halfway
+at 20 dB, and the radii must end at the new constellation. The joint option runs with Y turned by pi/8 and
 by pi/4 against X, where an unaligned sum would cancel, and its NumPy model
 turns Y by the angle of the sum of S_x S_y* over the run. Reset is applied in
 mid-traffic in both units, once from a random initial state.

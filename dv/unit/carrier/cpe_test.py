@@ -19,6 +19,8 @@ RADIUS_TOL = 0.03
 DD_TOL = 4
 DD_TOL_FRACTION = 0.02
 WARMUP_BEATS = 1600
+# Amplitude after the step of the trackerstep case, against AMPLITUDE
+STEP_GAIN = 0.7
 # Cycles from a mode change at the input to the tracker status
 MODE_DELAY = 24
 
@@ -36,6 +38,7 @@ CASES = {
     "collapse": (2.5, False, 32, 32, 0.0, 6000, 20.0),
     "qpskswitch": (2.0, False, 32, 32, 0.0, 6000, 12.0),
     "collapseqpsk": (2.0, False, 32, 32, 0.0, 6000, 20.0),
+    "trackerstep": (2.0, False, 32, 32, 0.0, 6000, 20.0),
     "dd": (2.0, False, 32, 32, 0.004, 4000, 25.0),
     "joint8": (2.0, False, 32, 32, 0.012, 3000, None),
     "joint4": (2.0, False, 32, 32, -0.012, 3000, None),
@@ -87,9 +90,14 @@ def generate(path, p, seed, case):
 
     valid = valid & (rst == 1)
     y_phase = 0.4 - JOINT_OFFSET[case] if case in JOINT_OFFSET else -0.9
+    if case == "trackerstep":
+        switch = cycles // 2
     x, y = cm.carrier_beats(rng, counts, valid, slots, AMPLITUDE, ratio, qpsk,
                             lambda k, pol: ramp_phase(k, ramp) + (0.4 if pol == 0 else y_phase),
                             snr_db, one_ring=one_ring)
+    if case == "trackerstep":
+        x[switch:] *= STEP_GAIN
+        y[switch:] *= STEP_GAIN
 
     beat = 0
     lines = []
@@ -394,10 +402,11 @@ def check_tracker(meta, stim, out):
         if miss > RADIUS_TOL:
             errors += 1
     inner_true, outer_true = tx.ring_radii(meta["ratio"])
+    scale = AMPLITUDE * (STEP_GAIN if meta["case"] == "trackerstep" else 1.0)
     if final_qpsk or meta["case"] == "collapse":
         truth = None
     else:
-        truth = (AMPLITUDE * inner_true, AMPLITUDE * outer_true)
+        truth = (scale * inner_true, scale * outer_true)
     if truth is not None:
         for name, got, expect in (("inner", last["radius_in"], truth[0]),
                                   ("outer", last["radius_out"], truth[1])):
