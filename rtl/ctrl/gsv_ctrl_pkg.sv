@@ -300,7 +300,7 @@ package gsv_ctrl_pkg;
   localparam word_t CTRL_RESET = 32'h0000_0000;
   localparam word_t IRQ_ENABLE_RESET = 32'h0000_0000;
   localparam word_t SEQ_CTRL_RESET = 32'h0000_0000;
-  localparam word_t SEQ_TIMEOUT0_RESET = 32'h1080_2840;  // FREQ 16, CMA 128, TIMING 40, SCAN 64
+  localparam word_t SEQ_TIMEOUT0_RESET = 32'h1080_2880;  // FREQ 16, CMA 128, TIMING 40, SCAN 128
   localparam word_t SEQ_TIMEOUT1_RESET = 32'h0050_4010;  // DD 80, FRAME 64, PHASE 16
   localparam word_t SEQ_ACQ_RESET = 32'h0000_0420;  // PHASE_BLOCKS 4, CMA_BLOCKS 32
   localparam word_t SEQ_THRESH_RESET = 32'h0080_0020;  // DD 0x0080, RDE 0x0020
@@ -324,7 +324,7 @@ package gsv_ctrl_pkg;
   localparam word_t CDC_CTRL_RESET = 32'h0000_1000;
   localparam word_t TR_CTRL_RESET = 32'h4004_0C60;
   localparam word_t ADAPT_CTRL_RESET = 32'h0008_4018;
-  localparam word_t ADAPT_STEP_RESET = 32'h0010_0A77;  // 16 updates per gear, gear 0, DD 10, RDE 7, CMA 7
+  localparam word_t ADAPT_STEP_RESET = 32'h0010_0A88;  // 16 updates per gear, gear 0, DD 10, RDE 8, CMA 8
   localparam word_t FOE_CTRL_RESET = 32'h0000_4060;
   localparam word_t CPE_CTRL_RESET = 32'h0000_0800;
   localparam word_t FS_CTRL_RESET = 32'h0000_3032;
