@@ -84,7 +84,9 @@ module gsv_adapt_update
   assign busy = (upd_r != '0);
   assign block_end      = i_grad_beat && (beats_r + 8'd1 >= block_beats) && !busy && i_active &&
                           !flushing;
-  assign finish = upd_r[UPD_STAGES-1] && i_active && !i_reinit && !flushing;
+  // An update that ends in the cycle of a mode change is dropped, since its gradient
+  // holds errors of the previous mode.
+  assign finish = upd_r[UPD_STAGES-1] && i_active && !i_reinit && !flushing && !mode_change;
   assign o_grad_enable = i_active && !flushing;
   assign o_grad_clear = !i_active || i_reinit || flushing || mode_change;
   assign o_grad_restart = block_end;
