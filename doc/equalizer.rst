@@ -321,9 +321,9 @@ the step values allow for.
 After a mode change or REINIT the gear starts at the programmed gear and
 drops by one after every gear_updates updates, so each mode begins with a
 step 2^gear larger and ends at its own step. A mode change also clears the
-accumulators, ends an update in progress and holds the gradient cleared for
-8 cycles, so the first update after the change is computed only from errors
-of the new mode.
+accumulators, drops an update in progress (also one in its last stage) and
+holds the gradient cleared for 8 cycles, so the first update after the change
+is computed only from errors of the new mode.
 
 9.13 Centering and singularity
 ==============================
@@ -548,3 +548,32 @@ reset AGC target, rde_step 7 became unstable at P = 128, and at P = 16 cma_step
 7 left ring 8QAM at ratio 3 mixed with 18 dB and a DGD of 0.85 T. The reset
 steps (8 for CMA and RDE) are stable in all of these cases, and at P = 128 the
 pair settles after about 80 blocks, beyond the 64 of the budget.
+
+9.17 Limits
+===========
+
+At the top level the adaptation does not yet settle ring 8QAM at ratios 1.5
+and 3 with a DGD of 0.85 T within the acquisition budget. In both cases the
+CMA part ends with one output still far from the constellation, and RDE then
+holds it there, so the frequency estimator works on a poorly equalized signal.
+The table gives the figures of ``top_ratio_1p5`` (16 dB) and
+``top_ratio_3p0`` (18 dB), both with a 1 GHz offset and 300 kHz linewidth, at
+P = 16 and seed 1.
+
+==============================================  ======================  ======================
+Quantity                                        top_ratio_1p5           top_ratio_3p0
+==============================================  ======================  ======================
+ERROR_POWER in RDE                              2,100 to 4,900          3,200 to 11,400
+Radii of the ring tracker, inner and outer      490 and 970             340 and 815
+E(``|y|^4``) / E(``|y|^2``)^2 in FREQ, X        1.67 to 1.88            not measured
+E(``|y|^4``) / E(``|y|^2``)^2 in FREQ, Y        1.27 to 1.50            not measured
+E(``|y|^4``) / E(``|y|^2``)^2, noise-free       1.15                    1.64
+Singularity rebuilds in RDE                     none                    10 in 1,400 cycles
+Frequency residual per estimate in FREQ         -730 to +1,850 MHz      -5.2 to +5.2 GHz
+==============================================  ======================  ======================
+
+An ERROR_POWER of 2,100 to 4,900 lies under the reset RDE threshold of the
+sequencer, so the CMA stage is left with the equalizer unsettled. With the
+offset, the linewidth or both removed, the ratio-1.5 case acquired at the
+third, second and first attempt, and then read ERROR_POWER at 1,200 to 3,500
+in RDE and both moments at 1.11 to 1.21.
