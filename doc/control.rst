@@ -155,14 +155,13 @@ registers drive the units directly and the sequencer stays in IDLE.
 SEQ_STATUS.STAGE_BLOCKS counts block starts at the front-end input since the
 stage was entered and stays 0 in IDLE. A stage with a non-zero timeout T times
 out when STAGE_BLOCKS reaches T, and the restart state shows two cycles after
-the T-th block start, counting a block start in the cycle of entry. LOCKED, LOS and IDLE have no timeout. Under HOLD
-the count goes on, so a stage whose count has passed its timeout restarts as
-soon as HOLD is cleared.
+the T-th block start, counting a block start in the cycle of entry. LOCKED,
+LOS and IDLE have no timeout. Under HOLD the count goes on, so a stage whose
+count has passed its timeout restarts as soon as HOLD is cleared.
 
 The default timeouts are about twice the stage budgets of section 5.7, except
-SCAN. The scan and its commit were measured at 106 blocks at P = 128 (852
-cycles in top_clean with the timeouts off), so the SCAN timeout is 128
-blocks. The table lists them.
+SCAN. The scan and its commit take 109 blocks at P = 128 (870 cycles in
+top_clean), so the SCAN timeout is 128 blocks. The table lists them.
 
 =======  ===============  ==========================
 Stage    Timeout, blocks  Register field
@@ -237,27 +236,26 @@ At P = 16 the total is 201,728 symbols.
 The next table sets the measured time of each stage beside its allowance,
 from the sequencer state changes in top_clean (seed 1) at both sizes. The
 scan row covers the scan and the dispersion commit, which share the SCAN
-state, and every row includes the handover into the next stage. The
-P = 128 run was made with the timeouts off, because its scan outlasts the
-former SCAN timeout of 64 blocks.
+state, and every row includes the handover into the next stage. Both runs
+used the reset values and passed their BER check.
 
 ==========================  =========  ========  =========  ========
 Stage                       Allowance  Measured  Allowance  Measured
                             P = 16     P = 16    P = 128    P = 128
 ==========================  =========  ========  =========  ========
-Scan and dispersion commit  1,728      2,561     384        852
+Scan and dispersion commit  1,728      2,561     384        870
 Timing                      1,280      794       160        178
 CMA then RDE                4,096      2,581     512        559
-Frequency and phase         768        767       96         98
-Frame lock                  2,056      166       257        33
-DD                          2,560      217       320        219
-Total from reset, cycles    12,608     7,108     1,849      1,964
-Total, symbols              201,728    113,728   236,672    251,392
+Frequency and phase         768        767       96         96
+Frame lock                  2,056      166       257        27
+DD                          2,560      217       320        227
+Total from reset, cycles    12,608     7,108     1,849      1,980
+Total, symbols              201,728    113,728   236,672    253,440
 ==========================  =========  ========  =========  ========
 
-The scan and commit exceed their allowance by 833 cycles at P = 16 and 468
+The scan and commit exceed their allowance by 833 cycles at P = 16 and 486
 cycles at P = 128, and the two were not timed apart. Both totals stay within
-the budget, at P = 128 by 84 cycles (10,752 symbols) only. The frame lock of
+the budget, at P = 128 by 68 cycles (8,704 symbols) only. The frame lock of
 top_clean (K = 32, N = 64) is far from the longest superframe that its
 allowance covers.
 
