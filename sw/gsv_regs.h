@@ -305,8 +305,6 @@
 #define GSV_ADAPT_CTRL_SING_EN_MASK         0x00000010u
 #define GSV_ADAPT_CTRL_REINIT_SHIFT         5u
 #define GSV_ADAPT_CTRL_REINIT_MASK          0x00000020u
-#define GSV_ADAPT_CTRL_STEP_SHIFT_SHIFT     8u
-#define GSV_ADAPT_CTRL_STEP_SHIFT_MASK      0x00000F00u
 #define GSV_ADAPT_CTRL_SING_SHIFT_SHIFT     12u
 #define GSV_ADAPT_CTRL_SING_SHIFT_MASK      0x0000F000u
 #define GSV_ADAPT_CTRL_ACC_BEATS_SHIFT      16u
@@ -365,6 +363,18 @@
 #define GSV_MON_CTRL_SNAP_POINT_MASK        0x00000004u
 #define GSV_MON_CTRL_SNAP_DECIM_SHIFT       8u
 #define GSV_MON_CTRL_SNAP_DECIM_MASK        0x0000FF00u
+
+#define GSV_ADAPT_STEP                      0x328u
+#define GSV_ADAPT_STEP_CMA_STEP_SHIFT       0u
+#define GSV_ADAPT_STEP_CMA_STEP_MASK        0x0000000Fu
+#define GSV_ADAPT_STEP_RDE_STEP_SHIFT       4u
+#define GSV_ADAPT_STEP_RDE_STEP_MASK        0x000000F0u
+#define GSV_ADAPT_STEP_DD_STEP_SHIFT        8u
+#define GSV_ADAPT_STEP_DD_STEP_MASK         0x00000F00u
+#define GSV_ADAPT_STEP_GEAR_SHIFT           12u
+#define GSV_ADAPT_STEP_GEAR_MASK            0x00003000u
+#define GSV_ADAPT_STEP_GEAR_UPDATES_SHIFT   16u
+#define GSV_ADAPT_STEP_GEAR_UPDATES_MASK    0x00FF0000u
 
 /* -----------------------------------------------------------------------------
  * Unit status, read only
@@ -461,5 +471,32 @@
 #define GSV_MON_SNAP                        0x520u
 #define GSV_MON_SNAP_SNAP_BUSY_SHIFT        0u
 #define GSV_MON_SNAP_SNAP_BUSY_MASK         0x00000001u
+
+#define GSV_MON_SLIPS                       0x524u
+#define GSV_MON_SLIPS_DETECTED_SHIFT        0u
+#define GSV_MON_SLIPS_DETECTED_MASK         0x0000FFFFu
+#define GSV_MON_SLIPS_UNREPAIRED_SHIFT      16u
+#define GSV_MON_SLIPS_UNREPAIRED_MASK       0xFFFF0000u
+
+#define GSV_MON_STEPS                       0x528u
+#define GSV_MON_STEPS_STEPS_SHIFT           0u
+#define GSV_MON_STEPS_STEPS_MASK            0x0000FFFFu
+
+/* -----------------------------------------------------------------------------
+ * Monitor estimates, live, changed only at block starts
+ * ----------------------------------------------------------------------------- */
+#define GSV_MON_FREQ                        0x52Cu    /* kHz, signed */
+
+#define GSV_MON_SNR                         0x530u    /* 1/256 dB, signed */
+
+#define GSV_MON_DGD                         0x534u
+#define GSV_MON_DGD_DGD_SHIFT               0u        /* 0.01 ps */
+#define GSV_MON_DGD_DGD_MASK                0x0000FFFFu
+#define GSV_MON_DGD_VALID_SHIFT             31u
+#define GSV_MON_DGD_VALID_MASK              0x80000000u
+
+#define GSV_MON_CD                          0x538u    /* residual, ps/nm, signed */
+
+#define GSV_MON_CD_TOTAL                    0x53Cu    /* ps/nm, signed */
 
 #endif /* GSV_REGS_H */

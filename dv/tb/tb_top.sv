@@ -340,7 +340,7 @@ module tb_top #(
   int    commit_delta = 120;
   longint fade_from = 0;
   longint fade_to = 0;
-  int    switch_blocks = 48;
+  int    switch_blocks = 160;
   longint run_until = 0;
 
   task automatic check(input bit ok, input string what);
@@ -938,7 +938,7 @@ module tb_top #(
     rd(REG_CTRL, data);
     check(data == 0, $sformatf("CTRL not reset: %08h", data));
     rd(REG_TR_CTRL, data);
-    check(data == 32'h4008_0C60, $sformatf("TR_CTRL not reset: %08h", data));
+    check(data == 32'h4004_0C60, $sformatf("TR_CTRL not reset: %08h", data));
   endtask
 
 

@@ -387,6 +387,7 @@ module gsv_tr_loop
   // sample, so that sample 0 of a symbol is the T/2 phase of higher power.
   // The rotation then carries that phase forward to the first beat spaced by
   // the new delta, which is one beat ahead of the first beat the jump moves.
+  // resolved_r and now_phase_r hold the phase negated, which is the jump.
   localparam int PHASE_W = FREQ_ANGLE_W + 1;
   localparam int NNEW_LOG = $clog2(NNEW);
   localparam int ANGLE_SHIFT = FRAC_W - NNEW_LOG - FREQ_ANGLE_W;
@@ -442,10 +443,10 @@ module gsv_tr_loop
   always_ff @(posedge i_clk) begin
     age_prod_r  <= AGE_PROD_W'(rot_angle_r) * AGE_PROD_W'(AGE_HALF);
     half_diff_r <= trace_phase_r - block_phase_r;
-    if (half_diff_r >= HALF_SAMPLE) resolved_r <= block_phase_r + ONE_SAMPLE;
-    else if (half_diff_r < -HALF_SAMPLE) resolved_r <= block_phase_r - ONE_SAMPLE;
-    else resolved_r <= block_phase_r;
-    now_phase_r <= resolved_r + phase_t'(age_prod_r >>> (LOG_BLOCK + 1));
+    if (half_diff_r >= HALF_SAMPLE) resolved_r <= -ONE_SAMPLE - block_phase_r;
+    else if (half_diff_r < -HALF_SAMPLE) resolved_r <= ONE_SAMPLE - block_phase_r;
+    else resolved_r <= -block_phase_r;
+    now_phase_r <= resolved_r - phase_t'(age_prod_r >>> (LOG_BLOCK + 1));
   end
 
   // Rotation in 2^-16 turns per NNEW samples, delta in 2^-FRAC_W per sample
@@ -484,18 +485,37 @@ module gsv_tr_loop
 
   jump_state_e               jump_state_r;
   wide_t                     rest_r;
-  wide_t                     rest_step;
   wide_t                     first_jump;
-  wide_t                     first_step;
   logic                      slew_valid_r;
   wide_t                     slew_step_r;
   logic        [BLANK_W-1:0] blank_r;
 
-  assign first_jump = -(wide_t'(now_phase_r) <<< (FRAC_W - FREQ_ANGLE_W));
-  assign first_step = clamp(first_jump, CORR_LIM);
-  assign rest_step  = clamp(rest_r, CORR_LIM);
-  assign settling   = jump_state_r != JUMP_IDLE;
-  assign jump_done  = jump_state_r == JUMP_BLANK;
+  // Step and remainder from two adds side by side, not a clamp then a subtract
+  typedef struct packed {
+    wide_t step;
+    wide_t rest;
+  } split_t;
+
+  function automatic split_t split(wide_t value);
+    wide_t  over;
+    wide_t  under;
+    split_t out;
+    over  = value - CORR_LIM;
+    under = value + CORR_LIM;
+    if (!over[WIDE_W-1] && over != '0) out = '{step: CORR_LIM, rest: over};
+    else if (under[WIDE_W-1]) out = '{step: -CORR_LIM, rest: under};
+    else out = '{step: value, rest: '0};
+    return out;
+  endfunction
+
+  split_t first_split;
+  split_t rest_split;
+
+  assign first_jump = wide_t'(now_phase_r) <<< (FRAC_W - FREQ_ANGLE_W);
+  assign first_split = split(first_jump);
+  assign rest_split = split(rest_r);
+  assign settling = jump_state_r != JUMP_IDLE;
+  assign jump_done = jump_state_r == JUMP_BLANK;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -510,9 +530,9 @@ module gsv_tr_loop
         JUMP_IDLE: begin
           if (preload_valid) begin
             jump_state_r <= JUMP_SLEW;
-            rest_r       <= first_jump - first_step;
+            rest_r       <= first_split.rest;
             slew_valid_r <= 1'b1;
-            slew_step_r  <= first_step;
+            slew_step_r  <= first_split.step;
           end
         end
         JUMP_SLEW: begin
@@ -520,9 +540,9 @@ module gsv_tr_loop
           if (rest_r == '0) begin
             jump_state_r <= JUMP_BLANK;
           end else if (i_err_valid && !i_ctrl.hold) begin
-            rest_r       <= rest_r - rest_step;
+            rest_r       <= rest_split.rest;
             slew_valid_r <= 1'b1;
-            slew_step_r  <= rest_step;
+            slew_step_r  <= rest_split.step;
           end
         end
         default: begin
@@ -539,12 +559,12 @@ module gsv_tr_loop
   // ---------------------------------------------------------------------------
   // Lock: bias and spread of the error over blocks of NNEW samples
   // ---------------------------------------------------------------------------
-  // LOCKED sets after LOCK_BLOCKS blocks in a row in which both the mean error
-  // and the mean magnitude of the error are small and the mean has moved
-  // little since the block before, and clears after one block in which
-  // either is large. A loop that slips cycles slowly passes the first two
-  // tests in some blocks but moves its mean by more than DRIFT_ON per block.
-  // A loop closed on an unmeasured offset just beyond the hold range of the
+  // LOCKED sets after a run of blocks in which both the mean error and the
+  // mean magnitude of the error are small and the mean has moved little
+  // since the block before, and clears after two blocks in a row in which
+  // either is large. A loop that slips cycles passes the first two tests in
+  // some blocks but moves its mean by more than DRIFT_ON per block. A loop
+  // closed on an unmeasured offset just beyond the hold range of the
   // proportional path passes zero error slowly once per slip, so without a
   // frequency preload since LOOP_EN rose the run must be OPEN_BLOCKS long.
   localparam int LOCK_BLOCKS = 2;
@@ -571,6 +591,7 @@ module gsv_tr_loop
   logic        [     RUN_W-1:0] good_r;
   logic        [     RUN_W-1:0] need;
   logic                         measured_r;
+  logic                         bad_r;
   logic                         lock_hold;
   logic                         verdict_r;
   logic                         block_good_r;
@@ -664,13 +685,15 @@ module gsv_tr_loop
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || lock_hold) begin
       good_r   <= '0;
+      bad_r    <= 1'b0;
       o_locked <= 1'b0;
     end else if (verdict_r) begin
       if (!block_good_r) good_r <= '0;
       else if (good_r != '0 && !steady) good_r <= RUN_W'(1);
       else if (good_r != need) good_r <= good_r + 1'b1;
+      bad_r <= block_bad_r;
       if (block_good_r && steady && good_r == need - 1'b1) o_locked <= 1'b1;
-      else if (block_bad_r) o_locked <= 1'b0;
+      else if (block_bad_r && bad_r) o_locked <= 1'b0;
     end
   end
 
