@@ -85,7 +85,7 @@ Field           Reset       Basis
 ==============  ==========  ==========================================================================
 RDE_THRESH      0x2000      an error 9 dB under the symbol power, above a converged RDE at 12 dB (3,500 to 5,000)
 DD_THRESH       0x2000      as RDE_THRESH, since a converged DD reads about 65,536 / SNR
-RDE_UPDATES     8           more than the longest run under RDE_THRESH of a link whose carrier did not lock
+RDE_UPDATES     8           eight adaptation updates, so neither a carried-over nor a single low update ends CMA
 DD_UPDATES      8           as RDE_UPDATES
 FREQ_TOL        0x400000    Rs / 1024 (41.7 MHz), half the slowest phase ramp the phase estimator tracks
 FREQ_BLOCKS     4           about 3 estimates at P = 16 and 1 at P = 128 at the reset estimator settings
@@ -98,25 +98,25 @@ the phase estimator is tested to track, so a loop that passes leaves the
 phase estimator in its working range. A loop that has not pulled in shows
 the whole offset, up to 3 GHz or 72 times the tolerance.
 
-The table lists the values seen in the top-level cases at P = 16 (seed 1)
-from which the thresholds were set. Each row names the test.
+The table lists the values seen in the top-level cases at P = 16 (seed 1),
+on the normalised error power. Each row names the test.
 
-==========================  ====================  ======================================================
-Quantity                    Value                 Test
-==========================  ====================  ======================================================
-ERROR_POWER, first RDE      200 to 270            top_clean, the four updates after the change from CMA
-ERROR_POWER, converged RDE  0 to 6                top_clean, after about 20 RDE updates
-ERROR_POWER, converged DD   12 to 27              top_clean, in DD and LOCKED
-Longest run under 0x0020    7 updates             top_acq_dgd_35p2, whose carrier did not lock
-Longest run under 0x0020    17 updates            top_ratio_1p5, RDE converged but the carrier did not lock
-Residual after pull-in      within 30 MHz         top_clean, single estimates
-Residual, no carrier lock   plus and minus 5 GHz  top_ratio_1p5 and top_acq_dgd_35p2
-==========================  ====================  ======================================================
+===========================  ======================  ===================================================
+Quantity                     Value                   Test
+===========================  ======================  ===================================================
+ERROR_POWER in CMA           10,000 to 23,000        top_clean
+ERROR_POWER, first RDE       17,738, then 5,761      top_clean, the updates after the change from CMA
+ERROR_POWER, converged RDE   600 to 3,000            top_clean, in FREQ to FRAME
+ERROR_POWER, converged DD    640 to 1,420            top_clean, in DD and LOCKED
+ERROR_POWER, RDE             2,300 to 7,800          top_acq_dgd_35p2, whose carrier did not lock
+Residual after pull-in       up to 91 MHz            top_clean, single estimates
+Residual, no carrier lock    plus and minus 5.2 GHz  top_acq_dgd_35p2
+===========================  ======================  ===================================================
 
-ERROR_POWER is an average of squared errors whose scale follows the signal
-level and the noise, so at 12 dB, where the noise is 6.3 times that at 20 dB,
-a converged equalizer sits close to the thresholds. No 12 dB case acquired
-in these runs, so that margin is not measured.
+The RDE criterion at the reset threshold is met in top_acq_dgd_35p2, whose
+frequency loop never pulled in, so FREQ is the stage that stops that link.
+No 12 dB case acquired at the top level in these runs, so the margin of the
+thresholds at the lowest SNR of the range is not measured there.
 
 A met criterion sets SEQ_STATUS.STAGE_MET and the STAGE_MET interrupt status.
 Without HOLD the sequencer moves to the next stage in the cycle after. In
@@ -237,27 +237,29 @@ The next table sets the measured time of each stage beside its allowance,
 from the sequencer state changes in top_clean (seed 1) at both sizes. The
 scan row covers the scan and the dispersion commit, which share the SCAN
 state, and every row includes the handover into the next stage. Both runs
-used the reset values and passed their BER check.
+used the reset values and passed their BER check. The P = 128 run was made
+before the error power was normalised, with RDE_THRESH 0x0020 and DD_THRESH
+0x0080 on the former scale, and is not yet repeated.
 
 ==========================  =========  ========  =========  ========
 Stage                       Allowance  Measured  Allowance  Measured
                             P = 16     P = 16    P = 128    P = 128
 ==========================  =========  ========  =========  ========
-Scan and dispersion commit  1,728      2,561     384        870
-Timing                      1,280      794       160        178
-CMA then RDE                4,096      2,581     512        559
-Frequency and phase         768        767       96         96
-Frame lock                  2,056      166       257        27
-DD                          2,560      217       320        227
-Total from reset, cycles    12,608     7,108     1,849      1,980
-Total, symbols              201,728    113,728   236,672    253,440
+Scan and dispersion commit  1,728      2,571     384        870
+Timing                      1,280      538       160        178
+CMA then RDE                4,096      2,083     512        559
+Frequency and phase         768        999       96         96
+Frame lock                  2,056      160       257        27
+DD                          2,560      89        320        227
+Total from reset, cycles    12,608     6,464     1,849      1,980
+Total, symbols              201,728    103,424   236,672    253,440
 ==========================  =========  ========  =========  ========
 
-The scan and commit exceed their allowance by 833 cycles at P = 16 and 486
-cycles at P = 128, and the two were not timed apart. Both totals stay within
-the budget, at P = 128 by 68 cycles (8,704 symbols) only. The frame lock of
-top_clean (K = 32, N = 64) is far from the longest superframe that its
-allowance covers.
+The scan and commit exceed their allowance by 843 cycles at P = 16 and 486
+cycles at P = 128, and the two were not timed apart. Frequency and phase
+exceed theirs by 231 cycles at P = 16. Both totals stay within the budget, at
+P = 128 by 68 cycles (8,704 symbols) only. The frame lock of top_clean (K =
+32, N = 64) is far from the longest superframe that its allowance covers.
 
 5.8 Bring-up procedure
 ======================
