@@ -364,7 +364,7 @@ def write_summary(rows, path):
                    f"{unit['runs']:>5}  {note}")
     out.append("")
     out.append(f"{'run':<22} {'top':<22} {'count':>6} {'cells':>10} {'regs':>9} {'area um2':>11} "
-               f"{'macros':>6} {'est ps':>8} {'unrep ps':>9} {'wall s':>7} {'MB':>6}")
+               f"{'macros':>6} {'est ps':>8} {'unrep ps':>9} {'cpu s':>7} {'peak MB':>8}")
     for row in rows:
         if "error" in row:
             out.append(f"{row['name']:<22} {row['top']:<22} FAILED: {row['error']}")
@@ -373,10 +373,11 @@ def write_summary(rows, path):
         out.append(f"{row['name']:<22} {row['top']:<22} {mult.get(row['name'], 1):>6.0f} {int(row['cells']):>10} "
                    f"{int(row['registers']):>9} {float(row['area']):>11.1f} {macros:>6} "
                    f"{row['estimate_slack']:>8.0f} {float(row['worst_unrepaired']):>9.0f} "
-                   f"{row['wall']:>7.0f} {row['rss_mb']:>6}")
+                   f"{float(row['cpu']):>7.0f} {int(row['memory']):>8}")
     out.append("")
     out.append("est ps: slack by the layout estimate; unrep ps: worst slack of the mapped netlist with")
-    out.append("ideal clocks and unbuffered wires, before any repair.")
+    out.append("ideal clocks and unbuffered wires, before any repair; cpu s and peak MB: the run's own")
+    out.append("figures of processor time and memory.")
     for row in rows:
         if "error" in row:
             continue
