@@ -447,9 +447,11 @@ a failing GATE line fails the regression.
      - KNOWN, not LOCKED within 2^18 symbols (15.7)
    * - top_qpsk_switch
      - a QPSK link at 9 dB received in ring 8QAM mode until the ring tracker
-       collapses (within 160 blocks), then switched to QPSK by a commit and
-       acquired again from a restart of the sequencer
-     - COLLAPSE raised, 2^18 symbols, model bound
+       collapses or for 160 blocks, then switched to QPSK by a commit and
+       acquired again from a restart of the sequencer. Whether the collapse
+       was raised is reported, because the specification does not require it
+       of a QPSK link in ring 8QAM mode.
+     - 2^18 symbols, model bound
      - KNOWN, not LOCKED within 2^18 symbols (15.7)
    * - top_interrupts
      - every interrupt source at the top with its enable, a write of 1 to the
