@@ -493,13 +493,16 @@ tests except top_registers,     cycles of scan and commit in the plan. With 20,0
 top_reset_access and            less, TIMING is met after about 800 cycles and CMA after
 top_bringup)                    about 2,030, and FREQ then times out after 16 blocks, so the
                                 sequencer restarts from SCAN and is in its third try when the
-                                budget ends. At the corners (60,000 ps/nm, 40 ps, 200 ppm,
-                                12 dB) TIMING timed out after 40 blocks on every try.
+                                budget ends. At the corners (60,000 ps/nm, 3 GHz, 200 ppm,
+                                40 ps) at 12 dB, TIMING times out after 40 blocks on every
+                                try, while at 16 dB (top_slip_at_pilot) it is met after about
+                                1,300 cycles.
 top_bringup                     with the stages forced, FREQ is not met within 32 blocks,
                                 because the NCO word moves by more than FREQ_TOL between
                                 successive estimates.
-top_ratio_1p5                   the run did not end within 20 minutes and was stopped, where
-                                the other tests end in 2 to 5 minutes.
+top_ratio_1p5                   the simulator restarted after an internal fault in two runs,
+                                and neither ended within 17 minutes, where the other tests end
+                                in 2 to 6 minutes on the same loaded machine.
 top_registers_verilator         the Verilator build of the whole design did not finish within
                                 the 30-minute limit of one test
 ==============================  ==============================================================
