@@ -153,8 +153,8 @@ enters the sums as its term floor(d / 64), so a window of 2^k symbols gives
 
   ``noise_var`` = min( floor(S / 2^(k - 4)), 65,535 )
 
-with S the sum of the terms of the window. The floor makes N0 low by less
-than 64, which is 1 % of N0 at 20 dB SNR with an outer radius of 1,000 LSB.
+with S the sum of the terms of the window. The floors make N0 low by at most
+64, which is 1 % of N0 at 20 dB SNR with an outer radius of 1,000 LSB.
 
 13.4.2 Pilot windows
 --------------------
@@ -241,15 +241,11 @@ Counter                Input                       Source
 ``drops``              ``i_drop``                  output port, beat dropped
 =====================  ==========================  =====================================
 
-In this release frame sync exports only its repaired-slip pulse, so the top
-level ties ``i_slip_detect``, ``i_slip_unrepaired`` and ``i_step_event`` to
-zero and those three counters stay at 0.
-
 13.6 Estimates
 ==============
 
 Both engines start in the cycle of a block start in which they are idle. The
-estimate engine takes about 45 cycles and the tap engine about 655, so each
+estimate engine takes about 50 cycles and the tap engine about 655, so each
 runs again at the first block start after it finishes. At P = 16, where a
 block is 64 cycles, the frequency and SNR change at every block start and the
 tap analysis at about every eleventh. The table gives the format,

@@ -50,6 +50,7 @@ package gsv_ctrl_pkg;
   localparam addr_t SEQ_FREQ_TOL_OFS = 18'h048;
   localparam addr_t SCAN_STEP_OFS = 18'h04C;
   localparam addr_t LOS_CFG_OFS = 18'h050;
+  localparam addr_t SEQ_CRIT_OFS = 18'h054;
 
   // Parameter set, staging at 0x100 and active copy at 0x200
   localparam addr_t STAGE_OFS = 18'h100;
@@ -76,6 +77,7 @@ package gsv_ctrl_pkg;
   localparam addr_t FS_CTRL_OFS = 18'h318;
   localparam addr_t OUT_CTRL_OFS = 18'h31C;
   localparam addr_t MON_CTRL_OFS = 18'h320;
+  localparam addr_t ADAPT_STEP_OFS = 18'h328;
 
   // Unit status
   localparam addr_t FE_POWER_OFS = 18'h400;
@@ -100,6 +102,15 @@ package gsv_ctrl_pkg;
   localparam addr_t MON_HDR_LOSS_OFS = 18'h518;
   localparam addr_t MON_DROPS_OFS = 18'h51C;
   localparam addr_t MON_SNAP_OFS = 18'h520;
+  localparam addr_t MON_SLIPS_OFS = 18'h524;
+  localparam addr_t MON_STEPS_OFS = 18'h528;
+
+  // Monitor estimates, published at block starts
+  localparam addr_t MON_FREQ_OFS = 18'h52C;
+  localparam addr_t MON_SNR_OFS = 18'h530;
+  localparam addr_t MON_DGD_OFS = 18'h534;
+  localparam addr_t MON_CD_OFS = 18'h538;
+  localparam addr_t MON_CD_TOTAL_OFS = 18'h53C;
 
   // ---------------------------------------------------------------------------
   // Constant values
@@ -182,6 +193,7 @@ package gsv_ctrl_pkg;
   localparam index_t I_SEQ_FREQ_TOL = SEQ_FREQ_TOL_OFS[REG_W+1:2];
   localparam index_t I_SCAN_STEP = SCAN_STEP_OFS[REG_W+1:2];
   localparam index_t I_LOS_CFG = LOS_CFG_OFS[REG_W+1:2];
+  localparam index_t I_SEQ_CRIT = SEQ_CRIT_OFS[REG_W+1:2];
   localparam index_t I_STAGE = STAGE_OFS[REG_W+1:2];
   localparam index_t I_ACTIVE = ACTIVE_OFS[REG_W+1:2];
   localparam index_t I_FE_CTRL = FE_CTRL_OFS[REG_W+1:2];
@@ -193,6 +205,7 @@ package gsv_ctrl_pkg;
   localparam index_t I_FS_CTRL = FS_CTRL_OFS[REG_W+1:2];
   localparam index_t I_OUT_CTRL = OUT_CTRL_OFS[REG_W+1:2];
   localparam index_t I_MON_CTRL = MON_CTRL_OFS[REG_W+1:2];
+  localparam index_t I_ADAPT_STEP = ADAPT_STEP_OFS[REG_W+1:2];
   localparam index_t I_FE_POWER = FE_POWER_OFS[REG_W+1:2];
   localparam index_t I_FE_GAIN = FE_GAIN_OFS[REG_W+1:2];
   localparam index_t I_CDC_STATUS = CDC_STATUS_OFS[REG_W+1:2];
@@ -213,6 +226,13 @@ package gsv_ctrl_pkg;
   localparam index_t I_MON_HDR_LOSS = MON_HDR_LOSS_OFS[REG_W+1:2];
   localparam index_t I_MON_DROPS = MON_DROPS_OFS[REG_W+1:2];
   localparam index_t I_MON_SNAP = MON_SNAP_OFS[REG_W+1:2];
+  localparam index_t I_MON_SLIPS = MON_SLIPS_OFS[REG_W+1:2];
+  localparam index_t I_MON_STEPS = MON_STEPS_OFS[REG_W+1:2];
+  localparam index_t I_MON_FREQ = MON_FREQ_OFS[REG_W+1:2];
+  localparam index_t I_MON_SNR = MON_SNR_OFS[REG_W+1:2];
+  localparam index_t I_MON_DGD = MON_DGD_OFS[REG_W+1:2];
+  localparam index_t I_MON_CD = MON_CD_OFS[REG_W+1:2];
+  localparam index_t I_MON_CD_TOTAL = MON_CD_TOTAL_OFS[REG_W+1:2];
 
   // ---------------------------------------------------------------------------
   // Writable bits, pulse bits excluded
@@ -226,10 +246,13 @@ package gsv_ctrl_pkg;
   localparam word_t SEQ_THRESH_MASK = 32'hFFFF_FFFF;
   localparam word_t HALF_MASK = 32'h0000_FFFF;
   localparam word_t LOS_CFG_MASK = 32'h00FF_FFFF;
+  localparam word_t SEQ_CRIT_MASK = 32'h00FF_FFFF;
+  localparam word_t SEQ_FREQ_TOL_MASK = 32'h00FF_FFFF;
   localparam word_t FE_CTRL_MASK = 32'h0000_FF0F;
   localparam word_t CDC_CTRL_MASK = 32'h0000_FF01;
   localparam word_t TR_CTRL_MASK = 32'hFFFF_0FF3;
-  localparam word_t ADAPT_CTRL_MASK = 32'h00FF_FF1F;
+  localparam word_t ADAPT_CTRL_MASK = 32'h00FF_F01F;
+  localparam word_t ADAPT_STEP_MASK = 32'h00FF_3FFF;
   localparam word_t FOE_CTRL_MASK = 32'h0000_FFF3;
   localparam word_t CPE_CTRL_MASK = 32'h0000_FF07;
   localparam word_t FS_CTRL_MASK = 32'h0000_7FF3;
@@ -258,6 +281,7 @@ package gsv_ctrl_pkg;
     word_t seq_freq_tol;
     word_t scan_step;
     word_t los_cfg;
+    word_t seq_crit;
     word_t fe_ctrl;
     word_t cdc_ctrl;
     word_t tr_ctrl;
@@ -267,6 +291,7 @@ package gsv_ctrl_pkg;
     word_t fs_ctrl;
     word_t out_ctrl;
     word_t mon_ctrl;
+    word_t adapt_step;
   } reg_words_t;
 
   // ---------------------------------------------------------------------------
@@ -275,13 +300,14 @@ package gsv_ctrl_pkg;
   localparam word_t CTRL_RESET = 32'h0000_0000;
   localparam word_t IRQ_ENABLE_RESET = 32'h0000_0000;
   localparam word_t SEQ_CTRL_RESET = 32'h0000_0000;
-  localparam word_t SEQ_TIMEOUT0_RESET = 32'h1080_2840;  // FREQ 16, CMA 128, TIMING 40, SCAN 64
+  localparam word_t SEQ_TIMEOUT0_RESET = 32'h1080_2880;  // FREQ 16, CMA 128, TIMING 40, SCAN 128
   localparam word_t SEQ_TIMEOUT1_RESET = 32'h0050_4010;  // DD 80, FRAME 64, PHASE 16
   localparam word_t SEQ_ACQ_RESET = 32'h0000_0420;  // PHASE_BLOCKS 4, CMA_BLOCKS 32
-  localparam word_t SEQ_THRESH_RESET = 32'h0400_0800;  // DD 0x0400, RDE 0x0800
-  localparam word_t SEQ_FREQ_TOL_RESET = 32'h0000_1000;
+  localparam word_t SEQ_THRESH_RESET = 32'h0080_0020;  // DD 0x0080, RDE 0x0020
+  localparam word_t SEQ_FREQ_TOL_RESET = 32'h0040_0000;  // Rs / 1024, 41.7 MHz
   localparam word_t SCAN_STEP_RESET = 32'h0000_0112;  // 274 ps/nm per candidate
   localparam word_t LOS_CFG_RESET = 32'h0004_0040;  // 4 blocks under 0x0040
+  localparam word_t SEQ_CRIT_RESET = 32'h0004_0808;  // FREQ 4 blocks, DD 8 and RDE 8 updates
 
   localparam word_t PS_MODE_RESET = 32'h0000_0000;
   localparam word_t PS_DISP_RESET = 32'h0000_0000;
@@ -296,9 +322,10 @@ package gsv_ctrl_pkg;
 
   localparam word_t FE_CTRL_RESET = 32'h0000_880E;
   localparam word_t CDC_CTRL_RESET = 32'h0000_1000;
-  localparam word_t TR_CTRL_RESET = 32'h4008_0C60;
-  localparam word_t ADAPT_CTRL_RESET = 32'h0008_4A18;
-  localparam word_t FOE_CTRL_RESET = 32'h0000_1060;
+  localparam word_t TR_CTRL_RESET = 32'h4004_0C60;
+  localparam word_t ADAPT_CTRL_RESET = 32'h0008_4018;
+  localparam word_t ADAPT_STEP_RESET = 32'h0010_0A88;  // 16 updates per gear, gear 0, DD 10, RDE 8, CMA 8
+  localparam word_t FOE_CTRL_RESET = 32'h0000_4060;
   localparam word_t CPE_CTRL_RESET = 32'h0000_0800;
   localparam word_t FS_CTRL_RESET = 32'h0000_3032;
   localparam word_t OUT_CTRL_RESET = 32'h0000_0080;
