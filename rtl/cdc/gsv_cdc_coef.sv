@@ -30,14 +30,14 @@ module gsv_cdc_coef
   localparam int FFT_T = NFFT / FFT_W;
   localparam int T_BITS = $clog2(FFT_T);
   localparam int W_BITS = $clog2(FFT_W);
-  localparam int GROUPS = (FFT_T >= 32) ? 4 : 2;
+  localparam int GROUPS = (FFT_W > 256) ? FFT_W / 256 : 1;
   localparam int GROUP_LANES = FFT_W / GROUPS;
-  localparam int GROUP_W = $clog2(GROUPS);
+  localparam int GROUP_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
   localparam int ROW_BITS = FFT_W * 2 * DATA_W;
   localparam int PRODUCT_W = 16 + DISP_W + 1;
   localparam int SCALE_DROP = 40 - PHASE_W;  // scale LSB is 2^-40 turn
   localparam int PREFIX_LATENCY = W_BITS;
-  localparam int INIT_CYCLES = 2 * PREFIX_LATENCY + 3;
+  localparam int INIT_CYCLES = 2 * PREFIX_LATENCY + 2;
   localparam int COUNT_W = $clog2(INIT_CYCLES + 1);
   localparam bit USE_RAM = FFT_T >= 32;
 
@@ -99,7 +99,7 @@ module gsv_cdc_coef
           end
         end
         GEN_ROWS: begin
-          group_r <= group_r + 1'b1;
+          group_r <= row_step ? '0 : group_r + 1'b1;
           if (row_step) begin
             row_r <= row_r + 1'b1;
             if (row_r == T_BITS'(FFT_T - 1)) state_r <= GEN_FLUSH;
@@ -107,7 +107,7 @@ module gsv_cdc_coef
         end
         GEN_FLUSH: begin
           count_r <= count_r + 1'b1;
-          if (count_r == COUNT_W'(2)) begin
+          if (count_r == COUNT_W'(1)) begin
             state_r <= GEN_IDLE;
             done_r  <= 1'b1;
           end
@@ -262,20 +262,22 @@ module gsv_cdc_coef
   // ---------------------------------------------------------------------------
   // Row assembly, written whole at the bit-reversed row
   // ---------------------------------------------------------------------------
-  cplx_t [  GROUPS-1:0][GROUP_LANES-1:0] assembly_r;
-  logic  [ROW_BITS-1:0]                  write_data;
-  logic  [  T_BITS-1:0]                  write_row;
-  logic                                  write_en;
+  logic [ROW_BITS-1:0] write_data;
+  logic [  T_BITS-1:0] write_row;
+  logic                write_en;
 
-  always_ff @(posedge i_clk) begin
-    if (lookup_valid_r) assembly_r[lookup_group_r] <= lookup_r;
-  end
+  // Earlier groups wait in flops, the last one goes straight to the bank
+  if (GROUPS > 1) begin : g_assembly
+    cplx_t [GROUPS-2:0][GROUP_LANES-1:0] assembly_r;
 
-  always_comb begin
-    cplx_t [GROUPS-1:0][GROUP_LANES-1:0] row;
-    row = assembly_r;
-    row[GROUPS-1] = lookup_r;
-    write_data = row;
+    always_ff @(posedge i_clk) begin
+      if (lookup_valid_r && lookup_group_r != GROUP_W'(GROUPS - 1))
+        assembly_r[lookup_group_r] <= lookup_r;
+    end
+
+    assign write_data = {lookup_r, assembly_r};
+  end else begin : g_direct
+    assign write_data = lookup_r;
   end
 
   assign write_en = lookup_valid_r && (lookup_group_r == GROUP_W'(GROUPS - 1));
