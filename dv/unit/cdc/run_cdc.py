@@ -15,6 +15,7 @@ Scenarios:
 """
 
 import argparse
+import re
 import sys
 from pathlib import Path
 
@@ -202,6 +203,14 @@ def main():
               f"({BIAS_TIES:.4f} LSB plus {BIAS_SIGMAS:g} standard errors)")
     if args.scenario == "scan":
         failed |= check_scan(scan_out, [x, y], [s * 2 * p for s in scan_starts], args.disp, scale)
+        done = [int(v) for v in re.findall(r"scan_done at cycle (\d+)", output)]
+        if len(done) != 1:
+            print(f"FAIL: {len(done)} scan_done pulses")
+            failed = True
+        else:
+            last_end = scan_starts[-1] + fft_t
+            print(f"scan: scan_done {done[0] - last_end} cycles after the last scanned block "
+                  f"ended at the input, {done[0] - scan_starts[0]} after the first began")
     if failed:
         print("FAIL")
         sys.exit(1)

@@ -218,6 +218,7 @@ module tb_cdc;
         checks++;
       end
       if (status.scan_done) begin
+        $display("scan_done at cycle %0d", cycle);
         $fwrite(scan_file, "peak %0d %0d\n", status.scan_peak, status.scan_peak_metric);
         scan_read = 0;
       end else if (scan_read >= 0) begin
