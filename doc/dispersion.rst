@@ -87,7 +87,7 @@ Latency                            P = 16    P = 128
 =================================  ========  =========
 Unit, input beat to output beat    266       98
 One transform core                 97        41
-Coefficient bank generation        278       44
+Coefficient bank generation        84        42
 Budget for a bank (8 blocks)       512       64
 =================================  ========  =========
 
@@ -215,10 +215,27 @@ second-order recurrence
 
 The start values of all lanes are two pipelined prefix sums over the signed
 lane index, whose inputs are shifts of c D. Each row is looked up in the sine
-table in 4 groups of lanes (P = 16) or 2 groups (P = 128), at the index
-round(4096 phi) + 1024 (k1 mod 4), and written whole at row bitrev(k1). The
-rounding of c D bounds the phase error to 2^-15 turn at the band edge, and
-the table index to 2^-13 turn.
+table at the index round(4096 phi) + 1024 (k1 mod 4) and written whole at row
+bitrev(k1). At most 256 lanes are looked up per cycle, so a row takes one
+cycle at P = 16 and two groups of 256 lanes at P = 128. The rounding of c D
+bounds the phase error to 2^-15 turn at the band edge, and the table index to
+2^-13 turn.
+
+Generation runs in the steps below, counted in cycles from the cycle after
+gen_start to the cycle in which gen_done is high. The bank is ready one cycle
+later. The figures are measured by cdc_gen_p16 and cdc_gen_p128 (section 7.9),
+and the allowance is the 8 blocks that the acquisition budget gives a bank.
+
+==========================================  ========  =========
+Step                                        P = 16    P = 128
+==========================================  ========  =========
+Step c D, product and rounding              3         3
+Start values, two prefix sums               14        20
+Rows                                        64        16
+Last row into the bank, gen_done            3         3
+Total                                       84        42
+Allowance, 8 blocks                         512       64
+==========================================  ========  =========
 
 7.5.3 Banks and commits
 -----------------------
@@ -308,6 +325,20 @@ on i_scan_raddr. The read port shares the metric memory with the
 accumulator, so reads are served only while no scanned block is in the
 inverse transforms.
 
+scan_done follows the end of the last scanned block at the unit input by the
+latency in the table, as measured by cdc_scan and cdc_scan_p128. Most of it is
+the forward and the inverse transform core, which the last block passes
+before its metric is complete. The acquisition budget allows 92 cycles for
+this step, which the P = 128 build exceeds by 11 cycles.
+
+===============================================  ========  =========
+Latency                                          P = 16    P = 128
+===============================================  ========  =========
+End of the last scanned block to scan_done       240       103
+Of which the two transform cores                 194       82
+Allowance of the acquisition budget              92        92
+===============================================  ========  =========
+
 7.8 Memories
 ============
 
@@ -383,6 +414,20 @@ cdc_scan_dgd            -55,000 ps/nm, -3 GHz, 45 degrees, 11.7 ps   311 (-201) 
 cdc_scan_p128           P = 128, +60,000 ps/nm, +3 GHz               218         0.04 %
 ======================  ===========================================  ==========  ===============
 
+The generator tests start two generations after a hard reset, one into each
+bank, and read both banks back. They pass when every generation ends exactly
+at the latency of section 7.5.2 and within its allowance of 8 blocks, when
+every coefficient is within 4 pi + 1 LSB (13.6 LSB) of the exact coefficient
+of section 7.5.1, and within 1 LSB of the sine table value at the index
+computed from the integer phase of section 7.5.2. The table lists the results.
+
+=============  ========================================  ==========  ==========  =============
+Test           Case                                      Generation  Allowance   Largest error
+=============  ========================================  ==========  ==========  =============
+cdc_gen_p16    P = 16, +60,000 and -45,000 ps/nm         84 cycles   512 cycles  12.97 LSB
+cdc_gen_p128   P = 128, -60,000 and +30,000 ps/nm        42 cycles   64 cycles   12.97 LSB
+=============  ========================================  ==========  ==========  =============
+
 7.10 Limitations
 ================
 
@@ -393,6 +438,13 @@ cdc_scan_p128           P = 128, +60,000 ps/nm, +3 GHz               218        
 * The output saturates when the compensated signal exceeds about 100 LSB RMS
   per component, which the AGC target must respect.
 * The scan metric cannot be read while a scan runs.
+* The scan adds each pooled metric to its stored sum and compares the sums of
+  a row in the same cycle, which is a 33-bit add with saturation and a 32-bit
+  compare in one stage. A register between them would add a cycle to
+  scan_done.
+* At P = 128, scan_done comes 103 cycles after the last scanned block, 11
+  more than the acquisition budget allows (section 7.7.2), because the two
+  transform cores alone take 82 cycles.
 * The window of a block reaches half a block into the next one. When the input
   stops after a block (a gap or the end of traffic), that block is filtered
   with the half block of invalid input that follows it and still leaves with
