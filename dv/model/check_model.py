@@ -361,7 +361,7 @@ def check_mimo(chk):
     for num_taps, offset in ((31, 0), (15, 3), (7, -4), (16, 1)):
         taps = rng.integers(-300, 300, (4, 31)) + 1j * rng.integers(-300, 300, (4, 31))
         ox, oy = mimo.filter_stream(x, y, taps, offset, num_taps)
-        half = (num_taps - 1) // 2 if num_taps % 2 else (num_taps - 2) // 2
+        half = num_taps // 2  # an even count acts as the next higher odd one
         keep = np.abs(np.arange(31) - 15) <= half
         h = taps * keep[None, :]
         full_x = np.convolve(x, h[0]) + np.convolve(y, h[1])
