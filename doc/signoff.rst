@@ -258,9 +258,600 @@ counts as missed, so the run as a whole misses the target.
      -
      - not measured, no unit test instantiates it
 
-The frame-sync testbench (``tb_fs``) does not build under Verilator with
-coverage on. The Verilator process grows past 17 GB while it elaborates the
-header correlator and is killed on a 24 GB build machine, so none of the nine
-frame-sync tests ran. The measured RTL contains no cover statements, so there
+The frame-sync testbench (``tb_fs``) did not build under Verilator with
+coverage on. The Verilator process grew past 17 GB and was killed on a 24 GB
+build machine, so none of the nine frame-sync tests ran. A later build of the
+frame-sync unit alone at P = 16 located the growth in the pilot checker, not
+in the header correlator: the correlator built in 0.3 GB, while the pilot
+checker passed 5 GB in Verilator's wide-operation expansion step, and built in
+52 MB with that step turned off (``-fno-expand``). The rewritten pilot checker
+builds in 56 MB with the default options, and the whole frame-sync unit in
+0.54 GB, so the coverage run can be repeated. The measured RTL contains no cover statements, so there
 are no user cover points to report yet. The per-file figures and the missed
 lines are written to ``build/signoff/coverage/files.txt``.
+
+==================
+15.9 Synthesis
+==================
+
+The shipped build (P = 128) is synthesized for ASAP7 at the slow corner (SS,
+RVT cells, NLDM) against one clock of 3.0 ns (333.3 MHz). ``make synth`` runs
+every line of ``syn/units.txt`` through the same synthesis script and the one
+SDC ``syn/gsv.sdc``. The SDC creates the clock on ``i_clk`` and places an
+input delay of 600 ps on every other input and an output delay of 600 ps on
+every output. ``tools/README.rst`` names the tool, the libraries and the
+reports of each run.
+
+15.9.1 Partitioning
+===================
+
+The whole design at P = 128 does not fit one build machine, so it is
+synthesized unit by unit. Where a unit repeats a module per slot, lane or
+polarization, that module is synthesized once at the full-width parameters of
+the shipped build, and the unit is synthesized with the module kept as a black
+box. The cross-slot networks (spatial FFT stages, the prefix networks inside
+their units, adder trees) are synthesized as they stand at P = 128. The summary
+counts each run once per instance, taking the instance count from the black
+boxes of the run above it. The three spatial FFT stage runs (span 256, 16 and 1
+of 512 lanes) stand for all nine stages of each transform, each counted as a
+third of them.
+
+Every array over 4,096 bits goes through the RAM wrappers and maps to ASAP7
+fakeram or fakeregfile macros. Synthesis refuses an array over 4,096 bits that
+reaches it in registers, and the summary fails a run whose memory report lists
+one.
+
+Two slack figures are given for each run. The estimate counts wires, clock
+tree and the buffers that layout will insert, and synthesis sizes the logic
+to meet the clock by it, so a met run shows a small positive figure. The
+unrepaired figure times the mapped netlist with ideal clocks and wires by
+fan-out, with high-fan-out nets left unbuffered, so it is pessimistic where a
+register drives many loads.
+
+15.9.2 Results
+==============
+
+The table gives the sums per unit of the last ``make synth`` run, in which
+four runs (``cdc_prefix``, ``cdc_coef``, ``cdc_scan``, ``cdc_temporal``) were
+repeated alone (section 15.9.4). All reports were then read again by
+``make synth SYNTH_COLLECT=1``, which fails, as it must, because two runs are
+missing. The control, back-end and front-end runs read the RTL before the
+latest frame-sync and monitor changes were merged, so the figures of those two
+units are of their earlier version. All other runs read the current RTL. Cells and area of a unit are the sums over its
+runs, each multiplied by its instance count. The estimate slack is the lowest
+of the unit's runs, and so is the unrepaired slack. A unit marked incomplete
+lacks the runs named in its note, so its sums are short by those runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 12 12 8 10 10 6 32
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Macros
+     - Estimate slack (ps)
+     - Unrepaired slack (ps)
+     - Runs
+     - Note
+   * - ctrl
+     - 6,635
+     - 809
+     - 0
+     - 4
+     - -129
+     - 1
+     -
+   * - back
+     - 3,490,932
+     - 556,409
+     - 288
+     - 23
+     - -1861
+     - 7
+     -
+   * - fe
+     - 3,188,996
+     - 445,070
+     - 0
+     - 0
+     - -957
+     - 6
+     -
+   * - cdc
+     - 30,845,943
+     - 4,224,982
+     - 0
+     - -17
+     - -970
+     - 14
+     - variant runs share their instances
+   * - tr
+     - 169,641
+     - 25,445
+     - 0
+     - 9
+     - -535
+     - 4
+     - incomplete, failed: tr_farrow, tr_ted
+   * - mimo
+     - 23,657,216
+     - 3,427,478
+     - 322
+     - 1
+     - -926
+     - 5
+     -
+   * - carrier
+     - 8,679,090
+     - 1,298,276
+     - 784
+     - 1
+     - -13362
+     - 5
+     -
+
+The table lists every run with its instance count in the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 16 8 10 10 6 8 8 20
+
+   * - Run
+     - Top
+     - Instances
+     - Cells
+     - Area (um2)
+     - Macros
+     - Estimate (ps)
+     - Unrepaired (ps)
+     - CPU, peak memory
+   * - ctrl
+     - gsv_ctrl
+     - 1
+     - 6,635
+     - 809
+     - 0
+     - 4
+     - -129
+     - 3 s, 100 MB
+   * - out
+     - gsv_out
+     - 1
+     - 337,499
+     - 67,026
+     - 104
+     - 484
+     - 946
+     - 77 s, 1316 MB
+   * - mon
+     - gsv_mon
+     - 1
+     - 254,803
+     - 62,653
+     - 8
+     - 65
+     - -624
+     - 82 s, 1058 MB
+   * - demap_slice
+     - gsv_demap_slice
+     - 258
+     - 7,805
+     - 1,056
+     - 0
+     - 27
+     - -338
+     - 3 s, 108 MB
+   * - demap
+     - gsv_demap
+     - 1
+     - 7,597
+     - 1,123
+     - 0
+     - 329
+     - 364
+     - 3 s, 176 MB
+   * - fs_tree
+     - gsv_adder_tree
+     - 1032
+     - 620
+     - 111
+     - 0
+     - 2113
+     - 2233
+     - 0 s, 74 MB
+   * - fs_corr
+     - gsv_fs_corr
+     - 2
+     - 32,717
+     - 2,881
+     - 0
+     - 127
+     - 326
+     - 11 s, 236 MB
+   * - fs
+     - gsv_fs
+     - 1
+     - 173,361
+     - 32,772
+     - 176
+     - 23
+     - -1861
+     - 239 s, 693 MB
+   * - fe_skew
+     - gsv_fe_skew
+     - 4
+     - 384,996
+     - 54,983
+     - 0
+     - 24
+     - -687
+     - 286 s, 1560 MB
+   * - fe_dc
+     - gsv_fe_dc
+     - 4
+     - 24,375
+     - 3,640
+     - 0
+     - 159
+     - -46
+     - 6 s, 210 MB
+   * - fe_gsop
+     - gsv_fe_gsop
+     - 2
+     - 408,351
+     - 56,458
+     - 0
+     - 0
+     - -957
+     - 125 s, 1600 MB
+   * - fe_agc
+     - gsv_fe_agc
+     - 2
+     - 286,605
+     - 37,382
+     - 0
+     - 14
+     - -929
+     - 88 s, 1198 MB
+   * - fe_power
+     - gsv_fe_power
+     - 2
+     - 68,135
+     - 9,656
+     - 0
+     - 831
+     - 596
+     - 15 s, 373 MB
+   * - fe
+     - gsv_fe
+     - 1
+     - 25,344
+     - 3,584
+     - 0
+     - 446
+     - 1469
+     - 6 s, 412 MB
+   * - cdc_cmul
+     - gsv_cdc_cmul
+     - 7680
+     - 1,986
+     - 261
+     - 0
+     - 9
+     - -127
+     - 1 s, 79 MB
+   * - cdc_spatial_first
+     - gsv_cdc_spatial_stage
+     - 12
+     - 302,907
+     - 44,566
+     - 0
+     - 73
+     - -449
+     - 94 s, 1617 MB
+   * - cdc_spatial_mid
+     - gsv_cdc_spatial_stage
+     - 12
+     - 304,855
+     - 43,462
+     - 0
+     - 153
+     - -112
+     - 40 s, 1027 MB
+   * - cdc_spatial_last
+     - gsv_cdc_spatial_stage
+     - 12
+     - 103,806
+     - 12,217
+     - 0
+     - 694
+     - 89
+     - 17 s, 459 MB
+   * - cdc_spatial
+     - gsv_cdc_spatial
+     - 4
+     - 66
+     - 10
+     - 0
+     - 257
+     - 2306
+     - 16 s, 860 MB
+   * - cdc_twiddle
+     - gsv_cdc_twiddle
+     - 4
+     - 692
+     - 12
+     - 0
+     - 11
+     - 994
+     - 6 s, 277 MB
+   * - cdc_temporal
+     - gsv_cdc_temporal
+     - 4
+     - 663,208
+     - 92,121
+     - 0
+     - 80
+     - 507
+     - 181 s, 2742 MB
+   * - cdc_fft
+     - gsv_cdc_fft
+     - 4
+     - 87
+     - 14
+     - 0
+     - 322
+     - 1864
+     - 6 s, 450 MB
+   * - cdc_prefix
+     - gsv_prefix
+     - 2
+     - 504,391
+     - 86,288
+     - 0
+     - 288
+     - -64
+     - 100 s, 2437 MB
+   * - cdc_coef
+     - gsv_cdc_coef
+     - 1
+     - 1,597,815
+     - 213,383
+     - 0
+     - -17
+     - -970
+     - 686 s, 5149 MB
+   * - cdc_scan
+     - gsv_cdc_scan
+     - 1
+     - 834,087
+     - 110,713
+     - 0
+     - 42
+     - -858
+     - 292 s, 3482 MB
+   * - cdc_framer
+     - gsv_cdc_framer
+     - 1
+     - 508,698
+     - 81,685
+     - 0
+     - 493
+     - 1373
+     - 105 s, 1427 MB
+   * - cdc_deframer
+     - gsv_cdc_deframer
+     - 1
+     - 356,393
+     - 56,824
+     - 0
+     - 173
+     - 823
+     - 115 s, 1385 MB
+   * - cdc
+     - gsv_cdc
+     - 1
+     - 100,398
+     - 14,999
+     - 0
+     - 21
+     - 2206
+     - 40 s, 1408 MB
+   * - tr_farrow
+     - gsv_tr_farrow
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not run to its end
+   * - tr_ted
+     - gsv_tr_ted
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not run to its end
+   * - tr_elastic
+     - gsv_tr_elastic
+     - 1
+     - 44,626
+     - 6,821
+     - 0
+     - 226
+     - 1674
+     - 10 s, 267 MB
+   * - tr
+     - gsv_tr
+     - 1
+     - 125,018
+     - 18,624
+     - 0
+     - 9
+     - -535
+     - 38 s, 776 MB
+   * - mimo_slice
+     - gsv_mimo_slice
+     - 129
+     - 167,027
+     - 23,633
+     - 0
+     - 18
+     - -601
+     - 54 s, 726 MB
+   * - mimo
+     - gsv_mimo
+     - 1
+     - 129,944
+     - 17,044
+     - 0
+     - 191
+     - 454
+     - 46 s, 844 MB
+   * - adapt_error
+     - gsv_adapt_error
+     - 1
+     - 30,096
+     - 3,936
+     - 0
+     - 225
+     - -100
+     - 25 s, 186 MB
+   * - adapt_grad
+     - gsv_adapt_grad
+     - 1
+     - 1,528,412
+     - 216,507
+     - 0
+     - 1
+     - -926
+     - 437 s, 5438 MB
+   * - adapt
+     - gsv_adapt
+     - 1
+     - 422,412
+     - 141,296
+     - 322
+     - 3
+     - -465
+     - 158 s, 1635 MB
+   * - carrier_cordic
+     - gsv_cordic
+     - 1033
+     - 3,431
+     - 508
+     - 0
+     - 634
+     - 535
+     - 2 s, 92 MB
+   * - carrier_rotate
+     - gsv_carrier_rotate
+     - 790
+     - 2,394
+     - 288
+     - 0
+     - 328
+     - 164
+     - 1 s, 82 MB
+   * - foe
+     - gsv_foe
+     - 1
+     - 584,510
+     - 75,934
+     - 0
+     - 18
+     - -681
+     - 112 s, 1850 MB
+   * - cpe_pol
+     - gsv_cpe_pol
+     - 2
+     - 1,036,860
+     - 163,217
+     - 207
+     - 11
+     - -13362
+     - 364 s, 3357 MB
+   * - cpe
+     - gsv_cpe
+     - 1
+     - 587,202
+     - 144,218
+     - 370
+     - 1
+     - -516
+     - 149 s, 2165 MB
+
+15.9.3 Worst paths
+==================
+
+Every completed run meets the clock by the layout estimate, with less than
+30 ps to spare in the runs that hold the wide multiplier arrays, because
+synthesis sizes the logic until the clock is just met. The table lists the
+latest path of the tightest runs by the estimate, with its slack.
+
+==================  ===================================================================
+Run                 Latest path by the estimate
+==================  ===================================================================
+adapt_grad          gradient error input to the gradient product register (1 ps)
+cpe                 rank delay-line macro read data to the DD decision pick (1 ps)
+fe_gsop             Gram-Schmidt gain register to the 256 Q products (0 ps)
+fe_skew             registered skew window to the tap products (24 ps)
+fe_agc              AGC input sample to the gain product (14 ps)
+mimo_slice          window input to the real tap products (18 ps)
+foe                 weighted phasor register to the estimator product (18 ps)
+tr                  NCO beat step register to the per-slot phase products (9 ps)
+==================  ===================================================================
+
+One run misses by the estimate. ``cdc_coef``, the dispersion coefficient
+generator with its two phase prefix networks kept as black boxes, misses by
+17 ps on the path from the slope prefix output to the phase register. A black
+box output is taken to arrive at 0.4 of the period (1,200 ps), but the prefix
+output is the register of its last level, so in the flat design this path
+starts at the clock-to-output delay of that register. The prefix network
+itself (``cdc_prefix``) meets the clock by 288 ps.
+
+The unrepaired figures are far lower in a few runs, down to -13.4 ns in
+``cpe_pol``. These paths all start at a register that drives tens of loads
+through a minimum-size cell, such as the write address of the phase delay
+line of the refinement stage, which drives the address pins of 52 register
+file macros. Layout buffers such nets. The figure is kept in the table
+because it shows where the buffer trees will be.
+
+The front-end skew stage was the worst front-end path before this run. Its
+integer-delay select and the tap products sat in one stage, 692 ps short of
+the clock with unbuffered wires. The selected window is now registered before
+the products, which adds one cycle to the front-end latency (13 cycles, section
+6.2.2) and leaves the loop latencies unchanged.
+
+15.9.4 Runs that did not complete
+=================================
+
+The build machine is shared, and its memory ran out several times during the
+run. The runs below were ended by a kill signal that none of them sent
+itself: none reached its time-out or its address-space limit, and none
+reported an error in the design. The kernel log names the out-of-memory
+handler for most of them.
+
+================  =============================================================
+Run               State when it ended
+================  =============================================================
+tr_farrow         optimizing, 1.9 GB resident (out-of-memory handler)
+tr_ted            optimizing, 3.8 GB resident (out-of-memory handler)
+================  =============================================================
+
+Four further runs ended in the same way (``cdc_prefix``, ``cdc_coef``,
+``cdc_scan`` and ``cdc_temporal``, the last while writing its reports) and
+were run again alone with the same settings, and their reports are the ones
+in the tables. The timing-recovery sums lack the Farrow
+interpolator and the timing detector, which at P = 128 hold 1,028 products of
+up to 11 by 21 bits and 5,140 products of up to 9 by 9 bits, with no slice
+module that could be synthesized once.
+
+The carrier units time one CORDIC variant (12-bit input, 16-bit angle) and
+one rotator variant for all CORDIC and rotator instances. The CORDICs of the
+window sums have wider inputs, so the carrier sums are short by that
+difference.
