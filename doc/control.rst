@@ -45,24 +45,81 @@ register that changes in the same cycle as SEQ_STATUS.STATE.
 5.2 Lock criteria
 =================
 
-Each stage has one criterion. The table lists them.
+Each stage has one criterion, and each criterion is a property of the signal
+in that stage, so a stage cannot be left on a value carried over from the one
+before. The table lists them.
 
 =======  ============================================================================================
 Stage    Criterion
 =======  ============================================================================================
 SCAN     scan_done has arrived and the sequencer commit of the scanned dispersion has completed
 TIMING   freq_done has arrived and timing recovery reports locked
-CMA      in the RDE part, an adaptation update with error_power at most RDE_THRESH
-FREQ     two successive frequency estimates in the stage whose NCO words differ by at most FREQ_TOL
+CMA      in the RDE part, RDE_UPDATES adaptation updates in a row with error_power at most RDE_THRESH
+FREQ     a residual window whose n estimates (n at least 1) sum to at most n x FREQ_TOL in magnitude
 PHASE    radii_valid high and collapse low at PHASE_BLOCKS successive block starts
 FRAME    frame sync reports locked
-DD       an adaptation update with error_power at most DD_THRESH
+DD       DD_UPDATES adaptation updates in a row with error_power at most DD_THRESH
 LOCKED   none, the state is kept while frame sync stays locked
 =======  ============================================================================================
 
+A count of 0 in SEQ_CRIT counts as 1. An update above the threshold starts
+the count of updates again. The first update after the mode changes (to RDE
+inside CMA, to DD on entry to DD) is not counted, because the mode reaches
+the adaptation a few cycles after the sequencer sets it and that update can
+hold errors of the previous mode.
+
+The frequency criterion uses the residual of each estimate, taken before the
+loop gain (the NCO change the estimate calls for at gain 1). FREQ is divided
+into windows of FREQ_BLOCKS block starts from the stage entry. Each residual
+is shifted right by 8 bits, rounding toward minus infinity, and the shifted
+residuals of the n estimates that arrive in a window are summed. At the end
+of the window it passes when the magnitude of the sum is at most
+n x FREQ_TOL / 2^8, rounded down. A window without estimates does not pass. The mean is used because a single
+estimate at the reset estimator settings has a spread of the same order as
+the tolerance.
+
+The table gives the reset values of the criteria and their basis.
+
+==============  ==========  ==========================================================================
+Field           Reset       Basis
+==============  ==========  ==========================================================================
+RDE_THRESH      0x2000      an error 9 dB under the symbol power, above a converged RDE at 12 dB (3,500 to 5,000)
+DD_THRESH       0x2000      as RDE_THRESH, since a converged DD reads about 65,536 / SNR
+RDE_UPDATES     8           eight adaptation updates, so neither a carried-over nor a single low update ends CMA
+DD_UPDATES      8           as RDE_UPDATES
+FREQ_TOL        0x400000    Rs / 1024 (41.7 MHz), half the slowest phase ramp the phase estimator tracks
+FREQ_BLOCKS     4           about 3 estimates at P = 16 and 1 at P = 128 at the reset estimator settings
+PHASE_BLOCKS    4           four block updates of the ring tracker
+==============  ==========  ==========================================================================
+
+A residual of Rs / 1024 turns the phase by 2 pi / 1024 (6.1 mrad) per
+symbol, half the slowest ramp (0.012 rad per symbol at a window of 64) that
+the phase estimator is tested to track, so a loop that passes leaves the
+phase estimator in its working range. A loop that has not pulled in shows
+the whole offset, up to 3 GHz or 72 times the tolerance.
+
+The table lists the values seen in the top-level cases at P = 16 (seed 1),
+on the normalised error power. Each row names the test.
+
+===========================  ======================  ===================================================
+Quantity                     Value                   Test
+===========================  ======================  ===================================================
+ERROR_POWER in CMA           10,000 to 23,000        top_clean
+ERROR_POWER, first RDE       17,738, then 5,761      top_clean, the updates after the change from CMA
+ERROR_POWER, converged RDE   600 to 3,000            top_clean, in FREQ to FRAME
+ERROR_POWER, converged DD    640 to 1,420            top_clean, in DD and LOCKED
+ERROR_POWER, RDE             2,300 to 7,800          top_acq_dgd_35p2, whose carrier did not lock
+Residual after pull-in       up to 91 MHz            top_clean, single estimates
+Residual, no carrier lock    plus and minus 5.2 GHz  top_acq_dgd_35p2
+===========================  ======================  ===================================================
+
+The RDE criterion at the reset threshold is met in top_acq_dgd_35p2, whose
+frequency loop never pulled in, so FREQ is the stage that stops that link.
+No 12 dB case acquired at the top level in these runs, so the margin of the
+thresholds at the lowest SNR of the range is not measured there.
+
 A met criterion sets SEQ_STATUS.STAGE_MET and the STAGE_MET interrupt status.
-Without HOLD the sequencer moves to the next stage in the cycle after. The
-difference of two NCO words is taken modulo 2^32 as a signed number. In
+Without HOLD the sequencer moves to the next stage in the cycle after. In
 LOCKED a loss of frame lock returns the sequencer to FRAME, which is not a
 retry.
 
@@ -98,17 +155,18 @@ registers drive the units directly and the sequencer stays in IDLE.
 SEQ_STATUS.STAGE_BLOCKS counts block starts at the front-end input since the
 stage was entered and stays 0 in IDLE. A stage with a non-zero timeout T times
 out when STAGE_BLOCKS reaches T, and the restart state shows two cycles after
-the T-th block start, counting a block start in the cycle of entry. LOCKED, LOS and IDLE have no timeout. Under HOLD
-the count goes on, so a stage whose count has passed its timeout restarts as
-soon as HOLD is cleared.
+the T-th block start, counting a block start in the cycle of entry. LOCKED,
+LOS and IDLE have no timeout. Under HOLD the count goes on, so a stage whose
+count has passed its timeout restarts as soon as HOLD is cleared.
 
-The default timeouts are about twice the stage budgets of section 5.7. The
-table lists them.
+The default timeouts are about twice the stage budgets of section 5.7, except
+SCAN. The scan and its commit take 109 blocks at P = 128 (870 cycles in
+top_clean), so the SCAN timeout is 128 blocks. The table lists them.
 
 =======  ===============  ==========================
 Stage    Timeout, blocks  Register field
 =======  ===============  ==========================
-SCAN     64               SEQ_TIMEOUT0.SCAN
+SCAN     128              SEQ_TIMEOUT0.SCAN
 TIMING   40               SEQ_TIMEOUT0.TIMING
 CMA      128              SEQ_TIMEOUT0.CMA
 FREQ     16               SEQ_TIMEOUT0.FREQ
@@ -173,16 +231,45 @@ Stage handovers                                        120 cycles               
 Total                                                                               12,608         1,849           236,672
 =====================================================  ===========================  =============  ==============  ===============
 
-At P = 16 the total is 201,728 symbols. The acquisition tests at P = 16 and
-P = 128 measure the real figure against 2^18 symbols.
+At P = 16 the total is 201,728 symbols.
+
+The next table sets the measured time of each stage beside its allowance,
+from the sequencer state changes in top_clean (seed 1) at both sizes. The
+scan row covers the scan and the dispersion commit, which share the SCAN
+state, and every row includes the handover into the next stage. Both runs
+used the reset values and passed their BER check. The P = 128 run was made
+before the error power was normalised, with RDE_THRESH 0x0020 and DD_THRESH
+0x0080 on the former scale, and is not yet repeated.
+
+==========================  =========  ========  =========  ========
+Stage                       Allowance  Measured  Allowance  Measured
+                            P = 16     P = 16    P = 128    P = 128
+==========================  =========  ========  =========  ========
+Scan and dispersion commit  1,728      2,571     384        870
+Timing                      1,280      538       160        178
+CMA then RDE                4,096      2,083     512        559
+Frequency and phase         768        999       96         96
+Frame lock                  2,056      160       257        27
+DD                          2,560      89        320        227
+Total from reset, cycles    12,608     6,464     1,849      1,980
+Total, symbols              201,728    103,424   236,672    253,440
+==========================  =========  ========  =========  ========
+
+The scan and commit exceed their allowance by 843 cycles at P = 16 and 486
+cycles at P = 128, and the two were not timed apart. Frequency and phase
+exceed theirs by 231 cycles at P = 16. Both totals stay within the budget, at
+P = 128 by 68 cycles (8,704 symbols) only. The frame lock of top_clean (K =
+32, N = 64) is far from the longest superframe that its allowance covers.
 
 5.8 Bring-up procedure
 ======================
 
-The steps below bring the block from ``i_rst_n`` to LOCKED with the sequencer
-held and every stage forced by software. The lock thresholds and step sizes
-given are the values measured to work at P = 16. Automatic progression with
-the reset values is not yet shown to acquire.
+Normal operation is automatic progression from the reset values, with only
+the link settings written (modulation, ring ratio, N and K) before EN is
+set. The steps below are a bring-up aid. They bring the block from
+``i_rst_n`` to LOCKED with the sequencer held and every stage forced by
+software, so that each stage can be watched alone. The step sizes given are
+the values measured to work at P = 16.
 
 1. Release ``i_rst_n`` and start the ADC stream. Write LOS_CFG to 0 so that
    no loss of signal is declared during bring-up.

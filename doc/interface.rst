@@ -199,7 +199,7 @@ Offset  Register      Field         Bits     Access  Reset        Sh   Meaning
 0x034   SEQ_STATUS    STAGE_MET     5        RO      0            no   lock criterion of the stage met, held until a stage is entered
 0x034   SEQ_STATUS    RETRIES       15:8     RO      0            no   restarts from SCAN, saturating
 0x034   SEQ_STATUS    STAGE_BLOCKS  31:16    RO      0            no   blocks since the stage was entered
-0x038   SEQ_TIMEOUT0  SCAN          7:0      RW      64           no   SCAN timeout
+0x038   SEQ_TIMEOUT0  SCAN          7:0      RW      128          no   SCAN timeout
 0x038   SEQ_TIMEOUT0  TIMING        15:8     RW      40           no   TIMING timeout
 0x038   SEQ_TIMEOUT0  CMA           23:16    RW      128          no   CMA timeout
 0x038   SEQ_TIMEOUT0  FREQ          31:24    RW      16           no   FREQ timeout
@@ -208,12 +208,15 @@ Offset  Register      Field         Bits     Access  Reset        Sh   Meaning
 0x03C   SEQ_TIMEOUT1  DD            23:16    RW      80           no   DD timeout
 0x040   SEQ_ACQ       CMA_BLOCKS    7:0      RW      32           no   blocks of CMA before RDE
 0x040   SEQ_ACQ       PHASE_BLOCKS  15:8     RW      4            no   blocks of stable radii for PHASE
-0x044   SEQ_THRESH    RDE_THRESH    15:0     RW      0x0800       no   error power that ends CMA in RDE
-0x044   SEQ_THRESH    DD_THRESH     31:16    RW      0x0400       no   error power that ends DD
-0x048   SEQ_FREQ_TOL  FREQ_TOL      15:0     RW      0x1000       no   NCO word change that ends FREQ
+0x044   SEQ_THRESH    RDE_THRESH    15:0     RW      0x2000       no   highest error power counted in RDE
+0x044   SEQ_THRESH    DD_THRESH     31:16    RW      0x2000       no   highest error power counted in DD
+0x048   SEQ_FREQ_TOL  FREQ_TOL      23:0     RW      0x400000     no   mean frequency residual that ends FREQ, NCO units
 0x04C   SCAN_STEP     STEP          15:0     RW      274          no   ps/nm per scan candidate, signed
 0x050   LOS_CFG       POWER_THRESH  15:0     RW      0x0040       no   pre-AGC power below which a block is low
 0x050   LOS_CFG       BLOCKS        23:16    RW      4            no   low blocks that declare LOS, 0 disables
+0x054   SEQ_CRIT      RDE_UPDATES   7:0      RW      8            no   updates in a row that end CMA in RDE, 0 counts as 1
+0x054   SEQ_CRIT      DD_UPDATES    15:8     RW      8            no   updates in a row that end DD, 0 counts as 1
+0x054   SEQ_CRIT      FREQ_BLOCKS   23:16    RW      4            no   blocks per FREQ residual window, 0 counts as 1
 ======  ============  ============  =======  ======  ===========  ===  ==========================================
 
 4.5.3 Parameter set
@@ -278,21 +281,20 @@ Offset  Register      Field           Bits     Access  Reset    Seq  Meaning
 0x308   TR_CTRL       FREQ_EST        2        W1P     0        or   measure clock frequency and preload
 0x308   TR_CTRL       KP_SHIFT        7:4      RW      6        no   proportional gain 2^-k, 0 acts as 1
 0x308   TR_CTRL       KI_SHIFT        11:8     RW      12       no   integral gain 2^-k
-0x308   TR_CTRL       FREQ_BLOCKS     23:16    RW      8        no   blocks in the frequency measurement
+0x308   TR_CTRL       FREQ_BLOCKS     23:16    RW      4        no   blocks in the frequency measurement
 0x308   TR_CTRL       TED_GAIN        31:24    RW      0x40     no   quadrature weight of the detector, n / 256
 0x30C   ADAPT_CTRL    MODE            1:0      RW      0        yes  0 off, 1 CMA, 2 RDE, 3 DD
 0x30C   ADAPT_CTRL    HOLD            2        RW      0        or   freeze taps
 0x30C   ADAPT_CTRL    CENTER_EN       3        RW      1        no
 0x30C   ADAPT_CTRL    SING_EN         4        RW      1        no
 0x30C   ADAPT_CTRL    REINIT          5        W1P     0        no   load centre-spike taps
-0x30C   ADAPT_CTRL    STEP_SHIFT      11:8     RW      10       no   tap step 2^-k
 0x30C   ADAPT_CTRL    SING_SHIFT      15:12    RW      4        no   singularity threshold 2^-k
 0x30C   ADAPT_CTRL    ACC_BEATS       23:16    RW      8        no   beats per block update
 0x310   FOE_CTRL      EN              0        RW      0        yes
 0x310   FOE_CTRL      HOLD            1        RW      0        or   freeze the NCO frequency
-0x310   FOE_CTRL      FIRST           2        W1P     0        or   next update at gain 1
-0x310   FOE_CTRL      SHIFT           7:4      RW      6        no   tracking gain 2^-k
-0x310   FOE_CTRL      BEATS           15:8     RW      16       no   beats per estimate
+0x310   FOE_CTRL      FIRST           2        W1P     0        or   next update at gain 1, gear restarts
+0x310   FOE_CTRL      SHIFT           7:4      RW      6        no   tracking gain 2^-k, last gear
+0x310   FOE_CTRL      BEATS           15:8     RW      64       no   beats per estimate
 0x314   CPE_CTRL      EN              0        RW      0        yes
 0x314   CPE_CTRL      HOLD            1        RW      0        or   freeze the ring tracker
 0x314   CPE_CTRL      TRACKER_EN      2        RW      0        yes
@@ -307,10 +309,18 @@ Offset  Register      Field           Bits     Access  Reset    Seq  Meaning
 0x320   MON_CTRL      SNAP_ARM        1        W1P     0        no   arm a snapshot capture
 0x320   MON_CTRL      SNAP_POINT      2        RW      0        no   0 MIMO output, 1 CPE output
 0x320   MON_CTRL      SNAP_DECIM      15:8     RW      0        no   beats skipped between captures
+0x328   ADAPT_STEP    CMA_STEP        3:0      RW      8        no   CMA tap step 2^-(k + 8 + B), B below
+0x328   ADAPT_STEP    RDE_STEP        7:4      RW      8        no   RDE tap step, as CMA_STEP
+0x328   ADAPT_STEP    DD_STEP         11:8     RW      10       no   DD tap step, as CMA_STEP
+0x328   ADAPT_STEP    GEAR            13:12    RW      0        no   step 2^GEAR larger after a mode entry
+0x328   ADAPT_STEP    GEAR_UPDATES    23:16    RW      16       no   updates before each gear shift
 ======  ============  ==============  =======  ======  =======  ===  ==========================================
 
 The register reads back what software wrote, not the value driven by the
 sequencer.
+
+In the ADAPT_STEP steps, B is 0 at P = 16 and 1 at P = 128 (floor of half of
+log2(P / 16)), so one set of values serves both builds.
 
 4.5.5 Unit status
 -----------------
@@ -333,7 +343,7 @@ Offset  Register      Field         Bits     Access  Reset    Meaning
 0x414   TR_DELTA      DELTA         31:0     RO      live     loop frequency, sign extended from 24 bits
 0x418   ADAPT_STATUS  OFFSET        3:0      RO      live     window offset c, signed
 0x418   ADAPT_STATUS  CENTER_LIMIT  4        RO      live
-0x418   ADAPT_STATUS  ERROR_POWER   31:16    RO      live     error power of the last update
+0x418   ADAPT_STATUS  ERROR_POWER   31:16    RO      0        normalized error power, captured on update
 0x41C   FOE_FREQ      FREQ          31:0     RO      live     NCO frequency word
 0x420   CPE_STATUS    RADII_VALID   0        RO      live
 0x420   CPE_STATUS    COLLAPSE      1        RO      live
@@ -346,14 +356,33 @@ Offset  Register      Field         Bits     Access  Reset    Meaning
 0x428   FS_STATUS     QUADRANT_Y    7:6      RO      live
 ======  ============  ============  =======  ======  =======  ==========================================
 
+ERROR_POWER measures the error of the current adaptation mode only, relative
+to the mean symbol power P at the fixed ring levels, with 65,536 standing for
+a ratio of 1 (saturated at 65,535). P is (Ri^2 + Ro^2) / 2 with the RDE radii
+Ri and Ro of the equalizer section, so P = 1024^2 in QPSK. Each sample is
+taken from error slot 0 of a beat whose error enters the gradient, as the mean
+of the X and Y polarizations of
+
+.. code-block:: text
+
+   CMA, RDE   (R^2 - |y|^2)^2 / (2 P^2)     R = 1024 (CMA) or the ring radius (RDE)
+   DD         |d|^2 / P                     d the decision error from the CPE
+
+so that a converged RDE or DD loop reads about 65,536 / SNR whatever the
+modulation or ring ratio. The samples are smoothed as e = e + (p - e) / 8,
+and the first sample after a mode change or REINIT loads e directly. The
+field takes e at every update pulse. The arithmetic is given in the
+equalizer section.
+
 4.5.6 Monitor counters
 ----------------------
 
 A write of MON_CTRL.LATCH copies every counter of the monitors into the
 registers below in one cycle, the cycle after the LATCH pulse, so the set is
 coherent whether the monitors present running or latched counters. Counters
-wrap. N0 is the mean of abs(z - s) squared over pilots, in squared LSB of the
-12-bit symbols, as section 13 defines it. A read that
+wrap. N0 is the mean of abs(z - s) squared, in squared LSB of the 12-bit
+symbols, over the pilots after frame lock and over four symbols of every beat
+before it, as section 13.4 defines it. A read that
 starts after the LATCH write has completed returns the copied set. The table lists
 them. All are RO and reset to 0, except MON_SNAP, which is live.
 
@@ -371,6 +400,29 @@ Offset  Register      Field         Bits     Meaning
 0x518   MON_HDR_LOSS  HDR_LOSS      15:0     header losses
 0x51C   MON_DROPS     DROPS         31:0     output beats dropped
 0x520   MON_SNAP      SNAP_BUSY     0        snapshot capture in progress, live
+0x524   MON_SLIPS     DETECTED      15:0     cycle slips detected
+0x524   MON_SLIPS     UNREPAIRED    31:16    cycle slips found and left unrepaired
+0x528   MON_STEPS     STEPS         15:0     CPE phase steps flagged
+======  ============  ============  =======  ==========================================
+
+4.5.7 Monitor estimates
+-----------------------
+
+The estimate registers are RO and live. Each changes only in the cycle after
+a block start at the frame-sync output, and all read 0 after a reset until the
+first estimates are published, a few blocks later. Signed fields are two's
+complement, and a 16-bit signed field is sign extended to 32 bits. Section
+13.6 defines each estimate and gives its accuracy. The table lists them.
+
+======  ============  ============  =======  ==========================================
+Offset  Register      Field         Bits     Meaning
+======  ============  ============  =======  ==========================================
+0x52C   MON_FREQ      FREQ          31:0     frequency offset from the NCO word, kHz, signed
+0x530   MON_SNR       SNR           31:0     Es / N0, 1/256 dB, signed
+0x534   MON_DGD       DGD           15:0     DGD from the MIMO taps, 0.01 ps
+0x534   MON_DGD       VALID         31       the last tap analysis had a non-singular response
+0x538   MON_CD        RESIDUAL      31:0     residual dispersion from the MIMO taps, ps/nm, signed
+0x53C   MON_CD_TOTAL  DISP          31:0     dispersion of the active set plus RESIDUAL, ps/nm, signed
 ======  ============  ============  =======  ==========================================
 
 4.6 Parameter sets and commit
