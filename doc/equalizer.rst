@@ -577,3 +577,9 @@ sequencer, so the CMA stage is left with the equalizer unsettled. With the
 offset, the linewidth or both removed, the ratio-1.5 case acquired at the
 third, second and first attempt, and then read ERROR_POWER at 1,200 to 3,500
 in RDE and both moments at 1.11 to 1.21.
+
+With CMA_BLOCKS set to 112, the ratio-1.5 case settled after about 51 blocks
+of CMA and acquired in 175,104 symbols per polarization, but decoded at a BER
+of 1.26e-3 against a bound of 2.1e-4. The ratio-3 case kept both moments at
+1.7 to 2.1 through 110 blocks of CMA, so a longer CMA part alone does not
+settle it.
