@@ -583,3 +583,8 @@ of CMA and acquired in 175,104 symbols per polarization, but decoded at a BER
 of 1.26e-3 against a bound of 2.1e-4. The ratio-3 case kept both moments at
 1.7 to 2.1 through 110 blocks of CMA, so a longer CMA part alone does not
 settle it.
+
+Without dispersion on the link the ratio-1.5 case acquired at the first
+attempt, and the moments at the centre-spike taps were 1.66 to 1.77 against
+1.90 to 1.99 with 20,000 ps/nm compensated. The ratio-3 case did not settle
+without dispersion either.
