@@ -585,6 +585,6 @@ of 1.26e-3 against a bound of 2.1e-4. The ratio-3 case kept both moments at
 settle it.
 
 Without dispersion on the link the ratio-1.5 case acquired at the first
-attempt, and the moments at the centre-spike taps were 1.66 to 1.77 against
+attempt, and the moments at the centre-spike taps were 1.66 to 1.75 against
 1.90 to 1.99 with 20,000 ps/nm compensated. The ratio-3 case did not settle
 without dispersion either.
