@@ -78,7 +78,7 @@ The table lists the proof lines with their run times on the build machine.
      - FFT_T = 4, line of 6 stages, shifting stages allowed
      - PDR
      - unbounded
-     - 7 s, fails (KNOWN, 15.8.3)
+     - proved
 
 The simulator runs of the same properties are formal_out_sim_p16 and
 formal_out_sim_p2 (20,000 cycles each) and formal_commit_sim_p128_l12 and
@@ -157,14 +157,10 @@ Each stage of the line is one of three kinds, fixed after reset by a free
 input: a stage that clears its tag in the soft reset, a stage that keeps
 shifting tags while in reset, and a stage that clears in reset and holds its
 tag while its input is not valid. The units as built are of the first and
-third kinds (the elastic stage is of the third), and the proof holds for every
-mix of those two. With shifting stages allowed, the proof fails. A shifting
-stage can carry the old tag through the soft reset between cleared stages, so
-the tail shows the old tag and then a cleared zero that equals the new tag.
-Drain detection then ends the commit while valid beats of the old set are
-still in the line, and the next generation writes their bank. Every unit must
-therefore clear its sideband tag in the soft reset, as all do now. The failing
-case is kept as formal_commit_shift_stages.
+third kinds (the elastic stage is of the third). Drain detection counts only
+valid beats at the tail, so a stage that carries an old tag through the soft
+reset on invalid beats cannot end a commit early, and the proof holds for
+every mix of the three kinds (formal_commit_shift_stages).
 
 15.8.4 Adaptation delay line
 ============================
