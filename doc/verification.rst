@@ -351,70 +351,70 @@ a failing GATE line fails the regression.
    * - top_clean
      - decode of a clean signal at 20 dB under automatic acquisition
      - 2^18 symbols, model bound
-     - KNOWN, not LOCKED within 2^18 symbols (15.7)
+     - GATE, pass: LOCKED after 103,424 symbols, no error in 483,840 bits
    * - top_edge_plus, top_edge_minus, top_edge_mixed_a, top_edge_mixed_b
      - decode at plus and minus 60,000 ps/nm, 3 GHz and 200 ppm in four
        sign combinations, 300 kHz, 40 ps DGD with a random rotation, 12 dB;
        no slip, header loss or drop
      - 2^18 symbols, model bound
-     - KNOWN, not LOCKED within 2^18 symbols (15.7)
+     - KNOWN, TIMING times out on every try (15.7)
    * - top_edge_plus_p128
      - top_edge_plus at the shipped P = 128, acquisition from reset and decode
      - 2^18 symbols, model bound
-     - KNOWN, not LOCKED within 2^18 symbols (15.7)
+     - KNOWN, still in CMA when the budget ends
    * - top_rotation
      - decode under a polarization rotation of 0.5 rad/us
      - 2^18 symbols, model bound
-     - KNOWN, not LOCKED within 2^18 symbols (15.7)
+     - KNOWN, not LOCKED (15.7)
    * - top_ratio_1p5, top_ratio_3p0, top_qpsk
      - decode at ring ratios 1.5 (N 32, K 8) and 3.0 (N 256, K 64) and in
        QPSK mode (DR-02)
      - 2^18 symbols, model bound
-     - KNOWN, not LOCKED within 2^18 symbols (15.7)
+     - KNOWN, not LOCKED; top_ratio_1p5 does not finish (15.7)
    * - top_acq_dgd_11p7, top_acq_dgd_35p2
      - acquisition from reset and from the end of a 12-block ADC gap (LOS) at
        DGD 11.7 and 35.2 ps with principal states at 45 degrees (DR-01), then
        decode
      - 2^18 symbols each, model bound
-     - KNOWN, not LOCKED within 2^18 symbols (15.7)
+     - KNOWN, not LOCKED from reset (15.7)
    * - top_acq_corner_plus, top_acq_corner_minus
      - the same at the corners of the range (DR-07): plus 60,000 ps/nm,
        3 GHz, 200 ppm with N 256 and K 64, and minus 60,000 ps/nm, 3 GHz,
        200 ppm with N 32 and K 8, both with 40 ps, 300 kHz and 12 dB
      - 2^18 symbols each, model bound
-     - KNOWN, not LOCKED within 2^18 symbols (15.7)
+     - KNOWN, not LOCKED from reset (15.7)
    * - top_backpressure
      - random TREADY at 92 percent, every drop followed by a disc beat
      - model bound
-     - KNOWN, not LOCKED within 2^18 symbols (15.7)
+     - KNOWN, not LOCKED (15.7)
    * - top_fifo_full
      - TREADY low for 400 cycles: drops, DROP status and interrupt, disc beat,
        TVALID held (DR-11)
      - exact
-     - KNOWN, not LOCKED within 2^18 symbols (15.7)
+     - KNOWN, its checks pass after LOCKED, a DUT assertion fails (15.7)
    * - top_los_tready_low
      - LOS from an ADC gap with TREADY low, LOS_ENTER and LOS_EXIT, presented
        beat held, re-acquisition, disc beat (DR-11)
      - 2^18 symbols
-     - KNOWN, not LOCKED within 2^18 symbols (15.7)
+     - KNOWN, not LOCKED (15.7)
    * - top_soft_reset_tready
      - soft reset with TREADY low: beat held, registers kept, scan and
        snapshot reads refused, first-cycle scan read after the release,
        re-acquisition (DR-11)
      - 2^18 symbols, exact
-     - KNOWN, not LOCKED within 2^18 symbols (15.7)
+     - KNOWN, not LOCKED (15.7)
    * - top_reset_mid_traffic, top_soft_reset_mid
      - i_rst_n alone and soft reset alone in traffic, an APB access in the
        first cycle after each release, registers reset or kept,
        re-acquisition and decode
      - 2^18 symbols, exact
-     - KNOWN, not LOCKED within 2^18 symbols (15.7)
+     - KNOWN, not LOCKED (15.7)
    * - top_slip_at_pilot
      - pi/2 transmit phase steps exactly at pilots at plus 3 GHz and
        60,000 ps/nm; slip counted and raised, corrupted span from the LLR
        stream
      - span at most one pilot interval, model bound
-     - KNOWN, not LOCKED within 2^18 symbols (15.7)
+     - KNOWN, not LOCKED (15.7)
    * - top_singularity
      - a 40,000-symbol fade of one receiver input under a rotation of
        0.5 rad/us after lock: singularity counted and raised, lock regained,
@@ -422,29 +422,29 @@ a failing GATE line fails the regression.
        specified for the recovery, so it is held to the acquisition budget
        from the end of the fade.
      - 2^18 symbols, model bound
-     - KNOWN, not LOCKED within 2^18 symbols (15.7)
+     - KNOWN, not LOCKED (15.7)
    * - top_short_long
      - 30 ppm at 14 dB, P - 1 and P + 1 beats back to back out of timing
        recovery while locked; no symbol lost or repeated at the output
      - exact count, model bound
-     - KNOWN, not LOCKED within 2^18 symbols (15.7)
+     - KNOWN, no back-to-back beats, slips and BER (15.7)
    * - top_commit_traffic
      - a dispersion change committed under traffic (DR-12): COMMIT_DONE, the
        active value, one set change at every stream, no set mixed in a block,
        no slip or header loss
      - exact, model bound
-     - KNOWN, not LOCKED within 2^18 symbols (15.7)
+     - KNOWN, not LOCKED, a DUT assertion fails (15.7)
    * - top_commit_b2b
      - a second commit requested while the first is in flight (DR-09): it
        stays pending, both complete, two set changes at every stream
      - exact, model bound
-     - KNOWN, not LOCKED within 2^18 symbols (15.7)
+     - KNOWN, commit and set checks pass, slips and BER (15.7)
    * - top_commit_soft_reset
      - soft reset during coefficient generation and during an in-flight
        commit, each followed by a commit that must complete (DR-10), then
        acquisition and decode
      - exact, 2^18 symbols, model bound
-     - KNOWN, not LOCKED within 2^18 symbols (15.7)
+     - KNOWN, commit checks pass, not LOCKED (15.7)
    * - top_qpsk_switch
      - a QPSK link at 9 dB received in ring 8QAM mode until the ring tracker
        collapses or for 160 blocks, then switched to QPSK by a commit and
@@ -452,14 +452,14 @@ a failing GATE line fails the regression.
        was raised is reported, because the specification does not require it
        of a QPSK link in ring 8QAM mode.
      - 2^18 symbols, model bound
-     - KNOWN, not LOCKED within 2^18 symbols (15.7)
+     - KNOWN, not LOCKED after the switch (15.7)
    * - top_interrupts
      - every interrupt source at the top with its enable, a write of 1 to the
        other bits, its write-one-to-clear and o_irq: COMMIT_DONE, ADC_GAP,
        SNAP_DONE, LOS_ENTER, LOS_EXIT, SEQ_RETRY, STAGE_MET, SEQ_LOCKED, DROP,
        SLIP and SING
      - exact
-     - KNOWN, not LOCKED within 2^18 symbols (15.7)
+     - KNOWN, SLIP not raised, every other source passes
 
 15.6 Measured figures
 =====================
@@ -487,31 +487,45 @@ waits for LOCKED.
 ==============================  ==============================================================
 Test                            Reason
 ==============================  ==============================================================
-every test under automatic      the sequencer does not reach LOCKED within 2^18 symbols from
-acquisition (all top-level      reset. SCAN takes 2,560 cycles (40 blocks) against the 1,728
-tests except top_registers,     cycles of scan and commit in the plan. With 20,000 ps/nm or
-top_reset_access and            less, TIMING is met after about 800 cycles and CMA after
-top_bringup)                    about 2,030, and FREQ then times out after 16 blocks, so the
-                                sequencer restarts from SCAN and is in its third try when the
-                                budget ends. At the corners (60,000 ps/nm, 3 GHz, 200 ppm,
-                                40 ps) at 12 dB, TIMING times out after 40 blocks on every
-                                try, while at 16 dB (top_slip_at_pilot) it is met after about
-                                1,300 cycles.
-top_bringup                     with the stages forced, FREQ is not met within 32 blocks,
-                                because the NCO word moves by more than FREQ_TOL between
-                                successive estimates.
+acquisition, every test under   the sequencer reaches LOCKED within 2^18 symbols in some runs
+automatic acquisition           (top_clean after 103,424 symbols, top_short_long 99,200,
+                                top_fifo_full 189,888, top_commit_b2b 200,576) but not in
+                                most. In those, CMA (RDE part) or FREQ times out and the
+                                sequencer restarts from SCAN. At the corners (60,000 ps/nm,
+                                3 GHz, 200 ppm, 40 ps) at 12 dB, TIMING times out after 40
+                                blocks on every try. SCAN takes 2,560 cycles (40 blocks).
+decode after LOCKED             the BER is far above the model bound: top_commit_b2b shows
+                                2.2e-2 against a bound of 1.1e-4 at 16 dB, top_short_long
+                                1.4e-2 against 1.6e-3 at 14 dB. Frame sync repairs slips in
+                                runs without a phase step (41 in top_commit_b2b, 5 in
+                                top_short_long).
+top_interrupts                  a pi/2 transmit phase step at a pilot after LOCKED is not
+                                counted as a slip, and SLIP is not raised.
+top_fifo_full,                  the DUT assertion a_fresh_after_mode of the adaptation
+top_commit_traffic              update fails during acquisition.
+top_short_long                  at 30 ppm and 14 dB timing recovery gave one P - 1 and four
+                                P + 1 beats in the traffic and none back to back, so the
+                                stimulus does not yet reach the case the test is for.
+top_edge_plus_p128              SCAN ends after 868 cycles and TIMING after 240 more, and CMA
+                                is still running when the budget of 2,048 cycles ends.
+top_bringup                     with the stages forced, FREQ is not met within 32 blocks.
 top_ratio_1p5                   the simulator restarted after an internal fault in two runs,
                                 and neither ended within 17 minutes, where the other tests end
-                                in 2 to 6 minutes on the same loaded machine.
+                                in 1 to 6 minutes on the same loaded machine.
 top_registers_verilator         the Verilator build of the whole design did not finish within
                                 the 30-minute limit of one test
 ==============================  ==============================================================
 
-The checks that come before LOCKED pass where a test has them:
-top_commit_soft_reset (both soft resets, the commits after them, TAG and
-active values), top_interrupts (COMMIT_DONE, ADC_GAP, SNAP_DONE, LOS_ENTER,
-LOS_EXIT and SEQ_RETRY with enable, write-one-to-clear and o_irq), and the
-set checkers in every run.
+The checks ahead of LOCKED pass where a test has them: top_commit_soft_reset
+(both soft resets, the commits after them, TAG and active values) and the
+set checkers in every run. top_commit_b2b passes its commit checks and shows
+exactly two set changes at every stream. top_interrupts passes every source
+but SLIP, and top_fifo_full every check of its own.
+
+The tests were run on trees up to an hour and a half apart while the acquisition was
+being changed, so a line's reason holds for its last run only. top_clean runs
+in about 5 minutes on a loaded machine, against a goal of about 2, and the
+P = 128 test in about 4 minutes.
 
 Every top-level test starts ``gsv_top`` from a random two-state initial
 value. The decode tests write a beat log. When the driver gets ``--dump``,
