@@ -386,7 +386,7 @@ a failing GATE line fails the regression.
    * - top_backpressure
      - random TREADY at 92 percent, every drop followed by a disc beat
      - model bound
-     - KNOWN, not LOCKED (15.7)
+     - KNOWN, DUT assertion and BER (15.7)
    * - top_fifo_full
      - TREADY low for 400 cycles: drops, DROP status and interrupt, disc beat,
        TVALID held (DR-11)
@@ -495,14 +495,18 @@ automatic acquisition           (top_clean after 103,424 symbols, top_short_long
                                 3 GHz, 200 ppm, 40 ps) at 12 dB, TIMING times out after 40
                                 blocks on every try. SCAN takes 2,560 cycles (40 blocks).
 decode after LOCKED             the BER is far above the model bound: top_commit_b2b shows
-                                2.2e-2 against a bound of 1.1e-4 at 16 dB, top_short_long
-                                1.4e-2 against 1.6e-3 at 14 dB. Frame sync repairs slips in
-                                runs without a phase step (41 in top_commit_b2b, 5 in
-                                top_short_long).
+                                2.2e-2 against a bound of 1.1e-4 at 16 dB, top_backpressure
+                                1.8e-3 against 1.2e-4, top_fifo_full 6.3e-4 against 1.1e-4,
+                                top_short_long 1.4e-2 against 1.6e-3 at 14 dB (each found by
+                                the driver's comparison of the beat log after the run failed
+                                on its DUT assertion or its own checks). Frame sync repairs
+                                slips in runs without a phase step (41 in top_commit_b2b, 5
+                                in top_short_long).
 top_interrupts                  a pi/2 transmit phase step at a pilot after LOCKED is not
                                 counted as a slip, and SLIP is not raised.
 top_fifo_full,                  the DUT assertion a_fresh_after_mode of the adaptation
-top_commit_traffic              update fails during acquisition.
+top_backpressure,               update fails during acquisition.
+top_commit_traffic
 top_short_long                  at 30 ppm and 14 dB timing recovery gave one P - 1 and four
                                 P + 1 beats in the traffic and none back to back, so the
                                 stimulus does not yet reach the case the test is for.
