@@ -351,7 +351,8 @@ a failing GATE line fails the regression.
    * - top_clean
      - decode of a clean signal at 20 dB under automatic acquisition
      - 2^18 symbols, model bound
-     - GATE, pass: LOCKED after 103,424 symbols, no error in 483,840 bits
+     - KNOWN, LOCKED after 101,184 symbols and every check passes, but a
+       DUT assertion fails (15.7)
    * - top_edge_plus, top_edge_minus, top_edge_mixed_a, top_edge_mixed_b
      - decode at plus and minus 60,000 ps/nm, 3 GHz and 200 ppm in four
        sign combinations, 300 kHz, 40 ps DGD with a random rotation, 12 dB;
@@ -504,9 +505,10 @@ decode after LOCKED             the BER is far above the model bound: top_commit
                                 in top_short_long).
 top_interrupts                  a pi/2 transmit phase step at a pilot after LOCKED is not
                                 counted as a slip, and SLIP is not raised.
-top_fifo_full,                  the DUT assertion a_fresh_after_mode of the adaptation
-top_backpressure,               update fails during acquisition.
-top_commit_traffic
+top_clean, top_fifo_full,       the DUT assertion a_fresh_after_mode of the adaptation
+top_backpressure,               update fails during acquisition. On the tree before the last
+top_commit_traffic              change of the coefficient generator, top_clean passed with no
+                                error in 483,840 bits.
 top_short_long                  at 30 ppm and 14 dB timing recovery gave one P - 1 and four
                                 P + 1 beats in the traffic and none back to back, so the
                                 stimulus does not yet reach the case the test is for.
@@ -526,10 +528,12 @@ set checkers in every run. top_commit_b2b passes its commit checks and shows
 exactly two set changes at every stream. top_interrupts passes every source
 but SLIP, and top_fifo_full every check of its own.
 
-The tests were run on trees up to an hour and a half apart while the acquisition was
-being changed, so a line's reason holds for its last run only. top_clean runs
-in about 5 minutes on a loaded machine, against a goal of about 2, and the
-P = 128 test in about 4 minutes.
+The tests were run on trees up to an hour and a half apart while the
+acquisition was being changed, so a line's reason holds for its last run
+only. On the last tree top_clean decodes with no error in 483,840 bits, found
+by the driver's comparison after the DUT assertion had failed the run. The
+P = 16 tests took 1 to 6 minutes each on a loaded machine, against a goal of
+about 2, and the P = 128 test about 4 minutes.
 
 Every top-level test starts ``gsv_top`` from a random two-state initial
 value. The decode tests write a beat log. When the driver gets ``--dump``,

@@ -85,7 +85,7 @@ The table lists the figures measured so far, each with the test (run by
 | Output port: order, no loss or duplication | no failure to depth 21 cycles, P = 2 | (sign-off) | `formal_out_stream_p2` |
 | Mutants: 30 one-line faults | 27 caught by their tests, M08 and M18 waived with reasons, M25 proved equivalent | every one caught, proved equivalent or among at most two waived | `make mutants`, table in `dv/mutants/mutants.tsv` |
 | RTL BER within 0.25 dB of the model | not measured, the RTL does not lock (known issue 1) | within 0.25 dB | `make ber` |
-| Acquisition time from reset, automatic | 103,424 symbols in `top_clean`; most other top-level tests not locked within 2^18 (known issue 1) | at most 2^18 symbols | `top_acq_*` and every top-level traffic test |
+| Acquisition time from reset, automatic | 101,184 symbols in `top_clean`; most other top-level tests not locked within 2^18 (known issue 1) | at most 2^18 symbols | `top_acq_*` and every top-level traffic test |
 | Cycle slips in 4 million symbols at that SNR | not measured | none | not written (known issue 2) |
 
 Synthesis and layout have not been run, so no timing, area or layout figure
