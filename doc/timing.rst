@@ -249,6 +249,38 @@ HOLD freezes delta, the integrator, the frequency measurement and the jump,
 and no correction is made while it is set. The accumulator keeps running at
 the held delta, so the output stream continues.
 
+8.6.3 Residual dispersion
+-------------------------
+
+The detector sees the dispersion that the compensator leaves, because the
+MIMO filter follows timing recovery. Residual dispersion turns the two
+spectral edges that form the clock tone against each other, so the tone and
+the determinant shrink and the error of each detector window grows. The table
+gives the detector of the reference model over 128-sample windows at 12 dB,
+ring 8QAM, 40 ps of DGD at 45 degrees and no clock offset. These figures were
+computed once and are not part of the test suite.
+
+=====================  =======================  =====================
+Residual, ps/nm        abs det M, relative      Mean abs error, T/2
+=====================  =======================  =====================
+0                      1.00                     0.094
+137                    0.78                     0.105
+200                    0.61                     0.143
+268                    0.49                     0.184
+=====================  =======================  =====================
+
+The lock test needs a mean error magnitude under 1/8 T/2, and the frequency
+measurement loses accuracy as the tone weakens. At 12 dB, +200 ppm and 40 ps
+of DGD, P = 16 locked in 8,576 symbols at 137 and 200 ps/nm and in 9,600
+symbols at 240 ps/nm, and never locked at 268 ps/nm (two seeds), where the
+mean error magnitude per lock block was 0.10 to 0.20 T/2. At P = 128 the
+preload was 11 ppm off at 137 ps/nm and 18 ppm off at 268 ps/nm, and the loop
+locked after 38,528 and 34,688 symbols, beyond the timing stage of the
+budget. With FREQ_BLOCKS at 8 the preload at 137 ps/nm was 4 ppm off and the
+lock came after 22,528 symbols. The scanned dispersion is low by half a
+candidate on average (section 7.7.1), so the residual reaches almost one
+candidate of 274 ps/nm, which timing recovery does not hold at 12 dB.
+
 8.7 Elastic stage
 =================
 
@@ -372,6 +404,12 @@ tr_centre                      12 dB, +100 ppm, no DGD, signal T/2 off the sampl
                                sample 0 of every symbol on the symbol centre               symbols to lock
 tr_centre_p128                 P = 128, 12 dB, -100 ppm, 40 ps DGD at 30 degrees, same     sample 0 on the centres, 18,432
                                                                                            symbols to lock
+tr_lock_residual_cd            12 dB, +200 ppm, 40 ps DGD at 30 degrees, 137 ps/nm of      8,576 symbols, -12.9 dB, offset
+                               residual dispersion: lock within the budget, RMS against    +0.019 T/2
+                               the dispersed ideal samples, mean timing offset
+tr_lock_residual_cd_268        the same at 268 ps/nm (known issue, section 8.11)           never locked
+tr_lock_residual_cd_p128       P = 128, the same at 137 ps/nm (known issue, section        38,528 symbols, offset +0.138
+                               8.11)                                                       T/2
 =============================  ==========================================================  ===================================
 
 The proof drives samples numbered in sequence, assumes only legal counts and
@@ -384,6 +422,12 @@ mu = 0 every output equals its basepoint sample exactly.
 
 8.11 Not built
 ==============
+
+Timing recovery does not lock within the budget at 12 dB when the residual
+dispersion approaches one scan candidate (section 8.6.3). At P = 16 the bound
+lies between 240 and 268 ps/nm, and at P = 128 the lock already takes 38,528
+symbols at 137 ps/nm. Neither a longer detector window nor a lock test that
+tolerates a weaker tone has been built.
 
 The two-block lock run after a preload relies on the measurement being
 within its range of plus or minus 244 ppm. A gap in the input stream delays

@@ -59,13 +59,20 @@ def pack_beats(path, xs, ys, valid, blk, bset):
     path.write_text("\n".join(lines) + "\n")
 
 
+def disperse(samples, dispersion):
+    """Residual dispersion in ps/nm on a T/2-spaced run, applied circularly."""
+    phase = channel.dispersion_phase(dispersion, samples.size)
+    return np.fft.ifft(np.fft.fft(samples) * np.exp(1j * phase))
+
+
 class Stream:
     """ADC-side samples with a clock offset, DGD and a polarization rotation."""
 
     def __init__(self, p, beats, ppm, dgd, psp, out, seed, delay=0.0, phi=0.3, snr=None, qpsk=False,
-                 drop_at=-1, carrier=None):
+                 drop_at=-1, carrier=None, dispersion=0.0):
         rng = np.random.default_rng(seed)
         self.p = p
+        self.dispersion = dispersion
         self.period = 0.5 / (1.0 + ppm * 1e-6)
         self.delay = delay
         count = int(beats * p * 1.01) + 200
@@ -85,6 +92,8 @@ class Stream:
             clean_x, clean_y = self.channel.sample(times[cut:])
             rx[cut:] -= clean_x
             ry[cut:] -= clean_y
+        if dispersion:
+            rx, ry = disperse(rx, dispersion), disperse(ry, dispersion)
         if carrier is not None:
             offset, linewidth = carrier
             link = channel.Link(freq_offset=offset, linewidth=linewidth)
@@ -134,6 +143,8 @@ def check_chain(stream, beats, args):
     t_last = stream.sample_time(stream.x.size)
     grid = np.arange(0, int(2 * t_last) + 200)
     ideal_x, ideal_y = stream.channel.sample(grid / 2.0)
+    if stream.dispersion:
+        ideal_x, ideal_y = disperse(ideal_x, stream.dispersion), disperse(ideal_y, stream.dispersion)
     ideal_x *= SCALE
     ideal_y *= SCALE
     probe = min(span, 2000)
@@ -263,7 +274,8 @@ def run_chain(args):
     beats = args.beats
     stream = Stream(args.p, beats, args.ppm, args.dgd, args.psp, args.out, args.seed, args.delay,
                     snr=args.snr, qpsk=args.qpsk, drop_at=args.drop_at,
-                    carrier=(args.freq_offset, args.linewidth) if args.freq_offset or args.linewidth else None)
+                    carrier=(args.freq_offset, args.linewidth) if args.freq_offset or args.linewidth else None,
+                    dispersion=args.dispersion)
     pack_beats(path / "stim.hex", stream.x, stream.y, stream.valid, stream.blk, stream.set)
     plus = [*args.plus, f"stim={path / 'stim.hex'}", f"dump={path / 'dump.txt'}", f"beats={beats}",
             f"freq_at={args.freq_at}", f"blocks={args.blocks}", f"kp={args.kp}", f"ki={args.ki}"]
@@ -466,6 +478,7 @@ def main():
     parser.add_argument("--never-lock", action="store_true")
     parser.add_argument("--freq-offset", type=float, default=0.0)
     parser.add_argument("--linewidth", type=float, default=0.0)
+    parser.add_argument("--dispersion", type=float, default=0.0, help="residual dispersion, ps/nm")
     args = parser.parse_args()
     runner = {"chain": run_chain, "ted": run_ted, "elastic": run_elastic, "formal": run_formal}
     ok = runner[args.test](args)
