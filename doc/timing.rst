@@ -133,10 +133,11 @@ which the determinant does not.
 
 The products use the upper 8 bits of each sample. The terms centred on the
 samples of a beat, from the last sample of the previous beat on, are summed by
-adder trees, and a sliding sum over WIN beats (WIN = max(1, 64 / P), so
-4 at P = 16 and 1 at P = 128) gives at least 128 samples per estimate. The
-sums are normalized by a common shift to 15 bits, the determinant is
-normalized to 16 bits, and the CORDIC gives its angle in 12 bits of a turn.
+adder trees, and a sliding sum over WIN beats (WIN = max(1, 128 / P), so
+8 at P = 16 and 1 at P = 128) gives at least 256 samples per estimate. The
+window is that long because residual dispersion weakens the tone (section
+8.6.3). The sums are normalized by a common shift to 15 bits, the determinant
+is normalized to 16 bits, and the CORDIC gives its angle in 12 bits of a turn.
 The angle is the error, positive when the samples are late. The trace
 Mxx + Myy leaves the detector beside the determinant for the frequency
 measurement (section 8.6.1).
@@ -166,7 +167,7 @@ CORDIC                                               13         13
 Loop register and correction into the accumulator    4          4
 Proportional path, total                             47         50
 Integral path, total                                 48         51
-Sliding sum, mean extra delay in beats               1.5        0
+Sliding sum, mean extra delay in beats               3.5        0
 ===================================================  =========  ==========
 
 8.6.1 Acquisition
@@ -210,14 +211,14 @@ Step                                                 P = 16        P = 128
 ===================================================  ============  =============
 Measurement, FREQ_BLOCKS + 1 blocks (reset 4)        320 beats     40 beats
 Last block to first jump step (JUMP_LAT)             30 cycles     30 cycles
-Age of the last block at the first new beat          95 beats      68.5 beats
+Age of the last block at the first new beat          97 beats      68.5 beats
 Jump                                                 1 to 4 beats  1 to 4 beats
-Detector outputs dropped after the jump (BLANK)      50            50
+Detector outputs dropped after the jump (BLANK)      54            50
 Lock detection, LOCK_BLOCKS blocks                   128 beats     16 beats
 ===================================================  ============  =============
 
-From FREQ_EST to LOCKED at 12 dB, acquisition took 535 to 536 cycles at P = 16
-(8,560 to 8,576 symbols in tr_lock_qpsk_12db, tr_lock_8qam_12db and tr_centre)
+From FREQ_EST to LOCKED at 12 dB, acquisition took 539 to 540 cycles at P = 16
+(8,624 to 8,640 symbols in tr_lock_qpsk_12db, tr_lock_8qam_12db and tr_centre)
 and 141 to 144 cycles at P = 128 (18,048 to 18,432 symbols in
 tr_lock_qpsk_12db_p128, tr_lock_8qam_12db_p128 and tr_centre_p128), against
 the 20,480 symbols of the timing stage of the acquisition budget.
@@ -233,8 +234,8 @@ a run of steady good blocks. It clears at the end of the second block in a row
 in which the mean of e or its mean magnitude is over 3/16, because at 12 dB
 the loop wanders by up to about 0.1 T/2 between blocks at P = 16 and a single
 block can cross that bound. The mean of e alone is small in some blocks of a
-loop that slips cycles, and the mean magnitude alone is near 0.06 at 12 dB for
-the 128-sample detector windows of P = 16, which is why the two are combined.
+loop that slips cycles, and the mean magnitude alone depends on the noise and
+the residual dispersion, which is why the two are combined.
 
 The run is LOCK_BLOCKS = 2 blocks long after a frequency preload and
 OPEN_BLOCKS = 8 blocks otherwise. After the preload the residual offset is far
@@ -271,15 +272,16 @@ Residual, ps/nm        abs det M, relative      Mean abs error, T/2
 
 The lock test needs a mean error magnitude under 1/8 T/2, and the frequency
 measurement loses accuracy as the tone weakens. At 12 dB, +200 ppm and 40 ps
-of DGD, P = 16 locked in 8,576 symbols at 137 and 200 ps/nm and in 9,600
-symbols at 240 ps/nm, and never locked at 268 ps/nm (two seeds), where the
-mean error magnitude per lock block was 0.10 to 0.20 T/2. At P = 128 the
-preload was 11 ppm off at 137 ps/nm and 18 ppm off at 268 ps/nm, and the loop
-locked after 38,528 and 34,688 symbols, beyond the timing stage of the
-budget. With FREQ_BLOCKS at 8 the preload at 137 ps/nm was 4 ppm off and the
-lock came after 22,528 symbols. The scanned dispersion is low by half a
+of DGD, a P = 16 build with 128-sample windows locked in 8,576 to 9,600
+symbols up to 240 ps/nm and never at 268 ps/nm (two seeds), where the mean
+error magnitude per lock block was 0.10 to 0.20 T/2. With the 256-sample
+windows of section 8.5 it locked in 8,640 symbols at 137 and 268 ps/nm (two
+seeds at 268 ps/nm). At P = 128 the preload was 11 ppm off at 137 ps/nm and
+18 ppm off at 268 ps/nm, and the loop locked after 38,528 and 34,688 symbols,
+beyond the timing stage of the budget. With FREQ_BLOCKS at 8 the preload at
+137 ps/nm was 4 ppm off and the lock came after 22,528 symbols. The scanned dispersion is low by half a
 candidate on average (section 7.7.1), so the residual reaches almost one
-candidate of 274 ps/nm, which timing recovery does not hold at 12 dB.
+candidate of 274 ps/nm.
 
 8.7 Elastic stage
 =================
@@ -355,8 +357,8 @@ the tests and the results measured.
 =============================  ==========================================================  ===================================
 Test                           Checks                                                      Result
 =============================  ==========================================================  ===================================
-tr_ted_scurve                  mean angle at offsets -0.3 to 0.3 T/2 for 8 states, DGD     all 56 cases within bounds, slope
-                               0 to 40 ps (11.7 and 35.2 ps at 45 degrees), random         0.98 to 1.04 T/2 per T/2
+tr_ted_scurve                  mean angle at offsets -0.3 to 0.3 T/2 for 8 states, DGD     all 56 cases within bounds
+                               0 to 40 ps (11.7 and 35.2 ps at 45 degrees), random
                                2P - 1, 2P, 2P + 1 beats. Bound: correct sign, slope
                                0.6 to 1.4, within 0.03 T/2 of the NumPy detector
 tr_ted_scurve_p128             the same at P = 128 (sliding sum of one beat)               all 56 cases within bounds
@@ -369,23 +371,23 @@ tr_elastic                     sequence-tagged samples, random counts and gaps, 
                                back P - 1 and P + 1, illegal count, reset                  P - 1 / P + 1 beats
 tr_elastic_p128                the same at P = 128                                         pass
 tr_elastic_proof               SymbiYosys k-induction at P = 2 and P = 4 (depth 8)         proved, unbounded
-tr_ppm_plus                    +200 ppm, 11.7 ps DGD at 45 degrees, after lock: RMS        -29.4 dB, preload 3,338 of 3,355,
-                               error under -24 dB against ideal samples, block tags        8,576 symbols to lock
-tr_ppm_minus                   -200 ppm, 35.2 ps DGD at 45 degrees, same checks            -29.5 dB, preload -3,380
+tr_ppm_plus                    +200 ppm, 11.7 ps DGD at 45 degrees, after lock: RMS        -29.5 dB, preload 3,353 of 3,355,
+                               error under -24 dB against ideal samples, block tags        8,640 symbols to lock
+tr_ppm_minus                   -200 ppm, 35.2 ps DGD at 45 degrees, same checks            -29.5 dB, preload -3,361
 tr_ppm_plus_dither             +200 ppm with KP_SHIFT = 1, so that the phase crosses the   pass, back-to-back beats seen,
                                wrap back and forth: counts, parity assertion, no           no assertion fails
                                elastic error, back-to-back P - 1 / P + 1 beats
 tr_ppm_minus_dither            the same at -200 ppm                                        pass
-tr_reset_mid_traffic           reset in mid-traffic from a random state, re-acquisition,   -28.8 dB after re-lock, 8,544
+tr_reset_mid_traffic           reset in mid-traffic from a random state, re-acquisition,   -28.9 dB after re-lock, 8,608
                                same checks after the second lock                           symbols to the second lock
 tr_p128_ppm_minus              P = 128, -200 ppm, 35.2 ps DGD at 45 degrees                -28.9 dB, preload -3,375,
                                                                                            18,176 symbols to lock
-tr_chain_back_to_back          0.3 ppm, 14 dB, phase set so that the loop settles at the   5 pairs back to back, -14.0 dB
+tr_chain_back_to_back          0.3 ppm, 14 dB, phase set so that the loop settles at the   1 pair back to back, -14.0 dB
                                wrap, reset gains: back-to-back P - 1 / P + 1 beats         (bound -13.6 dB)
                                through the whole unit, parity assertion, RMS, tags
-tr_lock_qpsk_12db              QPSK, 12 dB, +200 ppm, 11.7 ps DGD at 45 degrees: lock      8,576 symbols, -13.0 dB, offset
-                               within the budget, RMS, mean timing offset under 0.1 T/2    -0.0004 T/2
-tr_lock_8qam_12db              ring 8QAM, 12 dB, -200 ppm, 35.2 ps at 45 degrees, same     8,576 symbols, -13.0 dB
+tr_lock_qpsk_12db              QPSK, 12 dB, +200 ppm, 11.7 ps DGD at 45 degrees: lock      8,640 symbols, -13.0 dB, offset
+                               within the budget, RMS, mean timing offset under 0.1 T/2    -0.0033 T/2
+tr_lock_8qam_12db              ring 8QAM, 12 dB, -200 ppm, 35.2 ps at 45 degrees, same     8,640 symbols, -13.0 dB
 tr_lock_qpsk_12db_p128         P = 128, QPSK, 12 dB, -200 ppm, 35.2 ps at 45 degrees       18,048 symbols, -12.8 dB, offset
                                                                                            -0.056 T/2
 tr_lock_8qam_12db_p128         P = 128, ring 8QAM, 12 dB, +200 ppm, 11.7 ps at 45          18,304 symbols, -13.0 dB
@@ -400,14 +402,15 @@ tr_lock_slow_slip_p128         P = 128, +60 ppm, 12 dB, loop closed from reset w
                                LOCKED never set
 tr_lock_loop_only              +100 ppm, 12 dB, loop closed from reset without the         locked from output beat 1,571,
                                frequency measurement: the loop pulls in and LOCKED sets    -12.9 dB
-tr_centre                      12 dB, +100 ppm, no DGD, signal T/2 off the sample grid:    sample 0 on the centres, 8,560
+tr_centre                      12 dB, +100 ppm, no DGD, signal T/2 off the sample grid:    sample 0 on the centres, 8,624
                                sample 0 of every symbol on the symbol centre               symbols to lock
 tr_centre_p128                 P = 128, 12 dB, -100 ppm, 40 ps DGD at 30 degrees, same     sample 0 on the centres, 18,432
                                                                                            symbols to lock
-tr_lock_residual_cd            12 dB, +200 ppm, 40 ps DGD at 30 degrees, 137 ps/nm of      8,576 symbols, -12.9 dB, offset
-                               residual dispersion: lock within the budget, RMS against    +0.019 T/2
+tr_lock_residual_cd            12 dB, +200 ppm, 40 ps DGD at 30 degrees, 137 ps/nm of      8,640 symbols, -12.9 dB, offset
+                               residual dispersion: lock within the budget, RMS against    +0.020 T/2
                                the dispersed ideal samples, mean timing offset
-tr_lock_residual_cd_268        the same at 268 ps/nm (known issue, section 8.11)           never locked
+tr_lock_residual_cd_268        the same at 268 ps/nm                                       8,640 symbols, -12.8 dB, offset
+                                                                                           +0.022 T/2
 tr_lock_residual_cd_p128       P = 128, the same at 137 ps/nm (known issue, section        38,528 symbols, offset +0.138
                                8.11)                                                       T/2
 =============================  ==========================================================  ===================================
@@ -423,11 +426,11 @@ mu = 0 every output equals its basepoint sample exactly.
 8.11 Not built
 ==============
 
-Timing recovery does not lock within the budget at 12 dB when the residual
-dispersion approaches one scan candidate (section 8.6.3). At P = 16 the bound
-lies between 240 and 268 ps/nm, and at P = 128 the lock already takes 38,528
-symbols at 137 ps/nm. Neither a longer detector window nor a lock test that
-tolerates a weaker tone has been built.
+At P = 128 timing recovery does not lock within the budget at 12 dB with
+residual dispersion, because the preload is several ppm off and the integral
+path then needs longer than the timing stage (38,528 symbols at 137 ps/nm,
+section 8.6.3). A preload over more blocks has not been built into the
+reset values.
 
 The two-block lock run after a preload relies on the measurement being
 within its range of plus or minus 244 ppm. A gap in the input stream delays

@@ -40,7 +40,7 @@ module gsv_tr
   localparam int FARROW_LEAD = 2;
   localparam int FARROW_LAT = 7;
   localparam int META_LAT = NCO_LAT + FARROW_LAT;
-  localparam int TED_WIN = (P >= 64) ? 1 : 64 / P;
+  localparam int TED_WIN = (P >= 128) ? 1 : 128 / P;
   localparam int TED_DET_LAT = 14 + $clog2(2 * P + 1);
   localparam int DET_AGE = META_LAT + TED_DET_LAT;
   localparam int CORR_LAT = 3;

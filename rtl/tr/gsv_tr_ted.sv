@@ -37,7 +37,7 @@ module gsv_tr_ted
   localparam int TERM_W = PROD_W + 2;
   localparam int TREE_LAT = $clog2(IN_N);
   localparam int BEAT_W = TERM_W + TREE_LAT;
-  localparam int WIN = (P >= 64) ? 1 : 64 / P;
+  localparam int WIN = (P >= 128) ? 1 : 128 / P;
   localparam int ACC_W = BEAT_W + $clog2(WIN) + 1;
   localparam int NORM_W = 15;
   localparam int GAIN_W = NORM_W + 9;

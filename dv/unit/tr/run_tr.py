@@ -376,7 +376,7 @@ def run_ted(args):
             qy = quantize(ry.real) + 1j * quantize(ry.imag)
             pos = 0
             model = []
-            window = 128 if p < 64 else 2 * p
+            window = 256 if p < 128 else 2 * p
             for b, c in enumerate(counts):
                 parity = pos % 2
                 word = (parity << 10) | int(c)
