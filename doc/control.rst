@@ -181,7 +181,8 @@ DD       80               SEQ_TIMEOUT1.DD
 When the dispersion compensator reports scan_done, the peak candidate k (0 to
 511) is read as a 9-bit two's complement number, because the candidate
 transform wraps, so candidates 256 to 511 are negative dispersions. The
-scanned dispersion is k times SCAN_STEP, saturated to the 18-bit range
+scanned dispersion is the centre of the candidate, (2k + 1) times SCAN_STEP
+divided by 2 and rounded toward minus infinity, saturated to the 18-bit range
 (-131,072 to 131,071 ps/nm). It is held in SCAN_DISP, outside staging, from
 two cycles after scan_done until the next scan or ``i_rst_n``.
 

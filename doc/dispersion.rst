@@ -307,8 +307,9 @@ With the conjugate on the lower bin, candidate m peaks for a channel
 dispersion D with gen_scale D / 65,536 in [8m, 8m + 8) modulo 4,096. Candidates
 256 to 511 are negative dispersions. At the reset scale one candidate is
 274.2 ps/nm, and candidate m (as a 9-bit signed number) covers 274.2 m to
-274.2 m + 274.2 ps/nm, so a scanned value of 274 m is low by half a candidate
-on average.
+274.2 m + 274.2 ps/nm. Control therefore takes the centre of the candidate,
+274 (m + 1/2) ps/nm, as the scanned value, so the residual is at most half a
+candidate.
 
 7.7.2 Sequence and read port
 ----------------------------

@@ -458,9 +458,9 @@ A commit runs in these steps:
 The dispersion of a software commit is the staged PS_DISP when CTRL.DISP_SEL
 is 1, or when no scan has completed. Otherwise it is the scanned dispersion
 (SCAN_DISP), and the staged value is kept in staging but not used. The choice
-is made when generation starts. The scanned value is k times SCAN_STEP, with
-k the peak candidate read as a 9-bit two's complement number, saturated to
-18 bits.
+is made when generation starts. The scanned value is (2k + 1) times
+SCAN_STEP divided by 2, rounded toward minus infinity, with k the peak
+candidate read as a 9-bit two's complement number, saturated to 18 bits.
 
 A sequencer commit carries the active set with only the dispersion replaced by
 the scanned value. It uses the same steps, with SEQ_PENDING in place of

@@ -89,15 +89,18 @@ module gsv_ctrl_commit
   // Scanned dispersion
   // ---------------------------------------------------------------------------
   // Candidates above SCAN_CAND/2 are negative dispersions, as the transform
-  // output wraps.
+  // output wraps. Candidate k covers k to k + 1 steps, so its centre
+  // (2k + 1) x STEP / 2 is taken, with the factor 2k + 1 formed by wiring.
   logic                          peak_valid_r;
   logic signed [SCAN_ADDR_W-1:0] peak_r;
+  logic signed [       PROD_W:0] product_twice;
   logic signed [     PROD_W-1:0] product;
   logic signed [     DISP_W-1:0] scan_disp_r;
   logic                          scan_valid_r;
   logic                          scan_result_r;
 
-  assign product = peak_r * i_scan_step;
+  assign product_twice = $signed({peak_r, 1'b1}) * i_scan_step;
+  assign product = PROD_W'(product_twice >>> 1);
 
   always_ff @(posedge i_clk) begin
     if (!flow_rst_n) begin

@@ -1061,14 +1061,14 @@ module tb_ctrl
     wait_blocks(2 * gen_lat / FFT_T + 4);
     check(flips == 2, $sformatf("%0d flips for two commits", flips));
 
-    // scanned dispersion: candidate 510 is -2 steps
+    // scanned dispersion: candidate 510 is -2, centre -1.5 steps
     @(posedge clk);
     cdc_status.scan_peak <= 9'd510;
     cdc_status.scan_done <= 1'b1;
     @(posedge clk);
     cdc_status.scan_done <= 1'b0;
     wait_cycles(3);
-    apb_read_check(SCAN_DISP, 32'h8000_0000 | 32'(-32'sd548) & 32'h7FFF_FFFF);
+    apb_read_check(SCAN_DISP, 32'h8000_0000 | 32'(-32'sd411) & 32'h7FFF_FFFF);
     apb_write(CTRL, 32'h0);
     c = random_set();
     write_stage(c);
@@ -1076,14 +1076,14 @@ module tb_ctrl
     apb_write(PSET_CMD, 32'h1);
     wait_gen_start(earlier);
     @(negedge clk);
-    check(gen_disp_r == -18'sd548, "software commit did not take the scanned dispersion");
+    check(gen_disp_r == -18'sd411, "software commit did not take the scanned dispersion");
     wait_flip(20 * FFT_T, flip_at);
-    check(bank[1].disp == -18'sd548, "bank dispersion is not the scanned value");
-    c[1] = 32'(-32'sd548) & 32'h0003_FFFF;
+    check(bank[1].disp == -18'sd411, "bank dispersion is not the scanned value");
+    c[1] = 32'(-32'sd411) & 32'h0003_FFFF;
     check(bank[1] == words_to_set(c), "other fields differ from staging");
     check_drain(1'b1);
     clear_commit_irq();
-    apb_read_check(ACTIVE + 18'h4, 32'hFFFF_FDDC);
+    apb_read_check(ACTIVE + 18'h4, 32'hFFFF_FE65);
 
     // saturation of the scanned value
     apb_write(SCAN_STEP, 32'h0000_7FFF);
@@ -1255,10 +1255,10 @@ module tb_ctrl
 
     wait_gen_start(earlier);
     check(gen_start_cycle >= sw_done, "sequencer generation during the software commit");
-    check(gen_disp_r == 18'sd1918, "sequencer generation dispersion");
+    check(gen_disp_r == 18'sd2055, "sequencer generation dispersion");
     wait_flip(20 * FFT_T, flip_at);
     expect_seq = w;
-    expect_seq[1] = 32'd1918;
+    expect_seq[1] = 32'd2055;
     check(bank[0] == words_to_set(expect_seq), "sequencer set is not the active set with the scan");
     check_drain(1'b0);
     clear_commit_irq();
@@ -1563,11 +1563,11 @@ module tb_ctrl
     cdc_status.scan_done <= 1'b0;
     wait_gen_start(earlier);
     @(negedge clk);
-    check(gen_disp_r == 18'sd822 && gen_scale_r == 16'h0778, "sequencer commit arguments");
+    check(gen_disp_r == 18'sd959 && gen_scale_r == 16'h0778, "sequencer commit arguments");
     apb_read_check(PSET_STATUS, 32'h2, 1'b0, 32'h3);
     expect_drive(0, 0, 0, 0, 0, 0, 0, 0, "SCAN commit");
     wait_flip(20 * FFT_T, flip_at);
-    check(bank[1].disp == 18'sd822, "sequencer commit dispersion");
+    check(bank[1].disp == 18'sd959, "sequencer commit dispersion");
     check(bank[1].cd_scale == bank[0].cd_scale && bank[1].pilot_n == bank[0].pilot_n,
           "sequencer commit changed other fields");
     wait_state(S_TIMING, tail_lat + 20, "after the dispersion commit");
