@@ -33,7 +33,9 @@ yet pass. Tests are named as in the ``tests.txt`` lists under ``dv/``.
        polarization products.
      - tr_ted_scurve, tr_ted_scurve_p128 (detector S-curve at 11.7 ps and
        35.2 ps, 45 degrees); cdc_scan_dgd (scan peak at 11.7 ps, 45 degrees);
-       top_acq_dgd_11p7, top_acq_dgd_35p2 (KNOWN)
+       tr_lock_qpsk_12db, tr_lock_8qam_12db and their P = 128 versions
+       (timing lock at 11.7 and 35.2 ps, 45 degrees); top_acq_dgd_11p7,
+       top_acq_dgd_35p2 (KNOWN, timing locks but FREQ times out)
    * - DR-02
      - A QPSK pilot at pi/4 + k pi/2 is classed outer at ring ratio 3.0 and
        rotated to the opposite fourth-power sign, so the header phase jumps
@@ -43,7 +45,8 @@ yet pass. Tests are named as in the ``tests.txt`` lists under ``dv/``.
        mode places every symbol at k pi/2 and classes it outer.
      - back_fs_r15_p16, back_fs_r30_p16, back_fs_qpsk_p16,
        carrier_tracker_ratio15, carrier_tracker_ratio30,
-       carrier_tracker_qpsk; top_ratio_1p5, top_ratio_3p0, top_qpsk (KNOWN)
+       carrier_tracker_qpsk; top_ratio_1p5, top_ratio_3p0 (KNOWN, the
+       equalizer does not settle), top_qpsk (KNOWN, locks, BER above bound)
    * - DR-03
      - With the NFFT/4 delay of the coefficients the kept half of one FFT
        block straddled two input blocks, so a commit filtered 1,024 samples
@@ -58,7 +61,7 @@ yet pass. Tests are named as in the ``tests.txt`` lists under ``dv/``.
      - medium
      - The Y window sum is rotated by a tracked inter-polarization offset
        before the sums are added.
-     - not built yet, no test
+     - carrier_joint_pi8, carrier_joint_pi4
    * - DR-05
      - A detector that pairs samples by index within the beat changes sign
        after every odd-length beat.
@@ -73,14 +76,18 @@ yet pass. Tests are named as in the ``tests.txt`` lists under ``dv/``.
      - high
      - Acquisition measures the clock frequency from the rotation of the
        tone determinant and preloads the loop frequency.
-     - tr_p128_ppm_minus (unit); top_edge_plus_p128 (KNOWN)
+     - tr_p128_ppm_minus, tr_lock_qpsk_12db_p128, tr_lock_8qam_12db_p128
+       (18,048 to 18,432 symbols to lock against 20,480); top_clean_p128;
+       top_edge_plus_p128 (KNOWN)
    * - DR-07
      - The acquisition budget left out about 50,000 symbols of latency at
        P = 128.
      - high
      - The budget is rebuilt with latencies and overlapping stages and kept
        in cycles for both builds.
-     - not written yet (acquisition-time tests at P = 16 and P = 128)
+     - top_clean and top_clean_p128 report the symbols to LOCKED against
+       2^18; top_acq_corner_plus, top_acq_corner_minus, top_acq_dgd_11p7,
+       top_acq_dgd_35p2 (KNOWN, not locked at the corners)
    * - DR-08
      - A DD error returns about 75 beats after its window, but the delay
        line had 64 rows.
@@ -97,14 +104,16 @@ yet pass. Tests are named as in the ``tests.txt`` lists under ``dv/``.
      - Generation into the inactive bank runs only while no commit is in
        flight.
      - ctrl_commit_b2b, ctrl_commit_b2b_short, cdc_commit (three commits
-       under traffic), formal_commit_t2_l3, formal_commit_t4_l6
+       under traffic), formal_commit_t2_l3, formal_commit_t4_l6;
+       top_commit_b2b (KNOWN)
    * - DR-10
      - A soft reset during generation or during an in-flight commit left
        the commit pending forever.
      - high
      - Soft reset clears the in-flight state, keeps the tag and both banks,
        and restarts generation for a pending commit.
-     - ctrl_commit_reset, ctrl_commit_reset_p128, ctrl_commit_soft_edge
+     - ctrl_commit_reset, ctrl_commit_reset_p128, ctrl_commit_soft_edge;
+       top_commit_soft_reset (KNOWN)
    * - DR-11
      - LOS or soft reset dropped TVALID while a beat waited for TREADY, and
        the first beat after re-lock carried no gap mark.
@@ -122,15 +131,17 @@ yet pass. Tests are named as in the ``tests.txt`` lists under ``dv/``.
      - The boundary after the elastic stage is the first beat that starts at
        or after the boundary symbol. No shadowed parameter is used on both
        sides of the elastic stage.
-     - ctrl_commit (tag flips only on a block start); top-level commit under
-       traffic not written yet
+     - ctrl_commit (tag flips only on a block start); the set checker of
+       every top-level test, which requires one set per block on every
+       inter-unit stream; top_commit_traffic (KNOWN)
    * - DR-13
      - The whole design at P = 128 is about 25 million cells, beyond one
        machine.
      - medium
      - Full-size synthesis unit by unit with slices once at full width, and
        layout unit by unit at reduced sizes.
-     - not run yet (synthesis and layout)
+     - make synth, by unit at P = 128 (the timing-recovery runs did not
+       complete); layout not run yet
    * - DR-14
      - At 60,000 ps/nm and roll-off 0.2 the response is about 2,100 samples
        against an overlap of 2,048, so about -37 dB wraps.
