@@ -235,32 +235,33 @@ Total                                                                           
 At P = 16 the total is 201,728 symbols.
 
 The next table sets the measured time of each stage beside its allowance,
-from the sequencer state changes in top_clean (seed 1) at both sizes. The
-scan row covers the scan and the dispersion commit, which share the SCAN
-state, and every row includes the handover into the next stage. Both runs
-used the reset values and passed their BER check. The P = 128 run was made
-before the error power was normalised, with RDE_THRESH 0x0020 and DD_THRESH
-0x0080 on the former scale, and is not yet repeated.
+from the sequencer state changes in top_clean and top_clean_p128 (seed 1).
+The scan row covers the scan and the dispersion commit, which share the SCAN
+state, and every row includes the handover into the next stage. The total
+also counts the 24 cycles from reset to SCAN. Both runs used the reset values
+and passed their BER check.
 
 ==========================  =========  ========  =========  ========
 Stage                       Allowance  Measured  Allowance  Measured
                             P = 16     P = 16    P = 128    P = 128
 ==========================  =========  ========  =========  ========
-Scan and dispersion commit  1,728      2,571     384        870
-Timing                      1,280      538       160        178
-CMA then RDE                4,096      2,083     512        559
-Frequency and phase         768        999       96         96
-Frame lock                  2,056      160       257        27
-DD                          2,560      89        320        227
-Total from reset, cycles    12,608     6,464     1,849      1,980
-Total, symbols              201,728    103,424   236,672    253,440
+Scan and dispersion commit  1,728      2,380     384        868
+Timing                      1,280      540       160        148
+CMA then RDE                4,096      2,080     512        348
+Frequency and phase         768        744       96         124
+Frame lock                  2,056      212       257        28
+DD                          2,560      88        320        88
+Total from reset, cycles    12,608     6,068     1,849      1,628
+Total, symbols              201,728    97,088    236,672    208,384
 ==========================  =========  ========  =========  ========
 
-The scan and commit exceed their allowance by 843 cycles at P = 16 and 486
-cycles at P = 128, and the two were not timed apart. Frequency and phase
-exceed theirs by 231 cycles at P = 16. Both totals stay within the budget, at
-P = 128 by 68 cycles (8,704 symbols) only. The frame lock of top_clean (K =
-32, N = 64) is far from the longest superframe that its allowance covers.
+The scan and commit exceed their allowance by 652 cycles at P = 16 and 484
+cycles at P = 128, because the commit made at reset drains only after the
+scan and the sequencer commit then drains to the demapper. Frequency and
+phase exceed theirs by 28 cycles at P = 128. Both totals stay within the
+budget, at P = 128 by 420 cycles (53,760 symbols). The frame lock of
+top_clean (K = 32, N = 64) is far from the longest superframe that its
+allowance covers, which would take about 230 cycles more at P = 128.
 
 5.8 Bring-up procedure
 ======================
