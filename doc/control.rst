@@ -283,8 +283,8 @@ the values measured to work at P = 16.
    first commit is always needed, because after ``i_rst_n`` no data passes
    the dispersion compensator until a commit has generated the coefficients
    of its set.
-4. Write ADAPT_CTRL and SEQ_ACQ with the acquisition values of the mode
-   (table below).
+4. Write SEQ_ACQ with the CMA_BLOCKS of the mode (table below). The
+   adaptation steps of every mode stay at their ADAPT_STEP reset values.
 5. Write SEQ_CTRL with EN, HOLD and SKIP_SCAN (0x7) to start at TIMING with
    the committed dispersion, or with EN and HOLD (0x3) to run the scan first.
 6. Each time STAGE_MET is set, write SEQ_CTRL with FORCE, EN, HOLD, the same
@@ -293,22 +293,16 @@ the values measured to work at P = 16.
    stage can be met within a few cycles of its entry (DD often is). Polling
    SEQ_STATUS avoids this hazard, because its STAGE_MET bit is read together
    with STATE and clears when a stage is entered.
-7. Before DD is forced, write ADAPT_CTRL with the tracking value of the table.
-8. Force LOCKED, which sets the output enable.
-9. The demapper sends zero LLRs until MON_NOISE.INV_VAR is non-zero, that is
-   until the first noise window of 1,024 pilots has closed. MON_NOISE is read
-   after a write of MON_CTRL.LATCH. A receiver that checks the stream must
-   start after the zero beats and find the superframe boundary from TLAST and
-   split, because the first beat does not start a superframe.
+7. Force LOCKED, which sets the output enable.
+8. A receiver that checks the stream must find the superframe boundary from
+   TLAST and split, because the first beat does not start a superframe. The
+   noise variance that scales the LLRs is estimated blind before frame lock,
+   so the LLRs are valid from the first beat.
 
-The table gives the values written in steps 4 and 7. The ADAPT_CTRL values
-differ only in STEP_SHIFT and keep MODE 0 and the reset values of the other
-fields.
+The table gives the value written in step 4.
 
 =====================  ==============  ==============  ======================
 Register               QPSK            Ring 8QAM       Field
 =====================  ==============  ==============  ======================
-ADAPT_CTRL, step 4     0x00084618      0x00084718      STEP_SHIFT 6 or 7
 SEQ_ACQ, step 4        0x0440          0x0464          CMA_BLOCKS 64 or 100
-ADAPT_CTRL, step 7     0x00084A18      0x00084A18      STEP_SHIFT 10
 =====================  ==============  ==============  ======================

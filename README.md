@@ -27,28 +27,39 @@ control, from one 333.3 MHz clock.
   removal, adaptive Gram-Schmidt orthogonalization, per-polarization AGC.
 - Dispersion compensator: 4,096-point overlap-save with 2,048 new samples per
   block, four-step streaming FFTs at 4P points per clock, quadratic-phase
-  coefficients generated from one dispersion value, double-buffered and
-  swapped on a block boundary.
+  coefficients generated from one dispersion value (a row per cycle),
+  double-buffered and swapped on a block boundary, and a blind scan of 512
+  candidates at once.
 - Timing recovery: cubic Farrow interpolator, polarization-diverse Gardner
-  detector on the determinant of the 2x2 clock-tone matrix, PI loop with a
-  clock-frequency preload, elastic stage emitting P - 1, P or P + 1 symbols.
+  detector on the determinant of the 2x2 clock-tone matrix, clock-frequency
+  preload with a phase jump that puts sample 0 on the symbol centre, PI loop,
+  block lock detector, elastic stage emitting P - 1, P or P + 1 symbols.
 - MIMO filter: 2x2 butterfly, 7 to 31 T/2-spaced taps, 10-bit data, 14-bit
-  taps. Adaptation by CMA, ring-aware RDE and DD LMS with latency-compensated
-  error alignment, tap centering and singularity rebuild.
+  taps. Adaptation by CMA, RDE on radii fixed by the programmed ring ratio and
+  DD LMS, each with its own step and an optional gear, latency-compensated
+  error alignment, tap centering, singularity rebuild and a normalised error
+  power for the sequencer.
 - Frequency estimator: ring-partitioned fourth-power differential estimate,
-  32-bit NCO, rotator on every slot.
+  loop gain geared down from 1 after the first update, 32-bit NCO, rotator on
+  every slot, residual of each estimate reported to the sequencer.
 - Carrier-phase estimator: ring tracker with collapse recovery, weighted
   fourth-power window of 8 to 64 symbols, parallel prefix unwrapping, second
-  stage with ring-aware decisions, joint-polarization option.
+  stage with ring-aware decisions, joint-polarization option with a tracked
+  inter-polarization offset.
 - Frame sync: header search at every slot, swap and quadrant removal, lock on
-  two headers, pilot-aided slip repair from one pilot interval of delay.
-- Soft demapper: ring-aware max-log LLRs scaled by the pilot noise variance;
-  output port packing data symbols into full beats ahead of a skid FIFO.
-- Monitors: pilot BER, EVM, noise variance and its reciprocal, event
-  counters latched together, 64 KiB snapshot readable over APB.
+  two headers, pilot-aided slip repair from one pilot interval of delay, slip
+  and step events for the monitors.
+- Soft demapper: ring-aware max-log LLRs scaled by the noise variance, which a
+  blind estimate seeds before frame lock; output port packing data symbols
+  into full beats ahead of a skid FIFO.
+- Monitors: pilot BER, EVM, noise variance and its reciprocal, frequency
+  offset, SNR, DGD and residual dispersion read from the taps, slip, step,
+  header-loss, singularity and drop counters latched together, 64 KiB
+  snapshot readable over APB.
 - Control: APB4 register file, shadowed parameter sets committed on block
-  boundaries, acquisition sequencer with software hold and force, LOS,
-  interrupts. The C register header is `sw/gsv_regs.h`.
+  boundaries, acquisition sequencer with a criterion on the signal of each
+  stage, software hold and force, LOS, interrupts. The C register header is
+  `sw/gsv_regs.h`.
 
 The datasheet is in `doc/` (reStructuredText), starting at `doc/index.rst`.
 Ports and registers are specified in `doc/interface.rst`.
@@ -62,9 +73,12 @@ needs, is:
 make lint elab mutants test
 ```
 
-`make test T='cdc_*'` runs the tests whose names match a pattern. The
-commands of the simulator and of synthesis are kept in `tools/` (see
-`tools/README.rst`).
+`make test T='cdc_*'` runs the tests whose names match a pattern. Tests
+marked KNOWN in the `tests.txt` lists are listed known issues: they run in
+every regression and are reported without failing it. The formal proofs run
+with the tests and again with `make formal`. `make coverage`, `make ber` and
+`make synth` run outside CI. The commands of
+the simulator and of synthesis are kept in `tools/` (see `tools/README.rst`).
 
 ## Measured results
 
@@ -73,23 +87,46 @@ The table lists the figures measured so far, each with the test (run by
 
 | Figure | Measured | Requirement | Measured by |
 |---|---|---|---|
-| Dispersion filter SQNR against a double-precision overlap-save, plus and minus 60,000 ps/nm with plus and minus 3 GHz | 51.7 dB, worst block 51.1 dB | at least 35 dB | `cdc_sqnr_pos_up`, `cdc_sqnr_pos_down`, `cdc_sqnr_neg_up`, `cdc_sqnr_neg_down` |
-| Same, P = 128, and commits under traffic | worst block 45.4 dB | at least 35 dB | `cdc_sqnr_p128`, `cdc_commit_p128` |
+| Automatic acquisition from reset, clean link (ring 8QAM, ratio 2.0, 20 dB), symbols per polarization to LOCKED | 97,088 at P = 16, 208,384 at P = 128 | at most 262,144 | `top_clean`, `top_clean_p128` |
+| Automatic acquisition and decode with a polarization rotation of 0.5 rad/us, 10,000 ps/nm, 10 ps, 500 MHz, 300 kHz, 50 ppm, 16 dB | LOCKED after 97,088 symbols, BER 1.24e-3 (model 5.2e-3) | within the model bound | `top_rotation` |
+| Decode after automatic acquisition, clean link | no bit error in 483,840 bits at P = 16 and 508,032 at P = 128 (model: none) | within the model bound | `top_clean`, `top_clean_p128` |
+| RTL BER at the impairment corner against the model at BER 1e-2 | not measured, the corner link does not acquire (known issue 1) | within 0.25 dB | `make ber` |
 | Model against genie-phase AWGN detection at BER 1e-2 (60,000 ps/nm, 40 ps, 3 GHz, 300 kHz, 200 ppm) | 0.51 dB (model at 12.00 dB) | within 1.0 dB | `model_ber_bisection` |
-| Interpolated symbols after timing lock at plus and minus 200 ppm, error power | -28.9 dB and -29.0 dB (-28.0 dB at P = 128) | (unit bound -24 dB) | `tr_ppm_plus`, `tr_ppm_minus`, `tr_p128_ppm_minus` |
-| Frequency estimator pull-in from plus and minus 3 GHz, NCO error | 11.3 MHz worst | (unit bound 20 MHz) | `carrier_foe_pull_pos`, `carrier_foe_pull_neg`, `carrier_foe_pull_128` |
+| Dispersion filter SQNR against a double-precision overlap-save, plus and minus 60,000 ps/nm with plus and minus 3 GHz | 51.7 dB, worst block 51.1 dB | at least 35 dB | `cdc_sqnr_pos_up`, `cdc_sqnr_pos_down`, `cdc_sqnr_neg_up`, `cdc_sqnr_neg_down` |
+| Same, P = 128, and commits under traffic | worst block 43.1 dB | at least 35 dB | `cdc_sqnr_p128`, `cdc_commit`, `cdc_commit_p128` |
+| Coefficient generation of a full bank | 84 cycles at P = 16, 42 at P = 128 | within 8 blocks | `cdc_gen_p16`, `cdc_gen_p128` |
+| Timing lock from the clock-frequency measurement at 12 dB, plus and minus 200 ppm, DGD 11.7 and 35.2 ps at 45 degrees | 8,624 to 8,640 symbols at P = 16, 18,048 to 18,432 at P = 128 | 20,480 (stage budget) | `tr_lock_qpsk_12db`, `tr_lock_8qam_12db`, `tr_lock_qpsk_12db_p128`, `tr_lock_8qam_12db_p128` |
+| 127- and 129-symbol beats back to back through timing recovery, nothing lost or duplicated | 5 back-to-back pairs, parity assertion on | occur and pass | `tr_chain_back_to_back` |
+| Frequency estimator, NCO error after pull-in from plus and minus 3 GHz | 12.3 MHz worst | (unit bound 20 MHz) | `carrier_foe_*` |
+| Monitor estimates against the model | frequency 1.2e-5 of the offset plus 0.5 kHz, SNR 5/256 dB, DGD 0.3 ps, residual dispersion 3 ps/nm | stated in the monitors datasheet | `mon_est`, `mon_taps` |
+| Tap analysis against the link it inverts, up to 600 ps/nm and 44 ps | 3.1 ps, 49 ps/nm | stated in the monitors datasheet | `model_taps_truth` |
 | Elastic stage loses or duplicates no sample | proved, unbounded, P = 2 and P = 4 | proved formally | `tr_elastic_proof` |
-| Parameter-set commit never mixes two sets in a block | proved, unbounded, small sizes | proved formally | `formal_commit_t2_l3`, `formal_commit_t4_l6` |
-| Line and branch coverage of unit tests | ctrl 100 / 98.5 %, carrier 99.3 / 97.1 %, demapper and output port 100 / 98.7 %, common cells 100 / 100 %; other units not measured | 90 % | `make coverage` |
+| Parameter-set commit never mixes two sets in a block, stages that shift tags through a soft reset included | proved, unbounded, small sizes | proved formally | `formal_commit_t2_l3`, `formal_commit_t4_l6`, `formal_commit_shift_stages` |
 | Output port: handshake rules and FIFO drain | proved, unbounded, P = 2 | (sign-off) | `formal_out_handshake_p2` |
 | Output port: order, no loss or duplication | no failure to depth 21 cycles, P = 2 | (sign-off) | `formal_out_stream_p2` |
-| Mutants: 30 one-line faults | 27 caught by their tests, M08 and M18 waived with reasons, M25 proved equivalent | every one caught, proved equivalent or among at most two waived | `make mutants`, table in `dv/mutants/mutants.tsv` |
-| RTL BER within 0.25 dB of the model | not measured, the RTL does not lock (known issue 1) | within 0.25 dB | `make ber` |
-| Acquisition time from reset, automatic | 101,184 symbols in `top_clean`; most other top-level tests not locked within 2^18 (known issue 1) | at most 2^18 symbols | `top_acq_*` and every top-level traffic test |
-| Cycle slips in 4 million symbols at that SNR | not measured | none | not written (known issue 2) |
+| Line and branch coverage of unit tests | measured on an earlier revision and not rerun: ctrl 100 / 98.5 %, carrier 99.3 / 97.1 %, demapper and output port 100 / 98.7 %, common cells 100 / 100 % | 90 % | `make coverage` |
+| Mutants | @MUTANTS@ | every one caught, proved equivalent or among at most two waived | `make mutants`, table in `dv/mutants/mutants.tsv` |
+| Synthesis, P = 128, ASAP7 slow corner, 3.0 ns, by unit | see below | no negative slack | `make synth` |
 
-Synthesis and layout have not been run, so no timing, area or layout figure
-is claimed, and no reduced layout size is chosen yet. Regressions run at
+Synthesis runs unit by unit, with each replicated slice synthesized once at
+full width, because the whole design at P = 128 is far beyond one machine.
+The table gives the sums per unit from `make synth`. The estimate slack is
+the synthesis tool's layout-aware figure, and the unrepaired slack is before
+any buffering. The details, worst paths and incomplete runs are in the
+sign-off section of the datasheet.
+
+| Unit | Cells | Area (um2) | RAM macros | Estimate slack | Unrepaired slack |
+|---|---|---|---|---|---|
+| Control | 6.6 k | 809 | 0 | +4 ps | -129 ps |
+| Back end (frame sync, demapper, output, monitors) | 3.49 M | 556 k | 288 | +23 ps | -1,861 ps |
+| Front end | 3.19 M | 445 k | 0 | 0 ps | -957 ps |
+| Dispersion compensator | 30.8 M | 4.22 M | 0 | -17 ps | -970 ps |
+| Timing recovery (incomplete) | 0.17 M | 25 k | 0 | +9 ps | -535 ps |
+| MIMO and adaptation | 23.7 M | 3.43 M | 322 | +1 ps | -926 ps |
+| Frequency and phase estimators | 8.68 M | 1.30 M | 784 | +1 ps | -13,362 ps |
+
+Layout has not been run, so no reduced layout size is chosen yet and no
+layout, equivalence or gate-level figure is claimed. Regressions run at
 P = 16, and `make lint` and `make elab` cover both P = 16 and P = 128.
 
 ## Known issues
@@ -98,71 +135,93 @@ Each line is a missing feature, a missed or unmeasured target, or a weakness
 found by a test or by reading, with its reason. Tests marked KNOWN in the
 `tests.txt` lists run in every regression without failing it.
 
-1. End-to-end decode at the top level is not yet shown by the regression. The
-   top-level decode, acquisition, backpressure and reset tests (`top_clean`,
-   `top_qpsk`, `top_edge_*`, `top_acq_dgd_*`, `top_ratio_*`, `top_rotation`,
-   `top_backpressure`, `top_fifo_full`, `top_los_tready_low`,
-   `top_soft_reset_*`, `top_reset_mid_traffic`, `top_slip_at_pilot`,
-   `top_edge_plus_p128`) are KNOWN. Following the bring-up procedure
-   (control, section 5.8), `top_ratio_1p5` reaches LOCKED but its BER is
-   8.0e-3 against a bound of 2.1e-4 with 30 singularity events, `top_clean`
-   and `top_ratio_3p0` stop in the frequency stage because the NCO word moves
-   by more than FREQ_TOL between estimates, and `top_qpsk` never reports
-   timing lock although its clock estimate is right. With the stage limits
-   tripled, `top_clean` locks with a BER of 9.8e-5 where the model has no
-   error. A hand-driven bring-up decoded QPSK without error under single
-   impairments, so the faults lie in the lock criteria, the frequency loop and
-   the equalizer, not in the data path order.
-2. Acquisition time, the slip-free run of 4 million symbols and the RTL BER
-   against the model are not measured, because the tests of item 1 do not
-   pass yet. The acquisition-time tests (DR-07, `top_acq_*`) and `make ber`
-   are written and fail at lock.
-3. The reset values of the sequencer's lock thresholds (RDE_THRESH,
-   DD_THRESH) are met by any equalizer state, the DD criterion can be met by
-   an update left over from RDE, and the reset STEP_SHIFT of 10 is too slow
-   for CMA at P = 16 (6 or 7 works) while DD needs 8 to 10 from the same
-   field. Automatic acquisition with reset values is therefore not shown.
-4. Ring 8QAM CMA converges in about 100 blocks at P = 16, beyond the 64
-   blocks that the acquisition budget gives CMA and RDE together.
-5. RDE and the ring tracker shrink the signal level together, because the
-   tracker averages abs(z) while RDE drives abs(y) squared to the square of
-   that radius. Nothing anchors the level yet.
-6. The LLRs are zero after lock until the first noise-variance window of
-   1,024 pilots closes (up to 8,192 cycles at N = 256).
-7. Timing acquisition at P = 128 takes about 63,000 symbols with the reset
-   FREQ_BLOCKS of 8 and about 24,000 with 2, against 20,480 in the budget.
-   The detector also leaves a half-symbol ambiguity that the MIMO taps absorb.
-8. In the full timing-recovery unit the loop never produces back-to-back
-   P - 1 and P + 1 beats at plus and minus 200 ppm with the reset gains
-   (`tr_chain_back_to_back` is KNOWN); the elastic stage's handling of them is
-   covered by `tr_elastic` and its proof.
-9. Commit drain detection relies on every unit clearing or carrying its set
-   tag in order. The carrier-phase estimator gives valid beats an older tag
-   than the invalid beats around them, and a unit that kept shifting tags
-   through a soft reset would let a commit complete early
-   (`formal_commit_shift_stages` is KNOWN).
-10. The monitors' tap analysis (frequency-offset, dispersion and DGD
-    estimates from the taps) is not built. Frame sync counts flagged CPE steps
-    internally but does not yet report them in a register.
-11. The full Verilator build of the top-level testbench runs out of memory on
-    a 24 GiB machine (`top_registers_verilator` is KNOWN and capped at 12 GB),
-    and line and branch coverage is not
-    yet measured for the front end, dispersion compensator, timing recovery,
-    MIMO, frame sync and monitors. Verilator runs out of memory on the frame
-    sync testbench.
-12. Some stages hold more than one 32-bit add or a single-cycle loop of
-    several narrow steps (front-end DC and skew sums, monitor noise
-    accumulator and reciprocal check, dispersion coefficient generator and SDF
-    feedback, frame-sync label function, CPE window-length mux and sine
-    lookup). Synthesis has not been run to time them.
-13. Synthesis, layout, equivalence checking and the gate-level test are not
-    run (DR-13).
-14. The adaptation has no tap leakage, so centering works only with
-    data-aided errors in the unit tests, and its step size depends on the
-    build. The MIMO error-power status reads zero once DD converges.
-15. The dispersion compensator's 10-bit output saturates above about 100 LSB
-    RMS, so the AGC target must keep the level below it. Scan metrics are
-    readable only while no scan runs, and a candidate's value is about half a
-    step (137 ps/nm) low.
-16. A snapshot read is refused while a capture runs, and the snapshot is
-    tested at P = 16 only.
+1. Automatic acquisition fails at the edges of the range. In `top_edge_plus`,
+   `top_edge_minus`, `top_edge_plus_p128`, `top_acq_corner_plus`,
+   `top_acq_corner_minus`, `top_acq_dgd_11p7` and `top_acq_dgd_35p2` the
+   sequencer meets TIMING and CMA and then times out in FREQ, because the mean
+   frequency residual of a window stays outside FREQ_TOL (the NCO word read
+   +3.63 GHz for a +3 GHz link after the retries). `top_edge_mixed_a` reaches
+   FRAME and times out, and `top_edge_mixed_b` locks but repairs a slip in a
+   slip-free run. The RTL BER against the model at the corner (`make ber`),
+   the slip-free run of 4 million symbols and the acquisition time at the
+   corners and from LOS are therefore not measured.
+2. Blind CMA does not settle the equalizer at ring ratios 1.5 and 3.0 in the
+   CMA_BLOCKS of the reset value (`top_ratio_1p5`, `top_ratio_3p0`). At 1.5
+   and 16 dB, RDE then holds an unsettled state whose error power (2,100 to
+   4,900) passes RDE_THRESH, so the RDE criterion cannot tell it from a
+   settled equalizer at 12 dB (3,500 to 5,000). With CMA_BLOCKS at 112 the
+   ratio 1.5 link locks in 175,104 symbols but decodes at BER 1.26e-3 against
+   a bound of 2.1e-4. At 3.0, 18 dB and 0.85 T of DGD, CMA makes no progress
+   in 110 blocks and the singularity check rebuilds the Y taps falsely in RDE.
+3. Decoding at 12 to 16 dB falls short of the model. `top_qpsk` acquires in
+   103,232 symbols but its BER is 4.2e-4 against a bound of 1.25e-4. The
+   backpressure, FIFO, commit and beat-length tests at 16 dB
+   (`top_backpressure`, `top_fifo_full`, `top_commit_b2b`, `top_short_long`),
+   when they lock, show BERs of 6.3e-4 to 2.2e-2 against bounds near 1e-4 and
+   repair slips where none was sent. Their checks of the port, commit and
+   reset behaviour cannot pass until they acquire and decode, so the
+   top-level tests of DR-09, DR-10, DR-11 and DR-12 are KNOWN. The parameter
+   set of every block in every unit is checked in every top-level test that
+   runs (set checker), and no violation has been seen.
+4. The scan and the dispersion commit take 868 cycles at P = 128 against 384
+   in the budget, and 2,380 at P = 16 against 1,728. The commit made at reset
+   cannot drain while the scan marks the compensator output invalid, and the
+   sequencer commit then waits for its own beats to reach the demapper. The
+   clean link still acquires within budget at P = 128 (208,384 symbols, 420
+   cycles of margin). Ending the drain at the compensator output for a
+   dispersion-only commit is the planned fix.
+5. At P = 128, timing lock with residual dispersion takes 34,688 to 38,528
+   symbols against 20,480 (`tr_lock_residual_cd_p128`, KNOWN), because the
+   clock-frequency preload is 11 to 18 ppm off. The scanned dispersion is now
+   the centre of its candidate, so the residual is at most 137 ps/nm, but the
+   top-level effect of that change has been measured only on the clean,
+   rotation and bring-up links.
+6. A pi/2 phase step at a pilot after lock is not counted as a slip in
+   `top_interrupts`, so SLIP is not raised there. Every other interrupt
+   source passes that test.
+7. `top_short_long` does not produce back-to-back P - 1 and P + 1 beats at
+   the top level at 30 ppm. They are produced and checked in timing recovery
+   alone (`tr_chain_back_to_back`).
+8. In `top_qpsk_switch` the ring tracker does not enter collapse within 160
+   blocks at 9 dB. No requirement needs the collapse, so the test reports it.
+9. Mutant M33 (timing-loop block sum) survives the timing tests tried and has
+   not joined CI. With a steady clock offset the fault leaves the
+   block-to-block rotation unchanged and moves only the phase jump slightly.
+   It needs a test or a proof.
+10. The Verilator build of the whole top-level testbench
+    (`top_registers_verilator`) is KNOWN and capped. Its memory use is now
+    about 2.2 GB in the front end and 1.2 GB per compiler process, but an
+    uncapped run has not completed, so it stays capped.
+11. `make synth` fails, as it must while a run is missing: the
+    timing-recovery interpolator and detector runs at P = 128 ran out of
+    memory, so the timing-recovery figures are incomplete. Other figures:
+    the compensator's coefficient path misses by 17 ps in the estimate, an
+    assumption at a black-box boundary (the prefix network alone meets the
+    clock by 288 ps); the front-end Gram-Schmidt and AGC gain broadcast meets
+    by 0 and 14 ps; one delay-line address register of the phase estimator
+    drives 52 macros and must be buffered in layout. Layout, equivalence and
+    the gate-level test are not run, and the reduced layout sizes are not
+    chosen (DR-13).
+12. Some stages still hold more than one add: the scan's accumulate and
+    first compare, and the smoothing of the adaptation's error power (a
+    20-bit subtract and add in a one-cycle loop).
+13. Line and branch coverage was measured on an earlier revision for ctrl,
+    carrier, the demapper and output port and the common cells, and is not
+    measured for the front end, dispersion compensator, timing recovery,
+    MIMO, frame sync and monitors.
+14. The adaptation has no tap leakage, and centering with blind errors is not
+    verified. The tap engine reads the taps over about 500 cycles while the
+    adaptation updates them, so one analysis can mix a few updates.
+15. Monitor limits: the blind noise estimate reads 10 % low at 10 dB; the
+    frequency conversion has an error of 1.2e-5 of the offset plus 0.5 kHz;
+    the DGD estimate folds above 46.9 ps and the residual dispersion
+    saturates at plus and minus 1,097 ps/nm.
+16. At P = 128 the frequency estimator gives one estimate per 16 blocks at
+    the reset FOE_CTRL.BEATS of 64, so FREQ takes at least about 12 blocks.
+17. A commit stays in flight while no valid beat reaches the demapper output,
+    for example while the ADC stream is stopped, and completes once data
+    flows again.
+18. The channel code of the timing model and the symbol code of the carrier
+    model in the reference package repeat parts of the channel and
+    transmitter modules, and the front-end, compensator, back-end and common
+    unit testbenches have no APB port to use the shared APB model.
