@@ -105,7 +105,7 @@ The table lists the figures measured so far, each with the test (run by
 | Output port: handshake rules and FIFO drain | proved, unbounded, P = 2 | (sign-off) | `formal_out_handshake_p2` |
 | Output port: order, no loss or duplication | no failure to depth 21 cycles, P = 2 | (sign-off) | `formal_out_stream_p2` |
 | Line and branch coverage of unit tests | measured on an earlier revision and not rerun: ctrl 100 / 98.5 %, carrier 99.3 / 97.1 %, demapper and output port 100 / 98.7 %, common cells 100 / 100 % | 90 % | `make coverage` |
-| Mutants | @MUTANTS@ | every one caught, proved equivalent or among at most two waived | `make mutants`, table in `dv/mutants/mutants.tsv` |
+| Mutants | 30 rows in CI: 27 caught by their tests, M08 and M18 waived with reasons, M25 proved equivalent; M33 drawn after the last change, survives and has not joined (known issue 9) | every one caught, proved equivalent or among at most two waived | `make mutants`, table in `dv/mutants/mutants.tsv` |
 | Synthesis, P = 128, ASAP7 slow corner, 3.0 ns, by unit | see below | no negative slack | `make synth` |
 
 Synthesis runs unit by unit, with each replicated slice synthesized once at
