@@ -215,7 +215,9 @@ module gsv_adapt
   logic        [ERR_SLOTS-1:0]                 cma_slot_valid;
   logic signed [ERR_SLOTS-1:0][1:0][ERR_W-1:0] cma_err_re;
   logic signed [ERR_SLOTS-1:0][1:0][ERR_W-1:0] cma_err_im;
+  /* verilator lint_off UNUSEDSIGNAL */  // the error power is taken from slot 0 only
   logic signed [ERR_SLOTS-1:0][1:0][ERR_W-1:0] cma_diff;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign mode_active = (i_ctrl.mode != ADAPT_OFF) && !i_ctrl.hold;
   assign use_dd      = (i_ctrl.mode == ADAPT_DD);
@@ -251,7 +253,7 @@ module gsv_adapt
   logic                                                err_valid_r;
   logic                                                err_dd_r;
   logic                                                err_mode_ok_r;
-  logic signed [ERR_SLOTS-1:0][        1:0][ERR_W-1:0] err_diff_r;
+  logic signed [          1:0][  ERR_W-1:0]            err_diff_r;
   logic        [    SEQ_W-1:0]                         err_seq_r;
   logic        [ERR_SLOTS-1:0]                         err_slot_valid_r;
   logic        [ERR_SLOTS-1:0][COUNT_W-1:0]            err_slot_r;
@@ -275,7 +277,7 @@ module gsv_adapt
     err_mode_ok_r <= use_dd || (cma_mode == i_ctrl.mode);
     err_seq_r     <= rd_seq;
     err_slot_r    <= i_dd_slot;
-    err_diff_r    <= cma_diff;
+    err_diff_r    <= cma_diff[0];
     if (use_dd) begin
       err_slot_valid_r <= i_dd_valid;
       for (int j = 0; j < ERR_SLOTS; j++) begin
@@ -367,9 +369,9 @@ module gsv_adapt
       lane[3] = $signed(err_im_r[0][1]) >>> DD_SHIFT;
       norm    = level_r.dd_norm;
     end else begin
-      lane[0] = err_diff_r[0][0];
+      lane[0] = err_diff_r[0];
       lane[1] = '0;
-      lane[2] = err_diff_r[0][1];
+      lane[2] = err_diff_r[1];
       lane[3] = '0;
       norm    = level_r.rde_norm;
     end
