@@ -105,7 +105,8 @@ The table lists the figures measured so far, each with the test (run by
 | Output port: handshake rules and FIFO drain | proved, unbounded, P = 2 | (sign-off) | `formal_out_handshake_p2` |
 | Output port: order, no loss or duplication | no failure to depth 21 cycles, P = 2 | (sign-off) | `formal_out_stream_p2` |
 | Line and branch coverage of unit tests | measured on an earlier revision and not rerun: ctrl 100 / 98.5 %, carrier 99.3 / 97.1 %, demapper and output port 100 / 98.7 %, common cells 100 / 100 % | 90 % | `make coverage` |
-| Mutants | 30 rows in CI: 27 caught by their tests, M08 and M18 waived with reasons, M25 proved equivalent; M33 drawn after the last change, survives and has not joined (known issue 9) | every one caught, proved equivalent or among at most two waived | `make mutants`, table in `dv/mutants/mutants.tsv` |
+| Mutants | 30 rows in CI: 27 caught by their tests, M08 and M18 waived with reasons, M25 proved equivalent; M33 drawn after the last change, survives and has not joined (known issue 8) | every one caught, proved equivalent or among at most two waived | `make mutants`, table in `dv/mutants/mutants.tsv` |
+| Every interrupt source with its enable, write-one-to-clear and o_irq, at the top | passes | specified behaviour | `top_interrupts` |
 | Synthesis, P = 128, ASAP7 slow corner, 3.0 ns, by unit | see below | no negative slack | `make synth` |
 
 Synthesis runs unit by unit, with each replicated slice synthesized once at
@@ -176,23 +177,21 @@ found by a test or by reading, with its reason. Tests marked KNOWN in the
    the centre of its candidate, so the residual is at most 137 ps/nm, but the
    top-level effect of that change has been measured only on the clean,
    rotation and bring-up links.
-6. A pi/2 phase step at a pilot after lock is not counted as a slip in
-   `top_interrupts`, so SLIP is not raised there. Every other interrupt
-   source passes that test.
-7. `top_short_long` does not produce back-to-back P - 1 and P + 1 beats at
+6. `top_short_long` does not produce back-to-back P - 1 and P + 1 beats at
    the top level at 30 ppm. They are produced and checked in timing recovery
    alone (`tr_chain_back_to_back`).
-8. In `top_qpsk_switch` the ring tracker does not enter collapse within 160
-   blocks at 9 dB. No requirement needs the collapse, so the test reports it.
-9. Mutant M33 (timing-loop block sum) survives the timing tests tried and has
+7. In `top_qpsk_switch` the ring tracker does not enter collapse within 160
+   blocks at 9 dB. No requirement needs the collapse, so the test reports it
+   and checks the decode after the switch.
+8. Mutant M33 (timing-loop block sum) survives the timing tests tried and has
    not joined CI. With a steady clock offset the fault leaves the
    block-to-block rotation unchanged and moves only the phase jump slightly.
    It needs a test or a proof.
-10. The Verilator build of the whole top-level testbench
+9. The Verilator build of the whole top-level testbench
     (`top_registers_verilator`) is KNOWN and capped. Its memory use is now
     about 2.2 GB in the front end and 1.2 GB per compiler process, but an
     uncapped run has not completed, so it stays capped.
-11. `make synth` fails, as it must while a run is missing: the
+10. `make synth` fails, as it must while a run is missing: the
     timing-recovery interpolator and detector runs at P = 128 ran out of
     memory, so the timing-recovery figures are incomplete. Other figures:
     the compensator's coefficient path misses by 17 ps in the estimate, an
@@ -202,26 +201,29 @@ found by a test or by reading, with its reason. Tests marked KNOWN in the
     drives 52 macros and must be buffered in layout. Layout, equivalence and
     the gate-level test are not run, and the reduced layout sizes are not
     chosen (DR-13).
-12. Some stages still hold more than one add: the scan's accumulate and
+11. Some stages still hold more than one add: the scan's accumulate and
     first compare, and the smoothing of the adaptation's error power (a
     20-bit subtract and add in a one-cycle loop).
-13. Line and branch coverage was measured on an earlier revision for ctrl,
+12. Line and branch coverage was measured on an earlier revision for ctrl,
     carrier, the demapper and output port and the common cells, and is not
     measured for the front end, dispersion compensator, timing recovery,
     MIMO, frame sync and monitors.
-14. The adaptation has no tap leakage, and centering with blind errors is not
+13. The adaptation has no tap leakage, and centering with blind errors is not
     verified. The tap engine reads the taps over about 500 cycles while the
     adaptation updates them, so one analysis can mix a few updates.
-15. Monitor limits: the blind noise estimate reads 10 % low at 10 dB; the
+14. Monitor limits: the blind noise estimate reads 10 % low at 10 dB; the
     frequency conversion has an error of 1.2e-5 of the offset plus 0.5 kHz;
     the DGD estimate folds above 46.9 ps and the residual dispersion
     saturates at plus and minus 1,097 ps/nm.
-16. At P = 128 the frequency estimator gives one estimate per 16 blocks at
+15. At P = 128 the frequency estimator gives one estimate per 16 blocks at
     the reset FOE_CTRL.BEATS of 64, so FREQ takes at least about 12 blocks.
-17. A commit stays in flight while no valid beat reaches the demapper output,
+16. A commit stays in flight while no valid beat reaches the demapper output,
     for example while the ADC stream is stopped, and completes once data
     flows again.
-18. The channel code of the timing model and the symbol code of the carrier
+17. The channel code of the timing model and the symbol code of the carrier
     model in the reference package repeat parts of the channel and
     transmitter modules, and the front-end, compensator, back-end and common
     unit testbenches have no APB port to use the shared APB model.
+18. A run of `.ci/run` takes about 21 minutes on 8 cores against the 10 that
+    CI aims at. Verilator lint of the P = 128 build and the top-level tests
+    take most of it, and a 2-core machine will take longer.
