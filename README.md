@@ -77,8 +77,8 @@ make lint elab mutants test
 marked KNOWN in the `tests.txt` lists are listed known issues: they run in
 every regression and are reported without failing it. The formal proofs run
 with the tests and again with `make formal`. `make coverage`, `make ber` and
-`make synth` run outside CI. The commands of
-the simulator and of synthesis are kept in `tools/` (see `tools/README.rst`).
+`make synth` run outside CI. The commands of the simulator and of synthesis
+are kept in `tools/` (see `tools/README.rst`).
 
 ## Measured results
 
@@ -113,8 +113,10 @@ Synthesis runs unit by unit, with each replicated slice synthesized once at
 full width, because the whole design at P = 128 is far beyond one machine.
 The table gives the sums per unit from `make synth`. The estimate slack is
 the synthesis tool's layout-aware figure, and the unrepaired slack is before
-any buffering. The details, worst paths and incomplete runs are in the
-sign-off section of the datasheet.
+any buffering. The control and back-end runs were made before the last
+changes to frame sync and the monitors, and are not yet repeated. The
+details, worst paths and incomplete runs are in the sign-off section of the
+datasheet.
 
 | Unit | Cells | Area (um2) | RAM macros | Estimate slack | Unrepaired slack |
 |---|---|---|---|---|---|
