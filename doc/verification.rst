@@ -462,6 +462,19 @@ a failing GATE line fails the regression.
      - exact
      - KNOWN, SLIP not raised, every other source passes
 
+The test top_estimates reads MON_FREQ, MON_SNR, MON_DGD, MON_CD and
+MON_CD_TOTAL after MON_CTRL.LATCH, once 40 superframes have been decoded
+under automatic acquisition, and compares each with the applied link. It runs
+on the link of top_rotation (top_estimates) and on the clean link at 20 dB
+(top_estimates_clean). Each bound is the accuracy of the estimate in section
+13.6 plus the limit of the stage behind it. The frequency may differ from the
+offset divided by (1 + clock ppm) by FREQ_TOL plus the conversion error, and
+the DGD and total dispersion may differ from the link by 3.4 ps and 52 ps/nm
+(the analysis on ideal 31-tap inverses plus the engine). The SNR must lie
+between 1 dB below the channel SNR, an implementation penalty assumed at about
+twice the model penalty of section 15.6, and 5/256 dB above it. Both cases are
+KNOWN because the SNR reads 2.7 dB and 2.2 dB below the channel.
+
 15.6 Measured figures
 =====================
 

@@ -371,7 +371,11 @@ def run_case(args):
     plusargs = [f"TEST={spec['test']}", f"CASE={folder}", f"DISP={int(round(case.link.dispersion))}",
                 f"PILOT_N={frame.pilot_n}", f"FRAME_K={frame.frame_k}", f"QPSK={int(frame.qpsk)}",
                 f"RATIO={int(round(frame.ring_ratio * 64))}", f"LLR_SHIFT={spec.get('llr_shift', 0)}",
-                f"FRAMES={spec.get('run_frames', 40)}", f"WATCHDOG={case_cycles(spec, args.p) + 20000}"]
+                f"FRAMES={spec.get('run_frames', 40)}", f"WATCHDOG={case_cycles(spec, args.p) + 20000}",
+                f"LINK_FREQ_KHZ={int(round(case.link.freq_offset / (1 + case.link.clock_ppm * 1e-6) / 1e3))}",
+                f"LINK_DGD_CPS={int(round(case.link.dgd * 100))}"]
+    if case.link.snr is not None:
+        plusargs += [f"LINK_SNR_Q8={int(round(case.link.snr * 256))}"]
     if case.link.fade:
         plusargs += [f"FADE_FROM={case.link.fade[0] // args.p}", f"FADE_TO={case.link.fade[1] // args.p}"]
     if args.dump:

@@ -1493,6 +1493,107 @@ module tb_top #(
   endtask
 
   // ---------------------------------------------------------------------------
+  // Monitor estimates against the applied link
+  // ---------------------------------------------------------------------------
+  // Each bound is the accuracy of the Estimates section of Monitors plus the
+  // limit of the stage behind the register. The NCO word may keep a residual
+  // of up to FREQ_TOL (41,667 kHz) once FREQ has passed, and the tap analysis
+  // is within 3.1 ps and 49 ps/nm of the link for ideal 31-tap inverses. The
+  // SNR may fall short of the channel by an implementation penalty assumed to
+  // be at most 1 dB, twice the model penalty against genie detection.
+  // The expected frequency is the offset divided by (1 + clock ppm), because
+  // the carrier turns per ADC sample and the ADC runs slower than the line.
+  task automatic test_estimates();
+    localparam logic [17:0] RegMonFreq = 18'h0052C;
+    localparam logic [17:0] RegMonSnr = 18'h00530;
+    localparam logic [17:0] RegMonDgd = 18'h00534;
+    localparam logic [17:0] RegMonCd = 18'h00538;
+    localparam logic [17:0] RegMonCdTotal = 18'h0053C;
+    localparam longint FreqTolKhz = 41_667;
+    localparam int SnrAboveQ8 = 5;
+    localparam int SnrBelowQ8 = 256 + 5;
+    localparam int DgdBoundCps = 340;
+    localparam int CdBound = 52;
+    localparam int ResidualRange = 600;
+    bit locked;
+    logic [31:0] freq, snr, dgd, residual, total, scan;
+    longint freq_error, freq_bound;
+    int snr_error, dgd_error, cd_error;
+    int link_freq_khz = 0;
+    int link_snr_q8 = 0;
+    int link_dgd_cps = 0;
+
+    // applied link
+    check($value$plusargs("LINK_FREQ_KHZ=%d", link_freq_khz), "no LINK_FREQ_KHZ");
+    check($value$plusargs("LINK_SNR_Q8=%d", link_snr_q8), "no LINK_SNR_Q8");
+    check($value$plusargs("LINK_DGD_CPS=%d", link_dgd_cps), "no LINK_DGD_CPS");
+
+    start_link(locked);
+    if (!locked) return;
+    run_traffic(run_frames);
+
+    // latch and read
+    wr(REG_MON_CTRL, 32'h1);
+    rd(RegMonFreq, freq);
+    rd(RegMonSnr, snr);
+    rd(RegMonDgd, dgd);
+    rd(RegMonCd, residual);
+    rd(RegMonCdTotal, total);
+    rd(REG_SCAN_DISP, scan);
+
+    freq_error = longint'(signed'(freq)) - longint'(link_freq_khz);
+    freq_bound = FreqTolKhz + (longint'(link_freq_khz < 0 ? -link_freq_khz : link_freq_khz) * 12 +
+                               999_999) / 1_000_000 + 1 + 1;
+    snr_error = int'(signed'(snr)) - link_snr_q8;
+    dgd_error = int'(dgd[15:0]) - link_dgd_cps;
+    cd_error = int'(signed'(total)) - disp;
+
+    figure($sformatf(
+           "frequency %0d kHz, link %0d kHz, error %0d kHz, bound %0d kHz",
+           signed'(freq),
+           link_freq_khz,
+           freq_error,
+           freq_bound
+           ));
+    figure($sformatf(
+           "SNR %0.3f dB, link %0.3f dB, error %0.3f dB, bound +%0.3f -%0.3f dB",
+           real'(signed'(snr)) / 256.0,
+           real'(link_snr_q8) / 256.0,
+           real'(snr_error) / 256.0,
+           real'(SnrAboveQ8) / 256.0,
+           real'(SnrBelowQ8) / 256.0
+           ));
+    figure($sformatf(
+           "DGD %0.2f ps (valid %0d), link %0.2f ps, error %0.2f ps, bound %0.2f ps",
+           real'(dgd[15:0]) / 100.0,
+           dgd[31],
+           real'(link_dgd_cps) / 100.0,
+           real'(dgd_error) / 100.0,
+           real'(DgdBoundCps) / 100.0
+           ));
+    figure($sformatf(
+           "dispersion total %0d ps/nm, residual %0d ps/nm, scanned %0d ps/nm, link %0d ps/nm, bound %0d ps/nm",
+           signed'(total),
+           signed'(residual),
+           signed'(scan[17:0]),
+           disp,
+           CdBound
+           ));
+
+    check(freq_error <= freq_bound && freq_error >= -freq_bound, $sformatf(
+          "MON_FREQ %0d kHz against %0d kHz", signed'(freq), link_freq_khz));
+    check(snr_error <= SnrAboveQ8 && snr_error >= -SnrBelowQ8, $sformatf(
+          "MON_SNR %0d/256 dB against %0d/256 dB", signed'(snr), link_snr_q8));
+    check(dgd[31], "MON_DGD.VALID low after LOCKED");
+    check(dgd_error <= DgdBoundCps && dgd_error >= -DgdBoundCps, $sformatf(
+          "MON_DGD %0d against %0d (0.01 ps)", dgd[15:0], link_dgd_cps));
+    check(signed'(residual) <= ResidualRange && signed'(residual) >= -ResidualRange, $sformatf(
+          "MON_CD %0d ps/nm outside the analysed range", signed'(residual)));
+    check(cd_error <= CdBound && cd_error >= -CdBound, $sformatf(
+          "MON_CD_TOTAL %0d ps/nm against %0d ps/nm", signed'(total), disp));
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
   initial begin
@@ -1554,6 +1655,7 @@ module tb_top #(
       "commit_soft_reset": test_commit_soft_reset();
       "qpsk_switch":       test_qpsk_switch();
       "interrupts":        test_interrupts();
+      "estimates":         test_estimates();
       default:             $fatal(1, "unknown test %s", test_name);
     endcase
 
