@@ -99,6 +99,7 @@ The table lists the figures measured so far, each with the test (run by
 | 127- and 129-symbol beats back to back through timing recovery, nothing lost or duplicated | 5 back-to-back pairs, parity assertion on | occur and pass | `tr_chain_back_to_back` |
 | Frequency estimator, NCO error after pull-in from plus and minus 3 GHz | 12.3 MHz worst | (unit bound 20 MHz) | `carrier_foe_*` |
 | Monitor estimates against the model | frequency 1.2e-5 of the offset plus 0.5 kHz, SNR 5/256 dB, DGD 0.3 ps, residual dispersion 3 ps/nm | stated in the monitors datasheet | `mon_est`, `mon_taps` |
+| Estimates read over APB after automatic acquisition, against the applied link (rotation link above and clean link) | frequency 497,324 kHz for 499,975 and 722 kHz for 0; DGD 10.36 ps for 10 and 0.77 ps for 0; total dispersion 10,009 ps/nm for 10,000 and -29 for 0; SNR 2.7 dB and 2.2 dB below the channel (known issue 19) | monitors datasheet accuracy | `top_estimates`, `top_estimates_clean` |
 | Tap analysis against the link it inverts, up to 600 ps/nm and 44 ps | 3.1 ps, 49 ps/nm | stated in the monitors datasheet | `model_taps_truth` |
 | Elastic stage loses or duplicates no sample | proved, unbounded, P = 2 and P = 4 | proved formally | `tr_elastic_proof` |
 | Parameter-set commit never mixes two sets in a block, stages that shift tags through a soft reset included | proved, unbounded, small sizes | proved formally | `formal_commit_t2_l3`, `formal_commit_t4_l6`, `formal_commit_shift_stages` |
@@ -229,3 +230,10 @@ found by a test or by reading, with its reason. Tests marked KNOWN in the
 18. A run of `.ci/run` takes about 21 minutes on 8 cores against the 10 that
     CI aims at. Verilator lint of the P = 128 build and the top-level tests
     take most of it, and a 2-core machine will take longer.
+19. MON_SNR reads 2.7 dB below the channel SNR on the rotation link and
+    2.2 dB below on the clean link (`top_estimates`, `top_estimates_clean`,
+    KNOWN), beyond the 1 dB implementation penalty the test allows. The
+    conversion agrees with MON_NOISE and the radii, so the excess is in the
+    noise measured at the pilots. On the clean link the reference model
+    reads 19.9 dB. The estimates are not yet tested at the corners of the
+    range, which do not acquire (known issue 1).
