@@ -227,9 +227,11 @@ found by a test or by reading, with its reason. Tests marked KNOWN in the
     model in the reference package repeat parts of the channel and
     transmitter modules, and the front-end, compensator, back-end and common
     unit testbenches have no APB port to use the shared APB model.
-18. A run of `.ci/run` takes about 21 minutes on 8 cores against the 10 that
-    CI aims at. Verilator lint of the P = 128 build and the top-level tests
-    take most of it, and a 2-core machine will take longer.
+18. A run of `.ci/run` takes 21 to about 40 minutes on 8 cores against the
+    10 that CI aims at. Verilator lint of the P = 128 build, the top-level
+    tests and the capped Verilator build of `top_registers_verilator` (which
+    can run into the 30-minute limit of one test) take most of it, and a
+    2-core machine will take longer.
 19. MON_SNR reads 2.7 dB below the channel SNR on the rotation link and
     2.2 dB below on the clean link (`top_estimates`, `top_estimates_clean`,
     KNOWN), beyond the 1 dB implementation penalty the test allows. The
