@@ -380,6 +380,8 @@ def run_case(args):
         plusargs += [f"FADE_FROM={case.link.fade[0] // args.p}", f"FADE_TO={case.link.fade[1] // args.p}"]
     if args.dump:
         plusargs += ["DUMP", "PROBE"]
+    if args.probe:
+        plusargs += ["PROBE_STREAMS"]
     # cycle counts of a case are given at P = 16
     scaled = {"RUN_UNTIL"}
     plusargs += [f"{k}={v * 16 // args.p if k in scaled else v}" for k, v in spec.get("plusargs", {}).items()]
@@ -556,6 +558,7 @@ def main():
     parser.add_argument("-p", type=int, default=16)
     parser.add_argument("--verilator", action="store_true")
     parser.add_argument("--dump", action="store_true", help="snapshots when frame lock fails")
+    parser.add_argument("--probe", action="store_true", help="unit output streams for stage_error.py")
     parser.add_argument("--plusarg", action="append", default=[], help="extra NAME=VALUE for the testbench")
     args = parser.parse_args()
     {"registers": run_registers, "selftest": run_selftest, "selfcheck": run_selfcheck,
