@@ -38,6 +38,7 @@ class Result:
     clock_ppm: float = 0.0
     slips: int = 0
     info: dict = field(default_factory=dict)
+    stages: dict = field(default_factory=dict)  # [2, n] output of each unit, by name
 
 
 # -----------------------------------------------------------------------------
@@ -272,14 +273,21 @@ def max_log_llr(z, points, noise_var, qpsk):
 # -----------------------------------------------------------------------------
 def receive(lanes, frame, settings):
     res = Result()
+    sig = lanes_to_complex(lanes)
+    sig = compensate_dispersion(sig, settings.dispersion)
+    sig, res.clock_ppm, _ = recover_timing(sig, settings)
+    return receive_timed(sig, frame, settings, res)
+
+
+def receive_timed(sig, frame, settings, res=None):
+    """The chain from the equalizer on, for samples at two per symbol."""
+    res = Result() if res is None else res
     points, outer_radius = tx.constellation(frame.qpsk, frame.ring_ratio)
     radii = (outer_radius, outer_radius) if frame.qpsk else tx.ring_radii(frame.ring_ratio)
     threshold = (radii[0] + radii[1]) / 2
 
-    sig = lanes_to_complex(lanes)
-    sig = compensate_dispersion(sig, settings.dispersion)
-    sig, res.clock_ppm, _ = recover_timing(sig, settings)
     sig = sig / np.sqrt(np.mean(np.abs(sig) ** 2) * 2)
+    res.stages["tr"] = sig
 
     eq = Equalizer(settings.taps)
     win = eq.windows(sig)
@@ -328,15 +336,18 @@ def receive(lanes, frame, settings):
     eq.run(win, dd, settings.dd_step, settings.block, 0, stop)
     y = eq.run(win, dd, settings.dd_step, settings.block)
     y = y / np.sqrt(np.mean(np.abs(y) ** 2))
+    res.stages["mimo"] = y
     inner, outer = ring_tracker(y, radii)
     thr = (inner + outer) / 2 if not frame.qpsk else 0.0
     # The DD taps rotate to follow any residual offset, so only the blind
     # estimate above is reported.
     dphi = estimate_frequency(y, thr, frame.qpsk)
     z = y * np.exp(-1j * dphi * np.arange(nsym))
+    res.stages["foe"] = z
     theta, jumps = carrier_phase(z, thr, frame.qpsk, points * outer / radii[1], settings.cpe_window,
                                  settings.cpe_window2)
     z = z * np.exp(-1j * theta) * radii[1] / outer
+    res.stages["cpe"] = z
     res.info["cpe_steps"] = int(np.count_nonzero(jumps))
 
     # frame sync
@@ -384,6 +395,7 @@ def receive(lanes, frame, settings):
     ref = np.stack([radii[1] * np.exp(1j * np.pi / 2 * np.tile(pilots[p], nframes)) for p in range(2)])
     res.noise_var = float(np.mean(np.abs(zs[:, kinds == tx.KIND_PILOT] - ref) ** 2))
     res.symbols = zs
+    res.stages["fs"] = zs
     res.kinds = kinds
     res.frame_start = start + np.arange(nframes) * frame.length
     res.llr = max_log_llr(zs, points, res.noise_var, frame.qpsk)
