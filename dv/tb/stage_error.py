@@ -1,0 +1,346 @@
+#!/usr/bin/env python3
+# =============================================================================
+# stage_error.py : signal error after each unit, RTL against the model
+# =============================================================================
+
+import argparse
+import json
+import sys
+from pathlib import Path
+
+import numpy as np
+
+ROOT = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv" / "model"))
+from gsvmodel import channel, rx_float, tx  # noqa: E402
+
+SYMBOL_STAGES = ("mimo", "foe", "cpe", "fs")
+SYM_BITS = 12
+SMP_BITS = 10
+TONE_BLOCK = 512
+GENIE_WINDOW = 64
+BOUND_DB = 0.25
+
+
+# -----------------------------------------------------------------------------
+# Probe files
+# -----------------------------------------------------------------------------
+def signed(values, bits):
+    return np.where(values >= 1 << (bits - 1), values - (1 << bits), values)
+
+
+def read_probe(path, slots, parts, bits, skip_cycles):
+    """Valid symbols of a stream in order, [2, n * parts], both I/Q orders.
+
+    Slot 0 sits in the low bits of a beat. The order of I and Q inside a
+    field is not part of the stream format, so both readings are returned.
+    """
+    field = 2 * bits
+    width = slots * parts * field
+    mask = (1 << bits) - 1
+    high, low = [[], []], [[], []]
+    cycles = []
+    for line in Path(path).read_text().splitlines():
+        cycle, count, *words = line.split()
+        if int(cycle) < skip_cycles:
+            continue
+        count = int(count)
+        cycles.append(int(cycle))
+        for pol, word in enumerate(words):
+            value = int(word, 16) & ((1 << width) - 1)
+            for k in range(count * parts):
+                f = (value >> (field * k)) & ((1 << field) - 1)
+                high[pol].append((f >> bits, f & mask))
+                low[pol].append((f & mask, f >> bits))
+    out = []
+    for order in (high, low):
+        a = np.array(order, dtype=np.int64).reshape(2, -1, 2)
+        out.append(signed(a[..., 0], bits) + 1j * signed(a[..., 1], bits))
+    return out, np.array(cycles)
+
+
+# -----------------------------------------------------------------------------
+# Alignment to the transmitted symbols
+# -----------------------------------------------------------------------------
+def differential(z):
+    return z[1:] * np.conj(z[:-1])
+
+
+def correlate(a, b):
+    """|sum a[j + k] conj(b[k])| for every start j of a."""
+    n = a.size + b.size
+    return np.abs(np.fft.ifft(np.fft.fft(a, n) * np.conj(np.fft.fft(b, n)))[:a.size - b.size + 1])
+
+
+def align(stream, burst, search):
+    """Transmit polarization and offset of the stream: stream[k] = sent[k + offset].
+
+    Differential products remove a constant frequency offset and phase, so the
+    match also works ahead of carrier recovery.
+    """
+    frame = burst.frame
+    head = stream[:search + frame.length]
+    best = None
+    for pol in range(2):
+        sent = burst.symbols[pol]
+        ref = differential(sent[:tx.HEADER_LEN])
+        corr = correlate(differential(head), ref)
+        j = int(np.argmax(corr[:search]))
+        seg = differential(stream[j:j + frame.length])
+        frames = sent.size // frame.length
+        scores = [np.abs(np.vdot(differential(sent[f * frame.length:(f + 1) * frame.length]), seg))
+                  for f in range(frames)]
+        f = int(np.argmax(scores))
+        score = scores[f] / max(np.sum(np.abs(seg)), 1e-12)
+        if best is None or score > best[2]:
+            best = (pol, f * frame.length - j, score)
+    return best
+
+
+def offset_changes(stream, sent, offset, chunk):
+    """Chunks whose own best offset differs from the start, a lost or repeated symbol."""
+    changes = []
+    for start in range(0, stream.size - chunk - 16, chunk):
+        seg = differential(stream[start:start + chunk])
+        lo = start + offset - 8
+        if lo < 1 or lo + chunk + 16 > sent.size:
+            break
+        ref = differential(sent[lo:lo + chunk + 16])
+        corr = [np.abs(np.vdot(ref[d:d + seg.size], seg)) for d in range(17)]
+        shift = int(np.argmax(corr)) - 8
+        if shift:
+            changes.append((start, shift))
+    return changes
+
+
+# -----------------------------------------------------------------------------
+# Figures of one symbol stream
+# -----------------------------------------------------------------------------
+def moving_sum(v, window):
+    return rx_float.moving_sum(v[None, :], window)[0]
+
+
+def symbol_figures(stream, sent, frame):
+    """Genie SNR, and the penalty of the stream's own phase against it.
+
+    The genie removes a constant frequency and then the phase of a centred
+    window of GENIE_WINDOW symbols, so its SNR is what a perfect carrier
+    recovery would see. The own-phase SNR keeps the stream's phase and removes
+    only the quarter turn of each pilot interval, so the difference is the
+    penalty of the carrier recovery ahead of the probe. Intervals whose quarter
+    turn differs from the first are counted as rotated.
+    """
+    prod = stream * np.conj(sent)
+    turn = np.angle(np.sum(differential(prod)))
+    ramp = np.exp(-1j * turn * np.arange(stream.size))
+    phase = np.angle(moving_sum(prod * ramp, GENIE_WINDOW))
+    derot = stream * ramp * np.exp(-1j * phase)
+    gain = np.vdot(sent, derot) / np.vdot(sent, sent)
+    genie_err = derot / gain - sent
+    power = np.mean(np.abs(sent) ** 2)
+    genie_snr = 10 * np.log10(power / np.mean(np.abs(genie_err) ** 2))
+
+    n = frame.pilot_n
+    intervals = stream.size // n
+    quarter = np.zeros(stream.size)
+    turns = []
+    for i in range(intervals):
+        q = np.round(np.angle(np.sum(prod[i * n:(i + 1) * n])) / (np.pi / 2))
+        quarter[i * n:(i + 1) * n] = q
+        turns.append(int(q) % 4)
+    own = stream * np.exp(-1j * np.pi / 2 * quarter)
+    own_gain = np.abs(np.vdot(sent, own) / np.vdot(sent, sent))
+    used = intervals * n
+    own_err = own[:used] / own_gain - sent[:used]
+    own_snr = 10 * np.log10(power / np.mean(np.abs(own_err) ** 2))
+    rotated = sum(t != turns[0] for t in turns)
+    points, _ = tx.constellation(frame.qpsk, frame.ring_ratio)
+    wrong = np.count_nonzero(rx_float.decide(own[:used] / own_gain, points)
+                             != rx_float.decide(sent[:used], points))
+    return {"genie_snr_db": genie_snr, "own_snr_db": own_snr, "freq_mhz": turn / (2 * np.pi) * tx.SYMBOL_RATE / 1e6,
+            "rotated_intervals": rotated, "intervals": intervals, "symbol_errors": int(wrong), "symbols": used}
+
+
+def timing_figures(samples):
+    """Residual clock offset and timing wander from the 2x2 clock-tone determinant."""
+    det = rx_float.tone_determinant(samples, TONE_BLOCK)
+    phase = np.unwrap(np.angle(det))
+    blocks = np.arange(phase.size)
+    slope, offset = np.polyfit(blocks, phase, 1)
+    wander = phase - (slope * blocks + offset)
+    return {"residual_ppm": abs(slope) / (2 * np.pi) / TONE_BLOCK * 1e6,
+            "wander_rms_ui": float(np.std(wander) / (2 * np.pi)), "blocks": int(phase.size)}
+
+
+# -----------------------------------------------------------------------------
+# RTL and model side by side
+# -----------------------------------------------------------------------------
+def stage_pairs(streams, burst, frame, search):
+    """Per stream polarization: aligned stream and transmitted symbols."""
+    pairs = []
+    for pol in range(2):
+        sent_pol, offset, score = align(streams[pol], burst, search)
+        sent = burst.symbols[sent_pol]
+        first = max(0, -offset)
+        last = min(streams[pol].size, sent.size - offset)
+        pairs.append({"sent_pol": sent_pol, "offset": offset, "score": score,
+                      "stream": streams[pol][first:last], "sent": sent[first + offset:last + offset],
+                      "first_sent": first + offset})
+    return pairs
+
+
+def common_span(rtl, model):
+    """Symbol range of the burst that both hold, per polarization."""
+    spans = []
+    for r, m in zip(rtl, model):
+        lo = max(r["first_sent"], m["first_sent"])
+        hi = min(r["first_sent"] + r["stream"].size, m["first_sent"] + m["stream"].size)
+        spans.append((lo, hi))
+    return spans
+
+
+def cut(pair, lo, hi):
+    a = lo - pair["first_sent"]
+    b = hi - pair["first_sent"]
+    return pair["stream"][a:b], pair["sent"][a:b]
+
+
+def analyse(folder, case_file, p, skip_cycles):
+    spec = json.loads(Path(case_file).read_text())
+    frame = tx.Frame(**spec["frame"])
+    cycles = spec["cycles"] * 16 // p
+    frames = int(np.ceil(cycles * p / frame.length)) + 2
+    case = channel.Case(spec["name"], seed=spec["seed"], frames=frames, frame=frame,
+                        link=channel.Link(**spec["link"]))
+    burst = tx.transmit(frame, frames, case.seed)
+    cache = folder / "model_stages.npz"
+    if cache.exists() and cache.stat().st_mtime > Path(case_file).stat().st_mtime:
+        stages = dict(np.load(cache))
+    else:
+        capture = channel.run(case)
+        stages = rx_float.receive(capture.lanes, frame, rx_float.Settings(dispersion=case.link.dispersion)).stages
+        np.savez(cache, **stages)
+    slots = p + 1
+    search = 2 * frame.length
+    report = {"case": spec["name"], "skip_cycles": skip_cycles, "stages": {}}
+
+    # timing recovery: clock figures alone, the samples are not yet symbols
+    path = folder / "probe_tr.txt"
+    tr_readings = None
+    if path.exists():
+        tr_readings, _ = read_probe(path, slots, 2, SMP_BITS, skip_cycles)
+        report["stages"]["tr"] = {"rtl": timing_figures(tr_readings[0]),
+                                  "model": timing_figures(stages["tr"][:, -tr_readings[0].shape[1]:])}
+    else:
+        report["stages"]["tr"] = {"missing": True}
+
+    for name in SYMBOL_STAGES:
+        path = folder / f"probe_{name}.txt"
+        if not path.exists() or name not in stages:
+            report["stages"][name] = {"missing": True}
+            continue
+        readings, _ = read_probe(path, slots, 1, SYM_BITS, skip_cycles)
+        if readings[0].shape[1] < 4 * frame.length:
+            report["stages"][name] = {"missing": True, "symbols": int(readings[0].shape[1])}
+            continue
+        options = [stage_pairs(r, burst, frame, search) for r in readings]
+        rtl = max(options, key=lambda pr: pr[0]["score"] + pr[1]["score"])
+        mod = stage_pairs(stages[name], burst, frame, search)
+        entry = {"rtl": [], "model": [], "swap": [r["sent_pol"] for r in rtl]}
+        for pol, (lo, hi) in enumerate(common_span(rtl, mod)):
+            if hi - lo < 2 * frame.length:
+                entry["rtl"].append(None)
+                entry["model"].append(None)
+                continue
+            rs, rsent = cut(rtl[pol], lo, hi)
+            ms, msent = cut(mod[pol], lo, hi)
+            r_fig = symbol_figures(rs, rsent, frame)
+            r_fig["offset_changes"] = offset_changes(rtl[pol]["stream"], burst.symbols[rtl[pol]["sent_pol"]],
+                                                     rtl[pol]["first_sent"], frame.length)[:8]
+            entry["rtl"].append(r_fig)
+            entry["model"].append(symbol_figures(ms, msent, frame))
+        report["stages"][name] = entry
+
+        # the model equalizer on the timing output of the RTL, for both readings of I and Q
+        if name == "mimo" and tr_readings is not None:
+            fed = []
+            for reading in tr_readings:
+                out = rx_float.receive_timed(reading, frame, rx_float.Settings()).stages["mimo"]
+                pairs = stage_pairs(out, burst, frame, search)
+                fed.append((pairs[0]["score"] + pairs[1]["score"], pairs))
+            pairs = max(fed, key=lambda f: f[0])[1]
+            entry["model_on_rtl_timing"] = []
+            for pol, (lo, hi) in enumerate(common_span(rtl, pairs)):
+                if hi - lo < 2 * frame.length:
+                    entry["model_on_rtl_timing"].append(None)
+                    continue
+                fs_, fsent = cut(pairs[pol], lo, hi)
+                entry["model_on_rtl_timing"].append(symbol_figures(fs_, fsent, frame))
+    return report
+
+
+def print_report(report):
+    print(f"stage error, case {report['case']}, from cycle {report['skip_cycles']}")
+    tr = report["stages"].get("tr", {})
+    if "rtl" in tr:
+        print(f"  tr    residual clock RTL {tr['rtl']['residual_ppm']:.2f} ppm, wander "
+              f"{tr['rtl']['wander_rms_ui']:.4f} UI rms; model {tr['model']['residual_ppm']:.2f} ppm, "
+              f"{tr['model']['wander_rms_ui']:.4f} UI rms")
+    else:
+        print("  tr    no probe data")
+    first = None
+    for name in SYMBOL_STAGES:
+        entry = report["stages"][name]
+        if "rtl" not in entry:
+            print(f"  {name:5s} no probe data")
+            first = first or name
+            continue
+        for pol in range(2):
+            r, m = entry["rtl"][pol], entry["model"][pol]
+            if r is None:
+                print(f"  {name:5s} pol {pol}: no common span with the model")
+                continue
+            print(f"  {name:5s} pol {pol}: genie SNR RTL {r['genie_snr_db']:.2f} model {m['genie_snr_db']:.2f} dB, "
+                  f"residual frequency RTL {r['freq_mhz']:.3f} model {m['freq_mhz']:.3f} MHz")
+            beyond = m["genie_snr_db"] - r["genie_snr_db"] > BOUND_DB
+            fed = entry.get("model_on_rtl_timing", [None, None])[pol]
+            if fed is not None:
+                print(f"        model equalizer on the RTL timing output: genie SNR {fed['genie_snr_db']:.2f} dB")
+            if name in ("cpe", "fs"):
+                print(f"        own-phase SNR RTL {r['own_snr_db']:.2f} model {m['own_snr_db']:.2f} dB, "
+                      f"rotated intervals RTL {r['rotated_intervals']} model {m['rotated_intervals']} of "
+                      f"{r['intervals']}, symbol errors RTL {r['symbol_errors']} model {m['symbol_errors']} of "
+                      f"{r['symbols']}")
+                beyond = (beyond or m["own_snr_db"] - r["own_snr_db"] > BOUND_DB
+                          or r["rotated_intervals"] > m["rotated_intervals"])
+            if r["offset_changes"]:
+                print(f"        alignment moves (stream index, symbols): {r['offset_changes']}")
+            if beyond and first is None:
+                first = name
+    print(f"first unit beyond the model by more than {BOUND_DB} dB or with more rotated intervals: {first}")
+    return first
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("folder")
+    parser.add_argument("case")
+    parser.add_argument("-p", type=int, default=16)
+    parser.add_argument("--skip-cycles", type=int, default=None, help="default: the first noise window")
+    args = parser.parse_args()
+    folder = Path(args.folder)
+    skip = args.skip_cycles
+    if skip is None:
+        noise = folder / "noise_cycle.txt"
+        skip = int(noise.read_text()) if noise.exists() else -1
+        if skip < 0:
+            print("no lock in this run, nothing to compare")
+            sys.exit(1)
+    report = analyse(folder, args.case, args.p, skip)
+    first = print_report(report)
+    (folder / "stage_error.json").write_text(json.dumps(report, indent=2, default=float) + "\n")
+    sys.exit(0 if first is None else 1)
+
+
+if __name__ == "__main__":
+    main()
