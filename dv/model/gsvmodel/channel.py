@@ -25,6 +25,9 @@ class Link:
     freq_offset: float = 0.0       # Hz
     snr: float | None = None       # dB, Es/N0 per polarization, noiseless if None
     clock_ppm: float = 0.0
+    clock_steps: list = field(default_factory=list)  # [ADC sample, ppm from there on]
+    jitter_ui: float = 0.0         # sinusoidal sampling jitter, peak, in symbols
+    jitter_hz: float = 0.0
     adc_rms: float = 32.0          # LSB per real lane at the ADC
     adc_bits: int = 8
     phase_steps: list = field(default_factory=list)  # symbols where the transmit phase steps by pi/2
@@ -155,6 +158,24 @@ def resample(samples, ppm, taps=64):
     return interpolate(samples, np.arange(count) * ratio, taps)
 
 
+def clock_positions(n, link, taps=64):
+    """Line-grid time of every ADC sample under offset steps and sinusoidal jitter.
+
+    Each step changes the offset from its ADC sample on without a phase jump.
+    The jitter is given in symbols, two line samples each.
+    """
+    rates = [link.clock_ppm] + [ppm for _, ppm in link.clock_steps]
+    count = int(np.floor((n - taps - 4 * link.jitter_ui) / (1.0 + max(rates) * 1e-6)))
+    index = np.arange(count)
+    step = np.full(count, 1.0 + link.clock_ppm * 1e-6)
+    for first, ppm in sorted(link.clock_steps):
+        step[int(first):] = 1.0 + ppm * 1e-6
+    positions = np.concatenate([[0.0], np.cumsum(step[:-1])])
+    if link.jitter_ui:
+        positions += 2 * link.jitter_ui * np.sin(2 * np.pi * link.jitter_hz / tx.SAMPLE_RATE * index)
+    return positions[positions < n - taps]
+
+
 def _kaiser(arg, half, beta=8.0):
     x = np.clip(arg / half, -1, 1)
     return np.i0(beta * np.sqrt(1 - x * x)) / np.i0(beta)
@@ -255,7 +276,9 @@ def run(case):
     signal = fibre(signal, link, rng)
     if link.fade:
         signal = polarization_fade(signal, *link.fade)
-    if link.clock_ppm:
+    if link.clock_steps or link.jitter_ui:
+        signal = interpolate(signal, clock_positions(signal.shape[-1], link))
+    elif link.clock_ppm:
         signal = resample(signal, link.clock_ppm)
     signal, phase = carrier(signal, link, rng)
     signal = add_noise(signal, link.snr, rng)
