@@ -971,7 +971,11 @@ module tb_top #(
     logic [31:0] status;
     longint gap_start, gap_end;
     start_link(locked);
-    if (!locked) return;
+    if (!locked) begin
+      figure("acquisition from the end of LOS: not measured, no lock from reset");
+      check(1'b0, "acquisition from LOS not reached");
+      return;
+    end
     run_traffic(2);
 
     gap_start = sink.cycle;
