@@ -38,7 +38,9 @@ Rotation in time        optional rotation of the Jones vector at a set rate in r
 Polarization fade       optional extinction of the second receiver input between two
                         symbols, with raised-cosine edges of 256 samples
 Clock offset            the ADC samples at t_k = k (1 + ppm 1e-6) line samples, 64-tap
-                        Kaiser-windowed sinc interpolation
+                        Kaiser-windowed sinc interpolation, with optional steps of the
+                        offset at set ADC samples and optional sinusoidal jitter (peak
+                        in symbols, frequency in Hz)
 Frequency offset        exp(j 2 pi f0 t) on the ADC sample grid
 Phase noise             Wiener process, increment variance 2 pi linewidth / 85.33 GS/s
 Phase steps             optional pi/2 steps of the transmit phase at set symbols
@@ -185,6 +187,10 @@ tb_watchdog           $fatal after the cycle limit of the run
 tb_set_check          one per inter-unit stream, on the sideband nets of ``gsv_top``: a
                       block takes the set of its first valid beat, every later valid beat
                       of the block must carry it, and set changes are counted
+tb_stream_probe       bound into ``gsv_top`` on the outputs of timing recovery, the MIMO
+                      filter, the frequency estimator, the carrier-phase estimator and
+                      frame sync; with the plusarg PROBE_STREAMS it writes the count and
+                      the symbols of every valid beat
 tb_bfm_selftest       BFMs against a small APB responder, an independent file reader and a
                       superframe source with random TVALID
 ====================  ====================================================================
@@ -248,9 +254,42 @@ at that SNR under automatic acquisition for 60 superframes, and finds the SNR
 at which the model shows the RTL's BER from a line fitted to log BER through
 the model points within 1 dB. The difference is the gap, which must not
 exceed 0.25 dB. A run that does not lock fails. On a loaded machine the
-target took 9 minutes up to the failure at lock, about 5 of them in the six
-model runs, and a run that locks adds three model runs and the traffic, so it
-is not part of ``make test``.
+target took 11.3 minutes up to the failure at lock (model SNR at 1e-2 found
+at 11.92 dB), and a run that locks adds three model runs and the traffic,
+about 5 minutes more, so it is not part of ``make test``. The gap is
+computed by the same run as soon as the corner locks, with no change to the
+target.
+
+15.4.4 Signal error after each unit
+-----------------------------------
+
+The driver option ``--probe`` enables the stream probes, and
+``dv/tb/stage_error.py`` then compares each probed stream with the reference
+receiver of section 15.2 on the same channel capture. Only beats after the
+first noise window are used. Each symbol stream and the matching model stage
+are aligned to the transmitted symbols by a differential correlation, which
+is blind to frequency and phase, and compared over the same symbols of the
+burst. The figures are listed below.
+
+=====================  ==========================================================
+Figure                 Definition
+=====================  ==========================================================
+genie SNR              SNR against the transmitted symbols after removing one
+                       frequency and the phase of a centred 64-symbol window,
+                       so it excludes the carrier recovery ahead of the probe
+own-phase SNR          the same, removing only the quarter turn of each pilot
+                       interval (carrier-phase estimator and frame sync outputs)
+rotated intervals      pilot intervals whose quarter turn differs from the first
+residual clock         slope of the 2x2 clock-tone determinant of the timing output
+timing wander          RMS of that phase about its slope, in symbols
+model on RTL timing    genie SNR of the model equalizer run on the RTL timing output
+=====================  ==========================================================
+
+A unit departs from the model when its genie SNR or own-phase SNR is more
+than 0.25 dB below the model at the same point, the margin of the BER bound,
+or when it shows more rotated intervals. The order of I and Q inside a
+symbol field is not given by the stream format, so both orders are read and
+the one that aligns is kept.
 
 15.5 Tests and status
 =====================
@@ -367,27 +406,35 @@ a failing GATE line fails the regression.
      - decode under a polarization rotation of 0.5 rad/us
      - 2^18 symbols, model bound
      - KNOWN, not LOCKED (15.7)
-   * - top_ratio_1p5, top_ratio_3p0, top_qpsk
-     - decode at ring ratios 1.5 (N 32, K 8) and 3.0 (N 256, K 64) and in
-       QPSK mode (DR-02)
+   * - top_ratio_1p5, top_ratio_3p0
+     - decode at ring ratios 1.5 (N 32, K 8) and 3.0 (N 256, K 64) (DR-02)
      - 2^18 symbols, model bound
      - KNOWN, not LOCKED; top_ratio_1p5 does not finish (15.7)
+   * - top_qpsk
+     - decode in QPSK mode at 12 dB, minus 60,000 ps/nm, 40 ps, 3 GHz and
+       minus 200 ppm (DR-02)
+     - 2^18 symbols, model bound
+     - KNOWN, LOCKED after 101,248 symbols, BER 6.2e-4 against a bound of
+       1.25e-4 (15.7)
    * - top_acq_dgd_11p7, top_acq_dgd_35p2
      - acquisition from reset and from the end of a 12-block ADC gap (LOS) at
        DGD 11.7 and 35.2 ps with principal states at 45 degrees (DR-01), then
        decode
      - 2^18 symbols each, model bound
      - KNOWN, not LOCKED from reset (15.7)
-   * - top_acq_corner_plus, top_acq_corner_minus
+   * - top_acq_corner_plus, top_acq_corner_minus, and both with _p128
      - the same at the corners of the range (DR-07): plus 60,000 ps/nm,
        3 GHz, 200 ppm with N 256 and K 64, and minus 60,000 ps/nm, 3 GHz,
-       200 ppm with N 32 and K 8, both with 40 ps, 300 kHz and 12 dB
+       200 ppm with N 32 and K 8, both with 40 ps, 300 kHz and 12 dB, at
+       P = 16 and at the shipped P = 128. The path from LOS is reached only
+       after a lock from reset, and it fails as not measured otherwise.
      - 2^18 symbols each, model bound
      - KNOWN, not LOCKED from reset (15.7)
    * - top_backpressure
      - random TREADY at 92 percent, every drop followed by a disc beat
      - model bound
-     - KNOWN, DUT assertion and BER (15.7)
+     - KNOWN, LOCKED after 185,792 symbols and its own checks pass, BER
+       8.6e-4 against a bound of 1.2e-4 (15.7)
    * - top_fifo_full
      - TREADY low for 400 cycles: drops, DROP status and interrupt, disc beat,
        TVALID held (DR-11)
@@ -524,7 +571,19 @@ top_commit_traffic              change of the coefficient generator, top_clean p
                                 error in 483,840 bits.
 top_short_long                  at 30 ppm and 14 dB timing recovery gave one P - 1 and four
                                 P + 1 beats in the traffic and none back to back, so the
-                                stimulus does not yet reach the case the test is for.
+                                stimulus does not yet reach the case the test is for. The
+                                last run did not lock (FREQ timed out twice), and its timing
+                                output held one P - 1 and five P + 1 beats in 16,388 cycles,
+                                none back to back. Two stimuli of the channel generator were
+                                tried on the same link. A step of the clock offset from 30 to
+                                0.3 ppm after 100,000 symbols left the phase away from a wrap,
+                                and no P - 1 or P + 1 beat followed. Sinusoidal jitter of
+                                0.6 symbols peak at 800 kHz gave three P - 1 and five P + 1
+                                beats, none back to back, because a smooth phase that turns
+                                at a wrap stays beyond it for far longer than one beat.
+top_acq_corner_plus_p128        SCAN ends after 892 cycles, TIMING after 216 more and CMA
+                                after 392 more, then FREQ ends in a retry after 120 cycles, so
+                                the budget of 2,048 cycles ends in SCAN.
 top_edge_plus_p128              SCAN ends after 868 cycles and TIMING after 240 more, and CMA
                                 is still running when the budget of 2,048 cycles ends.
 top_bringup                     with the stages forced, FREQ is not met within 32 blocks.
@@ -534,6 +593,60 @@ top_ratio_1p5                   the simulator restarted after an internal fault 
 top_registers_verilator         the Verilator build of the whole design did not finish within
                                 the 30-minute limit of one test
 ==============================  ==============================================================
+
+The BER shortfall at 12 to 16 dB was located with the stream probes of
+section 15.4.4 on three links. The table gives the genie SNR after each
+unit, RTL against the model at the same point, with both polarizations
+within 0.06 dB of the value shown. The rotation link of top_rotation without
+its rotation is called no-rotation, and the link of top_backpressure on the
+seed of top_rotation is called 16 dB corner.
+
+==========================  =============  =============  =============
+Point                       No-rotation    16 dB corner   top_qpsk
+==========================  =============  =============  =============
+Channel SNR                 16.0           16.0           12.0
+Model equalizer, model      15.95          15.81          11.65
+Model equalizer, RTL timing 15.87          15.68          11.42
+MIMO output, RTL            14.51          14.14          9.78
+CPE output, RTL             14.46          14.08          9.76
+Frame sync output, RTL      14.45          14.08          9.74
+RTL BER                     4.3e-4         8.7e-4         6.2e-4
+Model BER                   4.9e-5         8.0e-5         8.6e-5
+==========================  =============  =============  =============
+
+The model equalizer on the RTL timing output comes within 0.25 dB of the
+model (0.08, 0.13 and 0.24 dB), so timing recovery stays inside the bound.
+The MIMO filter with its adaptation is the first unit beyond it, 1.4 to
+1.6 dB below the model equalizer on the same input. The frequency estimator, the carrier-phase
+estimator and frame sync add at most 0.07 dB, and none of them shows a
+rotated pilot interval or a symbol lost or repeated. The RTL frequency
+estimator leaves 2.6 to 6.4 MHz of residual frequency where the model leaves
+up to 3.0 MHz, within its unit bound of 20 MHz, and the carrier-phase
+estimator removes it. The timing wander of the RTL is 0.037, 0.053 and
+0.107 UI RMS against 0.031, 0.042 and 0.074 for the model.
+
+One impairment was varied at a time from the link of top_rotation toward
+the 16 dB corner, with the rotation kept. None of them breaks decoding, and
+every run locked within 101,312 symbols and stayed inside the model bound,
+because the model itself falls to about 5e-3 under the rotation (its
+equalizer output reads 12.4 dB at 16 dB). The bound becomes tight once the
+rotation is removed, and it is that change, not an impairment, that turns a
+passing link into a failing one. The table gives the RTL BER of each run.
+
+==========================================  ==========  ==========
+Link                                        RTL BER     Model BER
+==========================================  ==========  ==========
+top_rotation link (last gate run)           1.24e-3     5.2e-3
+frequency offset 1 GHz                      1.29e-3     5.1e-3
+clock offset 100 ppm                        1.30e-3     5.1e-3
+dispersion 20,000 ps/nm                     2.35e-3     5.1e-3
+DGD 20 ps                                   0.86e-3     5.1e-3
+no rotation                                 4.3e-4      4.9e-5
+16 dB corner, no rotation                   8.7e-4      8.0e-5
+==========================================  ==========  ==========
+
+Dispersion of 20,000 ps/nm is the one impairment that raises the RTL BER
+markedly, by a factor of 1.9. No slip was repaired in any of these runs.
 
 The checks ahead of LOCKED pass where a test has them: top_commit_soft_reset
 (both soft resets, the commits after them, TAG and active values) and the
