@@ -620,8 +620,24 @@ module tb_top #(
   endtask
 
   // The sequencer runs with EN alone from the reset values, and the scan finds the dispersion.
+  // POKE=ADDR:DATA (hex) writes one more register ahead of EN, for experiments
+  // that vary one setting. No listed test uses it, and the write is printed.
+  task automatic poke_register();
+    string        text;
+    logic  [31:0] addr;
+    logic  [31:0] data;
+    if (!$value$plusargs("POKE=%s", text)) return;
+    if ($sscanf(text, "%h:%h", addr, data) != 2) begin
+      check(1'b0, $sformatf("POKE=%s not parsed", text));
+      return;
+    end
+    $display("experiment: register %05h written with %08h ahead of EN", addr[17:0], data);
+    wr(addr[17:0], data);
+  endtask
+
   task automatic start_link(output bit locked);
     program_link_settings();
+    poke_register();
     wr(REG_SEQ_CTRL, SEQ_EN);
     wait_locked(reset_cycle, "reset", locked);
     if (locked) wait_noise(locked);
