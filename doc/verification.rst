@@ -625,6 +625,23 @@ up to 3.0 MHz, within its unit bound of 20 MHz, and the carrier-phase
 estimator removes it. The timing wander of the RTL is 0.037, 0.053 and
 0.107 UI RMS against 0.031, 0.042 and 0.074 for the model.
 
+The shortfall of the MIMO output is not the noise of the DD step. On the
+16 dB corner with ADAPT_STEP.DD_STEP written before EN (an experiment, not a
+test), the table gives the MIMO genie SNR of the two polarizations and the
+RTL BER.
+
+=============  ====================  =========
+DD_STEP        MIMO genie SNR (dB)   RTL BER
+=============  ====================  =========
+8              12.53, 12.76          2.2e-3
+10 (reset)     14.14, 14.20          8.7e-4
+12             14.15, 14.27          9.7e-4
+=============  ====================  =========
+
+A step four times smaller than the reset value gains at most 0.07 dB, so the
+RTL adaptation settles on a floor about 1.5 dB below the model equalizer on
+the same input.
+
 One impairment was varied at a time from the link of top_rotation toward
 the 16 dB corner, with the rotation kept. None of them breaks decoding, and
 every run locked within 101,312 symbols and stayed inside the model bound,
