@@ -642,6 +642,19 @@ A step four times smaller than the reset value gains at most 0.07 dB, so the
 RTL adaptation settles on a floor about 1.5 dB below the model equalizer on
 the same input.
 
+The slips of top_commit_b2b come from its own stimulus. In the last run
+(LOCKED after 181,568 symbols, 24 slips repaired) the MIMO genie SNR, taken
+over windows of 20 pilot intervals, stays at 13.8 to 15.3 dB except from
+about 1,000 to 1,600 cycles after the noise window, where it falls to 5.7 to
+6.7 dB and then recovers over about 100 intervals. That stretch is the first
+commit, which moves the dispersion 120 ps/nm off the scanned value until the
+second commit returns it. Timing recovery emits its P + 1 beats at the
+expected rate of one per 10,000 symbols through it, and no beat is lost. At
+6 dB the carrier-phase estimator slips 17 times on each polarization, and
+frame sync leaves 11 and 8 pilot intervals rotated. The specification does
+not say whether a dispersion change under traffic must be free of slips, so
+the test's demand of a slip-free run is in question.
+
 One impairment was varied at a time from the link of top_rotation toward
 the 16 dB corner, with the rotation kept. None of them breaks decoding, and
 every run locked within 101,312 symbols and stayed inside the model bound,
