@@ -124,6 +124,12 @@ symbol scale with the outer radius near 1,000 LSB and a ring ratio of 2 at
 reset, until the first noise window of 256 beats has closed, which is long
 before the sequencer reaches LOCKED.
 
+The pilots that give N0 pass through the same chain as the data, so N0 holds
+every loss ahead of the demapper and the LLR scale follows the symbols the
+demapper receives rather than the channel. An error in N0 scales every LLR by
+one factor. It leaves the LLR signs, and so the hard decisions, unchanged,
+except for an LLR that it rounds to zero.
+
 12.4 Pipeline
 =============
 

@@ -191,6 +191,11 @@ wrong point, the blind N0 is low at low SNR. On ring 8QAM of ratio 2 it is
 1 % low at 13 dB and 10 % low at 10 dB Es/N0, and within 0.2 % at 20 dB
 (``model_blind_bias``).
 
+The blind N0 sets the LLR scale from the first blind window until the first
+pilot window after frame lock closes, which at a pilot interval of 64 takes
+about 512 beats at P = 16 and 64 beats at P = 128. At 10 dB the LLRs of that
+time are therefore about 10 % too large. Their signs do not change.
+
 13.4.4 Which window sets N0
 ---------------------------
 
@@ -295,6 +300,12 @@ mantissa eight times, and scales the difference by 10 log10(2) as
 24,660 / 2^13, rounded to 1/256 dB. When N0 is 0 the SNR reads 32,767, and
 when Es is 0 it reads -32,767. The same SNR can be formed by software from
 the latched EVM counters, with N0 = 256 ``evm_sum`` / ``evm_count``.
+
+N0 is measured at the frame-sync output, so the SNR is that of the symbols
+the demapper receives and includes every loss of the chain ahead of it. It
+equals the channel Es/N0 only where that loss is small. On the clean link at
+20 dB it reads 17.84 dB (``top_estimates_clean``), and on the rotation link at
+16 dB it reads 2.7 dB low (``top_estimates``).
 
 13.6.3 DGD and residual dispersion
 ----------------------------------
