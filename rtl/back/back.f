@@ -15,6 +15,8 @@ gsv_out.sv
 gsv_mon_recip.sv
 gsv_mon_pilot.sv
 gsv_mon_blind.sv
+gsv_mon_taps_pkg.sv
+gsv_mon_taps_resp.sv
 gsv_mon_taps.sv
 gsv_mon_est.sv
 gsv_mon_snap.sv

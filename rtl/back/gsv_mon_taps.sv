@@ -5,6 +5,7 @@
 module gsv_mon_taps
   import gsv_pkg::*;
   import gsv_back_pkg::*;
+  import gsv_mon_taps_pkg::*;
 (
     input  logic                             i_clk,
     input  logic                             i_rst_n,
@@ -18,10 +19,6 @@ module gsv_mon_taps
     output logic signed [              15:0] o_residual
 );
 
-  localparam int ACC_W = 32;
-  localparam int VAL_W = 16;
-  localparam int FILTERS = 4;
-  localparam int FREQS = 3;
   localparam int PRODUCTS = 14;
   localparam int TABLE_ROWS = 16;
   localparam int M_STEPS = 4 * PRODUCTS;
@@ -36,12 +33,7 @@ module gsv_mon_taps
   localparam logic signed [VAL_W-1:0] DGD_SCALE = 16'sd18750;  // 187.5 ps x 100 / 2^16
   localparam logic signed [VAL_W-1:0] CD_SCALE = 16'sd17548;  // 2193.5 ps/nm per turn, Q19
 
-  // Frequencies, in the order of the H registers
   localparam logic signed [ANGLE_W:0] CURVE_MAX = (ANGLE_W + 1)'(32767);
-
-  localparam int F_PLUS = 0;
-  localparam int F_MINUS = 1;
-  localparam int F_ZERO = 2;
 
   // Complex accumulators of the matrix step
   localparam int T_M00 = 0;
@@ -53,14 +45,9 @@ module gsv_mon_taps
   localparam int T_DET_ZERO = 6;
   localparam int TARGETS = 7;
 
-  typedef logic signed [ACC_W-1:0] acc_t;
-  typedef logic signed [VAL_W-1:0] val_t;
-
   typedef enum logic [4:0] {
     ST_IDLE,
-    ST_TAPS,
-    ST_H_NORM,
-    ST_H_SHIFT,
+    ST_RESP,
     ST_MATRIX,
     ST_M_NORM,
     ST_M_SHIFT,
@@ -125,41 +112,6 @@ module gsv_mon_taps
   };
 
   // ---------------------------------------------------------------------------
-  // Twiddles, cos and sin of pi k / 8 in Q14
-  // ---------------------------------------------------------------------------
-  function automatic val_t cos_eighth(logic [3:0] k);
-    case (k)
-      4'd0: return 16'sd16384;
-      4'd1, 4'd15: return 16'sd15137;
-      4'd2, 4'd14: return 16'sd11585;
-      4'd3, 4'd13: return 16'sd6270;
-      4'd4, 4'd12: return 16'sd0;
-      4'd5, 4'd11: return -16'sd6270;
-      4'd6, 4'd10: return -16'sd11585;
-      4'd7, 4'd9: return -16'sd15137;
-      default: return -16'sd16384;
-    endcase
-  endfunction
-
-  function automatic val_t sin_eighth(logic [3:0] k);
-    return cos_eighth(k - 4'd4);
-  endfunction
-
-  // ---------------------------------------------------------------------------
-  // Leading one of a ones-complement magnitude
-  // ---------------------------------------------------------------------------
-  function automatic logic [4:0] lead_one(logic [ACC_W-1:0] bits);
-    logic [4:0] position;
-    position = '0;
-    for (int b = 0; b < ACC_W; b++) if (bits[b]) position = 5'(b);
-    return position;
-  endfunction
-
-  function automatic logic [ACC_W-1:0] ones_mag(acc_t value);
-    return value ^ {ACC_W{value[ACC_W-1]}};
-  endfunction
-
-  // ---------------------------------------------------------------------------
   // Shared multiplier
   // ---------------------------------------------------------------------------
   val_t mul_a;
@@ -167,6 +119,27 @@ module gsv_mon_taps
   acc_t mul_r;
 
   always_ff @(posedge i_clk) mul_r <= mul_a * mul_b;
+
+  // ---------------------------------------------------------------------------
+  // Tap response
+  // ---------------------------------------------------------------------------
+  val_t resp_mul_a;
+  val_t resp_mul_b;
+  logic resp_done;
+  response_t h_r;
+
+  gsv_mon_taps_resp u_resp (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_start    (i_start && state_r == ST_IDLE),
+      .o_tap_raddr(o_tap_raddr),
+      .i_tap_rdata(i_tap_rdata),
+      .o_mul_a    (resp_mul_a),
+      .o_mul_b    (resp_mul_b),
+      .i_mul_r    (mul_r),
+      .o_done     (resp_done),
+      .o_response (h_r)
+  );
 
   // ---------------------------------------------------------------------------
   // Shared CORDIC
@@ -197,17 +170,12 @@ module gsv_mon_taps
   // State
   // ---------------------------------------------------------------------------
   logic [9:0] step_r;
-  logic [1:0] filter_r;
-  logic [4:0] index_r;
-  logic [1:0] part_r;
   logic [2:0] issue_r;
   logic [2:0] capture_r;
   logic [4:0] shift_r;
   logic [3:0] half_shift_r;
   logic [4:0] bit_r;
 
-  acc_t [FILTERS-1:0][FREQS-1:0][1:0] h_acc_r;
-  val_t [FILTERS-1:0][FREQS-1:0][1:0] h_r;
   acc_t [TARGETS-1:0][1:0] m_acc_r;
   val_t [3:0][1:0] m_r;
   val_t [2:0][1:0] det_r;
@@ -238,13 +206,6 @@ module gsv_mon_taps
   logic done_r;
 
   // Pipeline tags, one and two cycles behind the counters
-  logic [1:0] filter_d1_r;
-  logic [1:0] filter_d2_r;
-  logic [1:0] part_d1_r;
-  logic [1:0] part_d2_r;
-  logic [3:0] twiddle_d1_r;
-  logic step_valid_d1_r;
-  logic step_valid_d2_r;
   logic [5:0] mstep_d1_r;
   logic [5:0] mstep_d2_r;
   logic mstep_valid_d1_r;
@@ -256,7 +217,7 @@ module gsv_mon_taps
   logic [4:0] det_shift_r;
 
   // ---------------------------------------------------------------------------
-  // Tap read address and multiplier operands
+  // Multiplier operands
   // ---------------------------------------------------------------------------
   // The operand stage reads the sources of a product and the accumulate
   // stage its target, so each leaves the other fields unused.
@@ -269,7 +230,6 @@ module gsv_mon_taps
   val_t y_re;
   val_t y_im;
 
-  assign o_tap_raddr = {filter_r, index_r};
   assign product    = PRODUCT_TABLE[mstep_d1_r[5:2]];
   assign product_d2 = PRODUCT_TABLE[mstep_d2_r[5:2]];
 
@@ -313,11 +273,9 @@ module gsv_mon_taps
     mul_a = '0;
     mul_b = '0;
     case (state_r)
-      ST_TAPS: begin
-        mul_a = (part_d1_r == 2'd0 || part_d1_r == 2'd3) ? val_t'(i_tap_rdata.re) :
-            val_t'(i_tap_rdata.im);
-        mul_b = (part_d1_r == 2'd0 || part_d1_r == 2'd2) ? cos_eighth(twiddle_d1_r) :
-            sin_eighth(twiddle_d1_r);
+      ST_RESP: begin
+        mul_a = resp_mul_a;
+        mul_b = resp_mul_b;
       end
       ST_MATRIX: begin
         case (mstep_d1_r[1:0])
@@ -432,17 +390,12 @@ module gsv_mon_taps
   // ---------------------------------------------------------------------------
   // Block exponents
   // ---------------------------------------------------------------------------
-  logic [ACC_W-1:0] h_bits;
   logic [ACC_W-1:0] m_bits;
   logic [ACC_W-1:0] det_bits;
   logic [ACC_W-1:0] w_bits;
   logic [ACC_W-1:0] final_bits;
 
   always_comb begin
-    h_bits = '0;
-    for (int f = 0; f < FILTERS; f++)
-    for (int q = 0; q < FREQS; q++)
-    for (int p = 0; p < 2; p++) h_bits |= ones_mag(h_acc_r[f][q][p]);
     m_bits = '0;
     for (int t = 0; t < 4; t++) m_bits |= ones_mag(m_acc_r[t][0]) | ones_mag(m_acc_r[t][1]);
     det_bits = '0;
@@ -459,16 +412,11 @@ module gsv_mon_taps
     if (!i_rst_n) begin
       state_r          <= ST_IDLE;
       step_r           <= '0;
-      filter_r         <= '0;
-      index_r          <= '0;
-      part_r           <= '0;
       issue_r          <= '0;
       capture_r        <= '0;
       shift_r          <= '0;
       half_shift_r     <= '0;
       bit_r            <= '0;
-      step_valid_d1_r  <= 1'b0;
-      step_valid_d2_r  <= 1'b0;
       mstep_valid_d1_r <= 1'b0;
       mstep_valid_d2_r <= 1'b0;
       wstep_valid_d1_r <= 1'b0;
@@ -481,47 +429,18 @@ module gsv_mon_taps
       done_r           <= 1'b0;
     end else begin
       done_r           <= 1'b0;
-      step_valid_d1_r  <= 1'b0;
       mstep_valid_d1_r <= 1'b0;
       wstep_valid_d1_r <= 1'b0;
-      step_valid_d2_r  <= step_valid_d1_r;
       mstep_valid_d2_r <= mstep_valid_d1_r;
       wstep_valid_d2_r <= wstep_valid_d1_r;
       case (state_r)
-        ST_IDLE: begin
-          if (i_start) begin
-            filter_r <= '0;
-            index_r  <= '0;
-            part_r   <= '0;
-            step_r   <= '0;
-            state_r  <= ST_TAPS;
-          end
-        end
+        ST_IDLE: if (i_start) state_r <= ST_RESP;
 
-        // four products per tap, the address held for all four
-        ST_TAPS: begin
-          step_valid_d1_r <= step_r < 10'(FILTERS * MAX_TAPS * 4);
-          part_r <= part_r + 2'd1;
-          if (part_r == 2'd3) begin
-            if (index_r == 5'(MAX_TAPS - 1)) begin
-              index_r  <= '0;
-              filter_r <= filter_r + 2'd1;
-            end else begin
-              index_r <= index_r + 5'd1;
-            end
+        ST_RESP: begin
+          if (resp_done) begin
+            step_r  <= '0;
+            state_r <= ST_MATRIX;
           end
-          step_r <= step_r + 10'd1;
-          if (step_r == 10'(FILTERS * MAX_TAPS * 4 + DRAIN)) state_r <= ST_H_NORM;
-        end
-
-        // every H component at most 2^14 in magnitude
-        ST_H_NORM: begin
-          shift_r <= (lead_one(h_bits) > 5'd13) ? lead_one(h_bits) - 5'd13 : 5'd0;
-          state_r <= ST_H_SHIFT;
-        end
-        ST_H_SHIFT: begin
-          step_r  <= '0;
-          state_r <= ST_MATRIX;
         end
 
         ST_MATRIX: begin
@@ -623,57 +542,15 @@ module gsv_mon_taps
   // Datapath registers
   // ---------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
-    filter_d1_r  <= filter_r;
-    filter_d2_r  <= filter_d1_r;
-    part_d1_r    <= part_r;
-    part_d2_r    <= part_d1_r;
-    twiddle_d1_r <= index_r[3:0];
-    mstep_d1_r   <= step_r[5:0];
-    mstep_d2_r   <= mstep_d1_r;
-    wstep_d1_r   <= step_r[2:0];
-    wstep_d2_r   <= wstep_d1_r;
+    mstep_d1_r <= step_r[5:0];
+    mstep_d2_r <= mstep_d1_r;
+    wstep_d1_r <= step_r[2:0];
+    wstep_d2_r <= wstep_d1_r;
 
     case (state_r)
       ST_IDLE: begin
-        h_acc_r <= '0;
         m_acc_r <= '0;
         w_acc_r <= '0;
-      end
-
-      // H(+) takes e^-j theta and H(-) e^+j theta, with theta = pi i / 8
-      ST_TAPS: begin
-        if (step_valid_d2_r) begin
-          case (part_d2_r)
-            2'd0: begin
-              h_acc_r[filter_d2_r][F_PLUS][0]  <= h_acc_r[filter_d2_r][F_PLUS][0] + (mul_r >>> 2);
-              h_acc_r[filter_d2_r][F_MINUS][0] <= h_acc_r[filter_d2_r][F_MINUS][0] + (mul_r >>> 2);
-            end
-            2'd1: begin
-              h_acc_r[filter_d2_r][F_PLUS][0]  <= h_acc_r[filter_d2_r][F_PLUS][0] + (mul_r >>> 2);
-              h_acc_r[filter_d2_r][F_MINUS][0] <= h_acc_r[filter_d2_r][F_MINUS][0] - (mul_r >>> 2);
-            end
-            2'd2: begin
-              h_acc_r[filter_d2_r][F_PLUS][1]  <= h_acc_r[filter_d2_r][F_PLUS][1] + (mul_r >>> 2);
-              h_acc_r[filter_d2_r][F_MINUS][1] <= h_acc_r[filter_d2_r][F_MINUS][1] + (mul_r >>> 2);
-            end
-            default: begin
-              h_acc_r[filter_d2_r][F_PLUS][1]  <= h_acc_r[filter_d2_r][F_PLUS][1] - (mul_r >>> 2);
-              h_acc_r[filter_d2_r][F_MINUS][1] <= h_acc_r[filter_d2_r][F_MINUS][1] + (mul_r >>> 2);
-            end
-          endcase
-        end
-        if (step_valid_d1_r && part_d1_r == 2'd0) begin
-          h_acc_r[filter_d1_r][F_ZERO][0] <= h_acc_r[filter_d1_r][F_ZERO][0] +
-              (acc_t'(i_tap_rdata.re) <<< 12);
-          h_acc_r[filter_d1_r][F_ZERO][1] <= h_acc_r[filter_d1_r][F_ZERO][1] +
-              (acc_t'(i_tap_rdata.im) <<< 12);
-        end
-      end
-
-      ST_H_SHIFT: begin
-        for (int f = 0; f < FILTERS; f++)
-        for (int q = 0; q < FREQS; q++)
-        for (int p = 0; p < 2; p++) h_r[f][q][p] <= val_t'(h_acc_r[f][q][p] >>> shift_r);
       end
 
       ST_MATRIX: begin
@@ -772,19 +649,14 @@ module gsv_mon_taps
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  logic [ACC_W-1:0] h_top;
   logic [ACC_W-1:0] m_top;
 
-  assign h_top = h_bits >> shift_r;
   assign m_top = m_bits >> shift_r;
 
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == ST_IDLE);
   a_state_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(state_r));
-  a_h_fits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r == ST_H_SHIFT |-> h_top < ACC_W'(1 << 14));
   a_m_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == ST_M_SHIFT |-> m_top < ACC_W'(1 << 13));

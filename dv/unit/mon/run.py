@@ -13,8 +13,10 @@ HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parents[1]))
 import sim  # noqa: E402
 
-MON_FILES = ["gsv_back_pkg.sv", "gsv_mon_pilot.sv", "gsv_mon_blind.sv", "gsv_mon_taps.sv",
+TAPS_FILES = ["gsv_mon_taps_pkg.sv", "gsv_mon_taps_resp.sv", "gsv_mon_taps.sv"]
+MON_FILES = ["gsv_back_pkg.sv", "gsv_mon_pilot.sv", "gsv_mon_blind.sv", *TAPS_FILES,
              "gsv_mon_est.sv", "gsv_mon_recip.sv", "gsv_mon_snap.sv", "gsv_mon.sv"]
+UNIT_FILES = {"taps": TAPS_FILES, "est": ["gsv_mon_est.sv"]}
 
 
 def main():
@@ -39,9 +41,8 @@ def main():
         if gen.returncode != 0:
             sim.main_exit(False, gen.stdout + gen.stderr)
         tb_list = work / "tb.f"
-        tb_list.write_text("".join(f"{path}\n" for path in [
-            sim.ROOT / "rtl/back/gsv_back_pkg.sv", sim.ROOT / f"rtl/back/gsv_mon_{args.mode}.sv",
-            HERE / f"tb_gsv_mon_{args.mode}.sv"]))
+        units = [sim.ROOT / "rtl/back" / name for name in ["gsv_back_pkg.sv", *UNIT_FILES[args.mode]]]
+        tb_list.write_text("".join(f"{path}\n" for path in [*units, HERE / f"tb_gsv_mon_{args.mode}.sv"]))
         ok, output = sim.simulate([sim.ROOT / "rtl/common/common.f", tb_list],
                                   f"tb_gsv_mon_{args.mode}", seed=args.seed,
                                   plusargs=[f"DIR={work}"], log=work / "sim.log")
