@@ -250,10 +250,10 @@ Counter                Input                       Source
 ==============
 
 Both engines start in the cycle of a block start in which they are idle. The
-estimate engine takes about 50 cycles and the tap engine about 655, so each
+estimate engine takes about 50 cycles and the tap engine 1,151, so each
 runs again at the first block start after it finishes. At P = 16, where a
 block is 64 cycles, the frequency and SNR change at every block start and the
-tap analysis at about every eleventh. The table gives the format,
+tap analysis at about every eighteenth. The table gives the format,
 resolution and accuracy of each estimate, with the test that measured the
 accuracy.
 
@@ -336,10 +336,16 @@ positive residual. A common phase, a delay of the tap window and the state of
 polarization cancel in both. The reference computation of this section in
 double precision is the one of the reference model.
 
-The engine reads the 124 taps one per four cycles, about 500 cycles in all,
-while the adaptation goes on updating them, so one analysis can combine taps
-from a few successive updates. The tracking updates are small, so the effect
-on the estimates is small too.
+The engine reads the taps one per four cycles while the adaptation goes on
+updating them. It reads them index by index, the four filters of one index
+together, from index 0 to 30, and then again from 30 back to 0, 992 cycles in
+all. Both passes add into the same sums, so the response of a tap set that
+changes at a steady rate is that of the set at the middle of the read, and
+only the curvature of the change remains. With the output polarization
+turning at 0.5 rad/us, as on the rotation link, the estimates are within
+0.6 ps and 8 ps/nm of the analysis of the tap set at the middle of the read
+(``mon_taps_moving``, worst seen 0.16 ps and 3 ps/nm). Faster rotation has
+not been tested.
 
 The engine scales each group of values by a power of two so that the largest
 fills 14 to 16 bits, and evaluates the three arctangents, the magnitudes and

@@ -19,7 +19,8 @@ module gsv_mon_taps_resp
     output response_t                      o_response
 );
 
-  localparam int STEPS = FILTERS * MAX_TAPS * 4;
+  localparam int PASSES = 2;
+  localparam int STEPS = PASSES * FILTERS * MAX_TAPS * 4;
   localparam int DRAIN = 3;
 
   typedef enum logic [1:0] {
@@ -58,6 +59,7 @@ module gsv_mon_taps_resp
   logic      [        1:0]                 filter_r;
   logic      [        4:0]                 index_r;
   logic      [        1:0]                 part_r;
+  logic                                    pass_r;
   logic      [        4:0]                 shift_r;
   acc_t      [FILTERS-1:0][FREQS-1:0][1:0] h_acc_r;
   response_t                               h_r;
@@ -105,6 +107,7 @@ module gsv_mon_taps_resp
       filter_r        <= '0;
       index_r         <= '0;
       part_r          <= '0;
+      pass_r          <= 1'b0;
       shift_r         <= '0;
       step_valid_d1_r <= 1'b0;
       step_valid_d2_r <= 1'b0;
@@ -117,21 +120,32 @@ module gsv_mon_taps_resp
             filter_r <= '0;
             index_r  <= '0;
             part_r   <= '0;
+            pass_r   <= 1'b0;
             step_r   <= '0;
             state_r  <= RS_TAPS;
           end
         end
 
-        // four products per tap, the address held for all four
+        // Four products per tap, the address held for all four. The taps are
+        // read index by index, all four filters together, and then again in
+        // reverse order. Both passes add into H, so that a tap set that moves
+        // steadily during the read gives the response at the middle of it.
         RS_TAPS: begin
           step_valid_d1_r <= step_r < 10'(STEPS);
           part_r <= part_r + 2'd1;
           if (part_r == 2'd3) begin
-            if (index_r == 5'(MAX_TAPS - 1)) begin
-              index_r  <= '0;
-              filter_r <= filter_r + 2'd1;
+            if (!pass_r) begin
+              if (filter_r != 2'(FILTERS - 1)) filter_r <= filter_r + 2'd1;
+              else if (index_r != 5'(MAX_TAPS - 1)) begin
+                filter_r <= '0;
+                index_r  <= index_r + 5'd1;
+              end else pass_r <= 1'b1;
             end else begin
-              index_r <= index_r + 5'd1;
+              if (filter_r != 2'd0) filter_r <= filter_r - 2'd1;
+              else if (index_r != 5'd0) begin
+                filter_r <= 2'(FILTERS - 1);
+                index_r  <= index_r - 5'd1;
+              end
             end
           end
           step_r <= step_r + 10'd1;
@@ -162,33 +176,34 @@ module gsv_mon_taps_resp
     case (state_r)
       RS_IDLE: h_acc_r <= '0;
 
-      // H(+) takes e^-j theta and H(-) e^+j theta, with theta = pi i / 8
+      // H(+) takes e^-j theta and H(-) e^+j theta, with theta = pi i / 8. Each
+      // pass adds less than 2^30, so two passes fit the accumulator.
       RS_TAPS: begin
         if (step_valid_d2_r) begin
           case (part_d2_r)
             2'd0: begin
-              h_acc_r[filter_d2_r][F_PLUS][0] <= h_acc_r[filter_d2_r][F_PLUS][0] + (i_mul_r >>> 2);
-              h_acc_r[filter_d2_r][F_MINUS][0] <= h_acc_r[filter_d2_r][F_MINUS][0] + (i_mul_r >>> 2);
+              h_acc_r[filter_d2_r][F_PLUS][0] <= h_acc_r[filter_d2_r][F_PLUS][0] + (i_mul_r >>> 3);
+              h_acc_r[filter_d2_r][F_MINUS][0] <= h_acc_r[filter_d2_r][F_MINUS][0] + (i_mul_r >>> 3);
             end
             2'd1: begin
-              h_acc_r[filter_d2_r][F_PLUS][0] <= h_acc_r[filter_d2_r][F_PLUS][0] + (i_mul_r >>> 2);
-              h_acc_r[filter_d2_r][F_MINUS][0] <= h_acc_r[filter_d2_r][F_MINUS][0] - (i_mul_r >>> 2);
+              h_acc_r[filter_d2_r][F_PLUS][0] <= h_acc_r[filter_d2_r][F_PLUS][0] + (i_mul_r >>> 3);
+              h_acc_r[filter_d2_r][F_MINUS][0] <= h_acc_r[filter_d2_r][F_MINUS][0] - (i_mul_r >>> 3);
             end
             2'd2: begin
-              h_acc_r[filter_d2_r][F_PLUS][1] <= h_acc_r[filter_d2_r][F_PLUS][1] + (i_mul_r >>> 2);
-              h_acc_r[filter_d2_r][F_MINUS][1] <= h_acc_r[filter_d2_r][F_MINUS][1] + (i_mul_r >>> 2);
+              h_acc_r[filter_d2_r][F_PLUS][1] <= h_acc_r[filter_d2_r][F_PLUS][1] + (i_mul_r >>> 3);
+              h_acc_r[filter_d2_r][F_MINUS][1] <= h_acc_r[filter_d2_r][F_MINUS][1] + (i_mul_r >>> 3);
             end
             default: begin
-              h_acc_r[filter_d2_r][F_PLUS][1] <= h_acc_r[filter_d2_r][F_PLUS][1] - (i_mul_r >>> 2);
-              h_acc_r[filter_d2_r][F_MINUS][1] <= h_acc_r[filter_d2_r][F_MINUS][1] + (i_mul_r >>> 2);
+              h_acc_r[filter_d2_r][F_PLUS][1] <= h_acc_r[filter_d2_r][F_PLUS][1] - (i_mul_r >>> 3);
+              h_acc_r[filter_d2_r][F_MINUS][1] <= h_acc_r[filter_d2_r][F_MINUS][1] + (i_mul_r >>> 3);
             end
           endcase
         end
         if (step_valid_d1_r && part_d1_r == 2'd0) begin
           h_acc_r[filter_d1_r][F_ZERO][0] <= h_acc_r[filter_d1_r][F_ZERO][0] +
-              (acc_t'(i_tap_rdata.re) <<< 12);
+              (acc_t'(i_tap_rdata.re) <<< 11);
           h_acc_r[filter_d1_r][F_ZERO][1] <= h_acc_r[filter_d1_r][F_ZERO][1] +
-              (acc_t'(i_tap_rdata.im) <<< 12);
+              (acc_t'(i_tap_rdata.im) <<< 11);
         end
       end
 

@@ -2,7 +2,7 @@
 # =============================================================================
 # gen_taps.py : known tap sets and their analysis from the reference model
 # =============================================================================
-"""usage: gen_taps.py SEED OUTDIR"""
+"""usage: gen_taps.py SEED OUTDIR [--moving]"""
 
 import sys
 from pathlib import Path
@@ -14,6 +14,17 @@ from gsvmodel import channel, taps  # noqa: E402
 
 DGD_TOL = 30          # 0.01 ps
 RESIDUAL_TOL = 3      # ps/nm
+
+# Taps turning with the polarization during the read, against the taps at its
+# middle. The engine reads step n of 992 about n cycles after its start.
+CYCLE = 3e-9
+ROTATION_RATE = 0.5e6           # rad/s, that of the rotation link
+READ_STEPS = 2 * 4 * 4 * taps.MAX_TAPS
+UPDATE_CYCLES = 16              # tap set held for this many cycles
+SNAPSHOTS = READ_STEPS // UPDATE_CYCLES + 2
+MOVING_CASES = 12
+MOVING_DGD_TOL = 60             # 0.01 ps
+MOVING_RESIDUAL_TOL = 8         # ps/nm
 
 
 def cases(rng):
@@ -51,21 +62,74 @@ def cases(rng):
         yield f"noisy_{n}", tap_set
 
 
+def rotation(angle):
+    return np.array([[np.cos(angle), -np.sin(angle)], [np.sin(angle), np.cos(angle)]])
+
+
+def read_order():
+    """(filter, index) of every read step, index by index, then in reverse."""
+    forward = [(f, i) for i in range(taps.MAX_TAPS) for f in range(4) for _ in range(4)]
+    return forward + forward[::-1]
+
+
+def moving_cases(rng):
+    """Snapshots of links whose output polarization turns, one per UPDATE_CYCLES."""
+    for n in range(MOVING_CASES):
+        residual = float(rng.uniform(-600, 600))
+        dgd = float(rng.uniform(0, 44))
+        angle = float(rng.uniform(0, 90))
+        phase = float(rng.uniform(0, 2 * np.pi))
+        start = channel.random_unitary(rng)
+        turn = float(rng.uniform(0, 2 * np.pi))
+        snapshots = []
+        for k in range(SNAPSHOTS):
+            spin = rotation(turn + ROTATION_RATE * k * UPDATE_CYCLES * CYCLE)
+            snapshots.append(taps.equalizer_taps(residual=residual, dgd=dgd, psp_angle=angle,
+                                                 psp_phase=phase, output=spin @ start))
+        yield f"moving_{n}", snapshots
+
+
+def as_read(snapshots):
+    """Sum of the two passes, each tap taken from the snapshot in force when read."""
+    total = np.zeros((4, taps.MAX_TAPS), complex)
+    for step, (f, i) in enumerate(read_order()):
+        if step % 4 == 0:
+            total[f, i] += snapshots[min(step // UPDATE_CYCLES, SNAPSHOTS - 1)][f, i]
+    return total
+
+
+def tap_lines(tap_set):
+    return [f"{int(value.real)} {int(value.imag)}" for row in tap_set for value in row]
+
+
 def main():
     seed = int(sys.argv[1])
     out = Path(sys.argv[2])
+    moving = "--moving" in sys.argv[3:]
     out.mkdir(parents=True, exist_ok=True)
     rng = np.random.default_rng(seed)
     lines = []
-    for name, tap_set in cases(rng):
-        result = taps.analyse(tap_set)
-        valid = int(result["valid"])
-        dgd = round(result["dgd"] * 100) if valid else 0
-        residual = round(result["residual"]) if valid else 0
-        lines.append(f"{name} {dgd} {residual} {DGD_TOL} {RESIDUAL_TOL} {valid}")
-        for row in tap_set:
-            for value in row:
-                lines.append(f"{int(value.real)} {int(value.imag)}")
+    if not moving:
+        for name, tap_set in cases(rng):
+            result = taps.analyse(tap_set)
+            valid = int(result["valid"])
+            dgd = round(result["dgd"] * 100) if valid else 0
+            residual = round(result["residual"]) if valid else 0
+            lines.append(f"{name} {dgd} {residual} {DGD_TOL} {RESIDUAL_TOL} {valid} 1")
+            lines += tap_lines(tap_set)
+    else:
+        worst_dgd = worst_residual = 0.0
+        for name, snapshots in moving_cases(rng):
+            middle = taps.analyse(snapshots[READ_STEPS // 2 // UPDATE_CYCLES])
+            mixed = taps.analyse(as_read(snapshots))
+            worst_dgd = max(worst_dgd, abs(mixed["dgd"] - middle["dgd"]))
+            worst_residual = max(worst_residual, abs(mixed["residual"] - middle["residual"]))
+            lines.append(f"{name} {round(middle['dgd'] * 100)} {round(middle['residual'])} "
+                         f"{MOVING_DGD_TOL} {MOVING_RESIDUAL_TOL} 1 {SNAPSHOTS}")
+            for tap_set in snapshots:
+                lines += tap_lines(tap_set)
+        print(f"model, read as the engine reads against the middle snapshot: worst DGD "
+              f"{worst_dgd:.3f} ps, residual {worst_residual:.2f} ps/nm")
     (out / "cases.txt").write_text("\n".join(lines) + "\n")
 
 

@@ -2,7 +2,7 @@
 # =============================================================================
 # run.py : monitor test against the NumPy model
 # =============================================================================
-"""usage: run.py P SEED MODE [--randinit]   (MODE stats, snap or recip)"""
+"""usage: run.py P SEED MODE [--randinit]   (MODE stats, snap, recip, taps, moving or est)"""
 
 import argparse
 import subprocess
@@ -23,7 +23,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("p", type=int)
     parser.add_argument("seed", type=int)
-    parser.add_argument("mode", choices=["stats", "snap", "recip", "taps", "est"])
+    parser.add_argument("mode", choices=["stats", "snap", "recip", "taps", "moving", "est"])
     parser.add_argument("--randinit", action="store_true")
     args = parser.parse_args()
 
@@ -35,18 +35,20 @@ def main():
         ok, output = sim.simulate([sim.ROOT / "rtl/common/common.f", tb_list], "tb_gsv_mon_recip",
                                   seed=args.seed, log=work / "sim.log")
         sim.main_exit(ok, output)
-    if args.mode in ("taps", "est"):
-        gen = subprocess.run([sys.executable, str(HERE / f"gen_{args.mode}.py"), str(args.seed),
-                              str(work)], capture_output=True, text=True)
+    if args.mode in ("taps", "moving", "est"):
+        unit = "est" if args.mode == "est" else "taps"
+        options = ["--moving"] if args.mode == "moving" else []
+        gen = subprocess.run([sys.executable, str(HERE / f"gen_{unit}.py"), str(args.seed), str(work),
+                              *options], capture_output=True, text=True)
         if gen.returncode != 0:
             sim.main_exit(False, gen.stdout + gen.stderr)
         tb_list = work / "tb.f"
-        units = [sim.ROOT / "rtl/back" / name for name in ["gsv_back_pkg.sv", *UNIT_FILES[args.mode]]]
-        tb_list.write_text("".join(f"{path}\n" for path in [*units, HERE / f"tb_gsv_mon_{args.mode}.sv"]))
+        units = [sim.ROOT / "rtl/back" / name for name in ["gsv_back_pkg.sv", *UNIT_FILES[unit]]]
+        tb_list.write_text("".join(f"{path}\n" for path in [*units, HERE / f"tb_gsv_mon_{unit}.sv"]))
         ok, output = sim.simulate([sim.ROOT / "rtl/common/common.f", tb_list],
-                                  f"tb_gsv_mon_{args.mode}", seed=args.seed,
+                                  f"tb_gsv_mon_{unit}", seed=args.seed,
                                   plusargs=[f"DIR={work}"], log=work / "sim.log")
-        sim.main_exit(ok, output)
+        sim.main_exit(ok, gen.stdout + output)
     gen = subprocess.run([sys.executable, str(HERE / "gen_mon.py"), str(args.p), str(args.seed),
                           str(work), args.mode], capture_output=True, text=True)
     if gen.returncode != 0:

@@ -9,6 +9,8 @@ module tb_gsv_mon_taps;
 
   localparam int TAPS = 4 * MAX_TAPS;
   localparam int MAX_WAIT = 4000;
+  localparam int MAX_SNAPSHOTS = 64;
+  localparam int UPDATE_CYCLES = 16;
 
   logic clk = 0;
   always #2 clk = ~clk;
@@ -25,7 +27,10 @@ module tb_gsv_mon_taps;
   logic                             valid;
   logic        [              15:0] dgd;
   logic signed [              15:0] residual;
-  tap_t                             bank     [4][MAX_TAPS];
+  tap_t                             bank      [MAX_SNAPSHOTS][4][MAX_TAPS];
+  int                               snapshots;
+  int                               tick;
+  int                               current;
 
   gsv_mon_taps u_dut (
       .i_clk      (clk),
@@ -40,8 +45,16 @@ module tb_gsv_mon_taps;
       .o_residual (residual)
   );
 
+  // A moving case holds a new tap set every UPDATE_CYCLES from the start
+  always_ff @(posedge clk) tick <= start ? 0 : tick + 1;
+
+  always_comb begin
+    current = tick / UPDATE_CYCLES;
+    if (current > snapshots - 1) current = snapshots - 1;
+  end
+
   always_ff @(posedge clk) begin
-    if (raddr[4:0] < 5'(MAX_TAPS)) rdata <= bank[raddr[6:5]][raddr[4:0]];
+    if (raddr[4:0] < 5'(MAX_TAPS)) rdata <= bank[current][raddr[6:5]][raddr[4:0]];
     else rdata <= '0;
   end
 
@@ -100,6 +113,7 @@ module tb_gsv_mon_taps;
     int tol_dgd;
     int tol_residual;
     int want_valid;
+    int count;
     int re;
     int im;
     if (!$value$plusargs("DIR=%s", dir)) $fatal(1, "+DIR missing");
@@ -110,13 +124,25 @@ module tb_gsv_mon_taps;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     while ($fscanf(
-        fd, "%s %d %d %d %d %d\n", name, want_dgd, want_residual, tol_dgd, tol_residual, want_valid
-    ) == 6) begin
-      for (int f = 0; f < 4; f++) begin
-        for (int i = 0; i < MAX_TAPS; i++) begin
-          if ($fscanf(fd, "%d %d\n", re, im) != 2) $fatal(1, "short tap list in %s", name);
-          bank[f][i].re = TAP_W'(re);
-          bank[f][i].im = TAP_W'(im);
+        fd,
+        "%s %d %d %d %d %d %d\n",
+        name,
+        want_dgd,
+        want_residual,
+        tol_dgd,
+        tol_residual,
+        want_valid,
+        count
+    ) == 7) begin
+      if (count < 1 || count > MAX_SNAPSHOTS) $fatal(1, "%s: %0d tap sets", name, count);
+      snapshots = count;
+      for (int k = 0; k < count; k++) begin
+        for (int f = 0; f < 4; f++) begin
+          for (int i = 0; i < MAX_TAPS; i++) begin
+            if ($fscanf(fd, "%d %d\n", re, im) != 2) $fatal(1, "short tap list in %s", name);
+            bank[k][f][i].re = TAP_W'(re);
+            bank[k][f][i].im = TAP_W'(im);
+          end
         end
       end
       run_case(name, want_dgd, want_residual, tol_dgd, tol_residual, want_valid);
