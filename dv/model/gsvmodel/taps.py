@@ -32,10 +32,10 @@ def equalizer_taps(residual=0.0, dgd=0.0, psp_angle=0.0, psp_phase=0.0, output=N
     out = np.eye(2) if output is None else np.asarray(output)
     tau = dgd * 1e-12
     cd = np.exp(-1j * channel.dispersion_phase(residual, grid, fs))
-    inverse = np.empty((grid, 2, 2), complex)
-    for k in range(grid):
-        delay = np.diag([np.exp(1j * np.pi * f[k] * tau), np.exp(-1j * np.pi * f[k] * tau)])
-        inverse[k] = cd[k] * (np.conj(into.T) @ delay @ np.conj(out.T))
+    delay = np.zeros((grid, 2, 2), complex)
+    delay[:, 0, 0] = np.exp(1j * np.pi * f * tau)
+    delay[:, 1, 1] = np.exp(-1j * np.pi * f * tau)
+    inverse = cd[:, None, None] * (np.conj(into.T) @ delay @ np.conj(out.T))
     impulse = np.fft.ifft(inverse, axis=0)
     taps = np.zeros((4, MAX_TAPS), complex)
     for i in range(MAX_TAPS):
