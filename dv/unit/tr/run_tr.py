@@ -116,6 +116,32 @@ class Stream:
 # -----------------------------------------------------------------------------
 # Output dump and checks
 # -----------------------------------------------------------------------------
+def aligned_reference(stream, out_x):
+    """Ideal samples on the T/2 grid, aligned to the output by correlation."""
+    span = out_x.size
+    t_last = stream.sample_time(stream.x.size)
+    grid = np.arange(0, int(2 * t_last) + 200)
+    ideal_x, ideal_y = stream.channel.sample(grid / 2.0)
+    if stream.dispersion:
+        ideal_x, ideal_y = disperse(ideal_x, stream.dispersion), disperse(ideal_y, stream.dispersion)
+    ideal_x *= SCALE
+    ideal_y *= SCALE
+    probe = min(span, 2000)
+    best = None
+    for lag in range(0, grid.size - span + 1):
+        score = abs(np.vdot(ideal_x[lag:lag + probe], out_x[:probe]))
+        if best is None or score > best[1]:
+            best = (lag, score)
+    lag = best[0]
+    return grid, lag, ideal_x[lag:lag + span], ideal_y[lag:lag + span]
+
+
+def timing_offset(ref, out):
+    """Mean timing offset of out against ref in T/2, least squares on the derivative."""
+    deriv = (np.roll(ref, -1) - np.roll(ref, 1)) / 2
+    return np.real(np.vdot(deriv[1:-1], (out - ref)[1:-1])) / np.real(np.vdot(deriv[1:-1], deriv[1:-1]))
+
+
 def check_chain(stream, beats, args):
     failures = []
     counts = np.array([b["count"] for b in beats])
@@ -138,24 +164,8 @@ def check_chain(stream, beats, args):
     out_y = np.concatenate([b["y"] for b in keep])
     print(f"locked from output beat {first_lock}, {out_x.size} samples checked")
 
-    # Ideal samples on the T/2 grid, aligned by correlation
+    grid, lag, ref_x, ref_y = aligned_reference(stream, out_x)
     span = out_x.size
-    t_last = stream.sample_time(stream.x.size)
-    grid = np.arange(0, int(2 * t_last) + 200)
-    ideal_x, ideal_y = stream.channel.sample(grid / 2.0)
-    if stream.dispersion:
-        ideal_x, ideal_y = disperse(ideal_x, stream.dispersion), disperse(ideal_y, stream.dispersion)
-    ideal_x *= SCALE
-    ideal_y *= SCALE
-    probe = min(span, 2000)
-    best = None
-    for lag in range(0, grid.size - span + 1):
-        score = abs(np.vdot(ideal_x[lag:lag + probe], out_x[:probe]))
-        if best is None or score > best[1]:
-            best = (lag, score)
-    lag = best[0]
-    ref_x = ideal_x[lag:lag + span]
-    ref_y = ideal_y[lag:lag + span]
     err = np.concatenate([out_x - ref_x, out_y - ref_y])
     ref = np.concatenate([ref_x, ref_y])
     rms_db = 10 * np.log10(np.mean(np.abs(err) ** 2) / np.mean(np.abs(ref) ** 2))
@@ -172,9 +182,7 @@ def check_chain(stream, beats, args):
     if args.centre and on_time != "even":
         failures.append("slot sample 0 at the transitions, not at the symbol centres")
 
-    # Residual timing offset, least squares on the derivative
-    deriv = (np.roll(ref_x, -1) - np.roll(ref_x, 1)) / 2
-    resid = np.real(np.vdot(deriv[1:-1], (out_x - ref_x)[1:-1])) / np.real(np.vdot(deriv[1:-1], deriv[1:-1]))
+    resid = timing_offset(ref_x, out_x)
     print(f"mean timing offset {resid:+.4f} T/2")
     if args.snr is not None and abs(resid) > OFFSET_TOL:
         failures.append(f"mean timing offset {resid:+.4f} T/2 beyond {OFFSET_TOL}")
@@ -233,6 +241,47 @@ def check_stress(beats, args):
     return failures
 
 
+# Output beats that the jump has not yet reached, in cycles after the preload
+JUMP_SETTLE = 40
+LANDING_TOL = 0.015
+TED_GAIN = 0.5
+
+
+def check_landing(stream, beats, output, args):
+    """Landing point of the phase jump against the reference detector.
+
+    The loop stays open after the preload, so the output keeps the phase that
+    the jump left. With no clock offset the samples are late by twice the
+    stream delay in T/2, and the jump must remove the angle that the reference
+    detector gives over the measured blocks, which the loop sees at mu = 0.
+    """
+    if args.ppm != 0.0:
+        return ["the landing check needs a stream without clock offset"]
+    preload = [int(line.split()[1].rstrip(":")) for line in output.splitlines()
+               if line.startswith("cycle ") and "frequency preload" in line]
+    if len(preload) != 1:
+        return [f"{len(preload)} frequency preloads reported"]
+    after = [b for b in beats if b["cycle"] >= preload[0] + JUMP_SETTLE]
+    if len(after) < 8:
+        return ["too few output beats after the jump"]
+    out_x = np.concatenate([b["x"] for b in after])
+    _, _, ref_x, _ = aligned_reference(stream, out_x)
+    landed = timing_offset(ref_x, out_x)
+
+    block_beats = NNEW // (2 * stream.p)
+    first = args.freq_at
+    last = first + (args.blocks + 1) * block_beats
+    rx = stream.x[first:last].reshape(-1) / SCALE
+    ry = stream.y[first:last].reshape(-1) / SCALE
+    angle = timing.timing_error(timing.tone_matrix(rx, ry, (first * 2 * stream.p) % 2, TED_GAIN))
+    expected = (2 * stream.delay - angle + 0.5) % 1.0 - 0.5
+    error = landed - expected
+    print(f"jump landed at {landed:+.4f} T/2, reference {expected:+.4f} T/2, difference {error:+.4f} T/2")
+    if abs(error) > LANDING_TOL:
+        return [f"jump landed {error:+.4f} T/2 away from the reference, beyond {LANDING_TOL}"]
+    return []
+
+
 def check_lock_time(output, args):
     """Symbols from FREQ_EST to LOCKED against the timing stage of the budget."""
     if not args.budget:
@@ -281,8 +330,10 @@ def run_chain(args):
             f"freq_at={args.freq_at}", f"blocks={args.blocks}", f"kp={args.kp}", f"ki={args.ki}"]
     if args.rst_at >= 0:
         plus += [f"rst_at={args.rst_at}", "rst_len=9"]
-    if args.stress or args.drop_at >= 0 or args.never_lock:
+    if args.stress or args.drop_at >= 0 or args.never_lock or args.landing:
         plus += ["nolock"]
+    if args.landing:
+        plus += ["open"]
     if args.loop_only:
         plus += ["loop_only"]
     ok, output = sim.simulate(FILELISTS, "tb_tr", args.seed, plus, {"P": args.p},
@@ -291,7 +342,9 @@ def run_chain(args):
     if not ok:
         return False
     dump = read_dump_with_resets(path / "dump.txt")
-    if args.stress:
+    if args.landing:
+        failures = check_landing(stream, dump, output, args)
+    elif args.stress:
         failures = check_stress(dump, args)
     elif args.drop_at >= 0:
         failures = check_drop(dump, args)
@@ -476,6 +529,7 @@ def main():
     parser.add_argument("--budget", action="store_true")
     parser.add_argument("--loop-only", action="store_true")
     parser.add_argument("--never-lock", action="store_true")
+    parser.add_argument("--landing", action="store_true", help="open loop after the jump, jump against the model")
     parser.add_argument("--freq-offset", type=float, default=0.0)
     parser.add_argument("--linewidth", type=float, default=0.0)
     parser.add_argument("--dispersion", type=float, default=0.0, help="residual dispersion, ps/nm")

@@ -206,7 +206,8 @@ module tb_tr
       end
       if (b == freq_request) acquire();
       else @(negedge clk);
-      if (status.freq_done) ctrl.loop_en = 1'b1;
+      // Left open after the preload, the output keeps the phase of the jump
+      if (status.freq_done && !$test$plusargs("open")) ctrl.loop_en = 1'b1;
     end
     in_sb = '0;
     repeat (80) @(negedge clk);
