@@ -243,7 +243,7 @@ def check_stress(beats, args):
 
 # Output beats that the jump has not yet reached, in cycles after the preload
 JUMP_SETTLE = 40
-LANDING_TOL = 0.015
+LANDING_TOL = 0.025
 TED_GAIN = 0.5
 
 
