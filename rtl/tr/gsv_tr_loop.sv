@@ -50,7 +50,6 @@ module gsv_tr_loop
   localparam int FREQ_ANGLE_W = 16;
 
   typedef logic signed [WIDE_W-1:0] wide_t;
-
   typedef logic signed [PROD_W-1:0] prod_t;
   typedef logic signed [INTEG_W-1:0] integ_t;
 
@@ -73,9 +72,10 @@ module gsv_tr_loop
     MEAS_ANGLE = 2'd2
   } meas_state_e;
 
-  meas_state_e meas_state_r;
-  logic        measuring;
-  logic        settling;
+  meas_state_e               meas_state_r;
+  logic                      measuring;
+  logic                      settling;
+  logic signed [ANGLE_W-1:0] err_used;
   assign measuring = meas_state_r != MEAS_IDLE;
 
   // ---------------------------------------------------------------------------
@@ -97,8 +97,8 @@ module gsv_tr_loop
   logic   preload_valid;
 
   assign track = i_err_valid && i_ctrl.loop_en && !i_ctrl.hold && !measuring && !settling;
-  assign err_wide = wide_t'(i_err) <<< (FRAC_W - ANGLE_W);
-  assign err_fine = integ_t'(i_err) <<< (FRAC_W - ANGLE_W + EXTRA);
+  assign err_wide = wide_t'(err_used) <<< (FRAC_W - ANGLE_W);
+  assign err_fine = integ_t'(err_used) <<< (FRAC_W - ANGLE_W + EXTRA);
 
   // A shift of at least one keeps |c| within CORR_LIM without a clamp
   logic   [3:0] kp_eff;
@@ -413,6 +413,9 @@ module gsv_tr_loop
   wide_t                          preload_step;
   wide_t                          preload_raw_r;
   wide_t                          preload_r;
+  logic                           freq_load;
+  logic                           trim_load_r;
+  wide_t                          trim_value_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) feed_last_r <= 1'b0;
@@ -461,12 +464,13 @@ module gsv_tr_loop
     preload_r     <= clamp(preload_raw_r, DELTA_LIM);
   end
 
-  assign preload_valid = jump_pipe_r[3];
-  assign preload       = preload_r;
+  assign freq_load     = jump_pipe_r[3];
+  assign preload_valid = freq_load || trim_load_r;
+  assign preload       = trim_load_r ? trim_value_r : preload_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) o_freq_done <= 1'b0;
-    else o_freq_done <= preload_valid;
+    else o_freq_done <= freq_load;
   end
 
   // ---------------------------------------------------------------------------
@@ -477,10 +481,12 @@ module gsv_tr_loop
   localparam int BLANK = CORR_LAT + WIN + DET_AGE + ANGLE_W + 1;
   localparam int BLANK_W = $clog2(BLANK + 1);
 
-  typedef enum logic [1:0] {
-    JUMP_IDLE  = 2'd0,
-    JUMP_SLEW  = 2'd1,
-    JUMP_BLANK = 2'd2
+  typedef enum logic [2:0] {
+    JUMP_IDLE  = 3'd0,
+    JUMP_SLEW  = 3'd1,
+    JUMP_BLANK = 3'd2,
+    JUMP_TRIM  = 3'd3,
+    JUMP_STEP  = 3'd4
   } jump_state_e;
 
   jump_state_e               jump_state_r;
@@ -489,6 +495,34 @@ module gsv_tr_loop
   logic                      slew_valid_r;
   wide_t                     slew_step_r;
   logic        [BLANK_W-1:0] blank_r;
+
+  // Trim after the jump, section below
+  localparam int TRIM_CNT_W = LOG_BLOCK + 1;
+  localparam int TRIM_SUM_W = ANGLE_W + LOG_BLOCK + 1;
+  localparam int TRIM_HALF_BEATS = AGE_HALF + BLOCK_BEATS - WIN + 2;
+  localparam int AHEAD_BEATS = BLANK + BLOCK_BEATS / 2 + 4;
+  localparam longint TRIM_T = longint'(P) * longint'(TRIM_HALF_BEATS);
+  localparam longint TRIM_T0 = 5 * longint'(NNEW);
+  localparam longint TRIM_AHEAD = 2 * longint'(P) * longint'(AHEAD_BEATS);
+  localparam longint TRIM_NORM = TRIM_T * TRIM_T + TRIM_T0 * TRIM_T0;
+  localparam int GAIN_W = 16;
+  localparam int GAIN_FREQ = int'((longint'(1) <<< (FRAC_W - ANGLE_W + 15)) * TRIM_T / TRIM_NORM);
+  localparam int GAIN_STEP = int'((longint'(1) <<< 14) +
+                                  (longint'(1) <<< 14) * TRIM_T * TRIM_AHEAD / TRIM_NORM);
+  localparam int TRIM_PROD_W = ANGLE_W + GAIN_W;
+
+  typedef logic signed [TRIM_PROD_W-1:0] trim_prod_t;
+
+  logic        [TRIM_CNT_W-1:0] trim_count_r;
+  logic signed [TRIM_SUM_W-1:0] trim_sum_r;
+  logic        [           1:0] step_phase_r;
+  logic signed [   ANGLE_W-1:0] trim_mean_r;
+  trim_prod_t                   freq_prod_r;
+  trim_prod_t                   step_prod_r;
+  wide_t                        trim_raw_r;
+  wide_t                        step_raw_r;
+  wide_t                        trim_step;
+  logic                         trim_step_valid;
 
   // Step and remainder from two adds side by side, not a clamp then a subtract
   typedef struct packed {
@@ -528,7 +562,7 @@ module gsv_tr_loop
       slew_valid_r <= 1'b0;
       case (jump_state_r)
         JUMP_IDLE: begin
-          if (preload_valid) begin
+          if (freq_load) begin
             jump_state_r <= JUMP_SLEW;
             rest_r       <= first_split.rest;
             slew_valid_r <= 1'b1;
@@ -545,157 +579,117 @@ module gsv_tr_loop
             slew_step_r  <= rest_split.step;
           end
         end
-        default: begin
+        JUMP_BLANK: begin
           if (i_err_valid) blank_r <= blank_r - 1'b1;
-          if (blank_r == '0 || (i_err_valid && blank_r == BLANK_W'(1))) jump_state_r <= JUMP_IDLE;
+          if (blank_r == '0 || (i_err_valid && blank_r == BLANK_W'(1))) jump_state_r <= JUMP_TRIM;
+        end
+        JUMP_TRIM: begin
+          if (i_err_valid && !i_ctrl.hold && trim_count_r == TRIM_CNT_W'(BLOCK_BEATS - 1)) begin
+            jump_state_r <= JUMP_STEP;
+          end
+        end
+        default: begin
+          if (trim_step_valid) begin
+            jump_state_r <= JUMP_IDLE;
+            slew_valid_r <= 1'b1;
+            slew_step_r  <= trim_step;
+          end
         end
       endcase
     end
   end
 
+
+  // ---------------------------------------------------------------------------
+  // Trim after the jump
+  // ---------------------------------------------------------------------------
+  // The first block of errors after the blank comes from beats that no loop
+  // correction has reached yet, so its mean is the phase that the residual
+  // clock offset has built up since the measured block, T samples earlier.
+  // That phase trims delta by a weight w that balances it against the block
+  // measurement, and a single step removes the phase reached by the time the
+  // step lands. Errors of beats that the step has not reached carry the step
+  // added for BLANK updates, in place of a second blank. The trim matters at
+  // large P, where T holds the most samples.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || jump_state_r == JUMP_BLANK) begin
+      trim_count_r <= '0;
+      trim_sum_r   <= '0;
+    end else if (jump_state_r == JUMP_TRIM && i_err_valid && !i_ctrl.hold) begin
+      trim_count_r <= trim_count_r + 1'b1;
+      trim_sum_r   <= trim_sum_r + TRIM_SUM_W'(i_err);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || jump_state_r != JUMP_STEP) step_phase_r <= '0;
+    else if (step_phase_r != 2'd3) step_phase_r <= step_phase_r + 2'd1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    trim_mean_r <= ANGLE_W'(trim_sum_r >>> LOG_BLOCK);
+    freq_prod_r <= TRIM_PROD_W'(trim_mean_r) * TRIM_PROD_W'(GAIN_FREQ);
+    step_prod_r <= TRIM_PROD_W'(trim_mean_r) * TRIM_PROD_W'(GAIN_STEP);
+    trim_raw_r  <= delta_r - wide_t'(freq_prod_r >>> 15);
+    step_raw_r  <= -(wide_t'(step_prod_r >>> 14) <<< (FRAC_W - ANGLE_W));
+  end
+
+  assign trim_step = clamp(step_raw_r, CORR_LIM);
+  assign trim_step_valid = jump_state_r == JUMP_STEP && step_phase_r == 2'd3 && !i_ctrl.hold;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      trim_load_r <= 1'b0;
+    end else begin
+      trim_load_r <= trim_step_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (trim_step_valid) trim_value_r <= clamp(trim_raw_r, DELTA_LIM);
+  end
+
+  // Step carried by the errors of beats it has not reached
+  logic        [BLANK_W-1:0] comp_count_r;
+  logic signed [ANGLE_W-1:0] comp_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      comp_count_r <= '0;
+      comp_r       <= '0;
+    end else if (trim_step_valid) begin
+      comp_count_r <= BLANK_W'(BLANK);
+      comp_r       <= ANGLE_W'(trim_step >>> (FRAC_W - ANGLE_W));
+    end else if (i_err_valid && comp_count_r != '0) begin
+      comp_count_r <= comp_count_r - 1'b1;
+    end
+  end
+
+  assign err_used     = (comp_count_r != '0) ? i_err + comp_r : i_err;
+
   assign o_corr_valid = update_r || slew_valid_r;
   assign o_corr       = CORR_W'(slew_valid_r ? slew_step_r : prop_r);
 
   // ---------------------------------------------------------------------------
-  // Lock: bias and spread of the error over blocks of NNEW samples
+  // Lock detection
   // ---------------------------------------------------------------------------
-  // LOCKED sets after a run of blocks in which both the mean error and the
-  // mean magnitude of the error are small and the mean has moved little
-  // since the block before, and clears after two blocks in a row in which
-  // either is large. A loop that slips cycles passes the first two tests in
-  // some blocks but moves its mean by more than DRIFT_ON per block. A loop
-  // closed on an unmeasured offset just beyond the hold range of the
-  // proportional path passes zero error slowly once per slip, so without a
-  // frequency preload since LOOP_EN rose the run must be OPEN_BLOCKS long.
-  localparam int LOCK_BLOCKS = 2;
-  localparam int OPEN_BLOCKS = 8;
-  localparam int RUN_W = $clog2(OPEN_BLOCKS + 1);
-  localparam int LOCK_SUM_W = ANGLE_W + LOG_BLOCK + 1;
-  localparam int BIAS_ON = 1 << (ANGLE_W - 3 + LOG_BLOCK);
-  localparam int BIAS_OFF = 3 << (ANGLE_W - 4 + LOG_BLOCK);
-  localparam int SPREAD_ON = 1 << (ANGLE_W - 3 + LOG_BLOCK);
-  localparam int SPREAD_OFF = 3 << (ANGLE_W - 4 + LOG_BLOCK);
-  localparam int DRIFT_ON = 3 << (ANGLE_W - 5 + LOG_BLOCK);
-
-  typedef logic signed [LOCK_SUM_W:0] lock_sum_t;
-
-  logic                         lock_track_r;
-  logic        [   ANGLE_W-1:0] err_abs;
-  logic signed [   ANGLE_W-1:0] err_r;
-  logic        [ LOG_BLOCK-1:0] lock_count_r;
-  logic        [LOCK_SUM_W-1:0] lock_sum_r;
-  lock_sum_t                    bias_sum_r;
-  logic                         judge_r;
-  logic        [LOCK_SUM_W-1:0] spread_total_r;
-  lock_sum_t                    bias_total_r;
-  logic        [     RUN_W-1:0] good_r;
-  logic        [     RUN_W-1:0] need;
-  logic                         measured_r;
-  logic                         bad_r;
-  logic                         lock_hold;
-  logic                         verdict_r;
-  logic                         block_good_r;
-  logic                         block_bad_r;
-  lock_sum_t                    last_bias_r;
-  lock_sum_t                    drift_r;
-  logic                         steady;
+  logic lock_hold;
 
   assign lock_hold = !i_ctrl.loop_en || measuring || settling;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      lock_track_r <= 1'b0;
-    end else begin
-      lock_track_r <= track;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    err_abs <= i_err[ANGLE_W-1] ? ANGLE_W'(-i_err) : ANGLE_W'(i_err);
-    err_r   <= i_err;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || lock_hold) begin
-      lock_count_r <= '0;
-      lock_sum_r   <= '0;
-      bias_sum_r   <= '0;
-      judge_r      <= 1'b0;
-    end else begin
-      judge_r <= 1'b0;
-      if (lock_track_r) begin
-        lock_count_r <= lock_count_r + 1'b1;
-        if (lock_count_r == '1) begin
-          spread_total_r <= lock_sum_r + LOCK_SUM_W'(err_abs);
-          bias_total_r   <= bias_sum_r + lock_sum_t'(err_r);
-          judge_r        <= 1'b1;
-          lock_sum_r     <= '0;
-          bias_sum_r     <= '0;
-        end else begin
-          lock_sum_r <= lock_sum_r + LOCK_SUM_W'(err_abs);
-          bias_sum_r <= bias_sum_r + lock_sum_t'(err_r);
-        end
-      end
-    end
-  end
-
-  logic block_good;
-  logic block_bad;
-
-  assign block_good = spread_total_r < LOCK_SUM_W'(SPREAD_ON) &&
-      bias_total_r < lock_sum_t'(BIAS_ON) && bias_total_r > -lock_sum_t'(BIAS_ON);
-  assign block_bad = spread_total_r > LOCK_SUM_W'(SPREAD_OFF) ||
-      bias_total_r > lock_sum_t'(BIAS_OFF) || bias_total_r < -lock_sum_t'(BIAS_OFF);
-  assign steady = drift_r < lock_sum_t'(DRIFT_ON) && drift_r > -lock_sum_t'(DRIFT_ON);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || lock_hold) begin
-      verdict_r <= 1'b0;
-    end else begin
-      verdict_r <= judge_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (judge_r) begin
-      block_good_r <= block_good;
-      block_bad_r  <= block_bad;
-      drift_r      <= bias_total_r - last_bias_r;
-      last_bias_r  <= bias_total_r;
-    end
-  end
-
-  // A preload counts until the loop is next opened
-  logic loop_en_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      loop_en_r  <= 1'b0;
-      measured_r <= 1'b0;
-    end else begin
-      loop_en_r <= i_ctrl.loop_en;
-      if (preload_valid) measured_r <= 1'b1;
-      else if (loop_en_r && !i_ctrl.loop_en) measured_r <= 1'b0;
-    end
-  end
-
-  assign need = measured_r ? RUN_W'(LOCK_BLOCKS) : RUN_W'(OPEN_BLOCKS);
-
-  // The first good block of a run has no drift to meet
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || lock_hold) begin
-      good_r   <= '0;
-      bad_r    <= 1'b0;
-      o_locked <= 1'b0;
-    end else if (verdict_r) begin
-      if (!block_good_r) good_r <= '0;
-      else if (good_r != '0 && !steady) good_r <= RUN_W'(1);
-      else if (good_r != need) good_r <= good_r + 1'b1;
-      bad_r <= block_bad_r;
-      if (block_good_r && steady && good_r == need - 1'b1) o_locked <= 1'b1;
-      else if (block_bad_r && bad_r) o_locked <= 1'b0;
-    end
-  end
+  gsv_tr_lock #(
+      .P      (P),
+      .ANGLE_W(ANGLE_W)
+  ) u_lock (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_track  (track),
+      .i_err    (err_used),
+      .i_hold   (lock_hold),
+      .i_loop_en(i_ctrl.loop_en),
+      .i_preload(freq_load),
+      .o_locked (o_locked)
+  );
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -721,12 +715,18 @@ module gsv_tr_loop
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_freq_done |=> !o_freq_done);
   a_jump_within_symbol :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    preload_valid |-> (first_jump <= (CORR_LIM <<< 2) && first_jump >= -(CORR_LIM <<< 2)));
+    freq_load |-> (first_jump <= (CORR_LIM <<< 2) && first_jump >= -(CORR_LIM <<< 2)));
   a_jump_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (block_end && last_block_next) |-> ##(JUMP_LAT) slew_valid_r);
-  a_unlocked_without_loop :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_ctrl.loop_en |=> !o_locked);
+  a_trim_after_blank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (jump_state_r == JUMP_TRIM && $past(
+      jump_state_r
+  ) != JUMP_TRIM) |-> $past(
+      jump_state_r
+  ) == JUMP_BLANK);
+  a_no_step_in_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) trim_step_valid |-> !i_ctrl.hold);
   a_hold_freezes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_ctrl.hold && $past(
       i_ctrl.hold

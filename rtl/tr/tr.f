@@ -2,6 +2,7 @@ gsv_tr_pkg.sv
 gsv_tr_nco.sv
 gsv_tr_farrow.sv
 gsv_tr_ted.sv
+gsv_tr_lock.sv
 gsv_tr_loop.sv
 gsv_tr_elastic.sv
 gsv_tr.sv

@@ -241,19 +241,21 @@ def check_stress(beats, args):
     return failures
 
 
-# Output beats that the jump has not yet reached, in cycles after the preload
-JUMP_SETTLE = 40
+# Output cycles after the preload in which the jump alone has moved the phase,
+# before the trim step reaches the output
+JUMP_WINDOW = (25, 70)
 LANDING_TOL = 0.025
 TED_GAIN = 0.5
 
 
 def check_landing(stream, beats, output, args):
-    """Landing point of the phase jump against the reference detector.
+    """Phase after the jump against the reference detector.
 
     The loop stays open after the preload, so the output keeps the phase that
-    the jump left. With no clock offset the samples are late by twice the
-    stream delay in T/2, and the jump must remove the angle that the reference
-    detector gives over the measured blocks, which the loop sees at mu = 0.
+    the jump gave it until the trim step arrives. With no clock offset the
+    samples are late by twice the stream delay in T/2, and the jump must
+    remove the angle that the reference detector gives over the measured
+    blocks, which the loop sees at mu = 0.
     """
     if args.ppm != 0.0:
         return ["the landing check needs a stream without clock offset"]
@@ -261,10 +263,11 @@ def check_landing(stream, beats, output, args):
                if line.startswith("cycle ") and "frequency preload" in line]
     if len(preload) != 1:
         return [f"{len(preload)} frequency preloads reported"]
-    after = [b for b in beats if b["cycle"] >= preload[0] + JUMP_SETTLE]
-    if len(after) < 8:
+    begin, end = preload[0] + JUMP_WINDOW[0], preload[0] + JUMP_WINDOW[1]
+    part = [b for b in beats if begin <= b["cycle"] < end]
+    if len(part) < 8:
         return ["too few output beats after the jump"]
-    out_x = np.concatenate([b["x"] for b in after])
+    out_x = np.concatenate([b["x"] for b in part])
     _, _, ref_x, _ = aligned_reference(stream, out_x)
     landed = timing_offset(ref_x, out_x)
 
