@@ -197,9 +197,32 @@ the pipeline and given in the table with the other acquisition figures. The
 negated phase is the jump, within plus or minus one sample. It is applied in
 steps of at most 1/4 sample on successive beats, the first in the cycle that
 loads delta. FREQ_DONE pulses when delta is loaded. The loop then drops the
-detector outputs of the beats that the jump has not reached (BLANK updates)
-and closes. The phase error left after the jump was up to about 0.06 T/2 in
-the tests, and the loop removes it.
+detector outputs of the beats that the jump has not reached (BLANK updates).
+
+The preload carries the error of the measurement, which at P = 128 and 137
+ps/nm of residual dispersion was 1.7 to 10.7 ppm in four seeds. The proportional path holds a
+steady error of 0.016 T/2 per ppm at P = 128, and the phase that this offset
+builds up before the loop closes exceeds what the lock test accepts, so the
+loop trims both before it closes. It keeps the loop open for one more block
+of NNEW / (2P) updates, whose beats no correction has reached after the
+jump, and takes the mean error e of that block. That mean is the phase the
+residual offset has built up over the T samples since the measured block.
+Delta is trimmed by w x e / T, where the weight w = T^2 / (T^2 + T0^2) with
+T0 = 5 NNEW balances the trim against the block measurement. A single
+correction of -e x G (at most 1/4 sample) then removes the phase reached by
+the time it lands, and for the next BLANK updates the detector error is taken
+with that correction added, because those beats precede it. The trim makes
+little difference at P = 16, where T is short and the proportional path
+holds 0.002 T/2 per ppm. The table gives the constants.
+
+==========================================  ============  =============
+Trim constant                               P = 16        P = 128
+==========================================  ============  =============
+T, samples from measured block to trim      4,032         18,688
+Weight w                                    0.134         0.769
+Delta per error LSB (w x 4,096 / T)         0.136         0.169
+Step gain G                                 1.096         1.611
+==========================================  ============  =============
 
 The landing point of the jump is checked with the loop left open after the
 preload, so that the output keeps the phase the jump gave it. With no clock
@@ -222,14 +245,25 @@ Last block to first jump step (JUMP_LAT)             30 cycles     30 cycles
 Age of the last block at the first new beat          97 beats      68.5 beats
 Jump                                                 1 to 4 beats  1 to 4 beats
 Detector outputs dropped after the jump (BLANK)      54            50
+Trim block, then trim and step                       64 + 4        8 + 4
 Lock detection, LOCK_BLOCKS blocks                   128 beats     16 beats
 ===================================================  ============  =============
 
-From FREQ_EST to LOCKED at 12 dB, acquisition took 539 to 540 cycles at P = 16
-(8,624 to 8,640 symbols in tr_lock_qpsk_12db, tr_lock_8qam_12db and tr_centre)
-and 141 to 144 cycles at P = 128 (18,048 to 18,432 symbols in
-tr_lock_qpsk_12db_p128, tr_lock_8qam_12db_p128 and tr_centre_p128), against
-the 20,480 symbols of the timing stage of the acquisition budget.
+The table gives the time from FREQ_EST to LOCKED at 12 dB against the 20,480
+symbols of the timing stage of the acquisition budget. Each test named
+reports the figure and fails above the budget.
+
+=====  ==================  ========================================================
+P      Symbols to LOCKED   Tests
+=====  ==================  ========================================================
+16     9,712 to 9,728      tr_lock_qpsk_12db, tr_lock_8qam_12db, tr_centre,
+                           tr_lock_residual_cd, tr_lock_residual_cd_268
+128    19,584 to 19,968    tr_lock_qpsk_12db_p128, tr_lock_8qam_12db_p128,
+                           tr_centre_p128, tr_lock_residual_cd_p128
+=====  ==================  ========================================================
+
+At P = 128 the margin is 4 to 7 beats, so a loop that misses its first
+two lock blocks exceeds the budget.
 
 8.6.2 Lock
 ----------
@@ -251,11 +285,12 @@ inside what the proportional path holds, so the loop cannot slip. A loop
 closed on an unmeasured offset just beyond that range (near 60 ppm at P = 128)
 passes zero error slowly once per slip, and such a passage meets the tests of
 two blocks but not of eight. A preload counts until LOOP_EN next falls. LOCKED
-is clear while LOOP_EN is low, during a frequency measurement, the jump and
-the dropped updates that follow it, and after reset.
+is clear while LOOP_EN is low, during a frequency measurement, the jump, the
+dropped updates and the trim that follow it, and after reset. The detector
+is the module gsv_tr_lock.
 
-HOLD freezes delta, the integrator, the frequency measurement and the jump,
-and no correction is made while it is set. The accumulator keeps running at
+HOLD freezes delta, the integrator, the frequency measurement, the jump and
+the trim, and no correction is made while it is set. The accumulator keeps running at
 the held delta, so the output stream continues.
 
 8.6.3 Residual dispersion
@@ -284,12 +319,16 @@ of DGD, a P = 16 build with 128-sample windows locked in 8,576 to 9,600
 symbols up to 240 ps/nm and never at 268 ps/nm (two seeds), where the mean
 error magnitude per lock block was 0.10 to 0.20 T/2. With the 256-sample
 windows of section 8.5 it locked in 8,640 symbols at 137 and 268 ps/nm (two
-seeds at 268 ps/nm). At P = 128 the preload was 11 ppm off at 137 ps/nm and
-18 ppm off at 268 ps/nm, and the loop locked after 38,528 and 34,688 symbols,
-beyond the timing stage of the budget. With FREQ_BLOCKS at 8 the preload at
-137 ps/nm was 4 ppm off and the lock came after 22,528 symbols. The scanned dispersion is low by half a
-candidate on average (section 7.7.1), so the residual reaches almost one
-candidate of 274 ps/nm.
+seeds at 268 ps/nm). The scanned dispersion is the centre of its candidate
+(section 7.7.1), so the residual is at most half a candidate (137 ps/nm).
+
+At P = 128 and 137 ps/nm the block measurement alone left the preload 1.7 to
+10.7 ppm off in seeds 42 and 44 to 46, and before the trim of section 8.6.1
+the loop locked after 30,336 and 38,528 symbols in two of them (5.7 and 10.7
+ppm off). Longer measurements do
+not fit the budget (FREQ_BLOCKS at 6 locked after 20,224 symbols with a good
+preload). With the trim the loop locked after 19,584 to 19,712 symbols in
+seeds 42 to 49 of the case of tr_lock_residual_cd_p128, which runs seed 42.
 
 8.7 Elastic stage
 =================
