@@ -164,9 +164,9 @@ Interpolator                                         7          7
 Detector products and adder trees                    3 + 6      3 + 9
 Sliding sum, normalization, matrix, determinant      11         11
 CORDIC                                               13         13
-Loop register and correction into the accumulator    4          4
-Proportional path, total                             47         50
-Integral path, total                                 48         51
+Error register, loop register and correction         5          5
+Proportional path, total                             48         51
+Integral path, total                                 49         52
 Sliding sum, mean extra delay in beats               3.5        0
 ===================================================  =========  ==========
 
@@ -200,10 +200,10 @@ loads delta. FREQ_DONE pulses when delta is loaded. The loop then drops the
 detector outputs of the beats that the jump has not reached (BLANK updates).
 
 The preload carries the error of the measurement, which at P = 128 and 137
-ps/nm of residual dispersion was 1.7 to 10.7 ppm in four seeds. The proportional path holds a
-steady error of 0.016 T/2 per ppm at P = 128, and the phase that this offset
-builds up before the loop closes exceeds what the lock test accepts, so the
-loop trims both before it closes. It keeps the loop open for one more block
+ps/nm of residual dispersion was 1.7 to 10.7 ppm in four seeds. The
+proportional path holds a steady error of 0.016 T/2 per ppm at P = 128, and
+the phase that this offset builds up before the loop closes exceeds what the
+lock test accepts, so the loop trims both before it closes. It keeps the loop open for one more block
 of NNEW / (2P) updates, whose beats no correction has reached after the
 jump, and takes the mean error e of that block. That mean is the phase the
 residual offset has built up over the T samples since the measured block.
@@ -228,9 +228,10 @@ The landing point of the jump is checked with the loop left open after the
 preload, so that the output keeps the phase the jump gave it. With no clock
 offset and samples 0.136 T/2 late (ring 8QAM, no noise, P = 128), the jump must
 land within 0.025 T/2 of the point that the reference detector gives over the
-measured blocks. It landed 0.004 T/2 late of that point in
-tr_jump_landing_p128 and 0.004 to 0.019 T/2 late over seeds 43 to 49 of the
-same case.
+measured blocks. It landed 0.005 T/2 late of that point in
+tr_jump_landing_p128 (seed 43) and 0.007 to 0.017 T/2 late in seeds 44 to 49
+of the same case. The trim step moves the phase again later, so the check
+reads the output before that step reaches it.
 
 The table lists the fixed acquisition times. They hold with input on every
 cycle. A gap in the input delays the beats but not the pipeline, so the jump
@@ -256,13 +257,13 @@ reports the figure and fails above the budget.
 =====  ==================  ========================================================
 P      Symbols to LOCKED   Tests
 =====  ==================  ========================================================
-16     9,712 to 9,728      tr_lock_qpsk_12db, tr_lock_8qam_12db, tr_centre,
+16     9,728 to 9,744      tr_lock_qpsk_12db, tr_lock_8qam_12db, tr_centre,
                            tr_lock_residual_cd, tr_lock_residual_cd_268
-128    19,584 to 19,968    tr_lock_qpsk_12db_p128, tr_lock_8qam_12db_p128,
+128    19,712 to 20,096    tr_lock_qpsk_12db_p128, tr_lock_8qam_12db_p128,
                            tr_centre_p128, tr_lock_residual_cd_p128
 =====  ==================  ========================================================
 
-At P = 128 the margin is 4 to 7 beats, so a loop that misses its first
+At P = 128 the margin is 3 to 6 beats, so a loop that misses its first
 two lock blocks exceeds the budget.
 
 8.6.2 Lock
@@ -327,8 +328,10 @@ At P = 128 and 137 ps/nm the block measurement alone left the preload 1.7 to
 the loop locked after 30,336 and 38,528 symbols in two of them (5.7 and 10.7
 ppm off). Longer measurements do
 not fit the budget (FREQ_BLOCKS at 6 locked after 20,224 symbols with a good
-preload). With the trim the loop locked after 19,584 to 19,712 symbols in
+preload). With the trim the loop locked after 19,712 to 19,840 symbols in
 seeds 42 to 49 of the case of tr_lock_residual_cd_p128, which runs seed 42.
+At 268 ps/nm it locked after 19,840 symbols in seed 43 and after 41,472 in
+seed 42.
 
 8.7 Elastic stage
 =================

@@ -52,7 +52,6 @@ module gsv_tr_loop
   typedef logic signed [WIDE_W-1:0] wide_t;
   typedef logic signed [PROD_W-1:0] prod_t;
   typedef logic signed [INTEG_W-1:0] integ_t;
-
   localparam wide_t DELTA_LIM = wide_t'(1) <<< (FRAC_W - 3 - LOG_2P);
   localparam integ_t INTEG_LIM = integ_t'(DELTA_LIM) <<< EXTRA;
   localparam wide_t CORR_LIM = wide_t'(1) <<< (FRAC_W - 2);
@@ -84,6 +83,7 @@ module gsv_tr_loop
   // The integral path keeps EXTRA bits below the delta LSB, because the
   // per-update step is far smaller than one LSB at the usual ki_shift.
   logic   track;
+  logic   track_used_r;
   wide_t  err_wide;
   integ_t err_fine;
   wide_t  prop_r;
@@ -115,7 +115,7 @@ module gsv_tr_loop
       step_hi_r <= INTEG_LIM;
       step_lo_r <= -INTEG_LIM;
     end else begin
-      update_r  <= track;
+      update_r  <= track_used_r && !i_ctrl.hold;
       prop_r    <= -(err_wide >>> kp_eff);
       step_r    <= step;
       step_hi_r <= INTEG_LIM + step;
@@ -665,7 +665,16 @@ module gsv_tr_loop
     end
   end
 
-  assign err_used     = (comp_count_r != '0) ? i_err + comp_r : i_err;
+  // The loop reads the error one cycle late, so that the step is added in a
+  // stage of its own ahead of the proportional and integral paths
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) track_used_r <= 1'b0;
+    else track_used_r <= track;
+  end
+
+  always_ff @(posedge i_clk) begin
+    err_used <= (comp_count_r != '0) ? i_err + comp_r : i_err;
+  end
 
   assign o_corr_valid = update_r || slew_valid_r;
   assign o_corr       = CORR_W'(slew_valid_r ? slew_step_r : prop_r);
@@ -683,7 +692,7 @@ module gsv_tr_loop
   ) u_lock (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
-      .i_track  (track),
+      .i_track  (track_used_r),
       .i_err    (err_used),
       .i_hold   (lock_hold),
       .i_loop_en(i_ctrl.loop_en),
@@ -705,7 +714,7 @@ module gsv_tr_loop
     integ_r <= INTEG_LIM && integ_r >= -INTEG_LIM);
   a_corr_follows_error :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_corr_valid |-> ($past(
-      track
+      track_used_r
   ) || slew_valid_r));
   a_no_track_while_measuring :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (measuring || settling) |-> !track);
