@@ -483,8 +483,10 @@ a failing GATE line fails the regression.
        wrap slowly; P - 1 and P + 1 beats back to back while locked, no
        symbol lost or repeated at the output
      - exact count, model bound
-     - KNOWN, 14 P - 1 and 14 P + 1 beats in the traffic, none back to back,
-       and the MIMO shortfall of 15.7
+     - KNOWN, not LOCKED on the last tree (FREQ timed out three times). On
+       the tree before the timing trim after the jump it locked, with 14
+       P - 1 and 14 P + 1 beats in the traffic, none back to back, and the
+       MIMO shortfall of 15.7
    * - top_commit_traffic
      - a dispersion change committed under traffic (DR-12): COMMIT_DONE, the
        active value, one set change at every stream, no set mixed in a block,
@@ -590,7 +592,8 @@ top_short_long                  at 30 ppm and 14 dB timing recovery gave one P -
                                 0.6 symbols peak at 800 kHz gave three P - 1 and five P + 1
                                 beats, none back to back, because a smooth phase that turns
                                 at a wrap stays beyond it for far longer than one beat.
-top_short_long_step             on a 16 dB link that locks after 96,960 symbols, a step of the
+top_short_long_step             on the tree before the timing trim after the jump, where this
+                                16 dB link locked after 96,960 symbols, a step of the
                                 clock offset from 30 to minus 0.75 ppm after a wrap brings
                                 the phase back through it slowly. P - 1 and P + 1 beats then
                                 alternate 28 times over about 1,800 cycles, as close as five
@@ -598,6 +601,9 @@ top_short_long_step             on a 16 dB link that locks after 96,960 symbols,
                                 never in consecutive beats. The sink counted 160 complete
                                 superframes with no symbol lost or repeated, no slip was
                                 repaired, and the BER was 7.7e-4 against a bound of 1.24e-4.
+                                On the last tree the link did not lock, because FREQ timed
+                                out on each of three tries, while the same link at 100 ppm
+                                and top_rotation locked after 101,312 and 97,088 symbols.
 top_acq_corner_plus_p128        SCAN ends after 892 cycles, TIMING after 216 more and CMA
                                 after 392 more, then FREQ ends in a retry after 120 cycles, so
                                 the budget of 2,048 cycles ends in SCAN.
