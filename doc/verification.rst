@@ -405,7 +405,8 @@ a failing GATE line fails the regression.
    * - top_rotation
      - decode under a polarization rotation of 0.5 rad/us
      - 2^18 symbols, model bound
-     - KNOWN, not LOCKED (15.7)
+     - GATE, pass: LOCKED after 97,088 symbols, BER 1.23e-3 against a bound
+       of 5.3e-3, which the rotation makes loose (15.7)
    * - top_ratio_1p5, top_ratio_3p0
      - decode at ring ratios 1.5 (N 32, K 8) and 3.0 (N 256, K 64) (DR-02)
      - 2^18 symbols, model bound
