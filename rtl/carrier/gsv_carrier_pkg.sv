@@ -21,6 +21,15 @@ package gsv_carrier_pkg;
     logic [7:0] beats;  // beats per estimate
   } foe_ctrl_t;
 
+  // Differential lag of the frequency estimate, widened as the loop gears down
+  typedef enum logic [1:0] {
+    FOE_LAG_1 = 2'd0,
+    FOE_LAG_4 = 2'd1,
+    FOE_LAG_8 = 2'd2
+  } foe_lag_e;
+
+  localparam int FOE_LAG_MAX = 8;
+
   typedef struct packed {
     logic             update;  // pulse per estimate
     logic [NCO_W-1:0] freq;    // NCO frequency word

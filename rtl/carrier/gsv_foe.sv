@@ -172,9 +172,10 @@ module gsv_foe
   // ---------------------------------------------------------------------------
   // Estimator
   // ---------------------------------------------------------------------------
-  logic             est_valid;
-  logic [SUM_W-1:0] est_re;
-  logic [SUM_W-1:0] est_im;
+  foe_lag_e             lag_r;
+  logic                 est_valid;
+  logic     [SUM_W-1:0] est_re;
+  logic     [SUM_W-1:0] est_im;
 
   gsv_foe_est #(
       .P(P)
@@ -187,6 +188,7 @@ module gsv_foe
       .i_y     (o_y),
       .i_thresh(i_thresh),
       .i_qpsk  (i_bank[o_sb.set].qpsk),
+      .i_lag   (lag_r),
       .o_valid (est_valid),
       .o_re    (est_re),
       .o_im    (est_im)
@@ -231,7 +233,10 @@ module gsv_foe
 
       if (!i_ctrl.en) begin
         state_r <= EST_IDLE;
-      end else if (i_ctrl.first || state_r == EST_IDLE) begin
+      end else if (i_ctrl.first) begin
+        state_r <= EST_WAIT;
+        wait_r  <= WAIT_W'(FLUSH);
+      end else if (state_r == EST_IDLE) begin
         state_r  <= EST_ACC;
         beats_r  <= '0;
         acc_re_r <= '0;
@@ -321,8 +326,8 @@ module gsv_foe
   // ---------------------------------------------------------------------------
   // Frequency word
   // ---------------------------------------------------------------------------
-  // The residual is angle / 4 turns per symbol, so the angle word lands at bit
-  // 14 of the 32-bit frequency word.
+  // The residual is angle / (4 x lag) turns per symbol, so the angle word
+  // lands at bit 14, 12 or 11 of the 32-bit frequency word.
   logic signed [NCO_W-1:0] residual;
   logic signed [NCO_W-1:0] residual_r;
   logic signed [NCO_W-1:0] delta_r;
@@ -331,7 +336,13 @@ module gsv_foe
 
   assign accept = angle_valid && state_r == EST_WAIT && wait_r == WAIT_W'(WAIT_CYCLES - CORDIC_LAT);
 
-  assign residual = NCO_W'($signed(angle)) <<< (NCO_W - ANGLE_W - 2);
+  always_comb begin
+    case (lag_r)
+      FOE_LAG_4: residual = NCO_W'($signed(angle)) <<< (NCO_W - ANGLE_W - 4);
+      FOE_LAG_8: residual = NCO_W'($signed(angle)) <<< (NCO_W - ANGLE_W - 5);
+      default:   residual = NCO_W'($signed(angle)) <<< (NCO_W - ANGLE_W - 2);
+    endcase
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -348,6 +359,26 @@ module gsv_foe
         delta_r    <= residual >>> gain_shift;
       end
       if (delta_valid_r) freq_r <= freq_r + delta_r;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Differential lag
+  // ---------------------------------------------------------------------------
+  // The first estimate after ctrl.first pairs adjacent symbols, which reads
+  // plus or minus Rs / 8. Two estimates at lag 4 and every later one at lag 8
+  // follow, each with a quarter or an eighth of the spread and range, once
+  // the word is close enough that the longer lag cannot wrap. The lag changes
+  // with the word, so the flush of the wait state also covers it.
+  logic [1:0] lag_updates_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_ctrl.en || i_ctrl.first) begin
+      lag_r         <= FOE_LAG_1;
+      lag_updates_r <= '0;
+    end else if (delta_valid_r) begin
+      if (lag_updates_r != 2'd3) lag_updates_r <= lag_updates_r + 2'd1;
+      lag_r <= (lag_updates_r >= 2'd2) ? FOE_LAG_8 : FOE_LAG_4;
     end
   end
 

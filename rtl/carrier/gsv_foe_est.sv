@@ -8,17 +8,18 @@ module gsv_foe_est
 #(
     parameter int P = 16
 ) (
-    input  logic                          i_clk,
-    input  logic                          i_rst_n,
-    input  logic                          i_valid,
-    input  logic [     $clog2(P + 2)-1:0] i_count,
-    input  sym_t [                   P:0] i_x,
-    input  sym_t [                   P:0] i_y,
-    input  logic [          RADIUS_W-1:0] i_thresh,
-    input  logic                          i_qpsk,
-    output logic                          o_valid,
-    output logic [14+$clog2(2*(P+1))-1:0] o_re,
-    output logic [14+$clog2(2*(P+1))-1:0] o_im
+    input  logic                              i_clk,
+    input  logic                              i_rst_n,
+    input  logic                              i_valid,
+    input  logic     [     $clog2(P + 2)-1:0] i_count,
+    input  sym_t     [                   P:0] i_x,
+    input  sym_t     [                   P:0] i_y,
+    input  logic     [          RADIUS_W-1:0] i_thresh,
+    input  logic                              i_qpsk,
+    input  foe_lag_e                          i_lag,
+    output logic                              o_valid,
+    output logic     [14+$clog2(2*(P+1))-1:0] o_re,
+    output logic     [14+$clog2(2*(P+1))-1:0] o_im
 );
 
   localparam int SLOTS = P + 1;
@@ -31,6 +32,7 @@ module gsv_foe_est
   localparam int LEAVES = 2 * SLOTS;
   localparam int TREE_LAT = $clog2(LEAVES);
   localparam int SUM_W = TERM_W + TREE_LAT;
+  localparam int H = FOE_LAG_MAX;
   /* verilator lint_off UNUSEDPARAM */  // documented latency
   localparam int LATENCY = CORDIC_LAT + 5 + SINCOS_LAT + TREE_LAT;
   /* verilator lint_on UNUSEDPARAM */
@@ -141,11 +143,11 @@ module gsv_foe_est
   logic                                valid_delta_r;
 
   for (genvar pol = 0; pol < 2; pol++) begin : g_window
-    point_t [SLOTS:0] window;
+    point_t [H+SLOTS-1:0] window;
 
     gsv_slot_window #(
         .P(P),
-        .H(1),
+        .H(H),
         .W($bits(point_t))
     ) u_window (
         .i_clk   (i_clk),
@@ -158,9 +160,15 @@ module gsv_foe_est
 
     always_ff @(posedge i_clk) begin
       for (int i = 0; i < SLOTS; i++) begin
-        delta_r[pol][i] <= window[i+1].angle - window[i].angle;
+        point_t back;
+        case (i_lag)
+          FOE_LAG_4: back = window[H+i-4];
+          FOE_LAG_8: back = window[H+i-8];
+          default:   back = window[H+i-1];
+        endcase
+        delta_r[pol][i] <= window[H+i].angle - back.angle;
         if (COUNT_W'(i) < count_point_r) begin
-          weight_r[pol][i] <= WEIGHT_W'(window[i+1].mag) + WEIGHT_W'(window[i].mag);
+          weight_r[pol][i] <= WEIGHT_W'(window[H+i].mag) + WEIGHT_W'(back.mag);
         end else begin
           weight_r[pol][i] <= '0;
         end
@@ -277,5 +285,7 @@ module gsv_foe_est
   // ---------------------------------------------------------------------------
   a_cordic_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cordic_valid[0][0] == valid_cordic);
+  a_lag_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lag inside {FOE_LAG_1, FOE_LAG_4, FOE_LAG_8});
 
 endmodule

@@ -129,23 +129,30 @@ def outer_class(magnitude, thresh):
     return np.floor(CORDIC_GAIN * magnitude) >= scaled_thresh(thresh)
 
 
-def foe_sum(z, prev, thresh, qpsk=False):
+def foe_sum(z, prev, thresh, qpsk=False, lag=1):
     """Amplitude-weighted fourth-power differential sum of one polarization.
 
-    z holds the symbols of the group in stream order, prev the symbol before.
+    z holds the symbols of the group in stream order, prev the lag symbols
+    before it (a scalar for lag 1), and each term pairs a symbol with the one
+    lag symbols earlier.
     """
-    chain = np.concatenate([[prev], z])
+    chain = np.concatenate([np.atleast_1d(prev)[-lag:], z])
     magnitude = np.abs(chain)
     outer = np.ones(len(chain), bool) if qpsk else outer_class(magnitude, thresh)
     angle4 = 4 * np.angle(chain) + np.pi * outer
-    delta = angle4[1:] - angle4[:-1]
-    weight = magnitude[1:] + magnitude[:-1]
+    delta = angle4[lag:] - angle4[:-lag]
+    weight = magnitude[lag:] + magnitude[:-lag]
     return np.sum(weight * np.exp(1j * delta))
 
 
-def residual_word(angle_turns):
+def foe_lag(index):
+    """Differential lag of estimate number index (from 0) after ctrl.first."""
+    return 1 if index == 0 else 4 if index < 3 else 8
+
+
+def residual_word(angle_turns, lag=1):
     """Residual of an estimate in NCO units, from the angle of its sum."""
-    return angle_turns / 4 * WORD_SCALE
+    return angle_turns / (4 * lag) * WORD_SCALE
 
 
 def gain_shifts(updates, shift):

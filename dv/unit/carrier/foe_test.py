@@ -20,6 +20,10 @@ ANGLE_TOL = 2.0 ** -11
 CLASS_TIE = 2
 # Estimates left out of the residual spread after each first update
 SPREAD_SKIP = 4
+# SEQ_FREQ_TOL at reset. The FREQ window holds two estimates at P = 16, so a
+# residual spread of half the tolerance lets a window pass at 2.8 sigma.
+FREQ_TOL_RESET = 0x400000
+SPREAD_BOUND = FREQ_TOL_RESET / 2
 
 # The spread cases check the word from SETTLE cycles after the first update
 # request on, when the gear of the loop gain has reached 2^-3.
@@ -36,7 +40,12 @@ CASES = {
     "ratio30": (1e9, 18.0, 3.0, False, 300e3, 64, 6, 12000),
     "ratio15": (1e9, 16.0, 1.5, False, 300e3, 64, 6, 12000),
     "qpsk12": (3e9, 12.0, 2.0, True, 300e3, 64, 6, 12000),
+    "edge9p": (3e9, 9.0, 2.0, False, 300e3, 64, 6, 12000),
+    "edge9n": (-3e9, 9.0, 2.0, False, 300e3, 64, 6, 12000),
 }
+# Cases at the SNR seen at the equalizer output on the edge links, whose
+# residual spread must let the sequencer's FREQ window pass
+SPREAD_CASES = {"edge9p", "edge9n"}
 
 
 def to_hex(value, width):
@@ -104,7 +113,8 @@ def generate(path, p, seed, case):
     windows = " ".join(f"{s} {e}" for s, e in zip(starts, ends))
     (path / "param.txt").write_text(f"{cycles} {freq_expect} {freq_tol} {len(starts)} {windows}\n")
     meta = dict(p=p, thresh=thresh, first=np.nonzero(first)[0].tolist(), qpsk=qpsk,
-                rst=rst.tolist(), shift=shift, beats=beats, delta=delta)
+                rst=rst.tolist(), shift=shift, beats=beats, delta=delta,
+                spread_check=case in SPREAD_CASES)
     return cycles, meta
 
 
@@ -215,19 +225,20 @@ def check(path, meta):
             spread.append(row["residual"])
         since_first += 1
 
-        angle_rtl = row["residual"] * 4 / cm.WORD_SCALE
+        lag = cm.foe_lag(since_first - 1)
+        angle_rtl = row["residual"] * 4 * lag / cm.WORD_SCALE
         last = u - k_lat
         group = [t for t in range(last, -1, -1) if rows[t]["valid"]][:meta["beats"]]
         group.sort()
         if len(group) < meta["beats"]:
             continue
-        prev_t = [t for t in range(group[0] - 1, -1, -1) if rows[t]["valid"]]
+        before = [t for t in range(group[0] - 1, -1, -1) if rows[t]["valid"]][:lag][::-1]
         zx = np.concatenate([rows[t]["x"][:rows[t]["count"]] for t in group])
         zy = np.concatenate([rows[t]["y"][:rows[t]["count"]] for t in group])
-        prev_x = rows[prev_t[0]]["x"][rows[prev_t[0]]["count"] - 1] if prev_t else 0
-        prev_y = rows[prev_t[0]]["y"][rows[prev_t[0]]["count"] - 1] if prev_t else 0
-        total = (cm.foe_sum(zx, prev_x, meta["thresh"], meta["qpsk"])
-                 + cm.foe_sum(zy, prev_y, meta["thresh"], meta["qpsk"]))
+        prev_x = np.concatenate([np.zeros(lag)] + [rows[t]["x"][:rows[t]["count"]] for t in before])
+        prev_y = np.concatenate([np.zeros(lag)] + [rows[t]["y"][:rows[t]["count"]] for t in before])
+        total = (cm.foe_sum(zx, prev_x, meta["thresh"], meta["qpsk"], lag)
+                 + cm.foe_sum(zy, prev_y, meta["thresh"], meta["qpsk"], lag))
         angle_ref = np.angle(total) / (2 * np.pi)
         diff = cm.wrap(angle_rtl - angle_ref)
         # A symbol within the CORDIC magnitude error of the threshold may take
@@ -235,10 +246,10 @@ def check(path, meta):
         ambiguous = 0.0
         if not meta["qpsk"]:
             for z, prev in ((zx, prev_x), (zy, prev_y)):
-                chain = np.abs(np.concatenate([[prev], z]))
+                chain = np.abs(np.concatenate([prev[-lag:], z]))
                 near = np.abs(np.floor(cm.CORDIC_GAIN * chain) - cm.scaled_thresh(meta["thresh"])) <= CLASS_TIE
-                weight = chain[1:] + chain[:-1]
-                touched = near[1:] | near[:-1]
+                weight = chain[lag:] + chain[:-lag]
+                touched = near[lag:] | near[:-lag]
                 ambiguous += 2 * np.sum(weight[touched])
         tol = ANGLE_TOL + ambiguous / abs(total) / (2 * np.pi)
         worst = max(worst, abs(diff))
@@ -256,6 +267,11 @@ def check(path, meta):
         report.append(f"residual after {SPREAD_SKIP} updates: {len(spread)} estimates, mean "
                       f"{np.mean(hz) / 1e6:+.2f} MHz, std {np.std(hz) / 1e6:.2f} MHz "
                       f"({np.std(spread):.0f} LSB), largest {np.max(np.abs(hz)) / 1e6:.2f} MHz")
+    if meta["spread_check"]:
+        checks += 1
+        if not spread or np.std(spread) > SPREAD_BOUND:
+            errors += 1
+            report.append(f"residual spread above {SPREAD_BOUND:.0f} LSB, half of FREQ_TOL at reset")
     if estimates == 0:
         errors += 1
         report.append("no estimate was checked")
