@@ -88,7 +88,7 @@ DD_THRESH       0x2000      as RDE_THRESH, since a converged DD reads about 65,5
 RDE_UPDATES     8           eight adaptation updates, so neither a carried-over nor a single low update ends CMA
 DD_UPDATES      8           as RDE_UPDATES
 FREQ_TOL        0x400000    Rs / 1024 (41.7 MHz), half the slowest phase ramp the phase estimator tracks
-FREQ_BLOCKS     4           about 3 estimates at P = 16 and 1 at P = 128 at the reset estimator settings
+FREQ_BLOCKS     4           two estimates in a window at P = 16, one in four windows at P = 128 (reset settings)
 PHASE_BLOCKS    4           four block updates of the ring tracker
 ==============  ==========  ==========================================================================
 
@@ -160,8 +160,11 @@ LOS and IDLE have no timeout. Under HOLD the count goes on, so a stage whose
 count has passed its timeout restarts as soon as HOLD is cleared.
 
 The default timeouts are about twice the stage budgets of section 5.7, except
-SCAN. The scan and its commit take 109 blocks at P = 128 (870 cycles in
-top_clean), so the SCAN timeout is 128 blocks. The table lists them.
+SCAN and FREQ. The scan and its commit take 109 blocks at P = 128 (870
+cycles in top_clean), so the SCAN timeout is 128 blocks. At P = 128 the
+frequency estimator delivers one estimate every 16.4 blocks at its reset
+settings (131 cycles in top_clean), so the FREQ timeout of 24 blocks lets
+one estimate land in a window that closes before the timeout. The table lists them.
 
 =======  ===============  ==========================
 Stage    Timeout, blocks  Register field
@@ -169,7 +172,7 @@ Stage    Timeout, blocks  Register field
 SCAN     128              SEQ_TIMEOUT0.SCAN
 TIMING   40               SEQ_TIMEOUT0.TIMING
 CMA      128              SEQ_TIMEOUT0.CMA
-FREQ     16               SEQ_TIMEOUT0.FREQ
+FREQ     24               SEQ_TIMEOUT0.FREQ
 PHASE    16               SEQ_TIMEOUT1.PHASE
 FRAME    64               SEQ_TIMEOUT1.FRAME
 DD       80               SEQ_TIMEOUT1.DD
@@ -253,16 +256,7 @@ Frame lock                  2,056      212       257        28
 DD                          2,560      88        320        88
 Total from reset, cycles    12,608     6,068     1,849      1,628
 Total, symbols              201,728    97,088    236,672    208,384
-==========================  =========  ========  =========  ========
-
-The scan and commit exceed their allowance by 652 cycles at P = 16 and 484
-cycles at P = 128, because the commit made at reset drains only after the
-scan and the sequencer commit then drains to the demapper. Frequency and
-phase exceed theirs by 28 cycles at P = 128. Both totals stay within the
-budget, at P = 128 by 420 cycles (53,760 symbols). The frame lock of
-top_clean (K = 32, N = 64) is far from the longest superframe that its
-allowance covers, which would take about 230 cycles more at P = 128.
-
+==========================  =========  ========  =========  =
 5.8 Bring-up procedure
 ======================
 
