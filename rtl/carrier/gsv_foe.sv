@@ -365,20 +365,28 @@ module gsv_foe
   // ---------------------------------------------------------------------------
   // Differential lag
   // ---------------------------------------------------------------------------
-  // The first estimate after ctrl.first pairs adjacent symbols, which reads
-  // plus or minus Rs / 8. Two estimates at lag 4 and every later one at lag 8
-  // follow, each with a quarter or an eighth of the spread and range, once
-  // the word is close enough that the longer lag cannot wrap. The lag changes
-  // with the word, so the flush of the wait state also covers it.
-  logic [1:0] lag_updates_r;
+  // A lag of L reads plus or minus Rs / (8 L) and spreads about L times less
+  // than adjacent symbols. The next estimate widens to lag 4 after a residual
+  // within Rs / 128 and to lag 8 after one within Rs / 256 at lag 4 or 8,
+  // each a quarter of the range it enters. A larger residual returns to lag
+  // 1, so a wrapped reading never steers the word to an alias. The lag
+  // changes with the word, so the flush of the wait state also covers it.
+  localparam int NEAR8_LSB = 24;
+  localparam int NEAR4_LSB = 25;
+
+  logic residual_near4;
+  logic residual_near8;
+
+  assign residual_near4 = (residual_r[NCO_W-1:NEAR4_LSB] == '0) || (residual_r[NCO_W-1:NEAR4_LSB] == '1);
+  assign residual_near8 = (residual_r[NCO_W-1:NEAR8_LSB] == '0) || (residual_r[NCO_W-1:NEAR8_LSB] == '1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_ctrl.en || i_ctrl.first) begin
-      lag_r         <= FOE_LAG_1;
-      lag_updates_r <= '0;
+      lag_r <= FOE_LAG_1;
     end else if (delta_valid_r) begin
-      if (lag_updates_r != 2'd3) lag_updates_r <= lag_updates_r + 2'd1;
-      lag_r <= (lag_updates_r >= 2'd2) ? FOE_LAG_8 : FOE_LAG_4;
+      if (residual_near8 && lag_r != FOE_LAG_1) lag_r <= FOE_LAG_8;
+      else if (residual_near4) lag_r <= FOE_LAG_4;
+      else lag_r <= FOE_LAG_1;
     end
   end
 

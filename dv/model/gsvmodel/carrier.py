@@ -145,9 +145,13 @@ def foe_sum(z, prev, thresh, qpsk=False, lag=1):
     return np.sum(weight * np.exp(1j * delta))
 
 
-def foe_lag(index):
-    """Differential lag of estimate number index (from 0) after ctrl.first."""
-    return 1 if index == 0 else 4 if index < 3 else 8
+def foe_next_lag(lag, residual):
+    """Differential lag of the next estimate, from the lag and the residual of the last."""
+    if lag > 1 and -(1 << 24) <= residual < (1 << 24):
+        return 8
+    if -(1 << 25) <= residual < (1 << 25):
+        return 4
+    return 1
 
 
 def residual_word(angle_turns, lag=1):

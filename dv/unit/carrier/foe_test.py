@@ -205,13 +205,16 @@ def check(path, meta):
     spread = []
     prev_freq = 0
     since_first = 0
+    lag = next_lag = 1
     for u, row in enumerate(rows):
         if row["rst"] == 0:
             prev_freq = 0
             since_first = 0
+            next_lag = 1
             continue
         if u - 1 in first_lines:
             since_first = 0
+            next_lag = 1
         if not row["update"]:
             prev_freq = row["freq"]
             continue
@@ -225,7 +228,8 @@ def check(path, meta):
             spread.append(row["residual"])
         since_first += 1
 
-        lag = cm.foe_lag(since_first - 1)
+        lag = next_lag
+        next_lag = cm.foe_next_lag(lag, row["residual"])
         angle_rtl = row["residual"] * 4 * lag / cm.WORD_SCALE
         last = u - k_lat
         group = [t for t in range(last, -1, -1) if rows[t]["valid"]][:meta["beats"]]
