@@ -69,13 +69,45 @@ the fourth power adds half a turn, so
 
     a_k = 4 theta_k + (outer_k ? 1/2 : 0) turn.
 
-The differential term of symbol k is (m_k + m_(k-1)) exp(j 2 pi (a_k - a_(k-1))),
-with the neighbour k - 1 taken across the beat boundary by the slot window. The
-amplitude weight is rounded to a 14-bit term, both polarizations are summed
-by a pipelined adder tree, and ``ctrl.beats`` valid beats (0 counts as 1) are
-accumulated. The angle A of the sum, from a CORDIC, is four times the residual
-offset, so the residual is A / 4 turn per symbol, unambiguous to Rs / 8
-(5.3 GHz at 42.67 GBd).
+The differential term of symbol k pairs it with the symbol L places earlier,
+
+    (m_k + m_(k-L)) exp(j 2 pi (a_k - a_(k-L))),
+
+with the earlier symbol taken across the beat boundary by a slot window of
+8 symbols of history. The amplitude weight is rounded to a 14-bit term, both
+polarizations are summed by a pipelined adder tree, and ``ctrl.beats`` valid
+beats (0 counts as 1) are accumulated. The angle A of the sum, from a CORDIC,
+is 4 L times the residual offset, so the residual is A / (4 L) turn per
+symbol, unambiguous to Rs / (8 L).
+
+Each estimate chooses the lag of the next one from its own residual r, as
+the table shows. Adjacent symbols give the full pull-in range. A longer lag
+divides the spread of an estimate by about L at the same length, but also
+its range, so it is entered only when r lies within a quarter of that range.
+A larger residual returns the estimator to L = 1, so a reading wrapped at a
+long lag cannot steer the word to an alias. Reset, ``ctrl.first`` and
+``ctrl.en`` low set L = 1. The lag changes with the word, and the wait after
+each estimate covers both. On ``ctrl.first`` the group in progress is
+dropped and the estimator waits the same flush time before it starts a group
+at lag 1, so no sum holds terms of two lags.
+
+=================  ====================================  ===================  ==============
+Lag of the next    Condition on r of the last estimate   Range                Residual shift
+=================  ====================================  ===================  ==============
+L = 8              abs(r) < 2^24 (Rs / 256), last L > 1  Rs / 64 (667 MHz)    11
+L = 4              abs(r) < 2^25 (Rs / 128), otherwise   Rs / 32 (1.33 GHz)   12
+L = 1              otherwise                             Rs / 8 (5.3 GHz)     14
+=================  ====================================  ===================  ==============
+
+The residual shift is the left shift of the 16-bit angle into the word, and
+the conditions read r as a signed 32-bit word (-2^24 <= r < 2^24 and so on).
+
+At the edge links of the range the equalizer output in RDE reads 2 to 7 dB
+below the channel SNR. There a lag of 1 spreads a 64-beat estimate by about
+150 MHz in the reference model at 8 dB, and the mean of the two estimates in
+a FREQ window could not meet FREQ_TOL. At 6 dB the reference estimator
+spreads by 48, 12 and 6 million LSB at L = 1, 4 and 8, so a reading at L = 1
+moves to L = 4 only when it lies within 0.7 standard deviations of zero.
 
 The amplitude sum as weight suits both rings. In the reference model, at 1,024
 symbols per polarization, its spread stays within 20 % of the best of unit,
@@ -84,8 +116,8 @@ whereas unit weights lose 40 % at ratio 3.0 and 12 dB and product weights
 lose 60 % at 20 dB. Averaging is what narrows the estimate, so the estimate
 length and the gear of the loop gain below carry the noise budget.
 
-Each estimate leaves as a signed residual r = A / 4 in NCO units (the 16-bit
-angle shifted left by 14) on ``o_residual``, valid with the ``update`` pulse
+Each estimate leaves as a signed residual r = A / (4 L) in NCO units on
+``o_residual``, valid with the ``update`` pulse
 and held until the next one. The word is then updated as f = f + r 2^-g. The
 gear g is 0 for the first update after reset or ``ctrl.first`` and rises by
 one after 2^g updates at gear g (one update at gear 0, two at gear 1, four at
@@ -95,7 +127,6 @@ follows the running mean of the estimates during pull-in and tracks at
 gear count. ``ctrl.en`` low stops the estimates and keeps the word. After each
 group the estimator waits until the new word has reached the beat sums
 (table below), so every estimate is built from symbols rotated with one word.
-``ctrl.first`` also restarts the group in progress.
 
 The table gives the status fields.
 
@@ -304,9 +335,10 @@ regression seeds (``make test T='carrier_*'``).
 Quantity                           Bound                                  Worst seen
 =================================  =====================================  =================
 Rotator output and slot phases     bit-exact                              exact
-Angle of each frequency estimate   2^-11 turn of NumPy, plus class ties   4.5e-4 turn
+Angle of each frequency estimate   2^-11 turn of NumPy, plus class ties   1.25e-3 turn
 Word change per update             residual shifted by the gear exactly   exact
-Frequency word after pull-in       20 MHz (2,013,108 LSB)                 12.3 MHz
+Frequency word after pull-in       20 MHz (2,013,108 LSB)                 9.9 MHz
+Residual spread at 9 dB            half of FREQ_TOL at reset (2,097,152)  1,642,502 LSB
 Phase                              0.002 turn of NumPy                    0.00121 turn
 Step flags                         equal to NumPy outside ties            none differ
 Unflagged quadrant steps           none                                   none
@@ -348,25 +380,31 @@ mid-traffic in both units, once from a random initial state.
 
 The table gives the spread of the residual on ``o_residual`` at P = 16 with
 64 beats per estimate (1,024 symbols per polarization), over the estimates
-after the fourth update, and the test that measured it. The spread scales as
-the inverse square root of the estimate length, so the P = 128 test
-(``carrier_foe_pull_128``, 32 beats of 128 symbols at 18 dB) shows 3.0 MHz.
+after the fourth update, which all run at L = 8, and the test that measured
+it. The spread scales as the inverse square root of the estimate length, so
+the P = 128 test (``carrier_foe_pull_128``, 32 beats of 128 symbols at 18 dB)
+shows 0.35 MHz. The 9 dB cases stand for the equalizer output at the edge
+links. Each holds its spread to half of FREQ_TOL at reset, so that the mean
+of the two estimates in a FREQ window at P = 16 passes at 2.8 standard
+deviations. Before the lag was widened these cases failed already on the
+frequency word, with an error of 43 MHz (4,299,420 LSB).
 
 ============================  ========  ======  =========  ==========  ===========  ==========================
 Signal                        Offset    SNR     Mean       Std. dev.   LSB          Test
 ============================  ========  ======  =========  ==========  ===========  ==========================
-Ring 8QAM, ratio 2.0          0         20 dB   +0.5 MHz   3.9 MHz     392,086      ``carrier_foe_zero20``
-Ring 8QAM, ratio 2.0          +3 GHz    12 dB   +1.0 MHz   36.8 MHz    3,702,420    ``carrier_foe_edge12_pos``
-Ring 8QAM, ratio 2.0          -3 GHz    12 dB   +2.0 MHz   38.4 MHz    3,865,817    ``carrier_foe_edge12_neg``
-Ring 8QAM, ratio 3.0          +1 GHz    18 dB   +0.3 MHz   11.1 MHz    1,120,993    ``carrier_foe_ratio30``
-Ring 8QAM, ratio 1.5          +1 GHz    16 dB   +1.5 MHz   15.2 MHz    1,525,205    ``carrier_foe_ratio15``
-QPSK                          +3 GHz    12 dB   +0.3 MHz   15.4 MHz    1,551,479    ``carrier_foe_qpsk12``
+Ring 8QAM, ratio 2.0          0         20 dB   -0.03 MHz  0.55 MHz    55,554       ``carrier_foe_zero20``
+Ring 8QAM, ratio 2.0          +3 GHz    12 dB   -0.16 MHz  4.84 MHz    487,148      ``carrier_foe_edge12_pos``
+Ring 8QAM, ratio 2.0          -3 GHz    12 dB   -0.60 MHz  4.85 MHz    488,452      ``carrier_foe_edge12_neg``
+Ring 8QAM, ratio 2.0          +3 GHz    9 dB    -0.71 MHz  14.9 MHz    1,495,755    ``carrier_foe_edge9_pos``
+Ring 8QAM, ratio 2.0          -3 GHz    9 dB    -2.83 MHz  16.3 MHz    1,642,502    ``carrier_foe_edge9_neg``
+Ring 8QAM, ratio 3.0          +1 GHz    18 dB   -0.00 MHz  2.08 MHz    209,104      ``carrier_foe_ratio30``
+Ring 8QAM, ratio 1.5          +1 GHz    16 dB   +0.39 MHz  2.02 MHz    202,945      ``carrier_foe_ratio15``
+QPSK                          +3 GHz    12 dB   +0.07 MHz  2.49 MHz    250,190      ``carrier_foe_qpsk12``
 ============================  ========  ======  =========  ==========  ===========  ==========================
 
-The largest single residual in these runs is 94 MHz (9.5 million LSB), in
-the 12 dB ring 8QAM cases. The equalizer output at the top level adds noise
-of its own, so the tolerance of a settling test on the residual must leave
-room above these figures.
+The largest single residual in these runs is 39 MHz (3.9 million LSB), in
+the 9 dB cases, and 16 MHz at 12 dB. With L = 1 the 12 dB cases spread by
+37 to 38 MHz.
 
 A tag test drives both units together from an unknown initial state. It holds
 valid low for 300 cycles with ``set`` toggling, then runs traffic with gaps

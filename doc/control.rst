@@ -74,9 +74,14 @@ into windows of FREQ_BLOCKS block starts from the stage entry. Each residual
 is shifted right by 8 bits, rounding toward minus infinity, and the shifted
 residuals of the n estimates that arrive in a window are summed. At the end
 of the window it passes when the magnitude of the sum is at most
-n x FREQ_TOL / 2^8, rounded down. A window without estimates does not pass. The mean is used because a single
-estimate at the reset estimator settings has a spread of the same order as
-the tolerance.
+n x FREQ_TOL / 2^8, rounded down. A window without estimates does not pass.
+The mean is used because the first estimate after FOE FIRST pairs adjacent
+symbols and spreads by about the tolerance at 12 dB. The estimates after it
+run at a lag of 4 or 8 symbols (frequency and phase recovery datasheet,
+estimate section), which spreads 4 to 8 times less, so at the equalizer
+output of the edge links (2 to 7 dB below the channel) the mean of the two
+estimates in a window at P = 16 passes. Before the lag was widened,
+top_edge_plus timed out in FREQ on every retry.
 
 The table gives the reset values of the criteria and their basis.
 
@@ -115,8 +120,10 @@ Residual, no carrier lock    plus and minus 5.2 GHz  top_acq_dgd_35p2
 
 The RDE criterion at the reset threshold is met in top_acq_dgd_35p2, whose
 frequency loop never pulled in, so FREQ is the stage that stops that link.
-No 12 dB case acquired at the top level in these runs, so the margin of the
-thresholds at the lowest SNR of the range is not measured there.
+At 12 dB, top_edge_plus now passes FREQ on its second attempt and reaches
+LOCKED, while top_edge_minus still times out in FREQ because the Y output of
+the equalizer has not converged. The margin of the other thresholds at the
+lowest SNR of the range is not measured.
 
 A met criterion sets SEQ_STATUS.STAGE_MET and the STAGE_MET interrupt status.
 Without HOLD the sequencer moves to the next stage in the cycle after. In
@@ -163,8 +170,9 @@ The default timeouts are about twice the stage budgets of section 5.7, except
 SCAN and FREQ. The scan and its commit take 109 blocks at P = 128 (870
 cycles in top_clean), so the SCAN timeout is 128 blocks. At P = 128 the
 frequency estimator delivers one estimate every 16.4 blocks at its reset
-settings (131 cycles in top_clean), so the FREQ timeout of 24 blocks lets
-one estimate land in a window that closes before the timeout. The table lists them.
+settings (131 cycles in top_clean), and the first after FOE FIRST about 6
+blocks later, so the FREQ timeout of 24 blocks lets one estimate land in a
+window that closes before the timeout. The table lists them.
 
 =======  ===============  ==========================
 Stage    Timeout, blocks  Register field
@@ -251,12 +259,23 @@ Stage                       Allowance  Measured  Allowance  Measured
 Scan and dispersion commit  1,728      2,380     384        868
 Timing                      1,280      540       160        148
 CMA then RDE                4,096      2,080     512        348
-Frequency and phase         768        744       96         124
-Frame lock                  2,056      212       257        28
+Frequency and phase         768        1,000     96         156
+Frame lock                  2,056      220       257        28
 DD                          2,560      88        320        88
-Total from reset, cycles    12,608     6,068     1,849      1,628
-Total, symbols              201,728    97,088    236,672    208,384
-==========================  =========  ========  =========  =
+Total from reset, cycles    12,608     6,332     1,849      1,660
+Total, symbols              201,728    101,312   236,672    212,480
+==========================  =========  ========  =========  ========
+
+The scan and commit exceed their allowance by 652 cycles at P = 16 and 484
+cycles at P = 128, because the commit made at reset drains only after the
+scan and the sequencer commit then drains to the demapper. Frequency and
+phase exceed theirs by 232 cycles at P = 16 and 60 cycles at P = 128. They
+took 744 and 124 cycles before the estimator lag was widened, and part of the
+increase is the flush wait after FOE FIRST (43 and 47 cycles). Both totals
+stay within the budget, at P = 128 by 388 cycles (49,664 symbols). The frame
+lock of top_clean (K = 32, N = 64) is far from the longest superframe that
+its allowance covers, which would take about 230 cycles more at P = 128.
+
 5.8 Bring-up procedure
 ======================
 
