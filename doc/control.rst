@@ -120,10 +120,14 @@ Residual, no carrier lock    plus and minus 5.2 GHz  top_acq_dgd_35p2
 
 The RDE criterion at the reset threshold is met in top_acq_dgd_35p2, whose
 frequency loop never pulled in, so FREQ is the stage that stops that link.
-At 12 dB, top_edge_plus now passes FREQ on its second attempt and reaches
-LOCKED, while top_edge_minus still times out in FREQ because the Y output of
-the equalizer has not converged. The margin of the other thresholds at the
-lowest SNR of the range is not measured.
+At 12 dB the edge links now pass FREQ on the second attempt, after the
+first timed out with the equalizer output not yet settled. top_edge_plus
+reaches LOCKED after 196,352 symbols and top_acq_corner_plus after 222,208
+from reset and 99,136 from the end of LOS. top_edge_minus passes FREQ and
+PHASE and times out in FRAME, and top_acq_corner_minus times out in FREQ on
+both attempts. In the runs looked at closely, the Y output of the equalizer
+had not converged on the minus links. The margin of the other thresholds at
+the lowest SNR of the range is not measured.
 
 A met criterion sets SEQ_STATUS.STAGE_MET and the STAGE_MET interrupt status.
 Without HOLD the sequencer moves to the next stage in the cycle after. In
