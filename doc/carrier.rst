@@ -102,10 +102,11 @@ L = 1              otherwise                             Rs / 8 (5.3 GHz)     14
 The residual shift is the left shift of the 16-bit angle into the word, and
 the conditions read r as a signed 32-bit word (-2^24 <= r < 2^24 and so on).
 
-At the edge links of the range the equalizer output in RDE reads 2 to 7 dB
-below the channel SNR. There a lag of 1 spreads a 64-beat estimate by about
-150 MHz in the reference model at 8 dB, and the mean of the two estimates in
-a FREQ window could not meet FREQ_TOL. At 6 dB the reference estimator
+In top_edge_plus (seed 1) the equalizer output in RDE, measured from the
+ring spread at the estimator input, reads 2 to 7 dB below the channel SNR.
+There a lag of 1 spreads a 64-beat estimate by about 150 MHz in the
+reference model at 8 dB, and the mean of the two estimates in a FREQ window
+could not meet FREQ_TOL. At 6 dB the reference estimator
 spreads by 48, 12 and 6 million LSB at L = 1, 4 and 8, so a reading at L = 1
 moves to L = 4 only when it lies within 0.7 standard deviations of zero.
 
