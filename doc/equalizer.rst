@@ -430,10 +430,13 @@ decision error, each polarization gives
 
 so p / 256 is 65,536 (R^2 - ``|y|^2``)^2 / (2 P^2) or 65,536 ``|d|^2`` / P. The
 beat value is (p_x + p_y) >> 9, saturated to 16 bits, and it is smoothed as
-e = e + (b - e) / 8 with four fraction bits. The first beat after a mode
-change or reinit loads e directly, and error_power takes the integer part of
-e at every update pulse. A converged RDE or DD loop therefore reads about
-65,536 / SNR. CMA on ring 8QAM keeps a floor from the two rings, about 16,000
+the mean of the last 16 beat values, truncated to an integer. The first beat
+after a mode change or reinit fills all 16 places, and error_power takes the
+mean at every update pulse. The mean has the lag (7.5 beats) and about the
+noise bandwidth of a first-order average with a gain of 1/8. The running sum
+is kept with one add per cycle, because the difference between the newest and
+the oldest value is formed in the cycle before (assertion a_pow_sum). A
+converged RDE or DD loop therefore reads about 65,536 / SNR. CMA on ring 8QAM keeps a floor from the two rings, about 16,000
 at ratio 2, so CMA is never judged by this value.
 
 9.15 Modules and assertions
@@ -469,6 +472,7 @@ a_out_err_below_count    gsv_mimo          no error mark at or above count at th
 a_sum_range              gsv_mimo_slice    the rounded sum stays within 21 bits
 a_row_tag                gsv_adapt         the delay-line row belongs to the error's beat
 a_dd_slot                gsv_adapt         a DD error sits on a stored error slot
+a_pow_sum                gsv_adapt         the running error-power sum equals its window
 a_err_count              gsv_adapt         at most ERR_SLOTS marks, all below count
 a_out_err_count          gsv_adapt         no returned error mark at or above count
 a_one_slot_each          gsv_adapt_error   at most ERR_SLOTS error marks per beat
@@ -535,10 +539,10 @@ that acquisition gives CMA and RDE together.
 ==========  =====  =================================  =====================
 Ratio       P      Blocks to settle, X and Y          RDE error power, end
 ==========  =====  =================================  =====================
-2           16     34, 35                             198
-1.5         16     26, 17                             187
-3           16     40, 39                             215
-2           128    80, 78                             283
+2           16     34, 35                             203
+1.5         16     26, 17                             190
+3           16     40, 39                             222
+2           128    80, 78                             299
 ==========  =====  =================================  =====================
 
 At P = 128 the loop delay of about 30 cycles is 3,840 symbols, and it bounds

@@ -369,10 +369,10 @@ of the X and Y polarizations of
    DD         |d|^2 / P                     d the decision error from the CPE
 
 so that a converged RDE or DD loop reads about 65,536 / SNR whatever the
-modulation or ring ratio. The samples are smoothed as e = e + (p - e) / 8,
-and the first sample after a mode change or REINIT loads e directly. The
-field takes e at every update pulse. The arithmetic is given in the
-equalizer section.
+modulation or ring ratio. The field holds the mean of the last 16 samples,
+taken at every update pulse, and the first sample after a mode change or
+REINIT fills the whole window. The arithmetic is given in the equalizer
+section.
 
 4.5.6 Monitor counters
 ----------------------

@@ -72,8 +72,8 @@ module gsv_adapt
   localparam int DD_SHIFT = 3;
   localparam int QPSK_LEVEL = 64;  // ring ratio 1
   localparam int NORM_SHIFT = 12;
-  localparam int EMA_FRAC = 4;
-  localparam int EMA_SHIFT = 3;
+  localparam int POW_LEN = 16;
+  localparam int POW_LEN_W = $clog2(POW_LEN);
 
   typedef logic [SYM_BITS-1:0] sym_bits_t;
 
@@ -341,19 +341,22 @@ module gsv_adapt
   // Error power, slot 0 of both polarizations, normalized to the symbol power
   // ---------------------------------------------------------------------------
   // Lanes: X re, X im, Y re, Y im for DD, X and Y radius differences for CMA and RDE
-  logic signed [          3:0][  ERR_W-1:0] lane;
-  logic        [    ERR_W-1:0]              norm;
-  logic signed [          3:0][2*ERR_W-1:0] lane_prod_r;
-  logic signed [          3:0][  ERR_W-1:0] lane_scaled_r;
-  logic        [          3:0][2*ERR_W-1:0] lane_sq_r;
+  logic signed [           3:0][  ERR_W-1:0] lane;
+  logic        [     ERR_W-1:0]              norm;
+  logic signed [           3:0][2*ERR_W-1:0] lane_prod_r;
+  logic signed [           3:0][  ERR_W-1:0] lane_scaled_r;
+  logic        [           3:0][2*ERR_W-1:0] lane_sq_r;
   /* verilator lint_off UNUSEDSIGNAL */  // the low bits are below the reported LSB
-  logic        [  2*ERR_W+1:0]              beat_pow_r;
+  logic        [   2*ERR_W+1:0]              beat_pow_r;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [          1:0][  2*ERR_W:0] pol_pow_r;
-  logic        [          4:0]              pow_valid_r;
-  logic        [         15:0]              beat_pow_sat;
-  logic        [15+EMA_FRAC:0]              err_ema_r;
-  logic                                     ema_fresh_r;
+  logic        [           1:0][  2*ERR_W:0] pol_pow_r;
+  logic        [           4:0]              pow_valid_r;
+  logic        [          15:0]              beat_pow_sat;
+  logic        [   POW_LEN-1:0][       15:0] pow_hist_r;
+  logic signed [          16:0]              pow_diff_r;
+  logic                                      pow_diff_valid_r;
+  logic        [15+POW_LEN_W:0]              pow_sum_r;
+  logic                                      pow_fresh_r;
 
   function automatic logic signed [ERR_W-1:0] sat_lane(input logic signed [2*ERR_W-1:0] value);
     if (value > (2 * ERR_W)'(32767)) return ERR_W'(32767);
@@ -392,26 +395,39 @@ module gsv_adapt
   assign beat_pow_sat = (beat_pow_r[2*ERR_W+1:9] > (2 * ERR_W - 7)'(16'hffff)) ? 16'hffff :
                         beat_pow_r[24:9];
 
+  // Mean of the last POW_LEN beat values. The difference of the newest and the
+  // oldest value is formed a cycle ahead, so the running sum closes its loop
+  // through one add.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pow_valid_r <= '0;
-      err_ema_r   <= '0;
-      ema_fresh_r <= 1'b1;
+      pow_valid_r      <= '0;
+      pow_hist_r       <= '0;
+      pow_diff_r       <= '0;
+      pow_diff_valid_r <= 1'b0;
+      pow_sum_r        <= '0;
+      pow_fresh_r      <= 1'b1;
     end else begin
-      pow_valid_r <= {pow_valid_r[3:0], grad_valid && grad_slot_valid[0]};
+      pow_valid_r      <= {pow_valid_r[3:0], grad_valid && grad_slot_valid[0]};
+      pow_diff_valid_r <= 1'b0;
+
       if (mode_change || i_ctrl.reinit) begin
-        ema_fresh_r <= 1'b1;
+        pow_fresh_r <= 1'b1;
       end else if (pow_valid_r[4]) begin
-        ema_fresh_r <= 1'b0;
-        if (ema_fresh_r) err_ema_r <= {beat_pow_sat, EMA_FRAC'(0)};
-        else
-          err_ema_r <= (16 + EMA_FRAC)'($signed(
-              {1'b0, err_ema_r}
-          ) + (($signed(
-              {2'b00, beat_pow_sat, EMA_FRAC'(0)}
-          ) - $signed(
-              {2'b00, err_ema_r}
-          )) >>> EMA_SHIFT));
+        pow_fresh_r <= 1'b0;
+        if (pow_fresh_r) begin
+          pow_hist_r <= {POW_LEN{beat_pow_sat}};
+        end else begin
+          pow_hist_r <= {pow_hist_r[POW_LEN-2:0], beat_pow_sat};
+          pow_diff_r <= $signed({1'b0, beat_pow_sat}) - $signed({1'b0, pow_hist_r[POW_LEN-1]});
+          pow_diff_valid_r <= 1'b1;
+        end
+      end
+
+      // a fresh window is loaded whole and drops a difference still in flight
+      if (pow_valid_r[4] && pow_fresh_r && !(mode_change || i_ctrl.reinit)) begin
+        pow_sum_r <= {beat_pow_sat, POW_LEN_W'(0)};
+      end else if (pow_diff_valid_r) begin
+        pow_sum_r <= pow_sum_r + (16 + POW_LEN_W)'(pow_diff_r);
       end
     end
   end
@@ -450,7 +466,7 @@ module gsv_adapt
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) error_power_r <= '0;
-    else if (update) error_power_r <= err_ema_r[15+EMA_FRAC:EMA_FRAC];
+    else if (update) error_power_r <= pow_sum_r[15+POW_LEN_W:POW_LEN_W];
   end
 
   assign o_status.update       = update;
@@ -483,6 +499,19 @@ module gsv_adapt
   a_out_err_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_out_sb.valid |-> (i_out_err >> i_out_count) == '0);
+
+  // Running sum: the sum plus a difference in flight equals the window.
+  a_pow_sum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !pow_fresh_r |-> pow_sum_r + (pow_diff_valid_r ? (16 + POW_LEN_W)'(pow_diff_r) : '0) ==
+      window_sum(
+      pow_hist_r
+  ));
+
+  function automatic logic [15+POW_LEN_W:0] window_sum(input logic [POW_LEN-1:0][15:0] values);
+    window_sum = '0;
+    for (int k = 0; k < POW_LEN; k++) window_sum += (16 + POW_LEN_W)'(values[k]);
+  endfunction
 
   function automatic logic [ERR_SLOTS-1:0] slot_equal(
       input logic [ERR_SLOTS-1:0][COUNT_W-1:0] slot_a,
