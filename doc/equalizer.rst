@@ -497,8 +497,8 @@ the outputs are judged by the normalized dispersion var(``|y|^2``) /
 mean(``|y|^2``)^2 (for RDE, of ``|y|^2`` about the nearer ring of section
 9.11) and by their best correlation with the two sources. DD errors are
 formed in the testbench from hard QPSK decisions and returned after a fixed
-latency. Every run starts with input RMS 150 (75 for centering, 181 for the
-rde cases, the level at the reset AGC target), acc_beats of 8, the reset steps of ADAPT_STEP unless the table says otherwise, and the
+latency. Every run starts with input RMS 150 (75 for the data-aided centering
+cases, 181 for the rde cases, the level at the reset AGC target), acc_beats of 8, the reset steps of ADAPT_STEP unless the table says otherwise, and the
 assertions on, a_row_tag among them. In every run the testbench also compares
 each delay-line row, as it is written, with the samples the filter multiplies
 for that slot. The table lists the cases.
@@ -522,6 +522,8 @@ sing           as dd with dd_step 9 and gear 1, the Y error taken from the X dec
 center         data-aided errors 3.5 symbols late, final offset -2 or -3, converged
 center limit   data-aided errors 5.5 symbols late, c walks to -4 and stops there with
                center_limit set, converged
+center blind   as cma with DGD 0.15 T and the samples taken with a clock 5 ppm slow over
+               32,000 cycles (5.1 T/2 of drift), final offset -2, dispersion below 0.06
 cma, P = 128   as cma over 800 cycles
 rde, P = 128   as rde at ratio 2, CMA for 256 cycles (32 blocks), over 800 cycles
 dd, P = 128    as dd over 600 cycles with DD latency 90 cycles
@@ -530,6 +532,8 @@ tag overrun    DD latency 253 cycles, a_row_tag must fire
 =============  ==================================================================================
 
 The cma, reset, rde, dd and center cases also fail on any singularity event.
+The final offset of the center blind case follows from the drift, because a
+centroid that tracks the in-band taps crosses 2 and 4 taps and leaves c at -2.
 The checker prints, for each output, the first block of 1,024 symbols after
 which the dispersion stays within 1.5 times its final value. The table lists
 the figures of the rde cases (mimo_adapt_rde, mimo_adapt_rde_1p5,
@@ -587,6 +591,14 @@ of CMA and acquired in 175,104 symbols per polarization, but decoded at a BER
 of 1.26e-3 against a bound of 2.1e-4. The ratio-3 case kept both moments at
 1.7 to 2.1 through 110 blocks of CMA, so a longer CMA part alone does not
 settle it.
+
+Centering does not follow a slow timing drift under CMA
+(mimo_adapt_center_blind, KNOWN). After 5.1 T/2 of drift the largest taps
+had moved from tap 15 to tap 20, but tap 15 still held 19 % of the tap
+energy and the centroid was 1.3 taps, so c stayed at 0 and the dispersion
+ended at 0.038 and 0.034. The energy left at the old centre is the part of the
+initial spike outside the signal band, which blind errors do not drive. Tap
+leakage would let it decay and has not been tried.
 
 Without dispersion on the link the ratio-1.5 case acquired at the first
 attempt, and the moments at the centre-spike taps were 1.66 to 1.75 against

@@ -31,6 +31,8 @@ def channel_options(words):
     parser.add_argument("--angle", type=float, default=None,
                         help="real rotation in degrees instead of random unitaries")
     parser.add_argument("--delay", type=int, default=0, help="T/2 samples, both polarizations")
+    parser.add_argument("--ppm", type=float, default=0.0,
+                        help="sampling clock offset after the channel, drifts the symbol timing")
     return parser.parse_args(words)
 
 
@@ -44,13 +46,19 @@ def write_stimulus(options, p, seed, out):
             counts[start + k] = p - 1 if k % 2 == 0 else p + 1
     total = sum(counts)
 
-    tx, index = channel.eq_symbols(rng, options.fmt, total + 64, options.ratio)
+    margin = 64
+    if options.ppm:
+        # the resampler eats its own length and the drift from the tail
+        margin += 64 + int(np.ceil(abs(options.ppm) * 1e-6 * total))
+    tx, index = channel.eq_symbols(rng, options.fmt, total + margin, options.ratio)
     if options.angle is None:
         u_in, u_out = channel.unit_rotation(rng), channel.unit_rotation(rng)
     else:
         u_in, u_out = channel.real_rotation(np.radians(options.angle)), np.eye(2)
     rx = channel.eq_channel(tx, rng, u_in, u_out, options.dgd, options.snr, options.rms)
     rx = np.roll(rx, options.delay, axis=1)
+    if options.ppm:
+        rx = channel.resample(rx, options.ppm)
     rx_re = np.clip(np.round(rx.real), -512, 511).astype(int)
     rx_im = np.clip(np.round(rx.imag), -512, 511).astype(int)
 
@@ -144,6 +152,11 @@ CASES = {
         ["--cycles", "2000", "--angle", "20", "--dgd", "0.4"],
         ["mode=3", "acc=8", "dd_lat=253", "dd_radius=600"],
         [],
+    ),
+    "center_blind": (
+        ["--cycles", "32000", "--dgd", "0.3", "--ppm", "5"],
+        ["acc=8", "center=1", "sing=1"],
+        ["--max-dispersion", "0.06", "--offset", "-2", "-2", "--no-sing"],
     ),
     "center": (
         ["--cycles", "6000", "--angle", "0", "--dgd", "0", "--delay", "1", "--snr", "20",
