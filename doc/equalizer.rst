@@ -137,8 +137,8 @@ loads in consecutive cycles are allowed. A load in the cycle of an invalid
 beat works in the same way. i_offset must lie in -4 to +4.
 
 After reset the active set is the centre spike (hxx[15] = hyy[15] = 4096,
-every other tap zero) and the offset is zero, which is also the reset state
-of the adaptation.
+every other tap zero) and the offset is zero. The adaptation starts from its
+own start set (section 9.13), which the filter takes with the first load.
 
 9.7 Filter pipeline
 ===================
@@ -357,7 +357,7 @@ S_ab = (sum over i of h_ab[i]) >> 3,
    singular : D < Q >> sing_shift
 
 so the test is about ``|det|^2`` < 2^-sing_shift (sum ``|h|^2``)^2. A unit centre
-spike has a ratio of 1/4. When singular, the update is applied and the Y
+spike has a ratio of 1/4 and the start set a ratio of 0.68. When singular, the update is applied and the Y
 taps are then rebuilt from the X taps, and sing_event pulses:
 
 .. code-block:: text
@@ -370,10 +370,33 @@ transient whose X taps have a low DC gain would rebuild the Y taps at every
 block and keep them from converging. Centering takes priority over the
 singularity test at the same block end.
 
-Note that the filter has no tap leakage. The part of the initial centre spike
-outside the signal band is driven only by noise and decays slowly, so it can
-hold the centroid near the old centre for a long time after the in-band
-energy has moved.
+The adaptation starts hxx and hyy from a low-pass of 15 taps on taps 8 to 22,
+with hxy and hyx zero. The table gives the start taps, which
+gen_adapt_rom.py writes into gsv_adapt_rom_pkg as a Hann-windowed sinc with
+its cut-off at 0.33 cycles per sample and a DC gain of exactly 4096. Reset and
+reinit load this set with c = 0.
+
+==========  ======================================================
+Taps        Value
+==========  ======================================================
+15          2702
+14, 16      1100
+13, 17      -470
+12, 18      -19
+11, 19      148
+10, 20      -65
+9, 21       -4
+8, 22       7
+==========  ======================================================
+
+The signal ends at 0.3 cycles per sample (roll-off 0.2), and the noise at the
+filter input is white up to 0.5. The errors drive the taps above the signal
+band only through that noise, so those taps change about SNR times more
+slowly than the rest, and the filter has no tap leakage. A centre spike keeps
+its part above the band for the whole run and passes the noise there. On the
+``top_qpsk`` link the spike start decoded at a BER of 6.2e-4 and the low-pass
+start at 2.36e-4. The same part also held the centroid of a drifting tap set
+near the old centre (section 9.17).
 
 9.14 Control and status
 =======================
@@ -395,11 +418,11 @@ acc_beats     8       error beats per update
 center_en     1       centering enabled
 sing_en       1       singularity test enabled
 sing_shift    4       singularity threshold 2^-sing_shift
-reinit        1       pulse, load the centre spike with c = 0
+reinit        1       pulse, load the start set with c = 0
 ============  ======  ===========================================================
 
 With mode ADAPT_OFF or hold high, no update is made and the gradient is
-cleared. A reinit pulse loads the centre spike and c = 0 in any mode, clears
+cleared. A reinit pulse loads the start set and c = 0 in any mode, clears
 the gradient, restarts the gear and ends an update in progress. The table
 lists the status fields.
 
@@ -543,10 +566,10 @@ that acquisition gives CMA and RDE together.
 ==========  =====  =================================  =====================
 Ratio       P      Blocks to settle, X and Y          RDE error power, end
 ==========  =====  =================================  =====================
-2           16     34, 35                             203
-1.5         16     26, 17                             190
-3           16     40, 39                             222
-2           128    80, 78                             299
+2           16     34, 35                             146
+1.5         16     14, 11                             141
+3           16     39, 39                             151
+2           128    79, 78                             212
 ==========  =====  =================================  =====================
 
 At P = 128 the loop delay of about 30 cycles is 3,840 symbols, and it bounds
@@ -594,11 +617,13 @@ settle it.
 
 Centering does not follow a slow timing drift under CMA
 (mimo_adapt_center_blind, KNOWN). After 5.1 T/2 of drift the largest taps
-had moved from tap 15 to tap 20, but tap 15 still held 19 % of the tap
-energy and the centroid was 1.3 taps, so c stayed at 0 and the dispersion
-ended at 0.038 and 0.034. The energy left at the old centre is the part of the
-initial spike outside the signal band, which blind errors do not drive. Tap
-leakage would let it decay and has not been tried.
+sit on taps 17 and 18, but c ends at -1 instead of -2, with dispersions of
+0.032 and 0.031. Taps 0 to 16 collect a ripple near 0.5 cycles per sample, up
+to a fifth of the peak energy per tap, which pulls the centroid towards the
+newer samples. It grows from the noise above the signal band, which nothing
+restores. Tap leakage would bound it and has not been tried. From a centre
+spike the same case ended at c = 0 with 19 % of the tap energy still on tap
+15.
 
 Without dispersion on the link the ratio-1.5 case acquired at the first
 attempt, and the moments at the centre-spike taps were 1.66 to 1.75 against

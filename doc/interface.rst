@@ -287,7 +287,7 @@ Offset  Register      Field           Bits     Access  Reset    Seq  Meaning
 0x30C   ADAPT_CTRL    HOLD            2        RW      0        or   freeze taps
 0x30C   ADAPT_CTRL    CENTER_EN       3        RW      1        no
 0x30C   ADAPT_CTRL    SING_EN         4        RW      1        no
-0x30C   ADAPT_CTRL    REINIT          5        W1P     0        no   load centre-spike taps
+0x30C   ADAPT_CTRL    REINIT          5        W1P     0        no   load the start taps
 0x30C   ADAPT_CTRL    SING_SHIFT      15:12    RW      4        no   singularity threshold 2^-k
 0x30C   ADAPT_CTRL    ACC_BEATS       23:16    RW      8        no   beats per block update
 0x310   FOE_CTRL      EN              0        RW      0        yes

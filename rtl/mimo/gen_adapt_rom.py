@@ -13,6 +13,11 @@ R^2, the entry holds:
   thresh2  round(((1 + r) / 2)^2 inner2)          ring threshold squared
   rde_norm round(2^16 / (4 sqrt(2) c))            RDE error power scale
   dd_norm  round(2^14 / sqrt(c))                  DD error power scale
+
+It also holds the start taps of the direct filters, a Hann-windowed sinc
+low-pass of START_LEN taps with its cut-off at START_CUTOFF cycles per sample
+and a DC gain of exactly 4096. The signal ends at 0.3 cycles per sample (roll-off
+0.2), so the start passes the signal and little of the noise above it.
 """
 
 import math
@@ -21,6 +26,9 @@ from pathlib import Path
 ENTRIES = 256
 UNITY = 64
 RADIUS = 1024
+START_LEN = 15
+START_CUTOFF = 0.33
+TAP_UNITY = 4096
 RULE = "// " + "=" * 77
 
 
@@ -30,6 +38,19 @@ def entry(code):
     c = (1 + r * r) ** 2 / (2 * (1 + r**4))
     return (round(inner2), round(r * r * inner2), round(((1 + r) / 2) ** 2 * inner2),
             round(2**16 / (4 * math.sqrt(2) * c)), round(2**14 / math.sqrt(c)))
+
+
+def start_taps():
+    half = START_LEN // 2
+    window = [0.5 - 0.5 * math.cos(2 * math.pi * (k + 1) / (START_LEN + 1)) for k in range(START_LEN)]
+    ideal = [2 * START_CUTOFF * (math.sin(2 * math.pi * START_CUTOFF * (k - half))
+                                 / (2 * math.pi * START_CUTOFF * (k - half)) if k != half else 1.0)
+             for k in range(START_LEN)]
+    shaped = [w * v for w, v in zip(window, ideal)]
+    taps = [round(TAP_UNITY * v / sum(shaped)) for v in shaped]
+    # the rounding remainder goes to the centre tap, so the DC gain is exact
+    taps[half] += TAP_UNITY - sum(taps)
+    return taps
 
 
 def main():
@@ -58,7 +79,18 @@ def main():
         sep = "," if code < ENTRIES - 1 else ""
         lines.append(f"      '{{21'd{inner2}, 21'd{outer2}, 21'd{thresh2}, 16'd{rde_norm}, "
                      f"16'd{dd_norm}}}{sep}  // {code:3d}")
-    lines += ["  };", "", "endpackage", ""]
+    lines += ["  };", ""]
+
+    taps = start_taps()
+    lines += [
+        "  // start taps of hxx and hyy, centred on the middle tap",
+        f"  localparam int START_LEN = {START_LEN};",
+        "  localparam logic signed [13:0] START_TAPS[START_LEN] = '{",
+        "      " + ", ".join(f"14'sd{v}" if v >= 0 else f"-14'sd{-v}" for v in taps),
+        "  };",
+        "",
+    ]
+    lines += ["endpackage", ""]
     Path(__file__).with_name("gsv_adapt_rom_pkg.sv").write_text("\n".join(lines))
 
 

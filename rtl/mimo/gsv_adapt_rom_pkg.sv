@@ -274,4 +274,10 @@ package gsv_adapt_rom_pkg;
       '{21'd69934, 21'd1110222, 21'd434361, 16'd20587, 16'd21841}  // 255
   };
 
+  // start taps of hxx and hyy, centred on the middle tap
+  localparam int START_LEN = 15;
+  localparam logic signed [13:0] START_TAPS[START_LEN] = '{
+      14'sd7, -14'sd4, -14'sd65, 14'sd148, -14'sd19, -14'sd470, 14'sd1100, 14'sd2702, 14'sd1100, -14'sd470, -14'sd19, 14'sd148, -14'sd65, -14'sd4, 14'sd7
+  };
+
 endpackage

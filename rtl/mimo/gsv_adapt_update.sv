@@ -5,6 +5,7 @@
 module gsv_adapt_update
   import gsv_pkg::*;
   import gsv_mimo_pkg::*;
+  import gsv_adapt_rom_pkg::*;
 #(
     parameter  int P         = 128,
     localparam int ERR_SLOTS = (P >= 16) ? P / 16 : 1,
@@ -235,7 +236,7 @@ module gsv_adapt_update
   // ---------------------------------------------------------------------------
   // Next tap set
   // ---------------------------------------------------------------------------
-  tap_set_t spike;
+  tap_set_t start;
   tap_set_t shift_older;
   tap_set_t shift_newer;
   tap_set_t rebuilt;
@@ -243,10 +244,14 @@ module gsv_adapt_update
   logic     move_newer;
   logic     rebuild;
 
+  // The start is a low-pass rather than a spike, because the part of a spike above
+  // the signal band is driven only by noise and would stay in the taps for good.
   always_comb begin
-    spike = '0;
-    spike[FILT_XX][CENTRE].re = TAP_W'(1 << (TAP_W - 2));
-    spike[FILT_YY][CENTRE].re = TAP_W'(1 << (TAP_W - 2));
+    start = '0;
+    for (int k = 0; k < START_LEN; k++) begin
+      start[FILT_XX][CENTRE-START_LEN/2+k].re = START_TAPS[k];
+      start[FILT_YY][CENTRE-START_LEN/2+k].re = START_TAPS[k];
+    end
   end
 
   // late taps move towards tap 0 and c decreases, early taps the other way
@@ -305,11 +310,11 @@ module gsv_adapt_update
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      taps_r     <= spike;
+      taps_r     <= start;
       offset_r   <= '0;
       tap_load_r <= 1'b0;
     end else if (i_reinit) begin
-      taps_r     <= spike;
+      taps_r     <= start;
       offset_r   <= '0;
       tap_load_r <= 1'b1;
     end else if (finish) begin
