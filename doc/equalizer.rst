@@ -583,37 +583,29 @@ pair settles after about 80 blocks, beyond the 64 of the budget.
 9.17 Limits
 ===========
 
-At the top level the adaptation does not yet settle ring 8QAM at ratios 1.5
-and 3 with a DGD of 0.85 T within the acquisition budget. In both cases the
-CMA part ends with one output still far from the constellation, and RDE then
-holds it there, so the frequency estimator works on a poorly equalized signal.
-The table gives the figures of ``top_ratio_1p5`` (16 dB) and
-``top_ratio_3p0`` (18 dB), both with a 1 GHz offset and 300 kHz linewidth, at
-P = 16 and seed 1.
+The table gives the top-level links that still miss their targets, at P = 16
+and seed 1 with the low-pass start of section 9.13. The ratio links carry a
+1 GHz offset and 300 kHz of linewidth, and the QPSK link is the one of
+``top_qpsk``.
 
-==============================================  ======================  ======================
-Quantity                                        top_ratio_1p5           top_ratio_3p0
-==============================================  ======================  ======================
-ERROR_POWER in RDE                              2,100 to 4,900          3,200 to 11,400
-Radii of the ring tracker, inner and outer      490 and 970             340 and 815
-E(``|y|^4``) / E(``|y|^2``)^2 in FREQ, X        1.67 to 1.88            not measured
-E(``|y|^4``) / E(``|y|^2``)^2 in FREQ, Y        1.27 to 1.50            not measured
-E(``|y|^4``) / E(``|y|^2``)^2, noise-free       1.15                    1.64
-Singularity rebuilds in RDE                     none                    10 in 1,400 cycles
-Frequency residual per estimate in FREQ         -730 to +1,850 MHz      -5.2 to +5.2 GHz
-==============================================  ======================  ======================
+================  =========================================  ======================  ==========
+Test              Acquisition                                BER                     Bound
+================  =========================================  ======================  ==========
+top_qpsk          LOCKED after 97,024 symbols                2.36e-4                 1.25e-4
+top_ratio_1p5     LOCKED after 179,264 symbols, one retry    1.28e-3                 2.1e-4
+top_ratio_3p0     not LOCKED, FREQ timed out twice           not measured            not computed
+================  =========================================  ======================  ==========
 
-An ERROR_POWER of 2,100 to 4,900 lies under the reset RDE threshold of the
-sequencer, so the CMA stage is left with the equalizer unsettled. With the
-offset, the linewidth or both removed, the ratio-1.5 case acquired at the
-third, second and first attempt, and then read ERROR_POWER at 1,200 to 3,500
-in RDE and both moments at 1.11 to 1.21.
-
-With CMA_BLOCKS set to 112, the ratio-1.5 case settled after about 51 blocks
-of CMA and acquired in 175,104 symbols per polarization, but decoded at a BER
-of 1.26e-3 against a bound of 2.1e-4. The ratio-3 case kept both moments at
-1.7 to 2.1 through 110 blocks of CMA, so a longer CMA part alone does not
-settle it.
+At ratio 1.5 (16 dB) the first attempt still leaves FREQ on a timeout, and the
+second attempt locks within the budget. With the centre-spike start the same
+link did not lock. At ratio 3 (18 dB, DGD 0.85 T) the earlier measurements
+with the centre-spike start showed both moments E(``|y|^4``) /
+E(``|y|^2``)^2 at 1.7 to 2.1 through 110 blocks of CMA (1.64 noise-free) and
+10 singularity rebuilds in 1,400 cycles of RDE, so a longer CMA part alone
+does not settle it. The RDE criterion of the sequencer compares ERROR_POWER
+with a fixed threshold, and an unsettled equalizer at 16 dB read 2,100 to
+4,900 in RDE with the spike start, which a settled one at 12 dB also reads
+(3,500 to 5,000). The criterion therefore cannot tell the two apart.
 
 Centering does not follow a slow timing drift under CMA
 (mimo_adapt_center_blind, KNOWN). After 5.1 T/2 of drift the largest taps
@@ -624,8 +616,3 @@ newer samples. It grows from the noise above the signal band, which nothing
 restores. Tap leakage would bound it and has not been tried. From a centre
 spike the same case ended at c = 0 with 19 % of the tap energy still on tap
 15.
-
-Without dispersion on the link the ratio-1.5 case acquired at the first
-attempt, and the moments at the centre-spike taps were 1.66 to 1.75 against
-1.90 to 1.99 with 20,000 ps/nm compensated. The ratio-3 case did not settle
-without dispersion either.
