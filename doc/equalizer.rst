@@ -539,9 +539,10 @@ reset          as cma with a reset at cycle 3000, hold from 5000 to 5600 (no upd
 rde            ring 8QAM at ratios 2, 1.5 and 3, CMA for 2,048 cycles (32 blocks) and then RDE,
                ring dispersion below 0.03
 dd             QPSK, 20 degree rotation, DGD 0.2 T, DD latency 100 cycles,
-               dispersion below 0.06 and separated
+               dispersion below 0.06 and separated, no update before cycle 100
 sing           as dd with dd_step 9 and gear 1, the Y error taken from the X decisions until cycle 2500,
-               so both outputs lock to X, then normal DD. At least one rebuild, separated
+               so both outputs lock to X, then normal DD. At least one rebuild, separated,
+               no update before cycle 90
 center         data-aided errors 3.5 symbols late, final offset -2 or -3, converged
 center limit   data-aided errors 5.5 symbols late, c walks to -4 and stops there with
                center_limit set, converged
@@ -555,6 +556,8 @@ tag overrun    DD latency 253 cycles, a_row_tag must fire
 =============  ==================================================================================
 
 The cma, reset, rde, dd and center cases also fail on any singularity event.
+A beat without errors is not an accumulated beat, so the dd and sing cases
+also fail on an update before their first DD error can have arrived.
 The final offset of the center blind case follows from the drift, because a
 centroid that tracks the in-band taps crosses 2 and 4 taps and leaves c at -2.
 The checker prints, for each output, the first block of 1,024 symbols after

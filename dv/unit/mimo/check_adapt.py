@@ -57,6 +57,8 @@ def main():
     parser.add_argument("--rings", action="store_true",
                         help="judge the dispersion about the RDE rings of the ratio instead")
     parser.add_argument("--limit", action="store_true", help="center_limit must end set")
+    parser.add_argument("--first-update-after", type=int, default=None,
+                        help="no update before this cycle, when the first errors arrive")
     parser.add_argument("--offset", type=int, nargs=2, default=None,
                         help="lowest and highest accepted final window offset")
     args = parser.parse_args()
@@ -91,6 +93,11 @@ def main():
         print(f"error power {head:.1f} -> {tail:.1f} over {len(powers)} updates")
         if tail * args.power_drop > head:
             errors.append(f"error power fell only from {head:.1f} to {tail:.1f}")
+        first = int(updates[0][1])
+        print(f"first update at cycle {first}")
+        if args.first_update_after is not None and first <= args.first_update_after:
+            errors.append(f"update at cycle {first}, before any error could arrive "
+                          f"(cycle {args.first_update_after})")
         offset = int(updates[-1][3])
         print(f"final window offset {offset}")
         if args.limit and int(updates[-1][5]) != 1:

@@ -98,7 +98,7 @@ CASES = {
     "dd": (
         ["--cycles", "6000", "--angle", "20", "--dgd", "0.4"],
         ["mode=3", "acc=8", "dd_lat=100", "dd_radius=600", "center=1", "sing=1"],
-        ["--max-dispersion", "0.06", "--no-sing"],
+        ["--max-dispersion", "0.06", "--no-sing", "--first-update-after", "100"],
     ),
     "dd_chain": (
         ["--cycles", "6000", "--angle", "20", "--dgd", "0.4"],
@@ -109,7 +109,8 @@ CASES = {
         ["--cycles", "8000", "--angle", "20", "--dgd", "0"],
         ["mode=3", "dd_step=9", "gear=1", "acc=8", "dd_lat=90", "dd_radius=600", "sing=1", "sing_shift=4",
          "swap_until=2500"],
-        ["--max-dispersion", "0.06", "--sing-events", "1", "--collapse"],
+        ["--max-dispersion", "0.06", "--sing-events", "1", "--collapse",
+         "--first-update-after", "90"],
     ),
     "rde": (
         ["--cycles", "6000", "--fmt", "8qam", "--rms", "181"],
