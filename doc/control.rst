@@ -98,6 +98,15 @@ the phase estimator is tested to track, so a loop that passes leaves the
 phase estimator in its working range. A loop that has not pulled in shows
 the whole offset, up to 3 GHz or 72 times the tolerance.
 
+The RDE criterion depends on the SNR, because ERROR_POWER of a settled
+equalizer reads about 65,536 / SNR. On the ring-8QAM link of
+``top_ratio_1p5`` (ratio 1.5, 16 dB) an equalizer that CMA had not settled
+read 2,100 to 4,900 in RDE, which a settled equalizer at 12 dB also reads
+(3,500 to 5,000), so CMA can be left too early. These figures were measured
+with the former centre-spike start of the equalizer. With the
+low-pass start the first attempt on that link still times out in FREQ, and
+the second attempt reaches LOCKED after 179,264 symbols per polarization.
+
 The table lists the values seen in the top-level cases at P = 16 (seed 1),
 on the normalised error power. Each row names the test.
 
