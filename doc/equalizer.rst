@@ -615,7 +615,10 @@ Centering does not follow a slow timing drift under CMA
 sit on taps 17 and 18, but c ends at -1 instead of -2, with dispersions of
 0.032 and 0.031. Taps 0 to 16 collect a ripple near 0.5 cycles per sample, up
 to a fifth of the peak energy per tap, which pulls the centroid towards the
-newer samples. It grows from the noise above the signal band, which nothing
-restores. Tap leakage would bound it and has not been tried. From a centre
-spike the same case ended at c = 0 with 19 % of the tap energy still on tap
-15.
+newer samples, while taps 20 to 30 stay empty. Tap leakage of 2^-10 or
+2^-12 of each tap per update, tried in the update stage, made the ripple
+smaller but still left c at -1, so the ripple is not only undriven noise and
+its cause is not yet known. Note that the case offsets the sampling clock
+without timing recovery, which the filter never sees in the receiver. From a
+centre spike the same case ended at c = 0 with 19 % of the tap energy still
+on tap 15.
