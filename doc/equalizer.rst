@@ -137,8 +137,8 @@ loads in consecutive cycles are allowed. A load in the cycle of an invalid
 beat works in the same way. i_offset must lie in -4 to +4.
 
 After reset the active set is the centre spike (hxx[15] = hyy[15] = 4096,
-every other tap zero) and the offset is zero, which is also the reset state
-of the adaptation.
+every other tap zero) and the offset is zero. The adaptation starts from its
+own start set (section 9.13), which the filter takes with the first load.
 
 9.7 Filter pipeline
 ===================
@@ -357,7 +357,7 @@ S_ab = (sum over i of h_ab[i]) >> 3,
    singular : D < Q >> sing_shift
 
 so the test is about ``|det|^2`` < 2^-sing_shift (sum ``|h|^2``)^2. A unit centre
-spike has a ratio of 1/4. When singular, the update is applied and the Y
+spike has a ratio of 1/4 and the start set a ratio of 0.68. When singular, the update is applied and the Y
 taps are then rebuilt from the X taps, and sing_event pulses:
 
 .. code-block:: text
@@ -370,10 +370,33 @@ transient whose X taps have a low DC gain would rebuild the Y taps at every
 block and keep them from converging. Centering takes priority over the
 singularity test at the same block end.
 
-Note that the filter has no tap leakage. The part of the initial centre spike
-outside the signal band is driven only by noise and decays slowly, so it can
-hold the centroid near the old centre for a long time after the in-band
-energy has moved.
+The adaptation starts hxx and hyy from a low-pass of 15 taps on taps 8 to 22,
+with hxy and hyx zero. The table gives the start taps, which
+gen_adapt_rom.py writes into gsv_adapt_rom_pkg as a Hann-windowed sinc with
+its cut-off at 0.33 cycles per sample and a DC gain of exactly 4096. Reset and
+reinit load this set with c = 0.
+
+==========  ======================================================
+Taps        Value
+==========  ======================================================
+15          2702
+14, 16      1100
+13, 17      -470
+12, 18      -19
+11, 19      148
+10, 20      -65
+9, 21       -4
+8, 22       7
+==========  ======================================================
+
+The signal ends at 0.3 cycles per sample (roll-off 0.2), and the noise at the
+filter input is white up to 0.5. The errors drive the taps above the signal
+band only through that noise, so those taps change about SNR times more
+slowly than the rest, and the filter has no tap leakage. A centre spike keeps
+its part above the band for the whole run and passes the noise there. On the
+``top_qpsk`` link the spike start decoded at a BER of 6.2e-4 and the low-pass
+start at 2.36e-4. The same part also held the centroid of a drifting tap set
+near the old centre (section 9.17).
 
 9.14 Control and status
 =======================
@@ -395,11 +418,11 @@ acc_beats     8       error beats per update
 center_en     1       centering enabled
 sing_en       1       singularity test enabled
 sing_shift    4       singularity threshold 2^-sing_shift
-reinit        1       pulse, load the centre spike with c = 0
+reinit        1       pulse, load the start set with c = 0
 ============  ======  ===========================================================
 
 With mode ADAPT_OFF or hold high, no update is made and the gradient is
-cleared. A reinit pulse loads the centre spike and c = 0 in any mode, clears
+cleared. A reinit pulse loads the start set and c = 0 in any mode, clears
 the gradient, restarts the gear and ends an update in progress. The table
 lists the status fields.
 
@@ -430,10 +453,13 @@ decision error, each polarization gives
 
 so p / 256 is 65,536 (R^2 - ``|y|^2``)^2 / (2 P^2) or 65,536 ``|d|^2`` / P. The
 beat value is (p_x + p_y) >> 9, saturated to 16 bits, and it is smoothed as
-e = e + (b - e) / 8 with four fraction bits. The first beat after a mode
-change or reinit loads e directly, and error_power takes the integer part of
-e at every update pulse. A converged RDE or DD loop therefore reads about
-65,536 / SNR. CMA on ring 8QAM keeps a floor from the two rings, about 16,000
+the mean of the last 16 beat values, truncated to an integer. The first beat
+after a mode change or reinit fills all 16 places, and error_power takes the
+mean at every update pulse. The mean has the lag (7.5 beats) and about the
+noise bandwidth of a first-order average with a gain of 1/8. The running sum
+is kept with one add per cycle, because the difference between the newest and
+the oldest value is formed in the cycle before (assertion a_pow_sum). A
+converged RDE or DD loop therefore reads about 65,536 / SNR. CMA on ring 8QAM keeps a floor from the two rings, about 16,000
 at ratio 2, so CMA is never judged by this value.
 
 9.15 Modules and assertions
@@ -469,6 +495,7 @@ a_out_err_below_count    gsv_mimo          no error mark at or above count at th
 a_sum_range              gsv_mimo_slice    the rounded sum stays within 21 bits
 a_row_tag                gsv_adapt         the delay-line row belongs to the error's beat
 a_dd_slot                gsv_adapt         a DD error sits on a stored error slot
+a_pow_sum                gsv_adapt         the running error-power sum equals its window
 a_err_count              gsv_adapt         at most ERR_SLOTS marks, all below count
 a_out_err_count          gsv_adapt         no returned error mark at or above count
 a_one_slot_each          gsv_adapt_error   at most ERR_SLOTS error marks per beat
@@ -493,8 +520,8 @@ the outputs are judged by the normalized dispersion var(``|y|^2``) /
 mean(``|y|^2``)^2 (for RDE, of ``|y|^2`` about the nearer ring of section
 9.11) and by their best correlation with the two sources. DD errors are
 formed in the testbench from hard QPSK decisions and returned after a fixed
-latency. Every run starts with input RMS 150 (75 for centering, 181 for the
-rde cases, the level at the reset AGC target), acc_beats of 8, the reset steps of ADAPT_STEP unless the table says otherwise, and the
+latency. Every run starts with input RMS 150 (75 for the data-aided centering
+cases, 181 for the rde cases, the level at the reset AGC target), acc_beats of 8, the reset steps of ADAPT_STEP unless the table says otherwise, and the
 assertions on, a_row_tag among them. In every run the testbench also compares
 each delay-line row, as it is written, with the samples the filter multiplies
 for that slot. The table lists the cases.
@@ -512,12 +539,15 @@ reset          as cma with a reset at cycle 3000, hold from 5000 to 5600 (no upd
 rde            ring 8QAM at ratios 2, 1.5 and 3, CMA for 2,048 cycles (32 blocks) and then RDE,
                ring dispersion below 0.03
 dd             QPSK, 20 degree rotation, DGD 0.2 T, DD latency 100 cycles,
-               dispersion below 0.06 and separated
+               dispersion below 0.06 and separated, no update before cycle 100
 sing           as dd with dd_step 9 and gear 1, the Y error taken from the X decisions until cycle 2500,
-               so both outputs lock to X, then normal DD. At least one rebuild, separated
+               so both outputs lock to X, then normal DD. At least one rebuild, separated,
+               no update before cycle 90
 center         data-aided errors 3.5 symbols late, final offset -2 or -3, converged
 center limit   data-aided errors 5.5 symbols late, c walks to -4 and stops there with
                center_limit set, converged
+center blind   as cma with DGD 0.15 T and the samples taken with a clock 5 ppm slow over
+               32,000 cycles (5.1 T/2 of drift), final offset -2, dispersion below 0.06
 cma, P = 128   as cma over 800 cycles
 rde, P = 128   as rde at ratio 2, CMA for 256 cycles (32 blocks), over 800 cycles
 dd, P = 128    as dd over 600 cycles with DD latency 90 cycles
@@ -526,6 +556,10 @@ tag overrun    DD latency 253 cycles, a_row_tag must fire
 =============  ==================================================================================
 
 The cma, reset, rde, dd and center cases also fail on any singularity event.
+A beat without errors is not an accumulated beat, so the dd and sing cases
+also fail on an update before their first DD error can have arrived.
+The final offset of the center blind case follows from the drift, because a
+centroid that tracks the in-band taps crosses 2 and 4 taps and leaves c at -2.
 The checker prints, for each output, the first block of 1,024 symbols after
 which the dispersion stays within 1.5 times its final value. The table lists
 the figures of the rde cases (mimo_adapt_rde, mimo_adapt_rde_1p5,
@@ -535,10 +569,10 @@ that acquisition gives CMA and RDE together.
 ==========  =====  =================================  =====================
 Ratio       P      Blocks to settle, X and Y          RDE error power, end
 ==========  =====  =================================  =====================
-2           16     34, 35                             198
-1.5         16     26, 17                             187
-3           16     40, 39                             215
-2           128    80, 78                             283
+2           16     34, 35                             146
+1.5         16     14, 11                             141
+3           16     39, 39                             151
+2           128    79, 78                             212
 ==========  =====  =================================  =====================
 
 At P = 128 the loop delay of about 30 cycles is 3,840 symbols, and it bounds
@@ -552,39 +586,39 @@ pair settles after about 80 blocks, beyond the 64 of the budget.
 9.17 Limits
 ===========
 
-At the top level the adaptation does not yet settle ring 8QAM at ratios 1.5
-and 3 with a DGD of 0.85 T within the acquisition budget. In both cases the
-CMA part ends with one output still far from the constellation, and RDE then
-holds it there, so the frequency estimator works on a poorly equalized signal.
-The table gives the figures of ``top_ratio_1p5`` (16 dB) and
-``top_ratio_3p0`` (18 dB), both with a 1 GHz offset and 300 kHz linewidth, at
-P = 16 and seed 1.
+The table gives the top-level links that still miss their targets, at P = 16
+and seed 1 with the low-pass start of section 9.13. The ratio links carry a
+1 GHz offset and 300 kHz of linewidth, and the QPSK link is the one of
+``top_qpsk``.
 
-==============================================  ======================  ======================
-Quantity                                        top_ratio_1p5           top_ratio_3p0
-==============================================  ======================  ======================
-ERROR_POWER in RDE                              2,100 to 4,900          3,200 to 11,400
-Radii of the ring tracker, inner and outer      490 and 970             340 and 815
-E(``|y|^4``) / E(``|y|^2``)^2 in FREQ, X        1.67 to 1.88            not measured
-E(``|y|^4``) / E(``|y|^2``)^2 in FREQ, Y        1.27 to 1.50            not measured
-E(``|y|^4``) / E(``|y|^2``)^2, noise-free       1.15                    1.64
-Singularity rebuilds in RDE                     none                    10 in 1,400 cycles
-Frequency residual per estimate in FREQ         -730 to +1,850 MHz      -5.2 to +5.2 GHz
-==============================================  ======================  ======================
+================  =========================================  ======================  ==========
+Test              Acquisition                                BER                     Bound
+================  =========================================  ======================  ==========
+top_qpsk          LOCKED after 97,024 symbols                2.36e-4                 1.25e-4
+top_ratio_1p5     LOCKED after 179,264 symbols, one retry    1.28e-3                 2.1e-4
+top_ratio_3p0     not LOCKED, FREQ timed out twice           not measured            not computed
+================  =========================================  ======================  ==========
 
-An ERROR_POWER of 2,100 to 4,900 lies under the reset RDE threshold of the
-sequencer, so the CMA stage is left with the equalizer unsettled. With the
-offset, the linewidth or both removed, the ratio-1.5 case acquired at the
-third, second and first attempt, and then read ERROR_POWER at 1,200 to 3,500
-in RDE and both moments at 1.11 to 1.21.
+At ratio 1.5 (16 dB) the first attempt still leaves FREQ on a timeout, and the
+second attempt locks within the budget. With the centre-spike start the same
+link did not lock. At ratio 3 (18 dB, DGD 0.85 T) the earlier measurements
+with the centre-spike start showed both moments E(``|y|^4``) /
+E(``|y|^2``)^2 at 1.7 to 2.1 through 110 blocks of CMA (1.64 noise-free) and
+10 singularity rebuilds in 1,400 cycles of RDE, so a longer CMA part alone
+does not settle it. The RDE criterion of the sequencer compares ERROR_POWER
+with a fixed threshold, and an unsettled equalizer at 16 dB read 2,100 to
+4,900 in RDE with the spike start, which a settled one at 12 dB also reads
+(3,500 to 5,000). The criterion therefore cannot tell the two apart.
 
-With CMA_BLOCKS set to 112, the ratio-1.5 case settled after about 51 blocks
-of CMA and acquired in 175,104 symbols per polarization, but decoded at a BER
-of 1.26e-3 against a bound of 2.1e-4. The ratio-3 case kept both moments at
-1.7 to 2.1 through 110 blocks of CMA, so a longer CMA part alone does not
-settle it.
-
-Without dispersion on the link the ratio-1.5 case acquired at the first
-attempt, and the moments at the centre-spike taps were 1.66 to 1.75 against
-1.90 to 1.99 with 20,000 ps/nm compensated. The ratio-3 case did not settle
-without dispersion either.
+Centering does not follow a slow timing drift under CMA
+(mimo_adapt_center_blind, KNOWN). After 5.1 T/2 of drift the largest taps
+sit on taps 17 and 18, but c ends at -1 instead of -2, with dispersions of
+0.032 and 0.031. Taps 0 to 16 collect a ripple near 0.5 cycles per sample, up
+to a fifth of the peak energy per tap, which pulls the centroid towards the
+newer samples, while taps 20 to 30 stay empty. Tap leakage of 2^-10 or
+2^-12 of each tap per update, tried in the update stage, made the ripple
+smaller but still left c at -1, so the ripple is not only undriven noise and
+its cause is not yet known. Note that the case offsets the sampling clock
+without timing recovery, which the filter never sees in the receiver. From a
+centre spike the same case ended at c = 0 with 19 % of the tap energy still
+on tap 15.

@@ -31,6 +31,8 @@ def channel_options(words):
     parser.add_argument("--angle", type=float, default=None,
                         help="real rotation in degrees instead of random unitaries")
     parser.add_argument("--delay", type=int, default=0, help="T/2 samples, both polarizations")
+    parser.add_argument("--ppm", type=float, default=0.0,
+                        help="sampling clock offset after the channel, drifts the symbol timing")
     return parser.parse_args(words)
 
 
@@ -44,13 +46,19 @@ def write_stimulus(options, p, seed, out):
             counts[start + k] = p - 1 if k % 2 == 0 else p + 1
     total = sum(counts)
 
-    tx, index = channel.eq_symbols(rng, options.fmt, total + 64, options.ratio)
+    margin = 64
+    if options.ppm:
+        # the resampler eats its own length and the drift from the tail
+        margin += 64 + int(np.ceil(abs(options.ppm) * 1e-6 * total))
+    tx, index = channel.eq_symbols(rng, options.fmt, total + margin, options.ratio)
     if options.angle is None:
         u_in, u_out = channel.unit_rotation(rng), channel.unit_rotation(rng)
     else:
         u_in, u_out = channel.real_rotation(np.radians(options.angle)), np.eye(2)
     rx = channel.eq_channel(tx, rng, u_in, u_out, options.dgd, options.snr, options.rms)
     rx = np.roll(rx, options.delay, axis=1)
+    if options.ppm:
+        rx = channel.resample(rx, options.ppm)
     rx_re = np.clip(np.round(rx.real), -512, 511).astype(int)
     rx_im = np.clip(np.round(rx.imag), -512, 511).astype(int)
 
@@ -90,7 +98,7 @@ CASES = {
     "dd": (
         ["--cycles", "6000", "--angle", "20", "--dgd", "0.4"],
         ["mode=3", "acc=8", "dd_lat=100", "dd_radius=600", "center=1", "sing=1"],
-        ["--max-dispersion", "0.06", "--no-sing"],
+        ["--max-dispersion", "0.06", "--no-sing", "--first-update-after", "100"],
     ),
     "dd_chain": (
         ["--cycles", "6000", "--angle", "20", "--dgd", "0.4"],
@@ -101,7 +109,8 @@ CASES = {
         ["--cycles", "8000", "--angle", "20", "--dgd", "0"],
         ["mode=3", "dd_step=9", "gear=1", "acc=8", "dd_lat=90", "dd_radius=600", "sing=1", "sing_shift=4",
          "swap_until=2500"],
-        ["--max-dispersion", "0.06", "--sing-events", "1", "--collapse"],
+        ["--max-dispersion", "0.06", "--sing-events", "1", "--collapse",
+         "--first-update-after", "90"],
     ),
     "rde": (
         ["--cycles", "6000", "--fmt", "8qam", "--rms", "181"],
@@ -144,6 +153,11 @@ CASES = {
         ["--cycles", "2000", "--angle", "20", "--dgd", "0.4"],
         ["mode=3", "acc=8", "dd_lat=253", "dd_radius=600"],
         [],
+    ),
+    "center_blind": (
+        ["--cycles", "32000", "--dgd", "0.3", "--ppm", "5"],
+        ["acc=8", "center=1", "sing=1"],
+        ["--max-dispersion", "0.06", "--offset", "-2", "-2", "--no-sing"],
     ),
     "center": (
         ["--cycles", "6000", "--angle", "0", "--dgd", "0", "--delay", "1", "--snr", "20",
