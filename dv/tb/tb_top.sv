@@ -720,12 +720,19 @@ module tb_top #(
     snapshots++;
   endtask
 
-  task automatic expect_clean_run();
+  // The counters run from reset, so a test that starts its clean run later
+  // passes their values at that point as the base.
+  task automatic expect_clean_run(input logic [31:0] base_events = '0,
+                                  input logic [31:0] base_hdr = '0,
+                                  input logic [31:0] base_drops = '0);
     logic [31:0] events, hdr, drops, irq_status;
+    logic [15:0] slips, losses;
     read_monitors(events, hdr, drops);
-    check(events[15:0] == 0, $sformatf("%0d slips repaired in a slip-free run", events[15:0]));
-    check(hdr[15:0] == 0, $sformatf("%0d header losses", hdr[15:0]));
-    check(drops == 0, $sformatf("%0d beats dropped with TREADY high", drops));
+    slips  = events[15:0] - base_events[15:0];
+    losses = hdr[15:0] - base_hdr[15:0];
+    check(slips == 0, $sformatf("%0d slips repaired in a slip-free run", slips));
+    check(losses == 0, $sformatf("%0d header losses", losses));
+    check(drops == base_drops, $sformatf("%0d beats dropped with TREADY high", drops - base_drops));
     rd(REG_IRQ_STATUS, irq_status);
     check(!irq_status[IRQ_HDR_LOST], "HDR_LOST raised");
   endtask
@@ -1408,7 +1415,7 @@ module tb_top #(
   // threshold, so the collapse is reported, not checked.
   task automatic test_qpsk_switch();
     bit locked, done;
-    logic [31:0] status;
+    logic [31:0] status, base_events, base_hdr, base_drops;
     longint start;
     bit seen = 1'b0;
     qpsk = 0;
@@ -1426,6 +1433,10 @@ module tb_top #(
            seen ? "raised" : "not raised",
            sink.cycle - start
            ));
+    // Slips and header losses of the ring 8QAM receiver on a QPSK link are
+    // not errors, so the clean run is counted from the switch.
+    read_monitors(base_events, base_hdr, base_drops);
+    wr(REG_IRQ_STATUS, 32'(1) << IRQ_HDR_LOST);
     qpsk = 1;
     wr(REG_PS_MODE, (llr_shift << 8) | 1);
     wr(REG_PSET_CMD, 32'h1);
@@ -1443,7 +1454,7 @@ module tb_top #(
     skip_window(0, sink.cycle);
     if (!locked) return;
     run_traffic(run_frames);
-    expect_clean_run();
+    expect_clean_run(base_events, base_hdr, base_drops);
   endtask
 
   // ---------------------------------------------------------------------------
