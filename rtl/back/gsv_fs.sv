@@ -633,113 +633,32 @@ module gsv_fs
   );
 
   // ---------------------------------------------------------------------------
-  // Aligned symbols and applied quadrants
+  // Aligned and corrected symbols
   // ---------------------------------------------------------------------------
-  sym_t       [        1:0][SLOTS-1:0]      turn_sym;
-  sb_t                                      turn_sb_r;
-  logic       [COUNT_W-1:0]                 turn_count_r;
-  logic       [        1:0][SLOTS-1:0][1:0] turn_quadrant_r;
-  slot_kind_e [  SLOTS-1:0]                 turn_kind_r;
-  logic       [        1:0][SLOTS-1:0][1:0] turn_ref_r;
-  logic       [  SLOTS-1:0]                 turn_last_r;
-
-  gsv_fs_align #(
-      .P(P),
-      .W(2 * SYM_W)
-  ) u_sym_align (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_valid (row.beat.sb.valid),
-      .i_count (row.beat.count),
-      .i_data  (sym_in),
-      .i_swap  (row.beat.swap),
-      .i_anchor(row.beat.anchor),
-      .i_delay (row.beat.delay),
-      .o_data  (turn_sym)
+  gsv_fs_apply #(
+      .P(P)
+  ) u_apply (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_sb      (row.beat.sb),
+      .i_count   (row.beat.count),
+      .i_swap    (row.beat.swap),
+      .i_anchor  (row.beat.anchor),
+      .i_delay   (row.beat.delay),
+      .i_sym     (sym_in),
+      .i_quadrant(quadrant),
+      .i_kind    (row.kind),
+      .i_ref     (row.ref_index),
+      .i_last    (row.last),
+      .o_sb      (o_sb),
+      .o_count   (o_count),
+      .o_x       (o_x),
+      .o_y       (o_y),
+      .o_kind    (o_kind),
+      .o_ref_x   (o_ref_x),
+      .o_ref_y   (o_ref_y),
+      .o_sf_last (o_sf_last)
   );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      turn_sb_r   <= '0;
-      turn_kind_r <= {SLOTS{KIND_NONE}};
-      turn_last_r <= '0;
-    end else begin
-      turn_sb_r   <= row.beat.sb;
-      turn_kind_r <= row.kind;
-      turn_last_r <= row.last;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    turn_count_r    <= row.beat.count;
-    turn_quadrant_r <= quadrant;
-    turn_ref_r      <= row.ref_index;
-  end
-
-  // ---------------------------------------------------------------------------
-  // Corrected symbols
-  // ---------------------------------------------------------------------------
-  function automatic logic [SYM_W-1:0] negate(logic [SYM_W-1:0] value);
-    return (value == {1'b1, {(SYM_W - 1) {1'b0}}}) ? {1'b0, {(SYM_W - 1) {1'b1}}} : -value;
-  endfunction
-
-  function automatic sym_t derotate(sym_t z, logic [1:0] turn);
-    sym_t out;
-    unique case (turn)
-      2'd0: out = z;
-      2'd1: begin
-        out.re = z.im;
-        out.im = negate(z.re);
-      end
-      2'd2: begin
-        out.re = negate(z.re);
-        out.im = negate(z.im);
-      end
-      default: begin
-        out.re = negate(z.im);
-        out.im = z.re;
-      end
-    endcase
-    return out;
-  endfunction
-
-  sb_t                                      out_sb_r;
-  logic       [COUNT_W-1:0]                 out_count_r;
-  sym_t       [        1:0][SLOTS-1:0]      out_sym_r;
-  slot_kind_e [  SLOTS-1:0]                 out_kind_r;
-  logic       [        1:0][SLOTS-1:0][1:0] out_ref_r;
-  logic       [  SLOTS-1:0]                 out_last_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      out_sb_r   <= '0;
-      out_kind_r <= {SLOTS{KIND_NONE}};
-      out_last_r <= '0;
-    end else begin
-      out_sb_r   <= turn_sb_r;
-      out_kind_r <= turn_kind_r;
-      out_last_r <= turn_last_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    out_count_r <= turn_count_r;
-    out_ref_r   <= turn_ref_r;
-    for (int s = 0; s < SLOTS; s++) begin
-      for (int o = 0; o < 2; o++) begin
-        out_sym_r[o][s] <= derotate(turn_sym[o][s], turn_quadrant_r[o][s]);
-      end
-    end
-  end
-
-  assign o_sb      = out_sb_r;
-  assign o_count   = out_count_r;
-  assign o_x       = out_sym_r[0];
-  assign o_y       = out_sym_r[1];
-  assign o_kind    = out_kind_r;
-  assign o_ref_x   = out_ref_r[0];
-  assign o_ref_y   = out_ref_r[1];
-  assign o_sf_last = out_last_r;
 
   // ---------------------------------------------------------------------------
   // Status and monitor events
@@ -783,8 +702,6 @@ module gsv_fs
   assert property (@(posedge i_clk) u_corr_x.TREE_LATENCY + 2 == CORR_LATENCY);
   a_ram_latency :
   assert property (@(posedge i_clk) u_symbol_line.LATENCY == 1 && u_label_line.LATENCY == 1);
-  a_one_end :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_sf_last));
   a_pulses_locked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_status.hdr_lost |-> !o_status.locked);
   a_labels_primed :
