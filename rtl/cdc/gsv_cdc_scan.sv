@@ -321,6 +321,22 @@ module gsv_cdc_scan
   // ---------------------------------------------------------------------------
   // Peak of the last block, pipelined maximum over the row
   // ---------------------------------------------------------------------------
+  // The accumulated row is registered ahead of the first compare, so that the
+  // accumulate add and the compare sit in separate stages.
+  logic [ROW_CAND-1:0][SCAN_W-1:0] updated_r;
+  logic [   ROW_W-1:0]             updated_row_r;
+  logic                            updated_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    updated_r     <= updated;
+    updated_row_r <= acc_row;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) updated_valid_r <= 1'b0;
+    else updated_valid_r <= acc_active && acc_tag[TAG_LAST];
+  end
+
   typedef struct packed {
     logic [SCAN_W-1:0]      metric;
     logic [SCAN_ADDR_W-1:0] index;
@@ -334,11 +350,11 @@ module gsv_cdc_scan
 
     if (level == 0) begin : g_leaf
       for (genvar c = 0; c < ROW_CAND; c++) begin : g_cand
-        assign node[c].metric = updated[c];
-        assign node[c].index  = SCAN_ADDR_W'(int'(acc_row) * ROW_CAND + c);
+        assign node[c].metric = updated_r[c];
+        assign node[c].index  = SCAN_ADDR_W'(int'(updated_row_r) * ROW_CAND + c);
       end
-      assign valid    = acc_active && acc_tag[TAG_LAST];
-      assign last_row = acc_row == ROW_W'(FFT_T - 1);
+      assign valid    = updated_valid_r;
+      assign last_row = updated_row_r == ROW_W'(FFT_T - 1);
     end else begin : g_node
       peak_t [COUNT-1:0] node_r;
       logic              valid_r;
