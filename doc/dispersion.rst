@@ -330,12 +330,12 @@ scan_done follows the end of the last scanned block at the unit input by the
 latency in the table, as measured by cdc_scan and cdc_scan_p128. Most of it is
 the forward and the inverse transform core, which the last block passes
 before its metric is complete. The acquisition budget allows 92 cycles for
-this step, which the P = 128 build exceeds by 11 cycles.
+this step, which the P = 128 build exceeds by 12 cycles.
 
 ===============================================  ========  =========
 Latency                                          P = 16    P = 128
 ===============================================  ========  =========
-End of the last scanned block to scan_done       240       103
+End of the last scanned block to scan_done       241       104
 Of which the two transform cores                 194       82
 Allowance of the acquisition budget              92        92
 ===============================================  ========  =========
