@@ -35,6 +35,8 @@ module gsv_ctrl
     output param_bank_t o_bank,
     output logic        o_in_blk_start,
     output logic        o_in_set,
+    input  sb_t         i_cdc_sb,
+    input  sb_t         i_tr_sb,
     input  logic        i_tail_set,
     input  logic        i_tail_valid,
 
@@ -279,6 +281,8 @@ module gsv_ctrl
       .o_bank        (bank),
       .o_in_blk_start(o_in_blk_start),
       .o_in_set      (in_set),
+      .i_cdc_sb      (i_cdc_sb),
+      .i_tr_sb       (i_tr_sb),
       .i_tail_set    (i_tail_set),
       .i_tail_valid  (i_tail_valid),
       .o_gen_start   (gen_start),

@@ -29,6 +29,8 @@ module gsv_ctrl_commit
     output param_bank_t              o_bank,
     output logic                     o_in_blk_start,
     output logic                     o_in_set,
+    input  sb_t                      i_cdc_sb,
+    input  sb_t                      i_tr_sb,
     input  logic                     i_tail_set,
     input  logic                     i_tail_valid,
     output logic                     o_gen_start,
@@ -142,6 +144,9 @@ module gsv_ctrl_commit
   logic                     gen_busy_r;
   logic                     gen_ready_r;
   logic                     in_flight_r;
+  logic                     tail_wait_r;
+  logic                     tr_wait_r;
+  logic                     cdc_seen_r;
   logic                     set_r;
   param_bank_t              bank_r;
   logic signed [DISP_W-1:0] gen_disp_r;
@@ -150,6 +155,9 @@ module gsv_ctrl_commit
   logic                     gen_go;
   logic                     take;
   logic                     done;
+  logic                     tail_done;
+  logic                     cdc_done;
+  logic                     empty_done;
   logic                     use_seq;
   param_set_t               active;
   param_set_t               request;
@@ -162,9 +170,7 @@ module gsv_ctrl_commit
   assign gen_go = flow_rst_n && !i_soft_rst && (pending_r || seq_pending_r) && !in_flight_r &&
       !gen_start_r && !gen_busy_r && !gen_ready_r;
 
-  assign take = blk_last && !i_soft_rst && gen_ready_r && !in_flight_r;
-
-  assign done = in_flight_r && i_tail_valid && (i_tail_set == set_r);
+  assign take = blk_last && !i_soft_rst && gen_ready_r && !in_flight_r && !tail_wait_r;
 
   always_comb begin
     request = src_seq_r ? active : i_stage;
@@ -250,13 +256,53 @@ module gsv_ctrl_commit
   // after a soft reset or held while a unit waits for input, but valid beats
   // leave every unit in order, so the first valid beat with the new tag
   // follows the last valid beat of the old set.
+  assign tail_done = i_tail_valid && (i_tail_set == set_r);
+
+  // The front end and compensator sidebands are plain delay lines cleared by
+  // the reset, so their block starts are trusted even on invalid beats. While
+  // no valid beat has left the compensator since the reset, nothing after it
+  // uses a bank, and the commit ends when its first block leaves the
+  // compensator. This lets the commit made at reset finish during the scan.
+  assign empty_done = !cdc_seen_r && i_cdc_sb.blk_start && (i_cdc_sb.set == set_r);
+
+  // A sequencer commit changes only the dispersion, which is used only in the
+  // compensator, so it ends at the compensator output. The next take still
+  // waits for the tail, because the old bank is in use there until then.
+  assign cdc_done = src_seq_r && i_cdc_sb.valid && (i_cdc_sb.set == set_r);
+
+  assign done = in_flight_r && (tail_done || empty_done || cdc_done);
+
+  // The sequencer moves on only once the new tag has also left timing
+  // recovery, so that the clock-frequency measurement of TIMING starts on
+  // compensated samples alone.
+  always_ff @(posedge i_clk) begin
+    if (!flow_rst_n) begin
+      tr_wait_r <= 1'b0;
+    end else if (take) begin
+      tr_wait_r <= src_seq_r;
+    end else if ((i_tr_sb.valid && (i_tr_sb.set == set_r)) || tail_done || empty_done) begin
+      tr_wait_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!flow_rst_n) begin
+      cdc_seen_r <= 1'b0;
+    end else if (i_cdc_sb.valid) begin
+      cdc_seen_r <= 1'b1;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!flow_rst_n) begin
       in_flight_r <= 1'b0;
+      tail_wait_r <= 1'b0;
     end else if (take) begin
       in_flight_r <= 1'b1;
-    end else if (done) begin
-      in_flight_r <= 1'b0;
+      tail_wait_r <= 1'b1;
+    end else begin
+      if (done) in_flight_r <= 1'b0;
+      if (tail_done || empty_done) tail_wait_r <= 1'b0;
     end
   end
 
@@ -271,7 +317,7 @@ module gsv_ctrl_commit
   assign o_gen_busy    = gen_busy_r;
   assign o_gen_ready   = gen_ready_r;
   assign o_in_flight   = in_flight_r;
-  assign o_seq_busy    = seq_pending_r || in_flight_r;
+  assign o_seq_busy    = seq_pending_r || in_flight_r || tr_wait_r;
   assign o_commit_done = done;
   assign o_scan_disp   = scan_disp_r;
   assign o_scan_valid  = scan_valid_r;
@@ -295,7 +341,10 @@ module gsv_ctrl_commit
     take |-> gen_ready_r && (pending_r || seq_pending_r));
 
   a_one_in_flight :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> !in_flight_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> !in_flight_r && !tail_wait_r);
+
+  a_flight_within_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_flight_r |-> tail_wait_r);
 
   a_gen_start_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_gen_start |=> !o_gen_start);

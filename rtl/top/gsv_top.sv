@@ -59,6 +59,8 @@ module gsv_top
   param_bank_t                     bank;
   logic                            in_blk_start;
   logic                            in_set;
+  sb_t                             cdc_sb;
+  sb_t                             tr_sb;
   logic                            tail_set;
   logic                            tail_valid;
 
@@ -111,6 +113,8 @@ module gsv_top
       .o_bank        (bank),
       .o_in_blk_start(in_blk_start),
       .o_in_set      (in_set),
+      .i_cdc_sb      (cdc_sb),
+      .i_tr_sb       (tr_sb),
       .i_tail_set    (tail_set),
       .i_tail_valid  (tail_valid),
       .o_fe_ctrl     (fe_ctrl),
@@ -171,7 +175,6 @@ module gsv_top
   // ---------------------------------------------------------------------------
   // Dispersion compensator
   // ---------------------------------------------------------------------------
-  sb_t            cdc_sb;
   smp_t [2*P-1:0] cdc_x;
   smp_t [2*P-1:0] cdc_y;
 
@@ -197,7 +200,6 @@ module gsv_top
   // ---------------------------------------------------------------------------
   // Timing recovery
   // ---------------------------------------------------------------------------
-  sb_t                     tr_sb;
   logic [COUNT_W-1:0]      tr_count;
   smp_t [  SLOTS-1:0][1:0] tr_x;
   smp_t [  SLOTS-1:0][1:0] tr_y;

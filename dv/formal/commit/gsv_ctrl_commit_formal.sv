@@ -8,7 +8,8 @@ module gsv_ctrl_commit_formal
   import gsv_ctrl_pkg::*;
 #(
     parameter int P = 512,
-    parameter int L = 4
+    parameter int L = 4,
+    parameter int M = 2
 ) (
     input  logic                               i_clk,
     input  logic                               i_rst_n,
@@ -22,6 +23,7 @@ module gsv_ctrl_commit_formal
     input  logic signed [           15:0]      i_scan_step,
     input  logic                               i_gen_done,
     input  logic                               i_beat_valid,
+    input  logic                               i_cdc_drop,
     input  logic        [          L-1:0][1:0] i_stage_kind,
     output logic                               o_take,
     output logic                               o_commit_done,
@@ -44,6 +46,8 @@ module gsv_ctrl_commit_formal
   param_bank_t              bank;
   logic                     in_blk_start;
   logic                     in_set;
+  sb_t                      cdc_sb;
+  sb_t                      tail_sb;
   logic                     tail_set;
   logic                     tail_valid;
   logic                     gen_start;
@@ -78,6 +82,8 @@ module gsv_ctrl_commit_formal
       .o_bank        (bank),
       .o_in_blk_start(in_blk_start),
       .o_in_set      (in_set),
+      .i_cdc_sb      (cdc_sb),
+      .i_tr_sb       (tail_sb),
       .i_tail_set    (tail_set),
       .i_tail_valid  (tail_valid),
       .o_gen_start   (gen_start),
@@ -107,12 +113,21 @@ module gsv_ctrl_commit_formal
   // through it, 2 clears in the reset and holds its tag while its input is not
   // valid, as the elastic stage does. The units as built are kinds 0 and 2,
   // and the proof with kind 1 stages shows the drain does not depend on it.
+  // The first M stages stand for the front end and the compensator. They are
+  // always of kind 0 and carry the block start, as the sideband delay lines of
+  // those units do, and the last of them is the compensator output, where a
+  // free input can mark beats invalid as the scan does.
   localparam logic [1:0] KIND_CLEAR = 2'd0;
   localparam logic [1:0] KIND_SHIFT = 2'd1;
   localparam logic [1:0] KIND_HOLD = 2'd2;
 
+  if (M < 2 || M >= L) begin : g_split
+    $error("the compensator output must lie inside the line");
+  end
+
   logic [L-1:0] line_set_r;
   logic [L-1:0] line_valid_r;
+  logic [M-1:0] line_blk_r;
   logic         enter_set;
   logic         enter_valid;
 
@@ -123,30 +138,51 @@ module gsv_ctrl_commit_formal
     for (int k = 0; k < L; k++) begin
       logic up_set;
       logic up_valid;
-      up_set   = (k == 0) ? enter_set : line_set_r[k-1];
-      up_valid = (k == 0) ? enter_valid : line_valid_r[k-1];
+      logic kind_clear;
+      up_set     = (k == 0) ? enter_set : line_set_r[k-1];
+      up_valid   = (k == 0) ? enter_valid : (k == M) ? cdc_sb.valid : line_valid_r[k-1];
+      kind_clear = (k < M) || (i_stage_kind[k] == KIND_CLEAR);
       if (!i_rst_n) begin
         line_valid_r[k] <= 1'b0;
         line_set_r[k]   <= 1'b0;
       end else if (!dp_rst_n_r) begin
         line_valid_r[k] <= 1'b0;
-        if (i_stage_kind[k] != KIND_SHIFT) line_set_r[k] <= 1'b0;
+        if (kind_clear || i_stage_kind[k] != KIND_SHIFT) line_set_r[k] <= 1'b0;
         else line_set_r[k] <= up_set;
       end else begin
         line_valid_r[k] <= up_valid;
-        if (i_stage_kind[k] != KIND_HOLD || up_valid) line_set_r[k] <= up_set;
+        if (kind_clear || i_stage_kind[k] != KIND_HOLD || up_valid) line_set_r[k] <= up_set;
       end
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !dp_rst_n_r) line_blk_r <= '0;
+    else line_blk_r <= {line_blk_r[M-2:0], in_blk_start};
+  end
+
+  always_comb begin
+    cdc_sb.set       = line_set_r[M-1];
+    cdc_sb.blk_start = line_blk_r[M-1];
+    cdc_sb.valid     = line_valid_r[M-1] && !i_cdc_drop;
+  end
+
   assign tail_set   = line_set_r[L-1];
   assign tail_valid = line_valid_r[L-1];
+
+  // The timing recovery output only delays the sequencer, which is not modelled
+  always_comb begin
+    tail_sb.set       = tail_set;
+    tail_sb.valid     = tail_valid;
+    tail_sb.blk_start = 1'b0;
+  end
 
   // ---------------------------------------------------------------------------
   // Observations
   // ---------------------------------------------------------------------------
   logic        [1:0] in_use;
   logic        [1:0] in_use_r;
+  logic        [1:0] coef_in_use;
   logic              set_r;
   logic              was_rst_r;
   logic              check;
@@ -164,6 +200,15 @@ module gsv_ctrl_commit_formal
     if (enter_valid) in_use[enter_set] = 1'b1;
   end
 
+  // Coefficients are read only inside the compensator
+  always_comb begin
+    coef_in_use = '0;
+    for (int k = 0; k < M; k++) begin
+      if (line_valid_r[k]) coef_in_use[line_set_r[k]] = 1'b1;
+    end
+    if (enter_valid) coef_in_use[enter_set] = 1'b1;
+  end
+
   always_ff @(posedge i_clk) begin
     was_rst_r <= !i_rst_n;
     in_use_r <= in_use;
@@ -175,7 +220,7 @@ module gsv_ctrl_commit_formal
   assign tag_ok = set_r == in_set || in_blk_start;
   assign gen_ok = !gen_start || !in_flight;
   assign bank_ok = (bank[0] == bank_r[0] || !in_use_r[0]) && (bank[1] == bank_r[1] || !in_use_r[1]);
-  assign coef_ok = !(gen_start || gen_busy) || !in_use[gen_bank];
+  assign coef_ok = !(gen_start || gen_busy) || !coef_in_use[gen_bank];
   assign o_take = u_dut.take;
 
   // ---------------------------------------------------------------------------
@@ -213,6 +258,9 @@ module gsv_ctrl_commit_formal
       cover (gen_busy && in_use[!gen_bank]);
       cover (u_dut.take && in_use != '0);
       cover (commit_done && u_dut.src_seq_r);
+      cover (u_dut.empty_done && u_dut.in_flight_r && in_use != '0);
+      cover (u_dut.cdc_done && u_dut.in_flight_r && in_use[!in_set]);
+      cover (gen_busy && in_use[gen_bank]);
     end
   end
 `else

@@ -7,7 +7,8 @@ module tb_commit_props
   import gsv_cdc_pkg::*;
 #(
     parameter int P = 128,
-    parameter int L = 12
+    parameter int L = 12,
+    parameter int M = L / 2
 );
 
   localparam int CYCLES = 40000;
@@ -25,6 +26,7 @@ module tb_commit_props
   logic signed [           15:0]      scan_step;
   logic                               gen_done;
   logic                               beat_valid;
+  logic                               cdc_drop;
   logic        [          L-1:0][1:0] stage_kind;
   logic                               take;
   logic                               commit_done;
@@ -34,7 +36,8 @@ module tb_commit_props
 
   gsv_ctrl_commit_formal #(
       .P(P),
-      .L(L)
+      .L(L),
+      .M(M)
   ) u_harness (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
@@ -48,6 +51,7 @@ module tb_commit_props
       .i_scan_step  (scan_step),
       .i_gen_done   (gen_done),
       .i_beat_valid (beat_valid),
+      .i_cdc_drop   (cdc_drop),
       .i_stage_kind (stage_kind),
       .o_take       (take),
       .o_commit_done(commit_done),
@@ -114,6 +118,7 @@ module tb_commit_props
     scan_peak  = '0;
     scan_step  = 16'sd274;
     beat_valid = 1'b0;
+    cdc_drop   = 1'b0;
     for (int k = 0; k < L; k++) stage_kind[k] = ($urandom_range(0, 3) == 0) ? 2'd2 : 2'd0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -126,6 +131,7 @@ module tb_commit_props
       scan_done  <= ($urandom_range(0, 499) == 0);
       scan_peak  <= SCAN_ADDR_W'($urandom());
       beat_valid <= ($urandom_range(0, 9) != 0);
+      cdc_drop   <= (cycle % 5000 < 1200);
       soft_rst   <= ($urandom_range(0, 999) < 3);
       rst_n      <= (cycle % 10000 < 9997);
       @(posedge clk);

@@ -16,7 +16,7 @@ import sim  # noqa: E402
 FILELISTS = [ROOT / "rtl/common/common.f", HERE / "tb.f"]
 
 TESTS = ("regs", "windows", "commit", "commit_b2b", "commit_reset", "commit_soft_edge",
-         "commit_seq", "commit_random", "irq",
+         "commit_seq", "commit_empty", "commit_random", "irq",
          "resets", "seq", "seq_timeout", "los")
 
 
@@ -27,6 +27,7 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--tail", type=int, default=0, help="tail tag latency, cycles")
     parser.add_argument("--gen", type=int, default=0, help="generation time, cycles")
+    parser.add_argument("--cdc", type=int, default=0, help="compensator output latency, cycles")
     args = parser.parse_args()
 
     plusargs = [f"TEST={args.test}"]
@@ -34,6 +35,8 @@ def main():
         plusargs.append(f"TAIL_LAT={args.tail}")
     if args.gen:
         plusargs.append(f"GEN_LAT={args.gen}")
+    if args.cdc:
+        plusargs.append(f"CDC_LAT={args.cdc}")
     path = sim.build_dir(f"ctrl/{args.test}_p{args.p}_s{args.seed}")
     ok, output = sim.simulate(FILELISTS, "tb_ctrl", args.seed, plusargs, {"P": args.p},
                               randinit="gsv_ctrl", log=path / "sim.log")

@@ -152,6 +152,8 @@ module tb_ctrl
   param_bank_t                     bank;
   logic                            blk_start;
   logic                            in_set;
+  sb_t                             cdc_sb;
+  sb_t                             tr_sb;
   logic                            tail_set;
   logic                            tail_valid;
   fe_ctrl_t                        fe_ctrl;
@@ -201,6 +203,8 @@ module tb_ctrl
       .o_bank        (bank),
       .o_in_blk_start(blk_start),
       .o_in_set      (in_set),
+      .i_cdc_sb      (cdc_sb),
+      .i_tr_sb       (tr_sb),
       .i_tail_set    (tail_set),
       .i_tail_valid  (tail_valid),
       .o_fe_ctrl     (fe_ctrl),
@@ -338,36 +342,79 @@ module tb_ctrl
   // ---------------------------------------------------------------------------
   // Datapath stand-in: set tag delay line
   // ---------------------------------------------------------------------------
+  // The compensator output sits cdc_lat cycles down the line and the timing
+  // recovery output halfway from there to the tail. cdc_mute marks the beats
+  // leaving the compensator invalid, as the scan does, and stream_on is the
+  // ADC valid at the input.
   int tail_lat = 40;
+  int cdc_lat = 16;
+  int tr_lat;
+  bit stream_on = 1'b1;
+  bit cdc_mute = 1'b0;
   logic [MAX_LAT-1:0] line_tag;
   logic [MAX_LAT-1:0] line_real;
+  logic [MAX_LAT-1:0] line_blk;
   logic [MAX_LAT-1:0] lat_mask;
+  logic [MAX_LAT-1:0] cdc_mask;
 
   // Units clear their tag registers to 0 in reset, and those carry no data
   always @(posedge clk) begin
     if (!dp_rst_n) begin
       line_tag  <= '0;
       line_real <= '0;
+      line_blk  <= '0;
     end else begin
       line_tag  <= {line_tag[MAX_LAT-2:0], in_set};
-      line_real <= {line_real[MAX_LAT-2:0], 1'b1};
+      line_real <= {line_real[MAX_LAT-2:0], stream_on};
+      line_blk  <= {line_blk[MAX_LAT-2:0], blk_start};
+      if (cdc_mute) line_real[cdc_lat] <= 1'b0;
     end
   end
 
-  assign lat_mask   = (MAX_LAT'(1) << tail_lat) - 1;
-  assign tail_set   = line_tag[tail_lat-1];
-  assign tail_valid = line_real[tail_lat-1];
+  assign lat_mask         = (MAX_LAT'(1) << tail_lat) - 1;
+  assign cdc_mask         = (MAX_LAT'(1) << cdc_lat) - 1;
+  assign tail_set         = line_tag[tail_lat-1];
+  assign tail_valid       = line_real[tail_lat-1];
+  assign cdc_sb.set       = line_tag[cdc_lat-1];
+  assign cdc_sb.blk_start = line_blk[cdc_lat-1];
+  assign cdc_sb.valid     = line_real[cdc_lat-1] && !cdc_mute;
+  assign tr_sb.set        = line_tag[tr_lat-1];
+  assign tr_sb.blk_start  = line_blk[tr_lat-1];
+  assign tr_sb.valid      = line_real[tr_lat-1];
 
   function automatic bit bank_in_use(bit which);
     logic [MAX_LAT-1:0] tags;
     tags = which ? line_tag : ~line_tag;
-    return |(tags & line_real & lat_mask) || (dp_rst_n && (in_set == which));
+    return |(tags & line_real & lat_mask) || (dp_rst_n && stream_on && (in_set == which));
+  endfunction
+
+  // coefficients are read only before the compensator output
+  function automatic bit coef_in_use(bit which);
+    logic [MAX_LAT-1:0] tags;
+    tags = which ? line_tag : ~line_tag;
+    return |(tags & line_real & cdc_mask) || (dp_rst_n && stream_on && (in_set == which));
   endfunction
 
   // first cycle in which a real beat of the given tag leaves the tail
   function automatic bit tail_real(bit which);
     return line_real[tail_lat-1] && (line_tag[tail_lat-1] == which);
   endfunction
+
+  // A bank must never change while a real beat of its tag is in the line
+  param_bank_t bank_before;
+  bit [1:0]    in_use_before;
+
+  always @(negedge clk) begin
+    if (rst_n && dp_rst_n) begin
+      for (int b = 0; b < 2; b++) begin
+        if (in_use_before[b])
+          check(bank[b] == bank_before[b], $sformatf("bank %0d changed while in use", b));
+      end
+    end
+    bank_before      <= bank;
+    in_use_before[0] <= bank_in_use(1'b0);
+    in_use_before[1] <= bank_in_use(1'b1);
+  end
 
   // ---------------------------------------------------------------------------
   // Datapath stand-in: coefficient generator
@@ -410,11 +457,11 @@ module tb_ctrl
   // Generation must never write a bank that a real beat still uses
   always @(negedge clk) begin
     if (rst_n && dp_rst_n && cdc_ctrl.gen_start) begin
-      check(!bank_in_use(cdc_ctrl.gen_bank), $sformatf(
+      check(!coef_in_use(cdc_ctrl.gen_bank), $sformatf(
             "generation started on bank %0d while in use", cdc_ctrl.gen_bank));
     end
     if (rst_n && dp_rst_n && gen_active) begin
-      check(!bank_in_use(gen_bank_r), $sformatf("bank %0d in use during generation", gen_bank_r));
+      check(!coef_in_use(gen_bank_r), $sformatf("bank %0d in use during generation", gen_bank_r));
       check(
           cdc_ctrl.gen_bank == gen_bank_r && cdc_ctrl.gen_disp == gen_disp_r &&
                 cdc_ctrl.gen_scale == gen_scale_r,
@@ -699,6 +746,29 @@ module tb_ctrl
     end
     @(negedge clk);
     check(irq, "COMMIT_DONE not raised in the cycle after the new tag left the tail");
+  endtask
+
+  // Waits for the new tag to leave the compensator, in a real beat or, with
+  // on_block set, on the block start of any beat, and checks that COMMIT_DONE
+  // is set exactly in the cycle after
+  task automatic check_drain_at_cdc(input bit new_tag, input bit on_block);
+    int n = 0;
+    forever begin
+      @(negedge clk);
+      check(!irq, "COMMIT_DONE before the new tag left the compensator");
+      if ((on_block ? cdc_sb.blk_start : cdc_sb.valid) && cdc_sb.set == new_tag) break;
+      n++;
+      if (n > MAX_LAT + 4 * FFT_T) begin
+        check(1'b0, "new tag never left the compensator");
+        return;
+      end
+    end
+    @(negedge clk);
+    check(irq, "COMMIT_DONE not raised in the cycle after the new tag left the compensator");
+  endtask
+
+  task automatic check_line_empty(input string what);
+    check((line_real & lat_mask) == '0, {"real beats in the line: ", what});
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1260,9 +1330,100 @@ module tb_ctrl
     expect_seq = w;
     expect_seq[1] = 32'd2055;
     check(bank[0] == words_to_set(expect_seq), "sequencer set is not the active set with the scan");
-    check_drain(1'b0);
+    check_drain_at_cdc(1'b0, 1'b0);
+    check(!tail_real(1'b0), "tail reached before the sequencer commit ended");
     clear_commit_irq();
-    wait_state(S_TIMING, 20, "after the sequencer commit");
+    expect_state(S_SCAN, "before the new tag left timing recovery");
+    while (!(tr_sb.valid && tr_sb.set == 1'b0)) @(negedge clk);
+    wait_state(S_TIMING, 20, "after the new tag left timing recovery");
+
+    // the next software commit is taken only once the tail has the new tag
+    w = random_set();
+    write_stage(w);
+    apb_write(PSET_CMD, 32'h1);
+    wait_flip(20 * FFT_T + MAX_LAT, flip_at);
+    check(bank[1] == words_to_set(w), "software set after the sequencer commit");
+    check_drain(1'b1);
+  endtask
+
+  // Commits that end without a valid beat at the tail: made under the scan
+  // after a reset, made before the stream starts, and made while the stream
+  // is stopped after data has flowed.
+  task automatic commit_and_flip(output words_t w);
+    longint flip_at;
+    w = random_set();
+    write_stage(w);
+    apb_write(PSET_CMD, 32'h1);
+    wait_flip(20 * FFT_T + 2 * MAX_LAT, flip_at);
+  endtask
+
+  task automatic test_commit_empty();
+    words_t w;
+    longint start;
+
+    check(cdc_lat > 2 * FFT_T && tail_lat > cdc_lat + 2 * FFT_T,
+          "latencies too short for this test");
+
+    // reset under the scan, valid beats only before the compensator output
+    cdc_mute = 1'b1;
+    apply_reset();
+    apb_write(CTRL, 32'h2);
+    apb_write(IRQ_ENABLE, 32'h1 << B_COMMIT);
+    commit_and_flip(w);
+    check_drain_at_cdc(in_set, 1'b1);
+    apb_read_check(PSET_STATUS, {26'h0, in_set, 5'h0}, 1'b0, 32'h3F);
+    check_active(w, "commit ended under the scan");
+    clear_commit_irq();
+    cdc_mute = 1'b0;
+    commit_and_flip(w);
+    check_drain(in_set);
+    check_active(w, "first commit after the scan");
+    clear_commit_irq();
+
+    // stream stopped since the reset
+    stream_on = 1'b0;
+    apply_reset();
+    apb_write(CTRL, 32'h2);
+    apb_write(IRQ_ENABLE, 32'h1 << B_COMMIT);
+    commit_and_flip(w);
+    check_drain_at_cdc(in_set, 1'b1);
+    check_line_empty("stream stopped since the reset");
+    check_active(w, "commit before the stream starts");
+    clear_commit_irq();
+
+    // stream stopped after data: the commit stays in flight until data flows
+    stream_on = 1'b1;
+    wait_cycles(tail_lat + 2 * FFT_T);
+    stream_on = 1'b0;
+    wait_cycles(tail_lat + 2);
+    commit_and_flip(w);
+    wait_blocks(40);
+    apb_read_check(PSET_STATUS, {26'h0, in_set, 5'h10}, 1'b0, 32'h3F);
+    check(!irq, "commit ended with the stream stopped");
+    start = cycle;
+    stream_on = 1'b1;
+    check_drain(in_set);
+    check(cycle - start <= tail_lat + 2, "commit did not end once data flowed");
+    check_active(w, "commit ended when data flowed again");
+    clear_commit_irq();
+
+    // stream stopped after data: a soft reset empties the datapath, and the
+    // commit made after it ends at the compensator output
+    wait_cycles(tail_lat);
+    stream_on = 1'b0;
+    commit_and_flip(w);
+    wait_blocks(10);
+    check(!irq, "commit ended with the stream stopped");
+    apb_write(CTRL, 32'h3);
+    wait_cycles(3);
+    apb_read_check(PSET_STATUS, {26'h0, in_set, 5'h00}, 1'b0, 32'h3F);
+    apb_write(CTRL, 32'h2);
+    commit_and_flip(w);
+    check_drain_at_cdc(in_set, 1'b1);
+    check_line_empty("stream stopped across the soft reset");
+    check_active(w, "commit after the soft reset");
+    clear_commit_irq();
+    stream_on = 1'b1;
   endtask
 
   // Random commits, soft resets and waits. The bank and tag monitors run
@@ -1278,7 +1439,7 @@ module tb_ctrl
 
     foreach (last[i]) last[i] = STAGE_RESET[i];
     apb_write(CTRL, 32'h2);
-    for (int step = 0; step < 60; step++) begin
+    for (int step = 0; step < 100; step++) begin
       case ($urandom_range(
           0, 5
       ))
@@ -1854,6 +2015,8 @@ module tb_ctrl
     if (!$value$plusargs("TEST=%s", test)) test = "regs";
     if ($value$plusargs("TAIL_LAT=%d", value)) tail_lat = value;
     if ($value$plusargs("GEN_LAT=%d", value)) gen_lat = value;
+    if ($value$plusargs("CDC_LAT=%d", value)) cdc_lat = value;
+    tr_lat = (cdc_lat + tail_lat) / 2;
     apply_reset();
     wait_cycles(2);
     case (test)
@@ -1864,6 +2027,7 @@ module tb_ctrl
       "commit_reset":     test_commit_reset();
       "commit_soft_edge": test_commit_soft_edge();
       "commit_seq":       test_commit_seq();
+      "commit_empty":     test_commit_empty();
       "commit_random":    test_commit_random();
       "irq":              test_irq();
       "resets":           test_resets();
