@@ -52,7 +52,7 @@ before. The table lists them.
 =======  ============================================================================================
 Stage    Criterion
 =======  ============================================================================================
-SCAN     scan_done has arrived and the sequencer commit of the scanned dispersion has completed
+SCAN     scan_done has arrived and the sequencer commit has completed and left timing recovery
 TIMING   freq_done has arrived and timing recovery reports locked
 CMA      in the RDE part, RDE_UPDATES adaptation updates in a row with error_power at most RDE_THRESH
 FREQ     a residual window whose n estimates (n at least 1) sum to at most n x FREQ_TOL in magnitude
@@ -160,8 +160,9 @@ LOS and IDLE have no timeout. Under HOLD the count goes on, so a stage whose
 count has passed its timeout restarts as soon as HOLD is cleared.
 
 The default timeouts are about twice the stage budgets of section 5.7, except
-SCAN. The scan and its commit take 109 blocks at P = 128 (870 cycles in
-top_clean), so the SCAN timeout is 128 blocks. The table lists them.
+SCAN, whose timeout of 128 blocks is about two and a half times the 52 blocks
+that the scan and its commit take at P = 128 (412 cycles in top_clean_p128).
+The table lists them.
 
 =======  ===============  ==========================
 Stage    Timeout, blocks  Register field
@@ -187,7 +188,15 @@ divided by 2 and rounded toward minus infinity, saturated to the 18-bit range
 two cycles after scan_done until the next scan or ``i_rst_n``.
 
 In SCAN the sequencer then requests its own commit, built from the active set
-with only the dispersion replaced, and waits for it to complete. Software
+with only the dispersion replaced, and waits for it to complete. The commit
+completes when its first valid beat leaves the compensator, as the section on
+parameter sets states. The sequencer also waits until a valid beat with the
+new tag has left timing recovery, so that the clock-frequency measurement of
+TIMING starts on compensated samples alone, without waiting for the rest of
+the datapath to drain. The commit made by software
+after reset completes during the scan, when its first block leaves the
+compensator, because the scan keeps every beat after the compensator invalid.
+Software
 commits use the scanned value too unless CTRL.DISP_SEL is 1, as the section on
 parameter sets states. With SKIP_SCAN the sequencer starts at TIMING with the
 dispersion of the active set, so software commits the programmed value first.
@@ -238,30 +247,34 @@ The next table sets the measured time of each stage beside its allowance,
 from the sequencer state changes in top_clean and top_clean_p128 (seed 1).
 The scan row covers the scan and the dispersion commit, which share the SCAN
 state, and every row includes the handover into the next stage. The total
-also counts the 24 cycles from reset to SCAN. Both runs used the reset values
-and passed their BER check.
+also counts the 24 cycles from reset to SCAN. Both runs used the reset values.
+The P = 16 run passed its BER check. The P = 128 run decoded 3 bits wrong in
+508,032 against a model bound of none, at two symbols (superframes 53 and 69
+of the burst) that the same design also decodes wrongly when it locks at
+other times, so top_clean_p128 fails with this acquisition time.
 
 ==========================  =========  ========  =========  ========
 Stage                       Allowance  Measured  Allowance  Measured
                             P = 16     P = 16    P = 128    P = 128
 ==========================  =========  ========  =========  ========
-Scan and dispersion commit  1,728      2,380     384        868
-Timing                      1,280      540       160        148
-CMA then RDE                4,096      2,080     512        348
-Frequency and phase         768        744       96         124
-Frame lock                  2,056      212       257        28
+Scan and dispersion commit  1,728      1,748     384        412
+Timing                      1,280      540       160        144
+CMA then RDE                4,096      2,144     512        360
+Frequency and phase         768        992       96         92
+Frame lock                  2,056      136       257        28
 DD                          2,560      88        320        88
-Total from reset, cycles    12,608     6,068     1,849      1,628
-Total, symbols              201,728    97,088    236,672    208,384
+Total from reset, cycles    12,608     5,672     1,849      1,148
+Total, symbols              201,728    90,752    236,672    146,944
 ==========================  =========  ========  =========  ========
 
-The scan and commit exceed their allowance by 652 cycles at P = 16 and 484
-cycles at P = 128, because the commit made at reset drains only after the
-scan and the sequencer commit then drains to the demapper. Frequency and
-phase exceed theirs by 28 cycles at P = 128. Both totals stay within the
-budget, at P = 128 by 420 cycles (53,760 symbols). The frame lock of
-top_clean (K = 32, N = 64) is far from the longest superframe that its
-allowance covers, which would take about 230 cycles more at P = 128.
+The scan and commit exceed their allowance by 20 cycles at P = 16 and 28
+cycles at P = 128. After the scan result, the sequencer commit waits for its
+coefficients and a block boundary, and then for the latency of the front end,
+the compensator and timing recovery. Frequency and phase exceed their
+allowance by 224 cycles at P = 16. Both totals stay within the budget, at
+P = 128 by 900 cycles (115,200 symbols). The frame
+lock of top_clean (K = 32, N = 64) is far from the longest superframe that
+its allowance covers, which would take about 230 cycles more at P = 128.
 
 5.8 Bring-up procedure
 ======================
@@ -279,7 +292,8 @@ the values measured to work at P = 16.
    dispersion, PS_RING a RING_MIN of 0x50 and the ring ratio, and PS_FRAME
    FRAME_K and PILOT_N.
 3. Write CTRL with DISP_SEL set (0x2) and then PSET_CMD.COMMIT, and poll
-   PSET_STATUS until bits 4:0 read 0, which takes about 790 cycles. This
+   PSET_STATUS until bits 4:0 read 0, which took 392 cycles at P = 16 in
+   top_clean. This
    first commit is always needed, because after ``i_rst_n`` no data passes
    the dispersion compensator until a commit has generated the coefficients
    of its set.

@@ -104,16 +104,16 @@ yet pass. Tests are named as in the ``tests.txt`` lists under ``dv/``.
      - Generation into the inactive bank runs only while no commit is in
        flight.
      - ctrl_commit_b2b, ctrl_commit_b2b_short, cdc_commit (three commits
-       under traffic), formal_commit_t2_l3, formal_commit_t4_l6;
-       top_commit_b2b (KNOWN)
+       under traffic), formal_commit_t2_l3, formal_commit_t4_l6,
+       formal_commit_split; top_commit_b2b (KNOWN)
    * - DR-10
      - A soft reset during generation or during an in-flight commit left
        the commit pending forever.
      - high
      - Soft reset clears the in-flight state, keeps the tag and both banks,
        and restarts generation for a pending commit.
-     - ctrl_commit_reset, ctrl_commit_reset_p128, ctrl_commit_soft_edge;
-       top_commit_soft_reset (KNOWN)
+     - ctrl_commit_reset, ctrl_commit_reset_p128, ctrl_commit_soft_edge,
+       ctrl_commit_empty; top_commit_soft_reset (KNOWN)
    * - DR-11
      - LOS or soft reset dropped TVALID while a beat waited for TREADY, and
        the first beat after re-lock carried no gap mark.

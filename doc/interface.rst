@@ -168,7 +168,7 @@ Offset  Register      Field         Bits     Access  Reset        Sh   Meaning
 0x018   PSET_STATUS   SEQ_PENDING   1        RO      0            no   sequencer commit requested, not taken
 0x018   PSET_STATUS   GEN_BUSY      2        RO      0            no   coefficient generation running
 0x018   PSET_STATUS   GEN_READY     3        RO      0            no   coefficients ready for the pending commit
-0x018   PSET_STATUS   IN_FLIGHT     4        RO      0            no   commit taken, new tag not yet at the tail
+0x018   PSET_STATUS   IN_FLIGHT     4        RO      0            no   commit taken and not yet complete (4.6.2)
 0x018   PSET_STATUS   TAG           5        RO      0            no   set tag given to input beats
 0x018   PSET_STATUS   TAIL_TAG      6        RO      0            no   set tag leaving the demapper
 0x01C   SCAN_DISP     DISP          17:0     RO      0            no   scanned dispersion, ps/nm, signed
@@ -451,9 +451,9 @@ A commit runs in these steps:
    SOFT_RST clear, the commit is taken. The request is copied into the inactive bank and TAG
    flips, so that the first beat of the next block carries the new tag.
    PENDING clears and IN_FLIGHT sets.
-4. In flight, control watches the tag of valid beats at the demapper output.
-   In the cycle after the first valid beat with the new tag leaves the
-   demapper, IN_FLIGHT is clear and IRQ_STATUS.COMMIT_DONE is set.
+4. In flight, control watches the tag of beats at the compensator output and
+   at the demapper output. In the cycle after the commit completes
+   (section 4.6.2), IN_FLIGHT is clear and IRQ_STATUS.COMMIT_DONE is set.
 
 The dispersion of a software commit is the staged PS_DISP when CTRL.DISP_SEL
 is 1, or when no scan has completed. Otherwise it is the scanned dispersion
@@ -494,16 +494,55 @@ Write 1 to clear and a new event of that bit together    the event wins, the bit
 4.6.2 Drain detection
 ---------------------
 
-Only valid beats count at the tail. The tag of an invalid beat says nothing
-about the data in flight, because after a soft reset the tag registers of the
-datapath hold their reset value (0), a unit can keep shifting tags through a
-soft reset, and a unit that waits for input holds the tag of its last valid
-beat. Valid beats leave every unit in the order they entered, so every valid
-beat of the old set has left the datapath when the first valid beat with the
-new tag reaches the tail. Generation, which waits for IN_FLIGHT to clear,
-therefore never writes a bank that valid beats still use. A commit stays in
-flight while no valid beats reach the tail, for example while the ADC stream
-is stopped, and completes once data flows again.
+A commit completes at the first of the events below that follows the take,
+where the new tag is the tag that the take gave to input beats. The table
+gives the events, the commits they apply to, and when the next commit can be
+taken.
+
+=======================================================  ==========================================================================  ===============================================
+Event                                                    Applies to                                                                  Next take
+=======================================================  ==========================================================================  ===============================================
+Valid beat with the new tag at the demapper output       every commit                                                                allowed
+Block start with the new tag at the compensator output   every commit, while no valid beat has left the compensator since the reset  allowed
+Valid beat with the new tag at the compensator output    sequencer commits                                                           after the first event
+=======================================================  ==========================================================================  ===============================================
+
+The reset in the second row is ``i_rst_n`` or SOFT_RST.
+
+Only valid beats count at the demapper output. The tag of an invalid beat
+there says nothing about the data in flight, because after a soft reset the
+tag registers of the datapath hold their reset value (0), a unit can keep
+shifting tags through a soft reset, and a unit that waits for input holds the
+tag of its last valid beat. Valid beats leave every unit in the order they
+entered, so every valid beat of the old set has left the datapath when the
+first valid beat with the new tag reaches the demapper output.
+
+The front end and the compensator carry the sideband of every beat, valid or
+not, through delay lines that the reset clears, so their block starts can be
+trusted on invalid beats. While no valid beat has left the compensator since
+the reset, no unit after it holds data, and the commit is complete once its
+first block leaves the compensator. This covers the commit made after reset
+while the scan marks the compensator output invalid, and a commit made before
+the ADC stream starts.
+
+A sequencer commit changes only the dispersion, which is used only in the
+compensator, so it completes when the first valid beat with the new tag
+leaves the compensator. Units after the compensator still hold valid beats
+of the old set, so a following commit is taken only after a valid beat with
+the new tag has left the demapper. Its coefficients can be generated before
+that, because no block in the compensator reads the old coefficient bank.
+
+Generation waits for IN_FLIGHT to clear, and a take waits for the tail as
+the table gives, so a bank is never written while valid beats use it.
+
+A commit stays in flight while the ADC stream is stopped after data has
+passed the compensator, and completes once data flows again. It is not
+completed on a timeout, because valid beats of the old set can be held in
+units that wait for input (timing recovery), and a later commit would then
+rewrite the bank that they still use. Software that must commit while the
+stream is stopped sets and clears SOFT_RST first. The soft reset clears
+IN_FLIGHT and empties the datapath, and the commit made after it completes
+when its first block leaves the compensator, without any valid beat.
 
 4.7 Sequencer states
 ====================
@@ -536,7 +575,7 @@ after its pulse. The table lists the sources.
 ===  =============  ==============================================================
 Bit  Name           Event
 ===  =============  ==============================================================
-0    COMMIT_DONE    a commit left IN_FLIGHT at the tail
+0    COMMIT_DONE    a commit completed and left IN_FLIGHT
 1    SEQ_LOCKED     the sequencer entered LOCKED
 2    SEQ_RETRY      the sequencer restarted after a timeout or an elastic error
 3    LOS_ENTER      loss of signal declared

@@ -60,25 +60,32 @@ The table lists the proof lines with their run times on the build machine.
      - 21 cycles
      - 9 s, all reached
    * - formal_commit_t2_l3
-     - FFT_T = 2, line of 3 stages
+     - FFT_T = 2, line of 3 stages, compensator output after 2
      - PDR
      - unbounded
-     - 13 s, proved
+     - 29 s, proved
    * - formal_commit_t4_l6
-     - FFT_T = 4, line of 6 stages
+     - FFT_T = 4, line of 6 stages, compensator output after 3
      - PDR
      - unbounded
-     - 26 s, proved
+     - 15 s, proved
    * - formal_commit_cover
-     - FFT_T = 4, line of 6 stages
+     - FFT_T = 4, line of 6 stages, compensator output after 3
      - cover search
      - 40 cycles
-     - 3 s, all reached
+     - 8 s, all reached
    * - formal_commit_shift_stages
-     - FFT_T = 4, line of 6 stages, shifting stages allowed
+     - FFT_T = 4, line of 6 stages, compensator output after 3, shifting
+       stages allowed
      - PDR
      - unbounded
-     - proved
+     - 41 s, proved
+   * - formal_commit_split
+     - FFT_T = 2, line of 12 stages, compensator output after 6, shifting
+       stages allowed
+     - PDR
+     - unbounded
+     - 48 s, proved
 
 The simulator runs of the same properties are formal_out_sim_p16 and
 formal_out_sim_p2 (20,000 cycles each) and formal_commit_sim_p128_l12 and
@@ -136,8 +143,12 @@ The harness drives ``gsv_ctrl_commit`` with free commit requests, scan results,
 staging values, generator completions and soft resets, and builds the soft
 reset register as the control unit does. The datapath is a line of L stages
 that carries the set tag and a valid bit of every beat, with a free valid at
-the input. Its last stage drives i_tail_set. A bank counts as in use while a
-valid beat tagged with it is in the line or entering it. The table lists the
+the input. Its last stage drives i_tail_set. The first M stages stand for the
+front end and the compensator. They carry the block start as well, and their
+last stage drives the compensator sideband, where a free input marks beats
+invalid as the scan does. A bank counts as in use while a valid beat tagged
+with it is in the line or entering it, and a coefficient bank while such a
+beat is in the first M stages or entering them. The table lists the
 properties.
 
 =====================  ===============================================================
@@ -153,14 +164,26 @@ The last two together state that a shadow commit never mixes two parameter
 sets within one block. A write of the bank of a block is refused while any
 beat of that block is in flight.
 
-Each stage of the line is one of three kinds, fixed after reset by a free
-input: a stage that clears its tag in the soft reset, a stage that keeps
+Each stage after the first M is one of three kinds, fixed after reset by a
+free input: a stage that clears its tag in the soft reset, a stage that keeps
 shifting tags while in reset, and a stage that clears in reset and holds its
 tag while its input is not valid. The units as built are of the first and
 third kinds (the elastic stage is of the third). Drain detection counts only
 valid beats at the tail, so a stage that carries an old tag through the soft
 reset on invalid beats cannot end a commit early, and the proof holds for
-every mix of the three kinds (formal_commit_shift_stages).
+every mix of the three kinds (formal_commit_shift_stages,
+formal_commit_split). The first M stages are always of the first kind,
+because the front end and the compensator pass the sideband through delay
+lines that the reset clears, and the completion on a block start at the
+compensator output relies on that.
+
+The line of formal_commit_split is long enough on both sides of the
+compensator output for a generation and a take to fit while old beats remain,
+so it fails when the completion on a block start ignores valid beats that
+have already left the compensator, when it accepts a beat that is not a block
+start, or when a take does not wait for the tail after a sequencer commit.
+Each of these faults was put into a copy of ``gsv_ctrl_commit`` and failed
+the proof. The shorter lines of the other tasks do not reach these cases.
 
 15.8.4 Adaptation delay line
 ============================
