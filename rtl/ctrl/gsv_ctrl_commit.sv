@@ -145,8 +145,6 @@ module gsv_ctrl_commit
   logic                     gen_ready_r;
   logic                     in_flight_r;
   logic                     tail_wait_r;
-  logic                     tr_wait_r;
-  logic                     cdc_seen_r;
   logic                     set_r;
   param_bank_t              bank_r;
   logic signed [DISP_W-1:0] gen_disp_r;
@@ -154,10 +152,6 @@ module gsv_ctrl_commit
 
   logic                     gen_go;
   logic                     take;
-  logic                     done;
-  logic                     tail_done;
-  logic                     cdc_done;
-  logic                     empty_done;
   logic                     use_seq;
   param_set_t               active;
   param_set_t               request;
@@ -256,6 +250,13 @@ module gsv_ctrl_commit
   // after a soft reset or held while a unit waits for input, but valid beats
   // leave every unit in order, so the first valid beat with the new tag
   // follows the last valid beat of the old set.
+  logic tail_done;
+  logic empty_done;
+  logic cdc_done;
+  logic done;
+  logic cdc_seen_r;
+  logic tr_wait_r;
+
   assign tail_done = i_tail_valid && (i_tail_set == set_r);
 
   // The front end and compensator sidebands are plain delay lines cleared by
