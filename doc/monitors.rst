@@ -191,6 +191,11 @@ wrong point, the blind N0 is low at low SNR. On ring 8QAM of ratio 2 it is
 1 % low at 13 dB and 10 % low at 10 dB Es/N0, and within 0.2 % at 20 dB
 (``model_blind_bias``).
 
+The blind N0 sets the LLR scale from the first blind window until the first
+pilot window after frame lock closes, which at a pilot interval of 64 takes
+about 512 beats at P = 16 and 64 beats at P = 128. At 10 dB the LLRs of that
+time are therefore about 10 % too large. Their signs do not change.
+
 13.4.4 Which window sets N0
 ---------------------------
 
@@ -245,10 +250,10 @@ Counter                Input                       Source
 ==============
 
 Both engines start in the cycle of a block start in which they are idle. The
-estimate engine takes about 50 cycles and the tap engine about 655, so each
+estimate engine takes about 50 cycles and the tap engine 1,151, so each
 runs again at the first block start after it finishes. At P = 16, where a
 block is 64 cycles, the frequency and SNR change at every block start and the
-tap analysis at about every eleventh. The table gives the format,
+tap analysis at about every eighteenth. The table gives the format,
 resolution and accuracy of each estimate, with the test that measured the
 accuracy.
 
@@ -296,6 +301,12 @@ mantissa eight times, and scales the difference by 10 log10(2) as
 when Es is 0 it reads -32,767. The same SNR can be formed by software from
 the latched EVM counters, with N0 = 256 ``evm_sum`` / ``evm_count``.
 
+N0 is measured at the frame-sync output, so the SNR is that of the symbols
+the demapper receives and includes every loss of the chain ahead of it. It
+equals the channel Es/N0 only where that loss is small. On the clean link at
+20 dB it reads 17.84 dB (``top_estimates_clean``), and on the rotation link at
+16 dB it reads 2.7 dB low (``top_estimates``).
+
 13.6.3 DGD and residual dispersion
 ----------------------------------
 
@@ -325,10 +336,16 @@ positive residual. A common phase, a delay of the tap window and the state of
 polarization cancel in both. The reference computation of this section in
 double precision is the one of the reference model.
 
-The engine reads the 124 taps one per four cycles, about 500 cycles in all,
-while the adaptation goes on updating them, so one analysis can combine taps
-from a few successive updates. The tracking updates are small, so the effect
-on the estimates is small too.
+The engine reads the taps one per four cycles while the adaptation goes on
+updating them. It reads them index by index, the four filters of one index
+together, from index 0 to 30, and then again from 30 back to 0, 992 cycles in
+all. Both passes add into the same sums, so the response of a tap set that
+changes at a steady rate is that of the set at the middle of the read, and
+only the curvature of the change remains. With the output polarization
+turning at 0.5 rad/us, as on the rotation link, the estimates are within
+0.6 ps and 8 ps/nm of the analysis of the tap set at the middle of the read
+(``mon_taps_moving``, worst seen 0.16 ps and 3 ps/nm). Faster rotation has
+not been tested.
 
 The engine scales each group of values by a power of two so that the largest
 fills 14 to 16 bits, and evaluates the three arctangents, the magnitudes and
