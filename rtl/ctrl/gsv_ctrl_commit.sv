@@ -273,6 +273,12 @@ module gsv_ctrl_commit
 
   assign done = in_flight_r && (tail_done || empty_done || cdc_done);
 
+  /* verilator lint_off UNUSEDSIGNAL */  // only tag and valid of the timing recovery output
+  logic tr_blk_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign tr_blk_unused = i_tr_sb.blk_start;
+
   // The sequencer moves on only once the new tag has also left timing
   // recovery, so that the clock-frequency measurement of TIMING starts on
   // compensated samples alone.
