@@ -87,7 +87,7 @@ Latency                            P = 16    P = 128
 =================================  ========  =========
 Unit, input beat to output beat    266       98
 One transform core                 97        41
-Coefficient bank generation        84        42
+Coefficient bank generation        85        43
 Budget for a bank (8 blocks)       512       64
 =================================  ========  =========
 
@@ -230,10 +230,10 @@ and the allowance is the 8 blocks that the acquisition budget gives a bank.
 Step                                        P = 16    P = 128
 ==========================================  ========  =========
 Step c D, product and rounding              3         3
-Start values, two prefix sums               14        20
+Start values, two prefix sums               15        21
 Rows                                        64        16
 Last row into the bank, gen_done            3         3
-Total                                       84        42
+Total                                       85        43
 Allowance, 8 blocks                         512       64
 ==========================================  ========  =========
 
@@ -425,8 +425,8 @@ computed from the integer phase of section 7.5.2. The table lists the results.
 =============  ========================================  ==========  ==========  =============
 Test           Case                                      Generation  Allowance   Largest error
 =============  ========================================  ==========  ==========  =============
-cdc_gen_p16    P = 16, +60,000 and -45,000 ps/nm         84 cycles   512 cycles  12.97 LSB
-cdc_gen_p128   P = 128, -60,000 and +30,000 ps/nm        42 cycles   64 cycles   12.97 LSB
+cdc_gen_p16    P = 16, +60,000 and -45,000 ps/nm         85 cycles   512 cycles  12.97 LSB
+cdc_gen_p128   P = 128, -60,000 and +30,000 ps/nm        43 cycles   64 cycles   12.97 LSB
 =============  ========================================  ==========  ==========  =============
 
 7.10 Limitations

@@ -37,7 +37,7 @@ module gsv_cdc_coef
   localparam int PRODUCT_W = 16 + DISP_W + 1;
   localparam int SCALE_DROP = 40 - PHASE_W;  // scale LSB is 2^-40 turn
   localparam int PREFIX_LATENCY = W_BITS;
-  localparam int INIT_CYCLES = 2 * PREFIX_LATENCY + 2;
+  localparam int INIT_CYCLES = 2 * PREFIX_LATENCY + 3;
   localparam int COUNT_W = $clog2(INIT_CYCLES + 1);
   localparam bit USE_RAM = FFT_T >= 32;
 
@@ -188,9 +188,15 @@ module gsv_cdc_coef
       .o_prefix(slope)
   );
 
+  // The slope is registered again before the subtraction, because a prefix
+  // output kept as a black box is timed as a late input in unit synthesis
+  logic [FFT_W-1:0][PHASE_W-1:0] slope_r;
+
+  always_ff @(posedge i_clk) slope_r <= slope;
+
   always_ff @(posedge i_clk) begin
     phase_in_r[0] <= step_r << (2 * FFT_BITS - 2);
-    for (int i = 1; i < FFT_W; i++) phase_in_r[i] <= (slope[i] << T_BITS) - offset_r;
+    for (int i = 1; i < FFT_W; i++) phase_in_r[i] <= (slope_r[i] << T_BITS) - offset_r;
   end
 
   gsv_prefix #(
@@ -215,7 +221,7 @@ module gsv_cdc_coef
     for (int k2 = 0; k2 < FFT_W; k2++) begin
       if (load) begin
         lane_phase_r[k2] <= phase_start[(k2+FFT_W/2)%FFT_W];
-        lane_delta_r[k2] <= slope[(k2+FFT_W/2)%FFT_W];
+        lane_delta_r[k2] <= slope_r[(k2+FFT_W/2)%FFT_W];
       end else if (row_step) begin
         lane_phase_r[k2] <= lane_phase_r[k2] + lane_delta_r[k2];
         lane_delta_r[k2] <= lane_delta_r[k2] + step_double_r;

@@ -66,7 +66,7 @@ def fft_latency(p):
 
 def gen_latency(p):
     """Cycles from gen_start to gen_done, from the latency table."""
-    return {16: 84, 128: 42}[p]
+    return {16: 85, 128: 43}[p]
 
 
 def unit_latency(p):
