@@ -32,6 +32,10 @@ module gsv_fe_agc
   localparam logic signed [ACC_W-1:0] A_MAX = (ACC_W'(1) <<< 28) - 1;
   localparam logic signed [ACC_W-1:0] A_RESET = ACC_W'(1) <<< 24;
 
+  // Each copy of the gain drives the products of FANOUT lanes
+  localparam int FANOUT = 16;
+  localparam int COPIES = (N + FANOUT - 1) / FANOUT;
+
   function automatic logic [OUT_W-1:0] sat(logic signed [ACC_W-1:0] value);
     if (value > ACC_W'(511)) return OUT_W'(511);
     if (value < -ACC_W'(512)) return -OUT_W'(512);
@@ -42,30 +46,36 @@ module gsv_fe_agc
   // Gain
   // ---------------------------------------------------------------------------
   logic signed [ACC_W-1:0] a_r;
-  logic [GAIN_W-1:0] gain;
+  logic signed [ACC_W-1:0] a_nxt;
+  logic [COPIES-1:0][GAIN_W-1:0] gain_r;
   logic signed [PROD_W-1:0] prod_i_r[N];
   logic signed [PROD_W-1:0] prod_q_r[N];
   logic signed [OUT_W-1:0] y_i_r[N];
   logic signed [OUT_W-1:0] y_q_r[N];
-  logic signed [S1_W-1:0] i_in[N];
-  logic signed [S1_W-1:0] q_in[N];
+  logic signed [S1_W-1:0] i_in_r[N];
+  logic signed [S1_W-1:0] q_in_r[N];
 
-  always_comb begin
+  always_ff @(posedge i_clk) begin
     for (int n = 0; n < N; n++) begin
-      i_in[n] = i_i[n];
-      q_in[n] = i_q[n];
+      i_in_r[n] <= i_i[n];
+      q_in_r[n] <= i_q[n];
     end
   end
 
-  assign gain   = GAIN_W'(a_r >>> 12);
-  assign o_gain = gain;
+  // The copies load the next state of A, so they always equal the gain of A
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) gain_r <= {COPIES{GAIN_W'(A_RESET >>> 12)}};
+    else gain_r <= {COPIES{GAIN_W'(a_nxt >>> 12)}};
+  end
+
+  assign o_gain = GAIN_W'(a_r >>> 12);
 
   // Operands are cast to the product width, because one simulator dropped the
   // sign extension of mixed-width signed products
   always_ff @(posedge i_clk) begin
     for (int n = 0; n < N; n++) begin
-      prod_i_r[n] <= PROD_W'($signed({1'b0, gain})) * PROD_W'(i_in[n]);
-      prod_q_r[n] <= PROD_W'($signed({1'b0, gain})) * PROD_W'(q_in[n]);
+      prod_i_r[n] <= PROD_W'($signed({1'b0, gain_r[n/FANOUT]})) * PROD_W'(i_in_r[n]);
+      prod_q_r[n] <= PROD_W'($signed({1'b0, gain_r[n/FANOUT]})) * PROD_W'(q_in_r[n]);
     end
   end
 
@@ -132,11 +142,17 @@ module gsv_fe_agc
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_comb begin
     logic signed [ACC_W-1:0] a_sum;
     a_sum = a_r + ACC_W'(step_r);
-    if (!i_rst_n || !en_r) a_r <= A_RESET;
-    else if (upd_r) a_r <= (a_sum > A_MAX) ? A_MAX : (a_sum < 0) ? '0 : a_sum;
+    a_nxt = a_r;
+    if (!en_r) a_nxt = A_RESET;
+    else if (upd_r) a_nxt = (a_sum > A_MAX) ? A_MAX : (a_sum < 0) ? '0 : a_sum;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) a_r <= A_RESET;
+    else a_r <= a_nxt;
   end
 
   // ---------------------------------------------------------------------------
@@ -144,5 +160,9 @@ module gsv_fe_agc
   // ---------------------------------------------------------------------------
   a_gain_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) a_r >= 0 && a_r <= A_MAX);
+  for (genvar k = 0; k < COPIES; k++) begin : g_copy_check
+    a_gain_copy :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) gain_r[k] == GAIN_W'(a_r >>> 12));
+  end
 
 endmodule

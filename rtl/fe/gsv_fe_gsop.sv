@@ -30,6 +30,10 @@ module gsv_fe_gsop
   localparam logic signed [ACC_W-1:0] G_MAX = (ACC_W'(1) <<< 26) - 1;
   localparam logic signed [ACC_W-1:0] G_RESET = ACC_W'(1) <<< 24;
 
+  // Each copy of a coefficient drives the products of FANOUT lanes
+  localparam int FANOUT = 16;
+  localparam int COPIES = (N + FANOUT - 1) / FANOUT;
+
   function automatic logic [S1_W-1:0] sat(logic signed [ACC_W-1:0] value);
     if (value > ACC_W'(1023)) return S1_W'(1023);
     if (value < -ACC_W'(1024)) return -S1_W'(1024);
@@ -41,28 +45,32 @@ module gsv_fe_gsop
   // ---------------------------------------------------------------------------
   logic signed [ACC_W-1:0] r_r;
   logic signed [ACC_W-1:0] g_r;
-  logic signed [COEF_W-1:0] rho;
+  logic signed [ACC_W-1:0] r_nxt;
+  logic signed [ACC_W-1:0] g_nxt;
+  logic [COPIES-1:0][COEF_W-1:0] rho_r;
   logic [COEF_W-1:0] g_d1_r;
-  logic [COEF_W-1:0] g_d2_r;
+  logic [COPIES-1:0][COEF_W-1:0] g_d2_r;
 
-  assign rho = COEF_W'(r_r >>> 10);
-
-  // Gain is delayed two cycles so that both coefficients of a beat come from the same update
+  // The rho copies load the next state of R, so they always equal rho of R.
+  // The gain is delayed two cycles so that both coefficients of a beat come
+  // from the same update.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      rho_r  <= '0;
       g_d1_r <= COEF_W'(1 << 14);
-      g_d2_r <= COEF_W'(1 << 14);
+      g_d2_r <= {COPIES{COEF_W'(1 << 14)}};
     end else begin
+      rho_r  <= {COPIES{COEF_W'(r_nxt >>> 10)}};
       g_d1_r <= COEF_W'(g_r >>> 10);
-      g_d2_r <= g_d1_r;
+      g_d2_r <= {COPIES{g_d1_r}};
     end
   end
 
   // ---------------------------------------------------------------------------
   // Q - rho I, then g (Q - rho I)
   // ---------------------------------------------------------------------------
-  logic signed [S1_W-1:0] i_in[N];
-  logic signed [S1_W-1:0] q_in[N];
+  logic signed [S1_W-1:0] i_in_r[N];
+  logic signed [S1_W-1:0] q_in_r[N];
   logic signed [COEF_W+S1_W-1:0] rho_prod_r[N];
   logic signed [S1_W-1:0] i6_r[N];
   logic signed [S1_W-1:0] q6_r[N];
@@ -73,10 +81,10 @@ module gsv_fe_gsop
   logic signed [S1_W-1:0] i9_r[N];
   logic signed [S1_W-1:0] q9_r[N];
 
-  always_comb begin
+  always_ff @(posedge i_clk) begin
     for (int n = 0; n < N; n++) begin
-      i_in[n] = i_i[n];
-      q_in[n] = i_q[n];
+      i_in_r[n] <= i_i[n];
+      q_in_r[n] <= i_q[n];
     end
   end
 
@@ -84,9 +92,9 @@ module gsv_fe_gsop
   // sign extension of mixed-width signed products
   always_ff @(posedge i_clk) begin
     for (int n = 0; n < N; n++) begin
-      rho_prod_r[n] <= (COEF_W + S1_W)'(rho) * (COEF_W + S1_W)'(i_in[n]);
-      i6_r[n] <= i_in[n];
-      q6_r[n] <= q_in[n];
+      rho_prod_r[n] <= (COEF_W + S1_W)'($signed(rho_r[n/FANOUT])) * (COEF_W + S1_W)'(i_in_r[n]);
+      i6_r[n] <= i_in_r[n];
+      q6_r[n] <= q_in_r[n];
     end
   end
 
@@ -102,7 +110,9 @@ module gsv_fe_gsop
 
   always_ff @(posedge i_clk) begin
     for (int n = 0; n < N; n++) begin
-      g_prod_r[n] <= (COEF_W + S1_W + 1)'($signed({1'b0, g_d2_r})) * (COEF_W + S1_W + 1)'(t_r[n]);
+      g_prod_r[n] <= (COEF_W + S1_W + 1)'($signed(
+          {1'b0, g_d2_r[n/FANOUT]}
+      )) * (COEF_W + S1_W + 1)'(t_r[n]);
       i8_r[n] <= i7_r[n];
     end
   end
@@ -196,17 +206,29 @@ module gsv_fe_gsop
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_comb begin
     logic signed [ACC_W-1:0] r_sum;
     logic signed [ACC_W-1:0] g_sum;
     r_sum = r_r + ACC_W'(rho_step_r);
     g_sum = g_r + ACC_W'(gain_step_r);
-    if (!i_rst_n || !en_r) begin
+    r_nxt = r_r;
+    g_nxt = g_r;
+    if (!en_r) begin
+      r_nxt = '0;
+      g_nxt = G_RESET;
+    end else if (upd_r) begin
+      r_nxt = (r_sum > R_MAX) ? R_MAX : (r_sum < R_MIN) ? R_MIN : r_sum;
+      g_nxt = (g_sum > G_MAX) ? G_MAX : (g_sum < 0) ? '0 : g_sum;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
       r_r <= '0;
       g_r <= G_RESET;
-    end else if (upd_r) begin
-      r_r <= (r_sum > R_MAX) ? R_MAX : (r_sum < R_MIN) ? R_MIN : r_sum;
-      g_r <= (g_sum > G_MAX) ? G_MAX : (g_sum < 0) ? '0 : g_sum;
+    end else begin
+      r_r <= r_nxt;
+      g_r <= g_nxt;
     end
   end
 
@@ -217,5 +239,15 @@ module gsv_fe_gsop
   assert property (@(posedge i_clk) disable iff (!i_rst_n) r_r >= R_MIN && r_r <= R_MAX);
   a_gain_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) g_r >= 0 && g_r <= G_MAX);
+  for (genvar k = 0; k < COPIES; k++) begin : g_copy_check
+    a_rho_copy :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) rho_r[k] == COEF_W'(r_r >>> 10));
+    a_gain_copy :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+        i_rst_n
+    ) |-> g_d2_r[k] == $past(
+        g_d1_r
+    ));
+  end
 
 endmodule
