@@ -317,12 +317,20 @@ def roll_up(rows):
         if row["top"] not in boxed:
             mult[row["name"]] = 1
             return 1
+        # Variants of one module in different units count the instances of
+        # their own unit. Variants within one unit share them evenly.
+        variants = by_top[row["top"]]
+        if len({variant["group"] for variant in variants}) > 1:
+            variants = [variant for variant in variants if variant["group"] == row["group"]]
+            parents = [parent for parent in rows if parent["group"] == row["group"]]
+        else:
+            parents = rows
         total = 0
-        for parent in rows:
+        for parent in parents:
             count = parent.get("boxes", {}).get(row["top"], 0)
             if count:
                 total += count * instances(parent)
-        share = total / len(by_top[row["top"]])
+        share = total / len(variants)
         mult[row["name"]] = share
         return share
 
@@ -337,7 +345,7 @@ def roll_up(rows):
             if "error" in row:
                 continue
         count = instances(row)
-        if len(by_top[row["top"]]) > 1:
+        if sum(1 for other in by_top[row["top"]] if other["group"] == row["group"]) > 1:
             unit["shared"] = True
         own = int(row["cells"]) - sum(row["boxes"].values())
         unit["cells"] += count * own
@@ -401,7 +409,7 @@ def main():
     parser.add_argument("--filelist", type=Path, required=True)
     parser.add_argument("--jobs", type=int, default=1)
     parser.add_argument("--threads", type=int, default=2)
-    parser.add_argument("--only", default="*")
+    parser.add_argument("--only", default="*", help="comma-separated name patterns of the runs")
     parser.add_argument("--timeout", type=int, default=1200)
     parser.add_argument("--collect", action="store_true", help="read the reports of earlier runs only")
     # A run past this address space fails, so that one unit cannot starve a shared machine
@@ -415,7 +423,9 @@ def main():
     if missing:
         sys.exit("missing library: " + " ".join(missing))
 
-    units = [u for u in read_units(args.units) if fnmatch.fnmatch(u["name"], args.only)]
+    patterns = args.only.split(",")
+    units = [u for u in read_units(args.units)
+             if any(fnmatch.fnmatch(u["name"], pattern) for pattern in patterns)]
     if not units:
         sys.exit("no unit selected")
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
