@@ -3,6 +3,7 @@
 # =============================================================================
 
 include tools/tools.mk
+include tools/pnr.mk
 include mk/signoff.mk
 
 BUILD    := build
@@ -11,7 +12,7 @@ TOP      := gsv_top
 SIZES    := 16 128
 T        ?= *
 
-.PHONY: all lint lint-verilator lint-slang test elab ber synth mutants mutants-all clean
+.PHONY: all lint lint-verilator lint-slang test elab ber synth pnr mutants mutants-all clean
 
 all: lint test elab
 
@@ -62,6 +63,11 @@ synth:
 	@mkdir -p $(BUILD)/synth
 	@$(SYNTH_CMD) syn/units.txt --out $(BUILD)/synth --sdc syn/gsv.sdc --filelist $(FILELIST) \
 	  $(SYNTH_LIBS)
+
+# -----------------------------------------------------------------------------
+# Layout of one unit at a reduced size, ASAP7 slow and fast corners
+# -----------------------------------------------------------------------------
+pnr: pnr-netlist pnr-layout pnr-report
 
 # -----------------------------------------------------------------------------
 # Mutants: rows whose unit has joined CI, or every row
