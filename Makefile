@@ -59,9 +59,13 @@ elab:
 # -----------------------------------------------------------------------------
 # Synthesis of the shipped size, unit by unit, ASAP7 slow corner
 # -----------------------------------------------------------------------------
+# SYNTH_UNITS=syn/layout_units.txt gives the cell counts at the layout size
+SYNTH_UNITS ?= syn/units.txt
+SYNTH_OUT   ?= $(BUILD)/$(if $(filter syn/units.txt,$(SYNTH_UNITS)),synth,synth_$(basename $(notdir $(SYNTH_UNITS))))
+
 synth:
-	@mkdir -p $(BUILD)/synth
-	@$(SYNTH_CMD) syn/units.txt --out $(BUILD)/synth --sdc syn/gsv.sdc --filelist $(FILELIST) \
+	@mkdir -p $(SYNTH_OUT)
+	@$(SYNTH_CMD) $(SYNTH_UNITS) --out $(SYNTH_OUT) --sdc syn/gsv.sdc --filelist $(FILELIST) \
 	  $(SYNTH_LIBS)
 
 # -----------------------------------------------------------------------------
