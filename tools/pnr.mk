@@ -15,25 +15,30 @@ PNR_WORK    = $(abspath build/pnr)
 PNR_OBJECTS = $(PNR_WORK)/objects/asap7/$(PNR_NICK)/base
 PNR_NETLIST = $(PNR_WORK)/netlist/$(PNR_NICK).v
 PNR_SUMMARY = $(PNR_WORK)/$(PNR_NICK).summary
+# eqcheck refuses inputs in its working folder, so they lie one folder below
+PNR_EQ      = $(PNR_WORK)/eqcheck/$(PNR_NICK)
 
 PNR_FLOW    = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
               DESIGN_CONFIG=$(abspath pnr/config.mk) WORK_HOME=$(PNR_WORK) \
               OPENROAD_EXE=$(LAYPNR) PNR_TOOL=laypnr NUM_CORES=$(PNR_CORES) \
               PNR_UNIT=$(PNR_UNIT) PNR_TOP=$(PNR_TOP) PNR_P=$(PNR_P) PNR_PARAMS='$(PNR_PARAMS)'
 
-.PHONY: pnr-netlist pnr-layout pnr-report pnr-clean
+.PHONY: pnr-netlist pnr-layout pnr-report pnr-eqcheck pnr-clean
 
 # -----------------------------------------------------------------------------
 # Netlist from the variables of the flow, slow corner
 # -----------------------------------------------------------------------------
 pnr-netlist:
 	@command -v gatesyn >/dev/null || { echo "missing tool: gatesyn"; exit 1; }
-	@mkdir -p $(dir $(PNR_NETLIST))
+	@mkdir -p $(dir $(PNR_NETLIST)) $(PNR_EQ)/work
 	$(PNR_FLOW) vars
 	bash -c 'set -e; source $(PNR_OBJECTS)/vars.sh; export PNR_TOOL=laypnr; \
+	  export SYNTH_GATESYN_STAGES=$(PNR_EQ)/work/stages; \
 	  mkdir -p $$RESULTS_DIR $$REPORTS_DIR $$LOG_DIR; \
 	  gatesyn --orfs -o $(PNR_NETLIST) > $$LOG_DIR/gatesyn.log 2>&1 \
 	    || { tail -20 $$LOG_DIR/gatesyn.log; exit 1; }; \
+	  gatesyn --orfs -ref $(PNR_EQ)/work/reference.v > $$LOG_DIR/gatesyn_reference.log 2>&1 \
+	    || { tail -20 $$LOG_DIR/gatesyn_reference.log; exit 1; }; \
 	  grep "FLOW-040" $$LOG_DIR/gatesyn.log'
 
 # -----------------------------------------------------------------------------
@@ -52,5 +57,27 @@ pnr-report:
 	    || { tail -20 $$REPORTS_DIR/corners.rpt; exit 1; }; \
 	  python3 $(abspath tools/pnr_report.py) $$REPORTS_DIR $$LOG_DIR $(PNR_NETLIST) | tee $(PNR_SUMMARY)'
 
+# -----------------------------------------------------------------------------
+# Routed netlist against the RTL, slow-corner cells
+# -----------------------------------------------------------------------------
+pnr-eqcheck:
+	@command -v eqcheck >/dev/null || { echo "missing tool: eqcheck"; exit 1; }
+	bash -c 'set -e; source $(PNR_OBJECTS)/vars.sh; cd $(PNR_EQ); \
+	  cp $$RESULTS_DIR/6_final.v work/routed.v; \
+	  { echo "input_paths:"; \
+	    echo "  - [work/reference.v, work/reference.v.boxes]"; \
+	    echo "  - [work/routed.v, work/reference.v.boxes]"; \
+	    echo "verilog_design1_top: $(PNR_TOP)"; \
+	    echo "verilog_design2_top: $(PNR_TOP)"; \
+	    echo "liberty_files: [$$(echo $$WC_LIB_FILES | sed "s/ /, /g")]"; \
+	    echo "mode: replace"; \
+	    echo "golden_x: free"; \
+	    echo "coarse_cells: true"; \
+	    echo "clock: [i_clk]"; \
+	    echo "hints: [work/stages]"; \
+	    echo "budget_wall_s: 1800"; } > job.yaml; \
+	  eqcheck --config job.yaml > eqcheck.log 2>&1 || { tail -5 eqcheck.log; exit 1; }; \
+	  grep "Verdict" eqcheck.log | tee -a $(PNR_SUMMARY)'
+
 pnr-clean:
-	rm -rf $(PNR_WORK)/*/asap7/$(PNR_NICK) $(PNR_NETLIST) $(PNR_SUMMARY)
+	rm -rf $(PNR_WORK)/*/asap7/$(PNR_NICK) $(PNR_NETLIST) $(PNR_SUMMARY) $(PNR_EQ)
