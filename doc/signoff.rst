@@ -288,35 +288,43 @@ the shipped build, and the unit is synthesized with the module kept as a black
 box. The cross-slot networks (spatial FFT stages, the prefix networks inside
 their units, adder trees) are synthesized as they stand at P = 128. The summary
 counts each run once per instance, taking the instance count from the black
-boxes of the run above it. The three spatial FFT stage runs (span 256, 16 and 1
-of 512 lanes) stand for all nine stages of each transform, each counted as a
-third of them.
+boxes of the runs above it. The three spatial FFT stage runs (span 256, 16 and
+1 of 512 lanes) stand for all nine stages of each transform, each counted as a
+third of them. A module with runs in two units (the adder tree of frame sync
+and of the timing detector) counts the instances of its own unit in each.
+
+The timing detector keeps its eight beat-sum adder trees of 257 terms as
+black boxes, which are synthesized once as ``tr_tree``. The Farrow
+interpolator has no slot module, so it is synthesized whole at P = 128. Its
+run holds 1,028 coefficient sets and 3,084 Horner products and peaks at
+6.0 GB, inside the 10 GB address-space limit of a run.
 
 Every array over 4,096 bits goes through the RAM wrappers and maps to ASAP7
 fakeram or fakeregfile macros. Synthesis refuses an array over 4,096 bits that
 reaches it in registers, and the summary fails a run whose memory report lists
-one.
+one. No run of the table lists one.
 
 Two slack figures are given for each run. The estimate counts wires, clock
-tree and the buffers that layout will insert, and synthesis sizes the logic
-to meet the clock by it, so a met run shows a small positive figure. The
-unrepaired figure times the mapped netlist with ideal clocks and wires by
-fan-out, with high-fan-out nets left unbuffered, so it is pessimistic where a
-register drives many loads.
+tree and the buffers that layout will insert. Synthesis trades every
+picosecond that a path does not need for area, so a met run shows a small
+positive figure whatever its margin was before sizing. The unrepaired figure
+times the mapped netlist with ideal clocks and wires by fan-out, with
+high-fan-out nets left unbuffered, so it is pessimistic where a register
+drives many loads.
 
 15.9.2 Results
 ==============
 
 The table gives the sums per unit of the last ``make synth`` run, in which
-four runs (``cdc_prefix``, ``cdc_coef``, ``cdc_scan``, ``cdc_temporal``) were
-repeated alone (section 15.9.4). All reports were then read again by
-``make synth SYNTH_COLLECT=1``, which fails, as it must, because two runs are
-missing. The control, back-end and front-end runs read the RTL before the
-latest frame-sync and monitor changes were merged, so the figures of those two
-units are of their earlier version. All other runs read the current RTL. Cells and area of a unit are the sums over its
-runs, each multiplied by its instance count. The estimate slack is the lowest
-of the unit's runs, and so is the unrepaired slack. A unit marked incomplete
-lacks the runs named in its note, so its sums are short by those runs.
+every run read the current RTL. ``tr_farrow`` was run alone
+(``make synth SYNTH_ONLY=tr_farrow``) just before the others, on the same
+timing-recovery RTL. ``adapt_grad`` was ended during the run by the
+out-of-memory handler of the shared build machine at 5.3 GB resident, below
+its own limit, and was repeated alone with the same settings. All 43 reports
+were then read together by ``make synth SYNTH_COLLECT=1``, which passed. Cells
+and area of a unit are the sums over its runs, each multiplied by its
+instance count. The estimate slack is the lowest of the unit's runs, and so
+is the unrepaired slack.
 
 .. list-table::
    :header-rows: 1
@@ -331,61 +339,61 @@ lacks the runs named in its note, so its sums are short by those runs.
      - Runs
      - Note
    * - ctrl
-     - 6,635
-     - 809
+     - 7,842
+     - 958
+     - 0
+     - 39
+     - -220
+     - 1
+     - 
+   * - back
+     - 3,550,687
+     - 563,892
+     - 299
+     - 7
+     - -4,965
+     - 7
+     - 
+   * - fe
+     - 3,207,559
+     - 451,546
      - 0
      - 4
-     - -129
-     - 1
-     -
-   * - back
-     - 3,490,932
-     - 556,409
-     - 288
-     - 23
-     - -1861
-     - 7
-     -
-   * - fe
-     - 3,188,996
-     - 445,070
-     - 0
-     - 0
-     - -957
+     - -956
      - 6
-     -
+     - 
    * - cdc
-     - 30,845,943
-     - 4,224,982
+     - 30,839,056
+     - 4,228,725
      - 0
-     - -17
-     - -970
+     - 7
+     - -927
      - 14
      - variant runs share their instances
    * - tr
-     - 169,641
-     - 25,445
+     - 3,232,984
+     - 471,370
      - 0
-     - 9
-     - -535
-     - 4
-     - incomplete, failed: tr_farrow, tr_ted
+     - 5
+     - -948
+     - 5
+     - 
    * - mimo
-     - 23,657,216
-     - 3,427,478
+     - 23,665,781
+     - 3,427,829
      - 322
-     - 1
-     - -926
+     - -3
+     - -1,054
      - 5
-     -
+     - 
    * - carrier
-     - 8,679,090
-     - 1,298,276
+     - 8,671,092
+     - 1,297,866
      - 784
-     - 1
-     - -13362
+     - 2
+     - -13,362
      - 5
-     -
+     - 
 
 The table lists every run with its instance count in the design.
 
@@ -405,12 +413,12 @@ The table lists every run with its instance count in the design.
    * - ctrl
      - gsv_ctrl
      - 1
-     - 6,635
-     - 809
+     - 7,842
+     - 958
      - 0
-     - 4
-     - -129
-     - 3 s, 100 MB
+     - 39
+     - -220
+     - 2 s, 107 MB
    * - out
      - gsv_out
      - 1
@@ -419,43 +427,43 @@ The table lists every run with its instance count in the design.
      - 104
      - 484
      - 946
-     - 77 s, 1316 MB
+     - 56 s, 1,098 MB
    * - mon
      - gsv_mon
      - 1
-     - 254,803
-     - 62,653
+     - 271,666
+     - 64,501
      - 8
-     - 65
-     - -624
-     - 82 s, 1058 MB
+     - 7
+     - -584
+     - 80 s, 996 MB
    * - demap_slice
      - gsv_demap_slice
      - 258
-     - 7,805
-     - 1,056
+     - 7,817
+     - 1,057
      - 0
-     - 27
-     - -338
-     - 3 s, 108 MB
+     - 12
+     - -280
+     - 2 s, 102 MB
    * - demap
      - gsv_demap
      - 1
-     - 7,597
+     - 7,598
      - 1,123
      - 0
      - 329
-     - 364
-     - 3 s, 176 MB
+     - 157
+     - 2 s, 154 MB
    * - fs_tree
      - gsv_adder_tree
-     - 1032
+     - 1,032
      - 620
      - 111
      - 0
-     - 2113
-     - 2233
-     - 0 s, 74 MB
+     - 2,113
+     - 2,233
+     - 0 s, 72 MB
    * - fs_corr
      - gsv_fs_corr
      - 2
@@ -464,16 +472,16 @@ The table lists every run with its instance count in the design.
      - 0
      - 127
      - 326
-     - 11 s, 236 MB
+     - 9 s, 234 MB
    * - fs
      - gsv_fs
      - 1
-     - 173,361
-     - 32,772
-     - 176
-     - 23
-     - -1861
-     - 239 s, 693 MB
+     - 213,156
+     - 38,227
+     - 187
+     - 33
+     - -4,965
+     - 66 s, 758 MB
    * - fe_skew
      - gsv_fe_skew
      - 4
@@ -482,7 +490,7 @@ The table lists every run with its instance count in the design.
      - 0
      - 24
      - -687
-     - 286 s, 1560 MB
+     - 80 s, 1,398 MB
    * - fe_dc
      - gsv_fe_dc
      - 4
@@ -491,25 +499,25 @@ The table lists every run with its instance count in the design.
      - 0
      - 159
      - -46
-     - 6 s, 210 MB
+     - 5 s, 180 MB
    * - fe_gsop
      - gsv_fe_gsop
      - 2
-     - 408,351
-     - 56,458
+     - 417,438
+     - 58,250
      - 0
-     - 0
-     - -957
-     - 125 s, 1600 MB
+     - 13
+     - -956
+     - 114 s, 1,337 MB
    * - fe_agc
      - gsv_fe_agc
      - 2
-     - 286,605
-     - 37,382
+     - 286,775
+     - 38,824
      - 0
-     - 14
-     - -929
-     - 88 s, 1198 MB
+     - 4
+     - -895
+     - 70 s, 1,251 MB
    * - fe_power
      - gsv_fe_power
      - 2
@@ -518,25 +526,25 @@ The table lists every run with its instance count in the design.
      - 0
      - 831
      - 596
-     - 15 s, 373 MB
+     - 15 s, 320 MB
    * - fe
      - gsv_fe
      - 1
-     - 25,344
-     - 3,584
+     - 25,393
+     - 3,592
      - 0
      - 446
-     - 1469
-     - 6 s, 412 MB
+     - 1,444
+     - 6 s, 382 MB
    * - cdc_cmul
      - gsv_cdc_cmul
-     - 7680
+     - 7,680
      - 1,986
      - 261
      - 0
      - 9
      - -127
-     - 1 s, 79 MB
+     - 1 s, 77 MB
    * - cdc_spatial_first
      - gsv_cdc_spatial_stage
      - 12
@@ -545,7 +553,7 @@ The table lists every run with its instance count in the design.
      - 0
      - 73
      - -449
-     - 94 s, 1617 MB
+     - 84 s, 1,361 MB
    * - cdc_spatial_mid
      - gsv_cdc_spatial_stage
      - 12
@@ -554,7 +562,7 @@ The table lists every run with its instance count in the design.
      - 0
      - 153
      - -112
-     - 40 s, 1027 MB
+     - 33 s, 865 MB
    * - cdc_spatial_last
      - gsv_cdc_spatial_stage
      - 12
@@ -563,7 +571,7 @@ The table lists every run with its instance count in the design.
      - 0
      - 694
      - 89
-     - 17 s, 459 MB
+     - 14 s, 411 MB
    * - cdc_spatial
      - gsv_cdc_spatial
      - 4
@@ -571,8 +579,8 @@ The table lists every run with its instance count in the design.
      - 10
      - 0
      - 257
-     - 2306
-     - 16 s, 860 MB
+     - 2,306
+     - 10 s, 732 MB
    * - cdc_twiddle
      - gsv_cdc_twiddle
      - 4
@@ -581,7 +589,7 @@ The table lists every run with its instance count in the design.
      - 0
      - 11
      - 994
-     - 6 s, 277 MB
+     - 4 s, 247 MB
    * - cdc_temporal
      - gsv_cdc_temporal
      - 4
@@ -590,7 +598,7 @@ The table lists every run with its instance count in the design.
      - 0
      - 80
      - 507
-     - 181 s, 2742 MB
+     - 125 s, 2,167 MB
    * - cdc_fft
      - gsv_cdc_fft
      - 4
@@ -598,8 +606,8 @@ The table lists every run with its instance count in the design.
      - 14
      - 0
      - 322
-     - 1864
-     - 6 s, 450 MB
+     - 1,864
+     - 4 s, 399 MB
    * - cdc_prefix
      - gsv_prefix
      - 2
@@ -608,16 +616,16 @@ The table lists every run with its instance count in the design.
      - 0
      - 288
      - -64
-     - 100 s, 2437 MB
+     - 84 s, 1,677 MB
    * - cdc_coef
      - gsv_cdc_coef
      - 1
-     - 1,597,815
-     - 213,383
+     - 1,590,928
+     - 217,126
      - 0
-     - -17
-     - -970
-     - 686 s, 5149 MB
+     - 7
+     - -927
+     - 433 s, 4,273 MB
    * - cdc_scan
      - gsv_cdc_scan
      - 1
@@ -626,7 +634,7 @@ The table lists every run with its instance count in the design.
      - 0
      - 42
      - -858
-     - 292 s, 3482 MB
+     - 266 s, 2,937 MB
    * - cdc_framer
      - gsv_cdc_framer
      - 1
@@ -634,8 +642,8 @@ The table lists every run with its instance count in the design.
      - 81,685
      - 0
      - 493
-     - 1373
-     - 105 s, 1427 MB
+     - 1,373
+     - 58 s, 1,433 MB
    * - cdc_deframer
      - gsv_cdc_deframer
      - 1
@@ -644,7 +652,7 @@ The table lists every run with its instance count in the design.
      - 0
      - 173
      - 823
-     - 115 s, 1385 MB
+     - 66 s, 1,162 MB
    * - cdc
      - gsv_cdc
      - 1
@@ -652,26 +660,35 @@ The table lists every run with its instance count in the design.
      - 14,999
      - 0
      - 21
-     - 2206
-     - 40 s, 1408 MB
+     - 2,206
+     - 32 s, 1,119 MB
    * - tr_farrow
      - gsv_tr_farrow
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - not run to its end
+     - 1
+     - 1,832,238
+     - 278,036
+     - 0
+     - 5
+     - -696
+     - 440 s, 5,960 MB
+   * - tr_tree
+     - gsv_adder_tree
+     - 8
+     - 17,078
+     - 2,912
+     - 0
+     - 622
+     - 501
+     - 3 s, 164 MB
    * - tr_ted
      - gsv_tr_ted
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - not run to its end
+     - 1
+     - 1,093,855
+     - 144,562
+     - 0
+     - 6
+     - -948
+     - 252 s, 3,429 MB
    * - tr_elastic
      - gsv_tr_elastic
      - 1
@@ -679,17 +696,17 @@ The table lists every run with its instance count in the design.
      - 6,821
      - 0
      - 226
-     - 1674
-     - 10 s, 267 MB
+     - 1,674
+     - 6 s, 247 MB
    * - tr
      - gsv_tr
      - 1
-     - 125,018
-     - 18,624
+     - 125,652
+     - 18,656
      - 0
-     - 9
-     - -535
-     - 38 s, 776 MB
+     - 41
+     - -637
+     - 27 s, 617 MB
    * - mimo_slice
      - gsv_mimo_slice
      - 129
@@ -698,7 +715,7 @@ The table lists every run with its instance count in the design.
      - 0
      - 18
      - -601
-     - 54 s, 726 MB
+     - 31 s, 684 MB
    * - mimo
      - gsv_mimo
      - 1
@@ -707,43 +724,43 @@ The table lists every run with its instance count in the design.
      - 0
      - 191
      - 454
-     - 46 s, 844 MB
+     - 26 s, 667 MB
    * - adapt_error
      - gsv_adapt_error
      - 1
-     - 30,096
-     - 3,936
+     - 30,653
+     - 4,032
      - 0
-     - 225
-     - -100
-     - 25 s, 186 MB
+     - 378
+     - 64
+     - 6 s, 205 MB
    * - adapt_grad
      - gsv_adapt_grad
      - 1
-     - 1,528,412
-     - 216,507
+     - 1,533,108
+     - 216,892
      - 0
-     - 1
-     - -926
-     - 437 s, 5438 MB
+     - -3
+     - -1,054
+     - 417 s, 4,868 MB
    * - adapt
      - gsv_adapt
      - 1
-     - 422,412
-     - 141,296
+     - 425,724
+     - 141,167
      - 322
-     - 3
-     - -465
-     - 158 s, 1635 MB
+     - 6
+     - -725
+     - 121 s, 1,491 MB
    * - carrier_cordic
      - gsv_cordic
-     - 1033
+     - 1,033
      - 3,431
      - 508
      - 0
      - 634
      - 535
-     - 2 s, 92 MB
+     - 1 s, 88 MB
    * - carrier_rotate
      - gsv_carrier_rotate
      - 790
@@ -752,7 +769,7 @@ The table lists every run with its instance count in the design.
      - 0
      - 328
      - 164
-     - 1 s, 82 MB
+     - 1 s, 80 MB
    * - foe
      - gsv_foe
      - 1
@@ -761,7 +778,7 @@ The table lists every run with its instance count in the design.
      - 0
      - 18
      - -681
-     - 112 s, 1850 MB
+     - 100 s, 1,593 MB
    * - cpe_pol
      - gsv_cpe_pol
      - 2
@@ -769,46 +786,48 @@ The table lists every run with its instance count in the design.
      - 163,217
      - 207
      - 11
-     - -13362
-     - 364 s, 3357 MB
+     - -13,362
+     - 271 s, 2,932 MB
    * - cpe
      - gsv_cpe
      - 1
-     - 587,202
-     - 144,218
+     - 579,204
+     - 143,808
      - 370
-     - 1
-     - -516
-     - 149 s, 2165 MB
+     - 2
+     - -812
+     - 102 s, 1,792 MB
+
 
 15.9.3 Worst paths
 ==================
 
-Every completed run meets the clock by the layout estimate, with less than
-30 ps to spare in the runs that hold the wide multiplier arrays, because
-synthesis sizes the logic until the clock is just met. The table lists the
-latest path of the tightest runs by the estimate, with its slack.
+Every run but one meets the clock by the layout estimate. ``adapt_grad``, the
+adaptation's gradient products, misses by 3 ps on the path from its error
+input port to a product register. The input is given the 600 ps port delay of
+the SDC, and the path holds one 16x16 product. The table lists the latest
+path of the tightest runs by the estimate, with its slack.
 
 ==================  ===================================================================
 Run                 Latest path by the estimate
 ==================  ===================================================================
-adapt_grad          gradient error input to the gradient product register (1 ps)
-cpe                 rank delay-line macro read data to the DD decision pick (1 ps)
-fe_gsop             Gram-Schmidt gain register to the 256 Q products (0 ps)
-fe_skew             registered skew window to the tap products (24 ps)
-fe_agc              AGC input sample to the gain product (14 ps)
-mimo_slice          window input to the real tap products (18 ps)
-foe                 weighted phasor register to the estimator product (18 ps)
-tr                  NCO beat step register to the per-slot phase products (9 ps)
+adapt_grad          error input port to the gradient product register (-3 ps)
+cpe                 CORDIC magnitude of the polarization stage to the ring-tracker
+                    power register, across a black-box boundary (2 ps)
+fe_agc              AGC input register to the Q gain product (4 ps)
+tr_farrow           mu/6 pipeline register to the last Horner product (5 ps)
+adapt               gradient accumulator output to the tap-update rounding register,
+                    across a black-box boundary (6 ps)
+tr_ted              centre-sample register to the detector products (6 ps)
+mon                 reciprocal state register to its multiplier (7 ps)
+cdc_coef            doubled phase step to the per-lane slope recurrence (7 ps)
+fe_gsop             rho copy register to the rho I products (13 ps)
 ==================  ===================================================================
 
-One run misses by the estimate. ``cdc_coef``, the dispersion coefficient
-generator with its two phase prefix networks kept as black boxes, misses by
-17 ps on the path from the slope prefix output to the phase register. A black
-box output is taken to arrive at 0.4 of the period (1,200 ps), but the prefix
-output is the register of its last level, so in the flat design this path
-starts at the clock-to-output delay of that register. The prefix network
-itself (``cdc_prefix``) meets the clock by 288 ps.
+The paths of ``cpe`` and ``adapt`` start at the output of a module kept as a
+black box, which the estimate places at 0.4 of the period (1,200 ps). Where
+that output is a register, the path in the flat design starts at its
+clock-to-output delay instead. The two modules were not read for this.
 
 The unrepaired figures are far lower in a few runs, down to -13.4 ns in
 ``cpe_pol``. These paths all start at a register that drives tens of loads
@@ -817,37 +836,118 @@ line of the refinement stage, which drives the address pins of 52 register
 file macros. Layout buffers such nets. The figure is kept in the table
 because it shows where the buffer trees will be.
 
-The front-end skew stage was the worst front-end path before this run. Its
-integer-delay select and the tap products sat in one stage, 692 ps short of
-the clock with unbuffered wires. The selected window is now registered before
-the products, which adds one cycle to the front-end latency (13 cycles, section
-6.2.2) and leaves the loop latencies unchanged.
+15.9.4 Pipelined paths
+======================
 
-15.9.4 Runs that did not complete
-=================================
+Three paths were closer to the clock than the rest, or missed it, in the
+estimate of the previous run. Each was pipelined in the RTL, and the clock
+was left unchanged. The table gives the slack of each run before and after.
 
-The build machine is shared, and its memory ran out several times during the
-run. The runs below were ended by a kill signal that none of them sent
-itself: none reached its time-out or its address-space limit, and none
-reported an error in the design. The kernel log names the out-of-memory
-handler for most of them.
+==========  ============  ===========  ================================================
+Run         Before (ps)   After (ps)   Change
+==========  ============  ===========  ================================================
+cdc_coef    -17           +7           slope prefix output registered before the
+                                       start-phase subtraction
+fe_gsop     0             +13          input registered, rho and g loaded into one
+                                       register copy per 16 lanes
+fe_agc      +14           +4           input registered, gain loaded into one register
+                                       copy per 16 lanes
+==========  ============  ===========  ================================================
 
-================  =============================================================
-Run               State when it ended
-================  =============================================================
-tr_farrow         optimizing, 1.9 GB resident (out-of-memory handler)
-tr_ted            optimizing, 3.8 GB resident (out-of-memory handler)
-================  =============================================================
+The compensator path started at the output of a prefix network kept as a
+black box, which the estimate places at 1,200 ps, and ended after a 36-bit
+subtraction. The slope is now registered inside the generator, which makes
+a bank generation one cycle longer (85 cycles at P = 16 and 43 at P = 128,
+section 7.5.2).
 
-Four further runs ended in the same way (``cdc_prefix``, ``cdc_coef``,
-``cdc_scan`` and ``cdc_temporal``, the last while writing its reports) and
-were run again alone with the same settings, and their reports are the ones
-in the tables. The timing-recovery sums lack the Farrow
-interpolator and the timing detector, which at P = 128 hold 1,028 products of
-up to 11 by 21 bits and 5,140 products of up to 9 by 9 bits, with no slice
-module that could be synthesized once.
+In the front end the Gram-Schmidt gain register drove the 256 Q products of a
+polarization through two inverters, and the AGC products were timed from the
+unit's input ports. Each copy of rho and of the AGC gain loads the next state
+of its loop register, so it always equals the value that the single register
+gave. The Q gain copies load the one-cycle-delayed gain as before. The new
+input registers make the front-end latency 15 cycles (section 6.2.2), and
+every loop keeps its latency in beats (section 6.4). The front-end unit tests
+still match the reference model bit for bit.
 
-The carrier units time one CORDIC variant (12-bit input, 16-bit angle) and
-one rotator variant for all CORDIC and rotator instances. The CORDICs of the
-window sums have wider inputs, so the carrier sums are short by that
-difference.
+Because synthesis sizes a met path until its spare time is spent, the
+estimate after the change is again a few picoseconds for the AGC and
+Gram-Schmidt runs. Their latest paths now start at registers inside the unit
+that drive one product each or 16 products, and no longer at a port or at a
+register with 256 loads.
+
+==================
+15.10 Layout
+==================
+
+Layout runs unit by unit at a reduced size on the OpenROAD flow scripts for
+ASAP7, from one set of layout settings (``pnr/config.mk``) and one SDC
+(``pnr/gsv.sdc``). ``make pnr`` synthesizes the unit from the same settings,
+runs floorplan, placement, clock tree, global and detailed route and the GDS
+merge, times the result at both corners and proves the routed netlist equal
+to the RTL. The unit and its size are chosen by ``PNR_UNIT``, ``PNR_TOP`` and
+``PNR_P`` (by default the control unit at P = 16). ``tools/README.rst`` names
+the tools of each step.
+
+15.10.1 Corners and port timing
+===============================
+
+Setup and hold are both checked at both corners of the table, on the routed
+layout with extracted parasitics and propagated clocks.
+
+=======  ===========================  =====================================
+Corner   Liberty (RVT, NLDM)          Use in the flow
+=======  ===========================  =====================================
+WC       SS, 0.63 V, 100 C            synthesis, placement and repair
+BC       FF, 0.77 V, 25 C             hold repair
+=======  ===========================  =====================================
+
+The layout SDC gives every port a separate minimum and maximum delay against
+the one clock, as the table lists. ``i_rst_n`` is timed as a data input.
+
+=======================  =========  =========
+Port timing              Minimum    Maximum
+=======================  =========  =========
+Clock period             3,000 ps   3,000 ps
+Input delay              50 ps      600 ps
+Output delay             0 ps       600 ps
+=======================  =========  =========
+
+A layout passes only when every signal net has a wire, the detailed router
+reports no DRC violation, the worst setup and hold slack at both corners are
+at or above zero, and the equivalence check ends with a proof. A missing
+report or figure fails the run.
+
+The fast-corner Liberty file of the platform lacks the A-to-Y timing arc
+group of XOR2x2 and XNOR2x2 that the slow-corner cell has, so those two arcs
+are not timed at the fast corner.
+
+15.10.2 Results
+===============
+
+The table gives the result of ``make pnr`` for the control unit at P = 16,
+the first unit laid out. Slack is that of the worst path of each check at
+each corner.
+
+=====================================  ============================================
+Figure                                 ctrl, P = 16
+=====================================  ============================================
+Cells after synthesis                  7,512 (1,602 registers), 1,054 um2
+Die                                    63.3 um x 63.3 um, 37 % utilization after
+                                       repair
+Signal nets, without wire              11,163, none
+Route DRC violations                   0
+Setup slack, WC                        +923.8 ps
+Setup slack, BC                        +1,863.0 ps
+Hold slack, BC                         +15.2 ps
+Hold slack, WC                         +24.3 ps
+Equivalence, routed netlist to RTL     proved
+Run time, largest step memory          3.4 minutes, 426 MB
+=====================================  ============================================
+
+The worst setup path at the slow corner runs in the sequencer from
+``judge_estimates_r`` to ``allowed_r`` through a chain of full adders. The
+worst hold paths at both corners run from ``i_pwdata`` to a register of the
+register file and are set by the 50 ps minimum input delay.
+
+The other units have not been laid out. No gate-level simulation of a
+netlist has been run.
