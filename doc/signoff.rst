@@ -921,7 +921,55 @@ The fast-corner Liberty file of the platform lacks the A-to-Y timing arc
 group of XOR2x2 and XNOR2x2 that the slow-corner cell has, so those two arcs
 are not timed at the fast corner.
 
-15.10.2 Results
+15.10.2 Layout sizes
+====================
+
+Layout runs at P = 8, the smallest size at which the whole design
+elaborates. At P = 4 and P = 2 the skew stage of the front end keeps 11
+samples of history, more than one beat holds. The FFT length (4,096) and the
+MIMO tap count (31) are package constants, so they keep their shipped values
+in layout. ``make synth SYNTH_UNITS=syn/layout_units.txt`` synthesizes every
+unit at P = 8 with the slot modules kept as black boxes, and gives the cell
+counts below. All 23 runs pass and meet the clock by the estimate.
+
+A block of about 40,000 cells or fewer at P = 8 is laid out whole. A larger
+block is laid out unit by unit, one layout for each run of its unit list,
+with a slot module laid out once. The table gives the cells of each block at
+P = 8 (slot modules counted once per instance) and how it is laid out.
+
+==================  ==========  ===============================================
+Block               Cells       Layout at P = 8
+==================  ==========  ===============================================
+Control             7,765       whole
+Back end            263,180     by unit: output port 14,260, monitors 47,244,
+                                frame sync 59,563, demapper 1,425 with its
+                                slot module 7,817 (18 instances)
+Front end           224,870     by unit (skew, DC, Gram-Schmidt, AGC, power),
+                                whose counts at P = 8 are not measured yet
+Compensator         3,081,985   by unit: FFT core 140,226 (4 instances),
+                                coefficient generator 95,101, scan 49,956,
+                                framer 907, deframer 7,906, top 9,039,
+                                complex multiplier 1,986 (1,188 instances)
+Timing recovery     240,230     by unit (interpolator, detector, elastic
+                                stage), whose counts at P = 8 are not measured
+                                yet
+MIMO, adaptation    2,020,418   by unit: MIMO slice 167,027 (9 instances),
+                                filter 47,822, adaptation 469,362
+Carrier recovery    702,961     by unit: frequency estimator 41,883, phase
+                                stage 100,177 (2 instances), phase estimator
+                                76,328, CORDIC 3,431, rotator 2,394
+==================  ==========  ===============================================
+
+Several runs stay well above 40,000 cells at P = 8. The MIMO slice does not
+depend on P, and a smaller tap count (7 for layout) needs the tap count as a
+parameter in place of the package constant. The FFT core
+holds its 128-point temporal pipeline at P = 8, and a shorter FFT needs the
+FFT length as a parameter. The coefficient generator, the adaptation, the
+phase stage and the flat front-end and timing-recovery runs must be split
+into their own units before layout, as the shipped-size unit list already
+does for most of them.
+
+15.10.3 Results
 ===============
 
 The table gives the result of ``make pnr`` for the control unit at P = 16,
