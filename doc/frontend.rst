@@ -56,7 +56,7 @@ Port               Dir    Type                       Description
 ------------
 
 A beat presented on the inputs in cycle t leaves on ``o_x``, ``o_y`` and
-``o_sb`` in cycle t + 15. ``o_sb.blk_start`` and ``o_sb.set`` are the input
+``o_sb`` in cycle t + 13. ``o_sb.blk_start`` and ``o_sb.set`` are the input
 values of the same beat. ``o_sb.valid`` is ``i_adc_valid`` of the beat, and it
 is low for every beat that entered while ``i_rst_n`` was low. The sample values
 of a beat with ``valid`` low are not defined.
@@ -68,7 +68,7 @@ The table lists the fields of the parameter set that the front end reads. Each
 is taken from ``i_bank[set]``, where set is the tag of the beat being
 processed, so a parameter-set change applies exactly from the first beat that
 carries the new tag. A set must stay unchanged while a beat with its tag is
-inside the front end, which is LT + 17 cycles after the beat is presented.
+inside the front end, which is LT + 15 cycles after the beat is presented.
 
 ================  ======  ==================================================
 Field             Width   Use
@@ -214,7 +214,7 @@ from beat b uses the output power of its 2P complex samples,
 The loop gain per beat is about 2^-(agc_shift + 7) at a power near 2^16. A beat
 with ``agc_en`` low sets A to 2^24. Hold and invalid beats act as in section
 3.3. ``o_status.agc_gain_x`` and ``agc_gain_y`` show the current a, which in
-cycle t holds the updates of every beat presented up to cycle t - LT - 19.
+cycle t holds the updates of every beat presented up to cycle t - LT - 17.
 
 6.3.6 Block power
 -----------------
@@ -235,7 +235,7 @@ Both fields reset to 0.
 
 ``adc_gap`` pulses for one cycle for every beat that enters with
 ``i_adc_valid`` low while the front end is out of reset. It leads the beat's
-output by 14 cycles. Control keeps the sticky flag.
+output by 12 cycles. Control keeps the sticky flag.
 
 6.4 Loop latency
 ================

@@ -34,10 +34,10 @@ module gsv_fe
   // ---------------------------------------------------------------------------
   localparam int ST_S1 = 5;
   localparam int ST_DC_SUM = ST_S1 + LT;
-  localparam int ST_GSOP_SUM = 12 + LT;
-  localparam int ST_AGC_SUM = 16 + LT;
+  localparam int ST_GSOP_SUM = 11 + LT;
+  localparam int ST_AGC_SUM = 14 + LT;
   localparam int ST_POWER_SUM = 2 + LT;
-  localparam int ST_OUT = 14;
+  localparam int ST_OUT = 12;
   localparam int DEPTH = ST_AGC_SUM + 1;
   /* verilator lint_off UNUSEDPARAM */  // read through the instance by the integration
   localparam int LATENCY = ST_OUT + 1;

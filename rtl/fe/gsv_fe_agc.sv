@@ -52,13 +52,13 @@ module gsv_fe_agc
   logic signed [PROD_W-1:0] prod_q_r[N];
   logic signed [OUT_W-1:0] y_i_r[N];
   logic signed [OUT_W-1:0] y_q_r[N];
-  logic signed [S1_W-1:0] i_in_r[N];
-  logic signed [S1_W-1:0] q_in_r[N];
+  logic signed [S1_W-1:0] i_in[N];
+  logic signed [S1_W-1:0] q_in[N];
 
-  always_ff @(posedge i_clk) begin
+  always_comb begin
     for (int n = 0; n < N; n++) begin
-      i_in_r[n] <= i_i[n];
-      q_in_r[n] <= i_q[n];
+      i_in[n] = i_i[n];
+      q_in[n] = i_q[n];
     end
   end
 
@@ -74,8 +74,8 @@ module gsv_fe_agc
   // sign extension of mixed-width signed products
   always_ff @(posedge i_clk) begin
     for (int n = 0; n < N; n++) begin
-      prod_i_r[n] <= PROD_W'($signed({1'b0, gain_r[n/FANOUT]})) * PROD_W'(i_in_r[n]);
-      prod_q_r[n] <= PROD_W'($signed({1'b0, gain_r[n/FANOUT]})) * PROD_W'(q_in_r[n]);
+      prod_i_r[n] <= PROD_W'($signed({1'b0, gain_r[n/FANOUT]})) * PROD_W'(i_in[n]);
+      prod_q_r[n] <= PROD_W'($signed({1'b0, gain_r[n/FANOUT]})) * PROD_W'(q_in[n]);
     end
   end
 

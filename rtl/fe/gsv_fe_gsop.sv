@@ -69,8 +69,8 @@ module gsv_fe_gsop
   // ---------------------------------------------------------------------------
   // Q - rho I, then g (Q - rho I)
   // ---------------------------------------------------------------------------
-  logic signed [S1_W-1:0] i_in_r[N];
-  logic signed [S1_W-1:0] q_in_r[N];
+  logic signed [S1_W-1:0] i_in[N];
+  logic signed [S1_W-1:0] q_in[N];
   logic signed [COEF_W+S1_W-1:0] rho_prod_r[N];
   logic signed [S1_W-1:0] i6_r[N];
   logic signed [S1_W-1:0] q6_r[N];
@@ -81,10 +81,10 @@ module gsv_fe_gsop
   logic signed [S1_W-1:0] i9_r[N];
   logic signed [S1_W-1:0] q9_r[N];
 
-  always_ff @(posedge i_clk) begin
+  always_comb begin
     for (int n = 0; n < N; n++) begin
-      i_in_r[n] <= i_i[n];
-      q_in_r[n] <= i_q[n];
+      i_in[n] = i_i[n];
+      q_in[n] = i_q[n];
     end
   end
 
@@ -92,9 +92,9 @@ module gsv_fe_gsop
   // sign extension of mixed-width signed products
   always_ff @(posedge i_clk) begin
     for (int n = 0; n < N; n++) begin
-      rho_prod_r[n] <= (COEF_W + S1_W)'($signed(rho_r[n/FANOUT])) * (COEF_W + S1_W)'(i_in_r[n]);
-      i6_r[n] <= i_in_r[n];
-      q6_r[n] <= q_in_r[n];
+      rho_prod_r[n] <= (COEF_W + S1_W)'($signed(rho_r[n/FANOUT])) * (COEF_W + S1_W)'(i_in[n]);
+      i6_r[n] <= i_in[n];
+      q6_r[n] <= q_in[n];
     end
   end
 

@@ -8,7 +8,7 @@ import numpy as np
 
 from .. import channel, fe, tx
 
-LATENCY = 15
+LATENCY = 13
 BLOCK_SAMPLES = 2048
 
 
@@ -126,8 +126,8 @@ def generate(p, seed, out, cycles=3000):
         if not lost and c + 4 + lt <= cycles:
             powers.extend(power[1:] for power in model.powers)
         model.powers.clear()
-        # gain in the next cycle shows the updates of beats LT + 19 cycles older
-        done = sum(1 for bc in beat_cycles if bc <= c + 1 - 19 - lt)
+        # gain in the next cycle shows the updates of beats LT + 17 cycles older
+        done = sum(1 for bc in beat_cycles if bc <= c + 1 - 17 - lt)
         agc = model.agc[done]
         gains.append((int(agc[0] >> 12), int(agc[1] >> 12)))
 
