@@ -321,7 +321,9 @@ every run read the current RTL. ``tr_farrow`` was run alone
 timing-recovery RTL. ``adapt_grad`` was ended during the run by the
 out-of-memory handler of the shared build machine at 5.3 GB resident, below
 its own limit, and was repeated alone with the same settings. All 43 reports
-were then read together by ``make synth SYNTH_COLLECT=1``, which passed. Cells
+were then read together by ``make synth SYNTH_COLLECT=1``, which passed.
+``fe_gsop`` and ``fe_agc`` were repeated alone after the last front-end change
+(section 15.9.4) before that pass. Cells
 and area of a unit are the sums over its runs, each multiplied by its
 instance count. The estimate slack is the lowest of the unit's runs, and so
 is the unrepaired slack.
@@ -355,11 +357,11 @@ is the unrepaired slack.
      - 7
      - 
    * - fe
-     - 3,207,559
-     - 451,546
+     - 3,187,551
+     - 445,058
      - 0
-     - 4
-     - -956
+     - 2
+     - -972
      - 6
      - 
    * - cdc
@@ -393,7 +395,7 @@ is the unrepaired slack.
      - 2
      - -13,362
      - 5
-     - 
+     -
 
 The table lists every run with its instance count in the design.
 
@@ -503,21 +505,21 @@ The table lists every run with its instance count in the design.
    * - fe_gsop
      - gsv_fe_gsop
      - 2
-     - 417,438
-     - 58,250
+     - 407,676
+     - 56,448
      - 0
-     - 13
-     - -956
-     - 114 s, 1,337 MB
+     - 3
+     - -972
+     - 101 s, 1,319 MB
    * - fe_agc
      - gsv_fe_agc
      - 2
-     - 286,775
-     - 38,824
+     - 286,533
+     - 37,381
      - 0
-     - 4
-     - -895
-     - 70 s, 1,251 MB
+     - 2
+     - -937
+     - 75 s, 1,053 MB
    * - fe_power
      - gsv_fe_power
      - 2
@@ -798,7 +800,6 @@ The table lists every run with its instance count in the design.
      - -812
      - 102 s, 1,792 MB
 
-
 15.9.3 Worst paths
 ==================
 
@@ -814,14 +815,14 @@ Run                 Latest path by the estimate
 adapt_grad          error input port to the gradient product register (-3 ps)
 cpe                 CORDIC magnitude of the polarization stage to the ring-tracker
                     power register, across a black-box boundary (2 ps)
-fe_agc              AGC input register to the Q gain product (4 ps)
+fe_agc              AGC input port to the Q gain product (2 ps)
+fe_gsop             Q gain copy register to its 16 Q products (3 ps)
 tr_farrow           mu/6 pipeline register to the last Horner product (5 ps)
 adapt               gradient accumulator output to the tap-update rounding register,
                     across a black-box boundary (6 ps)
 tr_ted              centre-sample register to the detector products (6 ps)
 mon                 reciprocal state register to its multiplier (7 ps)
 cdc_coef            doubled phase step to the per-lane slope recurrence (7 ps)
-fe_gsop             rho copy register to the rho I products (13 ps)
 ==================  ===================================================================
 
 The paths of ``cpe`` and ``adapt`` start at the output of a module kept as a
@@ -848,32 +849,40 @@ Run         Before (ps)   After (ps)   Change
 ==========  ============  ===========  ================================================
 cdc_coef    -17           +7           slope prefix output registered before the
                                        start-phase subtraction
-fe_gsop     0             +13          input registered, rho and g loaded into one
-                                       register copy per 16 lanes
-fe_agc      +14           +4           input registered, gain loaded into one register
-                                       copy per 16 lanes
+fe_gsop     0             +3           rho and g loaded into one register copy per
+                                       16 lanes
+fe_agc      +14           +2           gain loaded into one register copy per 16 lanes
 ==========  ============  ===========  ================================================
 
 The compensator path started at the output of a prefix network kept as a
 black box, which the estimate places at 1,200 ps, and ended after a 36-bit
 subtraction. The slope is now registered inside the generator, which makes
 a bank generation one cycle longer (85 cycles at P = 16 and 43 at P = 128,
-section 7.5.2).
+section 7.5.2). The latest path of the run is now the doubled phase step to
+the per-lane slope recurrence.
 
 In the front end the Gram-Schmidt gain register drove the 256 Q products of a
-polarization through two inverters, and the AGC products were timed from the
-unit's input ports. Each copy of rho and of the AGC gain loads the next state
-of its loop register, so it always equals the value that the single register
-gave. The Q gain copies load the one-cycle-delayed gain as before. The new
-input registers make the front-end latency 15 cycles (section 6.2.2), and
-every loop keeps its latency in beats (section 6.4). The front-end unit tests
-still match the reference model bit for bit.
+polarization through two inverters. Each polarization now holds one register
+copy of rho, of the Q gain g and of the AGC gain a per 16 lanes. The rho and
+AGC copies load the next state of their loop register, so each always equals
+the value that the single register gave, and the g copies load the
+one-cycle-delayed gain as before. The front-end latency and the loop
+latencies are unchanged.
 
-Because synthesis sizes a met path until its spare time is spent, the
-estimate after the change is again a few picoseconds for the AGC and
-Gram-Schmidt runs. Their latest paths now start at registers inside the unit
-that drive one product each or 16 products, and no longer at a port or at a
-register with 256 loads.
+A first attempt also registered the inputs of the Gram-Schmidt and AGC
+stages, which took their products off the unit's input ports and made the
+front end two cycles longer (15 cycles). The front-end unit tests still
+matched the reference model bit for bit, but the clean-link test at the
+shipped size (``top_clean_p128``) then decoded 2 errors in 508,032 bits
+against its bound of 1, so the input registers were removed. The AGC products
+are therefore still timed from the input ports with the 600 ps input delay of
+the SDC (2 ps), although in the flat design their inputs are the output
+registers of the Gram-Schmidt stage.
+
+Synthesis sizes a met path until its spare time is spent, so the estimate of
+a met run is a few picoseconds whatever its margin was before sizing. The
+latest Gram-Schmidt path now starts at a register with 16 loads, and no
+longer at one with 256.
 
 ==================
 15.10 Layout
