@@ -954,7 +954,9 @@ Back end            263,180     by unit: output port 14,260, monitors 47,244,
                                 frame sync 59,563, demapper 1,425 with its
                                 slot module 7,817 (18 instances)
 Front end           224,870     by unit (skew, DC, Gram-Schmidt, AGC, power),
-                                whose counts at P = 8 are not measured yet
+                                whose counts at P = 8 are not measured yet;
+                                the count holds the input registers of the
+                                first attempt of section 15.9.4
 Compensator         3,081,985   by unit: FFT core 140,226 (4 instances),
                                 coefficient generator 95,101, scan 49,956,
                                 framer 907, deframer 7,906, top 9,039,
