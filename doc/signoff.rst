@@ -323,7 +323,8 @@ out-of-memory handler of the shared build machine at 5.3 GB resident, below
 its own limit, and was repeated alone with the same settings. All 43 reports
 were then read together by ``make synth SYNTH_COLLECT=1``, which passed.
 ``fe_gsop`` and ``fe_agc`` were repeated alone after the last front-end change
-(section 15.9.4) before that pass. Cells
+(section 15.9.4), and ``mon`` and ``tr`` after the latest changes to the
+monitors' tap analysis and the timing loop, before that pass. Cells
 and area of a unit are the sums over its runs, each multiplied by its
 instance count. The estimate slack is the lowest of the unit's runs, and so
 is the unrepaired slack.
@@ -349,10 +350,10 @@ is the unrepaired slack.
      - 1
      - 
    * - back
-     - 3,550,687
-     - 563,892
+     - 3,551,609
+     - 563,978
      - 299
-     - 7
+     - 10
      - -4,965
      - 7
      - 
@@ -373,8 +374,8 @@ is the unrepaired slack.
      - 14
      - variant runs share their instances
    * - tr
-     - 3,232,984
-     - 471,370
+     - 3,234,680
+     - 471,774
      - 0
      - 5
      - -948
@@ -433,12 +434,12 @@ The table lists every run with its instance count in the design.
    * - mon
      - gsv_mon
      - 1
-     - 271,666
-     - 64,501
+     - 272,588
+     - 64,587
      - 8
-     - 7
-     - -584
-     - 80 s, 996 MB
+     - 10
+     - -603
+     - 76 s, 1,004 MB
    * - demap_slice
      - gsv_demap_slice
      - 258
@@ -703,12 +704,12 @@ The table lists every run with its instance count in the design.
    * - tr
      - gsv_tr
      - 1
-     - 125,652
-     - 18,656
+     - 127,348
+     - 19,061
      - 0
-     - 41
-     - -637
-     - 27 s, 617 MB
+     - 26
+     - -624
+     - 34 s, 620 MB
    * - mimo_slice
      - gsv_mimo_slice
      - 129
@@ -821,7 +822,6 @@ tr_farrow           mu/6 pipeline register to the last Horner product (5 ps)
 adapt               gradient accumulator output to the tap-update rounding register,
                     across a black-box boundary (6 ps)
 tr_ted              centre-sample register to the detector products (6 ps)
-mon                 reciprocal state register to its multiplier (7 ps)
 cdc_coef            doubled phase step to the per-lane slope recurrence (7 ps)
 ==================  ===================================================================
 
@@ -970,6 +970,9 @@ Carrier recovery    702,961     by unit: frequency estimator 41,883, phase
                                 stage 100,177 (2 instances), phase estimator
                                 76,328, CORDIC 3,431, rotator 2,394
 ==================  ==========  ===============================================
+
+The monitor and timing-recovery counts at P = 8 were taken before the latest
+changes to the monitors' tap analysis and the timing loop.
 
 Several runs stay well above 40,000 cells at P = 8. The MIMO slice does not
 depend on P, and a smaller tap count (7 for layout) needs the tap count as a
