@@ -270,5 +270,7 @@ normally.
 ==============
 
 The module checks that the sideband and status pulses are never unknown out of
-reset, that ``valid`` is low on every beat that entered during reset, and that
-the loop states stay inside their clip ranges.
+reset, that ``valid`` is low on every beat that entered during reset, that
+the loop states stay inside their clip ranges, and that every register copy of
+rho, g and a (one copy per 16 lanes, to limit the fan-out of the products)
+holds the value of its source.
