@@ -23,7 +23,7 @@ PNR_FLOW    = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
               OPENROAD_EXE=$(LAYPNR) PNR_TOOL=laypnr NUM_CORES=$(PNR_CORES) \
               PNR_UNIT=$(PNR_UNIT) PNR_TOP=$(PNR_TOP) PNR_P=$(PNR_P) PNR_PARAMS='$(PNR_PARAMS)'
 
-.PHONY: pnr-netlist pnr-layout pnr-report pnr-eqcheck pnr-clean
+.PHONY: pnr-netlist pnr-layout pnr-report pnr-equiv pnr-clean
 
 # -----------------------------------------------------------------------------
 # Netlist from the variables of the flow, slow corner
@@ -60,7 +60,7 @@ pnr-report:
 # -----------------------------------------------------------------------------
 # Routed netlist against the RTL, slow-corner cells
 # -----------------------------------------------------------------------------
-pnr-eqcheck:
+pnr-equiv:
 	@command -v eqcheck >/dev/null || { echo "missing tool: eqcheck"; exit 1; }
 	bash -c 'set -e; source $(PNR_OBJECTS)/vars.sh; cd $(PNR_EQ); \
 	  cp $$RESULTS_DIR/6_final.v work/routed.v; \
