@@ -71,7 +71,7 @@ synth:
 # -----------------------------------------------------------------------------
 # Layout of one unit at a reduced size, ASAP7 slow and fast corners
 # -----------------------------------------------------------------------------
-pnr: pnr-netlist pnr-layout pnr-report pnr-eqcheck
+pnr: pnr-netlist pnr-layout pnr-report pnr-equiv
 
 # -----------------------------------------------------------------------------
 # Mutants: rows whose unit has joined CI, or every row
