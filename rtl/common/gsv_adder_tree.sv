@@ -19,31 +19,24 @@ module gsv_adder_tree #(
   localparam int SUM_W = IN_W + LATENCY;
 
   // ---------------------------------------------------------------------------
-  // Leaves, zero padded to a power of two
+  // Leaves zero padded to a power of two, then one register per level
   // ---------------------------------------------------------------------------
-  logic [LEAVES-1:0][SUM_W-1:0] leaf;
-
-  for (genvar i = 0; i < LEAVES; i++) begin : g_leaf
-    if (i < N) begin : g_input
-      assign leaf[i] = SUM_W'($signed(i_in[i]));
-    end else begin : g_zero
-      assign leaf[i] = '0;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Levels, one register each
-  // ---------------------------------------------------------------------------
+  // Each node is a signal of its own. A packed vector per level puts nodes
+  // across word boundaries, which made the Verilator model of a wide tree
+  // several megabytes of C++ per instance.
   for (genvar l = 0; l <= LATENCY; l++) begin : g_level
     localparam int NODES = LEAVES >> l;
-    logic [NODES-1:0][SUM_W-1:0] node_r;
 
-    if (l == 0) begin : g_leaf
-      assign node_r = leaf;
-    end else begin : g_add
-      always_ff @(posedge i_clk) begin
-        for (int i = 0; i < NODES; i++) begin
-          node_r[i] <= g_level[l-1].node_r[2*i] + g_level[l-1].node_r[2*i+1];
+    for (genvar i = 0; i < NODES; i++) begin : g_node
+      logic [SUM_W-1:0] node_r;
+
+      if (l == 0 && i < N) begin : g_input
+        assign node_r = SUM_W'($signed(i_in[i]));
+      end else if (l == 0) begin : g_zero
+        assign node_r = '0;
+      end else begin : g_add
+        always_ff @(posedge i_clk) begin
+          node_r <= g_level[l-1].g_node[2*i].node_r + g_level[l-1].g_node[2*i+1].node_r;
         end
       end
     end
@@ -53,12 +46,12 @@ module gsv_adder_tree #(
   // Output, sign extended or wrapped to OUT_W
   // ---------------------------------------------------------------------------
   if (OUT_W >= SUM_W) begin : g_extend
-    assign o_sum = OUT_W'($signed(g_level[LATENCY].node_r[0]));
+    assign o_sum = OUT_W'($signed(g_level[LATENCY].g_node[0].node_r));
   end else begin : g_wrap
     /* verilator lint_off UNUSEDSIGNAL */  // upper bits are dropped by design
     logic [SUM_W-1:0] root;
     /* verilator lint_on UNUSEDSIGNAL */
-    assign root  = g_level[LATENCY].node_r[0];
+    assign root  = g_level[LATENCY].g_node[0].node_r;
     assign o_sum = root[OUT_W-1:0];
   end
 

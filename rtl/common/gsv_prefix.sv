@@ -18,23 +18,31 @@ module gsv_prefix #(
   // ---------------------------------------------------------------------------
   // Levels, span 2^l, one register each
   // ---------------------------------------------------------------------------
+  // Each node is a signal of its own, for the same reason as in the adder
+  // tree: packed levels gave a Verilator model many times larger.
   for (genvar l = 0; l <= LATENCY; l++) begin : g_level
-    logic [N-1:0][W-1:0] node_r;
+    localparam int SPAN = (l == 0) ? 0 : 1 << (l - 1);
 
-    if (l == 0) begin : g_input
-      assign node_r = i_in;
-    end else begin : g_add
-      localparam int SPAN = 1 << (l - 1);
-      always_ff @(posedge i_clk) begin
-        for (int i = 0; i < N; i++) begin
-          if (i >= SPAN) node_r[i] <= g_level[l-1].node_r[i] + g_level[l-1].node_r[i-SPAN];
-          else node_r[i] <= g_level[l-1].node_r[i];
+    for (genvar i = 0; i < N; i++) begin : g_node
+      logic [W-1:0] node_r;
+
+      if (l == 0) begin : g_input
+        assign node_r = i_in[i];
+      end else if (i >= SPAN) begin : g_add
+        always_ff @(posedge i_clk) begin
+          node_r <= g_level[l-1].g_node[i].node_r + g_level[l-1].g_node[i-SPAN].node_r;
+        end
+      end else begin : g_pass
+        always_ff @(posedge i_clk) begin
+          node_r <= g_level[l-1].g_node[i].node_r;
         end
       end
     end
   end
 
-  assign o_prefix = g_level[LATENCY].node_r;
+  for (genvar i = 0; i < N; i++) begin : g_out
+    assign o_prefix[i] = g_level[LATENCY].g_node[i].node_r;
+  end
 
   // ---------------------------------------------------------------------------
   // Assertions
