@@ -56,20 +56,63 @@ def simulate(filelists, top, seed=1, plusargs=(), params=None, randinit=None,
 
 
 # -----------------------------------------------------------------------------
+# Verilator builds
+# -----------------------------------------------------------------------------
+# Modules are not inlined and the model is compiled at -O0. Inlined, the
+# top-level testbench became one class of 300 MB of C++ whose compiler
+# processes took over 1 GB each, and -Os compiles about three times slower
+# than -O0 for a short run.
+VERILATOR_FLAGS = ["--binary", "--timing", "--assert", "--x-initial", "unique", "--x-assign", "unique",
+                   "-Wno-fatal", "-Wno-lint", "-Wno-style", "-fno-inline", "-MAKEFLAGS", "OPT_FAST=-O0"]
+VERILATOR_JOBS = 2
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+
+
+def verilator_build(filelists, top, folder, params=None, extra=(), timeout=3600, jobs=VERILATOR_JOBS):
+    """Build the model binary folder/vsim; return (ok, output)."""
+    cmd = ["verilator"] + VERILATOR_FLAGS + list(extra)
+    cmd += ["--build-jobs", str(max(1, min(jobs, os.cpu_count() or 1)))]
+    cmd += ["--top-module", top, "-Mdir", str(folder), "-o", "vsim"]
+    for filelist in filelists:
+        cmd += ["-F", str(filelist)]
+    cmd += [f"-G{name}={value}" for name, value in sorted((params or {}).items())]
+    try:
+        build = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True, timeout=timeout)
+        output, code = build.stdout + build.stderr, build.returncode
+    except subprocess.TimeoutExpired:
+        output, code = f"build time-out after {timeout} s", -1
+    Path(folder).mkdir(parents=True, exist_ok=True)
+    (Path(folder) / "build.log").write_text(" ".join(cmd) + "\n" + output)
+    return code == 0 and (Path(folder) / "vsim").exists(), output
+
+
+def verilate(filelists, top, folder, seed, plusargs, params, timeout=1800):
+    """Build and run in Verilator with assertions and a random start state."""
+    ok, output = verilator_build(filelists, top, folder, params)
+    if not ok:
+        return False, "verilator build failed\n" + output[-4000:]
+    cmd = [str(Path(folder) / "vsim"), f"+verilator+seed+{max(int(seed), 1)}", "+verilator+rand+reset+2"]
+    cmd += [f"+{arg}" for arg in plusargs]
+    try:
+        run = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True, timeout=timeout)
+        output, code = run.stdout + run.stderr, run.returncode
+    except subprocess.TimeoutExpired:
+        output, code = f"wall-clock time-out after {timeout} s", -1
+    ok = code == 0 and any(line.startswith(PASS_MARK) for line in output.splitlines())
+    return ok, output
+
+
+# -----------------------------------------------------------------------------
 # Coverage run in Verilator, selected by GSV_COVERAGE=<folder>
 # -----------------------------------------------------------------------------
 # One build serves every run with the same sources, top and parameters, so a
 # lock keeps two runs from building the same model at once.
-COVERAGE_FLAGS = ["--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
-                  "--x-initial", "unique", "--x-assign", "unique", "-Wno-fatal", "-Wno-lint",
-                  "-Wno-style", "--build-jobs", "1"]
-
-
 def coverage_run(filelists, top, seed, plusargs, params, randinit, cwd, log, timeout):
     folder = Path(os.environ["GSV_COVERAGE"]).resolve()
     sources = [str(Path(f).resolve()) for f in filelists]
     settings = [f"-G{name}={value}" for name, value in sorted((params or {}).items())]
-    key = hashlib.sha1(" ".join(sources + [top] + settings).encode()).hexdigest()[:12]
+    flags = VERILATOR_FLAGS + COVERAGE_FLAGS
+    key = hashlib.sha1(" ".join(sources + [top] + settings + flags).encode()).hexdigest()[:12]
     model = folder / "models" / f"{top}_{key}"
     model.mkdir(parents=True, exist_ok=True)
     binary = model / "vsim"
@@ -81,20 +124,9 @@ def coverage_run(filelists, top, seed, plusargs, params, randinit, cwd, log, tim
         if failed.exists():
             return False, "verilator build failed\n" + failed.read_text()[-4000:]
         if not binary.exists():
-            cmd = ["verilator"] + COVERAGE_FLAGS + ["--top-module", top, "-Mdir", str(model),
-                                                    "-o", "vsim"]
-            for filelist in sources:
-                cmd += ["-F", filelist]
-            cmd += settings
-            try:
-                build = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True,
-                                       timeout=timeout)
-                output = build.stdout + build.stderr
-                code = build.returncode
-            except subprocess.TimeoutExpired:
-                output, code = f"build time-out after {timeout} s", -1
-            (model / "build.log").write_text(" ".join(cmd) + "\n" + output)
-            if code != 0 or not binary.exists():
+            jobs = int(os.environ.get("GSV_COVERAGE_BUILD_JOBS", VERILATOR_JOBS))
+            ok, output = verilator_build(sources, top, model, params, COVERAGE_FLAGS, timeout, jobs)
+            if not ok:
                 failed.write_text(output)
                 if log:
                     Path(log).write_text(output)
