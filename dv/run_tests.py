@@ -12,6 +12,7 @@ import argparse
 import concurrent.futures
 import fnmatch
 import os
+import re
 import subprocess
 import sys
 import time
@@ -34,6 +35,19 @@ def collect():
     return tests
 
 
+# Start order, longest first, so that a long test does not start last and
+# hold the run open on one core. The classes are fixed so that no timing is
+# carried from one run to the next.
+TOP = re.compile(r"run_top\.py|--verilator|verilator ")
+SHIPPED = re.compile(r"(-p 128|P=128|\.py 128\b)")
+PROOF = re.compile(r"dv/formal|_proof")
+
+
+def weight(test):
+    command = test[2]
+    return 2 * bool(TOP.search(command)) + 2 * bool(SHIPPED.search(command)) + bool(PROOF.search(command))
+
+
 def run(test, timeout):
     name, kind, command = test
     log = ROOT / "build" / "logs" / f"{name}.log"
@@ -51,7 +65,7 @@ def run(test, timeout):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("pattern", nargs="?", default="*")
-    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("-j", "--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--timeout", type=int, default=1800)
     args = parser.parse_args()
 
@@ -59,6 +73,7 @@ def main():
     tests = [t for t in collect() if fnmatch.fnmatch(t[0], args.pattern)]
     if not tests:
         sys.exit("no test matched")
+    tests.sort(key=weight, reverse=True)
 
     passed = failed = known_failed = known_passed = 0
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
