@@ -11,26 +11,29 @@ TOP      := gsv_top
 SIZES    := 16 128
 T        ?= *
 
-.PHONY: all lint lint-verilator lint-slang test elab ber synth mutants mutants-all clean
+.PHONY: all lint lint-verilator lint-slang test elab ber synth mutants mutants-all clean \
+        $(foreach p,$(SIZES),lint-verilator-$(p) lint-slang-$(p) elab-$(p))
 
 all: lint test elab
 
 # -----------------------------------------------------------------------------
 # Lint, every shipped build
 # -----------------------------------------------------------------------------
+# One target per tool and size, so that make -j runs them side by side. The
+# P = 128 Verilator lint is the longest step and should start first.
 lint: lint-verilator lint-slang
 
-lint-verilator:
-	@for p in $(SIZES); do \
-	  echo "verilator -Wall P=$$p"; \
-	  verilator --lint-only -Wall --timing rtl/waivers.vlt -F $(FILELIST) --top-module $(TOP) -GP=$$p || exit 1; \
-	done
+lint-verilator: $(addprefix lint-verilator-,$(SIZES))
 
-lint-slang:
-	@for p in $(SIZES); do \
-	  echo "slang P=$$p"; \
-	  slang --quiet -F $(FILELIST) --top $(TOP) -G P=$$p || exit 1; \
-	done
+lint-slang: $(addprefix lint-slang-,$(SIZES))
+
+$(addprefix lint-verilator-,$(SIZES)): lint-verilator-%:
+	@echo "verilator -Wall P=$*"
+	@verilator --lint-only -Wall --timing rtl/waivers.vlt -F $(FILELIST) --top-module $(TOP) -GP=$*
+
+$(addprefix lint-slang-,$(SIZES)): lint-slang-%:
+	@echo "slang P=$*"
+	@slang --quiet -F $(FILELIST) --top $(TOP) -G P=$*
 
 # -----------------------------------------------------------------------------
 # Unit and top-level tests
@@ -47,13 +50,13 @@ ber:
 # -----------------------------------------------------------------------------
 # Structural checks: latches, loops, undriven and multiply driven nets
 # -----------------------------------------------------------------------------
-elab:
+elab: $(addprefix elab-,$(SIZES))
+
+$(addprefix elab-,$(SIZES)): elab-%:
 	@mkdir -p $(BUILD)/elab
-	@for p in $(SIZES); do \
-	  echo "structural check P=$$p"; \
-	  $(ELAB_CMD) --top $(TOP) -G P=$$p -F $(FILELIST) > $(BUILD)/elab/p$$p.log 2>&1 \
-	    || { tail -40 $(BUILD)/elab/p$$p.log; exit 1; }; \
-	done
+	@echo "structural check P=$*"
+	@$(ELAB_CMD) --top $(TOP) -G P=$* -F $(FILELIST) > $(BUILD)/elab/p$*.log 2>&1 \
+	  || { tail -40 $(BUILD)/elab/p$*.log; exit 1; }
 
 # -----------------------------------------------------------------------------
 # Synthesis of the shipped size, unit by unit, ASAP7 slow corner
