@@ -138,7 +138,7 @@ def coverage_run(filelists, top, seed, plusargs, params, randinit, cwd, log, tim
     data.parent.mkdir(parents=True, exist_ok=True)
     cmd = [str(binary), f"+verilator+seed+{max(int(seed), 1)}",
            f"+verilator+coverage+file+{data}"]
-    if randinit:
+    if randinit and os.environ.get("GSV_COVERAGE_START") != "zero":
         cmd.append("+verilator+rand+reset+2")
     cmd += [f"+{arg}" for arg in plusargs]
     try:

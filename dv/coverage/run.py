@@ -22,8 +22,16 @@ TARGET = 90.0
 # because one Verilator model of them takes longer to compile than the run.
 SKIPS = [
     (re.compile(r"dv/formal|run_tr\.py formal"), "proof, no simulation"),
-    (re.compile(r"(--p 128|P=128|run\.py 128\b)"), "P = 128 build, coverage is taken at P = 16"),
+    (re.compile(r"(--p 128|-p 128|P=128|run\.py 128\b)"), "P = 128 build, coverage is taken at P = 16"),
+    (re.compile(r"--lint-only"), "lint, no simulation"),
+    (re.compile(r"--verilator"), "Verilator build of its own, without coverage"),
+    (re.compile(r"run_top\.py (selftest|selfcheck)"), "testbench self-test, no RTL"),
 ]
+
+# Top-level runs start from zeroed state. From a random state, assertions of
+# the testbench and the units fire at the first clock edge, before the
+# synchronous resets have acted, and the run stops without coverage data.
+TOP_START = {"GSV_COVERAGE_START": "zero"}
 
 
 # -----------------------------------------------------------------------------
@@ -31,7 +39,7 @@ SKIPS = [
 # -----------------------------------------------------------------------------
 def collect(pattern):
     tests = []
-    for listing in sorted(ROOT.glob("dv/unit/**/tests.txt")):
+    for listing in sorted(ROOT.glob("dv/unit/**/tests.txt")) + [ROOT / "dv" / "tb" / "tests.txt"]:
         for line in listing.read_text().splitlines():
             fields = line.split(None, 2)
             if len(fields) < 3 or line.lstrip().startswith("#") or fields[1] != "GATE":
@@ -58,6 +66,8 @@ def interleave(tests):
 def run_test(test, folder, timeout):
     name, command = test
     env = dict(os.environ, GSV_COVERAGE=str(folder))
+    if "run_top.py" in command:
+        env.update(TOP_START)
     start = time.time()
     try:
         proc = subprocess.run(command, shell=True, cwd=ROOT, env=env, capture_output=True,
@@ -155,8 +165,15 @@ def excluded(rules, rel, number):
     return False
 
 
+# Units of the datasheet, by RTL folder, with the back end split by file
+BACK_END = [("gsv_fs", "fs"), ("gsv_mon", "mon"), ("gsv_", "demap_out")]
+
+
 def unit_of(rel):
-    return rel.split("/")[1]
+    folder, name = rel.split("/")[1], rel.split("/")[-1]
+    if folder == "back":
+        return next(unit for prefix, unit in BACK_END if name.startswith(prefix))
+    return folder
 
 
 def percent(hit, total):
@@ -258,7 +275,8 @@ def main():
         report.append(f"{unit:10s} {line_hit:6d}/{line_total:<7d} {line_pct:7.1f} "
                       f"{branch_hit:6d}/{branch_total:<7d} {branch_pct:8.1f}  "
                       f"{'met' if met else 'missed'}")
-    for unit in sorted({p.parent.name for p in ROOT.glob("rtl/*/*.sv")} - set(totals)):
+    every_unit = {unit_of(str(p.relative_to(ROOT))) for p in ROOT.glob("rtl/*/*.sv")}
+    for unit in sorted(every_unit - set(totals)):
         below = True
         report.append(f"{unit:10s} not measured, no unit test of it ran under Verilator")
     all_total = [sum(v[i] for v in totals.values()) for i in range(4)]
