@@ -134,7 +134,7 @@ def coverage_run(filelists, top, seed, plusargs, params, randinit, cwd, log, tim
 
     run_key = hashlib.sha1(" ".join([key, str(seed)] + list(plusargs) + [str(randinit)])
                            .encode()).hexdigest()[:12]
-    data = folder / "data" / f"{top}_{run_key}.dat"
+    data = folder / "data" / f"{os.environ.get('GSV_COVERAGE_TEST', top)}_{run_key}.dat"
     data.parent.mkdir(parents=True, exist_ok=True)
     cmd = [str(binary), f"+verilator+seed+{max(int(seed), 1)}",
            f"+verilator+coverage+file+{data}"]

@@ -65,7 +65,7 @@ def interleave(tests):
 
 def run_test(test, folder, timeout):
     name, command = test
-    env = dict(os.environ, GSV_COVERAGE=str(folder))
+    env = dict(os.environ, GSV_COVERAGE=str(folder), GSV_COVERAGE_TEST=name)
     if "run_top.py" in command:
         env.update(TOP_START)
     start = time.time()
@@ -76,6 +76,10 @@ def run_test(test, folder, timeout):
     except subprocess.TimeoutExpired:
         output, code = f"wall-clock time-out after {timeout} s", -1
     (folder / "logs" / f"{name}.log").write_text(output)
+    # Only a passing test counts towards coverage
+    if code != 0:
+        for data in (folder / "data").glob(f"{name}_{'?' * 12}.dat"):
+            data.rename(data.with_suffix(".failed"))
     if code == 0:
         status = "pass"
     elif "verilator build failed" in output:
@@ -217,7 +221,8 @@ def main():
         stale = []
         if not args.keep:
             stale += list(folder.glob("models/*/failed"))
-            stale += list((folder / "data").glob("*.dat")) + list((folder / "status").iterdir())
+            stale += list((folder / "data").glob("*.dat")) + list((folder / "data").glob("*.failed"))
+            stale += list((folder / "status").iterdir())
         for path in stale:
             path.unlink()
         with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
