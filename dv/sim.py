@@ -124,8 +124,10 @@ def coverage_run(filelists, top, seed, plusargs, params, randinit, cwd, log, tim
         if failed.exists():
             return False, "verilator build failed\n" + failed.read_text()[-4000:]
         if not binary.exists():
-            jobs = int(os.environ.get("GSV_COVERAGE_BUILD_JOBS", VERILATOR_JOBS))
-            ok, output = verilator_build(sources, top, model, params, COVERAGE_FLAGS, timeout, jobs)
+            # One build at a time, whatever the number of runs, to bound memory
+            with open(folder / "models" / "build.lock", "w") as build_lock:
+                fcntl.flock(build_lock, fcntl.LOCK_EX)
+                ok, output = verilator_build(sources, top, model, params, COVERAGE_FLAGS, timeout)
             if not ok:
                 failed.write_text(output)
                 if log:
