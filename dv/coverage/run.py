@@ -8,6 +8,7 @@ import concurrent.futures
 import fnmatch
 import os
 import re
+import shutil
 import subprocess
 import sys
 import time
@@ -220,7 +221,8 @@ def main():
     if not args.report_only:
         stale = []
         if not args.keep:
-            stale += list(folder.glob("models/*/failed"))
+            # Models are keyed by file names, not contents, so none is kept
+            shutil.rmtree(folder / "models", ignore_errors=True)
             stale += list((folder / "data").glob("*.dat")) + list((folder / "data").glob("*.failed"))
             stale += list((folder / "status").iterdir())
         for path in stale:
