@@ -51,12 +51,16 @@ def collect(pattern):
 
 
 def interleave(tests):
-    """Order tests so that runs sharing one model are spread apart."""
+    """Order tests so that runs sharing one model are spread apart.
+
+    The top-level tests go first, because their one model reaches every unit.
+    """
+    top = [test for test in tests if "run_top.py" in test[1]]
     groups = defaultdict(list)
     for name, command in tests:
-        words = command.split()
-        groups[" ".join(words[:3])].append((name, command))
-    ordered = []
+        if "run_top.py" not in command:
+            groups[" ".join(command.split()[:3])].append((name, command))
+    ordered = top
     while any(groups.values()):
         for key in list(groups):
             if groups[key]:
