@@ -289,7 +289,7 @@ def main():
     every_unit = {unit_of(str(p.relative_to(ROOT))) for p in ROOT.glob("rtl/*/*.sv")}
     for unit in sorted(every_unit - set(totals)):
         below = True
-        report.append(f"{unit:10s} not measured, no unit test of it ran under Verilator")
+        report.append(f"{unit:10s} not measured, no passing test reached it in Verilator")
     all_total = [sum(v[i] for v in totals.values()) for i in range(4)]
     report.append(f"{'all':10s} {all_total[0]:6d}/{all_total[1]:<7d} "
                   f"{percent(all_total[0], all_total[1]):7.1f} "
@@ -298,7 +298,7 @@ def main():
     report.append(f"cover points hit: {user_hit} of {len(users)}")
     if unreached:
         below = True
-        report.append("RTL files no unit test builds: " + ", ".join(unreached))
+        report.append("RTL files no passing test reached: " + ", ".join(unreached))
 
     detail = [f"{rel:48s} line {percent(v[0], v[1]):5.1f} ({v[0]}/{v[1]})  "
               f"branch {percent(v[2], v[3]):5.1f} ({v[2]}/{v[3]})  "
