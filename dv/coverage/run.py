@@ -281,11 +281,16 @@ def main():
         line_hit, line_total, branch_hit, branch_total = totals[unit]
         line_pct = percent(line_hit, line_total)
         branch_pct = percent(branch_hit, branch_total)
-        met = line_pct >= TARGET and branch_pct >= TARGET
+        # A file that no passing test reached has no points, so its unit is
+        # only partly measured and cannot meet the target.
+        absent = [rel for rel in unreached if unit_of(rel) == unit]
+        met = line_pct >= TARGET and branch_pct >= TARGET and not absent
         below |= not met
+        verdict = "met" if met else "missed"
+        if absent:
+            verdict += f", {len(absent)} files not reached"
         report.append(f"{unit:10s} {line_hit:6d}/{line_total:<7d} {line_pct:7.1f} "
-                      f"{branch_hit:6d}/{branch_total:<7d} {branch_pct:8.1f}  "
-                      f"{'met' if met else 'missed'}")
+                      f"{branch_hit:6d}/{branch_total:<7d} {branch_pct:8.1f}  {verdict}")
     every_unit = {unit_of(str(p.relative_to(ROOT))) for p in ROOT.glob("rtl/*/*.sv")}
     for unit in sorted(every_unit - set(totals)):
         below = True
