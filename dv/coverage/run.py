@@ -253,6 +253,7 @@ def main():
     totals = defaultdict(lambda: [0, 0, 0, 0])
     per_file = defaultdict(lambda: [0, 0, 0, 0])
     missed = defaultdict(list)
+    missed_arms = defaultdict(set)
     for (rel, number), hits in lines.items():
         if excluded(rules, rel, number):
             continue
@@ -267,6 +268,8 @@ def main():
         for table, key in ((totals, unit_of(rel)), (per_file, rel)):
             table[key][3] += 1
             table[key][2] += hits > 0
+        if hits == 0:
+            missed_arms[rel].add(number)
 
     measured = set(per_file)
     unreached = sorted(str(p.relative_to(ROOT)) for p in ROOT.glob("rtl/**/*.sv")
@@ -307,7 +310,8 @@ def main():
 
     detail = [f"{rel:48s} line {percent(v[0], v[1]):5.1f} ({v[0]}/{v[1]})  "
               f"branch {percent(v[2], v[3]):5.1f} ({v[2]}/{v[3]})  "
-              f"missed lines {','.join(map(str, sorted(missed[rel])[:40]))}"
+              f"missed lines {','.join(map(str, sorted(missed[rel])[:40]))}  "
+              f"missed branches {','.join(map(str, sorted(missed_arms[rel])[:40]))}"
               for rel, v in sorted(per_file.items())]
     (folder / "files.txt").write_text("\n".join(detail) + "\n")
     (folder / "summary.txt").write_text("\n".join(report) + "\n")
