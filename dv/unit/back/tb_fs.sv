@@ -115,7 +115,8 @@ module tb_fs
               out_count);
       for (int s = 0; s < SLOTS; s++) begin
         $fwrite(out_fd, " %0d %0d %0d %0d %0d %0d %0d %0d", out_kind[s], out_ref_x[s],
-                out_ref_y[s], out_sf_last[s], out_x[s].re, out_x[s].im, out_y[s].re, out_y[s].im);
+                out_ref_y[s], out_sf_last[s], int'(out_x[s].re), int'(out_x[s].im),
+                int'(out_y[s].re), int'(out_y[s].im));
         if (COUNT_W'(s) >= out_count && out_kind[s] != KIND_NONE) begin
           $error("slot %0d above the count is labelled", s);
           errors++;

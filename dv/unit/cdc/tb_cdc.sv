@@ -195,8 +195,12 @@ module tb_cdc;
       end
     end
     $fwrite(out_file, "%0d %0d %0d", sb_out.valid, sb_out.blk_start, sb_out.set);
-    for (int l = 0; l < 2 * P; l++) $fwrite(out_file, " %0d %0d", x_out[l].re, x_out[l].im);
-    for (int l = 0; l < 2 * P; l++) $fwrite(out_file, " %0d %0d", y_out[l].re, y_out[l].im);
+    for (int l = 0; l < 2 * P; l++) begin
+      $fwrite(out_file, " %0d %0d", int'(x_out[l].re), int'(x_out[l].im));
+    end
+    for (int l = 0; l < 2 * P; l++) begin
+      $fwrite(out_file, " %0d %0d", int'(y_out[l].re), int'(y_out[l].im));
+    end
     $fwrite(out_file, "\n");
     if (sb_out.valid && $isunknown({x_out, y_out})) begin
       $error("cycle %0d: unknown samples in a valid beat", cycle);

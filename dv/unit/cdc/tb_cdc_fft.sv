@@ -129,7 +129,7 @@ module tb_cdc_fft;
           errors++;
         end
         for (int l = 0; l < FFT_W; l++) begin
-          $fwrite(out_file, "%0d %0d\n", data_out[l].re, data_out[l].im);
+          $fwrite(out_file, "%0d %0d\n", int'(data_out[l].re), int'(data_out[l].im));
         end
         out_cycle++;
         if (out_cycle == FFT_T) begin

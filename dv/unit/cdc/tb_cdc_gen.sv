@@ -120,7 +120,9 @@ module tb_cdc_gen;
           errors++;
         end
         $fwrite(out_file, "%0d %0d", bank, r - 1);
-        for (int l = 0; l < FFT_W; l++) $fwrite(out_file, " %0d %0d", coef[l].re, coef[l].im);
+        for (int l = 0; l < FFT_W; l++) begin
+          $fwrite(out_file, " %0d %0d", int'(coef[l].re), int'(coef[l].im));
+        end
         $fwrite(out_file, "\n");
       end
     end

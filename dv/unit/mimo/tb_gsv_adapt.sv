@@ -257,7 +257,8 @@ module tb_gsv_adapt
   always @(posedge clk) begin
     if (rst_n && out_sb.valid) begin
       for (int s = 0; s < int'(out_count); s++) begin
-        $fwrite(out_fd, "%0d %0d %0d %0d\n", out_x[s].re, out_x[s].im, out_y[s].re, out_y[s].im);
+        $fwrite(out_fd, "%0d %0d %0d %0d\n", int'(out_x[s].re), int'(out_x[s].im),
+                int'(out_y[s].re), int'(out_y[s].im));
       end
       out_symbols <= out_symbols + int'(out_count);
     end
@@ -270,7 +271,7 @@ module tb_gsv_adapt
       $fwrite(taps_fd, "%0d %0d", cycles, offset);
       for (int f = 0; f < 4; f++) begin
         for (int i = 0; i < MAX_TAPS; i++)
-        $fwrite(taps_fd, " %0d %0d", taps[f][i].re, taps[f][i].im);
+        $fwrite(taps_fd, " %0d %0d", int'(taps[f][i].re), int'(taps[f][i].im));
       end
       $fwrite(taps_fd, "\n");
     end

@@ -128,8 +128,8 @@ module tb_tr
               status.locked);
       for (int s = 0; s < int'(out_count); s++) begin
         for (int h = 0; h < 2; h++) begin
-          $fwrite(dump_fd, " %0d %0d %0d %0d", $signed(out_x[s][h].re), $signed(out_x[s][h].im),
-                  $signed(out_y[s][h].re), $signed(out_y[s][h].im));
+          $fwrite(dump_fd, " %0d %0d %0d %0d", int'(out_x[s][h].re), int'(out_x[s][h].im),
+                  int'(out_y[s][h].re), int'(out_y[s][h].im));
         end
       end
       $fwrite(dump_fd, "\n");
