@@ -177,27 +177,43 @@ parameter.
 15.8.5 Coverage
 ===============
 
-``make coverage`` runs every GATE line of the unit ``tests.txt`` files with
-``GSV_COVERAGE`` set to a build folder. The simulation wrapper then builds the
-testbench in Verilator with line, branch and user coverage and assertions on,
-runs it with the same plusargs and seed, and keeps one coverage file per run.
-The files are merged and counted per source line and per branch arm over all
-instances, for the RTL under ``rtl/`` only. Proof lines and P = 128 lines are
-skipped, so the figures are for the regression size P = 16.
-``dv/coverage/exclusions.txt`` lists what is left out, each with its reason.
+``make coverage`` runs every GATE line of the unit ``tests.txt`` files and of
+the top-level list with ``GSV_COVERAGE`` set to a build folder. The simulation
+wrapper then builds the testbench in Verilator with line, branch and user
+coverage and assertions on, runs it with the same plusargs and seed, and keeps
+one coverage file per run. A model is built once per testbench and parameter
+set, one build at a time, and every run that does not add to earlier data
+rebuilds its models. Only passing runs count. The files are merged and counted
+per source line and per branch arm over all instances, for the RTL under
+``rtl/`` only. Proof lines, P = 128 lines, lint lines, testbench self-tests
+and lines that make a Verilator build of their own are skipped, so the figures
+are for the regression size P = 16.
+
+The top-level runs start from a zeroed state instead of the random state they
+get in the simulator. From a random state, assertions fire at the first clock
+edge, before any synchronous reset has acted, and the run stops without
+coverage data.
+
+Figures are given per unit of this datasheet. The back-end folder is split by
+file prefix into frame sync (``gsv_fs``), monitors (``gsv_mon``) and
+demapper and output (the rest). ``dv/coverage/exclusions.txt`` lists what is
+left out, each with its reason. The target is 90 % of lines and 90 % of
+branches in every unit.
 
 15.8.6 Coverage results
 =======================
 
-The table gives the figures of the last ``make coverage`` run, which was
-stopped before every unit had built. Forty unit tests ran under Verilator and
-passed, and the nine frame-sync tests did not build. A unit is met only when
-both its line and its branch figure reach 90 percent, and an unmeasured unit
-counts as missed, so the run as a whole misses the target.
+The table gives the figures of the last ``make coverage`` run. It was taken
+in parts on one tree and is incomplete. The unit tests of every unit ran,
+except the dispersion-compensator tests after its first three, and 73 passed
+and 37 failed. The top-level tests had not ended when the figures were read.
+A unit is met only when both its line and its branch figure reach 90 % and
+every file of it was reached, and an unmeasured unit counts as missed, so the
+run as a whole misses the target.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 16 10 16 10 34
+   :widths: 22 14 9 14 9 32
 
    * - Unit
      - Lines
@@ -205,66 +221,113 @@ counts as missed, so the run as a whole misses the target.
      - Branches
      - Branch %
      - Note
-   * - back
-     - 187 of 187
+   * - Front end
+     - 165 of 165
      - 100.0
-     - 77 of 78
-     - 98.7
-     - demapper and output port only, frame sync and monitors not measured
-   * - carrier
-     - 399 of 402
+     - 42 of 54
+     - 77.8
+     - missed, saturation arms never taken
+   * - Dispersion compensator
+     - none
+     -
+     - none
+     -
+     - not measured, three tests run, all failed on the print fault
+   * - Timing recovery
+     - 449 of 452
      - 99.3
-     - 200 of 206
+     - 183 of 194
+     - 94.3
+     - met on the six passing tests, ten chain tests failed on the print fault
+   * - MIMO and adaptation
+     - 56 of 56
+     - 100.0
+     - 11 of 12
+     - 91.7
+     - missed, filter only, twelve adaptation tests failed on the print fault
+   * - Carrier
+     - 421 of 424
+     - 99.3
+     - 202 of 208
      - 97.1
      - met
-   * - common
-     - 32 of 32
+   * - Frame sync
+     - none
+     -
+     - none
+     -
+     - not measured, ten tests failed on the print fault
+   * - Demapper and output
+     - 191 of 191
      - 100.0
-     - 26 of 26
+     - 79 of 80
+     - 98.8
+     - met
+   * - Monitors
+     - 548 of 562
+     - 97.5
+     - 214 of 218
+     - 98.2
+     - met
+   * - Control
+     - 412 of 425
+     - 96.9
+     - 138 of 148
+     - 93.2
+     - met, two tests stopped at the first clock edge
+   * - Common cells
+     - 33 of 33
+     - 100.0
+     - 24 of 24
      - 100.0
      - met, reached through the cell testbenches at one size each
-   * - ctrl
-     - 405 of 405
-     - 100.0
-     - 128 of 130
-     - 98.5
-     - met
-   * - cdc
+   * - Top level
      - none
      -
      - none
      -
-     - not measured, its models had not built after 7 minutes
-   * - fe, mimo
-     - none
-     -
-     - none
-     -
-     - not measured, their models had not built after 12 minutes
-   * - tr
-     - none
-     -
-     - none
-     -
-     - not measured, not reached before the run was stopped
-   * - top
-     - none
-     -
-     - none
-     -
-     - not measured, no unit test instantiates it
+     - not measured, the top-level run had not ended
 
-The frame-sync testbench (``tb_fs``) did not build under Verilator with
-coverage on. The Verilator process grew past 17 GB and was killed on a 24 GB
-build machine, so none of the nine frame-sync tests ran. A later build of the
-frame-sync unit alone at P = 16 located the growth in the pilot checker, not
-in the header correlator: the correlator built in 0.3 GB, while the pilot
-checker passed 5 GB in Verilator's wide-operation expansion step, and built in
-52 MB with that step turned off (``-fno-expand``). The rewritten pilot checker
-builds in 56 MB with the default options, and the whole frame-sync unit in
-0.54 GB, so the coverage run can be repeated. The measured RTL contains no cover statements, so there
-are no user cover points to report yet. The per-file figures and the missed
-lines are written to ``build/signoff/coverage/files.txt``.
+
+Most failures come from one fault of Verilator, not of the RTL. A signed
+member of a packed struct, selected from a packed array by a loop index, is
+written by ``%0d`` with the neighbouring member in its upper bits, and
+``$signed()`` does not help. The output file of ``cdc_fft_p16_forward`` then
+read ``-734 4246865543`` where the simulator wrote ``-734 1671``. The
+testbenches of the compensator, timing recovery, adaptation and frame sync
+now cast such members to ``int`` before printing, which Verilator prints
+right. Their tests pass in the simulator with the change and were not run
+again in Verilator for these figures.
+
+The two control tests (``ctrl_los``, ``ctrl_commit_seq``) stopped on the
+shared APB model's assertion ``a_ready_low_in_reset`` at the first clock edge.
+Verilator starts every register and every ``$past()`` from a random value, so
+the assertion sees a state that no reset has touched yet.
+
+The table lists the largest areas that the passing tests leave uncovered.
+
+=================================  ==========  ==========================================
+File                               Lines       Not reached
+=================================  ==========  ==========================================
+fe/gsv_fe_agc.sv                   36, 37, 139 output saturation and the gain clamp
+fe/gsv_fe_gsop.sv                  34, 35,     output saturation and the coefficient
+                                   208, 209    clamps
+fe/gsv_fe_power.sv                 86, 90      power and accumulator saturation
+back/gsv_mon_taps_resp.sv          38-46       every arm of ``cos_eighth``
+ctrl/gsv_ctrl_rdmux.sv             197-203     reads of the monitor slip, step,
+                                               frequency, SNR, DGD and CD registers
+ctrl/gsv_ctrl_seq.sv               266-269     entry into LOS from an acquisition state
+ctrl/gsv_ctrl_los.sv               44, 59      saturation of both LOS counters
+carrier/gsv_cpe_tracker.sv         379-413     ring-ratio recovery and collapse export
+carrier/gsv_foe.sv                 232, 233,   estimator disable and the default state
+                                   263         arm
+tr/gsv_tr_loop.sv                  133, 134,   integrator clamps, one half-sample arm,
+                                   447, 692,   run restart and lock loss
+                                   695
+=================================  ==========  ==========================================
+
+The per-file figures, with the missed lines and branch lines, are written to
+``build/signoff/coverage/files.txt``.
 
 ==================
 15.9 Synthesis
