@@ -294,7 +294,8 @@ def main():
             verdict += f", {len(absent)} files not reached"
         report.append(f"{unit:10s} {line_hit:6d}/{line_total:<7d} {line_pct:7.1f} "
                       f"{branch_hit:6d}/{branch_total:<7d} {branch_pct:8.1f}  {verdict}")
-    every_unit = {unit_of(str(p.relative_to(ROOT))) for p in ROOT.glob("rtl/*/*.sv")}
+    every_unit = {unit_of(str(p.relative_to(ROOT))) for p in ROOT.glob("rtl/*/*.sv")
+                  if not excluded(rules, str(p.relative_to(ROOT)), 0)}
     for unit in sorted(every_unit - set(totals)):
         below = True
         report.append(f"{unit:10s} not measured, no passing test reached it in Verilator")
