@@ -271,7 +271,7 @@ def main():
         if hits == 0:
             missed_arms[rel].add(number)
 
-    measured = set(per_file)
+    measured = {key[0] for key in lines} | {key[0] for key in branches}
     unreached = sorted(str(p.relative_to(ROOT)) for p in ROOT.glob("rtl/**/*.sv")
                        if str(p.relative_to(ROOT)) not in measured
                        and not excluded(rules, str(p.relative_to(ROOT)), 0))
