@@ -204,12 +204,12 @@ branches in every unit.
 =======================
 
 The table gives the figures of the last ``make coverage`` run. It was taken
-in parts on one tree and is incomplete. The unit tests of every unit ran,
-except the dispersion-compensator tests after its first three, and 73 passed
-and 37 failed. The top-level tests had not ended when the figures were read.
-A unit is met only when both its line and its branch figure reach 90 % and
-every file of it was reached, and an unmeasured unit counts as missed, so the
-run as a whole misses the target.
+in parts on one tree, ahead of the split of the timing-recovery lock detector
+into ``gsv_tr_lock.sv``. Of the unit tests, 73 passed and 37 failed, and the
+compensator tests after its first three were not run. The seven top-level
+tests all passed. A unit is met only when both its line and its branch figure
+reach 90 % and every file of it was reached, so the run as a whole misses the
+target.
 
 .. list-table::
    :header-rows: 1
@@ -228,35 +228,35 @@ run as a whole misses the target.
      - 77.8
      - missed, saturation arms never taken
    * - Dispersion compensator
-     - none
-     -
-     - none
-     -
-     - not measured, three tests run, all failed on the print fault
+     - 171 of 172
+     - 99.4
+     - 146 of 156
+     - 93.6
+     - missed, gsv_cdc_buffer.sv not reached, reached through the top-level tests only
    * - Timing recovery
-     - 449 of 452
-     - 99.3
-     - 183 of 194
-     - 94.3
-     - met on the six passing tests, ten chain tests failed on the print fault
+     - 450 of 452
+     - 99.6
+     - 186 of 194
+     - 95.9
+     - missed, gsv_tr_lock.sv came after the run
    * - MIMO and adaptation
-     - 56 of 56
-     - 100.0
-     - 11 of 12
-     - 91.7
-     - missed, filter only, twelve adaptation tests failed on the print fault
+     - 309 of 319
+     - 96.9
+     - 102 of 120
+     - 85.0
+     - missed, adaptation reached through the top-level tests only
    * - Carrier
-     - 421 of 424
-     - 99.3
-     - 202 of 208
-     - 97.1
+     - 423 of 424
+     - 99.8
+     - 203 of 208
+     - 97.6
      - met
    * - Frame sync
-     - none
-     -
-     - none
-     -
-     - not measured, ten tests failed on the print fault
+     - 374 of 378
+     - 98.9
+     - 148 of 156
+     - 94.9
+     - met, reached through the top-level tests only
    * - Demapper and output
      - 191 of 191
      - 100.0
@@ -266,15 +266,15 @@ run as a whole misses the target.
    * - Monitors
      - 548 of 562
      - 97.5
-     - 214 of 218
-     - 98.2
+     - 215 of 218
+     - 98.6
      - met
    * - Control
-     - 412 of 425
-     - 96.9
-     - 138 of 148
-     - 93.2
-     - met, two tests stopped at the first clock edge
+     - 421 of 425
+     - 99.1
+     - 143 of 148
+     - 96.6
+     - met
    * - Common cells
      - 33 of 33
      - 100.0
@@ -286,7 +286,7 @@ run as a whole misses the target.
      -
      - none
      -
-     - not measured, the top-level run had not ended
+     - left out, instances and continuous assignments only
 
 
 Most failures come from one fault of Verilator, not of the RTL. A signed
@@ -313,17 +313,14 @@ fe/gsv_fe_agc.sv                   36, 37, 139 output saturation and the gain cl
 fe/gsv_fe_gsop.sv                  34, 35,     output saturation and the coefficient
                                    208, 209    clamps
 fe/gsv_fe_power.sv                 86, 90      power and accumulator saturation
+mimo/gsv_adapt_update.sv           311-322     re-initialization and tap-centering moves
+mimo/gsv_adapt_error.sv            53-60       error and product saturation
+mimo/gsv_adapt_sing.sv             29, 30, 130 determinant and energy saturation
 back/gsv_mon_taps_resp.sv          38-46       every arm of ``cos_eighth``
-ctrl/gsv_ctrl_rdmux.sv             197-203     reads of the monitor slip, step,
-                                               frequency, SNR, DGD and CD registers
 ctrl/gsv_ctrl_seq.sv               266-269     entry into LOS from an acquisition state
 ctrl/gsv_ctrl_los.sv               44, 59      saturation of both LOS counters
-carrier/gsv_cpe_tracker.sv         379-413     ring-ratio recovery and collapse export
-carrier/gsv_foe.sv                 232, 233,   estimator disable and the default state
-                                   263         arm
-tr/gsv_tr_loop.sv                  133, 134,   integrator clamps, one half-sample arm,
-                                   447, 692,   run restart and lock loss
-                                   695
+carrier/gsv_cpe_tracker.sv         266, 267    one branch pair of the ring tracker
+carrier/gsv_foe.sv                 263         the default state arm
 =================================  ==========  ==========================================
 
 The per-file figures, with the missed lines and branch lines, are written to
