@@ -319,7 +319,7 @@ mimo/gsv_adapt_sing.sv             29, 30, 130 determinant and energy saturation
 back/gsv_mon_taps_resp.sv          38-46       every arm of ``cos_eighth``
 ctrl/gsv_ctrl_seq.sv               266-269     entry into LOS from an acquisition state
 ctrl/gsv_ctrl_los.sv               44, 59      saturation of both LOS counters
-carrier/gsv_cpe_tracker.sv         266, 267    one branch pair of the ring tracker
+carrier/gsv_cpe_tracker.sv         266, 267    radius clamps of the ring tracker
 carrier/gsv_foe.sv                 263         the default state arm
 =================================  ==========  ==========================================
 
