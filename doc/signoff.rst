@@ -289,15 +289,17 @@ target.
      - left out, instances and continuous assignments only
 
 
-Most failures come from one fault of Verilator, not of the RTL. A signed
-member of a packed struct, selected from a packed array by a loop index, is
-written by ``%0d`` with the neighbouring member in its upper bits, and
-``$signed()`` does not help. The output file of ``cdc_fft_p16_forward`` then
+The compensator failures come from a fault of Verilator, not of the RTL. A
+signed member of a packed struct, selected from a packed array by a loop
+index, is written by ``%0d`` with the neighbouring member in its upper bits,
+and ``$signed()`` does not help. The output file of ``cdc_fft_p16_forward``
 read ``-734 4246865543`` where the simulator wrote ``-734 1671``. The
-testbenches of the compensator, timing recovery, adaptation and frame sync
-now cast such members to ``int`` before printing, which Verilator prints
-right. Their tests pass in the simulator with the change and were not run
-again in Verilator for these figures.
+timing-recovery, adaptation and frame-sync testbenches print the same kind of
+member and their tests failed with errors of the same size, but that cause
+was not confirmed for them. All four testbenches now cast such members to
+``int`` before printing, which Verilator prints right. Their tests pass in the
+simulator with the change and were not run again in Verilator for these
+figures.
 
 The two control tests (``ctrl_los``, ``ctrl_commit_seq``) stopped on the
 shared APB model's assertion ``a_ready_low_in_reset`` at the first clock edge.
