@@ -200,27 +200,43 @@ parameter.
 15.8.5 Coverage
 ===============
 
-``make coverage`` runs every GATE line of the unit ``tests.txt`` files with
-``GSV_COVERAGE`` set to a build folder. The simulation wrapper then builds the
-testbench in Verilator with line, branch and user coverage and assertions on,
-runs it with the same plusargs and seed, and keeps one coverage file per run.
-The files are merged and counted per source line and per branch arm over all
-instances, for the RTL under ``rtl/`` only. Proof lines and P = 128 lines are
-skipped, so the figures are for the regression size P = 16.
-``dv/coverage/exclusions.txt`` lists what is left out, each with its reason.
+``make coverage`` runs every GATE line of the unit ``tests.txt`` files and of
+the top-level list with ``GSV_COVERAGE`` set to a build folder. The simulation
+wrapper then builds the testbench in Verilator with line, branch and user
+coverage and assertions on, runs it with the same plusargs and seed, and keeps
+one coverage file per run. A model is built once per testbench and parameter
+set, one build at a time, and every run that does not add to earlier data
+rebuilds its models. Only passing runs count. The files are merged and counted
+per source line and per branch arm over all instances, for the RTL under
+``rtl/`` only. Proof lines, P = 128 lines, lint lines, testbench self-tests
+and lines that make a Verilator build of their own are skipped, so the figures
+are for the regression size P = 16.
+
+The top-level runs start from a zeroed state instead of the random state they
+get in the simulator. From a random state, assertions fire at the first clock
+edge, before any synchronous reset has acted, and the run stops without
+coverage data.
+
+Figures are given per unit of this datasheet. The back-end folder is split by
+file prefix into frame sync (``gsv_fs``), monitors (``gsv_mon``) and
+demapper and output (the rest). ``dv/coverage/exclusions.txt`` lists what is
+left out, each with its reason. The target is 90 % of lines and 90 % of
+branches in every unit.
 
 15.8.6 Coverage results
 =======================
 
-The table gives the figures of the last ``make coverage`` run, which was
-stopped before every unit had built. Forty unit tests ran under Verilator and
-passed, and the nine frame-sync tests did not build. A unit is met only when
-both its line and its branch figure reach 90 percent, and an unmeasured unit
-counts as missed, so the run as a whole misses the target.
+The table gives the figures of the last ``make coverage`` run. It was taken
+in parts on one tree, ahead of the split of the timing-recovery lock detector
+into ``gsv_tr_lock.sv``. Of the unit tests, 73 passed and 37 failed, and the
+compensator tests after its first three were not run. The seven top-level
+tests all passed. A unit is met only when both its line and its branch figure
+reach 90 % and every file of it was reached, so the run as a whole misses the
+target.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 16 10 16 10 34
+   :widths: 22 14 9 14 9 32
 
    * - Unit
      - Lines
@@ -228,66 +244,112 @@ counts as missed, so the run as a whole misses the target.
      - Branches
      - Branch %
      - Note
-   * - back
-     - 187 of 187
+   * - Front end
+     - 165 of 165
      - 100.0
-     - 77 of 78
-     - 98.7
-     - demapper and output port only, frame sync and monitors not measured
-   * - carrier
-     - 399 of 402
-     - 99.3
-     - 200 of 206
-     - 97.1
+     - 42 of 54
+     - 77.8
+     - missed, saturation arms never taken
+   * - Dispersion compensator
+     - 171 of 172
+     - 99.4
+     - 146 of 156
+     - 93.6
+     - missed, gsv_cdc_buffer.sv not reached, reached through the top-level tests only
+   * - Timing recovery
+     - 450 of 452
+     - 99.6
+     - 186 of 194
+     - 95.9
+     - missed, gsv_tr_lock.sv came after the run
+   * - MIMO and adaptation
+     - 309 of 319
+     - 96.9
+     - 102 of 120
+     - 85.0
+     - missed, adaptation reached through the top-level tests only
+   * - Carrier
+     - 423 of 424
+     - 99.8
+     - 203 of 208
+     - 97.6
      - met
-   * - common
-     - 32 of 32
+   * - Frame sync
+     - 374 of 378
+     - 98.9
+     - 148 of 156
+     - 94.9
+     - met, reached through the top-level tests only
+   * - Demapper and output
+     - 191 of 191
      - 100.0
-     - 26 of 26
+     - 79 of 80
+     - 98.8
+     - met
+   * - Monitors
+     - 548 of 562
+     - 97.5
+     - 215 of 218
+     - 98.6
+     - met
+   * - Control
+     - 421 of 425
+     - 99.1
+     - 143 of 148
+     - 96.6
+     - met
+   * - Common cells
+     - 33 of 33
+     - 100.0
+     - 24 of 24
      - 100.0
      - met, reached through the cell testbenches at one size each
-   * - ctrl
-     - 405 of 405
-     - 100.0
-     - 128 of 130
-     - 98.5
-     - met
-   * - cdc
+   * - Top level
      - none
      -
      - none
      -
-     - not measured, its models had not built after 7 minutes
-   * - fe, mimo
-     - none
-     -
-     - none
-     -
-     - not measured, their models had not built after 12 minutes
-   * - tr
-     - none
-     -
-     - none
-     -
-     - not measured, not reached before the run was stopped
-   * - top
-     - none
-     -
-     - none
-     -
-     - not measured, no unit test instantiates it
+     - left out, instances and continuous assignments only
 
-The frame-sync testbench (``tb_fs``) did not build under Verilator with
-coverage on. The Verilator process grew past 17 GB and was killed on a 24 GB
-build machine, so none of the nine frame-sync tests ran. A later build of the
-frame-sync unit alone at P = 16 located the growth in the pilot checker, not
-in the header correlator: the correlator built in 0.3 GB, while the pilot
-checker passed 5 GB in Verilator's wide-operation expansion step, and built in
-52 MB with that step turned off (``-fno-expand``). The rewritten pilot checker
-builds in 56 MB with the default options, and the whole frame-sync unit in
-0.54 GB, so the coverage run can be repeated. The measured RTL contains no cover statements, so there
-are no user cover points to report yet. The per-file figures and the missed
-lines are written to ``build/signoff/coverage/files.txt``.
+
+The compensator failures come from a fault of Verilator, not of the RTL. A
+signed member of a packed struct, selected from a packed array by a loop
+index, is written by ``%0d`` with the neighbouring member in its upper bits,
+and ``$signed()`` does not help. The output file of ``cdc_fft_p16_forward``
+read ``-734 4246865543`` where the simulator wrote ``-734 1671``. The
+timing-recovery, adaptation and frame-sync testbenches print the same kind of
+member and their tests failed with errors of the same size, but that cause
+was not confirmed for them. All four testbenches now cast such members to
+``int`` before printing, which Verilator prints right. Their tests pass in the
+simulator with the change and were not run again in Verilator for these
+figures.
+
+The two control tests (``ctrl_los``, ``ctrl_commit_seq``) stopped on the
+shared APB model's assertion ``a_ready_low_in_reset`` at the first clock edge.
+Verilator starts every register and every ``$past()`` from a random value, so
+the assertion sees a state that no reset has touched yet.
+
+The table lists the largest areas that the passing tests leave uncovered.
+
+=================================  ==========  ==========================================
+File                               Lines       Not reached
+=================================  ==========  ==========================================
+fe/gsv_fe_agc.sv                   36, 37, 139 output saturation and the gain clamp
+fe/gsv_fe_gsop.sv                  34, 35,     output saturation and the coefficient
+                                   208, 209    clamps
+fe/gsv_fe_power.sv                 86, 90      power and accumulator saturation
+mimo/gsv_adapt_update.sv           311-322     re-initialization and tap-centering moves
+mimo/gsv_adapt_error.sv            53-60       error and product saturation
+mimo/gsv_adapt_sing.sv             29, 30, 130 determinant and energy saturation
+back/gsv_mon_taps_resp.sv          38-46       every arm of ``cos_eighth``
+ctrl/gsv_ctrl_seq.sv               266-269     entry into LOS from an acquisition state
+ctrl/gsv_ctrl_los.sv               44, 59      saturation of both LOS counters
+carrier/gsv_cpe_tracker.sv         266, 267    radius clamps of the ring tracker
+carrier/gsv_foe.sv                 263         the default state arm
+=================================  ==========  ==========================================
+
+The per-file figures, with the missed lines and branch lines, are written to
+``build/signoff/coverage/files.txt``.
 
 ==================
 15.9 Synthesis

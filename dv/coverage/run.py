@@ -8,6 +8,7 @@ import concurrent.futures
 import fnmatch
 import os
 import re
+import shutil
 import subprocess
 import sys
 import time
@@ -22,8 +23,16 @@ TARGET = 90.0
 # because one Verilator model of them takes longer to compile than the run.
 SKIPS = [
     (re.compile(r"dv/formal|run_tr\.py formal"), "proof, no simulation"),
-    (re.compile(r"(--p 128|P=128|run\.py 128\b)"), "P = 128 build, coverage is taken at P = 16"),
+    (re.compile(r"(--p 128|-p 128|P=128|run\.py 128\b)"), "P = 128 build, coverage is taken at P = 16"),
+    (re.compile(r"--lint-only"), "lint, no simulation"),
+    (re.compile(r"--verilator"), "Verilator build of its own, without coverage"),
+    (re.compile(r"run_top\.py (selftest|selfcheck)"), "testbench self-test, no RTL"),
 ]
+
+# Top-level runs start from zeroed state. From a random state, assertions of
+# the testbench and the units fire at the first clock edge, before the
+# synchronous resets have acted, and the run stops without coverage data.
+TOP_START = {"GSV_COVERAGE_START": "zero"}
 
 
 # -----------------------------------------------------------------------------
@@ -31,7 +40,7 @@ SKIPS = [
 # -----------------------------------------------------------------------------
 def collect(pattern):
     tests = []
-    for listing in sorted(ROOT.glob("dv/unit/**/tests.txt")):
+    for listing in sorted(ROOT.glob("dv/unit/**/tests.txt")) + [ROOT / "dv" / "tb" / "tests.txt"]:
         for line in listing.read_text().splitlines():
             fields = line.split(None, 2)
             if len(fields) < 3 or line.lstrip().startswith("#") or fields[1] != "GATE":
@@ -42,12 +51,16 @@ def collect(pattern):
 
 
 def interleave(tests):
-    """Order tests so that runs sharing one model are spread apart."""
+    """Order tests so that runs sharing one model are spread apart.
+
+    The top-level tests go first, because their one model reaches every unit.
+    """
+    top = [test for test in tests if "run_top.py" in test[1]]
     groups = defaultdict(list)
     for name, command in tests:
-        words = command.split()
-        groups[" ".join(words[:3])].append((name, command))
-    ordered = []
+        if "run_top.py" not in command:
+            groups[" ".join(command.split()[:3])].append((name, command))
+    ordered = top
     while any(groups.values()):
         for key in list(groups):
             if groups[key]:
@@ -57,7 +70,9 @@ def interleave(tests):
 
 def run_test(test, folder, timeout):
     name, command = test
-    env = dict(os.environ, GSV_COVERAGE=str(folder))
+    env = dict(os.environ, GSV_COVERAGE=str(folder), GSV_COVERAGE_TEST=name)
+    if "run_top.py" in command:
+        env.update(TOP_START)
     start = time.time()
     try:
         proc = subprocess.run(command, shell=True, cwd=ROOT, env=env, capture_output=True,
@@ -66,6 +81,10 @@ def run_test(test, folder, timeout):
     except subprocess.TimeoutExpired:
         output, code = f"wall-clock time-out after {timeout} s", -1
     (folder / "logs" / f"{name}.log").write_text(output)
+    # Only a passing test counts towards coverage
+    if code != 0:
+        for data in (folder / "data").glob(f"{name}_{'?' * 12}.dat"):
+            data.rename(data.with_suffix(".failed"))
     if code == 0:
         status = "pass"
     elif "verilator build failed" in output:
@@ -155,8 +174,15 @@ def excluded(rules, rel, number):
     return False
 
 
+# Units of the datasheet, by RTL folder, with the back end split by file
+BACK_END = [("gsv_fs", "fs"), ("gsv_mon", "mon"), ("gsv_", "demap_out")]
+
+
 def unit_of(rel):
-    return rel.split("/")[1]
+    folder, name = rel.split("/")[1], rel.split("/")[-1]
+    if folder == "back":
+        return next(unit for prefix, unit in BACK_END if name.startswith(prefix))
+    return folder
 
 
 def percent(hit, total):
@@ -199,8 +225,10 @@ def main():
     if not args.report_only:
         stale = []
         if not args.keep:
-            stale += list(folder.glob("models/*/failed"))
-            stale += list((folder / "data").glob("*.dat")) + list((folder / "status").iterdir())
+            # Models are keyed by file names, not contents, so none is kept
+            shutil.rmtree(folder / "models", ignore_errors=True)
+            stale += list((folder / "data").glob("*.dat")) + list((folder / "data").glob("*.failed"))
+            stale += list((folder / "status").iterdir())
         for path in stale:
             path.unlink()
         with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
@@ -225,6 +253,7 @@ def main():
     totals = defaultdict(lambda: [0, 0, 0, 0])
     per_file = defaultdict(lambda: [0, 0, 0, 0])
     missed = defaultdict(list)
+    missed_arms = defaultdict(set)
     for (rel, number), hits in lines.items():
         if excluded(rules, rel, number):
             continue
@@ -239,8 +268,10 @@ def main():
         for table, key in ((totals, unit_of(rel)), (per_file, rel)):
             table[key][3] += 1
             table[key][2] += hits > 0
+        if hits == 0:
+            missed_arms[rel].add(number)
 
-    measured = set(per_file)
+    measured = {key[0] for key in lines} | {key[0] for key in branches}
     unreached = sorted(str(p.relative_to(ROOT)) for p in ROOT.glob("rtl/**/*.sv")
                        if str(p.relative_to(ROOT)) not in measured
                        and not excluded(rules, str(p.relative_to(ROOT)), 0))
@@ -253,14 +284,21 @@ def main():
         line_hit, line_total, branch_hit, branch_total = totals[unit]
         line_pct = percent(line_hit, line_total)
         branch_pct = percent(branch_hit, branch_total)
-        met = line_pct >= TARGET and branch_pct >= TARGET
+        # A file that no passing test reached has no points, so its unit is
+        # only partly measured and cannot meet the target.
+        absent = [rel for rel in unreached if unit_of(rel) == unit]
+        met = line_pct >= TARGET and branch_pct >= TARGET and not absent
         below |= not met
+        verdict = "met" if met else "missed"
+        if absent:
+            verdict += f", {len(absent)} files not reached"
         report.append(f"{unit:10s} {line_hit:6d}/{line_total:<7d} {line_pct:7.1f} "
-                      f"{branch_hit:6d}/{branch_total:<7d} {branch_pct:8.1f}  "
-                      f"{'met' if met else 'missed'}")
-    for unit in sorted({p.parent.name for p in ROOT.glob("rtl/*/*.sv")} - set(totals)):
+                      f"{branch_hit:6d}/{branch_total:<7d} {branch_pct:8.1f}  {verdict}")
+    every_unit = {unit_of(str(p.relative_to(ROOT))) for p in ROOT.glob("rtl/*/*.sv")
+                  if not excluded(rules, str(p.relative_to(ROOT)), 0)}
+    for unit in sorted(every_unit - set(totals)):
         below = True
-        report.append(f"{unit:10s} not measured, no unit test of it ran under Verilator")
+        report.append(f"{unit:10s} not measured, no passing test reached it in Verilator")
     all_total = [sum(v[i] for v in totals.values()) for i in range(4)]
     report.append(f"{'all':10s} {all_total[0]:6d}/{all_total[1]:<7d} "
                   f"{percent(all_total[0], all_total[1]):7.1f} "
@@ -269,11 +307,12 @@ def main():
     report.append(f"cover points hit: {user_hit} of {len(users)}")
     if unreached:
         below = True
-        report.append("RTL files no unit test builds: " + ", ".join(unreached))
+        report.append("RTL files no passing test reached: " + ", ".join(unreached))
 
     detail = [f"{rel:48s} line {percent(v[0], v[1]):5.1f} ({v[0]}/{v[1]})  "
               f"branch {percent(v[2], v[3]):5.1f} ({v[2]}/{v[3]})  "
-              f"missed lines {','.join(map(str, sorted(missed[rel])[:40]))}"
+              f"missed lines {','.join(map(str, sorted(missed[rel])[:40]))}  "
+              f"missed branches {','.join(map(str, sorted(missed_arms[rel])[:40]))}"
               for rel, v in sorted(per_file.items())]
     (folder / "files.txt").write_text("\n".join(detail) + "\n")
     (folder / "summary.txt").write_text("\n".join(report) + "\n")
