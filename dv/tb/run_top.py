@@ -345,19 +345,7 @@ def run_selftest(args):
 
 def verilate(filelists, top, folder, seed, plusargs, params):
     """Build and run in Verilator with assertions and a random start state."""
-    cmd = ["verilator", "--binary", "--timing", "--assert", "--build-jobs", "0", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-           "--x-initial", "unique", "--x-assign", "unique", "--top-module", top, "-Mdir", str(folder), "-o", "vsim"]
-    for filelist in filelists:
-        cmd += ["-F", str(filelist)]
-    cmd += [f"-G{name}={value}" for name, value in params.items()]
-    build = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
-    if build.returncode != 0:
-        return False, build.stdout + build.stderr
-    run = subprocess.run([str(Path(folder) / "vsim"), f"+verilator+seed+{seed}", "+verilator+rand+reset+2"]
-                         + [f"+{arg}" for arg in plusargs], cwd=ROOT, capture_output=True, text=True)
-    output = run.stdout + run.stderr
-    ok = run.returncode == 0 and any(line.startswith(sim.PASS_MARK) for line in output.splitlines())
-    return ok, output
+    return sim.verilate(filelists, top, folder, seed, plusargs, params)
 
 
 def run_case(args):
