@@ -1661,7 +1661,16 @@ module tb_top #(
     // The ADC stream starts inside the reset so that no gap beat follows the release.
     if (test_name == "registers") adc.start_noise(40);
     else adc.open_files(case_dir);
+`ifdef VERILATOR
+    // Verilator starts every register and every $past value at random, so the
+    // assertions are held off until the reset has reached all units.
+    $assertoff;
+    repeat (4) @(posedge clk);
+    $asserton;
+    repeat (6) @(posedge clk);
+`else
     repeat (10) @(posedge clk);
+`endif
     rst_n <= 1'b1;
     @(posedge clk);
     reset_cycle = sink.cycle;
