@@ -74,9 +74,14 @@ into windows of FREQ_BLOCKS block starts from the stage entry. Each residual
 is shifted right by 8 bits, rounding toward minus infinity, and the shifted
 residuals of the n estimates that arrive in a window are summed. At the end
 of the window it passes when the magnitude of the sum is at most
-n x FREQ_TOL / 2^8, rounded down. A window without estimates does not pass. The mean is used because a single
-estimate at the reset estimator settings has a spread of the same order as
-the tolerance.
+n x FREQ_TOL / 2^8, rounded down. A window without estimates does not pass.
+The mean is used because the first estimate after FOE FIRST pairs adjacent
+symbols and spreads by about the tolerance at 12 dB. The estimates after it
+run at a lag of 4 or 8 symbols (frequency and phase recovery datasheet,
+estimate section), which spreads 4 to 8 times less, so at the equalizer
+output of the edge links (2 to 7 dB below the channel) the mean of the two
+estimates in a window at P = 16 passes. Before the lag was widened,
+top_edge_plus timed out in FREQ on every retry.
 
 The table gives the reset values of the criteria and their basis.
 
@@ -88,7 +93,7 @@ DD_THRESH       0x2000      as RDE_THRESH, since a converged DD reads about 65,5
 RDE_UPDATES     8           eight adaptation updates, so neither a carried-over nor a single low update ends CMA
 DD_UPDATES      8           as RDE_UPDATES
 FREQ_TOL        0x400000    Rs / 1024 (41.7 MHz), half the slowest phase ramp the phase estimator tracks
-FREQ_BLOCKS     4           about 3 estimates at P = 16 and 1 at P = 128 at the reset estimator settings
+FREQ_BLOCKS     4           two estimates in a window at P = 16, one in four windows at P = 128 (reset settings)
 PHASE_BLOCKS    4           four block updates of the ring tracker
 ==============  ==========  ==========================================================================
 
@@ -115,8 +120,14 @@ Residual, no carrier lock    plus and minus 5.2 GHz  top_acq_dgd_35p2
 
 The RDE criterion at the reset threshold is met in top_acq_dgd_35p2, whose
 frequency loop never pulled in, so FREQ is the stage that stops that link.
-No 12 dB case acquired at the top level in these runs, so the margin of the
-thresholds at the lowest SNR of the range is not measured there.
+At 12 dB the edge links now pass FREQ on the second attempt, after the
+first timed out with the equalizer output not yet settled. top_edge_plus
+reaches LOCKED after 196,352 symbols and top_acq_corner_plus after 222,208
+from reset and 99,136 from the end of LOS. top_edge_minus passes FREQ and
+PHASE and times out in FRAME, and top_acq_corner_minus times out in FREQ on
+both attempts. In the runs looked at closely, the Y output of the equalizer
+had not converged on the minus links. The margin of the other thresholds at
+the lowest SNR of the range is not measured.
 
 A met criterion sets SEQ_STATUS.STAGE_MET and the STAGE_MET interrupt status.
 Without HOLD the sequencer moves to the next stage in the cycle after. In
@@ -160,8 +171,12 @@ LOS and IDLE have no timeout. Under HOLD the count goes on, so a stage whose
 count has passed its timeout restarts as soon as HOLD is cleared.
 
 The default timeouts are about twice the stage budgets of section 5.7, except
-SCAN. The scan and its commit take 109 blocks at P = 128 (870 cycles in
-top_clean), so the SCAN timeout is 128 blocks. The table lists them.
+SCAN and FREQ. The scan and its commit take 109 blocks at P = 128 (870
+cycles in top_clean), so the SCAN timeout is 128 blocks. At P = 128 the
+frequency estimator delivers one estimate every 16.4 blocks at its reset
+settings (131 cycles in top_clean), and the first after FOE FIRST about 6
+blocks later, so the FREQ timeout of 24 blocks lets one estimate land in a
+window that closes before the timeout. The table lists them.
 
 =======  ===============  ==========================
 Stage    Timeout, blocks  Register field
@@ -169,7 +184,7 @@ Stage    Timeout, blocks  Register field
 SCAN     128              SEQ_TIMEOUT0.SCAN
 TIMING   40               SEQ_TIMEOUT0.TIMING
 CMA      128              SEQ_TIMEOUT0.CMA
-FREQ     16               SEQ_TIMEOUT0.FREQ
+FREQ     24               SEQ_TIMEOUT0.FREQ
 PHASE    16               SEQ_TIMEOUT1.PHASE
 FRAME    64               SEQ_TIMEOUT1.FRAME
 DD       80               SEQ_TIMEOUT1.DD
@@ -248,20 +263,22 @@ Stage                       Allowance  Measured  Allowance  Measured
 Scan and dispersion commit  1,728      2,380     384        868
 Timing                      1,280      540       160        148
 CMA then RDE                4,096      2,080     512        348
-Frequency and phase         768        744       96         124
-Frame lock                  2,056      212       257        28
+Frequency and phase         768        1,000     96         156
+Frame lock                  2,056      220       257        28
 DD                          2,560      88        320        88
-Total from reset, cycles    12,608     6,068     1,849      1,628
-Total, symbols              201,728    97,088    236,672    208,384
+Total from reset, cycles    12,608     6,332     1,849      1,660
+Total, symbols              201,728    101,312   236,672    212,480
 ==========================  =========  ========  =========  ========
 
 The scan and commit exceed their allowance by 652 cycles at P = 16 and 484
 cycles at P = 128, because the commit made at reset drains only after the
 scan and the sequencer commit then drains to the demapper. Frequency and
-phase exceed theirs by 28 cycles at P = 128. Both totals stay within the
-budget, at P = 128 by 420 cycles (53,760 symbols). The frame lock of
-top_clean (K = 32, N = 64) is far from the longest superframe that its
-allowance covers, which would take about 230 cycles more at P = 128.
+phase exceed theirs by 232 cycles at P = 16 and 60 cycles at P = 128. They
+took 744 and 124 cycles before the estimator lag was widened, and part of the
+increase is the flush wait after FOE FIRST (43 and 47 cycles). Both totals
+stay within the budget, at P = 128 by 388 cycles (49,664 symbols). The frame
+lock of top_clean (K = 32, N = 64) is far from the longest superframe that
+its allowance covers, which would take about 230 cycles more at P = 128.
 
 5.8 Bring-up procedure
 ======================
