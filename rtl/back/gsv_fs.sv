@@ -60,6 +60,12 @@ module gsv_fs
   /* verilator lint_on UNUSEDPARAM */
   localparam int TICK_W = 8;
 
+  // Boundary distances in steps of 32 codes, pair margin in those steps
+  localparam int SOFT_W = 5;
+  localparam int SOFT_SHIFT = 5;
+  localparam int PAIR_MARGIN = 16;
+  localparam int LINE_W = 4 + 2 * SOFT_W;
+
   localparam int DEC_DEPTH = 1 << $clog2(LABEL_CYCLE + 1);
   localparam int SYM_DEPTH = 1 << $clog2(REPAIR_CYCLE + 1);
   localparam int ROW_DEPTH = 1 << $clog2(ROW_DELAY + 1);
@@ -106,7 +112,7 @@ module gsv_fs
     logic [SLOTS-1:0][ORD_W-1:0] order;
   } row_t;
 
-  localparam int DEC_W = 2 * SLOTS * 4;
+  localparam int DEC_W = 2 * SLOTS * LINE_W;
   localparam int SYM_ROW_W = 2 * SLOTS * 2 * SYM_W;
   localparam int ROW_W = $bits(row_t);
 
@@ -129,9 +135,10 @@ module gsv_fs
   // ---------------------------------------------------------------------------
   // Header correlators
   // ---------------------------------------------------------------------------
-  logic [1:0][      1:0][SLOTS-1:0]      peak;
-  logic [1:0][      1:0][SLOTS-1:0][1:0] peak_quadrant;
-  logic [1:0][SLOTS-1:0][      1:0]      decision;
+  logic [1:0][      1:0][SLOTS-1:0]             peak;
+  logic [1:0][      1:0][SLOTS-1:0][       1:0] peak_quadrant;
+  logic [1:0][SLOTS-1:0][      1:0]             decision;
+  logic [1:0][SLOTS-1:0][      1:0][SOFT_W-1:0] distance;
 
   gsv_fs_corr #(
       .P(P)
@@ -161,6 +168,26 @@ module gsv_fs
       .o_decision(decision[1])
   );
 
+  gsv_fs_soft #(
+      .P     (P),
+      .SOFT_W(SOFT_W),
+      .SHIFT (SOFT_SHIFT)
+  ) u_soft_x (
+      .i_sym     (i_x),
+      .i_decision(decision[0]),
+      .o_distance(distance[0])
+  );
+
+  gsv_fs_soft #(
+      .P     (P),
+      .SOFT_W(SOFT_W),
+      .SHIFT (SOFT_SHIFT)
+  ) u_soft_y (
+      .i_sym     (i_y),
+      .i_decision(decision[1]),
+      .o_distance(distance[1])
+  );
+
   // ---------------------------------------------------------------------------
   // Delay lines
   // ---------------------------------------------------------------------------
@@ -176,7 +203,7 @@ module gsv_fs
       .i_clk  (i_clk),
       .i_wen  (i_rst_n),
       .i_waddr($clog2(DEC_DEPTH)'(tick_r)),
-      .i_wdata({i_step_y, i_step_x, decision}),
+      .i_wdata({distance, i_step_y, i_step_x, decision}),
       .i_ren  (i_rst_n),
       .i_raddr($clog2(DEC_DEPTH)'(tick_r - TICK_W'(LABEL_CYCLE - 1))),
       .o_rdata(dec_rdata)
@@ -493,24 +520,27 @@ module gsv_fs
   // ---------------------------------------------------------------------------
   // Aligned decisions and step flags
   // ---------------------------------------------------------------------------
-  logic [1:0][SLOTS-1:0][1:0] dec_in;
-  logic [1:0][SLOTS-1:0][1:0] step_in;
-  logic [1:0][SLOTS-1:0][3:0] dec_packed;
-  logic [1:0][SLOTS-1:0][3:0] dec_aligned;
-  logic [1:0][SLOTS-1:0][1:0] dec_align;
-  logic [1:0][SLOTS-1:0][1:0] step_align;
+  logic [1:0][SLOTS-1:0][       1:0]             dec_in;
+  logic [1:0][SLOTS-1:0][       1:0]             step_in;
+  logic [1:0][SLOTS-1:0][       1:0][SOFT_W-1:0] distance_in;
+  logic [1:0][SLOTS-1:0][LINE_W-1:0]             dec_packed;
+  logic [1:0][SLOTS-1:0][LINE_W-1:0]             dec_aligned;
+  logic [1:0][SLOTS-1:0][       1:0]             dec_align;
+  logic [1:0][SLOTS-1:0][       1:0][SOFT_W-1:0] distance_align;
+  logic [1:0][SLOTS-1:0][       1:0]             step_align;
 
-  assign {step_in, dec_in} = dec_rdata;
+  assign {distance_in, step_in, dec_in} = dec_rdata;
 
   always_comb begin
     for (int o = 0; o < 2; o++) begin
-      for (int s = 0; s < SLOTS; s++) dec_packed[o][s] = {step_in[o][s], dec_in[o][s]};
+      for (int s = 0; s < SLOTS; s++)
+      dec_packed[o][s] = {distance_in[o][s], step_in[o][s], dec_in[o][s]};
     end
   end
 
   gsv_fs_align #(
       .P(P),
-      .W(4)
+      .W(LINE_W)
   ) u_dec_align (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
@@ -527,8 +557,9 @@ module gsv_fs
   always_comb begin
     for (int o = 0; o < 2; o++) begin
       for (int s = 0; s < SLOTS; s++) begin
-        dec_align[o][s]  = dec_aligned[o][s][1:0];
+        dec_align[o][s] = dec_aligned[o][s][1:0];
         step_align[o][s] = (kind_r[s] != KIND_NONE) ? dec_aligned[o][s][3:2] : 2'd0;
+        distance_align[o][s] = dec_aligned[o][s][LINE_W-1:4];
       end
     end
   end
@@ -536,15 +567,17 @@ module gsv_fs
   // ---------------------------------------------------------------------------
   // Pilot errors
   // ---------------------------------------------------------------------------
-  logic                                pilot_valid;
-  logic [   ORD_W-1:0]                 pilot_count;
-  logic [SEGMENTS-1:0][      1:0][1:0] pilot_error;
-  logic [SEGMENTS-1:0][      1:0][1:0] pilot_net;
-  logic [   SLOTS-1:0][ORD_W-1:0]      pilot_order;
-  logic [         1:0][      7:0]      flagged;
+  logic                                            pilot_valid;
+  logic [   ORD_W-1:0]                             pilot_count;
+  logic [SEGMENTS-1:0][      1:0][1:0]             pilot_error;
+  logic [SEGMENTS-1:0][      1:0][1:0][SOFT_W-1:0] pilot_distance;
+  logic [SEGMENTS-1:0][      1:0][1:0]             pilot_net;
+  logic [   SLOTS-1:0][ORD_W-1:0]                  pilot_order;
+  logic [         1:0][      7:0]                  flagged;
 
   gsv_fs_pilot #(
-      .P(P)
+      .P     (P),
+      .SOFT_W(SOFT_W)
   ) u_pilot (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
@@ -553,10 +586,12 @@ module gsv_fs
       .i_pilot   (pilot_r),
       .i_ref     (ref_r),
       .i_decision(dec_align),
+      .i_distance(distance_align),
       .i_step    (step_align),
       .o_valid   (pilot_valid),
       .o_count   (pilot_count),
       .o_error   (pilot_error),
+      .o_distance(pilot_distance),
       .o_net     (pilot_net),
       .o_order   (pilot_order),
       .o_flagged (flagged)
@@ -610,14 +645,17 @@ module gsv_fs
   assign sym_in = sym_rdata;
 
   gsv_fs_repair #(
-      .P    (P),
-      .DEPTH(QUEUE_DEPTH)
+      .P     (P),
+      .DEPTH (QUEUE_DEPTH),
+      .SOFT_W(SOFT_W),
+      .MARGIN(PAIR_MARGIN)
   ) u_repair (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_repair_en      (i_ctrl.repair_en),
       .i_push_count     (pilot_valid ? pilot_count : '0),
       .i_push_error     (pilot_error),
+      .i_push_distance  (pilot_distance),
       .i_push_net       (pilot_net),
       .i_valid          (row.beat.sb.valid),
       .i_pop_count      (row.pilots),

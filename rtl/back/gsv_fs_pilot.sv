@@ -3,22 +3,25 @@
 // =============================================================================
 
 module gsv_fs_pilot #(
-    parameter int P = 16
+    parameter int P = 16,
+    parameter int SOFT_W = 5
 ) (
-    input  logic                                                                     i_clk,
-    input  logic                                                                     i_rst_n,
-    input  logic                                                                     i_valid,
-    input  logic                                                                     i_restart,
-    input  logic [                          P:0]                                     i_pilot,
-    input  logic [                          1:0][                          P:0][1:0] i_ref,
-    input  logic [                          1:0][                          P:0][1:0] i_decision,
-    input  logic [                          1:0][                          P:0][1:0] i_step,
-    output logic                                                                     o_valid,
-    output logic [$clog2((P + 32) / 32 + 1)-1:0]                                     o_count,
-    output logic [            (P + 32) / 32-1:0][                          1:0][1:0] o_error,
-    output logic [            (P + 32) / 32-1:0][                          1:0][1:0] o_net,
-    output logic [                          P:0][$clog2((P + 32) / 32 + 1)-1:0]      o_order,
-    output logic [                          1:0][                          7:0]      o_flagged
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_valid,
+    input logic i_restart,
+    input logic [P:0] i_pilot,
+    input logic [1:0][P:0][1:0] i_ref,
+    input logic [1:0][P:0][1:0] i_decision,
+    input logic [1:0][P:0][1:0][SOFT_W-1:0] i_distance,
+    input logic [1:0][P:0][1:0] i_step,
+    output logic o_valid,
+    output logic [$clog2((P + 32) / 32 + 1)-1:0] o_count,
+    output logic [(P + 32) / 32-1:0][1:0][1:0] o_error,
+    output logic [(P + 32) / 32-1:0][1:0][1:0][SOFT_W-1:0] o_distance,
+    output logic [(P + 32) / 32-1:0][1:0][1:0] o_net,
+    output logic [P:0][$clog2((P + 32) / 32 + 1)-1:0] o_order,
+    output logic [1:0][7:0] o_flagged
 );
 
   localparam int SLOTS = P + 1;
@@ -33,14 +36,15 @@ module gsv_fs_pilot #(
   // ---------------------------------------------------------------------------
   // Per segment, first stage
   // ---------------------------------------------------------------------------
-  logic                          valid_r;
-  logic                          restart_r;
-  logic [SEGMENTS-1:0]           has_r;
-  logic [SEGMENTS-1:0][1:0][1:0] error_r;
-  logic [SEGMENTS-1:0][1:0][1:0] upto_r;
-  logic [SEGMENTS-1:0][1:0][1:0] total_r;
-  logic [SEGMENTS-1:0][1:0][5:0] flagged_r;
-  logic [   SLOTS-1:0]           inclusive_r;
+  logic                                      valid_r;
+  logic                                      restart_r;
+  logic [SEGMENTS-1:0]                       has_r;
+  logic [SEGMENTS-1:0][1:0][1:0]             error_r;
+  logic [SEGMENTS-1:0][1:0][1:0][SOFT_W-1:0] distance_r;
+  logic [SEGMENTS-1:0][1:0][1:0]             upto_r;
+  logic [SEGMENTS-1:0][1:0][1:0]             total_r;
+  logic [SEGMENTS-1:0][1:0][5:0]             flagged_r;
+  logic [   SLOTS-1:0]                       inclusive_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -61,15 +65,17 @@ module gsv_fs_pilot #(
 
   always_ff @(posedge i_clk) begin
     for (int g = 0; g < SEGMENTS; g++) begin
-      logic            seen;
-      logic [1:0][1:0] decision;
-      logic [1:0][1:0] reference;
-      logic [1:0][1:0] upto;
-      logic [1:0][1:0] total;
-      logic [1:0][5:0] flagged;
+      logic                        seen;
+      logic [1:0][1:0]             decision;
+      logic [1:0][1:0]             reference;
+      logic [1:0][1:0][SOFT_W-1:0] distance;
+      logic [1:0][1:0]             upto;
+      logic [1:0][1:0]             total;
+      logic [1:0][5:0]             flagged;
       seen      = 1'b0;
       decision  = '0;
       reference = '0;
+      distance  = '0;
       upto      = '0;
       total     = '0;
       flagged   = '0;
@@ -78,6 +84,7 @@ module gsv_fs_pilot #(
           if (i_pilot[s]) begin
             decision[o]  = decision[o] | i_decision[o][s];
             reference[o] = reference[o] | i_ref[o][s];
+            distance[o]  = distance[o] | i_distance[o][s];
           end
           if (!seen) upto[o] = upto[o] + i_step[o][s];
           total[o]   = total[o] + i_step[o][s];
@@ -87,6 +94,7 @@ module gsv_fs_pilot #(
         inclusive_r[s] <= seen;
       end
       for (int o = 0; o < 2; o++) error_r[g][o] <= decision[o] - reference[o];
+      distance_r[g]    <= distance;
       upto_r[g]    <= upto;
       total_r[g]   <= total;
       flagged_r[g] <= flagged;
@@ -138,11 +146,13 @@ module gsv_fs_pilot #(
   // Pilot j of the beat, selected by its rank
   always_comb begin
     for (int j = 0; j < SEGMENTS; j++) begin
-      o_error[j]  = '0;
+      o_error[j] = '0;
+      o_distance[j] = '0;
       pilot_at[j] = '0;
       for (int g = 0; g < SEGMENTS; g++) begin
         if (has_r[g] && rank[g] == ORD_W'(j)) begin
-          o_error[j]  = error_r[g];
+          o_error[j] = error_r[g];
+          o_distance[j] = distance_r[g];
           pilot_at[j] = at_pilot[g];
         end
       end

@@ -4,13 +4,16 @@
 
 module gsv_fs_repair #(
     parameter int P = 16,
-    parameter int DEPTH = 32
+    parameter int DEPTH = 32,
+    parameter int SOFT_W = 5,
+    parameter int MARGIN = 16
 ) (
     input logic i_clk,
     input logic i_rst_n,
     input logic i_repair_en,
     input logic [$clog2((P + 32) / 32 + 1)-1:0] i_push_count,
     input logic [(P + 32) / 32-1:0][1:0][1:0] i_push_error,
+    input logic [(P + 32) / 32-1:0][1:0][1:0][SOFT_W-1:0] i_push_distance,
     input logic [(P + 32) / 32-1:0][1:0][1:0] i_push_net,
     input logic i_valid,
     input logic [$clog2((P + 32) / 32 + 1)-1:0] i_pop_count,
@@ -31,8 +34,9 @@ module gsv_fs_repair #(
   localparam int ADDR_W = $clog2(DEPTH);
 
   typedef struct packed {
-    logic [1:0][1:0] error;
-    logic [1:0][1:0] net;
+    logic [1:0][1:0]             error;
+    logic [1:0][1:0][SOFT_W-1:0] distance;
+    logic [1:0][1:0]             net;
   } entry_t;
 
   // ---------------------------------------------------------------------------
@@ -48,7 +52,34 @@ module gsv_fs_repair #(
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < SEGMENTS; k++) begin
       if (ORD_W'(k) < i_push_count) begin
-        queue_r[ADDR_W'(write_r+(ADDR_W+1)'(k))] <= '{error: i_push_error[k], net: i_push_net[k]};
+        queue_r[ADDR_W'(write_r+(ADDR_W+1)'(k))] <= '{
+            error: i_push_error[k],
+            distance: i_push_distance[k],
+            net: i_push_net[k]
+        };
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Soft margins of each pair
+  // ---------------------------------------------------------------------------
+  // The pair sum of the distances to the boundary toward A must exceed MARGIN
+  // before a pair may move A. Two noisy pilots that both just cross the boundary
+  // decide the same wrong quadrant far more often than they clear the margin.
+  logic [1:0][SEGMENTS-1:0][1:0] clear;
+
+  always_comb begin
+    for (int o = 0; o < 2; o++) begin
+      for (int k = 0; k < SEGMENTS; k++) begin
+        entry_t current;
+        entry_t next;
+        current = queue_r[ADDR_W'(read_r+(ADDR_W+1)'(k))];
+        next    = queue_r[ADDR_W'(read_r+(ADDR_W+1)'(k+1))];
+        for (int side = 0; side < 2; side++) begin
+          clear[o][k][side] = (SOFT_W + 1)'(current.distance[o][side]) +
+                              (SOFT_W + 1)'(next.distance[o][side]) > (SOFT_W + 1)'(MARGIN);
+        end
       end
     end
   end
@@ -74,11 +105,19 @@ module gsv_fs_repair #(
         logic live;
         logic pair;
         logic [1:0] delta;
+        logic [1:0] away;
+        logic confident;
         current = queue_r[ADDR_W'(read_r+(ADDR_W+1)'(k))];
         next_error = queue_r[ADDR_W'(read_r+(ADDR_W+1)'(k+1))].error[o];
         live = i_valid && (ORD_W'(k) < i_pop_count);
         pair = live && ((ADDR_W + 1)'(k + 1) < fill) && (current.error[o] == next_error);
-        pair_error[o][k] = pair && (current.error[o] != stage[o][k]);
+        away = stage[o][k] - current.error[o];
+        case (away)
+          2'd1:    confident = clear[o][k][0];
+          2'd3:    confident = clear[o][k][1];
+          default: confident = &clear[o][k];
+        endcase
+        pair_error[o][k] = pair && (current.error[o] != stage[o][k]) && confident;
         repair[o][k] = pair_error[o][k] && i_repair_en;
         stage[o][k+1] = repair[o][k] ? current.error[o] : stage[o][k];
         delta = stage[o][k+1] - stage[o][k];

@@ -8,6 +8,9 @@ from .. import channel, tx
 
 SCALE = 700.0
 
+# Slip-free run length at P = 16 and at P = 128
+QUIET_SYMBOLS = (600_000, 4_000_000)
+
 
 def derotate(re, im, q):
     for _ in range(q):
@@ -26,16 +29,23 @@ def generate(path, p, seed, case):
         # Only the longest superframe has positions past 16,383
         pilot_n, frame_k = 256, 64
         frames = 4
-    length = 64 + pilot_n * frame_k
     snr_db = 12.0
+    if case.startswith("quiet"):
+        # Lowest SNR of the range, densest pilots, no slip: every pilot pair is a chance
+        # of a false repair
+        qpsk = True
+        pilot_n, frame_k = 32, 13
+        snr_db = 9.0
+        frames = -(-QUIET_SYMBOLS[p > 16] // (64 + pilot_n * frame_k))
+    length = 64 + pilot_n * frame_k
     swap = int(rng.integers(2))
     quadrant = [int(rng.integers(4)), int(rng.integers(4))]
     delay = [int(rng.integers(5)), int(rng.integers(5))]
     miss_max = 2
     if case.endswith("loss"):
         frames = 8
-    repair = case.startswith(("slip", "noise", "fo", "reset"))
-    if repair:
+    repair = case.startswith(("slip", "noise", "fo", "reset", "quiet"))
+    if repair and not case.startswith("quiet"):
         frames = 9 if p > 16 else 8
     # Reset once lock and the output latency have passed, then room to lock again
     reset_at = 3 * length + 40 * p
