@@ -54,9 +54,9 @@ Quantity                 P = 16            P = 128
 Output latency           39 cycles         20 cycles
 Pilot check to output    25 cycles         6 cycles
 Symbol line              64 x 816 bits     32 x 6,192 bits
-Decision and flag line   16 x 136 bits     16 x 1,032 bits
+Decision and flag line   16 x 476 bits     16 x 3,612 bits
 Label line               32 x 157 bits     8 x 1,316 bits
-Pilot error queue        32 x 8 bits       32 x 8 bits
+Pilot error queue        32 x 28 bits      32 x 28 bits
 =======================  ================  =================
 
 The lines are 1R1W RAMs behind the project wrapper, which keeps those of
@@ -126,18 +126,66 @@ Each output has an applied quadrant A, the rotation removed from its
 symbols. It is loaded from the header peak at lock. At every pilot j the
 quadrant error e_j = d - p_j (mod 4) is formed from the hard decision d of
 the aligned, unswapped symbol before rotation and the reference index p_j.
-The rule is applied per output, pilot by pilot in stream order:
 
-* when e_j = e_(j+1) and e_j differs from A, A becomes e_j from pilot j on,
-  and status slip pulses,
-* otherwise A is kept.
+Every symbol also carries two distances to the boundaries of its decision
+region. With u the symbol turned back by its own decision d, the distance
+toward d + 1 is Re u - Im u and the distance toward d - 1 is Re u + Im u.
+Both are divided by 32 (truncated) and saturate at 31, so each takes 5 bits
+of the decision line. They are formed at the input, beside the header
+correlators, in one add per distance.
 
-One wrong pilot therefore never changes A. A slip between pilots j - 1 and j
-corrupts the symbols from the slip up to pilot j, which is less than one
-pilot interval, and a slip exactly at pilot j corrupts nothing. The pair
-across a header (pilot K - 1 and pilot 0 of the next superframe) is checked
-like any other. With repair_en low the rule is evaluated and counted, but A
-is not changed by pilots.
+The rule is applied per output, pilot by pilot in stream order. A moves to e_j
+from pilot j on, and status slip pulses, when all of the following hold:
+
+* e_j = e_(j+1) and e_j differs from A,
+* the two pilots' distances toward A, summed, exceed a margin of 16 steps
+  (512 codes). When A is a quarter turn from e_j the distance on that side is
+  used, and when it is a half turn both sums must exceed the margin.
+
+Otherwise A is kept. One wrong pilot therefore never changes A, and neither
+do two wrong pilots that sit close to the boundary. A slip between pilots
+j - 1 and j corrupts the symbols from the slip up to pilot j, which is less
+than one pilot interval, and a slip exactly at pilot j corrupts nothing. The
+pair across a header (pilot K - 1 and pilot 0 of the next superframe) is
+checked like any other. With repair_en low the rule is evaluated and counted,
+but A is not changed by pilots. The pair sums do not depend on A, so they are
+formed in parallel for every pair of the beat, and the pass through the
+pilots of a beat only selects among them.
+
+A slip is detected at the check of the second pilot after it, which is no
+more than two pilot intervals after the slip. The held stream lets the repair
+still apply from the first of the two pilots. When the pair misses the margin,
+the slip is caught one pilot later and the corrupted span grows by one pilot
+interval.
+
+The table gives the rates that follow from the rule for additive Gaussian
+noise, per output. Pilots are outer-ring points, so in ring 8QAM their SNR is
+the link SNR plus 1.4 dB (ring ratio 1.5) to 2.6 dB (ring ratio 3.0). The
+amplitude a is the pilot magnitude at the frame-sync input in codes. The
+false repair rate is per pilot pair, and the count per 4 million symbols
+assumes N = 32 and K = 13 on both outputs. A false repair is followed by a
+repair back at the next good pair, so it gives two slip pulses. A missed
+slip is one that the first pair does not repair.
+
+==================  ======  =================  ===============  ===============
+Link                a       False repair       Per 4M symbols   Missed slip
+==================  ======  =================  ===============  ===============
+QPSK, 9 dB          700     2.2e-8             0.005            1.6e-2
+QPSK, 9 dB          900     1.5e-7             0.03             1.2e-2
+QPSK, 9 dB          1,100   4.4e-7             0.1              1.0e-2
+8QAM 1.5, 12 dB     700     1.9e-20            below 1e-14      4.1e-5
+8QAM 1.5, 12 dB     1,100   9.0e-17            below 1e-10      6.0e-6
+8QAM 3.0, 12 dB     700     3.1e-26            below 1e-20      3.2e-6
+==================  ======  =================  ===============  ===============
+
+For comparison, equal hard decisions alone give 1.2e-5 false repairs per
+pair at 9 dB QPSK, about 2.5 in 4 million symbols. The margin is a fixed
+number of codes, so at a larger pilot amplitude it is a smaller part of a and
+the false repair rate rises. A residual phase error of the carrier loops
+moves the pilots toward one boundary and raises both rates above these
+figures. The unit tests back_fs_quiet_p16 (600,000 symbols) and
+back_fs_quiet_p128 (4 million symbols) send 9 dB QPSK with a = 700 and no
+slip, and require no slip pulse.
 
 While locked, a header found at its expected end reloads A of each output
 whose peak was found from that peak, from the first slot of the beat that
