@@ -72,13 +72,13 @@ module gsv_fs_repair #(
   always_comb begin
     for (int o = 0; o < 2; o++) begin
       for (int k = 0; k < SEGMENTS; k++) begin
-        entry_t current;
-        entry_t next;
-        current = queue_r[ADDR_W'(read_r+(ADDR_W+1)'(k))];
-        next    = queue_r[ADDR_W'(read_r+(ADDR_W+1)'(k+1))];
+        logic [1:0][SOFT_W-1:0] first;
+        logic [1:0][SOFT_W-1:0] second;
+        first  = queue_r[ADDR_W'(read_r+(ADDR_W+1)'(k))].distance[o];
+        second = queue_r[ADDR_W'(read_r+(ADDR_W+1)'(k+1))].distance[o];
         for (int side = 0; side < 2; side++) begin
-          clear[o][k][side] = (SOFT_W + 1)'(current.distance[o][side]) +
-                              (SOFT_W + 1)'(next.distance[o][side]) > (SOFT_W + 1)'(MARGIN);
+          clear[o][k][side] = (SOFT_W + 1)'(first[side]) + (SOFT_W + 1)'(second[side]) >
+                              (SOFT_W + 1)'(MARGIN);
         end
       end
     end
@@ -100,29 +100,31 @@ module gsv_fs_repair #(
       reload_change[o] = i_valid && i_reload[o] && !i_lock &&
                          (i_reload_quadrant[o] != applied_r[o]);
       for (int k = 0; k < SEGMENTS; k++) begin
-        entry_t current;
+        logic [1:0] error;
+        logic [1:0] net;
         logic [1:0] next_error;
         logic live;
         logic pair;
         logic [1:0] delta;
         logic [1:0] away;
         logic confident;
-        current = queue_r[ADDR_W'(read_r+(ADDR_W+1)'(k))];
+        error = queue_r[ADDR_W'(read_r+(ADDR_W+1)'(k))].error[o];
+        net = queue_r[ADDR_W'(read_r+(ADDR_W+1)'(k))].net[o];
         next_error = queue_r[ADDR_W'(read_r+(ADDR_W+1)'(k+1))].error[o];
         live = i_valid && (ORD_W'(k) < i_pop_count);
-        pair = live && ((ADDR_W + 1)'(k + 1) < fill) && (current.error[o] == next_error);
-        away = stage[o][k] - current.error[o];
+        pair = live && ((ADDR_W + 1)'(k + 1) < fill) && (error == next_error);
+        away = stage[o][k] - error;
         case (away)
           2'd1:    confident = clear[o][k][0];
           2'd3:    confident = clear[o][k][1];
           default: confident = &clear[o][k];
         endcase
-        pair_error[o][k] = pair && (current.error[o] != stage[o][k]) && confident;
+        pair_error[o][k] = pair && (error != stage[o][k]) && confident;
         repair[o][k] = pair_error[o][k] && i_repair_en;
-        stage[o][k+1] = repair[o][k] ? current.error[o] : stage[o][k];
+        stage[o][k+1] = repair[o][k] ? error : stage[o][k];
         delta = stage[o][k+1] - stage[o][k];
         // A step of +1 turns the symbols back by a quarter, so it is matched by a delta of 3
-        unmatched[o][k] = live && (current.net[o] != 2'd0) && (delta + current.net[o] != 2'd0);
+        unmatched[o][k] = live && (net != 2'd0) && (delta + net != 2'd0);
       end
     end
   end
