@@ -185,7 +185,11 @@ the false repair rate rises. A residual phase error of the carrier loops
 moves the pilots toward one boundary and raises both rates above these
 figures. The unit tests back_fs_quiet_p16 (600,000 symbols) and
 back_fs_quiet_p128 (4 million symbols) send 9 dB QPSK with a = 700 and no
-slip, and require no slip pulse.
+slip, and require no slip pulse. The back_fs_slipat9 and back_fs_slipmid9
+tests send one slip on each output at 9 dB QPSK and require every corrupted
+span to stay within one pilot interval. In back_fs_slipmid9_p128 both pilots
+after the Y slip lie within 3 steps of the old quadrant, so that slip is
+repaired one pilot late, as the missed slip rate allows.
 
 While locked, a header found at its expected end reloads A of each output
 whose peak was found from that peak, from the first slot of the beat that

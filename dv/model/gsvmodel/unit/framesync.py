@@ -30,6 +30,10 @@ def generate(path, p, seed, case):
         pilot_n, frame_k = 256, 64
         frames = 4
     snr_db = 12.0
+    if case.startswith("slip") and case.endswith("9"):
+        # Real slips at the lowest SNR of the range
+        qpsk = True
+        snr_db = 9.0
     if case.startswith("quiet"):
         # Lowest SNR of the range, densest pilots, no slip: every pilot pair is a chance
         # of a false repair
