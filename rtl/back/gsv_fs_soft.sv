@@ -19,36 +19,23 @@ module gsv_fs_soft
   localparam int TOP = (1 << SOFT_W) - 1;
 
   // Side 0 faces decision + 1 and side 1 faces decision - 1. With u the symbol
-  // turned back by its own decision, they are Re u - Im u and Re u + Im u, both
-  // never negative, and saturate at the top code.
+  // turned back by its own decision, they are Re u - Im u and Re u + Im u, which
+  // are never negative. Both are re - im or re + im up to sign, so the sums are
+  // formed beside the decision and only their magnitudes are selected. The
+  // magnitude is taken in ones' complement, which is one code low for negative
+  // sums and is lost in the shift.
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      logic signed [SUM_W-1:0] u_re;
-      logic signed [SUM_W-1:0] u_im;
-      logic signed [SUM_W-1:0] side [2];
-      case (i_decision[s])
-        2'd0: begin
-          u_re = SUM_W'($signed(i_sym[s].re));
-          u_im = SUM_W'($signed(i_sym[s].im));
-        end
-        2'd1: begin
-          u_re = SUM_W'($signed(i_sym[s].im));
-          u_im = -SUM_W'($signed(i_sym[s].re));
-        end
-        2'd2: begin
-          u_re = -SUM_W'($signed(i_sym[s].re));
-          u_im = -SUM_W'($signed(i_sym[s].im));
-        end
-        default: begin
-          u_re = -SUM_W'($signed(i_sym[s].im));
-          u_im = SUM_W'($signed(i_sym[s].re));
-        end
-      endcase
-      side[0] = u_re - u_im;
-      side[1] = u_re + u_im;
+      logic signed [SUM_W-1:0] difference;
+      logic signed [SUM_W-1:0] sum;
+      logic [1:0][SUM_W-1:0] magnitude;
+      difference = SUM_W'($signed(i_sym[s].re)) - SUM_W'($signed(i_sym[s].im));
+      sum = SUM_W'($signed(i_sym[s].re)) + SUM_W'($signed(i_sym[s].im));
+      magnitude[0] = difference ^ {SUM_W{difference[SUM_W-1]}};
+      magnitude[1] = sum ^ {SUM_W{sum[SUM_W-1]}};
       for (int k = 0; k < 2; k++) begin
         logic [SUM_W-1:0] scaled;
-        scaled = SUM_W'(side[k] >>> SHIFT);
+        scaled = magnitude[k[0]^i_decision[s][0]] >> SHIFT;
         if (scaled > SUM_W'(TOP)) o_distance[s][k] = SOFT_W'(TOP);
         else o_distance[s][k] = SOFT_W'(scaled);
       end
