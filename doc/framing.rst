@@ -159,7 +159,9 @@ the slip is caught one pilot later and the corrupted span grows by one pilot
 interval.
 
 The table gives the rates that follow from the rule for additive Gaussian
-noise, per output. Pilots are outer-ring points, so in ring 8QAM their SNR is
+noise, per output. They are computed from the distribution of each pilot's
+distance, binned in steps of 32 codes, over the pairs whose hard decisions
+agree. Pilots are outer-ring points, so in ring 8QAM their SNR is
 the link SNR plus 1.4 dB (ring ratio 1.5) to 2.6 dB (ring ratio 3.0). The
 amplitude a is the pilot magnitude at the frame-sync input in codes. The
 false repair rate is per pilot pair, and the count per 4 million symbols
