@@ -1,0 +1,45 @@
+// =============================================================================
+// gsv_fs_soft.sv : distance of each symbol to its decision boundaries
+// =============================================================================
+
+module gsv_fs_soft
+  import gsv_pkg::*;
+#(
+    parameter int P      = 16,
+    parameter int SOFT_W = 5,
+    parameter int SHIFT  = 5
+) (
+    input  sym_t [P:0]                  i_sym,
+    input  logic [P:0][1:0]             i_decision,
+    output logic [P:0][1:0][SOFT_W-1:0] o_distance
+);
+
+  localparam int SLOTS = P + 1;
+  localparam int SUM_W = SYM_W + 2;
+  localparam int TOP = (1 << SOFT_W) - 1;
+
+  // Side 0 faces decision + 1 and side 1 faces decision - 1. With u the symbol
+  // turned back by its own decision, they are Re u - Im u and Re u + Im u, which
+  // are never negative. Both are re - im or re + im up to sign, so the sums are
+  // formed beside the decision and only their magnitudes are selected. The
+  // magnitude is taken in ones' complement, which is one code low for negative
+  // sums and is lost in the shift.
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      logic signed [SUM_W-1:0] difference;
+      logic signed [SUM_W-1:0] sum;
+      logic [1:0][SUM_W-1:0] magnitude;
+      difference = SUM_W'($signed(i_sym[s].re)) - SUM_W'($signed(i_sym[s].im));
+      sum = SUM_W'($signed(i_sym[s].re)) + SUM_W'($signed(i_sym[s].im));
+      magnitude[0] = difference ^ {SUM_W{difference[SUM_W-1]}};
+      magnitude[1] = sum ^ {SUM_W{sum[SUM_W-1]}};
+      for (int k = 0; k < 2; k++) begin
+        logic [SUM_W-1:0] scaled;
+        scaled = magnitude[k[0]^i_decision[s][0]] >> SHIFT;
+        if (scaled > SUM_W'(TOP)) o_distance[s][k] = SOFT_W'(TOP);
+        else o_distance[s][k] = SOFT_W'(scaled);
+      end
+    end
+  end
+
+endmodule
