@@ -1662,8 +1662,8 @@ module tb_top #(
     if (test_name == "registers") adc.start_noise(40);
     else adc.open_files(case_dir);
 `ifdef VERILATOR
-    // Verilator starts every register and every $past value at random, so the
-    // assertions are held off until the reset has reached all units.
+    // The Verilator build starts every register and every $past value at random,
+    // so the assertions are held off until the reset has reached all units.
     $assertoff;
     repeat (4) @(posedge clk);
     $asserton;
