@@ -371,9 +371,11 @@ a failing GATE line fails the regression.
      - no error
      - GATE, pass
    * - top_registers_verilator
-     - top_registers built in Verilator
+     - top_registers built in Verilator from a random start, with the
+       assertions held off for the first four reset cycles because Verilator
+       starts the ``$past`` values at random too
      - exact
-     - KNOWN, build over the time limit
+     - GATE, pass
    * - top_reset_access
      - soft reset and i_rst_n each alone with samples flowing, scan and
        snapshot reads refused in the soft reset and accepted in the first
@@ -440,7 +442,7 @@ a failing GATE line fails the regression.
      - TREADY low for 400 cycles: drops, DROP status and interrupt, disc beat,
        TVALID held (DR-11)
      - exact
-     - KNOWN, its checks pass after LOCKED, a DUT assertion fails (15.7)
+     - GATE, pass
    * - top_los_tready_low
      - LOS from an ADC gap with TREADY low, LOS_ENTER and LOS_EXIT, presented
        beat held, re-acquisition, disc beat (DR-11)
@@ -510,9 +512,11 @@ a failing GATE line fails the regression.
        collapses or for 160 blocks, then switched to QPSK by a commit and
        acquired again from a restart of the sequencer. Whether the collapse
        was raised is reported, because the specification does not require it
-       of a QPSK link in ring 8QAM mode.
-     - 2^18 symbols, model bound
-     - KNOWN, not LOCKED after the switch (15.7)
+       of a QPSK link in ring 8QAM mode. Slips and header losses are counted
+       from the switch, because the ring 8QAM receiver may slip on a QPSK
+       link.
+     - 2^18 symbols, model bound, no slip after the switch
+     - GATE, pass
    * - top_interrupts
      - every interrupt source at the top with its enable, a write of 1 to the
        other bits, its write-one-to-clear and o_irq: COMMIT_DONE, ADC_GAP,
@@ -531,8 +535,9 @@ offset divided by (1 + clock ppm) by FREQ_TOL plus the conversion error, and
 the DGD and total dispersion may differ from the link by 3.4 ps and 52 ps/nm
 (the analysis on ideal 31-tap inverses plus the engine). The SNR must lie
 between 1 dB below the channel SNR, an implementation penalty assumed at about
-twice the model penalty of section 15.6, and 5/256 dB above it. Both cases are
-KNOWN because the SNR reads 2.7 dB and 2.2 dB below the channel.
+twice the model penalty of section 15.6, and 5/256 dB above it. The clean
+link passes with the SNR 0.75 dB below the channel. The rotation link is
+KNOWN because the SNR reads 1.93 dB below it.
 
 15.6 Measured figures
 =====================
@@ -577,10 +582,6 @@ decode after LOCKED             the BER is far above the model bound: top_commit
                                 in top_short_long).
 top_interrupts                  a pi/2 transmit phase step at a pilot after LOCKED is not
                                 counted as a slip, and SLIP is not raised.
-top_clean, top_fifo_full,       the DUT assertion a_fresh_after_mode of the adaptation
-top_backpressure,               update fails during acquisition. On the tree before the last
-top_commit_traffic              change of the coefficient generator, top_clean passed with no
-                                error in 483,840 bits.
 top_short_long                  at 30 ppm and 14 dB timing recovery gave one P - 1 and four
                                 P + 1 beats in the traffic and none back to back, so the
                                 stimulus does not yet reach the case the test is for. The
@@ -614,8 +615,6 @@ top_bringup                     with the stages forced, FREQ is not met within 3
 top_ratio_1p5                   the simulator restarted after an internal fault in two runs,
                                 and neither ended within 17 minutes, where the other tests end
                                 in 1 to 6 minutes on the same loaded machine.
-top_registers_verilator         the Verilator build of the whole design did not finish within
-                                the 30-minute limit of one test
 ==============================  ==============================================================
 
 The BER shortfall at 12 to 16 dB was located with the stream probes of
