@@ -271,43 +271,33 @@ The next table sets the measured time of each stage beside its allowance,
 from the sequencer state changes in top_clean and top_clean_p128 (seed 1).
 The scan row covers the scan and the dispersion commit, which share the SCAN
 state, and every row includes the handover into the next stage. The total
-also counts the 24 cycles from reset to SCAN. Both runs used the reset values.
-The P = 16 run passed its BER check. The P = 128 run decoded 3 bits wrong in
-508,032 against a model bound of none, at two symbols (superframes 53 and 69
-of the burst) that the same design also decodes wrongly when it locks at
-other times, so top_clean_p128 fails with this acquisition time.
+also counts the 24 cycles from reset to SCAN. Both runs used the reset values
+and passed their BER checks.
 
 ==========================  =========  ========  =========  ========
 Stage                       Allowance  Measured  Allowance  Measured
                             P = 16     P = 16    P = 128    P = 128
 ==========================  =========  ========  =========  ========
-
-The scan and commit exceed their allowance by 652 cycles at P = 16 and 484
-cycles at P = 128, because the commit made at reset drains only after the
-scan and the sequencer commit then drains to the demapper. Frequency and
-phase exceed theirs by 232 cycles at P = 16 and 60 cycles at P = 128. They
-took 744 and 124 cycles before the estimator lag was widened, and part of the
-increase is the flush wait after FOE FIRST (43 and 47 cycles). Both totals
-stay within the budget, at P = 128 by 388 cycles (49,664 symbols). The frame
-=======
 Scan and dispersion commit  1,728      1,748     384        412
-Timing                      1,280      540       160        144
-CMA then RDE                4,096      2,144     512        360
-Frequency and phase         768        992       96         92
-Frame lock                  2,056      136       257        28
-DD                          2,560      88        320        88
-Total from reset, cycles    12,608     5,672     1,849      1,148
-Total, symbols              201,728    90,752    236,672    146,944
+Timing                      1,280      612       160        160
+CMA then RDE                4,096      2,136     512        352
+Frequency and phase         768        992       96         156
+Frame lock                  2,056      204       257        24
+DD                          2,560      88        320        80
+Total from reset, cycles    12,608     5,804     1,849      1,208
+Total, symbols              201,728    92,864    236,672    154,624
 ==========================  =========  ========  =========  ========
 
 The scan and commit exceed their allowance by 20 cycles at P = 16 and 28
 cycles at P = 128. After the scan result, the sequencer commit waits for its
 coefficients and a block boundary, and then for the latency of the front end,
 the compensator and timing recovery. Frequency and phase exceed their
-allowance by 224 cycles at P = 16. Both totals stay within the budget, at
-P = 128 by 900 cycles (115,200 symbols). The frame
-lock of top_clean (K = 32, N = 64) is far from the longest superframe that
-its allowance covers, which would take about 230 cycles more at P = 128.
+allowance by 224 cycles at P = 16 and 60 cycles at P = 128, partly because
+of the flush wait after FOE FIRST (43 and 47 cycles) and because at P = 128
+one estimate comes about every 16 blocks. Both totals stay within the
+budget, at P = 128 by 641 cycles (82,048 symbols). The frame lock of
+top_clean (K = 32, N = 64) is far from the longest superframe that its
+allowance covers, which would take about 230 cycles more at P = 128.
 
 5.8 Bring-up procedure
 ======================
