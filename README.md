@@ -110,7 +110,7 @@ The table lists the figures measured so far, each with the test (run by
 | Output port: handshake rules and FIFO drain | proved, unbounded, P = 2 | (sign-off) | `formal_out_handshake_p2` |
 | Output port: order, no loss or duplication | no failure to depth 21 cycles, P = 2 | (sign-off) | `formal_out_stream_p2` |
 | Line and branch coverage, unit and top-level tests | lines 96.9 to 100 %, branches 77.8 to 100 % by unit; carrier, frame sync, demapper and output, monitors, control and common cells meet both; front end, compensator, timing recovery and MIMO miss (known issue 12) | 90 % | `make coverage` |
-| Mutants | @MUTANTS@ | every one caught, proved equivalent or among at most two waived | `make mutants`, table in `dv/mutants/mutants.tsv` |
+| Mutants | 31 rows in CI: 28 caught by their tests, M08 and M18 waived with reasons, M25 proved equivalent; M33 now joined with `tr_jump_landing_p128` (known issue 8) | every one caught, proved equivalent or among at most two waived | `make mutants`, table in `dv/mutants/mutants.tsv` |
 | Every interrupt source with its enable, write-one-to-clear and o_irq, at the top | passes | specified behaviour | `top_interrupts` |
 | Layout of the control unit at P = 16, ASAP7, 3.0 ns | 7,512 cells, every net routed, no DRC violation, setup slack +924 ps (slow) and +1,863 ps (fast), hold slack +15 ps (fast) and +24 ps (slow), routed netlist proved equal to the RTL | no violation, no negative slack | `make pnr` |
 | Synthesis, P = 128, ASAP7 slow corner, 3.0 ns, by unit | see below | no negative slack | `make synth` |
@@ -254,7 +254,12 @@ found by a test or by reading, with its reason. Tests marked KNOWN in the
     model in the reference package repeat parts of the channel and
     transmitter modules, and the front-end, compensator, back-end and common
     unit testbenches have no APB port to use the shared APB model.
-18. @CITIME@
+18. A run of `.ci/run` takes about 30 minutes on 8 cores (30 min 25 s on a
+    clean clone), against the 10 that CI aims at. The mutants take about 4
+    minutes with lint and the structural check of both sizes beside them;
+    the tests take the rest, led by the Verilator build of the whole
+    testbench (about 13 minutes) and the KNOWN top-level tests, which run
+    until their watchdogs. A 2-core machine will take longer.
 19. MON_SNR reads the SNR at the demapper input. On the rotation link it is
     1.93 dB below the channel (`top_estimates`, KNOWN against a 1 dB
     allowance), on the clean link 0.75 dB (`top_estimates_clean`). The noise
