@@ -2,10 +2,15 @@
 # cpe_test.py : carrier-phase estimator stimulus files and checks
 # =============================================================================
 
+import re
+from pathlib import Path
+
 import numpy as np
 
 from gsvmodel import carrier as cm
 from gsvmodel import tx
+
+ROOT = Path(__file__).resolve().parents[3]
 
 AMPLITUDE = 600.0
 # Bound on the unwrapped phase against the NumPy estimator, turns (0.7 degree)
@@ -42,7 +47,13 @@ CASES = {
     "dd": (2.0, False, 32, 32, 0.004, 4000, 25.0),
     "joint8": (2.0, False, 32, 32, 0.012, 3000, None),
     "joint4": (2.0, False, 32, 32, -0.012, 3000, None),
+    "slip15": (1.5, False, None, None, 0.0, 8000, 9.0),
 }
+
+# Cases run at the reset value of PS_CPE: linewidth Hz, residual offset Hz
+SLIP_CASES = {"slip15": (300e3, 5e6)}
+# Averaging block of the slip count, symbols
+SLIP_BLOCK = 256
 
 # Y phase against X for the joint option, radians
 JOINT_OFFSET = {"joint8": np.pi / 8, "joint4": np.pi / 4}
@@ -59,6 +70,22 @@ def hex_value(text):
 
 def ramp_phase(k, ramp):
     return 0.1 + ramp * k
+
+
+def reset_settings():
+    """Window, second window, joint, inner and outer weight at the PS_CPE reset value."""
+    text = (ROOT / "rtl" / "ctrl" / "gsv_ctrl_pkg.sv").read_text()
+    match = re.search(r"PS_CPE_RESET\s*=\s*32'h([0-9A-Fa-f_]+)", text)
+    if match is None:
+        raise RuntimeError("PS_CPE_RESET not found in the control package")
+    word = int(match.group(1).replace("_", ""), 16)
+    return (word & 0x7F, (word >> 8) & 0x7F, (word >> 16) & 1, (word >> 20) & 0xF, (word >> 24) & 0xF)
+
+
+def carrier_walk(rng, symbols, linewidth, offset):
+    """Laser phase walk plus a residual frequency ramp, radians per stream symbol."""
+    step = np.sqrt(2 * np.pi * linewidth / tx.SYMBOL_RATE) * rng.standard_normal(symbols)
+    return np.cumsum(step) + 2 * np.pi * offset / tx.SYMBOL_RATE * np.arange(symbols)
 
 
 def generate(path, p, seed, case):
@@ -87,13 +114,21 @@ def generate(path, p, seed, case):
     else:
         one_ring = None
     beats_per_block = 1024 // p
+    weight_in, weight_out, joint = 6, 10, int(case in JOINT_OFFSET)
+    if case in SLIP_CASES:
+        window, window2, joint, weight_in, weight_out = reset_settings()
 
     valid = valid & (rst == 1)
     y_phase = 0.4 - JOINT_OFFSET[case] if case in JOINT_OFFSET else -0.9
     if case == "trackerstep":
         switch = cycles // 2
-    x, y = cm.carrier_beats(rng, counts, valid, slots, AMPLITUDE, ratio, qpsk,
-                            lambda k, pol: ramp_phase(k, ramp) + (0.4 if pol == 0 else y_phase),
+    if case in SLIP_CASES:
+        walk = carrier_walk(rng, cycles * slots, *SLIP_CASES[case])
+        carrier_phase = lambda k, pol: walk[k] + (0.4 if pol == 0 else y_phase)  # noqa: E731
+    else:
+        walk = None
+        carrier_phase = lambda k, pol: ramp_phase(k, ramp) + (0.4 if pol == 0 else y_phase)  # noqa: E731
+    x, y = cm.carrier_beats(rng, counts, valid, slots, AMPLITUDE, ratio, qpsk, carrier_phase,
                             snr_db, one_ring=one_ring)
     if case == "trackerstep":
         x[switch:] *= STEP_GAIN
@@ -115,8 +150,8 @@ def generate(path, p, seed, case):
         xr, xi = cm.quantize(x[c])
         yr, yi = cm.quantize(y[c])
         mode = qpsk or (qpsk_from is not None and c >= qpsk_from)
-        fields = [rst[c], 1, 0, 1, recover, int(mode), window, window2, 6, 10, ratio_code,
-                  ring_min, int(is_valid), blk, 0, n, c & 0xFF, int(case in JOINT_OFFSET)]
+        fields = [rst[c], 1, 0, 1, recover, int(mode), window, window2, weight_in, weight_out,
+                  ratio_code, ring_min, int(is_valid), blk, 0, n, c & 0xFF, joint]
         text = " ".join(format(v, "x") for v in fields) + " " + format(err, "x")
         symbols = []
         for i in range(slots):
@@ -127,7 +162,9 @@ def generate(path, p, seed, case):
     (path / "param.txt").write_text(f"{cycles}\n")
     meta = dict(p=p, case=case, ratio=ratio, qpsk=qpsk, window=window, window2=window2,
                 ramp=ramp, ring_min=ring_min / 64, recover=recover, switch=switch, qpsk_from=qpsk_from,
-                beats_per_block=beats_per_block)
+                beats_per_block=beats_per_block, joint=joint, weight_in=weight_in,
+                weight_out=weight_out, snr_db=snr_db,
+                walk=None if walk is None else {0: walk + 0.4, 1: walk + y_phase})
     return cycles, meta
 
 
@@ -233,6 +270,12 @@ def check(path, meta):
         errors += e
         checks += c
         report += r
+    if case in SLIP_CASES:
+        for number, (seg_in, seg_out) in enumerate(zip(in_segments, out_segments)):
+            e, c, r = check_slips(meta, seg_in, seg_out, number)
+            errors += e
+            checks += c
+            report += r
     if case.startswith("tracker") or case in ("collapse", "qpskswitch", "collapseqpsk"):
         e, c, r = check_tracker(meta, stim, out)
         errors += e
@@ -296,6 +339,33 @@ def check_phase(meta, seg_in, seg_out, number):
         errors += unflagged
         if unflagged:
             report.append(f"segment {number} {pol}: {unflagged} unflagged quadrant steps")
+    return errors, checks, report
+
+
+def check_slips(meta, seg_in, seg_out, number):
+    """Quadrant of the corrected phase against the carrier, in blocks after warm-up."""
+    errors = checks = 0
+    report = [f"segment {number}: window {meta['window']}, window2 {meta['window2']}, joint "
+              f"{meta['joint']}, weights {meta['weight_in']}/{meta['weight_out']}, {meta['snr_db']} dB"]
+    first = min(WARMUP_BEATS, len(seg_out) // 2)
+    start = sum(row["count"] for row in seg_out[:first])
+    for pol, key in enumerate(("x", "y")):
+        z_in = symbols(seg_in, key)
+        z_out = symbols(seg_out, key)
+        n = min(len(z_in), len(z_out))
+        offset = np.exp(1j * (np.angle(z_in[start:n] * np.conj(z_out[start:n])) - meta["walk"][pol][start:n]))
+        blocks = (n - start) // SLIP_BLOCK
+        if blocks < 2:
+            errors += 1
+            report.append(f"segment {number} {key}: {n - start} symbols after warm-up, too few to count slips")
+            continue
+        sums = offset[:blocks * SLIP_BLOCK].reshape(blocks, SLIP_BLOCK).sum(axis=1)
+        quadrant = np.round(np.angle(sums) / (np.pi / 2)).astype(int) % 4
+        slips = int(np.count_nonzero(np.diff(quadrant)))
+        checks += blocks
+        errors += slips
+        report.append(f"segment {number} {key}: {blocks * SLIP_BLOCK} symbols, {slips} quadrant slips "
+                      f"against the carrier")
     return errors, checks, report
 
 
