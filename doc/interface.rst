@@ -241,10 +241,10 @@ Offset  Register      Field         Bits     Access  Reset        Sh   Meaning
 0x14    PS_FE         DC_SHIFT      3:0      RW      10           yes  DC time constant 2^-k
 0x14    PS_FE         AGC_TARGET    31:16    RW      0x2000       yes  AGC power target
 0x18    PS_MIMO       NUM_TAPS      4:0      RW      15           yes  MIMO taps, odd, 7 to 31
-0x1C    PS_CPE        CPE_WIN       6:0      RW      32           yes  stage 1 window, 8 to 64
+0x1C    PS_CPE        CPE_WIN       6:0      RW      64           yes  stage 1 window, 8 to 64
 0x1C    PS_CPE        CPE_WIN2      14:8     RW      32           yes  stage 2 window, 8 to 64
-0x1C    PS_CPE        CPE_JOINT     16       RW      0            yes  one phase for both polarizations
-0x1C    PS_CPE        WEIGHT_IN     23:20    RW      8            yes  stage 1 inner-ring weight
+0x1C    PS_CPE        CPE_JOINT     16       RW      1            yes  one phase for both polarizations
+0x1C    PS_CPE        WEIGHT_IN     23:20    RW      2            yes  stage 1 inner-ring weight
 0x1C    PS_CPE        WEIGHT_OUT    27:24    RW      8            yes  stage 1 outer-ring weight
 0x20    PS_RING       RING_RATIO    7:0      RW      0xAF         yes  ring ratio, 6 fraction bits
 0x20    PS_RING       RING_MIN      15:8     RW      0x50         yes  collapse ratio, 6 fraction bits

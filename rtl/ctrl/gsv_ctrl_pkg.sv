@@ -316,7 +316,7 @@ package gsv_ctrl_pkg;
   localparam word_t PS_SKEW_Y_RESET = 32'h0000_0000;
   localparam word_t PS_FE_RESET = 32'h2000_000A;
   localparam word_t PS_MIMO_RESET = 32'h0000_000F;
-  localparam word_t PS_CPE_RESET = 32'h0880_2020;
+  localparam word_t PS_CPE_RESET = 32'h0821_2040;
   localparam word_t PS_RING_RESET = 32'h0000_50AF;  // ratio 2.73, minimum 1.25
   localparam word_t PS_FRAME_RESET = 32'h0020_0040;  // K 32, N 64
 
