@@ -213,6 +213,17 @@ slot i. The sums wrap modulo 2^24, which is exact because a window sum stays
 below 2^23. A CORDIC per slot gives A_k = 4 psi_k in [-1/2, 1/2) turn, so
 psi_k lies in [-pi/4, pi/4).
 
+The reset settings are a window of 64, the joint option (section 10.4.4) and
+weights of 2 for the inner ring and 8 for the outer ring. The phase noise of
+the link is small against the window (300 kHz is 7e-6 of the symbol rate),
+so the stage 1 estimate is limited by additive noise, and the inner ring,
+whose angle noise is larger by the ring ratio and which takes most of the
+class errors, gets a quarter of the outer weight. The equalizer output of
+the 16 dB links reads 9 to 11 dB. At that SNR a window of 32 with equal
+weights per polarization slipped a quadrant every 2,000 to 4,000 symbols in
+the top-level links, and a double-precision estimator on the same input
+slipped in the same places.
+
 10.4.2 Unwrapping
 -----------------
 
@@ -348,6 +359,7 @@ Collapse entry and exit            one block of the NumPy model           within
 Collapse in QPSK mode              never, 24 cycles after the switch      never
 DD error, each component           4 + 0.02 abs(d) of NumPy               0.31 of the bound
 Phase, joint option                0.002 turn of the joint NumPy model    0.00087 turn
+Quadrant slips at 9 dB, reset      none                                   none
 =================================  =====================================  =================
 
 A class tie is a symbol whose CORDIC magnitude lies within 2 LSB of the
@@ -376,7 +388,14 @@ and collapse never set, and a collapsed single ring at 20 dB, where collapse
 must clear. A further tracker test drops the signal amplitude by 3 dB halfway
 at 20 dB, and the radii must end at the new constellation. The joint option runs with Y turned by pi/8 and
 by pi/4 against X, where an unaligned sum would cancel, and its NumPy model
-turns Y by the angle of the sum of S_x S_y* over the run. Reset is applied in
+turns Y by the angle of the sum of S_x S_y* over the run. The slip test
+(``carrier_slip_ratio15_9db``) runs ring 8QAM at ratio 1.5 and 9 dB with a
+300 kHz phase walk common to both polarizations and a 5 MHz residual offset,
+at the PS_CPE reset value read from the control package. After warm-up the
+corrected phase is compared with the applied carrier phase in blocks of 256
+symbols, and the quadrant of the block mean must never change (93,952
+symbols per polarization). With the former reset value (window 32, separate
+polarizations, weights 8 and 8) the same test counts 23 and 25 slips. Reset is applied in
 mid-traffic in both units, once from a random initial state.
 
 The table gives the spread of the residual on ``o_residual`` at P = 16 with
@@ -434,5 +453,7 @@ collapse is not detected at that SNR, while at 16 dB (1.20) and 20 dB (1.12)
 it is. The switch to QPSK mode is what sets the threshold to zero at low SNR.
 
 The joint option tracks the inter-polarization offset from slot 0 of each
-beat only, which is enough for the slowly varying rotation it corrects. Its
-tests are noise-free, so they show the alignment but not the gain in noise.
+beat only, which is enough for the slowly varying rotation it corrects. The
+joint tests are noise-free and show the alignment, and the gain in noise is
+shown only by the slip test at 9 dB, where the two polarizations carry the
+same phase walk.
