@@ -393,8 +393,9 @@ turns Y by the angle of the sum of S_x S_y* over the run. The slip test
 300 kHz phase walk common to both polarizations and a 5 MHz residual offset,
 at the PS_CPE reset value read from the control package. After warm-up the
 corrected phase is compared with the applied carrier phase in blocks of 256
-symbols, and the quadrant of the block mean must never change (93,952
-symbols per polarization). With the former reset value (window 32, separate
+symbols, and the quadrant of the block mean must never change. The test
+covers 93,952 symbols per polarization at P = 16 and 756,992 at P = 128
+(``carrier_slip_ratio15_128``), without a slip. With the former reset value (window 32, separate
 polarizations, weights 8 and 8) the same test counts 23 and 25 slips. Reset is applied in
 mid-traffic in both units, once from a random initial state.
 
