@@ -548,6 +548,9 @@ center limit   data-aided errors 5.5 symbols late, c walks to -4 and stops there
                center_limit set, converged
 center blind   as cma with DGD 0.15 T and the samples taken with a clock 5 ppm slow over
                32,000 cycles (5.1 T/2 of drift), final offset -2, dispersion below 0.06
+cma dgd 45     ring 8QAM at ratio 2, 12 dB, DGD 1.5 T with the principal states at 45 degrees,
+               CMA for as many cycles as the reset CMA_BLOCKS gives at P = 16, then RDE, over
+               8,000 cycles, ring dispersion below 0.12 and separated
 cma, P = 128   as cma over 800 cycles
 rde, P = 128   as rde at ratio 2, CMA for 256 cycles (32 blocks), over 800 cycles
 dd, P = 128    as dd over 600 cycles with DD latency 90 cycles
@@ -609,6 +612,47 @@ does not settle it. The RDE criterion of the sequencer compares ERROR_POWER
 with a fixed threshold, and an unsettled equalizer at 16 dB read 2,100 to
 4,900 in RDE with the spike start, which a settled one at 12 dB also reads
 (3,500 to 5,000). The criterion therefore cannot tell the two apart.
+
+A large DGD with the principal states at 45 degrees is the slowest link for
+CMA. The start taps then pass each source to both outputs at two delays, and
+CMA separates the X output first. At 1.5 T the Y output correlates best with
+the X source from cycle 1,024 to 4,096, and no singularity event is raised,
+because the two outputs take X at different delays. The table gives the
+first window of 512 cycles in which each output correlates above 0.95 with
+its own source. It was measured on the link of mimo_adapt_cma_dgd_45 with
+CMA throughout (run_adapt.py rde with the same channel options, 20,000 and
+8,000 cycles, seed 1).
+
+=======  ===========  ===========
+DGD      X output     Y output
+=======  ===========  ===========
+1.5 T    4,096        5,120
+1.7 T    3,584        4,096
+=======  ===========  ===========
+
+With 32 blocks of CMA (2,048 cycles) RDE started on mixed outputs and never
+separated them (0.81 and 0.77 on the own source, 0.36 and 0.41 on the other),
+while the RDE error power still fell to about 3,200. The reset CMA_BLOCKS is
+therefore 80. The acquisition plan gives CMA and RDE 64 blocks, so this costs
+48 blocks in every acquisition. The table gives the acquisition times from
+reset with 80 blocks, beside those with 32.
+
+==================  ==========  ==============  ==============
+Test                P           80 blocks       32 blocks
+==================  ==========  ==============  ==============
+top_clean           16          137,216         92,864
+top_clean_p128      128         204,288         154,624
+top_rotation        16          141,440         97,088
+==================  ==========  ==============  ==============
+ A larger CMA step or gear did not shorten
+the separation at 12 dB. In CMA the error power of mixed outputs reads 24,000
+to 28,000 at 12 dB and that of separated outputs about 18,000.
+
+At the top level top_acq_dgd_35p2 now passes FREQ and PHASE and times out in
+FRAME. top_edge_minus still misses its target. Its CMA error power stays at
+26,000 to 30,000 through all 80 blocks of the first attempt, FREQ then times
+out, and the budget ends in CMA of the second attempt. The cause is not yet
+known.
 
 Centering does not follow a slow timing drift under CMA
 (mimo_adapt_center_blind, KNOWN). After 5.1 T/2 of drift the largest taps

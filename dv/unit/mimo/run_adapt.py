@@ -127,6 +127,12 @@ CASES = {
         ["acc=8", "center=1", "sing=1", "rde_at=2048", "ratio=192"],
         ["--max-dispersion", "0.03", "--rings", "--no-sing"],
     ),
+    "cma_dgd_45": (
+        ["--cycles", "8000", "--fmt", "8qam", "--rms", "181", "--dgd", "3.0", "--angle", "45",
+         "--snr", "12"],
+        ["acc=8", "center=1", "sing=1", "rde_at_reset"],
+        ["--max-dispersion", "0.12", "--rings", "--no-sing"],
+    ),
     "rde128": (
         ["--cycles", "800", "--fmt", "8qam", "--rms", "181"],
         ["acc=8", "center=1", "sing=1", "rde_at=256"],
@@ -192,7 +198,7 @@ def main():
     write_stimulus(channel_options(link), args.p, args.seed, out)
 
     ok, output = sim.simulate([ROOT / "rtl/common/common.f", ROOT / "rtl/mimo/mimo.f",
-                               HERE / "tb_adapt.f"], "tb_gsv_adapt", seed=args.seed,
+                               ROOT / "rtl/ctrl/ctrl.f", HERE / "tb_adapt.f"], "tb_gsv_adapt", seed=args.seed,
                               plusargs=[f"dir={out}"] + plusargs, params={"P": args.p},
                               randinit="gsv_adapt" if args.randinit else None,
                               log=out / "sim.log")
