@@ -635,7 +635,7 @@ separated them (0.81 and 0.77 on the own source, 0.36 and 0.41 on the other),
 while the RDE error power still fell to about 3,200. The reset CMA_BLOCKS is
 therefore 80. The acquisition plan gives CMA and RDE 64 blocks, so this costs
 48 blocks in every acquisition. The table gives the acquisition times from
-reset with 80 blocks, beside those with 32.
+reset in symbols per polarization, with 80 blocks and with 32.
 
 ==================  ==========  ==============  ==============
 Test                P           80 blocks       32 blocks
