@@ -630,29 +630,37 @@ DGD      X output     Y output
 1.7 T    3,584        4,096
 =======  ===========  ===========
 
-With 32 blocks of CMA (2,048 cycles) RDE started on mixed outputs and never
-separated them (0.81 and 0.77 on the own source, 0.36 and 0.41 on the other),
-while the RDE error power still fell to about 3,200. The reset CMA_BLOCKS is
-therefore 80. The acquisition plan gives CMA and RDE 64 blocks, so this costs
-48 blocks in every acquisition. The table gives the acquisition times from
-reset in symbols per polarization, with 80 blocks and with 32.
+With the reset CMA_BLOCKS of 32 (2,048 cycles) RDE starts on mixed outputs
+and never separates them. In mimo_adapt_cma_dgd_45 (KNOWN) the outputs end at
+0.81 and 0.77 on their own sources and 0.36 and 0.41 on the other, while the
+RDE error power still falls to about 3,200. A CMA step of 6 or 7, or a gear of 1
+to 3 at the CMA entry, also left the outputs mixed after 32 blocks at 12 dB. In CMA the error power of mixed outputs reads
+24,000 to 28,000 at 12 dB and that of separated outputs about 18,000.
 
-==================  ==========  ==============  ==============
-Test                P           80 blocks       32 blocks
-==================  ==========  ==============  ==============
-top_clean           16          137,216         92,864
-top_clean_p128      128         204,288         154,624
-top_rotation        16          141,440         97,088
-==================  ==========  ==============  ==============
- A larger CMA step or gear did not shorten
-the separation at 12 dB. In CMA the error power of mixed outputs reads 24,000
-to 28,000 at 12 dB and that of separated outputs about 18,000.
+With CMA_BLOCKS set to 80 the case passes (0.99 and 0.98 on the own sources,
+ring dispersions 0.073 and 0.078). The table gives the top-level results of
+that setting at seed 1, in symbols per polarization to LOCKED from reset,
+beside those of the reset value. The plan gives CMA and RDE 64 blocks.
 
-At the top level top_acq_dgd_35p2 now passes FREQ and PHASE and times out in
-FRAME. top_edge_minus still misses its target. Its CMA error power stays at
-26,000 to 30,000 through all 80 blocks of the first attempt, FREQ then times
-out, and the budget ends in CMA of the second attempt. The cause is not yet
-known.
+=====================  ===========================================  =================================
+Test                   80 blocks                                    32 blocks
+=====================  ===========================================  =================================
+top_clean              137,216                                      92,864
+top_clean_p128         204,288                                      154,624
+top_rotation           141,440                                      97,088
+top_acq_dgd_35p2       FREQ and PHASE met, FRAME timed out          FREQ not met (section 5.2)
+top_edge_minus         FREQ timed out on the first attempt          FREQ timed out on the first attempt
+top_fifo_full          LOCKED, BER check failed (20 of 17.4)        passes
+top_interrupts         SLIP not raised, the phase step before lock  passes
+=====================  ===========================================  =================================
+
+The reset value therefore stays at 32. On top_edge_minus the CMA error power
+stays at 26,000 to 30,000 through all 80 blocks of the first attempt. The same
+link with its clock offset set to 0 reaches LOCKED after 137,664 symbols (then
+with 144 slips repaired), and with its DGD set to 0 after 145,600, both with
+80 blocks. Only the DGD of 40 ps together with the clock offset of -200 ppm
+keeps CMA from separating the outputs, which points at the timing loop at
+large DGD rather than at the equalizer alone.
 
 Centering does not follow a slow timing drift under CMA
 (mimo_adapt_center_blind, KNOWN). After 5.1 T/2 of drift the largest taps

@@ -206,7 +206,7 @@ Offset  Register      Field         Bits     Access  Reset        Sh   Meaning
 0x03C   SEQ_TIMEOUT1  PHASE         7:0      RW      16           no   PHASE timeout
 0x03C   SEQ_TIMEOUT1  FRAME         15:8     RW      64           no   FRAME timeout
 0x03C   SEQ_TIMEOUT1  DD            23:16    RW      80           no   DD timeout
-0x040   SEQ_ACQ       CMA_BLOCKS    7:0      RW      80           no   blocks of CMA before RDE
+0x040   SEQ_ACQ       CMA_BLOCKS    7:0      RW      32           no   blocks of CMA before RDE
 0x040   SEQ_ACQ       PHASE_BLOCKS  15:8     RW      4            no   blocks of stable radii for PHASE
 0x044   SEQ_THRESH    RDE_THRESH    15:0     RW      0x2000       no   highest error power counted in RDE
 0x044   SEQ_THRESH    DD_THRESH     31:16    RW      0x2000       no   highest error power counted in DD
