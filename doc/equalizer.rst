@@ -659,8 +659,20 @@ stays at 26,000 to 30,000 through all 80 blocks of the first attempt. The same
 link with its clock offset set to 0 reaches LOCKED after 137,664 symbols (then
 with 144 slips repaired), and with its DGD set to 0 after 145,600, both with
 80 blocks. Only the DGD of 40 ps together with the clock offset of -200 ppm
-keeps CMA from separating the outputs, which points at the timing loop at
-large DGD rather than at the equalizer alone.
+keeps CMA from separating the outputs. stage_error.py on that run (80 blocks,
+from cycle 3,000) puts the fault ahead of the equalizer. The table gives its
+figures.
+
+=======================================  =============  =============
+Quantity                                 RTL            Model
+=======================================  =============  =============
+Timing wander, UI rms                    0.118          0.081
+Genie SNR after the equalizer, X and Y   -7.0, -10.8    11.7, 11.7
+Model equalizer on the RTL timing, X     -3.3 dB        not applicable
+=======================================  =============  =============
+
+The model equalizer fails on the RTL timing output as well, so the timing
+output of this link, not the adaptation, is what keeps CMA from converging.
 
 Centering does not follow a slow timing drift under CMA
 (mimo_adapt_center_blind, KNOWN). After 5.1 T/2 of drift the largest taps
