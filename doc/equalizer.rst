@@ -663,16 +663,18 @@ keeps CMA from separating the outputs. stage_error.py on that run (80 blocks,
 from cycle 3,000) puts the fault ahead of the equalizer. The table gives its
 figures.
 
-=======================================  =============  =============
-Quantity                                 RTL            Model
-=======================================  =============  =============
-Timing wander, UI rms                    0.118          0.081
-Genie SNR after the equalizer, X and Y   -7.0, -10.8    11.7, 11.7
-Model equalizer on the RTL timing, X     -3.3 dB        not applicable
-=======================================  =============  =============
+===============================================  =============  =============
+Quantity                                         RTL            Model
+===============================================  =============  =============
+Timing wander, UI rms                            0.118          0.081
+Genie SNR after the equalizer, X and Y, dB       -7.0, -10.8    11.7, 11.7
+Model receiver on the RTL timing, X and Y, dB    -3.3, -3.3     not applicable
+===============================================  =============  =============
 
-The model equalizer fails on the RTL timing output as well, so the timing
-output of this link, not the adaptation, is what keeps CMA from converging.
+The last row is the genie SNR of the floating-point receiver of the model,
+which acquires this link from its own timing output, fed with the RTL timing
+output instead. It fails there as well, so the timing output of this link, not
+the adaptation, keeps CMA from converging.
 
 Centering does not follow a slow timing drift under CMA
 (mimo_adapt_center_blind, KNOWN). After 5.1 T/2 of drift the largest taps
