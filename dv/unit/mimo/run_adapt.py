@@ -130,7 +130,7 @@ CASES = {
     "cma_dgd_45": (
         ["--cycles", "8000", "--fmt", "8qam", "--rms", "181", "--dgd", "3.0", "--angle", "45",
          "--snr", "12"],
-        ["acc=8", "center=1", "sing=1", "rde_at_reset"],
+        ["acc=8", "center=1", "sing=1", "rde_at=reset"],
         ["--max-dispersion", "0.12", "--rings", "--no-sing"],
     ),
     "rde128": (
@@ -175,6 +175,15 @@ CASES = {
 }
 
 
+def reset_cma_cycles(p):
+    """Cycles of CMA that the sequencer gives from reset, one block being 1,024 symbols."""
+    for line in (ROOT / "dv/tests/cases/registers.txt").read_text().splitlines():
+        words = line.split()
+        if len(words) > 3 and words[1] == "SEQ_ACQ":
+            return (int(words[3], 16) & 0xFF) * 1024 // p
+    sys.exit("SEQ_ACQ missing from registers.txt")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("case", choices=sorted(CASES))
@@ -193,12 +202,14 @@ def main():
         link = link + ["--cycles", str(args.cycles)]
     link = link + [word for option in args.channel for word in option.split()]
     plusargs = args.plusarg + plusargs
+    plusargs = [f"rde_at={reset_cma_cycles(args.p)}" if arg == "rde_at=reset" else arg
+                for arg in plusargs]
     checks = checks + [word for option in args.check for word in option.split()]
     out = sim.build_dir(f"mimo/adapt_{args.case}_p{args.p}_s{args.seed}{args.tag}")
     write_stimulus(channel_options(link), args.p, args.seed, out)
 
     ok, output = sim.simulate([ROOT / "rtl/common/common.f", ROOT / "rtl/mimo/mimo.f",
-                               ROOT / "rtl/ctrl/ctrl.f", HERE / "tb_adapt.f"], "tb_gsv_adapt", seed=args.seed,
+                               HERE / "tb_adapt.f"], "tb_gsv_adapt", seed=args.seed,
                               plusargs=[f"dir={out}"] + plusargs, params={"P": args.p},
                               randinit="gsv_adapt" if args.randinit else None,
                               log=out / "sim.log")

@@ -371,10 +371,6 @@ module tb_gsv_adapt
     void'($value$plusargs("dd_at=%d", dd_cycle));
     rde_cycle = -1;
     void'($value$plusargs("rde_at=%d", rde_cycle));
-    // CMA as long as the sequencer gives it from reset, one block being 1,024 symbols
-    if ($test$plusargs("rde_at_reset")) begin
-      rde_cycle = int'(gsv_ctrl_pkg::SEQ_ACQ_RESET[7:0]) * (1024 / P);
-    end
     bank = '0;
     bank[0].ring_ratio = 8'd128;
     bank[1].ring_ratio = 8'd128;
