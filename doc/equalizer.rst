@@ -548,6 +548,9 @@ center limit   data-aided errors 5.5 symbols late, c walks to -4 and stops there
                center_limit set, converged
 center blind   as cma with DGD 0.15 T and the samples taken with a clock 5 ppm slow over
                32,000 cycles (5.1 T/2 of drift), final offset -2, dispersion below 0.06
+cma dgd 45     ring 8QAM at ratio 2, 12 dB, DGD 1.5 T with the principal states at 45 degrees,
+               CMA for as many cycles as the reset CMA_BLOCKS gives at P = 16, then RDE, over
+               8,000 cycles, ring dispersion below 0.12 and separated
 cma, P = 128   as cma over 800 cycles
 rde, P = 128   as rde at ratio 2, CMA for 256 cycles (32 blocks), over 800 cycles
 dd, P = 128    as dd over 600 cycles with DD latency 90 cycles
@@ -609,6 +612,69 @@ does not settle it. The RDE criterion of the sequencer compares ERROR_POWER
 with a fixed threshold, and an unsettled equalizer at 16 dB read 2,100 to
 4,900 in RDE with the spike start, which a settled one at 12 dB also reads
 (3,500 to 5,000). The criterion therefore cannot tell the two apart.
+
+A large DGD with the principal states at 45 degrees is the slowest link for
+CMA. The start taps then pass each source to both outputs at two delays, and
+CMA separates the X output first. At 1.5 T the Y output correlates best with
+the X source from cycle 1,024 to 4,096, and no singularity event is raised,
+because the two outputs take X at different delays. The table gives the
+first window of 512 cycles in which each output correlates above 0.95 with
+its own source. It was measured on the link of mimo_adapt_cma_dgd_45 with
+CMA throughout (run_adapt.py rde with the same channel options, 20,000 and
+8,000 cycles, seed 1).
+
+=======  ===========  ===========
+DGD      X output     Y output
+=======  ===========  ===========
+1.5 T    4,096        5,120
+1.7 T    3,584        4,096
+=======  ===========  ===========
+
+With the reset CMA_BLOCKS of 32 (2,048 cycles) RDE starts on mixed outputs
+and never separates them. In mimo_adapt_cma_dgd_45 (KNOWN) the outputs end at
+0.81 and 0.77 on their own sources and 0.36 and 0.41 on the other, while the
+RDE error power still falls to about 3,200. A CMA step of 6 or 7, or a gear of 1
+to 3 at the CMA entry, also left the outputs mixed after 32 blocks at 12 dB. In CMA the error power of mixed outputs reads
+24,000 to 28,000 at 12 dB and that of separated outputs about 18,000.
+
+With CMA_BLOCKS set to 80 the case passes (0.99 and 0.98 on the own sources,
+ring dispersions 0.073 and 0.078). The table gives the top-level results of
+that setting at seed 1, in symbols per polarization to LOCKED from reset,
+beside those of the reset value. The plan gives CMA and RDE 64 blocks.
+
+=====================  ===========================================  =================================
+Test                   80 blocks                                    32 blocks
+=====================  ===========================================  =================================
+top_clean              137,216                                      92,864
+top_clean_p128         204,288                                      154,624
+top_rotation           141,440                                      97,088
+top_acq_dgd_35p2       FREQ and PHASE met, FRAME timed out          FREQ not met (section 5.2)
+top_edge_minus         FREQ timed out on the first attempt          FREQ timed out on the first attempt
+top_fifo_full          LOCKED, BER check failed (20 of 17.4)        passes
+top_interrupts         SLIP not raised, the phase step before lock  passes
+=====================  ===========================================  =================================
+
+The reset value therefore stays at 32. On top_edge_minus the CMA error power
+stays at 26,000 to 30,000 through all 80 blocks of the first attempt. The same
+link with its clock offset set to 0 reaches LOCKED after 137,664 symbols (then
+with 144 slips repaired), and with its DGD set to 0 after 145,600, both with
+80 blocks. Only the DGD of 40 ps together with the clock offset of -200 ppm
+keeps CMA from separating the outputs. stage_error.py on that run (80 blocks,
+from cycle 3,000) puts the fault ahead of the equalizer. The table gives its
+figures.
+
+===============================================  =============  =============
+Quantity                                         RTL            Model
+===============================================  =============  =============
+Timing wander, UI rms                            0.118          0.081
+Genie SNR after the equalizer, X and Y, dB       -7.0, -10.8    11.7, 11.7
+Model receiver on the RTL timing, X and Y, dB    -3.3, -3.3     not applicable
+===============================================  =============  =============
+
+The last row is the genie SNR of the floating-point receiver of the model,
+which acquires this link from its own timing output, fed with the RTL timing
+output instead. It fails there as well, so the timing output of this link, not
+the adaptation, keeps CMA from converging.
 
 Centering does not follow a slow timing drift under CMA
 (mimo_adapt_center_blind, KNOWN). After 5.1 T/2 of drift the largest taps
