@@ -536,8 +536,8 @@ the DGD and total dispersion may differ from the link by 3.4 ps and 52 ps/nm
 (the analysis on ideal 31-tap inverses plus the engine). The SNR must lie
 between 1 dB below the channel SNR, an implementation penalty assumed at about
 twice the model penalty of section 15.6, and 5/256 dB above it. The clean
-link passes with the SNR 0.75 dB below the channel. The rotation link is
-KNOWN because the SNR reads 1.93 dB below it.
+link passes with the SNR 0.62 dB below the channel. The rotation link is
+KNOWN because the SNR reads 1.84 dB below it.
 
 15.6 Measured figures
 =====================

@@ -101,9 +101,10 @@ The table lists the figures measured so far, each with the test (run by
 | Timing lock from the clock-frequency measurement at 12 dB, plus and minus 200 ppm, DGD 11.7 and 35.2 ps at 45 degrees, and with 137 ps/nm of residual dispersion at P = 128 | 9,728 to 9,744 symbols at P = 16, 19,712 to 20,096 at P = 128 | 20,480 (stage budget) | `tr_lock_*`, `tr_lock_residual_cd_p128` |
 | Short and long beats back to back through timing recovery, nothing lost or duplicated | 1 pair of 15- and 17-symbol beats in 4,000 beats at P = 16, parity assertion on | occur and pass | `tr_chain_back_to_back` |
 | Frequency estimator, NCO error after pull-in from plus and minus 3 GHz | 9.9 MHz worst; residual spread at 9 dB within half of FREQ_TOL | (unit bound 20 MHz) | `carrier_foe_*` |
+| Phase estimator at its reset settings, ring ratio 1.5 at 9 dB with a 5 MHz residual, cycle slips | none in 188,000 symbols at P = 16 and 1.5 million at P = 128 | no uncorrected slip in 4 million symbols | `carrier_slip_ratio15_9db`, `carrier_slip_ratio15_128` |
 | Frame sync at 9 dB QPSK without slips, false repairs | none in 600,000 symbols at P = 16 and 4 million at P = 128 | no uncorrected slip in 4 million symbols | `back_fs_quiet_p16`, `back_fs_quiet_p128` |
 | Monitor estimates against the model | frequency 1.2e-5 of the offset plus 0.5 kHz, SNR 5/256 dB, DGD 0.3 ps, residual dispersion 3 ps/nm; taps turning at 0.5 rad/us 0.16 ps and 3 ps/nm against the taps at the middle of the read | stated in the monitors datasheet | `mon_est`, `mon_taps`, `mon_taps_moving` |
-| Estimates read over APB after automatic acquisition, against the applied link (rotation link and clean link) | frequency 499,743 kHz for 499,975 and -28 kHz for 0; DGD 10.05 ps for 10 and 0.27 ps for 0; total dispersion 10,010 ps/nm for 10,000 and -16 for 0; SNR 0.75 dB below the channel on the clean link and 1.93 dB below on the rotation link (known issue 19) | monitors datasheet accuracy | `top_estimates_clean`, `top_estimates` |
+| Estimates read over APB after automatic acquisition, against the applied link (rotation link and clean link) | frequency 499,705 kHz for 499,975 and -32 kHz for 0; DGD 10.09 ps for 10 and 0.26 ps for 0; total dispersion 10,011 ps/nm for 10,000 and -16 for 0; SNR 0.62 dB below the channel on the clean link and 1.84 dB below on the rotation link (known issue 19) | monitors datasheet accuracy | `top_estimates_clean`, `top_estimates` |
 | Tap analysis against the link it inverts, up to 600 ps/nm and 44 ps | 3.1 ps, 49 ps/nm | stated in the monitors datasheet | `model_taps_truth` |
 | Elastic stage loses or duplicates no sample | proved, unbounded, P = 2 and P = 4 | proved formally | `tr_elastic_proof` |
 | Parameter-set commit never mixes two sets in a block, stages that shift tags through a soft reset and the drain at the compensator output included | proved, unbounded, small sizes | proved formally | `formal_commit_t2_l3`, `formal_commit_t4_l6`, `formal_commit_shift_stages`, `formal_commit_split` |
@@ -150,23 +151,29 @@ found by a test or by reading, with its reason. Tests marked KNOWN in the
    equalizer is unsettled at the first FREQ: `top_acq_corner_plus` after
    222,208 symbols from reset and 99,136 from LOS, `top_edge_mixed_a` after
    192,128, `top_edge_plus` after 240,576, `top_acq_dgd_11p7` after 88,512
-   and 122,944 from LOS. They then decode above the model bound (BER 1.7e-2
-   and 1.9e-2 against 1.2e-2 at 12 dB, 6.9e-4 against 1.4e-4 at 16 dB), and
-   `top_edge_plus` and `top_edge_mixed_b` repair a slip that is a real
-   quarter turn from the phase estimator. On the minus edge, and at 35.2 ps
-   of DGD, CMA does not converge the Y output and the sequencer times out
-   (`top_edge_minus`, `top_acq_corner_minus`, `top_acq_dgd_35p2`). At
-   P = 128 neither corner locks (`top_acq_corner_plus_p128`,
-   `top_acq_corner_minus_p128`). `make ber` therefore stops at lock (after
-   about 11 minutes), and the slip-free run of 4 million symbols at the
-   corner is not measured.
+   and 122,944 from LOS. They repair no slip, but decode above the model
+   bound (BER 1.65e-2 to 2.0e-2 against 1.2e-2 at 12 dB, 6.9e-4 against
+   1.4e-4 at 16 dB). The minus edge does not lock (`top_edge_minus`,
+   `top_acq_corner_minus`): with 40 ps of DGD and -200 ppm together the
+   timing output wanders by 0.118 UI rms (model 0.081), and even the model's
+   receiver fed with that output fails, while either impairment alone locks.
+   At 35.2 ps of DGD with principal states at 45 degrees CMA needs about 80
+   blocks to separate the outputs and the reset CMA_BLOCKS is 32; RDE then
+   keeps them mixed and the DC singularity test does not see Y following X
+   at a different delay (`top_acq_dgd_35p2`, `mimo_adapt_cma_dgd_45`,
+   KNOWN). 80 blocks of CMA cost 48 blocks on every acquisition and still
+   left the top-level test in FRAME. At P = 128 neither corner locks
+   (`top_acq_corner_plus_p128`, `top_acq_corner_minus_p128`). `make ber`
+   therefore stops at lock (after about 11 minutes), and the slip-free run
+   of 4 million symbols at the corner is not measured.
 2. Ring ratios 1.5 and 3.0. `top_ratio_1p5` locks after 90,624 symbols and
-   then repairs 190 slips in a slip-free run; `top_ratio_3p0` locks after
-   222,208 symbols and decodes at BER 6.3e-4 against 4.1e-4. DD converges
-   slowly at ratio 1.5 (the taps improve from 14.5 to 14.9 dB after lock
-   against 15.5 dB for a least-squares filter). The RDE criterion depends on
-   the SNR: it passes unsettled equalizers, and also one adapted to the
-   wrong modulation (2,808 to 4,171 with a QPSK link and ring 8QAM settings).
+   repairs no slip since the phase estimator's reset settings changed, but
+   decodes at BER 5.3e-2 against 2.1e-4, with one polarization at 6.5 dB
+   after the equalizer; `top_ratio_3p0` locks after 222,208 symbols and
+   decodes at BER 6.3e-4 against 4.1e-4. The RDE criterion depends on the
+   SNR: it passes unsettled and mixed equalizers (about 3,200 at 12 dB), and
+   also one adapted to the wrong modulation (2,808 to 4,171 with a QPSK link
+   and ring 8QAM settings).
 3. Decoding at 12 to 16 dB falls short of the model. `top_qpsk` decodes at
    2.4e-4 against 1.25e-4, and `top_backpressure` does not lock in this run
    (8.6e-4 against 1.2e-4 when it did). The signal error after each unit,
@@ -178,12 +185,12 @@ found by a test or by reading, with its reason. Tests marked KNOWN in the
    passes its bound only because the model loses about 3.5 dB under
    rotation; without rotation the RTL decodes at 4.3e-4 against 9.5e-5. The
    commit, LOS and reset tests at 16 dB (DR-09 to DR-12) pass their own
-   checks of the commit, port and reset behaviour but fail on BER or on
-   slips (`top_commit_b2b` 149 and `top_commit_soft_reset` 128 repaired).
-   In `top_commit_b2b` the first commit moves the dispersion 120 ps/nm off
-   the scanned value, the MIMO output falls to about 6 dB for 9 blocks and
-   the phase estimator slips. The specification does not say whether a
-   dispersion change under traffic must be slip-free.
+   checks of the commit, port and reset behaviour and repair no slip, but
+   fail on BER (2.2e-2 to 4.1e-2 against about 1.2e-4), because one
+   polarization leaves the equalizer at 9 to 13 dB. In `top_commit_b2b` the
+   first commit moves the dispersion 120 ps/nm off the scanned value and
+   the MIMO output falls to about 6 dB for 9 blocks. The specification does
+   not say whether a dispersion change under traffic must be slip-free.
 4. Scan and dispersion commit take 1,748 cycles at P = 16 and 412 at
    P = 128 against allowances of 1,728 and 384: coefficient generation, one
    block boundary and the front-end, compensator and timing latency remain.
@@ -254,15 +261,15 @@ found by a test or by reading, with its reason. Tests marked KNOWN in the
     model in the reference package repeat parts of the channel and
     transmitter modules, and the front-end, compensator, back-end and common
     unit testbenches have no APB port to use the shared APB model.
-18. A run of `.ci/run` takes about 30 minutes on 8 cores (30 min 25 s on a
+18. A run of `.ci/run` takes about 30 minutes on 8 cores (28 min 28 s on a
     clean clone), against the 10 that CI aims at. The mutants take about 4
     minutes with lint and the structural check of both sizes beside them;
     the tests take the rest, led by the Verilator build of the whole
     testbench (about 13 minutes) and the KNOWN top-level tests, which run
     until their watchdogs. A 2-core machine will take longer.
 19. MON_SNR reads the SNR at the demapper input. On the rotation link it is
-    1.93 dB below the channel (`top_estimates`, KNOWN against a 1 dB
-    allowance), on the clean link 0.75 dB (`top_estimates_clean`). The noise
+    1.84 dB below the channel (`top_estimates`, KNOWN against a 1 dB
+    allowance), on the clean link 0.62 dB (`top_estimates_clean`). The noise
     is real: the MIMO taps pass noise above 0.6 Rs, which the low-pass start
     reduced but did not remove. The estimates are not tested at the corners
     of the range, which do not acquire.
@@ -273,7 +280,9 @@ found by a test or by reading, with its reason. Tests marked KNOWN in the
     can reach two pilot intervals (`back_fs_slipmid9_p128`, KNOWN).
     `top_slip_at_pilot` repairs its first step with one corrupted symbol but
     fails on its BER (2.23e-3) and leaves its second step outside the
-    compared superframes. `gsv_fs.sv` is again past 600 lines of logic.
+    compared superframes. `gsv_fs.sv` (624 lines of logic) and
+    `gsv_tr_loop.sv` (606, of which about 170 are declarations and
+    assertions) are past the 600-line split guideline.
 21. Acquisition at 16 dB with 1 GHz and 100 ppm depends on a few cycles of
     timing: `top_interrupts` locks only at its second attempt, and the commit
     tests after two retries, just within the budget.
