@@ -284,5 +284,6 @@ found by a test or by reading, with its reason. Tests marked KNOWN in the
     `gsv_tr_loop.sv` (606, of which about 170 are declarations and
     assertions) are past the 600-line split guideline.
 21. Acquisition at 16 dB with 1 GHz and 100 ppm depends on a few cycles of
-    timing: `top_interrupts` locks only at its second attempt, and the commit
-    tests after two retries, just within the budget.
+    timing: `top_interrupts` times out in FREQ at its first attempt and
+    locks at the second (169,152 symbols), and `top_backpressure` did not
+    lock in one run where it had locked before.
