@@ -732,39 +732,36 @@ module tb_ctrl
 
   // Waits for the new tag to reach the tail in a real beat and checks that
   // COMMIT_DONE is set exactly in the cycle after
-  task automatic check_drain(input bit new_tag);
+  // Waits for the new tag to reach a drain point and checks that COMMIT_DONE
+  // is set exactly in the cycle after: the tail in a real beat, or the
+  // compensator output in a real beat or, with on_block set, on the block
+  // start of any beat
+  task automatic wait_drain(input bit new_tag, input bit at_cdc, input bit on_block);
+    string where = at_cdc ? "the compensator" : "the tail";
+    bit reached;
     int n = 0;
     forever begin
       @(negedge clk);
-      check(!irq, "COMMIT_DONE before the new tag left the tail");
-      if (tail_real(new_tag)) break;
+      check(!irq, {"COMMIT_DONE before the new tag left ", where});
+      if (at_cdc) reached = (on_block ? cdc_sb.blk_start : cdc_sb.valid) && cdc_sb.set == new_tag;
+      else reached = tail_real(new_tag);
+      if (reached) break;
       n++;
       if (n > MAX_LAT + 4 * FFT_T) begin
-        check(1'b0, "new tag never reached the tail");
+        check(1'b0, {"new tag never ", at_cdc ? "left the compensator" : "reached the tail"});
         return;
       end
     end
     @(negedge clk);
-    check(irq, "COMMIT_DONE not raised in the cycle after the new tag left the tail");
+    check(irq, {"COMMIT_DONE not raised in the cycle after the new tag left ", where});
   endtask
 
-  // Waits for the new tag to leave the compensator, in a real beat or, with
-  // on_block set, on the block start of any beat, and checks that COMMIT_DONE
-  // is set exactly in the cycle after
+  task automatic check_drain(input bit new_tag);
+    wait_drain(new_tag, 1'b0, 1'b0);
+  endtask
+
   task automatic check_drain_at_cdc(input bit new_tag, input bit on_block);
-    int n = 0;
-    forever begin
-      @(negedge clk);
-      check(!irq, "COMMIT_DONE before the new tag left the compensator");
-      if ((on_block ? cdc_sb.blk_start : cdc_sb.valid) && cdc_sb.set == new_tag) break;
-      n++;
-      if (n > MAX_LAT + 4 * FFT_T) begin
-        check(1'b0, "new tag never left the compensator");
-        return;
-      end
-    end
-    @(negedge clk);
-    check(irq, "COMMIT_DONE not raised in the cycle after the new tag left the compensator");
+    wait_drain(new_tag, 1'b1, on_block);
   endtask
 
   task automatic check_line_empty(input string what);
