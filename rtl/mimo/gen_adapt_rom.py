@@ -13,6 +13,13 @@ R^2, the entry holds:
   thresh2  round(((1 + r) / 2)^2 inner2)          ring threshold squared
   rde_norm round(2^16 / (4 sqrt(2) c))            RDE error power scale
   dd_norm  round(2^14 / sqrt(c))                  DD error power scale
+  cma_fast 1 where the CMA step may be doubled
+
+For unit-power rings, with kurtosis k = E|s|^4 and the CMA modulus k, CMA
+pulls the taps in proportion to 2 - k and is disturbed by the error floor
+F = E |s|^2 (k - |s|^2)^2 that remains at the ideal taps. cma_fast is set
+where (2 - k) / F is at least twice its value at ratio 2, which holds up to a
+ratio of about 1.6 and for QPSK (F = 0).
 
 It also holds the start taps of the direct filters, a Hann-windowed sinc
 low-pass of START_LEN taps with its cut-off at START_CUTOFF cycles per sample
@@ -32,12 +39,21 @@ TAP_UNITY = 4096
 RULE = "// " + "=" * 77
 
 
+def cma_margin(r):
+    inner2 = 2 / (1 + r * r)
+    outer2 = r * r * inner2
+    kurtosis = (inner2**2 + outer2**2) / 2
+    floor = (inner2 * (kurtosis - inner2) ** 2 + outer2 * (kurtosis - outer2) ** 2) / 2
+    return math.inf if floor < 1e-12 else (2 - kurtosis) / floor
+
+
 def entry(code):
     r = max(code, UNITY) / UNITY
     inner2 = RADIUS**2 * (1 + r * r) / (1 + r**4)
     c = (1 + r * r) ** 2 / (2 * (1 + r**4))
+    fast = int(cma_margin(r) >= 2 * cma_margin(2.0))
     return (round(inner2), round(r * r * inner2), round(((1 + r) / 2) ** 2 * inner2),
-            round(2**16 / (4 * math.sqrt(2) * c)), round(2**14 / math.sqrt(c)))
+            round(2**16 / (4 * math.sqrt(2) * c)), round(2**14 / math.sqrt(c)), fast)
 
 
 def start_taps():
@@ -69,16 +85,17 @@ def main():
         "    logic [20:0] thresh2;",
         "    logic [15:0] rde_norm;  // error power scales",
         "    logic [15:0] dd_norm;",
+        "    logic        cma_fast;  // CMA step doubled",
         "  } ring_level_t;",
         "",
-        "  // {inner2, outer2, thresh2, rde_norm, dd_norm} at ring ratio max(k, 64) / 64",
+        "  // {inner2, outer2, thresh2, rde_norm, dd_norm, cma_fast} at ring ratio max(k, 64) / 64",
         "  localparam ring_level_t RING_LEVEL[LEVEL_ENTRIES] = '{",
     ]
     for code in range(ENTRIES):
-        inner2, outer2, thresh2, rde_norm, dd_norm = entry(code)
+        inner2, outer2, thresh2, rde_norm, dd_norm, fast = entry(code)
         sep = "," if code < ENTRIES - 1 else ""
         lines.append(f"      '{{21'd{inner2}, 21'd{outer2}, 21'd{thresh2}, 16'd{rde_norm}, "
-                     f"16'd{dd_norm}}}{sep}  // {code:3d}")
+                     f"16'd{dd_norm}, 1'b{fast}}}{sep}  // {code:3d}")
     lines += ["  };", ""]
 
     taps = start_taps()

@@ -448,6 +448,7 @@ module gsv_adapt
       .i_mode        (i_ctrl.mode),
       .i_ctrl        (i_ctrl),
       .i_half_taps   (i_bank[i_in_sb.set].num_taps[4:1]),
+      .i_cma_fast    (level_r.cma_fast),
       .i_grad_beat   (grad_beat),
       .i_acc_re      (acc_re),
       .i_acc_im      (acc_im),

@@ -21,6 +21,7 @@ module gsv_adapt_update
     input adapt_ctrl_t       i_ctrl,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic        [3:0] i_half_taps,
+    input logic              i_cma_fast,
 
     input  logic                                       i_grad_beat,
     input  logic signed [3:0][MAX_TAPS-1:0][ACC_W-1:0] i_acc_re,
@@ -124,7 +125,10 @@ module gsv_adapt_update
     endcase
   end
 
-  assign step = 5'(STEP_BASE) + 5'(mode_step) - 5'(gear_r);
+  // Rings close together (and QPSK) give CMA a strong pull and a low error floor, so
+  // their CMA step is doubled. Far rings keep the programmed step, which they need.
+  assign step = 5'(STEP_BASE) + 5'(mode_step) - 5'(gear_r) -
+                5'(i_cma_fast && (i_mode == ADAPT_CMA));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || mode_change || i_reinit) begin

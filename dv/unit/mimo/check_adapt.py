@@ -37,6 +37,16 @@ def best_correlation(out, ref):
     return np.max(corr) / norm, int(np.argmax(corr))
 
 
+def symbol_snr(out, ref):
+    """SNR of out against ref at the best lag, after one complex gain, in dB."""
+    _, lag = best_correlation(out, ref)
+    if lag + out.size > ref.size:
+        return -np.inf
+    sent = ref[lag:lag + out.size]
+    gain = np.vdot(sent, out) / np.vdot(sent, sent)
+    return 10 * np.log10(np.mean(np.abs(gain * sent) ** 2) / np.mean(np.abs(out - gain * sent) ** 2))
+
+
 def load(path):
     data = np.loadtxt(path, dtype=np.int64, ndmin=2)
     return np.stack([data[:, 0] + 1j * data[:, 1], data[:, 2] + 1j * data[:, 3]])
@@ -57,6 +67,8 @@ def main():
     parser.add_argument("--rings", action="store_true",
                         help="judge the dispersion about the RDE rings of the ratio instead")
     parser.add_argument("--limit", action="store_true", help="center_limit must end set")
+    parser.add_argument("--model-margin", type=float, default=None,
+                        help="each output's SNR may lie this many dB below the model equalizer's")
     parser.add_argument("--first-update-after", type=int, default=None,
                         help="no update before this cycle, when the first errors arrive")
     parser.add_argument("--offset", type=int, nargs=2, default=None,
@@ -132,6 +144,18 @@ def main():
             errors.append(f"output {pol} matches its source only {match[pol, pairing[pol]]:.3f}")
         if match[pol, 1 - pairing[pol]] > args.max_cross:
             errors.append(f"output {pol} crosstalk {match[pol, 1 - pairing[pol]]:.3f}")
+
+    if args.model_margin is not None:
+        samples = np.load(folder / "rx.npy")
+        model = mimo.blind_reference(samples, meta["fmt"], meta.get("ratio", 2.0))
+        model_last = model[:, -WINDOW - 64:-64]
+        for pol in range(2):
+            rtl_snr = symbol_snr(last[pol], tx[pairing[pol]])
+            model_snr = max(symbol_snr(model_last[k], tx[pairing[pol]]) for k in range(2))
+            print(f"output {pol}: SNR {rtl_snr:.2f} dB, model equalizer {model_snr:.2f} dB")
+            if rtl_snr < model_snr - args.model_margin:
+                errors.append(f"output {pol} SNR {rtl_snr:.2f} dB, more than {args.model_margin} dB "
+                              f"below the model's {model_snr:.2f} dB")
 
     if args.collapse:
         collapsed = []

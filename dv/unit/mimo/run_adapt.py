@@ -75,6 +75,7 @@ def write_stimulus(options, p, seed, out):
         pos += count
     (out / "adapt_stim.txt").write_text("\n".join(lines) + "\n")
     np.save(out / "tx.npy", tx[:, :total])
+    np.save(out / "rx.npy", (rx_re + 1j * rx_im)[:, :2 * total])
     if options.fmt == "qpsk":
         (out / "tx_q.txt").write_text("\n".join(f"{a} {b}" for a, b in index[:, :total].T) + "\n")
     (out / "meta.json").write_text(json.dumps({"symbols": total, "fmt": options.fmt,
@@ -133,6 +134,12 @@ CASES = {
         ["acc=8", "center=1", "sing=1", "rde_at=reset"],
         ["--max-dispersion", "0.12", "--rings", "--no-sing"],
     ),
+    "blind_1p5": (
+        ["--cycles", "3600", "--fmt", "8qam", "--ratio", "1.5", "--rms", "177", "--dgd", "1.7",
+         "--snr", "16"],
+        ["acc=8", "center=1", "sing=1", "rde_at=reset", "ratio=96", "steps=reset"],
+        ["--max-dispersion", "0.06", "--rings", "--no-sing", "--model-margin", "1.0"],
+    ),
     "rde128": (
         ["--cycles", "800", "--fmt", "8qam", "--rms", "181"],
         ["acc=8", "center=1", "sing=1", "rde_at=256"],
@@ -175,13 +182,24 @@ CASES = {
 }
 
 
-def reset_cma_cycles(p):
-    """Cycles of CMA that the sequencer gives from reset, one block being 1,024 symbols."""
+def register_reset(name):
     for line in (ROOT / "dv/tests/cases/registers.txt").read_text().splitlines():
         words = line.split()
-        if len(words) > 3 and words[1] == "SEQ_ACQ":
-            return (int(words[3], 16) & 0xFF) * 1024 // p
-    sys.exit("SEQ_ACQ missing from registers.txt")
+        if len(words) > 3 and words[1] == name:
+            return int(words[3], 16)
+    sys.exit(f"{name} missing from registers.txt")
+
+
+def reset_steps():
+    """Step and gear plusargs from the ADAPT_STEP reset value."""
+    value = register_reset("ADAPT_STEP")
+    return [f"cma_step={value & 0xF}", f"rde_step={(value >> 4) & 0xF}", f"dd_step={(value >> 8) & 0xF}",
+            f"gear={(value >> 12) & 0x3}", f"gear_updates={(value >> 16) & 0xFF}"]
+
+
+def reset_cma_cycles(p):
+    """Cycles of CMA that the sequencer gives from reset, one block being 1,024 symbols."""
+    return (register_reset("SEQ_ACQ") & 0xFF) * 1024 // p
 
 
 def main():
@@ -204,6 +222,8 @@ def main():
     plusargs = args.plusarg + plusargs
     plusargs = [f"rde_at={reset_cma_cycles(args.p)}" if arg == "rde_at=reset" else arg
                 for arg in plusargs]
+    if "steps=reset" in plusargs:
+        plusargs = [arg for arg in plusargs if arg != "steps=reset"] + reset_steps()
     checks = checks + [word for option in args.check for word in option.split()]
     out = sim.build_dir(f"mimo/adapt_{args.case}_p{args.p}_s{args.seed}{args.tag}")
     write_stimulus(channel_options(link), args.p, args.seed, out)
