@@ -322,7 +322,7 @@ module tb_gsv_adapt
     ctrl = '0;
     ctrl.mode = ADAPT_CMA;
     if ($value$plusargs("mode=%d", value)) ctrl.mode = adapt_mode_e'(value);
-    // unit defaults, the former ADAPT_STEP reset
+    // reset values of ADAPT_STEP
     ctrl.cma_step = 4'd8;
     ctrl.rde_step = 4'd8;
     ctrl.dd_step = 4'd10;
