@@ -300,17 +300,41 @@ as
 
 .. code-block:: text
 
-   k     = 8 + B + step - gear
+   k     = 8 + B + step - gear - f
    delta = (G + 2^(k-1)) >> k
    h     = sat14(h + sat16(delta))
 
 where step is the step of the current mode (cma_step, rde_step or dd_step),
-gear is the gear in force and B = floor(log2(ERR_SLOTS) / 2) (0 at P = 16,
-1 at P = 128). A beat at P = 128 sums eight error slots, and the loop delay of
+gear is the gear in force, B = floor(log2(ERR_SLOTS) / 2) (0 at P = 16,
+1 at P = 128) and f is the CMA flag of the ring-level table (below) in CMA
+mode and 0 in the other modes. A beat at P = 128 sums eight error slots, and the loop delay of
 about 30 cycles is eight times as many symbols as at P = 16, so the step per
 error is scaled by about 1/sqrt(ERR_SLOTS) to let one setting serve both
 builds. Taps outside the tap count of section 9.5 (bank[set] of the beat on
 i_in_* at the block end) are set to zero.
+
+The CMA flag doubles the CMA step where the constellation allows it. With
+unit-power rings of kurtosis k = E``|s|^4`` (also the CMA modulus), CMA pulls
+the taps in proportion to 2 - k and is disturbed by the error floor
+F = E ``|s|^2`` (k - ``|s|^2``)^2 that remains at the ideal taps. The flag is set
+where (2 - k) / F is at least twice its value at ratio 2, which holds for
+ring_ratio codes up to 100 (ratio 1.56) and for QPSK (F = 0). The table gives
+the figure at a few ratios.
+
+=========  ==========  ======  ====
+Ratio      (2 - k)/F   Code    f
+=========  ==========  ======  ====
+QPSK, 1    infinite    64      1
+1.5        6.76        96      1
+1.6        5.21        102     0
+2          2.78        128     0
+3          1.56        192     0
+=========  ==========  ======  ====
+
+At ratio 1.5 the reset steps left the outputs mixed after the 32 CMA blocks,
+and at ratio 3 a doubled step does so (section 9.16), which is why the step
+depends on the ratio rather than on the register alone. The flag comes from
+the set of the output beat, like the RDE levels.
 
 The update takes three cycles after the block end (rounding add, shift and
 saturation, tap add) and the load follows in the fourth. A block end waits
@@ -409,9 +433,9 @@ Field         Width   Meaning
 ============  ======  ===========================================================
 mode          2       ADAPT_OFF, ADAPT_CMA, ADAPT_RDE or ADAPT_DD
 hold          1       taps frozen and gradient discarded
-cma_step      4       CMA step, 2^-(8 + B + cma_step)
-rde_step      4       RDE step, as cma_step
-dd_step       4       DD step, as cma_step
+cma_step      4       CMA step, 2^-(8 + B + cma_step - f)
+rde_step      4       RDE step, 2^-(8 + B + rde_step)
+dd_step       4       DD step, 2^-(8 + B + dd_step)
 gear          2       step 2^gear larger at a mode entry
 gear_updates  8       updates per gear
 acc_beats     8       error beats per update
@@ -551,6 +575,11 @@ center blind   as cma with DGD 0.15 T and the samples taken with a clock 5 ppm s
 cma dgd 45     ring 8QAM at ratio 2, 12 dB, DGD 1.5 T with the principal states at 45 degrees,
                CMA for as many cycles as the reset CMA_BLOCKS gives at P = 16, then RDE, over
                8,000 cycles, ring dispersion below 0.12 and separated
+blind 1p5      ring 8QAM at ratio 1.5, 16 dB, DGD 0.85 T, input RMS 177 and the ADAPT_STEP
+               reset steps, CMA for the reset CMA_BLOCKS and RDE up to 3,600 cycles. Ring
+               dispersion below 0.06, separated, and each output's SNR no more than 1 dB
+               below that of the model equalizer (the floating-point CMA and RDE of the
+               receiver model) on the same input
 cma, P = 128   as cma over 800 cycles
 rde, P = 128   as rde at ratio 2, CMA for 256 cycles (32 blocks), over 800 cycles
 dd, P = 128    as dd over 600 cycles with DD latency 90 cycles
@@ -558,7 +587,8 @@ dd chain       as dd with the DD latency of the whole chain, 140 cycles
 tag overrun    DD latency 253 cycles, a_row_tag must fire
 =============  ==================================================================================
 
-The cma, reset, rde, dd and center cases also fail on any singularity event.
+The cma, reset, rde, dd, center and blind 1p5 cases also fail on any
+singularity event.
 A beat without errors is not an accumulated beat, so the dd and sing cases
 also fail on an update before their first DD error can have arrived.
 The final offset of the center blind case follows from the drift, because a
@@ -585,6 +615,26 @@ reset AGC target, rde_step 7 became unstable at P = 128, and at P = 16 cma_step
 7 left ring 8QAM at ratio 3 mixed with 18 dB and a DGD of 0.85 T. The reset
 steps (8 for CMA and RDE) are stable in all of these cases, and at P = 128 the
 pair settles after about 80 blocks, beyond the 64 of the budget.
+
+The blind 1p5 case (mimo_adapt_blind_1p5, KNOWN) is the link on which the
+reset steps fell short. The table gives its figures at the end of the run
+(seed 1) with the CMA flag of section 9.12 forced to 0 (cma_step 8) and as
+built (f = 1). The model equalizer reaches 18.2 dB on both outputs.
+
+=========  ===================  ===============================  ================
+CMA flag   SNR X, Y (dB)        Own and other source, X and Y    Rebuilds in CMA
+=========  ===================  ===============================  ================
+0          7.0, 5.3             0.91, 0.88 and 0.22, 0.23        0
+1          17.2, 16.5           0.98, 0.99 and 0.05, 0.05        4
+=========  ===================  ===============================  ================
+
+The case stays KNOWN because the Y output ends 1.7 dB below the model and CMA
+still rebuilds the Y taps. The doubled step is not safe at far rings. On the
+ratio 3 link above (run_adapt.py rde_3p0 with 18 dB and a DGD of 0.85 T,
+CMA for 2,048 cycles) cma_step 7 left both outputs below 0.4 on every source
+with 21 rebuilds, and with the rebuild disabled at 0.38 and 0.50 on their own
+sources. cma_step 8 separated them there (0.998 and 0.993, ring dispersion
+0.027).
 
 9.17 Limits
 ===========
