@@ -291,12 +291,15 @@ no error of the old mode reaches the gradient.
 
 For every error slot the gradient of each filter ab (output a, input b) at
 tap i is e_a conj(b[m - i]), with b[m - i] the sample that tap i used for
-that symbol. Products are exact (27 bits), the error slots of one beat are
-added, and the sum is accumulated in 32-bit accumulators that saturate. A
-block ends with the acc_beats-th accumulated beat, and an acc_beats value of
-zero is taken as one. The accumulators are read and restarted in the same
-cycle, so accumulation never pauses and every error is used. The taps update
-as
+that symbol. The error, the row and the slot flags of a beat are registered
+on entry to the gradient, because each error word drives 124 multipliers.
+Products are exact (27 bits), the error slots of one beat are added, and the
+sum is accumulated in 32-bit accumulators that saturate. The accumulators
+hold the gradient of a beat 4 + log2(ERR_SLOTS) cycles after its error and
+row meet (4 at P = 16, 7 at P = 128). A block ends with the acc_beats-th
+accumulated beat, and an acc_beats value of zero is taken as one. The
+accumulators are read and restarted in the same cycle, so accumulation
+never pauses and every error is used. The taps update as
 
 .. code-block:: text
 

@@ -32,7 +32,7 @@ module gsv_adapt_grad
   localparam int PROD_W = ERR_W + SMP_W;
   localparam int CPLX_W = PROD_W + 1;
   localparam int TREE_LATENCY = $clog2(ERR_SLOTS);
-  localparam int LATENCY = 2 + TREE_LATENCY;
+  localparam int LATENCY = 3 + TREE_LATENCY;
 
   typedef logic signed [PROD_W-1:0] prod_t;
   typedef logic signed [CPLX_W-1:0] cplx_t;
@@ -46,6 +46,28 @@ module gsv_adapt_grad
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Input registers
+  // ---------------------------------------------------------------------------
+  // Each error word feeds 124 multipliers. It is registered here with the
+  // window and slot flags of its beat, so the products start at a register
+  // and not at the end of the error selection in the caller.
+  logic        [ERR_SLOTS-1:0]                                  slot_valid_r;
+  logic signed [ERR_SLOTS-1:0][        1:0][         ERR_W-1:0] err_re_r;
+  logic signed [ERR_SLOTS-1:0][        1:0][         ERR_W-1:0] err_im_r;
+  logic        [ERR_SLOTS-1:0][WIN_SYM-1:0][4*$bits(smp_t)-1:0] window_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) slot_valid_r <= '0;
+    else slot_valid_r <= i_slot_valid;
+  end
+
+  always_ff @(posedge i_clk) begin
+    err_re_r <= i_err_re;
+    err_im_r <= i_err_im;
+    window_r <= i_window;
+  end
+
+  // ---------------------------------------------------------------------------
   // Samples per tap: tap i reads flat sample 31 - i of the window
   // ---------------------------------------------------------------------------
   smp_t [ERR_SLOTS-1:0][1:0][MAX_TAPS-1:0] tap_sample;
@@ -55,8 +77,8 @@ module gsv_adapt_grad
       localparam int FLAT = 2 * WIN_SYM - 1 - i;
       localparam int SYM = FLAT / 2;
       localparam int HALF = FLAT % 2;
-      assign tap_sample[j][0][i] = i_window[j][SYM][HALF*$bits(smp_t)+:$bits(smp_t)];
-      assign tap_sample[j][1][i] = i_window[j][SYM][(2+HALF)*$bits(smp_t)+:$bits(smp_t)];
+      assign tap_sample[j][0][i] = window_r[j][SYM][HALF*$bits(smp_t)+:$bits(smp_t)];
+      assign tap_sample[j][1][i] = window_r[j][SYM][(2+HALF)*$bits(smp_t)+:$bits(smp_t)];
     end
   end
 
@@ -74,18 +96,18 @@ module gsv_adapt_grad
       for (int a = 0; a < 2; a++) begin
         for (int b = 0; b < 2; b++) begin
           for (int i = 0; i < MAX_TAPS; i++) begin
-            if (i_slot_valid[j]) begin
+            if (slot_valid_r[j]) begin
               rr_r[j][2*a+b][i] <= prod_t'($signed(
-                  i_err_re[j][a]
+                  err_re_r[j][a]
               )) * prod_t'(tap_sample[j][b][i].re);
               ii_r[j][2*a+b][i] <= prod_t'($signed(
-                  i_err_im[j][a]
+                  err_im_r[j][a]
               )) * prod_t'(tap_sample[j][b][i].im);
               ir_r[j][2*a+b][i] <= prod_t'($signed(
-                  i_err_im[j][a]
+                  err_im_r[j][a]
               )) * prod_t'(tap_sample[j][b][i].re);
               ri_r[j][2*a+b][i] <= prod_t'($signed(
-                  i_err_re[j][a]
+                  err_re_r[j][a]
               )) * prod_t'(tap_sample[j][b][i].im);
             end else begin
               rr_r[j][2*a+b][i] <= '0;
