@@ -405,8 +405,10 @@ every run read the current RTL. ``tr_farrow`` was run alone
 (``make synth SYNTH_ONLY=tr_farrow``) just before the others, on the same
 timing-recovery RTL. ``adapt_grad`` was ended during the run by the
 out-of-memory handler of the shared build machine at 5.3 GB resident, below
-its own limit, and was repeated alone with the same settings. All 43 reports
-were then read together by ``make synth SYNTH_COLLECT=1``, which passed.
+its own limit, and was repeated alone with the same settings. It was run
+alone once more after its error inputs were registered (section 15.9.4). All
+43 reports were then read together by ``make synth SYNTH_COLLECT=1``, which
+passed.
 ``fe_gsop`` and ``fe_agc`` were repeated alone after the last front-end change
 (section 15.9.4), and ``mon`` and ``tr`` after the latest changes to the
 monitors' tap analysis and the timing loop, before that pass. Cells
@@ -467,11 +469,11 @@ is the unrepaired slack.
      - 5
      - 
    * - mimo
-     - 23,665,781
-     - 3,427,829
+     - 23,659,551
+     - 3,429,631
      - 322
-     - -3
-     - -1,054
+     - 6
+     - -918
      - 5
      - 
    * - carrier
@@ -825,12 +827,12 @@ The table lists every run with its instance count in the design.
    * - adapt_grad
      - gsv_adapt_grad
      - 1
-     - 1,533,108
-     - 216,892
+     - 1,526,878
+     - 218,693
      - 0
-     - -3
-     - -1,054
-     - 417 s, 4,868 MB
+     - 9
+     - -918
+     - 450 s, 4,898 MB
    * - adapt
      - gsv_adapt
      - 1
@@ -889,16 +891,12 @@ The table lists every run with its instance count in the design.
 15.9.3 Worst paths
 ==================
 
-Every run but one meets the clock by the layout estimate. ``adapt_grad``, the
-adaptation's gradient products, misses by 3 ps on the path from its error
-input port to a product register. The input is given the 600 ps port delay of
-the SDC, and the path holds one 16x16 product. The table lists the latest
-path of the tightest runs by the estimate, with its slack.
+Every run meets the clock by the layout estimate. The table lists the
+latest path of the tightest runs by the estimate, with its slack.
 
 ==================  ===================================================================
 Run                 Latest path by the estimate
 ==================  ===================================================================
-adapt_grad          error input port to the gradient product register (-3 ps)
 cpe                 CORDIC magnitude of the polarization stage to the ring-tracker
                     power register, across a black-box boundary (2 ps)
 fe_agc              AGC input port to the Q gain product (2 ps)
@@ -908,6 +906,7 @@ adapt               gradient accumulator output to the tap-update rounding regis
                     across a black-box boundary (6 ps)
 tr_ted              centre-sample register to the detector products (6 ps)
 cdc_coef            doubled phase step to the per-lane slope recurrence (7 ps)
+adapt_grad          error input register to the gradient product register (9 ps)
 ==================  ===================================================================
 
 The paths of ``cpe`` and ``adapt`` start at the output of a module kept as a
@@ -925,8 +924,8 @@ because it shows where the buffer trees will be.
 15.9.4 Pipelined paths
 ======================
 
-Three paths were closer to the clock than the rest, or missed it, in the
-estimate of the previous run. Each was pipelined in the RTL, and the clock
+Four paths were closer to the clock than the rest, or missed it, in the
+estimate of an earlier run. Each was pipelined in the RTL, and the clock
 was left unchanged. The table gives the slack of each run before and after.
 
 ==========  ============  ===========  ================================================
@@ -937,7 +936,19 @@ cdc_coef    -17           +7           slope prefix output registered before the
 fe_gsop     0             +3           rho and g loaded into one register copy per
                                        16 lanes
 fe_agc      +14           +2           gain loaded into one register copy per 16 lanes
+adapt_grad  -3            +9           error, row and slot flags registered on entry
 ==========  ============  ===========  ================================================
+
+The gradient path started at the error input port, which the SDC gives a
+600 ps input delay, and drove 124 multipliers from each error word through
+one 16x16 product. The error, the delay-line row and the slot flags of a beat
+are now registered on entry to ``gsv_adapt_grad``, so the products start at a
+register and the gradient reaches the accumulators one cycle later (7 cycles
+after the error and row meet at P = 128, section 9.12). The block length is
+counted in gradient beats, so the extra cycle only delays each update by one
+cycle. The adaptation unit tests and ``top_clean`` and ``top_rotation`` pass
+with the change. The run has 7,827 more registers and 6,230 fewer cells
+than before.
 
 The compensator path started at the output of a prefix network kept as a
 black box, which the estimate places at 1,200 ps, and ended after a 36-bit
