@@ -7,6 +7,8 @@ PNR_UNIT   ?= ctrl
 PNR_TOP    ?= gsv_ctrl
 PNR_P      ?= 16
 PNR_PARAMS ?=
+# Slot modules have no P, so they take their parameters from PNR_PARAMS alone
+PNR_SIZED  ?= 1
 
 # -----------------------------------------------------------------------------
 # Design
@@ -18,9 +20,20 @@ export DESIGN_NICKNAME    = $(PNR_UNIT)_p$(PNR_P)
 GSV_LISTS                := $(shell sed -n 's/^-F //p' $(GSV_ROOT)/rtl/gsv.f)
 export VERILOG_FILES     := $(foreach list,$(GSV_LISTS),\
                               $(addprefix $(GSV_ROOT)/rtl/$(dir $(list)),$(shell sed 's://.*::' $(GSV_ROOT)/rtl/$(list))))
-export VERILOG_TOP_PARAMS = P $(PNR_P) $(PNR_PARAMS)
+export VERILOG_TOP_PARAMS = $(if $(filter 1,$(PNR_SIZED)),P $(PNR_P)) $(PNR_PARAMS)
 export SYNTH_HDL_FRONTEND = slang
 export SDC_FILE           = $(GSV_ROOT)/pnr/gsv.sdc
+
+# -----------------------------------------------------------------------------
+# RAM macros of the RAM wrappers
+# -----------------------------------------------------------------------------
+# The file list holds simulation models of these macros, so they are named as
+# black boxes to keep them out of the netlist.
+GSV_MACROS                := fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_64x256 \
+                             fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export SYNTH_BLACKBOXES    = $(GSV_MACROS)
+export ADDITIONAL_LEFS     = $(foreach macro,$(GSV_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS     = $(foreach macro,$(GSV_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 
 # -----------------------------------------------------------------------------
 # Corners, slow for setup and fast for hold
