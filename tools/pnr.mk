@@ -52,7 +52,7 @@ pnr-layout:
 # Wires, route DRC and slack at both corners
 # -----------------------------------------------------------------------------
 pnr-report:
-	bash -c 'set -e; source $(PNR_OBJECTS)/vars.sh; \
+	bash -c 'set -eo pipefail; source $(PNR_OBJECTS)/vars.sh; \
 	  $(LAYPNR) -exit $(abspath pnr/corners.tcl) > $$REPORTS_DIR/corners.rpt 2>&1 \
 	    || { tail -20 $$REPORTS_DIR/corners.rpt; exit 1; }; \
 	  python3 $(abspath tools/pnr_report.py) $$REPORTS_DIR $$LOG_DIR $(PNR_NETLIST) | tee $(PNR_SUMMARY)'
