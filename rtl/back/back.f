@@ -2,6 +2,7 @@ gsv_back_pkg.sv
 gsv_fs_tables_pkg.sv
 gsv_fs_corr.sv
 gsv_fs_soft.sv
+gsv_fs_front.sv
 gsv_fs_pos.sv
 gsv_fs_pilot.sv
 gsv_fs_repair.sv

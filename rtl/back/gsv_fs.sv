@@ -133,59 +133,33 @@ module gsv_fs
   end
 
   // ---------------------------------------------------------------------------
-  // Header correlators
+  // Header correlators and boundary distances
   // ---------------------------------------------------------------------------
-  logic [1:0][      1:0][SLOTS-1:0]             peak;
-  logic [1:0][      1:0][SLOTS-1:0][       1:0] peak_quadrant;
-  logic [1:0][SLOTS-1:0][      1:0]             decision;
-  logic [1:0][SLOTS-1:0][      1:0][SOFT_W-1:0] distance;
+  logic [        1:0][      1:0][SLOTS-1:0]             peak;
+  logic [        1:0][      1:0][SLOTS-1:0][       1:0] peak_quadrant;
+  logic [        1:0][SLOTS-1:0][      1:0]             decision;
+  logic [        1:0][SLOTS-1:0][      1:0][SOFT_W-1:0] distance;
+  sb_t                                                  beat_sb;
+  logic [COUNT_W-1:0]                                   beat_count;
 
-  gsv_fs_corr #(
-      .P(P)
-  ) u_corr_x (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_valid   (i_sb.valid),
-      .i_count   (i_count),
-      .i_sym     (i_x),
-      .i_thresh  (i_ctrl.hdr_thresh),
-      .o_peak    (peak[0]),
-      .o_quadrant(peak_quadrant[0]),
-      .o_decision(decision[0])
-  );
-
-  gsv_fs_corr #(
-      .P(P)
-  ) u_corr_y (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_valid   (i_sb.valid),
-      .i_count   (i_count),
-      .i_sym     (i_y),
-      .i_thresh  (i_ctrl.hdr_thresh),
-      .o_peak    (peak[1]),
-      .o_quadrant(peak_quadrant[1]),
-      .o_decision(decision[1])
-  );
-
-  gsv_fs_soft #(
-      .P     (P),
-      .SOFT_W(SOFT_W),
-      .SHIFT (SOFT_SHIFT)
-  ) u_soft_x (
-      .i_sym     (i_x),
-      .i_decision(decision[0]),
-      .o_distance(distance[0])
-  );
-
-  gsv_fs_soft #(
-      .P     (P),
-      .SOFT_W(SOFT_W),
-      .SHIFT (SOFT_SHIFT)
-  ) u_soft_y (
-      .i_sym     (i_y),
-      .i_decision(decision[1]),
-      .o_distance(distance[1])
+  gsv_fs_front #(
+      .P         (P),
+      .SOFT_W    (SOFT_W),
+      .SOFT_SHIFT(SOFT_SHIFT)
+  ) u_front (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_sb           (i_sb),
+      .i_count        (i_count),
+      .i_x            (i_x),
+      .i_y            (i_y),
+      .i_thresh       (i_ctrl.hdr_thresh),
+      .o_peak         (peak),
+      .o_peak_quadrant(peak_quadrant),
+      .o_decision     (decision),
+      .o_distance     (distance),
+      .o_sb           (beat_sb),
+      .o_count        (beat_count)
   );
 
   // ---------------------------------------------------------------------------
@@ -234,32 +208,6 @@ module gsv_fs
       .i_raddr($clog2(ROW_DEPTH)'(tick_r - TICK_W'(ROW_DELAY - 1))),
       .o_rdata(row_rdata)
   );
-
-  // ---------------------------------------------------------------------------
-  // Sideband to the correlator output
-  // ---------------------------------------------------------------------------
-  sb_t                sb_d   [CORR_LATENCY];
-  logic [COUNT_W-1:0] count_d[CORR_LATENCY];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int k = 0; k < CORR_LATENCY; k++) sb_d[k] <= '0;
-    end else begin
-      sb_d[0] <= i_sb;
-      for (int k = 1; k < CORR_LATENCY; k++) sb_d[k] <= sb_d[k-1];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    count_d[0] <= i_count;
-    for (int k = 1; k < CORR_LATENCY; k++) count_d[k] <= count_d[k-1];
-  end
-
-  sb_t                beat_sb;
-  logic [COUNT_W-1:0] beat_count;
-
-  assign beat_sb    = sb_d[CORR_LATENCY-1];
-  assign beat_count = count_d[CORR_LATENCY-1];
 
   // ---------------------------------------------------------------------------
   // Superframe size
@@ -736,8 +684,8 @@ module gsv_fs
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  a_corr_latency :
-  assert property (@(posedge i_clk) u_corr_x.TREE_LATENCY + 2 == CORR_LATENCY);
+  a_front_latency :
+  assert property (@(posedge i_clk) u_front.LATENCY == CORR_LATENCY);
   a_ram_latency :
   assert property (@(posedge i_clk) u_symbol_line.LATENCY == 1 && u_label_line.LATENCY == 1);
   a_pulses_locked :

@@ -9,6 +9,8 @@ module gsv_fs_soft
     parameter int SOFT_W = 5,
     parameter int SHIFT  = 5
 ) (
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
     input  sym_t [P:0]                  i_sym,
     input  logic [P:0][1:0]             i_decision,
     output logic [P:0][1:0][SOFT_W-1:0] o_distance
@@ -40,6 +42,43 @@ module gsv_fs_soft
         else o_distance[s][k] = SOFT_W'(scaled);
       end
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  // Each symbol must lie inside the region of its own decision, so that both
+  // signed distances are non-negative before the magnitude is taken. The two
+  // distances add up to twice the symbol's projection on its decision axis,
+  // less the truncation of each and the ones' complement code.
+  for (genvar s = 0; s < SLOTS; s++) begin : g_check
+    logic signed [SUM_W-1:0] re;
+    logic signed [SUM_W-1:0] im;
+    logic signed [SUM_W-1:0] difference;
+    logic signed [SUM_W-1:0] sum;
+    logic signed [SUM_W-1:0] component;
+    logic        [SUM_W-1:0] axis;
+    logic        [SUM_W-1:0] total;
+    logic                    saturated;
+
+    assign re         = SUM_W'($signed(i_sym[s].re));
+    assign im         = SUM_W'($signed(i_sym[s].im));
+    assign difference = re - im;
+    assign sum        = re + im;
+    assign component  = i_decision[s][0] ? im : re;
+    assign axis       = component[SUM_W-1] ? SUM_W'(-component) : SUM_W'(component);
+    assign total      = (SUM_W'(o_distance[s][0]) + SUM_W'(o_distance[s][1])) << SHIFT;
+    assign saturated  = o_distance[s][0] == SOFT_W'(TOP) || o_distance[s][1] == SOFT_W'(TOP);
+
+    a_difference_side :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        difference != '0 |-> difference[SUM_W-1] == (i_decision[s] inside {2'd1, 2'd2}));
+    a_sum_side :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        sum != '0 |-> sum[SUM_W-1] == i_decision[s][1]);
+    a_distance_total :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !saturated |-> total <= 2 * axis && total + SUM_W'(2 << SHIFT) + SUM_W'(2) > 2 * axis);
   end
 
 endmodule
