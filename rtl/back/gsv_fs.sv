@@ -51,8 +51,8 @@ module gsv_fs
   localparam int LABEL_DELAY = 2;
   localparam int LABEL_CYCLE = PLAN_CYCLE + LABEL_DELAY;
   localparam int ROW_CYCLE = LABEL_CYCLE + 2;
-  // Beats from a pilot to the beat holding the next one, across a header at worst
-  localparam int PILOT_BEATS = (MAX_PILOT_N + HDR_LEN + P) / (P - 1);
+  // Beats from a pilot to the beat holding the second one after it, across a header at worst
+  localparam int PILOT_BEATS = (2 * MAX_PILOT_N + HDR_LEN + P) / (P - 1);
   localparam int ROW_DELAY = PILOT_BEATS + 1;
   localparam int REPAIR_CYCLE = ROW_CYCLE + ROW_DELAY;
   /* verilator lint_off UNUSEDPARAM */  // read by the testbench
@@ -60,10 +60,9 @@ module gsv_fs
   /* verilator lint_on UNUSEDPARAM */
   localparam int TICK_W = 8;
 
-  // Boundary distances in steps of 32 codes, pair margin in those steps
-  localparam int SOFT_W = 5;
+  // Boundary distances in steps of 32 codes
+  localparam int SOFT_W = 6;
   localparam int SOFT_SHIFT = 5;
-  localparam int PAIR_MARGIN = 16;
   localparam int LINE_W = 4 + 2 * SOFT_W;
 
   localparam int DEC_DEPTH = 1 << $clog2(LABEL_CYCLE + 1);
@@ -586,7 +585,7 @@ module gsv_fs
   logic [1:0][SLOTS-1:0][1:0] quadrant;
   logic [1:0][      1:0]      applied;
   logic                       slip;
-  logic                       pair_error;
+  logic                       detect;
   logic [1:0][ORD_W-1:0]      unmatched;
 
   assign row    = primed_r ? row_t'(row_rdata) : '0;
@@ -595,8 +594,7 @@ module gsv_fs
   gsv_fs_repair #(
       .P     (P),
       .DEPTH (QUEUE_DEPTH),
-      .SOFT_W(SOFT_W),
-      .MARGIN(PAIR_MARGIN)
+      .SOFT_W(SOFT_W)
   ) u_repair (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
@@ -614,7 +612,7 @@ module gsv_fs
       .o_quadrant       (quadrant),
       .o_applied        (applied),
       .o_slip           (slip),
-      .o_pair_error     (pair_error),
+      .o_detect         (detect),
       .o_unmatched      (unmatched)
   );
 
@@ -670,7 +668,7 @@ module gsv_fs
       o_status.slip       <= slip;
       o_status.hdr_lost   <= lost_pulse;
       step_event_r        <= pilot_valid && (flagged != '0);
-      slip_detect_r       <= pair_error;
+      slip_detect_r       <= detect;
       slip_repair_r       <= slip;
       slip_unrepaired_r   <= unmatched != '0;
     end
@@ -696,7 +694,6 @@ module gsv_fs
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       slip && !i_ctrl.repair_en |-> |row.beat.reload);
   a_slip_repaired_detected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      slip && !(|row.beat.reload) |-> pair_error);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) slip && !(|row.beat.reload) |-> detect);
 
 endmodule
