@@ -33,7 +33,7 @@ o_kind             out     SLOTS x slot_kind_e     slot label
 o_ref_x/y          out     SLOTS x 2               reference QPSK index of header and pilot slots
 o_sf_last          out     SLOTS                   last data symbol of a superframe
 o_step_event       out     1                       pulse, a pilot interval closed with a flagged step
-o_slip_detect      out     1                       pulse, a pilot pair called for a quadrant change
+o_slip_detect      out     1                       pulse, a pilot window called for a quadrant change
 o_slip_repair      out     1                       pulse, the applied quadrant changed (status slip)
 o_slip_unrepaired  out     1                       pulse, a flagged step that no change of A cancelled
 =================  ======  ======================  ==============================================
@@ -43,20 +43,21 @@ o_slip_unrepaired  out     1                       pulse, a flagged step that no
 
 Every output follows its input by a fixed number of cycles, given in the
 table below with the delay lines that hold the stream meanwhile. The stream
-is held for one pilot interval beyond the pilot checks, so that a repair
-decided at a pilot can still reach the symbols of the interval before it.
-The hold covers the longest gap from a pilot to the beat that carries the
-next one, which is 256 + 64 symbols across a header, plus one beat.
+is held for two pilot intervals beyond the pilot checks, so that a repair
+decided at the second pilot after a slip can still reach the symbols that
+follow the first. The hold covers the longest gap from a pilot to the beat
+that carries the second pilot after it, which is 2 x 256 + 64 symbols across
+a header, plus one beat.
 
 =======================  ================  =================
 Quantity                 P = 16            P = 128
 =======================  ================  =================
-Output latency           39 cycles         20 cycles
-Pilot check to output    25 cycles         6 cycles
+Output latency           56 cycles         22 cycles
+Pilot check to output    42 cycles         8 cycles
 Symbol line              64 x 816 bits     32 x 6,192 bits
-Decision and flag line   16 x 476 bits     16 x 3,612 bits
-Label line               32 x 157 bits     8 x 1,316 bits
-Pilot error queue        32 x 28 bits      32 x 28 bits
+Decision and flag line   16 x 544 bits     16 x 4,128 bits
+Label line               64 x 157 bits     8 x 1,316 bits
+Pilot error queue        64 x 36 bits      64 x 36 bits
 =======================  ================  =================
 
 The lines are 1R1W RAMs behind the project wrapper, which keeps those of
@@ -130,68 +131,89 @@ the aligned, unswapped symbol before rotation and the reference index p_j.
 Every symbol also carries two distances to the boundaries of its decision
 region. With u the symbol turned back by its own decision d, the distance
 toward d + 1 is Re u - Im u and the distance toward d - 1 is Re u + Im u.
-Both are divided by 32 (truncated) and saturate at 31, so each takes 5 bits
+Both are divided by 32 (truncated) and saturate at 63, so each takes 6 bits
 of the decision line. They are formed at the input, beside the header
 correlators, in one add per distance.
 
-The rule is applied per output, pilot by pilot in stream order. A moves to e_j
-from pilot j on, and status slip pulses, when all of the following hold:
+When a pilot enters the error queue, its two distances are turned by e_j
+into the signed projections x_j = Re v - Im v and y_j = Re v + Im v of the
+pilot v with its reference removed. Relative to A, a pilot that still sits
+at A has both projections near +a, where a is the pilot amplitude in steps
+of 32 codes. A pilot turned to A + 1 has its x projection near -a, and one
+turned to A - 1 its y projection. The rule takes the projections in the
+frame of A, which permutes and negates them.
 
-* e_j = e_(j+1) and e_j differs from A,
-* the two pilots' distances toward A, summed, exceed a margin of 16 steps
-  (512 codes). When A is a quarter turn from e_j the distance on that side is
-  used, and when it is a half turn both sums must exceed the margin.
+The margin m is half the tracked pilot amplitude. The two distances of the
+first pilot of every beat that holds one are added into a leaky sum with a
+gain of 1/16 per pilot, which settles at 32 a. The margin is that sum
+divided by 64, held in half steps. The sum is reset to 704 (a of 22 steps)
+and follows the received amplitude within about 16 beats that carry pilots.
 
-Otherwise A is kept. One wrong pilot therefore never changes A, and neither
-do two wrong pilots that sit close to the boundary. A slip between pilots
-j - 1 and j corrupts the symbols from the slip up to pilot j, which is less
-than one pilot interval, and a slip exactly at pilot j corrupts nothing. The
-pair across a header (pilot K - 1 and pilot 0 of the next superframe) is
-checked like any other. With repair_en low the rule is evaluated and counted,
-but A is not changed by pilots. The pair sums do not depend on A, so they are
-formed in parallel for every pair of the beat, and the pass through the
-pilots of a beat only selects among them.
+The rule is applied per output, pilot by pilot in stream order, on windows
+of three successive pilots j, j + 1 and j + 2. The window sums of x and y,
+in the frame of A, call for a change as follows:
 
-A slip is detected at the check of the second pilot after it, which is no
-more than two pilot intervals after the slip. The held stream lets the repair
-still apply from the first of the two pilots. When the pair misses the margin,
-the slip is caught one pilot later and the corrupted span grows by one pilot
-interval.
+* to A + 1 when the sum of x is below -m and the sum of y is not,
+* to A - 1 when the sum of y is below -m and the sum of x is not,
+* to A + 2 when both sums are below -m.
 
-The table gives the rates that follow from the rule for additive Gaussian
-noise, per output. They are computed from the distribution of each pilot's
-distance, binned in steps of 32 codes, over the pairs whose hard decisions
-agree. Pilots are outer-ring points, so in ring 8QAM their SNR is
-the link SNR plus 1.4 dB (ring ratio 1.5) to 2.6 dB (ring ratio 3.0). The
-amplitude a is the pilot magnitude at the frame-sync input in codes. The
-false repair rate is per pilot pair, and the count per 4 million symbols
-assumes N = 32 and K = 13 on both outputs. A false repair is followed by a
-repair back at the next good pair, so it gives two slip pulses. A missed
-slip is one that the first pair does not repair.
+A call moves A from pilot j on, and status slip pulses, only when the slip
+is placed in the interval before pilot j. It is placed there when the net
+flagged step of that interval matches the change. Failing that, a matching
+net step in the interval before pilot j + 1 places it one pilot later, and
+the window at j makes no change. With neither, the projection of pilot j
+that moves toward the new quadrant must be below m/2. Otherwise A is kept.
+With repair_en low the rule is evaluated and counted, but A is not changed
+by pilots. The window sums and the two compares of pilot j do not depend on
+A, so they are formed in parallel for every window of the beat, and the
+pass through the pilots of a beat only selects among them.
 
-==================  ======  =================  ===============  ===============
-Link                a       False repair       Per 4M symbols   Missed slip
-==================  ======  =================  ===============  ===============
-QPSK, 9 dB          700     2.2e-8             0.005            1.6e-2
-QPSK, 9 dB          900     1.5e-7             0.03             1.2e-2
-QPSK, 9 dB          1,100   4.4e-7             0.1              1.0e-2
-8QAM 1.5, 12 dB     700     1.9e-20            below 1e-14      4.1e-5
-8QAM 1.5, 12 dB     1,100   9.0e-17            below 1e-10      6.0e-6
-8QAM 3.0, 12 dB     700     3.1e-26            below 1e-20      3.2e-6
-==================  ======  =================  ===============  ===============
+A slip between pilots j - 1 and j corrupts the symbols from the slip up to
+pilot j, which is less than one pilot interval, and a slip exactly at pilot
+j corrupts nothing. It is detected at the check of pilot j + 2, no more than
+three pilot intervals after the slip, and the held stream lets the repair
+still apply from pilot j. Windows across a header are checked like any
+other. A flagged step never calls for a change by itself, so a flag without
+a slip costs nothing.
 
-For comparison, equal hard decisions alone give 1.2e-5 false repairs per
-pair at 9 dB QPSK, about 2.5 in 4 million symbols. The margin is a fixed
-number of codes, so at a larger pilot amplitude it is a smaller part of a and
-the false repair rate rises. A residual phase error of the carrier loops
-moves the pilots toward one boundary and raises both rates above these
-figures. The unit tests back_fs_quiet_p16 (600,000 symbols) and
-back_fs_quiet_p128 (4 million symbols) send 9 dB QPSK with a = 700 and no
-slip, and require no slip pulse. The back_fs_slipat9 and back_fs_slipmid9
-tests send one slip on each output at 9 dB QPSK and require every corrupted
-span to stay within one pilot interval. In back_fs_slipmid9_p128 both pilots
-after the Y slip lie within 3 steps of the old quadrant, so that slip is
-repaired one pilot late, as the missed slip rate allows.
+The table gives the rates of the rule for additive Gaussian noise, per
+output, at N = 32 and K = 13. False repairs are given per window and
+direction, and as a count per 4 million symbols on both outputs. A false
+repair is followed by a repair back within the next windows, so it gives
+two slip pulses. A late repair is one that the window at the first pilot
+after the slip misses, so that the corrupted span grows by one pilot
+interval. An early repair is made at the pilot before the slip. It turns
+the symbols from that pilot up to the slip, which is less than one pilot
+interval. Slips of the estimator are flagged at the slot where they occur.
+A phase step in the link is not flagged, and for it the placement rests on
+pilot j alone. Pilots are outer-ring points, so in ring 8QAM their SNR is
+the link SNR plus 1.4 dB (ring ratio 1.5) to 2.6 dB (ring ratio 3.0).
+
+================  ============  =========  =========  ==========  ==========
+Link              False repair  Per 4M     Late,      Late,       Early,
+                                symbols    flagged    unflagged   unflagged
+================  ============  =========  =========  ==========  ==========
+QPSK, 9 dB        6e-9          0.003      3e-5       2e-4        2e-2
+8QAM 1.5, 12 dB   2e-21         < 1e-14    < 1e-5     < 1e-5      4e-4
+8QAM 3.0, 12 dB   2e-27         < 1e-20    < 1e-5     < 1e-5      4e-5
+================  ============  =========  =========  ==========  ==========
+
+The table is printed by the rate count of the frame-sync model
+(gsvmodel.unit.fsrates, seed 1), which applies the rule to quantized pilots
+as the boundary distances and the queue form them. The false repair rate is
+the Gaussian tail of the window sum, scaled by the ratio of a count of
+quantized pilots to that tail at 5 and 6 dB QPSK, where both can be counted
+(0.82 at most). The other rates are counts over 400,000 slips, at a = 700,
+900 and 1,100 codes for QPSK, which agree within their count error, and at
+a = 700 for 8QAM. Because the margin follows the pilot amplitude, the rates
+do not depend on a. A residual phase error of the carrier loops moves the
+pilots toward one boundary and raises the rates above these figures.
+
+The unit tests back_fs_quiet_p16 (600,000 symbols) and back_fs_quiet_p128
+(4 million symbols) send 9 dB QPSK with a = 700 and no slip, and require no
+slip pulse. The back_fs_slipat9 and back_fs_slipmid9 tests send one flagged
+slip on each output at 9 dB QPSK and require every corrupted span to stay
+within one pilot interval.
 
 While locked, a header found at its expected end reloads A of each output
 whose peak was found from that peak, from the first slot of the beat that
@@ -199,11 +221,11 @@ holds the header end. A reload that changes A also pulses slip. A slip
 repaired at the pilots is already in A when the next header confirms it, so
 every slip gives exactly one pulse.
 
-The step flags of the estimator are monitored and never steer the repair.
+The step flags of the estimator only place a slip that the pilots call for.
 A flag of 1 or 3 marks a quadrant step of the estimator at that slot, which
 turns the symbols after it by -1 or +1 quarter. The flags of each output are
-summed between successive pilots and compared at the second pilot with the
-change of A made there. A nonzero sum that the change does not cancel is
+summed between successive pilots, and the net step of the interval that ends
+at pilot j is compared with the change of A made at pilot j. A nonzero sum that the change does not cancel is
 counted as an unmatched step.
 
 11.7 Tracking and loss
@@ -226,7 +248,7 @@ swap          o_x carries the input of i_y
 quadrant_x    applied quadrant of the symbols sent on o_x
 quadrant_y    applied quadrant of the symbols sent on o_y
 hdr_found     pulse, a header found at lock or while locked
-slip          pulse, the applied quadrant changed at a pilot pair or a header
+slip          pulse, the applied quadrant changed at a pilot window or a header
 hdr_lost      pulse, lock dropped after missed headers
 ============  ==================================================================
 
@@ -238,8 +260,8 @@ count as one.
 Output             Pulses when
 =================  ================================================================
 o_step_event       a pilot interval closes with a flagged step on either output
-o_slip_detect      a pilot pair calls for a change of A, whether repair_en is set
-o_slip_repair      A changes at a pilot pair or a header (as status slip)
+o_slip_detect      a pilot window calls for a change of A, whether repair_en is set
+o_slip_repair      A changes at a pilot window or a header (as status slip)
 o_slip_unrepaired  a pilot interval's net flagged step is not cancelled by a change of A
 =================  ================================================================
 
