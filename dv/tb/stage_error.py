@@ -4,6 +4,7 @@
 # =============================================================================
 
 import argparse
+import hashlib
 import json
 import sys
 from pathlib import Path
@@ -205,7 +206,16 @@ def cut(pair, lo, hi):
     return pair["stream"][a:b], pair["sent"][a:b]
 
 
-def analyse(folder, case_file, p, skip_cycles):
+def model_key(case_file, p):
+    """Digest of the case, the size and the model sources, which the cached stages must match."""
+    digest = hashlib.sha256(Path(case_file).read_bytes() + str(p).encode())
+    for source in sorted((ROOT / "dv" / "model" / "gsvmodel").glob("*.py")):
+        digest.update(source.read_bytes())
+    return digest.hexdigest()
+
+
+def model_run(folder, case_file, p):
+    """Case, transmitted burst and model stages of a case file, cached in the run folder."""
     spec = json.loads(Path(case_file).read_text())
     frame = tx.Frame(**spec["frame"])
     cycles = spec["cycles"] * 16 // p
@@ -213,13 +223,18 @@ def analyse(folder, case_file, p, skip_cycles):
     case = channel.Case(spec["name"], seed=spec["seed"], frames=frames, frame=frame,
                         link=channel.Link(**spec["link"]))
     burst = tx.transmit(frame, frames, case.seed)
+    key = model_key(case_file, p)
     cache = folder / "model_stages.npz"
-    if cache.exists() and cache.stat().st_mtime > Path(case_file).stat().st_mtime:
-        stages = dict(np.load(cache))
-    else:
+    stages = dict(np.load(cache)) if cache.exists() else {}
+    if str(stages.pop("key", "")) != key:
         capture = channel.run(case)
         stages = rx_float.receive(capture.lanes, frame, rx_float.Settings(dispersion=case.link.dispersion)).stages
-        np.savez(cache, **stages)
+        np.savez(cache, key=key, **stages)
+    return spec, frame, burst, stages
+
+
+def analyse(folder, case_file, p, skip_cycles):
+    spec, frame, burst, stages = model_run(folder, case_file, p)
     slots = p + 1
     search = 2 * frame.length
     report = {"case": spec["name"], "skip_cycles": skip_cycles, "stages": {}}
@@ -246,8 +261,15 @@ def analyse(folder, case_file, p, skip_cycles):
         options = [stage_pairs(r, burst, frame, search) for r in readings]
         rtl = max(options, key=lambda pr: pr[0]["score"] + pr[1]["score"])
         mod = stage_pairs(stages[name], burst, frame, search)
-        entry = {"rtl": [], "model": [], "swap": [r["sent_pol"] for r in rtl]}
+        entry = {"rtl": [], "model": [], "swap": [r["sent_pol"] for r in rtl],
+                 "model_swap": [m["sent_pol"] for m in mod]}
         for pol, (lo, hi) in enumerate(common_span(rtl, mod)):
+            moves = offset_changes(rtl[pol]["stream"], burst.symbols[rtl[pol]["sent_pol"]],
+                                   rtl[pol]["first_sent"], frame.length)
+            # A lost or repeated symbol misaligns everything after it, so the
+            # figures stop at the first chunk that moved.
+            if moves:
+                hi = min(hi, rtl[pol]["first_sent"] + moves[0][0])
             if hi - lo < 2 * frame.length:
                 entry["rtl"].append(None)
                 entry["model"].append(None)
@@ -255,8 +277,7 @@ def analyse(folder, case_file, p, skip_cycles):
             rs, rsent = cut(rtl[pol], lo, hi)
             ms, msent = cut(mod[pol], lo, hi)
             r_fig = symbol_figures(rs, rsent, frame)
-            r_fig["offset_changes"] = offset_changes(rtl[pol]["stream"], burst.symbols[rtl[pol]["sent_pol"]],
-                                                     rtl[pol]["first_sent"], frame.length)[:8]
+            r_fig["offset_changes"] = moves[:8]
             entry["rtl"].append(r_fig)
             entry["model"].append(symbol_figures(ms, msent, frame))
         report["stages"][name] = entry
@@ -321,13 +342,128 @@ def print_report(report):
     return first
 
 
+# -----------------------------------------------------------------------------
+# Self-check on synthetic probe files made from the model stages
+# -----------------------------------------------------------------------------
+SELF_LINK = {"dispersion": 2000.0, "dgd": 10.0, "freq_offset": 2e8, "clock_ppm": 20.0, "linewidth": 1e5,
+             "snr": 14.0}
+SELF_LEAD = 1000
+SELF_LOSS_DB = 1.0
+
+
+def probe_text(streams, parts, bits, scale, p, rng, q_high=False):
+    """Beat lines of the probe format, P - 1, P or P + 1 symbols a beat, from cycle SELF_LEAD."""
+    top = (1 << (bits - 1)) - 1
+    mask = (1 << bits) - 1
+    symbols = streams.shape[1] // parts
+    lines = []
+    position = 0
+    cycle = SELF_LEAD
+    while position + p + 1 <= symbols:
+        count = p + int(rng.integers(-1, 2))
+        words = []
+        for pol in range(2):
+            values = streams[pol, position * parts:(position + count) * parts] * scale
+            re = np.clip(np.round(values.real), -top - 1, top).astype(np.int64) & mask
+            im = np.clip(np.round(values.imag), -top - 1, top).astype(np.int64) & mask
+            fields = (im << bits | re) if q_high else (re << bits | im)
+            word = 0
+            for k, field in enumerate(fields):
+                word |= int(field) << (2 * bits * k)
+            words.append(f"{word:x}")
+        lines.append(f"{cycle} {count} {words[0]} {words[1]}")
+        position += count
+        cycle += 1
+    return "\n".join(lines) + "\n"
+
+
+def self_check(p):
+    """The analysis against streams with a known loss, a swap and a lost symbol.
+
+    Run A writes the model stages themselves, so every unit must agree with
+    the model. Run B swaps the polarizations, puts Q in the high field, adds
+    noise for a loss of SELF_LOSS_DB from the MIMO output on and drops one
+    symbol at the frame-sync output.
+    """
+    folder = ROOT / "build" / "dv" / "stage_error_selfcheck"
+    folder.mkdir(parents=True, exist_ok=True)
+    spec = {"name": "stage_selfcheck", "test": "decode", "seed": 5, "cycles": 2200,
+            "frame": {"pilot_n": 64, "frame_k": 8, "qpsk": False, "ring_ratio": 2.0},
+            "link": SELF_LINK}
+    case_file = folder / "case.json"
+    if not case_file.exists() or json.loads(case_file.read_text()) != spec:
+        case_file.write_text(json.dumps(spec, indent=2) + "\n")
+    _, frame, burst, stages = model_run(folder, case_file, p)
+    lead = frame.length * 3 // 2 + 7
+    good = True
+
+    def verdict(ok, text):
+        nonlocal good
+        good = good and ok
+        print(f"{'ok   ' if ok else 'WRONG'} {text}")
+
+    for run in ("A", "B"):
+        rng = np.random.default_rng(11)
+        for name in ("tr",) + SYMBOL_STAGES:
+            stream = stages[name][:, (2 if name == "tr" else 1) * lead:]
+            if run == "B" and name != "tr":
+                stream = stream[::-1].copy()
+                if name != "foe":
+                    pairs = stage_pairs(stream, burst, frame, 2 * frame.length)
+                    error = np.mean([10 ** (-symbol_figures(pr["stream"], pr["sent"], frame)["genie_snr_db"] / 10)
+                                     * np.mean(np.abs(pr["stream"]) ** 2) for pr in pairs])
+                else:
+                    error = last_error
+                last_error = error
+                extra = error * (10 ** (SELF_LOSS_DB / 10) - 1)
+                stream = stream + np.sqrt(extra / 2) * (rng.standard_normal(stream.shape)
+                                                       + 1j * rng.standard_normal(stream.shape))
+                if name == "fs":
+                    stream = np.delete(stream, stream.shape[1] // 2, axis=1)
+            parts, bits, scale = (2, SMP_BITS, 150.0) if name == "tr" else (1, SYM_BITS, 400.0)
+            (folder / f"probe_{name}.txt").write_text(
+                probe_text(stream, parts, bits, scale, p, rng, q_high=(run == "B" and name != "tr")))
+        report = analyse(folder, case_file, p, SELF_LEAD)
+        first = print_report(report)
+        tr = report["stages"]["tr"]
+        verdict(abs(tr["rtl"]["residual_ppm"] - tr["model"]["residual_ppm"]) < 0.05,
+                f"run {run}: residual clock {tr['rtl']['residual_ppm']:.3f} against {tr['model']['residual_ppm']:.3f} ppm")
+        for name in SYMBOL_STAGES:
+            entry = report["stages"][name]
+            if "rtl" not in entry or None in entry["rtl"]:
+                verdict(False, f"run {run}: {name} not compared")
+                continue
+            for pol in range(2):
+                loss = entry["model"][pol]["genie_snr_db"] - entry["rtl"][pol]["genie_snr_db"]
+                expected = SELF_LOSS_DB if run == "B" else 0.0
+                verdict(abs(loss - expected) < 0.15,
+                        f"run {run}: {name} pol {pol} genie SNR {loss:+.3f} dB below the model, expected {expected:.2f}")
+            if run == "B":
+                verdict(entry["swap"] == entry["model_swap"][::-1],
+                        f"run B: {name} polarizations {entry['swap']} against the model {entry['model_swap']}")
+        verdict(first == ("mimo" if run == "B" else None), f"run {run}: first unit beyond the model {first}")
+        if run == "B":
+            drop = (stages["fs"].shape[1] - lead) // 2
+            for pol, figures in enumerate(report["stages"]["fs"]["rtl"]):
+                moves = figures["offset_changes"]
+                verdict(bool(moves) and moves[0][1] == 1 and abs(moves[0][0] - drop) <= frame.length,
+                        f"run B: frame-sync pol {pol} alignment moves from {moves[:1]}, symbol dropped at {drop}")
+    print("STAGE ERROR SELF-CHECK PASSED" if good else "STAGE ERROR SELF-CHECK FAILED")
+    return good
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("folder")
-    parser.add_argument("case")
+    parser.add_argument("folder", nargs="?")
+    parser.add_argument("case", nargs="?")
     parser.add_argument("-p", type=int, default=16)
     parser.add_argument("--skip-cycles", type=int, default=None, help="default: the first noise window")
+    parser.add_argument("--selfcheck", action="store_true", help="the analysis on synthetic probe files")
     args = parser.parse_args()
+    if args.selfcheck:
+        sys.exit(0 if self_check(args.p) else 1)
+    if not args.folder or not args.case:
+        parser.error("a run folder and its case file are needed")
     folder = Path(args.folder)
     skip = args.skip_cycles
     if skip is None:
