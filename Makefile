@@ -12,7 +12,7 @@ TOP      := gsv_top
 SIZES    := 16 128
 T        ?= *
 
-.PHONY: all lint lint-verilator lint-slang test elab ber synth pnr mutants mutants-all clean \
+.PHONY: all lint lint-verilator lint-slang test elab ber ber-plus synth pnr mutants mutants-all clean \
         $(foreach p,$(SIZES),lint-verilator-$(p) lint-slang-$(p) elab-$(p))
 
 all: lint test elab
@@ -45,8 +45,14 @@ test:
 # -----------------------------------------------------------------------------
 # RTL BER against the model at BER 1e-2, impairment corner (outside test)
 # -----------------------------------------------------------------------------
+# The plus-corner sub-case runs after the impairment corner and reports its own
+# gap, but only the impairment corner sets the exit status.
 ber:
-	python3 dv/tb/run_top.py ber --seed 1
+	@python3 dv/tb/run_top.py ber --seed 1; status=$$?; \
+	  $(MAKE) --no-print-directory ber-plus; exit $$status
+
+ber-plus:
+	python3 dv/tb/run_top.py ber dv/tests/cases/top_ber_plus.json --seed 1
 
 # -----------------------------------------------------------------------------
 # Structural checks: latches, loops, undriven and multiply driven nets

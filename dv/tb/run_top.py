@@ -465,13 +465,24 @@ def snr_at(points, ber):
 
 
 def run_ber(args):
-    """RTL against the model at the SNR where the model's BER is the target."""
-    spec = json.loads((ROOT / "dv" / "tests" / "cases" / "top_ber.json").read_text())
+    """RTL against the model at the SNR where the model's BER is the target.
+
+    The case file names its corner. Only the impairment corner decides the
+    requirement; a sub-case reports its own gap and says so.
+    """
+    case_file = Path(args.case) if args.case else ROOT / "dv" / "tests" / "cases" / "top_ber.json"
+    spec = json.loads(case_file.read_text())
     target, limit = spec["target_ber"], spec["gap_limit_db"]
-    folder = sim.build_dir(f"dv/ber_p{args.p}_s{args.seed}")
+    corner = spec.get("corner", "impairment corner")
+    deciding = spec.get("requirement", True)
+    label = "BER GAP" if deciding else f"BER GAP ({corner}, sub-case)"
+    folder = sim.build_dir(f"dv/{spec['name']}_p{args.p}_s{args.seed}")
     frame = tx.Frame(**spec["frame"])
     case = channel.Case(spec["name"], seed=spec["seed"], frames=spec["model_frames"], frame=frame,
                         link=channel.Link(**{**spec["link"], "snr": 12.0}))
+    print(f"{corner}: {json.dumps(spec['link'])}")
+    if not deciding:
+        print(f"this sub-case measures the gap at the {corner} only and does not decide the requirement")
 
     # model SNR at the target by bisection, on a shorter burst of the same link
     points = []
@@ -488,17 +499,16 @@ def run_ber(args):
             points.append((mid, ber))
     near = [p for p in points if abs(np.log10(p[1] / target)) < 1.0]
     if len(near) < 2:
-        print("model BER points do not bracket the target")
+        print(f"{label} FAILED: model BER points do not bracket the target")
         sys.exit(1)
     snr = round(float(snr_at(near, target)), 2)
     print(f"model SNR at BER {target:g}: {snr:.2f} dB")
 
     # RTL at that SNR under automatic acquisition
     spec["link"]["snr"] = snr
-    case_file = folder / "case.json"
-    case_file.write_text(json.dumps(spec, indent=2) + "\n")
+    (folder / "case.json").write_text(json.dumps(spec, indent=2) + "\n")
     case, capture = make_case(spec, args.p, folder)
-    for stale in ["noise_cycle.txt", "windows.txt", "figures.txt"]:
+    for stale in ["noise_cycle.txt", "windows.txt", "figures.txt", "ber_gap.json"]:
         (folder / stale).unlink(missing_ok=True)
     register_table(folder)
     plusargs = [f"TEST={spec['test']}", f"CASE={folder}", f"PILOT_N={frame.pilot_n}", f"FRAME_K={frame.frame_k}",
@@ -511,13 +521,13 @@ def run_ber(args):
     noise_file = folder / "noise_cycle.txt"
     noise_cycle = int(noise_file.read_text()) if noise_file.exists() else -1
     if noise_cycle < 0:
-        print("BER GAP FAILED: the RTL did not lock")
+        print(f"{label} FAILED: the RTL did not lock at the {corner}, no gap measured")
         sys.exit(1)
     beats, _ = settled(read_beats(folder / "rx_beats.txt", args.p), noise_cycle)
     result = compare(beats, capture.burst)
     result.pop("error_map")
     if result["frames"] < spec["min_frames"] or not result["bits"]:
-        print(f"BER GAP FAILED: only {result['frames']} superframes compared")
+        print(f"{label} FAILED: only {result['frames']} superframes compared")
         sys.exit(1)
     rtl_ber = max(result["errors"], 1) / result["bits"]
     print(f"RTL BER {rtl_ber:.3e} at {snr:.2f} dB ({result['errors']} of {result['bits']} bits, "
@@ -530,11 +540,18 @@ def run_ber(args):
             points.append((snr + offset, ber))
     near = [p for p in points if abs(p[0] - snr) <= 1.0]
     gap = snr - float(snr_at(near, rtl_ber))
-    print(f"BER gap {gap:.2f} dB (limit {limit} dB)")
-    (folder / "ber_gap.json").write_text(json.dumps({"snr_db": snr, "rtl_ber": rtl_ber, "gap_db": gap,
-                                                     "model_points": points, **result}, indent=2) + "\n")
+    model_range = (min(b for _, b in near), max(b for _, b in near))
+    inside = model_range[0] <= rtl_ber <= model_range[1]
+    if not inside:
+        print(f"RTL BER outside the model points ({model_range[0]:.2e} to {model_range[1]:.2e}), "
+              f"so the gap is extrapolated")
+    print(f"{label} {gap:.2f} dB at the {corner} (limit {limit} dB)")
+    (folder / "ber_gap.json").write_text(json.dumps({"corner": corner, "decides_requirement": deciding,
+                                                     "snr_db": snr, "rtl_ber": rtl_ber, "gap_db": gap,
+                                                     "extrapolated": not inside, "model_points": points,
+                                                     **result}, indent=2) + "\n")
     ok = ok and gap <= limit and not result["short_frames"]
-    print("BER GAP PASSED" if ok else "BER GAP FAILED")
+    print(f"{label} {'PASSED' if ok else 'FAILED'}")
     sys.exit(0 if ok else 1)
 
 

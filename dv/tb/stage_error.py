@@ -457,7 +457,8 @@ def main():
     parser.add_argument("folder", nargs="?")
     parser.add_argument("case", nargs="?")
     parser.add_argument("-p", type=int, default=16)
-    parser.add_argument("--skip-cycles", type=int, default=None, help="default: the first noise window")
+    parser.add_argument("--skip-cycles", type=int, default=None,
+                        help="default: the first noise window or the end of the last marked window")
     parser.add_argument("--selfcheck", action="store_true", help="the analysis on synthetic probe files")
     args = parser.parse_args()
     if args.selfcheck:
@@ -472,6 +473,10 @@ def main():
         if skip < 0:
             print("no lock in this run, nothing to compare")
             sys.exit(1)
+        windows = folder / "windows.txt"
+        if windows.exists():
+            ends = [int(line.split()[1]) for line in windows.read_text().splitlines() if line.strip()]
+            skip = max([skip] + ends)
     report = analyse(folder, args.case, args.p, skip)
     first = print_report(report)
     (folder / "stage_error.json").write_text(json.dumps(report, indent=2, default=float) + "\n")
