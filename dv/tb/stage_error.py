@@ -310,6 +310,27 @@ def print_report(report):
     else:
         print("  tr    no probe data")
     first = None
+
+    # The model equalizer on the RTL timing output separates a loss at the
+    # timing output, or ahead of it, from the loss of the MIMO unit itself.
+    mimo = report["stages"]["mimo"]
+    report["losses"] = []
+    for pol, fed in enumerate(mimo.get("model_on_rtl_timing", [None, None])):
+        r, m = (mimo["rtl"][pol], mimo["model"][pol]) if "rtl" in mimo else (None, None)
+        last = report["stages"]["fs"]["rtl"][pol] if "rtl" in report["stages"]["fs"] else None
+        last_model = report["stages"]["fs"]["model"][pol] if last else None
+        if fed is None or r is None:
+            report["losses"].append(None)
+            continue
+        losses = {"timing": m["genie_snr_db"] - fed["genie_snr_db"], "mimo": fed["genie_snr_db"] - r["genie_snr_db"],
+                  "after_mimo": ((m["genie_snr_db"] - r["genie_snr_db"])
+                                 - (last_model["own_snr_db"] - last["own_snr_db"])) * -1 if last else None}
+        report["losses"].append(losses)
+        after = f"{losses['after_mimo']:+.2f} dB" if last else "not measured"
+        print(f"  loss pol {pol}: timing output {losses['timing']:+.2f} dB, MIMO unit {losses['mimo']:+.2f} dB, "
+              f"units after the MIMO {after}")
+        if losses["timing"] > BOUND_DB:
+            first = "tr"
     for name in SYMBOL_STAGES:
         entry = report["stages"][name]
         if "rtl" not in entry:
