@@ -78,12 +78,22 @@ def random_unitary(rng):
     return q * (np.diag(r) / np.abs(np.diag(r)))
 
 
+def rotation(theta, phase=None):
+    """Rotation by theta, with the unit phase factor phase between the axes if given."""
+    c, s = np.cos(theta), np.sin(theta)
+    if phase is None:
+        return np.array([[c, -s], [s, c]])
+    return np.array([[c, -s * np.conj(phase)], [s * phase, c]])
+
+
 def psp_rotation(angle_deg, rng):
     """Input to principal states: real rotation by angle with a random phase."""
-    theta = np.radians(angle_deg)
-    phase = np.exp(1j * rng.uniform(0, 2 * np.pi))
-    return np.array([[np.cos(theta), -np.sin(theta) * np.conj(phase)],
-                     [np.sin(theta) * phase, np.cos(theta)]])
+    return rotation(np.radians(angle_deg), np.exp(1j * rng.uniform(0, 2 * np.pi)))
+
+
+def dgd_response(freq, delay):
+    """Delays of minus and plus half the DGD on the two principal axes, per frequency."""
+    return np.stack([np.exp(-1j * np.pi * freq * delay), np.exp(1j * np.pi * freq * delay)])
 
 
 def fibre(samples, link, rng, fs=tx.SAMPLE_RATE):
@@ -100,10 +110,8 @@ def fibre(samples, link, rng, fs=tx.SAMPLE_RATE):
     # Without mixing the receiver sees the launch axes, so only the DGD couples
     # the polarizations.
     out = random_unitary(rng) if link.mixing else into.conj().T
-    tau = link.dgd * 1e-12
-    delay = np.stack([np.exp(-1j * np.pi * f * tau), np.exp(1j * np.pi * f * tau)])
     spec = np.einsum("ij,jn->in", into, spec)
-    spec = delay * spec
+    spec = dgd_response(f, link.dgd * 1e-12) * spec
     spec = np.einsum("ij,jn->in", out, spec)
     result = np.fft.ifft(spec, axis=-1)
 
@@ -322,13 +330,7 @@ EQ_ROLL_OFF = 0.2
 
 def eq_symbols(rng, fmt, count, ratio=2.0):
     """QPSK or ring 8QAM at unit mean power, and the symbol labels."""
-    if fmt == "qpsk":
-        index = rng.integers(0, 4, size=(2, count))
-        return np.exp(1j * np.pi / 2 * index), index
-    inner = np.sqrt(2.0 / (1.0 + ratio ** 2))
-    index = rng.integers(0, 8, size=(2, count))
-    radius = np.where(index % 2 == 0, ratio * inner, inner)
-    return radius * np.exp(1j * np.pi / 4 * index), index
+    return tx.random_points(rng, (2, count), ratio, fmt == "qpsk")
 
 
 def raised_cosine(span, roll_off=EQ_ROLL_OFF):
@@ -348,7 +350,7 @@ def unit_rotation(rng):
 
 
 def real_rotation(angle):
-    return np.array([[np.cos(angle), -np.sin(angle)], [np.sin(angle), np.cos(angle)]])
+    return rotation(angle)
 
 
 def eq_channel(symbols, rng, u_in, u_out, dgd, snr_db, rms):
@@ -361,11 +363,7 @@ def eq_channel(symbols, rng, u_in, u_out, dgd, snr_db, rms):
     shaped = np.array([np.convolve(up[p], pulse)[len(pulse) // 2:len(pulse) // 2 + 2 * count]
                        for p in range(2)])
     mixed = u_in @ shaped
-    freq = np.fft.fftfreq(2 * count)
-    delay = np.exp(-1j * np.pi * freq * dgd)
-    spectrum = np.fft.fft(mixed, axis=1)
-    spectrum[0] *= delay
-    spectrum[1] *= np.conj(delay)
+    spectrum = np.fft.fft(mixed, axis=1) * dgd_response(np.fft.fftfreq(2 * count), dgd)
     received = u_out @ np.fft.ifft(spectrum, axis=1)
     power = np.mean(np.abs(received) ** 2)
     noise = np.sqrt(power / 2 * 10 ** (-snr_db / 10))

@@ -65,6 +65,21 @@ def ring_points(qpsk, ratio):
     return radius * np.exp(1j * np.pi / 4 * m), outer
 
 
+def random_points(rng, shape, ratio, qpsk=False):
+    """Random constellation points at unit mean power and their angle index.
+
+    The index counts quarter turns in QPSK and eighths of a turn in ring
+    8QAM, where even indices are on the outer ring.
+    """
+    if qpsk:
+        index = rng.integers(0, 4, size=shape)
+        return np.exp(1j * np.pi / 2 * index), index
+    inner, outer = ring_radii(ratio)
+    index = rng.integers(0, 8, size=shape)
+    radius = np.where(index % 2 == 0, outer, inner)
+    return radius * np.exp(1j * np.pi / 4 * index), index
+
+
 def constellation(qpsk, ratio):
     """Points indexed by label, and the outer radius used for header and pilots."""
     points, outer = ring_points(qpsk, ratio)
