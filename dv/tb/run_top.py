@@ -6,6 +6,7 @@
 import argparse
 import json
 import math
+import multiprocessing
 import subprocess
 import sys
 from pathlib import Path
@@ -73,6 +74,42 @@ def model_bound(case, capture, overrides=None):
         errors, bits, _ = rx_float.count_errors(res, cap.burst)
         figures[label] = errors / bits
     return figures
+
+
+class BoundJob:
+    """The model bound in a second process while the design simulates.
+
+    The model does not depend on the simulation, and on a locked link it takes
+    longer than the simulation, so the two overlap. The process is stopped
+    when the simulation fails.
+    """
+
+    def __init__(self, case, capture, overrides):
+        context = multiprocessing.get_context("fork")
+        self.receive, send = context.Pipe(duplex=False)
+        self.process = context.Process(target=self._run, args=(send, case, capture, overrides), daemon=True)
+        self.process.start()
+        send.close()
+
+    @staticmethod
+    def _run(send, case, capture, overrides):
+        send.send(model_bound(case, capture, overrides))
+        send.close()
+
+    def result(self):
+        try:
+            figures = self.receive.recv()
+        except EOFError:
+            figures = None
+        self.process.join()
+        if figures is None or self.process.exitcode != 0:
+            sys.exit(f"model bound process ended with code {self.process.exitcode} and no figures")
+        return figures
+
+    def stop(self):
+        if self.process.is_alive():
+            self.process.terminate()
+        self.process.join()
 
 
 # -----------------------------------------------------------------------------
@@ -374,6 +411,7 @@ def run_case(args):
     scaled = {"RUN_UNTIL"}
     plusargs += [f"{k}={v * 16 // args.p if k in scaled else v}" for k, v in spec.get("plusargs", {}).items()]
     plusargs += args.plusarg
+    bound = BoundJob(case, capture, spec.get("model_link")) if spec.get("ber_check", True) else None
     if args.verilator:
         ok, output = verilate(FILELISTS, "tb_top", folder / "verilator", args.seed, plusargs, {"P": args.p})
     else:
@@ -385,14 +423,18 @@ def run_case(args):
     if (folder / "figures.txt").exists():
         sys.stdout.write((folder / "figures.txt").read_text())
     if not ok:
+        if bound:
+            bound.stop()
         print("simulation failed")
         sys.exit(1)
-    verdict = check_stream(spec, case, capture, folder, args.p)
+    verdict = check_stream(spec, case, capture, folder, args.p, bound)
+    if bound:
+        bound.stop()
     print("BER CHECK PASSED" if verdict else "BER CHECK FAILED")
     sys.exit(0 if verdict else 1)
 
 
-def check_stream(spec, case, capture, folder, p):
+def check_stream(spec, case, capture, folder, p, bound=None):
     """The logged output against the transmitted bits and the model bound."""
     noise_file = folder / "noise_cycle.txt"
     noise_cycle = int(noise_file.read_text()) if noise_file.exists() else -1
@@ -410,7 +452,7 @@ def check_stream(spec, case, capture, folder, p):
     error_map = result.pop("error_map")
     verdict = True
     if spec.get("ber_check", True):
-        figures = model_bound(case, capture, spec.get("model_link"))
+        figures = bound.result() if bound else model_bound(case, capture, spec.get("model_link"))
         ber = result["errors"] / max(result["bits"], 1)
         print(f"RTL BER {ber:.3e} ({result['errors']} of {result['bits']} bits, {result['zeros']} zero LLRs, "
               f"{result['frames']} superframes)")
