@@ -107,9 +107,12 @@ def verilate(filelists, top, folder, seed, plusargs, params, timeout=1800):
 # -----------------------------------------------------------------------------
 # One build serves every run with the same sources, top and parameters, so a
 # lock keeps two runs from building the same model at once.
+COVER_POINTS = ROOT / "dv" / "coverage" / "cover.f"
+
+
 def coverage_run(filelists, top, seed, plusargs, params, randinit, cwd, log, timeout):
     folder = Path(os.environ["GSV_COVERAGE"]).resolve()
-    sources = [str(Path(f).resolve()) for f in filelists]
+    sources = [str(Path(f).resolve()) for f in list(filelists) + [COVER_POINTS]]
     settings = [f"-G{name}={value}" for name, value in sorted((params or {}).items())]
     flags = VERILATOR_FLAGS + COVERAGE_FLAGS
     key = hashlib.sha1(" ".join(sources + [top] + settings + flags).encode()).hexdigest()[:12]

@@ -135,10 +135,12 @@ def read_points(merged):
         text, _, count = row[3:].rpartition("' ")
         point = parse_point(text)
         path = Path(os.path.normpath(point.get("f", "")))
-        if not path.is_relative_to(ROOT / "rtl"):
+        kind = point.get("t", "")
+        # Cover points of the test plan are bound in from dv/coverage
+        if not (path.is_relative_to(ROOT / "rtl")
+                or (kind == "user" and path.is_relative_to(HERE))):
             continue
         rel = str(path.relative_to(ROOT))
-        kind = point.get("t", "")
         hits = int(count)
         if kind == "line":
             for number in span_lines(point.get("S"), point.get("l")):
@@ -165,6 +167,10 @@ def read_exclusions(path):
         numbers = None if span == "*" else span_lines(span, 0)
         rules.append((glob, numbers, reason))
     return rules
+
+
+def cover_points(path):
+    return re.findall(r"^\s*(c_\w+)\s*:", path.read_text(), flags=re.M)
 
 
 def excluded(rules, rel, number):
@@ -303,8 +309,17 @@ def main():
     report.append(f"{'all':10s} {all_total[0]:6d}/{all_total[1]:<7d} "
                   f"{percent(all_total[0], all_total[1]):7.1f} "
                   f"{all_total[2]:6d}/{all_total[3]:<7d} {percent(all_total[2], all_total[3]):8.1f}")
-    user_hit = sum(1 for hits in users.values() if hits > 0)
-    report.append(f"cover points hit: {user_hit} of {len(users)}")
+    # Every cover point of the test plan must be hit, so one with no data fails
+    planned = cover_points(HERE / "gsv_cover.sv")
+    seen = defaultdict(int)
+    for (_, _, name), hits in users.items():
+        seen[name] += hits
+    user_hit = sum(1 for name in planned if seen[name] > 0)
+    report.append(f"cover points hit: {user_hit} of {len(planned)}")
+    not_hit = [name for name in planned if seen[name] == 0]
+    if not_hit:
+        below = True
+        report.append("cover points not hit: " + ", ".join(not_hit))
     if unreached:
         below = True
         report.append("RTL files no passing test reached: " + ", ".join(unreached))

@@ -1,0 +1,1 @@
+gsv_cover.sv
