@@ -2,7 +2,7 @@
 # =============================================================================
 # run.py : front-end test against the reference model
 # =============================================================================
-"""usage: run.py P SEED [CYCLES] [--randinit]"""
+"""usage: run.py P SEED [CYCLES] [--randinit] [--limits]"""
 
 import argparse
 import sys
@@ -21,10 +21,11 @@ def main():
     parser.add_argument("seed", type=int)
     parser.add_argument("cycles", type=int, nargs="?", default=3000)
     parser.add_argument("--randinit", action="store_true")
+    parser.add_argument("--limits", action="store_true", help="lanes and settings that reach every clamp")
     args = parser.parse_args()
 
-    work = sim.build_dir(f"fe/fe_p{args.p}_s{args.seed}")
-    stimulus.generate(args.p, args.seed, work, args.cycles)
+    work = sim.build_dir(f"fe/fe_p{args.p}_s{args.seed}{'_limits' if args.limits else ''}")
+    stimulus.generate(args.p, args.seed, work, args.cycles, limits=args.limits)
     tb_list = work / "tb.f"
     tb_list.write_text(f"{sim.ROOT / 'dv/tb/tb_adc_bfm.sv'}\n{HERE / 'tb_gsv_fe.sv'}\n")
     ok, output = sim.simulate([sim.ROOT / "rtl/common/common.f", sim.ROOT / "rtl/fe/fe.f", tb_list],

@@ -10,7 +10,7 @@ module tb_gsv_fe
 );
 
   localparam int N = 2 * P;
-  localparam int MAX_CYCLES = 4000;
+  localparam int MAX_CYCLES = 9000;
   localparam int STIM_W = 128;
   localparam int EXP_W = 2 + 4 * N * 10;
 

@@ -10,6 +10,8 @@ from .. import channel, fe, tx
 
 LATENCY = 13
 BLOCK_SAMPLES = 2048
+# Beats without a block start for the 32-bit power accumulator to saturate
+LIMIT_PAUSE = 4600
 
 
 # -----------------------------------------------------------------------------
@@ -37,19 +39,57 @@ def signal(rng, p, cycles, seed):
     return capture.lanes[:, :n]
 
 
+def limit_signal(p, cycles, seed):
+    """ADC lanes that drive every clamp of the front end, in four links.
+
+    The first clips at full scale on every lane, so that the block power
+    saturates while block starts pause. The IQ imbalance of the second and the
+    last puts the Gram-Schmidt coefficients past their limits, one with a
+    positive and one with a negative correlation. The third is almost silent
+    and starves the AGC, and a burst in the last overloads it.
+    """
+    n = 2 * p
+    full = LIMIT_PAUSE + 200
+    rest = (cycles - full) // 10
+    frame = tx.Frame(64, 16)
+    links = [
+        (full, dict(adc_rms=2000.0)),
+        (2 * rest, dict(adc_rms=30.0, iq_gain=(2.4, 0.2), iq_phase=(80.0, 0.0))),
+        (4 * rest, dict(adc_rms=0.6)),
+        (cycles - full - 6 * rest, dict(adc_rms=30.0, iq_gain=(2.4, 4.0), iq_phase=(-80.0, 0.0),
+                                        transients=[[n * rest, n * 40, 4.0]])),
+    ]
+    parts = []
+    for index, (beats, settings) in enumerate(links):
+        frames = -(-(n * beats + 4096) // (2 * frame.length))
+        link = channel.Link(snr=20.0, lane_dc=(5.0, -5.0, 3.0, -3.0), **settings)
+        case = channel.Case("fe_limits", seed=seed + index, frames=frames, frame=frame, link=link)
+        parts.append(channel.run(case).lanes[:, :n * beats])
+    return np.concatenate(parts, axis=1)
+
+
 # -----------------------------------------------------------------------------
 # Schedule
 # -----------------------------------------------------------------------------
-def random_bank_set(rng):
+def random_bank_set(rng, limits=False):
     skew = [int(v) for v in rng.integers(-140, 141, size=4)]
     if rng.random() < 0.3:
         skew[int(rng.integers(4))] = int(rng.choice([-128, 128, 0]))
-    return {"skew": skew, "dc_shift": int(rng.integers(1, 7)),
-            "agc_target": int(rng.integers(12000, 30000))}
+    target = rng.integers(12000, 30000)
+    if limits:
+        # Skewed lanes would decorrelate I and Q and hide the imbalance
+        skew = [int(v) for v in rng.integers(-4, 5, size=4)]
+        target = rng.integers(50000, 65536)
+    return {"skew": skew, "dc_shift": int(rng.integers(1, 7)), "agc_target": int(target)}
 
 
-def generate(p, seed, out, cycles=3000):
-    """Write the control rows, lane files and expected results; return the counts."""
+def generate(p, seed, out, cycles=3000, limits=False):
+    """Write the control rows, lane files and expected results; return the counts.
+
+    With limits set, the lanes come from limit_signal, the loops run at their
+    fastest shifts, and block starts pause for long enough that the block
+    power and its accumulator saturate.
+    """
     out = Path(out)
     out.mkdir(parents=True, exist_ok=True)
     rng = np.random.default_rng(seed)
@@ -57,8 +97,8 @@ def generate(p, seed, out, cycles=3000):
     lt = n.bit_length() - 1
     blk_beats = BLOCK_SAMPLES // n
 
-    samples = signal(rng, p, cycles, seed)
-    bank = [random_bank_set(rng), random_bank_set(rng)]
+    samples = limit_signal(p, cycles, seed) if limits else signal(rng, p, cycles, seed)
+    bank = [random_bank_set(rng, limits), random_bank_set(rng, limits)]
     tag = 0
     flip_cycle = -1000
 
@@ -70,9 +110,13 @@ def generate(p, seed, out, cycles=3000):
     dc_off = span(0.43, 0.45)
     agc_off = span(0.50, 0.52)
     gap_burst = span(0.72, 0.73)
-    reset_at = (int(cycles * 0.6) // blk_beats) * blk_beats + blk_beats // 2
+    reset_at = (int(cycles * (0.61 if limits else 0.6)) // blk_beats) * blk_beats + blk_beats // 2
     reset_span = range(reset_at, reset_at + 3)
     ctrl_base = {"gsop_shift": int(rng.integers(2, 6)), "agc_shift": int(rng.integers(2, 5))}
+    pause = range(0)
+    if limits:
+        ctrl_base = {"gsop_shift": 0, "agc_shift": 0}
+        pause = range(100, 100 + LIMIT_PAUSE)
 
     # The ADC streamer sends the next lane line on every valid beat only, so
     # the samples of invalid beats are never sent and the model sees zeros.
@@ -80,12 +124,12 @@ def generate(p, seed, out, cycles=3000):
     sent = 0
     for c in range(cycles):
         rst_n = c >= 3 and c not in reset_span
-        blk_start = c % blk_beats == 0
+        blk_start = c % blk_beats == 0 and c not in pause
         if blk_start and rng.random() < 0.5:
             tag ^= 1
             flip_cycle = c
         if c - flip_cycle == 40:
-            bank[tag ^ 1] = random_bank_set(rng)
+            bank[tag ^ 1] = random_bank_set(rng, limits)
         valid = not (c in gap_burst or rng.random() < 0.04)
         ctrl = dict(ctrl_base)
         ctrl["hold"] = c in hold_span
