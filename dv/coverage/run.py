@@ -129,6 +129,7 @@ def read_points(merged):
     lines = defaultdict(int)
     branches = defaultdict(int)
     users = defaultdict(int)
+    blocks = defaultdict(int)
     for row in merged.read_text(errors="replace").splitlines():
         if not row.startswith("C '"):
             continue
@@ -143,6 +144,7 @@ def read_points(merged):
         rel = str(path.relative_to(ROOT))
         hits = int(count)
         if kind == "line":
+            blocks[(rel, int(point.get("l", 0)), point.get("o", ""))] += hits
             for number in span_lines(point.get("S"), point.get("l")):
                 key = (rel, number)
                 lines[key] = max(lines[key], hits)
@@ -152,7 +154,43 @@ def read_points(merged):
         else:
             key = (rel, int(point.get("l", 0)), point.get("o", ""))
             users[key] += hits
-    return lines, branches, users
+    inferred = infer_return_arms(branches, blocks)
+    return lines, branches, users, inferred
+
+
+# Verilator counts no hit for an if arm whose only statement is a return, as
+# in the saturation functions. Such an arm is given the executions of its if
+# statement less those of its else arm. The first if of a function runs as
+# often as the function body, and each later one as often as the else arm of
+# the if above it.
+IF_RETURN = re.compile(r"^\s*if\s*\(.*\)\s*return\b")
+FUNCTION = re.compile(r"^\s*function\b")
+
+
+def infer_return_arms(branches, blocks):
+    sources = {}
+    inferred = 0
+    else_arm = {(rel, line): hits for (rel, line, _, kind), hits in branches.items() if kind == "else"}
+    for key in sorted(branches):
+        rel, line, _, kind = key
+        if kind != "if" or branches[key] or (rel, line) not in else_arm:
+            continue
+        if rel not in sources:
+            sources[rel] = (ROOT / rel).read_text(errors="replace").splitlines()
+        text = sources[rel]
+        if line < 2 or line > len(text) or not IF_RETURN.match(text[line - 1]):
+            continue
+        above = text[line - 2]
+        if IF_RETURN.match(above) and (rel, line - 1) in else_arm:
+            runs = else_arm[(rel, line - 1)]
+        elif FUNCTION.match(above):
+            runs = blocks.get((rel, line - 1, "block"), 0)
+        else:
+            continue
+        if runs > else_arm[(rel, line)]:
+            branches[key] = runs - else_arm[(rel, line)]
+            inferred += 1
+    return inferred
 
 
 def read_exclusions(path):
@@ -252,7 +290,7 @@ def main():
     if merge.returncode != 0:
         sys.exit("verilator_coverage could not merge:\n" + merge.stderr)
 
-    lines, branches, users = read_points(merged)
+    lines, branches, users, inferred = read_points(merged)
     rules = read_exclusions(HERE / "exclusions.txt")
 
     # Totals per unit and per file
@@ -316,6 +354,7 @@ def main():
         seen[name] += hits
     user_hit = sum(1 for name in planned if seen[name] > 0)
     report.append(f"cover points hit: {user_hit} of {len(planned)}")
+    report.append(f"return arms counted from their if and else: {inferred}")
     not_hit = [name for name in planned if seen[name] == 0]
     if not_hit:
         below = True
