@@ -2001,6 +2001,16 @@ module tb_ctrl
     power_on = 1'b0;
   endtask
 
+`ifdef VERILATOR
+  // The DUT registers and every $past value start at random in this build, so
+  // the assertions wait until the reset has been sampled twice.
+  initial begin
+    $assertoff;
+    repeat (2) @(posedge clk);
+    $asserton;
+  end
+`endif
+
   initial begin
     string test;
     int    value;
