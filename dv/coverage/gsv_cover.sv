@@ -229,9 +229,9 @@ module gsv_cover_ctrl_seq
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_state == SEQ_LOCKED);
   c_seq_los :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_state == SEQ_LOS);
-  c_seq_relock :
+  c_seq_los_exit :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_state == SEQ_LOS ##[1:$] i_state == SEQ_LOCKED);
+    i_state == SEQ_LOS ##1 i_state == SEQ_SCAN);
 endmodule
 
 bind gsv_ctrl_seq gsv_cover_ctrl_seq u_cover (
