@@ -129,18 +129,22 @@ def read_points(merged):
     lines = defaultdict(int)
     branches = defaultdict(int)
     users = defaultdict(int)
+    blocks = defaultdict(int)
     for row in merged.read_text(errors="replace").splitlines():
         if not row.startswith("C '"):
             continue
         text, _, count = row[3:].rpartition("' ")
         point = parse_point(text)
         path = Path(os.path.normpath(point.get("f", "")))
-        if not path.is_relative_to(ROOT / "rtl"):
+        kind = point.get("t", "")
+        # Cover points of the test plan are bound in from dv/coverage
+        if not (path.is_relative_to(ROOT / "rtl")
+                or (kind == "user" and path.is_relative_to(HERE))):
             continue
         rel = str(path.relative_to(ROOT))
-        kind = point.get("t", "")
         hits = int(count)
         if kind == "line":
+            blocks[(rel, int(point.get("l", 0)), point.get("o", ""))] += hits
             for number in span_lines(point.get("S"), point.get("l")):
                 key = (rel, number)
                 lines[key] = max(lines[key], hits)
@@ -150,7 +154,43 @@ def read_points(merged):
         else:
             key = (rel, int(point.get("l", 0)), point.get("o", ""))
             users[key] += hits
-    return lines, branches, users
+    inferred = infer_return_arms(branches, blocks)
+    return lines, branches, users, inferred
+
+
+# Verilator counts no hit for an if arm whose only statement is a return, as
+# in the saturation functions. Such an arm is given the executions of its if
+# statement less those of its else arm. The first if of a function runs as
+# often as the function body, and each later one as often as the else arm of
+# the if above it.
+IF_RETURN = re.compile(r"^\s*if\s*\(.*\)\s*return\b")
+FUNCTION = re.compile(r"^\s*function\b")
+
+
+def infer_return_arms(branches, blocks):
+    sources = {}
+    inferred = 0
+    else_arm = {(rel, line): hits for (rel, line, _, kind), hits in branches.items() if kind == "else"}
+    for key in sorted(branches):
+        rel, line, _, kind = key
+        if kind != "if" or branches[key] or (rel, line) not in else_arm:
+            continue
+        if rel not in sources:
+            sources[rel] = (ROOT / rel).read_text(errors="replace").splitlines()
+        text = sources[rel]
+        if line < 2 or line > len(text) or not IF_RETURN.match(text[line - 1]):
+            continue
+        above = text[line - 2]
+        if IF_RETURN.match(above) and (rel, line - 1) in else_arm:
+            runs = else_arm[(rel, line - 1)]
+        elif FUNCTION.match(above):
+            runs = blocks.get((rel, line - 1, "block"), 0)
+        else:
+            continue
+        if runs > else_arm[(rel, line)]:
+            branches[key] = runs - else_arm[(rel, line)]
+            inferred += 1
+    return inferred
 
 
 def read_exclusions(path):
@@ -165,6 +205,10 @@ def read_exclusions(path):
         numbers = None if span == "*" else span_lines(span, 0)
         rules.append((glob, numbers, reason))
     return rules
+
+
+def cover_points(path):
+    return re.findall(r"^\s*(c_\w+)\s*:", path.read_text(), flags=re.M)
 
 
 def excluded(rules, rel, number):
@@ -246,7 +290,7 @@ def main():
     if merge.returncode != 0:
         sys.exit("verilator_coverage could not merge:\n" + merge.stderr)
 
-    lines, branches, users = read_points(merged)
+    lines, branches, users, inferred = read_points(merged)
     rules = read_exclusions(HERE / "exclusions.txt")
 
     # Totals per unit and per file
@@ -303,8 +347,18 @@ def main():
     report.append(f"{'all':10s} {all_total[0]:6d}/{all_total[1]:<7d} "
                   f"{percent(all_total[0], all_total[1]):7.1f} "
                   f"{all_total[2]:6d}/{all_total[3]:<7d} {percent(all_total[2], all_total[3]):8.1f}")
-    user_hit = sum(1 for hits in users.values() if hits > 0)
-    report.append(f"cover points hit: {user_hit} of {len(users)}")
+    # Every cover point of the test plan must be hit, so one with no data fails
+    planned = cover_points(HERE / "gsv_cover.sv")
+    seen = defaultdict(int)
+    for (_, _, name), hits in users.items():
+        seen[name] += hits
+    user_hit = sum(1 for name in planned if seen[name] > 0)
+    report.append(f"cover points hit: {user_hit} of {len(planned)}")
+    report.append(f"return arms counted from their if and else: {inferred}")
+    not_hit = [name for name in planned if seen[name] == 0]
+    if not_hit:
+        below = True
+        report.append("cover points not hit: " + ", ".join(not_hit))
     if unreached:
         below = True
         report.append("RTL files no passing test reached: " + ", ".join(unreached))
