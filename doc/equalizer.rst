@@ -651,13 +651,18 @@ and seed 1 with the low-pass start of section 9.13. The ratio links carry a
 Test              Acquisition                                BER                     Bound
 ================  =========================================  ======================  ==========
 top_qpsk          LOCKED after 97,024 symbols                2.36e-4                 1.25e-4
-top_ratio_1p5     LOCKED after 179,264 symbols, one retry    1.28e-3                 2.1e-4
+top_ratio_1p5     LOCKED after 86,144 symbols                6.62e-4                 2.16e-4
 top_ratio_3p0     not LOCKED, FREQ timed out twice           not measured            not computed
 ================  =========================================  ======================  ==========
 
-At ratio 1.5 (16 dB) the first attempt still leaves FREQ on a timeout, and the
-second attempt locks within the budget. With the centre-spike start the same
-link did not lock. At ratio 3 (18 dB, DGD 0.85 T) the earlier measurements
+At ratio 1.5 (16 dB) and without the CMA flag, RDE started on mixed outputs.
+At LOCKED the X output still held the Y source 7.6 dB below its own, with noise
+and interference 7 dB below it (probe fit in windows of 64 symbols), and DD
+then needed about 4,000 cycles to raise it from 4 to 9.5 dB, which gave a BER
+of 5.3e-2. With the CMA flag of section 9.12 the X output is separated by
+cycle 3,800 and the Y output by cycle 4,400, and both stay between 14.6 and
+15.4 dB genie SNR from LOCKED on (windows of 4,096 symbols). The rest of the
+loss against the bound was not located. At ratio 3 (18 dB, DGD 0.85 T) the earlier measurements
 with the centre-spike start showed both moments E(``|y|^4``) /
 E(``|y|^2``)^2 at 1.7 to 2.1 through 110 blocks of CMA (1.64 noise-free) and
 10 singularity rebuilds in 1,400 cycles of RDE, so a longer CMA part alone
@@ -665,6 +670,21 @@ does not settle it. The RDE criterion of the sequencer compares ERROR_POWER
 with a fixed threshold, and an unsettled equalizer at 16 dB read 2,100 to
 4,900 in RDE with the spike start, which a settled one at 12 dB also reads
 (3,500 to 5,000). The criterion therefore cannot tell the two apart.
+
+A dispersion commit under traffic moves the compensator by the change in
+one block, and the equalizer must then absorb the step. On
+``top_commit_traffic`` (ratio 2, 16 dB, a commit of 120 ps/nm) the genie SNR
+of the filter output, taken from the stream probes in windows of 2,048
+symbols, was 15.4 dB in the windows before the commit and 6.3 dB in the first
+window after it. DD took about 2,800 cycles to bring it back to 15 dB. A
+least-squares fit of the taps to the probed filter input and output shows no
+jump at the commit, so the fall comes from the input. The BER of that test
+(2.2e-2 against 7.9e-5 for the model, which sees no commit) is dominated by
+this recovery. The DD step cannot simply be raised, because the DD errors
+return about 135 beats after their beat. The update rule of section 9.12,
+run offline on the probed filter input of ``top_ratio_1p5`` with ideal phase
+and that latency, diverged at dd_step 7 and settled 0.5 dB lower at dd_step 8
+than at the reset value 10.
 
 A large DGD with the principal states at 45 degrees is the slowest link for
 CMA. The start taps then pass each source to both outputs at two delays, and
