@@ -621,17 +621,18 @@ pair settles after about 80 blocks, beyond the 64 of the budget.
 
 The blind 1p5 case (mimo_adapt_blind_1p5, KNOWN) is the link on which the
 reset steps fell short. The table gives its figures at the end of the run
-(seed 1) with the CMA flag of section 9.12 forced to 0 (cma_step 8) and as
-built (f = 1). The model equalizer reaches 18.2 dB on both outputs.
+(seed 1) as built (f = 1) and with the former CMA step (cma_step 9, which
+with f = 1 gives the k of cma_step 8 without the flag). The model equalizer
+reaches 18.2 dB on both outputs.
 
 =========  ===================  ===============================  ================
-CMA flag   SNR X, Y (dB)        Own and other source, X and Y    Rebuilds in CMA
+CMA k      SNR X, Y (dB)        Own and other source, X and Y    Rebuilds in CMA
 =========  ===================  ===============================  ================
-0          7.0, 5.3             0.91, 0.88 and 0.22, 0.23        0
-1          17.2, 16.5           0.98, 0.99 and 0.05, 0.05        4
+16         7.6, 4.9             0.92, 0.87 and 0.20, 0.25        0
+15         16.8, 16.0           0.98, 0.99 and 0.05, 0.05        5
 =========  ===================  ===============================  ================
 
-The case stays KNOWN because the Y output ends 1.7 dB below the model and CMA
+The case stays KNOWN because the Y output ends 2.2 dB below the model and CMA
 still rebuilds the Y taps. The doubled step is not safe at far rings. On the
 ratio 3 link above (run_adapt.py rde_3p0 with 18 dB and a DGD of 0.85 T,
 CMA for 2,048 cycles) cma_step 7 left both outputs below 0.4 on every source
