@@ -651,10 +651,14 @@ and seed 1 with the low-pass start of section 9.13. The ratio links carry a
 ================  =========================================  ======================  ==========
 Test              Acquisition                                BER                     Bound
 ================  =========================================  ======================  ==========
-top_qpsk          LOCKED after 97,024 symbols                2.36e-4                 1.25e-4
+top_qpsk          LOCKED after 88,576 symbols                2.26e-4                 1.25e-4
 top_ratio_1p5     LOCKED after 86,144 symbols                6.62e-4                 2.16e-4
 top_ratio_3p0     not LOCKED, FREQ timed out twice           not measured            not computed
 ================  =========================================  ======================  ==========
+
+On ``top_qpsk`` the CMA flag brought LOCKED forward from 97,024 to 88,576
+symbols, while the BER stayed near its former 2.36e-4 (73 errors against
+60.5 allowed, and 55 in a run before the gradient pipeline change).
 
 At ratio 1.5 (16 dB) and without the CMA flag, RDE started on mixed outputs.
 At LOCKED the X output still held the Y source 7.6 dB below its own, with noise
