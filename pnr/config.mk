@@ -54,8 +54,3 @@ export CORE_MARGIN        = 2
 export PLACE_DENSITY     ?= 0.55
 export MACRO_PLACE_HALO   = 2 2
 export GDS_ALLOW_EMPTY    = fake.*
-
-# -----------------------------------------------------------------------------
-# Clock tree
-# -----------------------------------------------------------------------------
-export POST_CTS_TCL       = $(GSV_ROOT)/pnr/post_cts.tcl
