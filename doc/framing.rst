@@ -57,7 +57,7 @@ Pilot check to output    42 cycles         8 cycles
 Symbol line              64 x 816 bits     32 x 6,192 bits
 Decision and flag line   16 x 544 bits     16 x 4,128 bits
 Label line               64 x 157 bits     8 x 1,316 bits
-Pilot error queue        64 x 36 bits      64 x 36 bits
+Pilot error queue        64 x 64 bits      64 x 64 bits
 =======================  ================  =================
 
 The lines are 1R1W RAMs behind the project wrapper, which keeps those of
@@ -164,9 +164,11 @@ net step in the interval before pilot j + 1 places it one pilot later, and
 the window at j makes no change. With neither, the projection of pilot j
 that moves toward the new quadrant must be below m/2. Otherwise A is kept.
 With repair_en low the rule is evaluated and counted, but A is not changed
-by pilots. The window sums and the two compares of pilot j do not depend on
-A, so they are formed in parallel for every window of the beat, and the
-pass through the pilots of a beat only selects among them.
+by pilots. Each queue entry keeps its projections and their sums with the
+pilot pushed before it, so a window sum takes one add when it is read. The
+window sums and the two compares of pilot j do not depend on A, so they are
+formed in parallel for every window of the beat, and the pass through the
+pilots of a beat only selects among them.
 
 A slip between pilots j - 1 and j corrupts the symbols from the slip up to
 pilot j, which is less than one pilot interval, and a slip exactly at pilot

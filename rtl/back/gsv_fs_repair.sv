@@ -40,8 +40,8 @@ module gsv_fs_repair #(
   localparam int WINDOW_W = SOFT_W + 5;
 
   typedef struct packed {
-    logic [1:0][1:0]             error;
     logic [1:0][1:0][PROJ_W-1:0] projection;
+    logic [1:0][1:0][PROJ_W:0]   head;
     logic [1:0][1:0]             net;
   } entry_t;
 
@@ -70,6 +70,30 @@ module gsv_fs_repair #(
     end
   end
 
+  // Each entry also keeps its sum with the pilot pushed before it, so that a
+  // window of three needs one more add when it is read.
+  logic [         1:0][1:0][PROJ_W-1:0]           last_r;
+  logic [SEGMENTS-1:0][1:0][       1:0][PROJ_W:0] push_head;
+
+  always_comb begin
+    for (int k = 0; k < SEGMENTS; k++) begin
+      for (int o = 0; o < 2; o++) begin
+        for (int side = 0; side < 2; side++) begin
+          logic [PROJ_W-1:0] previous;
+          previous = (k == 0) ? last_r[o][side] : push_projection[k-1][o][side];
+          push_head[k][o][side] = (PROJ_W + 1)'($signed(previous)) +
+              (PROJ_W + 1)'($signed(push_projection[k][o][side]));
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < SEGMENTS; k++) begin
+      if (ORD_W'(k + 1) == i_push_count) last_r <= push_projection[k];
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Queue
   // ---------------------------------------------------------------------------
@@ -84,8 +108,8 @@ module gsv_fs_repair #(
     for (int k = 0; k < SEGMENTS; k++) begin
       if (ORD_W'(k) < i_push_count) begin
         queue_r[ADDR_W'(write_r+(ADDR_W+1)'(k))] <= '{
-            error: i_push_error[k],
             projection: push_projection[k],
+            head: push_head[k],
             net: i_push_net[k]
         };
       end
@@ -151,8 +175,7 @@ module gsv_fs_repair #(
           first[side] =
               WINDOW_W'($signed(queue_r[ADDR_W'(read_r+(ADDR_W+1)'(k))].projection[o][side]));
           total[side] = first[side] +
-              WINDOW_W'($signed(queue_r[ADDR_W'(read_r+(ADDR_W+1)'(k+1))].projection[o][side])) +
-              WINDOW_W'($signed(queue_r[ADDR_W'(read_r+(ADDR_W+1)'(k+2))].projection[o][side]));
+              WINDOW_W'($signed(queue_r[ADDR_W'(read_r+(ADDR_W+1)'(k+2))].head[o][side]));
           toward[o][k][side] = (total[side] <<< 1) + margin < 0;
           toward[o][k][side+2] = (total[side] <<< 1) > margin;
           lean[o][k][side] = (first[side] <<< 2) < margin;
