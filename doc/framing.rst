@@ -215,7 +215,10 @@ The unit tests back_fs_quiet_p16 (600,000 symbols) and back_fs_quiet_p128
 (4 million symbols) send 9 dB QPSK with a = 700 and no slip, and require no
 slip pulse. The back_fs_slipat9 and back_fs_slipmid9 tests send one flagged
 slip on each output at 9 dB QPSK and require every corrupted span to stay
-within one pilot interval.
+within one pilot interval. The back_fs_slipnf9 tests do the same with slips
+that carry no flag, as a phase step of the link does. Their check allows
+the old rotation from the slip to the next pilot only, so an early repair
+fails them although its span is shorter than one pilot interval.
 
 While locked, a header found at its expected end reloads A of each output
 whose peak was found from that peak, from the first slot of the beat that

@@ -80,6 +80,7 @@ def generate(path, p, seed, case):
     turns = np.zeros((2, total), dtype=int)
     flags = np.zeros((2, total), dtype=int)
     slips = []
+    flagged = 0
     lone = 0
     pilot_t = np.nonzero(kind == tx.KIND_PILOT)[0]
     if case.startswith(("slip", "fo")):
@@ -94,8 +95,11 @@ def generate(path, p, seed, case):
             ts = base + 64 + j * pilot_n + offset
             step = int(rng.choice([1, 3]))
             turns[o, ts:] = (turns[o, ts:] + step) % 4
-            # The estimator's flag has the opposite sense of the turn it causes
-            flags[o, ts] = (-step) % 4
+            # The estimator's flag has the opposite sense of the turn it causes.
+            # A phase step of the link turns the symbols with no flag.
+            if "nf" not in case:
+                flags[o, ts] = (-step) % 4
+                flagged += 1
             slips.append((o, ts, step))
     if case.startswith("noise"):
         # Every third pilot of one output is sent a random quarter turn off
@@ -166,7 +170,7 @@ def generate(path, p, seed, case):
     truth = dict(kind=kind, ref=ref, pos=pos, length=length, expect=expect, swap=swap,
                  quadrant=final, delay=delay, stop=stop, miss_max=miss_max,
                  pilot_n=pilot_n, frame_k=frame_k, slips=slips, spans=spans,
-                 lone=lone, beats=beats, reset_beat=reset_beat, repair=repair)
+                 lone=lone, flagged=flagged, beats=beats, reset_beat=reset_beat, repair=repair)
     return truth
 
 
@@ -284,7 +288,7 @@ def check(path, p, truth):
             errors.append(f"{slips} slip pulses, expected {len(truth['slips'])}")
         if span.max(initial=0) > truth["pilot_n"] or corrupted > span.sum():
             errors.append(f"corrupted {corrupted} symbols, allowed spans {span}")
-        want_steps = len(truth["slips"]) + truth["lone"]
+        want_steps = truth["flagged"] + truth["lone"]
         if steps != want_steps:
             errors.append(f"{steps} flagged steps counted, expected {want_steps}")
         if unmatched != truth["lone"]:
