@@ -9,6 +9,7 @@ import math
 import multiprocessing
 import subprocess
 import sys
+import threading
 from pathlib import Path
 
 import numpy as np
@@ -411,12 +412,13 @@ def run_case(args):
     scaled = {"RUN_UNTIL"}
     plusargs += [f"{k}={v * 16 // args.p if k in scaled else v}" for k, v in spec.get("plusargs", {}).items()]
     plusargs += args.plusarg
-    bound = BoundJob(case, capture, spec.get("model_link")) if spec.get("ber_check", True) else None
     if args.verilator:
-        ok, output = verilate(FILELISTS, "tb_top", folder / "verilator", args.seed, plusargs, {"P": args.p})
+        run = lambda: verilate(FILELISTS, "tb_top", folder / "verilator", args.seed, plusargs, {"P": args.p})
     else:
-        ok, output = sim.simulate(FILELISTS, "tb_top", args.seed, plusargs, {"P": args.p}, randinit="gsv_top",
-                                  log=folder / "sim.log")
+        run = lambda: sim.simulate(FILELISTS, "tb_top", args.seed, plusargs, {"P": args.p}, randinit="gsv_top",
+                                   log=folder / "sim.log")
+    ok, output, bound = simulate_with_bound(run, folder, case, capture,
+                                            spec.get("model_link") if spec.get("ber_check", True) else False)
     sys.stdout.write(output[-4000:])
     for snap in sorted(folder.glob("snapshot_*.txt")):
         describe_snapshot(snap)
@@ -432,6 +434,24 @@ def run_case(args):
         bound.stop()
     print("BER CHECK PASSED" if verdict else "BER CHECK FAILED")
     sys.exit(0 if verdict else 1)
+
+
+def simulate_with_bound(run, folder, case, capture, overrides):
+    """Run the simulation, and start the model bound once the testbench reports LOCKED.
+
+    A run that never locks then costs no model time. overrides False means the
+    case needs no bound.
+    """
+    answer = {}
+    thread = threading.Thread(target=lambda: answer.update(zip(("ok", "output"), run())))
+    thread.start()
+    figures = folder / "figures.txt"
+    bound = None
+    while thread.is_alive():
+        thread.join(5)
+        if bound is None and overrides is not False and figures.exists() and "LOCKED" in figures.read_text():
+            bound = BoundJob(case, capture, overrides)
+    return answer["ok"], answer["output"], bound
 
 
 def check_stream(spec, case, capture, folder, p, bound=None):
