@@ -215,6 +215,16 @@ sequencer starts again by itself, and after ``i_rst_n`` the link settings are
 written again. The new acquisition is timed from the release, or from the end
 of the ADC gap for LOS, against the same budget.
 
+The stimulus of a case is given in cycles at P = 16 and keeps its symbol
+count at other sizes. For a KNOWN case it is the longest stimulus that a
+passing run can consume: the full budget for every acquisition in the test,
+the testbench limit on the noise window after each lock that waits for one,
+the superframes decoded plus two, and the waits of the test itself (commits,
+soft resets and the fade of top_singularity), rounded up to 500 cycles.
+Random TREADY at 92 percent stretches the decode of top_backpressure by the
+same ratio. An ADC gap pauses the stimulus and consumes none of it. The
+watchdog of a run is the stimulus length plus 20,000 cycles.
+
 Only top_bringup follows the bring-up procedure of the section on acquisition
 control. It commits the link settings with DISP_SEL set, runs the sequencer
 under HOLD and forces each stage when STAGE_MET is set. HOLD also stops the
@@ -253,12 +263,18 @@ channel of the test by six bisection steps between 10 and 14 dB, runs the RTL
 at that SNR under automatic acquisition for 60 superframes, and finds the SNR
 at which the model shows the RTL's BER from a line fitted to log BER through
 the model points within 1 dB. The difference is the gap, which must not
-exceed 0.25 dB. A run that does not lock fails. On a loaded machine the
-target took 11.3 minutes up to the failure at lock (model SNR at 1e-2 found
-at 11.92 dB), and a run that locks adds three model runs and the traffic,
-about 5 minutes more, so it is not part of ``make test``. The gap is
+exceed 0.25 dB. A run that does not lock fails with no gap. The gap is
 computed by the same run as soon as the corner locks, with no change to the
-target.
+target. The run takes about 11 minutes up to the lock, and a run that locks
+adds three model runs and the traffic, so it is not part of ``make test``.
+
+After the impairment corner, ``make ber`` runs a sub-case on the link of
+top_edge_plus (the same impairments with N = 64, K = 32 and another seed),
+which acquires at P = 16. It is also run alone by ``make ber-plus``. Its
+output and ``ber_gap.json`` name the plus corner and state that it does not
+decide the requirement, and only the impairment corner sets the exit status
+of ``make ber``. A gap read outside the model points is marked as
+extrapolated.
 
 15.4.4 Signal error after each unit
 -----------------------------------
@@ -287,9 +303,37 @@ model on RTL timing    genie SNR of the model equalizer run on the RTL timing ou
 
 A unit departs from the model when its genie SNR or own-phase SNR is more
 than 0.25 dB below the model at the same point, the margin of the BER bound,
-or when it shows more rotated intervals. The order of I and Q inside a
-symbol field is not given by the stream format, so both orders are read and
-the one that aligns is kept.
+or when it shows more rotated intervals. The timing output is judged through
+the model equalizer run on it: when that equalizer ends more than 0.25 dB
+below the model, the loss lies at the timing output or ahead of it, and the
+MIMO unit is charged only with the difference between that equalizer and its
+own output. The order of I and Q inside a symbol field is not given by the
+stream format, so both orders are read and the one that aligns is kept.
+
+Only beats after the first noise window and after the end of the last window
+marked by the testbench (a reset or LOS up to the new lock) are used. A lost
+or repeated symbol moves the alignment of everything after it, so the figures
+of a stream stop at the first chunk of one superframe whose offset moved, and
+the moves are listed. The model stages are kept in the run folder with a
+digest of the case file, the size and the model sources, and are computed
+again when any of them changes.
+
+The analysis has a self-check (``tb_stage_error_selfcheck``) on probe files
+written from the model stages of a 14 dB link. Unchanged streams must agree
+with the model within 0.15 dB at every unit, with the same residual clock.
+Streams with the polarizations swapped, Q in the high half of the field,
+noise for a loss of 1 dB from the MIMO output on and one symbol dropped at
+the frame-sync output must read 1 dB within 0.15 dB (0.92 to 1.14 dB were
+read), must name the MIMO unit first and must list the alignment move within
+one superframe of the dropped symbol.
+
+The analysis does not measure the front end and the dispersion compensator
+on their own, because their outputs are not probed, so a loss there shows at
+the timing output. Timing recovery is measured only by its residual clock,
+its wander and the model equalizer on its output, since its T/2 samples carry
+no symbol decision. The demapper and the output port are checked by the
+stream comparison of section 15.4.2, not here, and the acquisition before the
+first noise window is not measured.
 
 15.5 Tests and status
 =====================
@@ -359,6 +403,13 @@ a failing GATE line fails the regression.
        the first noise window ending inside a superframe, a marked window
        inside the stream, corrupted spans from an error map
      - exact
+     - GATE, pass
+   * - tb_stage_error_selfcheck
+     - the signal-error analysis of section 15.4.4 on synthetic probe files:
+       agreement with unchanged model stages, a known 1 dB loss from the MIMO
+       output on, a polarization swap, both I and Q orders and a dropped
+       symbol
+     - 0.15 dB, exact order and move
      - GATE, pass
    * - top_registers
      - reset values, read-write, read-only and hole PSLVERR, wait states per
