@@ -276,6 +276,20 @@ decide the requirement, and only the impairment corner sets the exit status
 of ``make ber``. A gap read outside the model points is marked as
 extrapolated.
 
+The table gives the last run of both parts at P = 16.
+
+=====================  ==================  ==================================
+Figure                 Impairment corner   Plus corner (sub-case)
+=====================  ==================  ==================================
+Model SNR at BER 1e-2  11.92 dB            11.98 dB
+RTL acquisition        not LOCKED          LOCKED after 185,664 symbols
+RTL BER at that SNR    not measured        1.71e-2 (8,267 of 483,840 bits)
+Gap                    not measured        0.83 dB, inside the model points
+=====================  ==================  ==================================
+
+The sub-case is 0.58 dB beyond the 0.25 dB limit, so even where the link
+acquires the requirement would not be met.
+
 15.4.4 Signal error after each unit
 -----------------------------------
 
