@@ -317,8 +317,12 @@ def print_report(report):
     report["losses"] = []
     for pol, fed in enumerate(mimo.get("model_on_rtl_timing", [None, None])):
         r, m = (mimo["rtl"][pol], mimo["model"][pol]) if "rtl" in mimo else (None, None)
-        last = report["stages"]["fs"]["rtl"][pol] if "rtl" in report["stages"]["fs"] else None
-        last_model = report["stages"]["fs"]["model"][pol] if last else None
+
+        # frame sync may swap the polarizations, so its stream is matched by the transmitted one
+        fs = report["stages"]["fs"]
+        match = [k for k in range(2) if "rtl" in fs and "rtl" in mimo and fs["swap"][k] == mimo["swap"][pol]]
+        last = fs["rtl"][match[0]] if match else None
+        last_model = fs["model"][match[0]] if last else None
         if fed is None or r is None:
             report["losses"].append(None)
             continue
