@@ -11,6 +11,7 @@ FILELIST := rtl/gsv.f
 TOP      := gsv_top
 SIZES    := 16 128
 T        ?= *
+LISTS    ?=
 
 .PHONY: all lint lint-verilator lint-slang test elab ber synth pnr mutants mutants-all clean \
         $(foreach p,$(SIZES),lint-verilator-$(p) lint-slang-$(p) elab-$(p))
@@ -39,8 +40,9 @@ $(addprefix lint-slang-,$(SIZES)): lint-slang-%:
 # -----------------------------------------------------------------------------
 # Unit and top-level tests
 # -----------------------------------------------------------------------------
+# LISTS adds further lists in the same form, such as the CI checks
 test:
-	python3 dv/run_tests.py '$(T)'
+	python3 dv/run_tests.py $(addprefix --list ,$(LISTS)) '$(T)'
 
 # -----------------------------------------------------------------------------
 # RTL BER against the model at BER 1e-2, impairment corner (outside test)

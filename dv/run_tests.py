@@ -9,10 +9,10 @@ failure does not fail the run. A KNOWN test that passes is reported too.
 """
 
 import argparse
-import concurrent.futures
 import fnmatch
 import os
 import re
+import signal
 import subprocess
 import sys
 import time
@@ -21,9 +21,9 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent
 
 
-def collect():
+def collect(extra=()):
     tests = []
-    for listing in sorted(ROOT.glob("dv/**/tests.txt")):
+    for listing in sorted(ROOT.glob("dv/**/tests.txt")) + [Path(p).resolve() for p in extra]:
         for number, line in enumerate(listing.read_text().splitlines(), 1):
             line = line.strip()
             if not line or line.startswith("#"):
@@ -32,65 +32,184 @@ def collect():
             if len(fields) < 3 or fields[1] not in ("GATE", "KNOWN"):
                 sys.exit(f"{listing}:{number}: cannot parse '{line}'")
             tests.append((fields[0], fields[1], fields[2]))
+    names = [t[0] for t in tests]
+    twice = sorted({n for n in names if names.count(n) > 1})
+    if twice:
+        sys.exit(f"listed twice: {' '.join(twice)}")
     return tests
 
 
-# Start order, longest first, so that a long test does not start last and
-# hold the run open on one core. The classes are fixed so that no timing is
-# carried from one run to the next.
-TOP = re.compile(r"run_top\.py|--verilator|verilator ")
-SHIPPED = re.compile(r"(-p 128|P=128|\.py 128\b)")
-PROOF = re.compile(r"dv/formal|_proof")
+# -----------------------------------------------------------------------------
+# Cost classes
+# -----------------------------------------------------------------------------
+# Each class gives a start priority in seconds, the cores and the memory in
+# GB that one run takes. The figures are fixed here from measured runs on the
+# build machine, so no timing is carried from one run to the next. The first
+# matching pattern wins.
+CLASSES = [
+    # pattern on the command                        seconds  cores  GB
+    (r"registers .*--verilator",                        700,    2,  4.0),
+    (r"lint-verilator-128",                             560,    1,  8.0),
+    (r"make -s mutants",                                300,    4,  3.0),
+    (r"verilator --lint-only .*tb\.f",                  280,    1,  2.5),
+    (r"run_top\.py case .*-p 128",                      220,    1,  4.0),
+    (r"run_top\.py case .*--verilator",                 600,    2,  4.0),
+    (r"lint-verilator-",                                130,    1,  2.0),
+    (r"run_top\.py case",                               150,    1,  2.0),
+    (r"run_top\.py .*--verilator",                       60,    2,  2.0),
+    (r"elab-128|lint-slang-128",                         50,    1,  2.0),
+    (r"(-p|--p) 128|P=128|\.py 128\b",                   40,    1,  1.5),
+    (r"dv/formal|_proof|check_model\.py",                30,    1,  1.0),
+    (r"",                                                10,    1,  1.0),
+]
+CLASSES = [(re.compile(p), s, c, g) for p, s, c, g in CLASSES]
 
 
-def weight(test):
-    command = test[2]
-    return 2 * bool(TOP.search(command)) + 2 * bool(SHIPPED.search(command)) + bool(PROOF.search(command))
+def cost(test):
+    for pattern, seconds, cores, gigabytes in CLASSES:
+        if pattern.search(test[2]):
+            return seconds, cores, gigabytes
+    raise AssertionError("the last class matches every command")
 
 
-def run(test, timeout):
-    name, kind, command = test
-    log = ROOT / "build" / "logs" / f"{name}.log"
-    start = time.time()
+def meminfo_gb():
+    info = {}
+    for line in Path("/proc/meminfo").read_text().splitlines():
+        key, value = line.split(":", 1)
+        info[key] = int(value.split()[0]) / 1048576
+    return info
+
+
+def memory_budget_gb():
+    """Memory the running tests may plan with together: most of the machine."""
+    return max(4.0, 0.85 * meminfo_gb()["MemTotal"])
+
+
+def memory_free_gb():
+    info = meminfo_gb()
+    return info.get("MemAvailable", info["MemFree"])
+
+
+# -----------------------------------------------------------------------------
+# Runs
+# -----------------------------------------------------------------------------
+# One thread per test for the numeric libraries, because the runner already
+# fills every core with tests.
+THREAD_LIMITS = {name: "1" for name in ("OMP_NUM_THREADS", "OPENBLAS_NUM_THREADS", "MKL_NUM_THREADS",
+                                        "NUMEXPR_NUM_THREADS")}
+
+
+class Run:
+    def __init__(self, test, log):
+        self.test = test
+        self.log = log
+        self.start = time.time()
+        self.handle = log.open("w")
+        self.proc = subprocess.Popen(test[2], shell=True, cwd=ROOT, stdout=self.handle,
+                                     stderr=subprocess.STDOUT, env={**os.environ, **THREAD_LIMITS},
+                                     start_new_session=True)
+
+    def kill(self):
+        try:
+            os.killpg(self.proc.pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+        self.proc.wait()
+
+
+def schedule(tests, jobs, memory_gb, timeout, report):
+    """Start the longest tests first within the cores and memory; report each as it ends.
+
+    Tests start strictly in their order, so a large one waits for room and
+    is never passed over. A test also waits while the machine has less memory
+    free than it needs, which matters where other work shares the machine.
+    A test larger than the whole budget runs alone.
+    """
+    pending = sorted(tests, key=lambda t: cost(t)[0], reverse=True)
+    running = []
     try:
-        proc = subprocess.run(command, shell=True, cwd=ROOT, capture_output=True,
-                              text=True, timeout=timeout)
-        output, code = proc.stdout + proc.stderr, proc.returncode
-    except subprocess.TimeoutExpired:
-        output, code = f"wall-clock time-out after {timeout} s", -1
-    log.write_text(output)
-    return name, kind, code == 0, time.time() - start, log
+        fill(pending, running, jobs, memory_gb, timeout, report)
+    finally:
+        for run in running:
+            run.kill()
+
+
+def fill(pending, running, jobs, memory_gb, timeout, report):
+    while pending or running:
+        used_cores = sum(min(cost(r.test)[1], jobs) for r in running)
+        used_memory = sum(cost(r.test)[2] for r in running)
+        while pending:
+            test = pending[0]
+            _, cores, gigabytes = cost(test)
+            cores = min(cores, jobs)
+            if running and (used_cores + cores > jobs or used_memory + gigabytes > memory_gb
+                            or memory_free_gb() < gigabytes):
+                break
+            running.append(Run(test, ROOT / "build" / "logs" / f"{test[0]}.log"))
+            pending.pop(0)
+            used_cores += cores
+            used_memory += gigabytes
+
+        time.sleep(0.2)
+        for run in list(running):
+            code = run.proc.poll()
+            if code is None and time.time() - run.start > timeout:
+                run.kill()
+                code = -1
+                run.handle.write(f"\nwall-clock time-out after {timeout} s\n")
+            if code is None:
+                continue
+            run.handle.close()
+            running.remove(run)
+            report(run.test, code == 0, run.start, time.time(), run.log)
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("pattern", nargs="?", default="*")
     parser.add_argument("-j", "--jobs", type=int, default=len(os.sched_getaffinity(0)))
+    parser.add_argument("--memory-gb", type=float, default=None,
+                        help="memory the running tests may plan with together (default 85 %% of the machine)")
+    parser.add_argument("--list", action="append", default=[], help="a further list in the tests.txt form")
     parser.add_argument("--timeout", type=int, default=1800)
     args = parser.parse_args()
 
     (ROOT / "build" / "logs").mkdir(parents=True, exist_ok=True)
-    tests = [t for t in collect() if fnmatch.fnmatch(t[0], args.pattern)]
+    tests = [t for t in collect(args.list) if fnmatch.fnmatch(t[0], args.pattern)]
     if not tests:
         sys.exit("no test matched")
-    tests.sort(key=weight, reverse=True)
+    jobs = max(1, args.jobs)
+    memory_gb = args.memory_gb or memory_budget_gb()
+    print(f"{len(tests)} tests on {jobs} cores within {memory_gb:.1f} GB", flush=True)
 
-    passed = failed = known_failed = known_passed = 0
-    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        for name, kind, ok, seconds, log in pool.map(lambda t: run(t, args.timeout), tests):
-            if kind == "GATE":
-                passed += ok
-                failed += not ok
-                status = "PASS" if ok else "FAIL"
-            else:
-                known_passed += ok
-                known_failed += not ok
-                status = "KNOWN-PASS" if ok else "KNOWN-FAIL"
-            print(f"{status:10s} {name:40s} {seconds:7.1f} s  {log.relative_to(ROOT)}", flush=True)
+    counts = {"PASS": 0, "FAIL": 0, "KNOWN-PASS": 0, "KNOWN-FAIL": 0}
+    spans = []
+    began = time.time()
 
-    print(f"known issues: {known_failed} failing, {known_passed} passing")
-    print(f"{passed} passed, {failed} failed")
-    sys.exit(1 if failed else 0)
+    def report(test, ok, start, end, log):
+        name, kind, _ = test
+        if kind == "GATE":
+            status = "PASS" if ok else "FAIL"
+        else:
+            status = "KNOWN-PASS" if ok else "KNOWN-FAIL"
+        counts[status] += 1
+        spans.append((name, start - began, end - began))
+        print(f"{status:10s} {name:40s} {end - start:7.1f} s  {log.relative_to(ROOT)}", flush=True)
+
+    try:
+        schedule(tests, jobs, memory_gb, args.timeout, report)
+    except KeyboardInterrupt:
+        sys.exit("interrupted")
+
+    # Summary of the run's own timing
+    wall = time.time() - began
+    busy = sum(end - start for _, start, end in spans)
+    print(f"wall {wall:.0f} s, {busy:.0f} test-seconds, {busy / max(wall, 1e-9):.1f} tests running on average")
+    for name, start, end in sorted(spans, key=lambda s: s[2] - s[1], reverse=True)[:5]:
+        print(f"  longest: {name} {end - start:.0f} s, from {start:.0f} s to {end:.0f} s")
+    print(f"known issues: {counts['KNOWN-FAIL']} failing, {counts['KNOWN-PASS']} passing")
+    print(f"{counts['PASS']} passed, {counts['FAIL']} failed")
+    sys.exit(1 if counts["FAIL"] else 0)
 
 
 if __name__ == "__main__":
