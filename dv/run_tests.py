@@ -42,25 +42,28 @@ def collect(extra=()):
 # -----------------------------------------------------------------------------
 # Cost classes
 # -----------------------------------------------------------------------------
-# Each class gives a start priority in seconds, the cores and the memory in
-# GB that one run takes. The figures are fixed here from measured runs on the
-# build machine, so no timing is carried from one run to the next. The first
-# matching pattern wins.
+# Each class gives a start priority, the cores and the memory in GB that one
+# run takes. The priority is about the run time in seconds on a loaded
+# 8-core machine, but the P = 128 top-level tests rank below the P = 16 ones
+# because each grows to 6 GB and would otherwise wait beside the P = 128
+# lint with cores idle. The figures are fixed here from measured runs, so no
+# timing is carried from one run to the next. The first matching pattern
+# wins.
 CLASSES = [
     # pattern on the command                        seconds  cores  GB
-    (r"registers .*--verilator",                        700,    2,  4.0),
-    (r"lint-verilator-128",                             560,    1,  8.0),
-    (r"make -s mutants",                                300,    4,  3.0),
-    (r"verilator --lint-only .*tb\.f",                  280,    1,  2.5),
-    (r"run_top\.py case .*-p 128",                      220,    1,  4.0),
-    (r"run_top\.py case .*--verilator",                 600,    2,  4.0),
+    (r"registers .*--verilator",                        700,    2,  3.5),
+    (r"lint-verilator-128",                             560,    1,  7.5),
+    (r"make -s mutants",                                300,    4,  2.5),
+    (r"verilator --lint-only .*tb\.f",                  280,    1,  2.0),
+    (r"run_top\.py case .*-p 128",                      145,    1,  6.0),
+    (r"run_top\.py case .*--verilator",                 600,    2,  3.5),
     (r"lint-verilator-",                                130,    1,  2.0),
-    (r"run_top\.py case",                               150,    1,  2.0),
+    (r"run_top\.py case",                               150,    1,  1.8),
     (r"run_top\.py .*--verilator",                       60,    2,  2.0),
-    (r"elab-128|lint-slang-128",                         50,    1,  2.0),
-    (r"(-p|--p) 128|P=128|\.py 128\b",                   40,    1,  1.5),
+    (r"elab-128|lint-slang-128",                         50,    1,  1.8),
+    (r"(-p|--p) 128|P=128|\.py 128\b",                   40,    1,  1.0),
     (r"dv/formal|_proof|check_model\.py",                30,    1,  1.0),
-    (r"",                                                10,    1,  1.0),
+    (r"",                                                10,    1,  0.5),
 ]
 CLASSES = [(re.compile(p), s, c, g) for p, s, c, g in CLASSES]
 
@@ -82,7 +85,7 @@ def meminfo_gb():
 
 def memory_budget_gb():
     """Memory the running tests may plan with together: most of the machine."""
-    return max(4.0, 0.85 * meminfo_gb()["MemTotal"])
+    return max(4.0, 0.9 * meminfo_gb()["MemTotal"])
 
 
 def memory_free_gb():
@@ -120,10 +123,11 @@ class Run:
 def schedule(tests, jobs, memory_gb, timeout, report):
     """Start the longest tests first within the cores and memory; report each as it ends.
 
-    Tests start strictly in their order, so a large one waits for room and
-    is never passed over. A test also waits while the machine has less memory
-    free than it needs, which matters where other work shares the machine.
-    A test larger than the whole budget runs alone.
+    A test waits while the cores are taken. A test that waits for memory
+    lets smaller ones pass it for at most BACKFILL_WAIT seconds, then the
+    queue stops behind it until it starts. A test also waits while the
+    machine has less memory free than it needs, which matters where other
+    work shares the machine. A test larger than the whole budget runs alone.
     """
     pending = sorted(tests, key=lambda t: cost(t)[0], reverse=True)
     running = []
@@ -134,21 +138,29 @@ def schedule(tests, jobs, memory_gb, timeout, report):
             run.kill()
 
 
+BACKFILL_WAIT = 300
+
+
 def fill(pending, running, jobs, memory_gb, timeout, report):
+    waiting = {}
     while pending or running:
         used_cores = sum(min(cost(r.test)[1], jobs) for r in running)
         used_memory = sum(cost(r.test)[2] for r in running)
-        while pending:
-            test = pending[0]
+        free_memory = memory_free_gb()
+        for test in list(pending):
             _, cores, gigabytes = cost(test)
             cores = min(cores, jobs)
-            if running and (used_cores + cores > jobs or used_memory + gigabytes > memory_gb
-                            or memory_free_gb() < gigabytes):
+            if running and used_cores + cores > jobs:
                 break
+            if running and (used_memory + gigabytes > memory_gb or free_memory < gigabytes):
+                if time.time() - waiting.setdefault(test[0], time.time()) > BACKFILL_WAIT:
+                    break
+                continue
             running.append(Run(test, ROOT / "build" / "logs" / f"{test[0]}.log"))
-            pending.pop(0)
+            pending.remove(test)
             used_cores += cores
             used_memory += gigabytes
+            free_memory -= gigabytes
 
         time.sleep(0.2)
         for run in list(running):
@@ -169,7 +181,7 @@ def main():
     parser.add_argument("pattern", nargs="?", default="*")
     parser.add_argument("-j", "--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--memory-gb", type=float, default=None,
-                        help="memory the running tests may plan with together (default 85 %% of the machine)")
+                        help="memory the running tests may plan with together (default 90 %% of the machine)")
     parser.add_argument("--list", action="append", default=[], help="a further list in the tests.txt form")
     parser.add_argument("--timeout", type=int, default=1800)
     args = parser.parse_args()
