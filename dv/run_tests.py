@@ -50,29 +50,38 @@ def collect(extra=()):
 # timing is carried from one run to the next. The first matching pattern
 # wins.
 CLASSES = [
-    # pattern on the command                        seconds  cores  GB
-    (r"registers .*--verilator",                        700,    2,  3.5),
-    (r"lint-verilator-128",                             560,    1,  7.5),
-    (r"make -s mutants",                                300,    4,  2.5),
-    (r"verilator --lint-only .*tb\.f",                  280,    1,  2.0),
-    (r"run_top\.py case .*-p 128",                      145,    1,  6.0),
-    (r"run_top\.py case .*--verilator",                 600,    2,  3.5),
-    (r"lint-verilator-",                                130,    1,  2.0),
-    (r"run_top\.py case",                               150,    1,  1.8),
-    (r"run_top\.py .*--verilator",                       60,    2,  2.0),
-    (r"elab-128|lint-slang-128",                         50,    1,  1.8),
-    (r"(-p|--p) 128|P=128|\.py 128\b",                   40,    1,  1.0),
-    (r"dv/formal|_proof|check_model\.py",                30,    1,  1.0),
-    (r"",                                                10,    1,  0.5),
+    # pattern on the command                   seconds  cores   GB  time-out
+    (r"registers .*--verilator",                   700,     2, 3.5,     None),
+    (r"lint-verilator-128",                        560,     1, 7.5,     3600),
+    (r"make -s mutants",                           300,     4, 2.5,     None),
+    (r"verilator --lint-only .*tb\.f",             280,     1, 2.0,     None),
+    (r"run_top\.py case .*-p 128",                 145,     1, 6.0,     None),
+    (r"run_top\.py case .*--verilator",            600,     2, 3.5,     None),
+    (r"lint-verilator-",                           130,     1, 2.0,     None),
+    (r"run_top\.py case",                          150,     1, 1.8,     None),
+    (r"run_top\.py .*--verilator",                  60,     2, 2.0,     None),
+    (r"elab-128|lint-slang-128",                    50,     1, 1.8,     None),
+    (r"(-p|--p) 128|P=128|\.py 128\b",              40,     1, 1.0,     None),
+    (r"dv/formal|_proof|check_model\.py",           30,     1, 1.0,     None),
+    (r"",                                           10,     1, 0.5,     None),
 ]
-CLASSES = [(re.compile(p), s, c, g) for p, s, c, g in CLASSES]
+CLASSES = [(re.compile(p), s, c, g, t) for p, s, c, g, t in CLASSES]
 
 
 def cost(test):
-    for pattern, seconds, cores, gigabytes in CLASSES:
+    for pattern, seconds, cores, gigabytes, _ in CLASSES:
         if pattern.search(test[2]):
             return seconds, cores, gigabytes
     raise AssertionError("the last class matches every command")
+
+
+def time_limit(test, default):
+    """The P = 128 Verilator lint had no time-out as a make target, and takes
+    25 minutes on a loaded machine, so its class sets a longer one."""
+    for pattern, _, _, _, limit in CLASSES:
+        if pattern.search(test[2]):
+            return limit or default
+    return default
 
 
 def meminfo_gb():
@@ -165,10 +174,11 @@ def fill(pending, running, jobs, memory_gb, timeout, report):
         time.sleep(0.2)
         for run in list(running):
             code = run.proc.poll()
-            if code is None and time.time() - run.start > timeout:
+            limit = time_limit(run.test, timeout)
+            if code is None and time.time() - run.start > limit:
                 run.kill()
                 code = -1
-                run.handle.write(f"\nwall-clock time-out after {timeout} s\n")
+                run.handle.write(f"\nwall-clock time-out after {limit} s\n")
             if code is None:
                 continue
             run.handle.close()
