@@ -67,12 +67,18 @@ Ports and registers are specified in `doc/interface.rst`.
 
 ## Running the checks
 
-The test command, which CI runs through `.ci/run` after installing what it
-needs, is:
+The checks of CI are:
 
 ```
 make lint elab mutants test
 ```
+
+CI (`.ci/run`) checks that the tools are installed and runs the same set as
+one queue, `make test LISTS=.ci/checks.txt`, in which each lint, structural
+check and the mutant run is one more line. The runner (`dv/run_tests.py`)
+starts the longest jobs first, runs as many at once as the machine has cores
+(`-j` sets another number) and keeps the planned memory of the running jobs
+under 90 % of the machine. It ends with its wall time and longest jobs.
 
 `make test T='cdc_*'` runs the tests whose names match a pattern. Tests
 marked KNOWN in the `tests.txt` lists are listed known issues: they run in
