@@ -267,12 +267,23 @@ found by a test or by reading, with its reason. Tests marked KNOWN in the
     model in the reference package repeat parts of the channel and
     transmitter modules, and the front-end, compensator, back-end and common
     unit testbenches have no APB port to use the shared APB model.
-18. A run of `.ci/run` takes about 30 minutes on 8 cores (28 min 28 s on a
-    clean clone), against the 10 that CI aims at. The mutants take about 4
-    minutes with lint and the structural check of both sizes beside them;
-    the tests take the rest, led by the Verilator build of the whole
-    testbench (about 13 minutes) and the KNOWN top-level tests, which run
-    until their watchdogs. A 2-core machine will take longer.
+18. CI misses its 10-minute aim. The last clean-clone run with lint ahead
+    of the tests took 28 min 28 s on 8 cores. Lint and the structural
+    checks took 9 min 13 s, led by the P = 128 Verilator lint (552 s,
+    7.3 GB), and the tests 19 min 15 s with all eight cores busy. The tests need about
+    9,100 test-seconds. The top-level tests take 6,100 of them, and in each
+    the model BER bound after the simulation takes about 70 % (3,700 s in
+    all, against 1,500 s of simulation). With lint, structural checks and
+    mutants now in the test queue, the same test times give 22.8 minutes on
+    8 cores and 95 on 2, which is the total work divided by the cores. A
+    shorter run needs less work, such as a faster model receiver or shorter
+    KNOWN top-level tests. This Verilator runs its whole scheduling pipeline
+    for `--lint-only` and emits code for every instance, so its lint and
+    build time grow with P. The runner waits for free memory, but a job
+    that grows after it starts can still be killed when other work shares
+    the machine. A `.ci/run` on the shared development machine lost the
+    P = 128 lint and the Verilator build of the whole testbench
+    (`top_registers_verilator`) to the kernel's out-of-memory killer.
 19. MON_SNR reads the SNR at the demapper input. On the rotation link it is
     1.84 dB below the channel (`top_estimates`, KNOWN against a 1 dB
     allowance), on the clean link 0.62 dB (`top_estimates_clean`). The noise
