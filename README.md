@@ -281,9 +281,11 @@ found by a test or by reading, with its reason. Tests marked KNOWN in the
     for `--lint-only` and emits code for every instance, so its lint and
     build time grow with P. The runner waits for free memory, but a job
     that grows after it starts can still be killed when other work shares
-    the machine. A `.ci/run` on the shared development machine lost the
+    the machine. A `.ci/run` on the shared development machine, at a load
+    average of about 59 on its 8 cores, took 70 min 32 s. It lost the
     P = 128 lint and the Verilator build of the whole testbench
-    (`top_registers_verilator`) to the kernel's out-of-memory killer.
+    (`top_registers_verilator`) to the kernel's out-of-memory killer, and
+    `top_acq_dgd_11p7` (KNOWN) reached the runner's 1,800 s time-out.
 19. MON_SNR reads the SNR at the demapper input. On the rotation link it is
     1.84 dB below the channel (`top_estimates`, KNOWN against a 1 dB
     allowance), on the clean link 0.62 dB (`top_estimates_clean`). The noise
