@@ -15,7 +15,9 @@ module gsv_tr_lock
     input  logic                      i_hold,
     input  logic                      i_loop_en,
     input  logic                      i_preload,
-    output logic                      o_locked
+    output logic                      o_locked,
+    output logic                      o_preloaded,
+    output logic                      o_noisy
 );
 
   localparam int LOG_BLOCK = $clog2(NNEW / (2 * P));
@@ -37,6 +39,7 @@ module gsv_tr_lock
   localparam int SPREAD_ON = 1 << (ANGLE_W - 3 + LOG_BLOCK);
   localparam int SPREAD_OFF = 3 << (ANGLE_W - 4 + LOG_BLOCK);
   localparam int DRIFT_ON = 3 << (ANGLE_W - 5 + LOG_BLOCK);
+  localparam int NOISY_ON = 1 << (ANGLE_W - 4 + LOG_BLOCK);
 
   typedef logic signed [LOCK_SUM_W:0] lock_sum_t;
 
@@ -123,6 +126,12 @@ module gsv_tr_lock
     end
   end
 
+  // Detector noise for the loop gear
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) o_noisy <= 1'b0;
+    else if (judge_r) o_noisy <= spread_total_r > LOCK_SUM_W'(NOISY_ON);
+  end
+
   // A preload counts until the loop is next opened
   logic loop_en_r;
 
@@ -138,6 +147,7 @@ module gsv_tr_lock
   end
 
   assign need = measured_r ? RUN_W'(LOCK_BLOCKS) : RUN_W'(OPEN_BLOCKS);
+  assign o_preloaded = measured_r;
 
   // The first good block of a run has no drift to meet
   always_ff @(posedge i_clk) begin

@@ -7,6 +7,8 @@ package gsv_tr_pkg;
   import gsv_pkg::*;
 
   localparam int DELTA_W = 24;  // loop frequency, fraction of a T/2 sample
+  localparam int FREQ_ANGLE_W = 16;  // angles of the frequency measurement, turns
+  localparam int JUMP_LAT = 30;  // cycles from the last measured block to the first jump step
 
   typedef struct packed {
     logic       hold;         // freeze the loop

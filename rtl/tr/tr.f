@@ -3,6 +3,8 @@ gsv_tr_nco.sv
 gsv_tr_farrow.sv
 gsv_tr_ted.sv
 gsv_tr_lock.sv
+gsv_tr_freq.sv
+gsv_tr_jump.sv
 gsv_tr_loop.sv
 gsv_tr_elastic.sv
 gsv_tr.sv
