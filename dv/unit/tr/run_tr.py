@@ -8,6 +8,7 @@ TEST is chain, ted, elastic or formal.
 """
 
 import argparse
+import json
 import subprocess
 import sys
 from pathlib import Path
@@ -18,9 +19,11 @@ HERE = Path(__file__).resolve().parent
 ROOT = HERE.parent.parent.parent
 sys.path.insert(0, str(ROOT / "dv"))
 sys.path.insert(0, str(ROOT / "dv" / "model"))
+sys.path.insert(0, str(ROOT / "dv" / "tb"))
 
 import sim  # noqa: E402
-from gsvmodel import channel, timing  # noqa: E402
+import stage_error  # noqa: E402
+from gsvmodel import channel, rx_float, timing, tx  # noqa: E402
 
 FILELISTS = [ROOT / "rtl/common/common.f", ROOT / "rtl/tr/tr.f", HERE / "tb_tr.f"]
 SMP_W = 10
@@ -111,6 +114,38 @@ class Stream:
     def sample_time(self, index):
         """Signal time of ADC sample index, in symbols, without the stream delay."""
         return self.t0 + self.delay + index * self.period
+
+
+class LinkStream:
+    """Samples of a top-level case through the model channel, dispersion removed in the model.
+
+    The level matches the compensator output of the top level (about 1.4 times
+    the unit scale), and a residual dispersion can be left as the scan would.
+    """
+
+    LEVEL = 1.4
+
+    def __init__(self, p, beats, case_file, residual=0.0):
+        spec = json.loads(Path(case_file).read_text())
+        self.frame = tx.Frame(**spec["frame"])
+        frames = int(np.ceil(beats * p * 1.02 / self.frame.length)) + 2
+        self.case = channel.Case(spec["name"], seed=spec["seed"], frames=frames, frame=self.frame,
+                                 link=channel.Link(**spec["link"]))
+        capture = channel.run(self.case)
+        self.burst = capture.burst
+        sig = rx_float.lanes_to_complex(capture.lanes)
+        sig = rx_float.compensate_dispersion(sig, self.case.link.dispersion - residual)
+        self.signal = sig[:, :beats * 2 * p]
+        scaled = self.signal * self.LEVEL
+        qx = quantize(scaled[0].real) + 1j * quantize(scaled[0].imag)
+        qy = quantize(scaled[1].real) + 1j * quantize(scaled[1].imag)
+        self.p = p
+        self.x = qx.reshape(beats, 2 * p)
+        self.y = qy.reshape(beats, 2 * p)
+        self.block_beats = NNEW // (2 * p)
+        self.blk = (np.arange(beats) % self.block_beats) == 0
+        self.set = (np.arange(beats) // self.block_beats) % 2
+        self.valid = np.ones(beats, dtype=int)
 
 
 # -----------------------------------------------------------------------------
@@ -285,6 +320,76 @@ def check_landing(stream, beats, output, args):
     return []
 
 
+# Link runs: wander of the tone-determinant phase over blocks of WANDER_BLOCK
+# samples after lock, and the SNR of the model receiver on the unit output, each
+# against the model timing recovery on the same input
+WANDER_BLOCK = 2048
+WANDER_RATIO = 1.25
+LOCK_SETTLE_BEATS = 64
+
+
+def det_wander(samples):
+    """RMS deviation of the determinant phase from a straight line, T/2 samples."""
+    det = rx_float.tone_determinant(samples, WANDER_BLOCK)
+    phase = np.unwrap(np.angle(det))
+    blocks = np.arange(phase.size)
+    slope, offset = np.polyfit(blocks, phase, 1)
+    return float(np.std(phase - (slope * blocks + offset)) / (2 * np.pi))
+
+
+def model_receiver_snr(samples, stream):
+    """Genie SNR per polarization after the model equalizer, with its aligned span."""
+    out = rx_float.receive_timed(samples, stream.frame, rx_float.Settings()).stages["mimo"]
+    return stage_error.stage_pairs(out, stream.burst, stream.frame, 2 * stream.frame.length)
+
+
+def count_pairs(beats, p):
+    """Histogram of beat counts and the number of P - 1 and P + 1 beats back to back."""
+    counts = np.array([b["count"] for b in beats])
+    hist = {c: int(np.sum(counts == c)) for c in (p - 1, p, p + 1)}
+    pairs = int(np.sum((counts[1:] + counts[:-1] == 2 * p) & (counts[1:] != p)))
+    print(f"output beats {len(beats)}, counts {hist}, P-1/P+1 back to back {pairs}")
+    return pairs
+
+
+def check_link(stream, beats, args):
+    pairs = count_pairs(beats, stream.p)
+    if args.need_pairs and pairs == 0:
+        return ["no P-1/P+1 beats back to back"]
+    if args.pairs_only:
+        return []
+    locked = [i for i, b in enumerate(beats) if b["locked"]]
+    if not locked:
+        return ["never locked"]
+    keep = beats[locked[0] + LOCK_SETTLE_BEATS:]
+    unit = np.vstack([np.concatenate([b["x"] for b in keep]), np.concatenate([b["y"] for b in keep])])
+    timed, _, _ = rx_float.recover_timing(stream.signal, rx_float.Settings())
+    model = timed[:, -unit.shape[1]:]
+    failures = []
+
+    unit_wander, model_wander = det_wander(unit), det_wander(model)
+    print(f"timing wander over {WANDER_BLOCK}-sample blocks: unit {unit_wander:.4f} T/2, "
+          f"model {model_wander:.4f} T/2, bound {WANDER_RATIO} times the model")
+    if unit_wander > WANDER_RATIO * model_wander:
+        failures.append(f"wander {unit_wander:.4f} T/2 over {WANDER_RATIO} x {model_wander:.4f}")
+
+    unit_pairs = model_receiver_snr(unit, stream)
+    model_pairs = model_receiver_snr(model, stream)
+    for pol, (lo, hi) in enumerate(stage_error.common_span(unit_pairs, model_pairs)):
+        if hi - lo < 4 * stream.frame.length:
+            failures.append(f"polarization {pol}: {hi - lo} symbols in common with the model")
+            continue
+        got, sent = stage_error.cut(unit_pairs[pol], lo, hi)
+        ref, ref_sent = stage_error.cut(model_pairs[pol], lo, hi)
+        snr = stage_error.symbol_figures(got, sent, stream.frame)["genie_snr_db"]
+        ref_snr = stage_error.symbol_figures(ref, ref_sent, stream.frame)["genie_snr_db"]
+        print(f"polarization {pol}: model receiver {snr:.2f} dB on the unit output, {ref_snr:.2f} dB on the"
+              f" model timing, {hi - lo} symbols")
+        if ref_snr - snr > stage_error.BOUND_DB:
+            failures.append(f"polarization {pol}: {ref_snr - snr:.2f} dB below the model timing")
+    return failures
+
+
 def check_lock_time(output, args):
     """Symbols from FREQ_EST to LOCKED against the timing stage of the budget."""
     if not args.budget:
@@ -321,15 +426,49 @@ def check_never_locked(beats):
     return [f"LOCKED set in {locked} beats of a loop that never locks"] if locked else []
 
 
+def write_with_gaps(path, stream, rate, seed):
+    """Stimulus with idle cycles between beats, one in 1 / rate on average, some in runs.
+
+    Returns the number of cycles. Beat counts in the options stay counts of
+    valid beats, and cycle options (FREQ_EST, reset) count cycles.
+    """
+    rng = np.random.default_rng(seed + 7919)
+    beats = stream.x.shape[0]
+    idle = rng.geometric(1.0 - rate, beats) - 1
+    burst = rng.random(beats) < rate / 8
+    idle[burst] += rng.integers(4, 12, int(np.sum(burst)))
+    idle[0] = 0
+    order = np.repeat(np.arange(beats), idle + 1)
+    last = np.cumsum(idle + 1) - 1
+    valid = np.zeros(order.size, dtype=int)
+    valid[last] = 1
+    xs = np.zeros((order.size, stream.x.shape[1]), dtype=complex)
+    ys = np.zeros_like(xs)
+    xs[last] = stream.x
+    ys[last] = stream.y
+    blk = np.zeros(order.size, dtype=int)
+    blk[last] = stream.blk
+    pack_beats(path, xs, ys, valid, blk, stream.set[order])
+    print(f"{beats} beats in {order.size} cycles, {order.size - beats} idle")
+    return int(order.size)
+
+
 def run_chain(args):
     path = sim.build_dir(f"tr/chain_{args.name}")
     beats = args.beats
-    stream = Stream(args.p, beats, args.ppm, args.dgd, args.psp, args.out, args.seed, args.delay,
-                    snr=args.snr, qpsk=args.qpsk, drop_at=args.drop_at,
-                    carrier=(args.freq_offset, args.linewidth) if args.freq_offset or args.linewidth else None,
-                    dispersion=args.dispersion)
-    pack_beats(path / "stim.hex", stream.x, stream.y, stream.valid, stream.blk, stream.set)
-    plus = [*args.plus, f"stim={path / 'stim.hex'}", f"dump={path / 'dump.txt'}", f"beats={beats}",
+    if args.link:
+        stream = LinkStream(args.p, beats, ROOT / args.link, args.dispersion)
+    else:
+        stream = Stream(args.p, beats, args.ppm, args.dgd, args.psp, args.out, args.seed, args.delay,
+                        snr=args.snr, qpsk=args.qpsk, drop_at=args.drop_at,
+                        carrier=(args.freq_offset, args.linewidth) if args.freq_offset or args.linewidth else None,
+                        dispersion=args.dispersion)
+    cycles = beats
+    if args.gaps:
+        cycles = write_with_gaps(path / "stim.hex", stream, args.gaps, args.seed)
+    else:
+        pack_beats(path / "stim.hex", stream.x, stream.y, stream.valid, stream.blk, stream.set)
+    plus = [*args.plus, f"stim={path / 'stim.hex'}", f"dump={path / 'dump.txt'}", f"beats={cycles}",
             f"freq_at={args.freq_at}", f"blocks={args.blocks}", f"kp={args.kp}", f"ki={args.ki}"]
     if args.rst_at >= 0:
         plus += [f"rst_at={args.rst_at}", "rst_len=9"]
@@ -345,7 +484,9 @@ def run_chain(args):
     if not ok:
         return False
     dump = read_dump_with_resets(path / "dump.txt")
-    if args.landing:
+    if args.link:
+        failures = check_link(stream, dump, args)
+    elif args.landing:
         failures = check_landing(stream, dump, output, args)
     elif args.stress:
         failures = check_stress(dump, args)
@@ -536,6 +677,9 @@ def main():
     parser.add_argument("--freq-offset", type=float, default=0.0)
     parser.add_argument("--linewidth", type=float, default=0.0)
     parser.add_argument("--dispersion", type=float, default=0.0, help="residual dispersion, ps/nm")
+    parser.add_argument("--link", help="top-level case whose link the model channel gives")
+    parser.add_argument("--pairs-only", action="store_true", help="link runs: count back-to-back beats only")
+    parser.add_argument("--gaps", type=float, default=0.0, help="share of idle input cycles")
     args = parser.parse_args()
     runner = {"chain": run_chain, "ted": run_ted, "elastic": run_elastic, "formal": run_formal}
     ok = runner[args.test](args)
