@@ -263,6 +263,7 @@ module gsv_tr
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_ctrl      (i_ctrl),
+      .i_beat      (advance),
       .i_err_valid (ted_valid),
       .i_err       (ted_angle),
       .i_det_valid (det_valid),

@@ -8,13 +8,15 @@ module gsv_tr_freq
 #(
     parameter int P = 16,
     parameter int DET_W = 16,
-    parameter int AGE_HALF = 200
+    parameter int AGE_HALF = 200,
+    parameter int AGE_CYCLES = 70
 ) (
     input  logic                         i_clk,
     input  logic                         i_rst_n,
     /* verilator lint_off UNUSEDSIGNAL */  // loop fields are read by the loop
     input  tr_ctrl_t                     i_ctrl,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                         i_beat,
     input  logic                         i_det_valid,
     input  logic signed [     DET_W-1:0] i_det_re,
     input  logic signed [     DET_W-1:0] i_det_im,
@@ -332,6 +334,7 @@ module gsv_tr_freq
   phase_t                         block_phase_r;
   phase_t                         trace_phase_r;
   logic        [             3:0] jump_pipe_r;
+  logic        [       AGE_W-1:0] age_half_r;
   logic signed [  AGE_PROD_W-1:0] age_prod_r;
   phase_t                         half_diff_r;
   phase_t                         resolved_r;
@@ -367,12 +370,35 @@ module gsv_tr_freq
   end
 
   always_ff @(posedge i_clk) begin
-    age_prod_r  <= AGE_PROD_W'(rot_angle_r) * AGE_PROD_W'(AGE_HALF);
+    age_prod_r  <= AGE_PROD_W'(rot_angle_r) * AGE_PROD_W'(age_half_r);
     half_diff_r <= trace_phase_r - block_phase_r;
     if (half_diff_r >= HALF_SAMPLE) resolved_r <= -ONE_SAMPLE - block_phase_r;
     else if (half_diff_r < -HALF_SAMPLE) resolved_r <= ONE_SAMPLE - block_phase_r;
     else resolved_r <= -block_phase_r;
     now_phase_r <= resolved_r - phase_t'(age_prod_r >>> (LOG_BLOCK + 1));
+  end
+
+  // Age in beats. AGE_HALF counts a beat on every cycle of the pipeline from
+  // the last measured beat to the first beat the jump moves, so every idle
+  // input cycle in that span takes a beat off. The span is read a few cycles
+  // before the load, which misses gaps only at its end.
+  localparam int IDLE_W = $clog2(AGE_CYCLES + 1);
+
+  logic [AGE_CYCLES-1:0] idle_hist_r;
+  logic [    IDLE_W-1:0] idle_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      idle_hist_r  <= '0;
+      idle_count_r <= '0;
+    end else begin
+      idle_hist_r  <= {idle_hist_r[AGE_CYCLES-2:0], !i_beat};
+      idle_count_r <= idle_count_r + IDLE_W'(!i_beat) - IDLE_W'(idle_hist_r[AGE_CYCLES-1]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    age_half_r <= AGE_W'(AGE_HALF) - AGE_W'({idle_count_r, 1'b0});
   end
 
   // Rotation in 2^-16 turns per NNEW samples, delta in 2^-FRAC_W per sample
@@ -387,7 +413,6 @@ module gsv_tr_freq
     preload_r     <= clamp(preload_raw_r, DELTA_LIM);
   end
 
-
   assign o_freq_load  = jump_pipe_r[3];
   assign o_preload    = preload_r;
   assign o_jump_phase = now_phase_r;
@@ -399,6 +424,8 @@ module gsv_tr_freq
   a_angles_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     angle_valid |-> meas_state_r == MEAS_ANGLE && angle_index_r <= 3'd2);
+  a_idle_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) idle_count_r == $countones(idle_hist_r));
   a_load_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_freq_load |=> !o_freq_load);
 

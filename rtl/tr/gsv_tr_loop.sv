@@ -18,6 +18,7 @@ module gsv_tr_loop
     /* verilator lint_off UNUSEDSIGNAL */  // detector gain is read by the detector
     input  tr_ctrl_t                  i_ctrl,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                      i_beat,
     input  logic                      i_err_valid,
     input  logic signed [ANGLE_W-1:0] i_err,
     input  logic                      i_det_valid,
@@ -46,7 +47,8 @@ module gsv_tr_loop
 
   // The age of the measured block when the new delta reaches the output, in
   // half beats, and the detector outputs still in flight after the jump
-  localparam int AGE_HALF = 2 * (JUMP_LAT + CORR_LAT - 1 + DET_AGE) + BLOCK_BEATS + WIN - 2;
+  localparam int AGE_CYCLES = JUMP_LAT + CORR_LAT - 1 + DET_AGE;
+  localparam int AGE_HALF = 2 * AGE_CYCLES + BLOCK_BEATS + WIN - 2;
   localparam int BLANK = CORR_LAT + WIN + DET_AGE + ANGLE_W + 1;
 
   typedef logic signed [WIDE_W-1:0] wide_t;
@@ -91,14 +93,16 @@ module gsv_tr_loop
   // A shift of at least one keeps |c| within CORR_LIM without a clamp.
   // Once LOCKED is set after a preload on a noisy detector (mean error
   // magnitude over 1/16 T/2 in the last lock block), the proportional gain
-  // drops by 2^-2 and the integral gain by 2^-4. That keeps the damping and
-  // cuts the wander that detector noise drives at large DGD and low SNR. A
+  // drops by 2^-KP_GEAR and the integral gain by its square. That keeps the
+  // damping and cuts the wander that detector noise drives at large DGD and
+  // low SNR. The gear stops at the bandwidth in symbols of the P = 128 build,
+  // whose beats are long enough that it needs none. A
   // loop that pulled in without a preload keeps its gains, because its
   // integrator is still settling. After a loss of lock the gains stay up
   // until the next preload, so that a clock step cannot make LOCKED toggle
   // between the two settings.
-  localparam int KP_GEAR = 2;
-  localparam int KI_GEAR = 4;
+  localparam int KP_GEAR = (P >= 128) ? 0 : (P >= 64) ? 1 : 2;
+  localparam int KI_GEAR = 2 * KP_GEAR;
 
   logic         geared_r;
   logic         spent_r;
@@ -166,13 +170,15 @@ module gsv_tr_loop
   logic signed [   ANGLE_W-1:0] comp_r;
 
   gsv_tr_freq #(
-      .P       (P),
-      .DET_W   (DET_W),
-      .AGE_HALF(AGE_HALF)
+      .P         (P),
+      .DET_W     (DET_W),
+      .AGE_HALF  (AGE_HALF),
+      .AGE_CYCLES(AGE_CYCLES)
   ) u_freq (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_ctrl      (i_ctrl),
+      .i_beat      (i_beat),
       .i_det_valid (i_det_valid),
       .i_det_re    (i_det_re),
       .i_det_im    (i_det_im),
@@ -219,7 +225,6 @@ module gsv_tr_loop
     if (!i_rst_n) o_freq_done <= 1'b0;
     else o_freq_done <= freq_load;
   end
-
 
   // The loop reads the error one cycle late, so that the step is added in a
   // stage of its own ahead of the proportional and integral paths
