@@ -66,6 +66,7 @@ module tb_tr
   int reset_cycles = 0;
   int freq_cycle = -1;
   int lock_cycle = -1;
+  int idle_cycles = 0;
   string stim_file;
   string dump_file;
 
@@ -104,10 +105,11 @@ module tb_tr
       end
       if (status.locked && locked_cycles == 0) $display("cycle %0d: locked", cycle);
       if (status.locked) locked_cycles++;
+      if (freq_cycle >= 0 && lock_cycle < 0 && !in_sb.valid) idle_cycles++;
       if (status.locked && freq_cycle >= 0 && lock_cycle < 0) begin
         lock_cycle = cycle;
         $display("timing lock %0d cycles after FREQ_EST, %0d symbols", lock_cycle - freq_cycle,
-                 (lock_cycle - freq_cycle) * P);
+                 (lock_cycle - freq_cycle - idle_cycles) * P);
       end
     end
     if (!rst_n && reset_cycles > 0) begin
@@ -158,6 +160,7 @@ module tb_tr
     ctrl.freq_est = 1'b1;
     freq_cycle    = cycle;
     lock_cycle    = -1;
+    idle_cycles   = 0;
     @(negedge clk);
     ctrl.freq_est = 1'b0;
   endtask
