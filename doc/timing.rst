@@ -151,10 +151,28 @@ plus or minus 1/4 sample), and the integral term moves delta by
 -e x 2^-(KI_SHIFT + 4) / (2P) per update, so that the gains mean the same
 per beat in both builds. The integrator keeps 16 bits below the delta LSB
 because the update is far smaller than one LSB at the usual KI_SHIFT. The
-reset values KP_SHIFT = 6 and KI_SHIFT = 12 are the ones tested. The table
-gives the loop latency in cycles, counted from the beat whose phase is
-measured to the first beat whose phase includes the correction. With input on
-every cycle a cycle is a beat.
+reset values KP_SHIFT = 6 and KI_SHIFT = 12 are the ones tested.
+
+The loop is geared down once it has locked after a frequency preload on a
+noisy detector, that is when the mean error magnitude of the last lock block
+(section 8.6.2) is over 1/16 T/2. The proportional gain then drops by
+2^-KP_GEAR and the integral gain by 2^-(2 KP_GEAR), which keeps the damping
+of the loop. KP_GEAR is 2 at P = 16 and 0 at P = 128, so the bandwidth in
+symbols never falls below that of the P = 128 build. At 12 dB with 40 ps of
+DGD the P = 16 loop otherwise lets the detector noise through as a timing
+wander of 1.57 times that of the reference model (section 8.10). A loop
+closed without a preload keeps its gains, because its integrator is still
+settling, and after a loss of lock the gains stay up until the next preload,
+so that a clock step cannot make LOCKED toggle between the two settings.
+With the gear held in after lock, the mean error magnitude per lock block
+was about 0.08 T/2 on the minus-edge link at P = 16 (tr_link_edge_minus) and
+about 0.03 T/2 at 14 dB with 11.7 ps of DGD (tr_chain_back_to_back). The
+decision is taken on the block that sets LOCKED, which is noisier than the
+blocks after it.
+
+The table gives the loop latency in cycles, counted from the beat whose phase
+is measured to the first beat whose phase includes the correction. With input
+on every cycle a cycle is a beat.
 
 ===================================================  =========  ==========
 Path                                                 P = 16     P = 128
@@ -233,10 +251,18 @@ tr_jump_landing_p128 (seed 43) and 0.007 to 0.017 T/2 late in seeds 44 to 49
 of the same case. The trim step moves the phase again later, so the check
 reads the output before that step reaches it.
 
-The table lists the fixed acquisition times. They hold with input on every
-cycle. A gap in the input delays the beats but not the pipeline, so the jump
-then lands with an error that the loop must remove. No test covers acquisition
-with gaps in the input.
+The age of the measured block is counted in beats. The constant age assumes
+a beat on every cycle of the span from the last measured beat to the first
+beat the jump moves (JUMP_LAT + CORR_LAT - 1 + DET_AGE cycles), and every
+idle input cycle in that span, counted over a sliding window of the same
+length, takes one beat off. Without that count, 10 % of idle cycles at
+P = 128 left delta 8 ppm off after the trim, which read the misplaced jump as
+a clock offset, and the loop lost lock again (tr_gaps_p128, run before the
+count was built). The window is read a few cycles before the
+load, so only gaps in its last cycles are missed. The trim constants below
+still assume a beat per cycle, which at 10 % of idle cycles errs by 10 % of a
+correction that is itself small. The table lists the fixed acquisition times
+with input on every cycle.
 
 ===================================================  ============  =============
 Step                                                 P = 16        P = 128
@@ -264,7 +290,11 @@ P      Symbols to LOCKED   Tests
 =====  ==================  ========================================================
 
 At P = 128 the margin is 3 to 6 beats, so a loop that misses its first
-two lock blocks exceeds the budget.
+two lock blocks exceeds the budget. With a random 10 % of idle input cycles
+(tr_gaps, tr_gaps_p128) the loop locked after 9,648 and 19,968 symbols,
+counted in input beats. On the link of the minus edge through the model
+channel the preload at P = 128 is 14 ppm off and lock takes 32,128 symbols
+(tr_link_edge_minus_p128, section 8.11).
 
 8.6.2 Lock
 ----------
@@ -285,10 +315,13 @@ OPEN_BLOCKS = 8 blocks otherwise. After the preload the residual offset is far
 inside what the proportional path holds, so the loop cannot slip. A loop
 closed on an unmeasured offset just beyond that range (near 60 ppm at P = 128)
 passes zero error slowly once per slip, and such a passage meets the tests of
-two blocks but not of eight. A preload counts until LOOP_EN next falls. LOCKED
+two blocks but not of eight. The mean error magnitude of each block, against 1/16
+T/2, also decides the loop gear (section 8.6). A preload counts until LOOP_EN next falls. LOCKED
 is clear while LOOP_EN is low, during a frequency measurement, the jump, the
 dropped updates and the trim that follow it, and after reset. The detector
-is the module gsv_tr_lock.
+is the module gsv_tr_lock. The frequency measurement and the phase-jump value
+are in gsv_tr_freq, and the jump, the trim and the step compensation in
+gsv_tr_jump, both below gsv_tr_loop.
 
 HOLD freezes delta, the integrator, the frequency measurement, the jump and
 the trim, and no correction is made while it is set. The accumulator keeps running at
@@ -396,11 +429,15 @@ The tests run from NumPy stimulus made by the timing part of the reference
 model (roll-off 0.2 RRC, two samples per symbol, a clock offset by resampling,
 a unitary polarization rotation with DGD between principal states, and ASE
 noise at a given Es/N0) and check against the ideal samples of the same
-channel and against the NumPy detector. Every testbench has a cycle watchdog
+channel and against the NumPy detector. The link tests instead take the link
+of a top-level case through the channel of the reference model, remove its
+dispersion in the model and scale the samples to the level that the
+compensator delivers, and compare the unit with the timing recovery of the
+reference receiver on the same input. Every testbench has a cycle watchdog
 and runs with the assertions on, including the check that the parity of
 every beat entering the elastic stage equals its odd-sample state. With
 noise the RMS bound is the input noise power plus -24 dB. The symbols to
-lock are counted from FREQ_EST to LOCKED and held to the 20,480 symbols of
+lock are counted in input beats from FREQ_EST to LOCKED and held to the 20,480 symbols of
 the timing stage of the acquisition budget (section 5.7). The table lists
 the tests and the results measured.
 
@@ -432,8 +469,8 @@ tr_reset_mid_traffic           reset in mid-traffic from a random state, re-acqu
                                same checks after the second lock                           symbols to the second lock
 tr_p128_ppm_minus              P = 128, -200 ppm, 35.2 ps DGD at 45 degrees                -28.9 dB, preload -3,375,
                                                                                            18,176 symbols to lock
-tr_chain_back_to_back          0.3 ppm, 14 dB, phase set so that the loop settles at the   1 pair back to back, -14.0 dB
-                               wrap, reset gains: back-to-back P - 1 / P + 1 beats         (bound -13.6 dB)
+tr_chain_back_to_back          0.3 ppm, 14 dB, phase set so that the loop settles at the   2 pairs back to back in 4,000
+                               wrap, reset gains: back-to-back P - 1 / P + 1 beats         beats, -14.0 dB (bound -13.6 dB)
                                through the whole unit, parity assertion, RMS, tags
 tr_lock_qpsk_12db              QPSK, 12 dB, +200 ppm, 11.7 ps DGD at 45 degrees: lock      8,640 symbols, -13.0 dB, offset
                                within the budget, RMS, mean timing offset under 0.1 T/2    -0.0033 T/2
@@ -461,8 +498,24 @@ tr_lock_residual_cd            12 dB, +200 ppm, 40 ps DGD at 30 degrees, 137 ps/
                                the dispersed ideal samples, mean timing offset
 tr_lock_residual_cd_268        the same at 268 ps/nm                                       8,640 symbols, -12.8 dB, offset
                                                                                            +0.022 T/2
-tr_lock_residual_cd_p128       P = 128, the same at 137 ps/nm (known issue, section        38,528 symbols, offset +0.138
-                               8.11)                                                       T/2
+tr_lock_residual_cd_p128       P = 128, the same at 137 ps/nm                              19,712 symbols, -12.6 dB, offset
+                                                                                           -0.009 T/2
+tr_link_edge_minus             link of top_edge_minus through the model channel, its       9,696 symbols, wander 0.063 T/2
+                               dispersion removed in the model (40 ps, -3 GHz, 300 kHz,    (model 0.056, 0.088 without the
+                               -200 ppm, 12 dB): lock within the budget, wander of the     gear), 11.53 and 11.57 dB (model
+                               determinant phase over 2,048-sample blocks at most 1.25     timing 11.60 and 11.64 dB)
+                               times that of the model timing on the same input, model
+                               receiver SNR on the unit output within 0.25 dB of the
+                               same receiver on the model timing
+tr_link_edge_minus_p128        the same at P = 128 (known issue, section 8.11)             32,128 symbols, wander 0.075 T/2
+                                                                                           (model 0.067), 11.65 dB (model
+                                                                                           timing 11.69 dB)
+tr_gaps                        12 dB, -200 ppm, 35.2 ps at 45 degrees, a random 10 % of    9,648 symbols, -13.0 dB, offset
+                               idle input cycles, some in runs of 4 to 11: lock within     -0.003 T/2
+                               the budget counted in input beats, RMS, tags, mean timing
+                               offset
+tr_gaps_p128                   P = 128, +200 ppm, 11.7 ps at 45 degrees, the same          19,968 symbols, -12.9 dB, offset
+                                                                                           -0.053 T/2
 =============================  ==========================================================  ===================================
 
 The proof drives samples numbered in sequence, assumes only legal counts and
@@ -476,14 +529,19 @@ mu = 0 every output equals its basepoint sample exactly.
 8.11 Not built
 ==============
 
-At P = 128 timing recovery does not lock within the budget at 12 dB with
-residual dispersion, because the preload is several ppm off and the integral
-path then needs longer than the timing stage (38,528 symbols at 137 ps/nm,
-section 8.6.3). A preload over more blocks has not been built into the
-reset values.
+At P = 128 the frequency measurement on the link of the minus edge (40 ps of
+DGD at a random state, -200 ppm, 12 dB, through the model channel) leaves
+delta 14 ppm off (3,116 against 3,356 after settling), and the loop locks
+after 32,128 symbols against the 20,480 of the timing stage
+(tr_link_edge_minus_p128). The same link locks in 9,696 symbols at P = 16. A
+preload over more blocks has not been built into the reset values.
 
 The two-block lock run after a preload relies on the measurement being
 within its range of plus or minus 244 ppm. A gap in the input stream delays
 the last beat before it until the next valid beat, because the interpolator
-needs two samples of lookahead, and it moves the beat on which the phase
-jump lands, which the loop then corrects.
+needs two samples of lookahead. The idle count of the jump (section 8.6.1)
+misses gaps in the last few cycles before the load and in the CORR_LAT
+cycles after it, and the trim constants assume a beat on every cycle.
+
+The gear of section 8.6 is decided once per preload from one lock block, so
+a link whose detector noise sits near 1/16 T/2 can take either setting.
