@@ -51,8 +51,8 @@ module gsv_fs
   localparam int LABEL_DELAY = 2;
   localparam int LABEL_CYCLE = PLAN_CYCLE + LABEL_DELAY;
   localparam int ROW_CYCLE = LABEL_CYCLE + 2;
-  // Beats from a pilot to the beat holding the next one, across a header at worst
-  localparam int PILOT_BEATS = (MAX_PILOT_N + HDR_LEN + P) / (P - 1);
+  // Beats from a pilot to the beat holding the second one after it, across a header at worst
+  localparam int PILOT_BEATS = (2 * MAX_PILOT_N + HDR_LEN + P) / (P - 1);
   localparam int ROW_DELAY = PILOT_BEATS + 1;
   localparam int REPAIR_CYCLE = ROW_CYCLE + ROW_DELAY;
   /* verilator lint_off UNUSEDPARAM */  // read by the testbench
@@ -60,10 +60,9 @@ module gsv_fs
   /* verilator lint_on UNUSEDPARAM */
   localparam int TICK_W = 8;
 
-  // Boundary distances in steps of 32 codes, pair margin in those steps
-  localparam int SOFT_W = 5;
+  // Boundary distances in steps of 32 codes
+  localparam int SOFT_W = 6;
   localparam int SOFT_SHIFT = 5;
-  localparam int PAIR_MARGIN = 16;
   localparam int LINE_W = 4 + 2 * SOFT_W;
 
   localparam int DEC_DEPTH = 1 << $clog2(LABEL_CYCLE + 1);
@@ -133,59 +132,33 @@ module gsv_fs
   end
 
   // ---------------------------------------------------------------------------
-  // Header correlators
+  // Header correlators and boundary distances
   // ---------------------------------------------------------------------------
-  logic [1:0][      1:0][SLOTS-1:0]             peak;
-  logic [1:0][      1:0][SLOTS-1:0][       1:0] peak_quadrant;
-  logic [1:0][SLOTS-1:0][      1:0]             decision;
-  logic [1:0][SLOTS-1:0][      1:0][SOFT_W-1:0] distance;
+  logic [        1:0][      1:0][SLOTS-1:0]             peak;
+  logic [        1:0][      1:0][SLOTS-1:0][       1:0] peak_quadrant;
+  logic [        1:0][SLOTS-1:0][      1:0]             decision;
+  logic [        1:0][SLOTS-1:0][      1:0][SOFT_W-1:0] distance;
+  sb_t                                                  beat_sb;
+  logic [COUNT_W-1:0]                                   beat_count;
 
-  gsv_fs_corr #(
-      .P(P)
-  ) u_corr_x (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_valid   (i_sb.valid),
-      .i_count   (i_count),
-      .i_sym     (i_x),
-      .i_thresh  (i_ctrl.hdr_thresh),
-      .o_peak    (peak[0]),
-      .o_quadrant(peak_quadrant[0]),
-      .o_decision(decision[0])
-  );
-
-  gsv_fs_corr #(
-      .P(P)
-  ) u_corr_y (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_valid   (i_sb.valid),
-      .i_count   (i_count),
-      .i_sym     (i_y),
-      .i_thresh  (i_ctrl.hdr_thresh),
-      .o_peak    (peak[1]),
-      .o_quadrant(peak_quadrant[1]),
-      .o_decision(decision[1])
-  );
-
-  gsv_fs_soft #(
-      .P     (P),
-      .SOFT_W(SOFT_W),
-      .SHIFT (SOFT_SHIFT)
-  ) u_soft_x (
-      .i_sym     (i_x),
-      .i_decision(decision[0]),
-      .o_distance(distance[0])
-  );
-
-  gsv_fs_soft #(
-      .P     (P),
-      .SOFT_W(SOFT_W),
-      .SHIFT (SOFT_SHIFT)
-  ) u_soft_y (
-      .i_sym     (i_y),
-      .i_decision(decision[1]),
-      .o_distance(distance[1])
+  gsv_fs_front #(
+      .P         (P),
+      .SOFT_W    (SOFT_W),
+      .SOFT_SHIFT(SOFT_SHIFT)
+  ) u_front (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_sb           (i_sb),
+      .i_count        (i_count),
+      .i_x            (i_x),
+      .i_y            (i_y),
+      .i_thresh       (i_ctrl.hdr_thresh),
+      .o_peak         (peak),
+      .o_peak_quadrant(peak_quadrant),
+      .o_decision     (decision),
+      .o_distance     (distance),
+      .o_sb           (beat_sb),
+      .o_count        (beat_count)
   );
 
   // ---------------------------------------------------------------------------
@@ -234,32 +207,6 @@ module gsv_fs
       .i_raddr($clog2(ROW_DEPTH)'(tick_r - TICK_W'(ROW_DELAY - 1))),
       .o_rdata(row_rdata)
   );
-
-  // ---------------------------------------------------------------------------
-  // Sideband to the correlator output
-  // ---------------------------------------------------------------------------
-  sb_t                sb_d   [CORR_LATENCY];
-  logic [COUNT_W-1:0] count_d[CORR_LATENCY];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int k = 0; k < CORR_LATENCY; k++) sb_d[k] <= '0;
-    end else begin
-      sb_d[0] <= i_sb;
-      for (int k = 1; k < CORR_LATENCY; k++) sb_d[k] <= sb_d[k-1];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    count_d[0] <= i_count;
-    for (int k = 1; k < CORR_LATENCY; k++) count_d[k] <= count_d[k-1];
-  end
-
-  sb_t                beat_sb;
-  logic [COUNT_W-1:0] beat_count;
-
-  assign beat_sb    = sb_d[CORR_LATENCY-1];
-  assign beat_count = count_d[CORR_LATENCY-1];
 
   // ---------------------------------------------------------------------------
   // Superframe size
@@ -638,7 +585,7 @@ module gsv_fs
   logic [1:0][SLOTS-1:0][1:0] quadrant;
   logic [1:0][      1:0]      applied;
   logic                       slip;
-  logic                       pair_error;
+  logic                       detect;
   logic [1:0][ORD_W-1:0]      unmatched;
 
   assign row    = primed_r ? row_t'(row_rdata) : '0;
@@ -647,8 +594,7 @@ module gsv_fs
   gsv_fs_repair #(
       .P     (P),
       .DEPTH (QUEUE_DEPTH),
-      .SOFT_W(SOFT_W),
-      .MARGIN(PAIR_MARGIN)
+      .SOFT_W(SOFT_W)
   ) u_repair (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
@@ -666,7 +612,7 @@ module gsv_fs
       .o_quadrant       (quadrant),
       .o_applied        (applied),
       .o_slip           (slip),
-      .o_pair_error     (pair_error),
+      .o_detect         (detect),
       .o_unmatched      (unmatched)
   );
 
@@ -722,7 +668,7 @@ module gsv_fs
       o_status.slip       <= slip;
       o_status.hdr_lost   <= lost_pulse;
       step_event_r        <= pilot_valid && (flagged != '0);
-      slip_detect_r       <= pair_error;
+      slip_detect_r       <= detect;
       slip_repair_r       <= slip;
       slip_unrepaired_r   <= unmatched != '0;
     end
@@ -736,8 +682,8 @@ module gsv_fs
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  a_corr_latency :
-  assert property (@(posedge i_clk) u_corr_x.TREE_LATENCY + 2 == CORR_LATENCY);
+  a_front_latency :
+  assert property (@(posedge i_clk) u_front.LATENCY == CORR_LATENCY);
   a_ram_latency :
   assert property (@(posedge i_clk) u_symbol_line.LATENCY == 1 && u_label_line.LATENCY == 1);
   a_pulses_locked :
@@ -748,7 +694,6 @@ module gsv_fs
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       slip && !i_ctrl.repair_en |-> |row.beat.reload);
   a_slip_repaired_detected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      slip && !(|row.beat.reload) |-> pair_error);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) slip && !(|row.beat.reload) |-> detect);
 
 endmodule
