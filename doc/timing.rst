@@ -545,3 +545,13 @@ cycles after it, and the trim constants assume a beat on every cycle.
 
 The gear of section 8.6 is decided once per preload from one lock block, so
 a link whose detector noise sits near 1/16 T/2 can take either setting.
+
+Back-to-back P - 1 and P + 1 beats need the loop phase to cross the wrap and
+return in consecutive beats, which only detector noise does once the loop
+has settled. On the link of top_short_long through the model channel (20,000
+ps/nm removed in the model, 20 ps, 1 GHz, 300 kHz, 14 dB) at P = 16, none
+occurred at 1 ppm in 12,000 beats, at 30 ppm in 3,000 beats, at 30 ppm with
+a sinusoidal jitter of 0.25 symbol at 1 MHz, or with a clock step from +30 to
+-30 ppm. They do occur when the loop settles with its phase at the wrap near
+zero offset (tr_chain_back_to_back), a phase that a top-level case cannot
+set.
