@@ -546,6 +546,17 @@ cycles after it, and the trim constants assume a beat on every cycle.
 The gear of section 8.6 is decided once per preload from one lock block, so
 a link whose detector noise sits near 1/16 T/2 can take either setting.
 
+The gear removes the excess timing wander of the minus edge but does not make
+that link acquire. top_edge_minus still times out in FREQ at every attempt.
+In one attempt before the gear, the equalizer of the reference model on the
+timing output of the RTL reached 11.47 dB against 11.69 dB for the model
+chain, while the RTL equalizer output stayed below 1 dB, so the remaining
+fault lies after timing recovery. On the plus edge the gear changes the
+course of acquisition: top_edge_plus locks after 101,120 symbols at the first
+attempt but repairs 6 slips, where the same tree without the gear locks
+after 183,680 symbols at the second attempt with no slip and decodes at BER
+1.75e-2 against a bound of 1.19e-2.
+
 Back-to-back P - 1 and P + 1 beats need the loop phase to cross the wrap and
 return in consecutive beats, which only detector noise does once the loop
 has settled. On the link of top_short_long through the model channel (20,000
