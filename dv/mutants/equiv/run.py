@@ -25,7 +25,8 @@ SOURCES = {
     "M25": ["common/fakeregfile_128x64.sv", "common/fakeregfile_64x64.sv",
             "common/fakeregfile_32x46.sv", "common/gsv_ram_1r1w.sv"],
     "M14": ["common/gsv_pkg.sv", "common/gsv_cordic_pkg.sv", "common/gsv_cordic.sv",
-            "tr/gsv_tr_pkg.sv", "tr/gsv_tr_loop.sv"],
+            "tr/gsv_tr_pkg.sv", "tr/gsv_tr_freq.sv", "tr/gsv_tr_jump.sv", "tr/gsv_tr_lock.sv",
+            "tr/gsv_tr_loop.sv"],
     "M08": ["common/gsv_slot_window.sv", "carrier/gsv_cpe_align.sv"],
 }
 
