@@ -682,6 +682,37 @@ top_ratio_1p5                   the simulator restarted after an internal fault 
                                 in 1 to 6 minutes on the same loaded machine.
 ==============================  ==============================================================
 
+The links that lock were measured again with the stream probes of section
+15.4.4 on the last tree, before the case lengths of section 15.4.1 were
+changed. The table gives the loss of each point against the model on the
+same capture, in dB for the two polarizations: at the timing output (model
+equalizer on the RTL timing output against the model), in the MIMO unit (RTL
+MIMO output against that equalizer) and in the units after the MIMO (frame
+sync output against the MIMO output, each against the model). top_clean is
+a GATE link, measured to check the method.
+
+===================  ======  ============  ============  ===========  ===========
+Link                 SNR     Timing        MIMO unit     After MIMO   First unit
+===================  ======  ============  ============  ===========  ===========
+top_clean            20 dB   0.20, 0.17    0.51, 0.44    0.00, 0.00   MIMO
+top_qpsk             12 dB   0.24, 0.24    1.35, 1.32    0.00, 0.00   MIMO
+top_edge_plus        12 dB   0.28, 0.27    1.60, 1.28    0.11, 0.04   timing
+top_ratio_3p0        18 dB   0.14, 0.19    2.48, 4.45    0.14, 0.37   MIMO
+top_commit_b2b       16 dB   0.98, 0.91    3.70, 5.77    0.14, 0.52   timing
+===================  ======  ============  ============  ===========  ===========
+
+On every link the MIMO unit holds most of the loss. On the clean link the
+frequency estimator, the carrier-phase estimator and frame sync add nothing,
+which shows that the method reads no loss where the units match the model.
+The timing output passes 0.25 dB on the plus edge and in top_commit_b2b,
+whose span includes both commits. The units after the MIMO add loss only on
+a polarization already below 13 dB, where the carrier-phase estimator makes
+more decision errors. No link shows a rotated pilot interval or a symbol lost
+or repeated. The timing wander of the RTL is 0.028 to 0.115 UI RMS against
+0.018 to 0.082 for the model, about 1.4 times the model on every link.
+top_backpressure did not lock in its run, and restarted from SCAN after the
+phase stage.
+
 The BER shortfall at 12 to 16 dB was located with the stream probes of
 section 15.4.4 on three links. The table gives the genie SNR after each
 unit, RTL against the model at the same point, with both polarizations
