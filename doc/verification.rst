@@ -705,11 +705,11 @@ On every link the MIMO unit holds most of the loss. On the clean link the
 frequency estimator, the carrier-phase estimator and frame sync add nothing,
 which shows that the method reads no loss where the units match the model.
 The timing output passes 0.25 dB on the plus edge and in top_commit_b2b,
-whose span includes both commits. The units after the MIMO add loss only on
-a polarization already below 13 dB, where the carrier-phase estimator makes
-more decision errors. No link shows a rotated pilot interval or a symbol lost
+whose span includes both commits. The units after the MIMO add more than
+0.25 dB only on a polarization already below 13 dB, where the carrier-phase
+estimator makes more decision errors. No link shows a rotated pilot interval or a symbol lost
 or repeated. The timing wander of the RTL is 0.028 to 0.115 UI RMS against
-0.018 to 0.082 for the model, about 1.4 times the model on every link.
+0.018 to 0.082 for the model, 1.4 to 1.6 times the model on every link.
 top_backpressure did not lock in its run, and restarted from SCAN after the
 phase stage.
 
