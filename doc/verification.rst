@@ -464,7 +464,9 @@ a failing GATE line fails the regression.
        sign combinations, 300 kHz, 40 ps DGD with a random rotation, 12 dB;
        no slip, header loss or drop
      - 2^18 symbols, model bound
-     - KNOWN, TIMING times out on every try (15.7)
+     - KNOWN, top_edge_plus, _mixed_a and _mixed_b LOCKED after 240,576,
+       192,128 and 88,576 symbols with no slip, BER 1.65e-2 to 2.0e-2
+       against a bound of about 1.17e-2; top_edge_minus not LOCKED (15.7)
    * - top_edge_plus_p128
      - top_edge_plus at the shipped P = 128, acquisition from reset and decode
      - 2^18 symbols, model bound
@@ -477,12 +479,14 @@ a failing GATE line fails the regression.
    * - top_ratio_1p5, top_ratio_3p0
      - decode at ring ratios 1.5 (N 32, K 8) and 3.0 (N 256, K 64) (DR-02)
      - 2^18 symbols, model bound
-     - KNOWN, not LOCKED; top_ratio_1p5 does not finish (15.7)
+     - KNOWN, top_ratio_3p0 LOCKED after 205,760 symbols, BER 3.9e-3
+       against a bound of 4.1e-4; top_ratio_1p5 not run on the last tree
+       (15.7)
    * - top_qpsk
      - decode in QPSK mode at 12 dB, minus 60,000 ps/nm, 40 ps, 3 GHz and
        minus 200 ppm (DR-02)
      - 2^18 symbols, model bound
-     - KNOWN, LOCKED after 101,248 symbols, BER 6.2e-4 against a bound of
+     - KNOWN, LOCKED after 86,336 symbols, BER 2.08e-4 against a bound of
        1.25e-4 (15.7)
    * - top_acq_dgd_11p7, top_acq_dgd_35p2
      - acquisition from reset and from the end of a 12-block ADC gap (LOS) at
@@ -501,8 +505,8 @@ a failing GATE line fails the regression.
    * - top_backpressure
      - random TREADY at 92 percent, every drop followed by a disc beat
      - model bound
-     - KNOWN, LOCKED after 185,792 symbols and its own checks pass, BER
-       8.6e-4 against a bound of 1.2e-4 (15.7)
+     - KNOWN, not LOCKED in the last run, a restart from SCAN after the
+       phase stage (15.7)
    * - top_fifo_full
      - TREADY low for 400 cycles: drops, DROP status and interrupt, disc beat,
        TVALID held (DR-11)
@@ -512,19 +516,23 @@ a failing GATE line fails the regression.
      - LOS from an ADC gap with TREADY low, LOS_ENTER and LOS_EXIT, presented
        beat held, re-acquisition, disc beat (DR-11)
      - 2^18 symbols
-     - KNOWN, not LOCKED (15.7)
+     - KNOWN, LOCKED after 92,864 symbols from reset and 245,248 from the
+       end of LOS, its own checks pass, BER 3.1e-2 against a bound of
+       1.1e-4 (15.7)
    * - top_soft_reset_tready
      - soft reset with TREADY low: beat held, registers kept, scan and
        snapshot reads refused, first-cycle scan read after the release,
        re-acquisition (DR-11)
      - 2^18 symbols, exact
-     - KNOWN, not LOCKED (15.7)
+     - KNOWN, LOCKED after 92,864 symbols from reset and 92,928 after the
+       soft reset, its own checks pass, BER 7.7e-4 against a bound of
+       1.1e-4 (15.7)
    * - top_reset_mid_traffic, top_soft_reset_mid
      - i_rst_n alone and soft reset alone in traffic, an APB access in the
        first cycle after each release, registers reset or kept,
        re-acquisition and decode
      - 2^18 symbols, exact
-     - KNOWN, not LOCKED (15.7)
+     - KNOWN, not LOCKED from reset (15.7)
    * - top_slip_at_pilot
      - pi/2 transmit phase steps exactly at pilots at plus 3 GHz and
        60,000 ps/nm; slip counted and raised, corrupted span from the LLR
@@ -699,13 +707,19 @@ top_qpsk             12 dB   0.24, 0.24    1.35, 1.32    0.00, 0.00   MIMO
 top_edge_plus        12 dB   0.28, 0.27    1.60, 1.28    0.11, 0.04   timing
 top_ratio_3p0        18 dB   0.14, 0.19    2.48, 4.45    0.14, 0.37   MIMO
 top_commit_b2b       16 dB   0.98, 0.91    3.70, 5.77    0.14, 0.52   timing
+top_los_tready_low   16 dB   0.42, 0.39    7.16, 0.05    0.56, 0.13   timing
+top_soft_reset_...   16 dB   0.59, 0.60    0.26, 0.28    0.10, 0.09   timing
 ===================  ======  ============  ============  ===========  ===========
 
 On every link the MIMO unit holds most of the loss. On the clean link the
 frequency estimator, the carrier-phase estimator and frame sync add nothing,
 which shows that the method reads no loss where the units match the model.
-The timing output passes 0.25 dB on the plus edge and in top_commit_b2b,
-whose span includes both commits. The units after the MIMO add more than
+The timing output passes 0.25 dB on the plus edge, in top_commit_b2b,
+whose span includes both commits, and after the LOS of top_los_tready_low and
+the soft reset of top_soft_reset_tready (top_soft_reset_... in the table).
+These two are measured over the six superframes after the new lock, and in
+top_los_tready_low one polarization leaves the MIMO unit at 8.2 dB where the
+model equalizer on the same input reaches 15.4 dB. The units after the MIMO add more than
 0.25 dB only on a polarization already below 13 dB, where the carrier-phase
 estimator makes more decision errors. No link shows a rotated pilot interval or a symbol lost
 or repeated. The timing wander of the RTL is 0.028 to 0.115 UI RMS against
