@@ -223,7 +223,10 @@ the superframes decoded plus two, and the waits of the test itself (commits,
 soft resets and the fade of top_singularity), rounded up to 500 cycles.
 Random TREADY at 92 percent stretches the decode of top_backpressure by the
 same ratio. An ADC gap pauses the stimulus and consumes none of it. The
-watchdog of a run is the stimulus length plus 20,000 cycles.
+watchdog of a run is the stimulus length plus 20,000 cycles. A shorter
+stimulus can end a passing run early: top_acq_dgd_11p7, which locked at the
+second try both from reset and after LOS, consumed about 29,000 cycles before
+the end of its decode, where its stimulus used to be 24,000.
 
 Only top_bringup follows the bring-up procedure of the section on acquisition
 control. It commits the link settings with DISP_SEL set, runs the sequencer
@@ -493,7 +496,9 @@ a failing GATE line fails the regression.
        DGD 11.7 and 35.2 ps with principal states at 45 degrees (DR-01), then
        decode
      - 2^18 symbols each, model bound
-     - KNOWN, not LOCKED from reset (15.7)
+     - KNOWN, top_acq_dgd_11p7 LOCKED after 185,792 symbols from reset and
+       183,936 from the end of LOS, each at the second try; top_acq_dgd_35p2
+       not run on the last tree (15.7)
    * - top_acq_corner_plus, top_acq_corner_minus, and both with _p128
      - the same at the corners of the range (DR-07): plus 60,000 ps/nm,
        3 GHz, 200 ppm with N 256 and K 64, and minus 60,000 ps/nm, 3 GHz,
@@ -501,7 +506,9 @@ a failing GATE line fails the regression.
        P = 16 and at the shipped P = 128. The path from LOS is reached only
        after a lock from reset, and it fails as not measured otherwise.
      - 2^18 symbols each, model bound
-     - KNOWN, not LOCKED from reset (15.7)
+     - KNOWN, top_acq_corner_plus and top_acq_corner_plus_p128 not LOCKED
+       from reset on the last tree, so LOS is not measured; the minus corner
+       not run on the last tree (15.7)
    * - top_backpressure
      - random TREADY at 92 percent, every drop followed by a disc beat
      - model bound
