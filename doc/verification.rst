@@ -223,7 +223,10 @@ the superframes decoded plus two, and the waits of the test itself (commits,
 soft resets and the fade of top_singularity), rounded up to 500 cycles.
 Random TREADY at 92 percent stretches the decode of top_backpressure by the
 same ratio. An ADC gap pauses the stimulus and consumes none of it. The
-watchdog of a run is the stimulus length plus 20,000 cycles.
+watchdog of a run is the stimulus length plus 20,000 cycles. A shorter
+stimulus can end a passing run early: top_acq_dgd_11p7, which locked at the
+second try both from reset and after LOS, consumed about 29,000 cycles before
+the end of its decode, where its stimulus used to be 24,000.
 
 Only top_bringup follows the bring-up procedure of the section on acquisition
 control. It commits the link settings with DISP_SEL set, runs the sequencer
@@ -464,7 +467,9 @@ a failing GATE line fails the regression.
        sign combinations, 300 kHz, 40 ps DGD with a random rotation, 12 dB;
        no slip, header loss or drop
      - 2^18 symbols, model bound
-     - KNOWN, TIMING times out on every try (15.7)
+     - KNOWN, top_edge_plus, _mixed_a and _mixed_b LOCKED after 240,576,
+       192,128 and 88,576 symbols with no slip, BER 1.65e-2 to 2.0e-2
+       against a bound of about 1.17e-2; top_edge_minus not LOCKED (15.7)
    * - top_edge_plus_p128
      - top_edge_plus at the shipped P = 128, acquisition from reset and decode
      - 2^18 symbols, model bound
@@ -477,19 +482,24 @@ a failing GATE line fails the regression.
    * - top_ratio_1p5, top_ratio_3p0
      - decode at ring ratios 1.5 (N 32, K 8) and 3.0 (N 256, K 64) (DR-02)
      - 2^18 symbols, model bound
-     - KNOWN, not LOCKED; top_ratio_1p5 does not finish (15.7)
+     - KNOWN, top_ratio_3p0 LOCKED after 205,760 symbols, BER 3.9e-3
+       against a bound of 4.1e-4; top_ratio_1p5 not run on the last tree
+       (15.7)
    * - top_qpsk
      - decode in QPSK mode at 12 dB, minus 60,000 ps/nm, 40 ps, 3 GHz and
        minus 200 ppm (DR-02)
      - 2^18 symbols, model bound
-     - KNOWN, LOCKED after 101,248 symbols, BER 6.2e-4 against a bound of
+     - KNOWN, LOCKED after 86,336 symbols, BER 2.08e-4 against a bound of
        1.25e-4 (15.7)
    * - top_acq_dgd_11p7, top_acq_dgd_35p2
      - acquisition from reset and from the end of a 12-block ADC gap (LOS) at
        DGD 11.7 and 35.2 ps with principal states at 45 degrees (DR-01), then
        decode
      - 2^18 symbols each, model bound
-     - KNOWN, not LOCKED from reset (15.7)
+     - KNOWN, top_acq_dgd_11p7 LOCKED after 185,792 symbols from reset and
+       183,936 from the end of LOS, each at the second try, its own checks
+       pass, BER 5.1e-4 against a bound of 1.5e-4; top_acq_dgd_35p2 not run
+       on the last tree (15.7)
    * - top_acq_corner_plus, top_acq_corner_minus, and both with _p128
      - the same at the corners of the range (DR-07): plus 60,000 ps/nm,
        3 GHz, 200 ppm with N 256 and K 64, and minus 60,000 ps/nm, 3 GHz,
@@ -497,12 +507,14 @@ a failing GATE line fails the regression.
        P = 16 and at the shipped P = 128. The path from LOS is reached only
        after a lock from reset, and it fails as not measured otherwise.
      - 2^18 symbols each, model bound
-     - KNOWN, not LOCKED from reset (15.7)
+     - KNOWN, top_acq_corner_plus and top_acq_corner_plus_p128 not LOCKED
+       from reset on the last tree, so LOS is not measured; the minus corner
+       not run on the last tree (15.7)
    * - top_backpressure
      - random TREADY at 92 percent, every drop followed by a disc beat
      - model bound
-     - KNOWN, LOCKED after 185,792 symbols and its own checks pass, BER
-       8.6e-4 against a bound of 1.2e-4 (15.7)
+     - KNOWN, not LOCKED in the last run, a restart from SCAN after the
+       phase stage (15.7)
    * - top_fifo_full
      - TREADY low for 400 cycles: drops, DROP status and interrupt, disc beat,
        TVALID held (DR-11)
@@ -512,19 +524,23 @@ a failing GATE line fails the regression.
      - LOS from an ADC gap with TREADY low, LOS_ENTER and LOS_EXIT, presented
        beat held, re-acquisition, disc beat (DR-11)
      - 2^18 symbols
-     - KNOWN, not LOCKED (15.7)
+     - KNOWN, LOCKED after 92,864 symbols from reset and 245,248 from the
+       end of LOS, its own checks pass, BER 3.1e-2 against a bound of
+       1.1e-4 (15.7)
    * - top_soft_reset_tready
      - soft reset with TREADY low: beat held, registers kept, scan and
        snapshot reads refused, first-cycle scan read after the release,
        re-acquisition (DR-11)
      - 2^18 symbols, exact
-     - KNOWN, not LOCKED (15.7)
+     - KNOWN, LOCKED after 92,864 symbols from reset and 92,928 after the
+       soft reset, its own checks pass, BER 7.7e-4 against a bound of
+       1.1e-4 (15.7)
    * - top_reset_mid_traffic, top_soft_reset_mid
      - i_rst_n alone and soft reset alone in traffic, an APB access in the
        first cycle after each release, registers reset or kept,
        re-acquisition and decode
      - 2^18 symbols, exact
-     - KNOWN, not LOCKED (15.7)
+     - KNOWN, not LOCKED from reset (15.7)
    * - top_slip_at_pilot
      - pi/2 transmit phase steps exactly at pilots at plus 3 GHz and
        60,000 ps/nm; slip counted and raised, corrupted span from the LLR
@@ -681,6 +697,43 @@ top_ratio_1p5                   the simulator restarted after an internal fault 
                                 and neither ended within 17 minutes, where the other tests end
                                 in 1 to 6 minutes on the same loaded machine.
 ==============================  ==============================================================
+
+The links that lock were measured again with the stream probes of section
+15.4.4 on the last tree, before the case lengths of section 15.4.1 were
+changed. The table gives the loss of each point against the model on the
+same capture, in dB for the two polarizations: at the timing output (model
+equalizer on the RTL timing output against the model), in the MIMO unit (RTL
+MIMO output against that equalizer) and in the units after the MIMO (frame
+sync output against the MIMO output, each against the model). top_clean is
+a GATE link, measured to check the method.
+
+===================  ======  ============  ============  ===========  ===========
+Link                 SNR     Timing        MIMO unit     After MIMO   First unit
+===================  ======  ============  ============  ===========  ===========
+top_clean            20 dB   0.20, 0.17    0.51, 0.44    0.00, 0.00   MIMO
+top_qpsk             12 dB   0.24, 0.24    1.35, 1.32    0.00, 0.00   MIMO
+top_edge_plus        12 dB   0.28, 0.27    1.60, 1.28    0.11, 0.04   timing
+top_ratio_3p0        18 dB   0.14, 0.19    2.48, 4.45    0.14, 0.37   MIMO
+top_commit_b2b       16 dB   0.98, 0.91    3.70, 5.77    0.14, 0.52   timing
+top_los_tready_low   16 dB   0.42, 0.39    7.16, 0.05    0.56, 0.13   timing
+top_soft_reset_...   16 dB   0.59, 0.60    0.26, 0.28    0.10, 0.09   timing
+===================  ======  ============  ============  ===========  ===========
+
+On every link the MIMO unit holds most of the loss. On the clean link the
+frequency estimator, the carrier-phase estimator and frame sync add nothing,
+which shows that the method reads no loss where the units match the model.
+The timing output passes 0.25 dB on the plus edge, in top_commit_b2b,
+whose span includes both commits, and after the LOS of top_los_tready_low and
+the soft reset of top_soft_reset_tready (top_soft_reset_... in the table).
+These two are measured over the six superframes after the new lock, and in
+top_los_tready_low one polarization leaves the MIMO unit at 8.2 dB where the
+model equalizer on the same input reaches 15.4 dB. The units after the MIMO add more than
+0.25 dB only on a polarization already below 13 dB, where the carrier-phase
+estimator makes more decision errors. No link shows a rotated pilot interval or a symbol lost
+or repeated. The timing wander of the RTL is 0.028 to 0.115 UI RMS against
+0.018 to 0.082 for the model, 1.4 to 1.6 times the model on every link.
+top_backpressure did not lock in its run, and restarted from SCAN after the
+phase stage.
 
 The BER shortfall at 12 to 16 dB was located with the stream probes of
 section 15.4.4 on three links. The table gives the genie SNR after each
