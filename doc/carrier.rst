@@ -124,7 +124,12 @@ gear g is 0 for the first update after reset or ``ctrl.first`` and rises by
 one after 2^g updates at gear g (one update at gear 0, two at gear 1, four at
 gear 2) until it reaches ``ctrl.shift``, where it stays. The word therefore
 follows the running mean of the estimates during pull-in and tracks at
-2^-shift afterwards. ``ctrl.hold`` suppresses the update, its pulse and the
+2^-shift afterwards. The gear also returns to 0 when the lag of the next
+estimate is wider than any lag used since reset or ``ctrl.first``, because
+the first estimate at the wider lag spreads 4 or 2 times less than the mean
+of the narrower ones before it. Pull-in from a large offset therefore takes
+one update at gain 1 at each of the lags 1, 4 and 8, and a tracking loop
+that drops to a narrower lag and returns keeps its gear. ``ctrl.hold`` suppresses the update, its pulse and the
 gear count. ``ctrl.en`` low stops the estimates and keeps the word. After each
 group the estimator waits until the new word has reached the beat sums
 (table below), so every estimate is built from symbols rotated with one word.
@@ -347,10 +352,10 @@ regression seeds (``make test T='carrier_*'``).
 Quantity                           Bound                                  Worst seen
 =================================  =====================================  =================
 Rotator output and slot phases     bit-exact                              exact
-Angle of each frequency estimate   2^-11 turn of NumPy, plus class ties   1.25e-3 turn
+Angle of each frequency estimate   2^-11 turn of NumPy, plus class ties   1.27e-3 turn
 Word change per update             residual shifted by the gear exactly   exact
-Frequency word after pull-in       20 MHz (2,013,108 LSB)                 9.9 MHz
-Residual spread at 9 dB            half of FREQ_TOL at reset (2,097,152)  1,642,502 LSB
+Frequency word after pull-in       20 MHz (2,013,108 LSB)                 7.8 MHz
+Residual spread at 9 dB            half of FREQ_TOL at reset (2,097,152)  1,701,312 LSB
 Phase                              0.002 turn of NumPy                    0.00121 turn
 Step flags                         equal to NumPy outside ties            none differ
 Unflagged quadrant steps           none                                   none
@@ -413,18 +418,20 @@ frequency word, with an error of 43 MHz (4,299,420 LSB).
 ============================  ========  ======  =========  ==========  ===========  ==========================
 Signal                        Offset    SNR     Mean       Std. dev.   LSB          Test
 ============================  ========  ======  =========  ==========  ===========  ==========================
-Ring 8QAM, ratio 2.0          0         20 dB   -0.03 MHz  0.55 MHz    55,554       ``carrier_foe_zero20``
-Ring 8QAM, ratio 2.0          +3 GHz    12 dB   -0.16 MHz  4.84 MHz    487,148      ``carrier_foe_edge12_pos``
-Ring 8QAM, ratio 2.0          -3 GHz    12 dB   -0.60 MHz  4.85 MHz    488,452      ``carrier_foe_edge12_neg``
-Ring 8QAM, ratio 2.0          +3 GHz    9 dB    -0.71 MHz  14.9 MHz    1,495,755    ``carrier_foe_edge9_pos``
-Ring 8QAM, ratio 2.0          -3 GHz    9 dB    -2.83 MHz  16.3 MHz    1,642,502    ``carrier_foe_edge9_neg``
-Ring 8QAM, ratio 3.0          +1 GHz    18 dB   -0.00 MHz  2.08 MHz    209,104      ``carrier_foe_ratio30``
-Ring 8QAM, ratio 1.5          +1 GHz    16 dB   +0.39 MHz  2.02 MHz    202,945      ``carrier_foe_ratio15``
-QPSK                          +3 GHz    12 dB   +0.07 MHz  2.49 MHz    250,190      ``carrier_foe_qpsk12``
+Ring 8QAM, ratio 2.0          0         20 dB   -0.04 MHz  0.56 MHz    56,389       ``carrier_foe_zero20``
+Ring 8QAM, ratio 2.0          +3 GHz    12 dB   +0.25 MHz  4.80 MHz    482,913      ``carrier_foe_edge12_pos``
+Ring 8QAM, ratio 2.0          -3 GHz    12 dB   -0.25 MHz  4.68 MHz    470,608      ``carrier_foe_edge12_neg``
+Ring 8QAM, ratio 2.0          +3 GHz    9 dB    +0.85 MHz  16.4 MHz    1,647,285    ``carrier_foe_edge9_pos``
+Ring 8QAM, ratio 2.0          -3 GHz    9 dB    -0.00 MHz  16.9 MHz    1,701,312    ``carrier_foe_edge9_neg``
+Ring 8QAM, ratio 3.0          +1 GHz    18 dB   +0.13 MHz  2.06 MHz    207,826      ``carrier_foe_ratio30``
+Ring 8QAM, ratio 1.5          +1 GHz    16 dB   +0.03 MHz  2.04 MHz    205,547      ``carrier_foe_ratio15``
+QPSK                          +3 GHz    12 dB   +0.18 MHz  2.51 MHz    252,606      ``carrier_foe_qpsk12``
 ============================  ========  ======  =========  ==========  ===========  ==========================
 
-The largest single residual in these runs is 39 MHz (3.9 million LSB), in
-the 9 dB cases, and 16 MHz at 12 dB. With L = 1 the 12 dB cases spread by
+The largest single residual in these runs is 65 MHz (6.5 million LSB), in
+the 9 dB cases, and 13 MHz at 12 dB. It was 39 MHz before the gear restart
+on a wider lag, which leaves the word on the mean of fewer estimates at L = 8
+early in the count. With L = 1 the 12 dB cases spread by
 37 to 38 MHz.
 
 A tag test drives both units together from an unknown initial state. It holds

@@ -27,7 +27,7 @@ SCAN, before the scan result      1        0        0     0       0        0    
 SCAN, dispersion commit           0        0        0     0       0        0       0      0
 TIMING, before freq_done          0        0        0     0       0        0       0      0       FREQ_EST
 TIMING, loop closed               0        1        0     0       0        0       0      0
-CMA, first CMA_BLOCKS blocks      0        1        1     0       0        0       0      0
+CMA, first CMA_BLOCKS blocks      0        1        1     0       1        0       0      0
 CMA, RDE part                     0        1        2     1       1        0       0      0       FIRST
 FREQ                              0        1        2     1       1        0       0      0
 PHASE                             0        1        2     1       1        1       0      0
@@ -38,7 +38,13 @@ LOS                               0        kept     kept  kept    kept     kept 
 ================================  =======  =======  ====  ======  =======  ======  =====  ======  ===============
 
 FOE FIRST is pulsed whenever FOE EN rises, so a stage forced from FREQ upward
-also starts the frequency loop at gain 1. In LOS the enables keep the values
+also starts the frequency loop at gain 1. The ring tracker runs from CMA
+entry, so its radii are valid (8 block updates) by the time the frequency
+estimator starts in RDE and classes its symbols with them. Should the radii
+become valid only after FOE EN, FOE FIRST is pulsed again, because the
+estimates before then used a wrong ring threshold. With the tracker started
+in RDE this second pulse fell inside FREQ at the first attempt and restarted
+the loop gain, which made that attempt time out in FREQ. In LOS the enables keep the values
 of the interrupted stage and only the holds change. Every drive output is a
 register that changes in the same cycle as SEQ_STATUS.STATE.
 
@@ -135,8 +141,29 @@ reaches LOCKED after 196,352 symbols and top_acq_corner_plus after 222,208
 from reset and 99,136 from the end of LOS. top_edge_minus passes FREQ and
 PHASE and times out in FRAME, and top_acq_corner_minus times out in FREQ on
 both attempts. In the runs looked at closely, the Y output of the equalizer
-had not converged on the minus links. The margin of the other thresholds at
-the lowest SNR of the range is not measured.
+had not converged on the minus links. These 12 dB figures were measured
+before the ring tracker was started at CMA entry and are not measured since.
+The margin of the other thresholds at the lowest SNR of the range is not
+measured.
+
+On the 16 dB links with 1 GHz and 100 ppm (top_interrupts, top_backpressure,
+seed 1) the first attempt used to time out in FREQ for three reasons. The
+radii became valid inside FREQ and the second FOE FIRST restarted the loop
+gain, the lag-1 estimates then dominated the running mean of the word, and
+the window that closed on the timeout block was never judged. With the
+tracker started at CMA entry, the gear restarted on a wider lag and the last
+window judged, top_interrupts passes FREQ at its first attempt 481 cycles
+after entry (residuals of 931, 51, 26 and 33 MHz). That attempt then times
+out in FRAME, and the second attempt locks after 232,512 symbols from the
+sequencer start, against 169,152 before, because the FRAME timeout is longer
+than the FREQ timeout it used to hit. The signal error against the model
+over that FRAME stage places the fault in the equalizer. The X output reads
+14.9 dB and the Y output -2.2 dB (genie SNR), while the model equalizer on the
+same timing recovery output reaches 15.5 dB on both. top_backpressure shows
+the same in the FRAME stage of its second attempt (15.1 and -0.3 dB against
+15.7 and 15.6 dB), after its first attempt timed out in FREQ on estimates of
+several GHz from that equalizer output. A retry keeps the taps, which is why
+a second attempt can lock.
 
 A met criterion sets SEQ_STATUS.STAGE_MET and the STAGE_MET interrupt status.
 Without HOLD the sequencer moves to the next stage in the cycle after. In
@@ -175,7 +202,11 @@ registers drive the units directly and the sequencer stays in IDLE.
 SEQ_STATUS.STAGE_BLOCKS counts block starts at the front-end input since the
 stage was entered and stays 0 in IDLE. A stage with a non-zero timeout T times
 out when STAGE_BLOCKS reaches T, and the restart state shows two cycles after
-the T-th block start, counting a block start in the cycle of entry. LOCKED,
+the T-th block start, counting a block start in the cycle of entry. In FREQ
+a window that closes at the T-th block start is judged first. The restart
+then shows at most four cycles after that block start, or the stage passes
+if the window does. Without this, a FREQ timeout that is a multiple of FREQ_BLOCKS
+would discard the verdict of its last window. LOCKED,
 LOS and IDLE have no timeout. Under HOLD the count goes on, so a stage whose
 count has passed its timeout restarts as soon as HOLD is cleared.
 
@@ -281,21 +312,47 @@ Stage                       Allowance  Measured  Allowance  Measured
 Scan and dispersion commit  1,728      1,748     384        412
 Timing                      1,280      612       160        160
 CMA then RDE                4,096      2,136     512        352
-Frequency and phase         768        992       96         156
-Frame lock                  2,056      204       257        24
+Frequency and phase         768        480       96         156
+Frame lock                  2,056      188       257        24
 DD                          2,560      88        320        80
-Total from reset, cycles    12,608     5,804     1,849      1,208
-Total, symbols              201,728    92,864    236,672    154,624
+Total from reset, cycles    12,608     5,276     1,849      1,208
+Total, symbols              201,728    84,416    236,672    154,624
 ==========================  =========  ========  =========  ========
 
 The scan and commit exceed their allowance by 20 cycles at P = 16 and 28
-cycles at P = 128. After the scan result, the sequencer commit waits for its
-coefficients and a block boundary, and then for the latency of the front end,
-the compensator and timing recovery. Frequency and phase exceed their
-allowance by 224 cycles at P = 16 and 60 cycles at P = 128, partly because
-of the flush wait after FOE FIRST (43 and 47 cycles) and because at P = 128
-one estimate comes about every 16 blocks. Both totals stay within the
-budget, at P = 128 by 641 cycles (82,048 symbols). The frame lock of
+cycles at P = 128. The table gives the parts at P = 16, from a trace of the
+sequencer, the commit path and the scan in top_backpressure (seed 1), whose
+SCAN state also lasts 1,748 cycles.
+
+=================================================================  ======
+Part of the SCAN state at P = 16                                   Cycles
+=================================================================  ======
+Entry to the first scanned block at the compensator spectrum       188
+16 scanned blocks                                                  1,024
+Inverse transform, metric and peak of the last block               110
+Scan result to the start of coefficient generation                 5
+Coefficient generation                                             85
+Wait for the next input block boundary                             39
+Compensator, from the boundary to its first beat of the new set    280
+Timing recovery, to its first beat of the new set, and handover    16
+=================================================================  ======
+
+The scan flag travels with the block from the compensator input, because
+the scan takes over the inverse transform and the beats of a scanned block
+must already be invalid at the input. The first 188 cycles are therefore
+the framing and forward transform of the first block, and with the next
+boundary wait and the compensator latency they are fixed by the
+compensator. The sequencer and the commit path hold only the 5 cycles
+before generation and one cycle of handover, and the boundary wait absorbs
+any saving smaller than itself. The SCAN row stays over its allowance.
+
+The frequency and phase stages at P = 16 take 224 and 256 cycles in
+top_clean (seed 1), 288 under their allowance, because the frequency loop
+has pulled in during the RDE part of CMA. Before the tracker ran from CMA
+entry they took 992 cycles. At P = 128 the frequency and phase figure was
+measured before that change, and there one estimate comes about every 16
+blocks. The totals stay within the budget, at P = 128 by 641 cycles
+(82,048 symbols). The frame lock of
 top_clean (K = 32, N = 64) is far from the longest superframe that its
 allowance covers, which would take about 230 cycles more at P = 128.
 

@@ -302,15 +302,18 @@ module gsv_foe
   // ---------------------------------------------------------------------------
   // The first update after ctrl.first is taken at gain 1. Gear g then holds
   // for 2^g updates, so the word is close to the running mean of the
-  // estimates until the gain reaches 2^-shift.
+  // estimates until the gain reaches 2^-shift. A wider lag restarts the gear,
+  // because its first estimate is already better than the mean of the
+  // narrower ones before it.
   logic [ 3:0] gear_r;
   logic [15:0] gear_left_r;
   logic [ 3:0] gain_shift;
+  logic        widened_r;
 
   assign gain_shift = first_r ? 4'd0 : ((gear_r < i_ctrl.shift) ? gear_r : i_ctrl.shift);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_ctrl.first) begin
+    if (!i_rst_n || i_ctrl.first || (update_r && widened_r)) begin
       gear_r      <= '0;
       gear_left_r <= '0;
     end else if (update_r && gear_r < i_ctrl.shift) begin
@@ -380,13 +383,27 @@ module gsv_foe
   assign residual_near4 = (residual_r[NCO_W-1:NEAR4_LSB] == '0) || (residual_r[NCO_W-1:NEAR4_LSB] == '1);
   assign residual_near8 = (residual_r[NCO_W-1:NEAR8_LSB] == '0) || (residual_r[NCO_W-1:NEAR8_LSB] == '1);
 
+  foe_lag_e lag_nxt;
+
+  always_comb begin
+    if (residual_near8 && lag_r != FOE_LAG_1) lag_nxt = FOE_LAG_8;
+    else if (residual_near4) lag_nxt = FOE_LAG_4;
+    else lag_nxt = FOE_LAG_1;
+  end
+
+  // Only a lag wider than any since ctrl.first restarts the gear, so a
+  // tracking loop that drops to a narrower lag and back keeps its gain.
+  foe_lag_e widest_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_ctrl.en || i_ctrl.first) begin
-      lag_r <= FOE_LAG_1;
+      lag_r     <= FOE_LAG_1;
+      widest_r  <= FOE_LAG_1;
+      widened_r <= 1'b0;
     end else if (delta_valid_r) begin
-      if (residual_near8 && lag_r != FOE_LAG_1) lag_r <= FOE_LAG_8;
-      else if (residual_near4) lag_r <= FOE_LAG_4;
-      else lag_r <= FOE_LAG_1;
+      lag_r     <= lag_nxt;
+      widened_r <= lag_nxt > widest_r;
+      if (lag_nxt > widest_r) widest_r <= lag_nxt;
     end
   end
 

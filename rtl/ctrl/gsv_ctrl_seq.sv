@@ -242,7 +242,21 @@ module gsv_ctrl_seq
     endcase
   end
 
-  assign timed_out = (timeout != '0) && (blocks_r >= {8'd0, timeout});
+  // A FREQ window that closes on the timeout block is judged before the
+  // restart, because its verdict reaches met_r four cycles after the block
+  // start. Only that verdict is waited for, so under HOLD the timeout still
+  // wins over an older pass.
+  logic judging;
+  logic verdict_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || enter) verdict_r <= 1'b0;
+    else verdict_r <= freq_met_r && !met_r;
+  end
+
+  assign judging = (state_r == SEQ_FREQ) &&
+      (window_end || judge_r || compare_r || (freq_met_r && !met_r) || verdict_r);
+  assign timed_out = (timeout != '0) && (blocks_r >= {8'd0, timeout}) && !judging;
   assign failed = i_elastic_err &&
       (state_r inside {SEQ_TIMING, SEQ_CMA, SEQ_FREQ, SEQ_PHASE, SEQ_FRAME, SEQ_DD, SEQ_LOCKED});
   assign restart_state = i_skip_scan ? SEQ_TIMING : SEQ_SCAN;
@@ -379,7 +393,9 @@ module gsv_ctrl_seq
   assign foe_en_nxt = rde || (state_nxt inside {SEQ_FREQ, SEQ_PHASE, SEQ_FRAME, SEQ_DD, SEQ_LOCKED});
 
   // The estimator classifies rings with the tracked threshold, so a first
-  // estimate taken before the radii are valid is repeated once they are.
+  // estimate taken before the radii are valid is repeated once they are. The
+  // tracker runs from CMA entry, so this happens only with a CMA part
+  // shorter than the tracker warm-up.
   logic radii_valid_r;
   logic radii_rise;
   logic foe_first_nxt;
@@ -425,7 +441,7 @@ module gsv_ctrl_seq
       if (state_nxt != SEQ_LOS) begin
         loop_en_r    <= !(state_nxt inside {SEQ_IDLE, SEQ_SCAN}) && !((state_nxt == SEQ_TIMING) && !step_nxt);
         foe_en_r <= foe_en_nxt;
-        tracker_en_r <= rde || (state_nxt inside {SEQ_FREQ, SEQ_PHASE, SEQ_FRAME, SEQ_DD, SEQ_LOCKED});
+        tracker_en_r <= state_nxt inside {SEQ_CMA, SEQ_FREQ, SEQ_PHASE, SEQ_FRAME, SEQ_DD, SEQ_LOCKED};
         cpe_en_r <= state_nxt inside {SEQ_PHASE, SEQ_FRAME, SEQ_DD, SEQ_LOCKED};
         fs_en_r <= state_nxt inside {SEQ_FRAME, SEQ_DD, SEQ_LOCKED};
         case (state_nxt)

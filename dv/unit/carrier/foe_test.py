@@ -205,16 +205,17 @@ def check(path, meta):
     spread = []
     prev_freq = 0
     since_first = 0
-    lag = next_lag = 1
+    lag = next_lag = widest = 1
+    settled = 0
     for u, row in enumerate(rows):
         if row["rst"] == 0:
             prev_freq = 0
-            since_first = 0
-            next_lag = 1
+            since_first = settled = 0
+            next_lag = widest = 1
             continue
         if u - 1 in first_lines:
-            since_first = 0
-            next_lag = 1
+            since_first = settled = 0
+            next_lag = widest = 1
         if not row["update"]:
             prev_freq = row["freq"]
             continue
@@ -224,12 +225,17 @@ def check(path, meta):
         checks += 1
         if change != row["residual"] >> shift:
             gain_bad += 1
-        if since_first >= SPREAD_SKIP:
+        if settled >= SPREAD_SKIP:
             spread.append(row["residual"])
         since_first += 1
+        settled += 1
 
+        # a lag wider than any since the first update restarts the gear
         lag = next_lag
         next_lag = cm.foe_next_lag(lag, row["residual"])
+        if next_lag > widest:
+            widest = next_lag
+            since_first = 0
         angle_rtl = row["residual"] * 4 * lag / cm.WORD_SCALE
         last = u - k_lat
         group = [t for t in range(last, -1, -1) if rows[t]["valid"]][:meta["beats"]]

@@ -1737,7 +1737,7 @@ module tb_ctrl
     expect_drive(0, 1, 0, 0, 0, 0, 0, 0, "TIMING loop closed");
     tr_status.locked = 1'b1;
     wait_state(S_CMA, 10, "timing lock");
-    expect_drive(0, 1, 1, 0, 0, 0, 0, 0, "CMA");
+    expect_drive(0, 1, 1, 0, 1, 0, 0, 0, "CMA");
 
     // CMA then RDE
     earlier = foe_first_pulses;
@@ -1962,7 +1962,7 @@ module tb_ctrl
     read_field(SEQ_STATUS, data);
     check(data[4], "SEQ_STATUS.LOS");
     expect_holds(1'b1, "LOS");
-    expect_drive(0, 1, 1, 0, 0, 0, 0, 0, "LOS keeps the stage enables");
+    expect_drive(0, 1, 1, 0, 1, 0, 0, 0, "LOS keeps the stage enables");
     check(irq, "LOS_ENTER interrupt");
     apb_read_check(IRQ_STATUS, 32'h1 << B_LOS_ENTER);
     apb_write(IRQ_STATUS, 32'h7FFF);
