@@ -302,8 +302,10 @@ The next table sets the measured time of each stage beside its allowance,
 from the sequencer state changes in top_clean and top_clean_p128 (seed 1).
 The scan row covers the scan and the dispersion commit, which share the SCAN
 state, and every row includes the handover into the next stage. The total
-also counts the 24 cycles from reset to SCAN. Both runs used the reset values
-and passed their BER checks.
+also counts the 24 cycles from reset to SCAN. Both runs used the reset
+values. The P = 16 run passed its BER check. The P = 128 run, made with a
+trace of the sequencer, reached LOCKED but ran out of wall-clock time on a
+loaded machine before its BER check.
 
 ==========================  =========  ========  =========  ========
 Stage                       Allowance  Measured  Allowance  Measured
@@ -312,11 +314,11 @@ Stage                       Allowance  Measured  Allowance  Measured
 Scan and dispersion commit  1,728      1,748     384        412
 Timing                      1,280      612       160        160
 CMA then RDE                4,096      2,136     512        352
-Frequency and phase         768        480       96         156
-Frame lock                  2,056      188       257        24
-DD                          2,560      88        320        80
-Total from reset, cycles    12,608     5,276     1,849      1,208
-Total, symbols              201,728    84,416    236,672    154,624
+Frequency and phase         768        480       96         92
+Frame lock                  2,056      188       257        20
+DD                          2,560      88        320        88
+Total from reset, cycles    12,608     5,276     1,849      1,148
+Total, symbols              201,728    84,416    236,672    146,944
 ==========================  =========  ========  =========  ========
 
 The scan and commit exceed their allowance by 20 cycles at P = 16 and 28
@@ -346,13 +348,13 @@ compensator. The sequencer and the commit path hold only the 5 cycles
 before generation and one cycle of handover, and the boundary wait absorbs
 any saving smaller than itself. The SCAN row stays over its allowance.
 
-The frequency and phase stages at P = 16 take 224 and 256 cycles in
-top_clean (seed 1), 288 under their allowance, because the frequency loop
-has pulled in during the RDE part of CMA. Before the tracker ran from CMA
-entry they took 992 cycles. At P = 128 the frequency and phase figure was
-measured before that change, and there one estimate comes about every 16
-blocks. The totals stay within the budget, at P = 128 by 641 cycles
-(82,048 symbols). The frame lock of
+The frequency and phase stages take 224 and 256 cycles at P = 16 and 60
+and 32 cycles at P = 128, within their allowances, because the frequency
+loop has pulled in during the RDE part of CMA. Before the tracker ran from
+CMA entry they took 992 and 156 cycles. At P = 128 one estimate still comes
+about every 16 blocks, so a link whose loop has not pulled in by FREQ
+entry gets at most two estimates before the FREQ timeout. The totals stay
+within the budget, at P = 128 by 701 cycles (89,728 symbols). The frame lock of
 top_clean (K = 32, N = 64) is far from the longest superframe that its
 allowance covers, which would take about 230 cycles more at P = 128.
 
