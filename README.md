@@ -284,7 +284,11 @@ found by a test or by reading, with its reason. Tests marked KNOWN in the
     compared superframes. `gsv_fs.sv` (624 lines of logic) and
     `gsv_tr_loop.sv` (606, of which about 170 are declarations and
     assertions) are past the 600-line split guideline.
-21. Acquisition at 16 dB with 1 GHz and 100 ppm depends on a few cycles of
-    timing: `top_interrupts` times out in FREQ at its first attempt and
-    locks at the second (169,152 symbols), and `top_backpressure` did not
-    lock in one run where it had locked before.
+21. Acquisition at 16 dB with 1 GHz and 100 ppm: `top_interrupts` now
+    passes FREQ at its first attempt, but that attempt times out in FRAME
+    because the Y output of the equalizer reads -2.2 dB (genie SNR) where
+    the model equalizer on the same timing output reaches 15.5 dB. The
+    second attempt, which keeps the taps, locks after 232,640 symbols
+    (169,152 when the first attempt timed out in the shorter FREQ stage).
+    `top_backpressure` fails the same way in FRAME at its second attempt
+    (Y output -0.3 dB) and does not lock.
