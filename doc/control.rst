@@ -154,7 +154,7 @@ the window that closed on the timeout block was never judged. With the
 tracker started at CMA entry, the gear restarted on a wider lag and the last
 window judged, top_interrupts passes FREQ at its first attempt 481 cycles
 after entry (residuals of 931, 51, 26 and 33 MHz). That attempt then times
-out in FRAME, and the second attempt locks after 232,512 symbols from the
+out in FRAME, and the second attempt locks after 232,640 symbols from the
 sequencer start, against 169,152 before, because the FRAME timeout is longer
 than the FREQ timeout it used to hit. The signal error against the model
 over that FRAME stage places the fault in the equalizer. The X output reads
