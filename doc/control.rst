@@ -311,8 +311,8 @@ Stage                       Allowance  Measured  Allowance  Measured
 ==========================  =========  ========  =========  ========
 Scan and dispersion commit  1,728      1,748     384        412
 Timing                      1,280      612       160        160
-CMA then RDE                4,096      2,136     512        352
-Frequency and phase         768        480       96         92
+CMA then RDE                4,096      2,128     512        352
+Frequency and phase         768        488       96         92
 Frame lock                  2,056      188       257        20
 DD                          2,560      88        320        88
 Total from reset, cycles    12,608     5,276     1,849      1,148
@@ -346,7 +346,7 @@ compensator. The sequencer and the commit path hold only the 5 cycles
 before generation and one cycle of handover, and the boundary wait absorbs
 any saving smaller than itself. The SCAN row stays over its allowance.
 
-The frequency and phase stages take 224 and 256 cycles at P = 16 and 60
+The frequency and phase stages take 232 and 256 cycles at P = 16 and 60
 and 32 cycles at P = 128, within their allowances, because the frequency
 loop has pulled in during the RDE part of CMA. Before the tracker ran from
 CMA entry they took 992 and 156 cycles. At P = 128 one estimate still comes
