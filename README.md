@@ -95,9 +95,9 @@ The table lists the figures measured so far, each with the test (run by
 | Figure | Measured | Requirement | Measured by |
 |---|---|---|---|
 | Automatic acquisition from reset, clean link (ring 8QAM, ratio 2.0, 20 dB), symbols per polarization to LOCKED | 84,416 at P = 16, 146,944 at P = 128 | at most 262,144 | `top_clean`, `top_clean_p128` |
-| Automatic acquisition and decode with a polarization rotation of 0.5 rad/us, 10,000 ps/nm, 10 ps, 500 MHz, 300 kHz, 50 ppm, 16 dB | LOCKED after 88,640 symbols, BER 3.7e-4 (model 5.2e-3) | within the model bound | `top_rotation` |
+| Automatic acquisition and decode with a polarization rotation of 0.5 rad/us, 10,000 ps/nm, 10 ps, 500 MHz, 300 kHz, 50 ppm, 16 dB | LOCKED after 88,640 symbols, BER 3.6e-4 (model 5.2e-3) | within the model bound | `top_rotation` |
 | Decode after automatic acquisition, clean link | no bit error in 483,840 bits at P = 16 and 508,032 at P = 128 (model: none) | within the model bound | `top_clean`, `top_clean_p128` |
-| Switch to QPSK at 9 dB, then acquisition and decode | LOCKED 86,528 symbols after the switch, BER 3.73e-3 (model 3.09e-3, bound 3.92e-3), no slip | within the model bound, no slip | `top_qpsk_switch` |
+| Switch to QPSK at 9 dB, then acquisition and decode | LOCKED 86,528 symbols after the switch, BER 3.69e-3 (model 3.09e-3, bound 3.92e-3), no slip | within the model bound, no slip | `top_qpsk_switch` |
 | RTL BER at the impairment corner against the model at BER 1e-2 | not measured, the corner link does not acquire (known issue 1) | within 0.25 dB | `make ber` |
 | Model against genie-phase AWGN detection at BER 1e-2 (60,000 ps/nm, 40 ps, 3 GHz, 300 kHz, 200 ppm) | 0.51 dB (model at 12.00 dB) | within 1.0 dB | `model_ber_bisection` |
 | Dispersion filter SQNR against a double-precision overlap-save, plus and minus 60,000 ps/nm with plus and minus 3 GHz | 51.7 dB, worst block 51.1 dB | at least 35 dB | `cdc_sqnr_pos_up`, `cdc_sqnr_pos_down`, `cdc_sqnr_neg_up`, `cdc_sqnr_neg_down` |
