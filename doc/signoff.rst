@@ -223,133 +223,19 @@ demapper and output (the rest). ``dv/coverage/exclusions.txt`` lists what is
 left out, each with its reason. The target is 90 % of lines and 90 % of
 branches in every unit.
 
+The cover points of the test plan are concurrent ``cover property``
+statements in ``dv/coverage/gsv_cover.sv``. They are bound into the units by
+module name in every coverage build, so the RTL carries none of them, and a
+build without the target module simply holds no instance. Every point must be
+hit at least once by a passing run.
+
 15.8.6 Coverage results
 =======================
 
-The table gives the figures of the last ``make coverage`` run. It was taken
-in parts on one tree, ahead of the split of the timing-recovery lock detector
-into ``gsv_tr_lock.sv``. Of the unit tests, 73 passed and 37 failed, and the
-compensator tests after its first three were not run. The seven top-level
-tests all passed. A unit is met only when both its line and its branch figure
-reach 90 % and every file of it was reached, so the run as a whole misses the
-target.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 14 9 14 9 32
-
-   * - Unit
-     - Lines
-     - Line %
-     - Branches
-     - Branch %
-     - Note
-   * - Front end
-     - 165 of 165
-     - 100.0
-     - 42 of 54
-     - 77.8
-     - missed, saturation arms never taken
-   * - Dispersion compensator
-     - 171 of 172
-     - 99.4
-     - 146 of 156
-     - 93.6
-     - missed, gsv_cdc_buffer.sv not reached, reached through the top-level tests only
-   * - Timing recovery
-     - 450 of 452
-     - 99.6
-     - 186 of 194
-     - 95.9
-     - missed, gsv_tr_lock.sv came after the run
-   * - MIMO and adaptation
-     - 309 of 319
-     - 96.9
-     - 102 of 120
-     - 85.0
-     - missed, adaptation reached through the top-level tests only
-   * - Carrier
-     - 423 of 424
-     - 99.8
-     - 203 of 208
-     - 97.6
-     - met
-   * - Frame sync
-     - 374 of 378
-     - 98.9
-     - 148 of 156
-     - 94.9
-     - met, reached through the top-level tests only
-   * - Demapper and output
-     - 191 of 191
-     - 100.0
-     - 79 of 80
-     - 98.8
-     - met
-   * - Monitors
-     - 548 of 562
-     - 97.5
-     - 215 of 218
-     - 98.6
-     - met
-   * - Control
-     - 421 of 425
-     - 99.1
-     - 143 of 148
-     - 96.6
-     - met
-   * - Common cells
-     - 33 of 33
-     - 100.0
-     - 24 of 24
-     - 100.0
-     - met, reached through the cell testbenches at one size each
-   * - Top level
-     - none
-     -
-     - none
-     -
-     - left out, instances and continuous assignments only
-
-
-The compensator failures come from a fault of Verilator, not of the RTL. A
-signed member of a packed struct, selected from a packed array by a loop
-index, is written by ``%0d`` with the neighbouring member in its upper bits,
-and ``$signed()`` does not help. The output file of ``cdc_fft_p16_forward``
-read ``-734 4246865543`` where the simulator wrote ``-734 1671``. The
-timing-recovery, adaptation and frame-sync testbenches print the same kind of
-member and their tests failed with errors of the same size, but that cause
-was not confirmed for them. All four testbenches now cast such members to
-``int`` before printing, which Verilator prints right. Their tests pass in the
-simulator with the change and were not run again in Verilator for these
-figures.
-
-The two control tests (``ctrl_los``, ``ctrl_commit_seq``) stopped on the
-shared APB model's assertion ``a_ready_low_in_reset`` at the first clock edge.
-Verilator starts every register and every ``$past()`` from a random value, so
-the assertion sees a state that no reset has touched yet.
-
-The table lists the largest areas that the passing tests leave uncovered.
-
-=================================  ==========  ==========================================
-File                               Lines       Not reached
-=================================  ==========  ==========================================
-fe/gsv_fe_agc.sv                   36, 37, 139 output saturation and the gain clamp
-fe/gsv_fe_gsop.sv                  34, 35,     output saturation and the coefficient
-                                   208, 209    clamps
-fe/gsv_fe_power.sv                 86, 90      power and accumulator saturation
-mimo/gsv_adapt_update.sv           311-322     re-initialization and tap-centering moves
-mimo/gsv_adapt_error.sv            53-60       error and product saturation
-mimo/gsv_adapt_sing.sv             29, 30, 130 determinant and energy saturation
-back/gsv_mon_taps_resp.sv          38-46       every arm of ``cos_eighth``
-ctrl/gsv_ctrl_seq.sv               266-269     entry into LOS from an acquisition state
-ctrl/gsv_ctrl_los.sv               44, 59      saturation of both LOS counters
-carrier/gsv_cpe_tracker.sv         266, 267    radius clamps of the ring tracker
-carrier/gsv_foe.sv                 263         the default state arm
-=================================  ==========  ==========================================
-
-The per-file figures, with the missed lines and branch lines, are written to
-``build/signoff/coverage/files.txt``.
+The figures of the last ``make coverage`` run, the cover points and the
+status of every unit test in Verilator are given in the verification
+datasheet, section 15.6.1. The per-file figures, with the missed lines and
+branch lines, are written to ``build/signoff/coverage/files.txt``.
 
 ==================
 15.9 Synthesis

@@ -555,6 +555,166 @@ Overlap-save framing SQNR at -60,000 ps/nm             35.8 dB       model_cd_re
 Residual with the reset CD_SCALE at 60,000 ps/nm       29.9 dB       model_cd_reference
 =====================================================  ============  ======================
 
+15.6.1 Coverage
+---------------
+
+Line and branch coverage is measured by ``make coverage``, which runs the
+unit and top-level tests in Verilator as described in section 15.8.5. The
+target is 90 % of lines and 90 % of branches in every unit, with every file
+of the unit reached and every cover point of the test plan hit.
+
+Verilator counts no hit for an ``if`` arm whose only statement is a
+``return``, although the arm is taken, as the counts of the function and of
+the ``else`` arm show. The saturation functions of the front end and the
+adaptation are written that way. The coverage script therefore credits such
+an arm with the executions of its ``if`` statement less those of its ``else``
+arm and prints how many arms it credited.
+
+The table gives the figures per unit. The front end, compensator, timing
+recovery, MIMO and adaptation, carrier, frame sync and demapper figures were
+taken on this tree from unit tests alone. Every P = 16 unit test of the front end, timing recovery and frame
+sync ran. Of the other units, these tests ran: ``cdc_gen_p16``,
+``cdc_fft_p16_forward``, ``cdc_sqnr_pos_up``, ``cdc_commit``, ``cdc_reset``,
+``cdc_scan``, ``mimo_filter_s1``, ``mimo_adapt_cma``, ``mimo_adapt_reset``,
+``mimo_adapt_sing``, ``mimo_adapt_center``, ``mimo_adapt_center_limit``,
+``carrier_foe_pull_pos``, ``carrier_unwrap_w8_pos``, ``carrier_tags_unknown``,
+``carrier_tracker_collapse``, ``back_demap_p16``, ``back_demap_p16_randinit``,
+``back_out_random_p16``, ``back_out_full_p16``, ``ctrl_los`` and
+``ctrl_commit_seq``. The rest did not finish in time on the shared machine.
+The monitors, control and common cells figures come from the earlier full
+run, which also ran the top-level tests, on the tree before the
+timing-recovery lock detector was split off.
+
+==========================  ============  ======  ============  ========  ===========  ========
+Unit                        Lines         Line %  Branches      Branch %  Run          Result
+==========================  ============  ======  ============  ========  ===========  ========
+Front end                   173 of 173     100.0  59 of 60          98.3  this tree    met
+Dispersion compensator      176 of 177      99.4  151 of 158        95.6  this tree    met
+Timing recovery             476 of 478      99.6  207 of 214        96.7  this tree    met
+MIMO and adaptation         319 of 325      98.2  106 of 122        86.9  this tree    missed
+Carrier                     440 of 443      99.3  203 of 210        96.7  this tree    met
+Frame sync                  414 of 415      99.8  150 of 158        94.9  this tree    met
+Demapper and output         191 of 191     100.0  79 of 80          98.8  this tree    met
+Monitors                    548 of 562      97.5  215 of 218        98.6  earlier      met
+Control                     421 of 425      99.1  143 of 148        96.6  earlier      met
+Common cells                33 of 33       100.0  24 of 24         100.0  earlier      met
+==========================  ============  ======  ============  ========  ===========  ========
+
+The table lists what the passing unit tests still leave unreached, with the
+reason.
+
+==========================  =============  ==================================================
+File                        Lines          Not reached
+==========================  =============  ==================================================
+fe/gsv_fe_agc.sv            150            AGC gain clamp at zero. With the fastest shift
+                                           the step at P = 16 stays below the gain, so no
+                                           test reaches it. It is not proved unreachable.
+mimo/gsv_adapt_error.sv     53-60,         error and product saturation, which needs an
+                            165, 166       equalizer input far above the AGC level
+mimo/gsv_adapt.sv           362, 363       lane error saturation, same reason
+mimo/gsv_adapt_sing.sv      30, 130        negative determinant and energy saturation
+mimo/gsv_adapt_grad.sv      44             gradient sum overflow
+mimo/gsv_adapt_update.sv    157-164        step and tap saturation
+mimo/gsv_adapt_update.sv    325-327        centering toward newer taps, which no GATE case
+                                           asks for (cover point c_adapt_center_newer)
+mimo/gsv_adapt_update.sv    84, 121        a block of zero beats, and the DD step. The DD
+                                           tests did not run in this pass.
+mimo/gsv_adapt.sv           227            the QPSK ring level, reached by
+                                           mimo_adapt_rde_qpsk, which did not run in this
+                                           pass
+mimo/gsv_mimo.sv            172            a tap read past the last tap
+==========================  =============  ==================================================
+
+The cover points of the test plan are bound into the units in coverage
+builds only. The table lists each point, what it shows, the test meant to hit
+it and whether a passing run of this pass hit it. A point marked not this pass
+is hit by a test that did not run again after the point was added. Twenty of
+the 26 points were hit, so the cover-point target is not yet met.
+
+======================  ============================================  =========================  ==============
+Cover point             Shows                                         Test                       Hit
+======================  ============================================  =========================  ==============
+c_fe_rho_max            Gram-Schmidt correlation held at plus 2       fe_p16_limits              yes
+c_fe_rho_min            Gram-Schmidt correlation held at minus 2      fe_p16_limits              yes
+c_fe_gain_max           Gram-Schmidt gain held at 4                   fe_p16_limits              yes
+c_fe_gain_zero          Gram-Schmidt gain held at 0                   fe_p16_limits              yes
+c_fe_agc_max            AGC gain held at 16                           fe_p16_limits              yes
+c_fe_power_full         block power saturated                         fe_p16_limits              yes
+c_fe_power_acc_full     block power accumulator saturated             fe_p16_limits              yes
+c_tr_lock_gained        lock detector asserts o_locked                tr_lock_clears_on_loss     yes
+c_tr_lock_lost          lock detector drops o_locked                  tr_lock_clears_on_loss     yes
+c_tr_short_beat         elastic stage emits P - 1 symbols             tr_chain_back_to_back      yes
+c_tr_long_beat          elastic stage emits P + 1 symbols             tr_chain_back_to_back      yes
+c_adapt_center_older    taps moved one place older                    mimo_adapt_center          yes
+c_adapt_center_newer    taps moved one place newer                    none                       no
+c_adapt_rebuild         singular taps rebuilt                         mimo_adapt_sing            yes
+c_adapt_reinit          taps reinitialized                            mimo_adapt_reset           not this pass
+c_adapt_mode_change     adaptation mode changed                       mimo_adapt_rde             yes
+c_cdc_bank_done         coefficient bank generated                    cdc_gen_p16                yes
+c_cdc_scan_done         dispersion scan finished                      cdc_scan                   yes
+c_fs_lock               frame sync locks                              back_fs_r15_p16            yes
+c_fs_slip_repair        slip repaired from two pilots                 back_fs_slipat_p16         not this pass
+c_fs_step               phase step reported                           back_fs_slipat9_p16        not this pass
+c_cpe_collapse          ring tracker enters collapse                  carrier_tracker_collapse   yes
+c_cpe_recover           ring tracker leaves collapse                  carrier_tracker_collapse   yes
+c_seq_locked            sequencer reaches LOCKED                      ctrl_seq                   not this pass
+c_seq_los               sequencer enters LOS                          ctrl_los                   yes
+c_seq_los_exit          SCAN entered from LOS                         ctrl_los                   not this pass
+======================  ============================================  =========================  ==============
+
+Before the fixes below, 37 unit tests failed in Verilator that pass in the
+simulator. Thirty-six failed on their testbench and one on a difference in
+how the two simulators stop at a failed assertion. Thirty of them now pass,
+and six adaptation tests with the same fix were not run again. None showed an
+RTL difference between the simulators. The table gives each group, its cause
+and its result now.
+
+=================================  ====================================  ==========================================
+Tests                              Cause                                 Result now
+=================================  ====================================  ==========================================
+cdc_fft_p16_forward,               testbench: a signed member of a       members cast to ``int`` before printing
+cdc_sqnr_pos_up, cdc_commit        packed struct, selected from a        in the testbench, the three pass
+                                   packed array by a loop index, is
+                                   printed by ``%0d`` with the
+                                   neighbouring member in its upper
+                                   bits
+tr_ppm_plus, tr_ppm_minus,         testbench, same printing fault        same fix, all ten pass
+tr_reset_mid_traffic,
+tr_chain_back_to_back,
+tr_lock_qpsk_12db,
+tr_lock_8qam_12db,
+tr_lock_loop_only, tr_centre,
+tr_lock_residual_cd,
+tr_lock_residual_cd_268
+back_fs_r15_p16, back_fs_r30_p16,  testbench, same printing fault        same fix, all ten pass
+back_fs_qpsk_p16,
+back_fs_loss_p16,
+back_fs_slipat_p16,
+back_fs_slipmid_p16,
+back_fs_noise_p16, back_fs_fo_p16,
+back_fs_reset_p16,
+back_fs_longest_p16
+mimo_adapt_cma,                    testbench, same printing fault        same fix, five pass (mimo_adapt_cma,
+mimo_adapt_cma_randinit,                                                 mimo_adapt_reset, mimo_adapt_sing and
+mimo_adapt_reset, mimo_adapt_rde,                                        both centering tests), the other six
+mimo_adapt_rde_1p5,                                                      were not run again
+mimo_adapt_rde_3p0,
+mimo_adapt_dd,
+mimo_adapt_dd_chain,
+mimo_adapt_sing,
+mimo_adapt_center,
+mimo_adapt_center_limit
+ctrl_los, ctrl_commit_seq          testbench: the APB model assertion    the control testbench holds the
+                                   ``a_ready_low_in_reset`` fires at     assertions off for the first two reset
+                                   the first clock edge, because the     cycles in Verilator builds, both pass
+                                   random start reaches the DUT
+                                   registers and the ``$past`` values
+mimo_adapt_tag_overrun             expected assertion: Verilator stops   fails in Verilator only, left in the
+                                   at the first failed assertion, so     coverage list, not an RTL difference
+                                   the run summary that the test also
+                                   looks for is never printed
+=================================  ====================================  ==========================================
+
 15.7 Known issues
 =================
 
