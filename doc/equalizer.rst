@@ -291,26 +291,53 @@ no error of the old mode reaches the gradient.
 
 For every error slot the gradient of each filter ab (output a, input b) at
 tap i is e_a conj(b[m - i]), with b[m - i] the sample that tap i used for
-that symbol. Products are exact (27 bits), the error slots of one beat are
-added, and the sum is accumulated in 32-bit accumulators that saturate. A
-block ends with the acc_beats-th accumulated beat, and an acc_beats value of
-zero is taken as one. The accumulators are read and restarted in the same
-cycle, so accumulation never pauses and every error is used. The taps update
-as
+that symbol. The error, the row and the slot flags of a beat are registered
+on entry to the gradient, because each error word drives 124 multipliers.
+Products are exact (27 bits), the error slots of one beat are added, and the
+sum is accumulated in 32-bit accumulators that saturate. The accumulators
+hold the gradient of a beat 4 + log2(ERR_SLOTS) cycles after its error and
+row meet (4 at P = 16, 7 at P = 128). A block ends with the acc_beats-th
+accumulated beat, and an acc_beats value of zero is taken as one. The
+accumulators are read and restarted in the same cycle, so accumulation
+never pauses and every error is used. The taps update as
 
 .. code-block:: text
 
-   k     = 8 + B + step - gear
+   k     = 8 + B + step - gear - f
    delta = (G + 2^(k-1)) >> k
    h     = sat14(h + sat16(delta))
 
 where step is the step of the current mode (cma_step, rde_step or dd_step),
-gear is the gear in force and B = floor(log2(ERR_SLOTS) / 2) (0 at P = 16,
-1 at P = 128). A beat at P = 128 sums eight error slots, and the loop delay of
+gear is the gear in force, B = floor(log2(ERR_SLOTS) / 2) (0 at P = 16,
+1 at P = 128) and f is the CMA flag of the ring-level table (below) in CMA
+mode and 0 in the other modes. A beat at P = 128 sums eight error slots, and the loop delay of
 about 30 cycles is eight times as many symbols as at P = 16, so the step per
 error is scaled by about 1/sqrt(ERR_SLOTS) to let one setting serve both
 builds. Taps outside the tap count of section 9.5 (bank[set] of the beat on
 i_in_* at the block end) are set to zero.
+
+The CMA flag doubles the CMA step where the constellation allows it. With
+unit-power rings of kurtosis k = E``|s|^4`` (also the CMA modulus), CMA pulls
+the taps in proportion to 2 - k and is disturbed by the error floor
+F = E ``|s|^2`` (k - ``|s|^2``)^2 that remains at the ideal taps. The flag is set
+where (2 - k) / F is at least twice its value at ratio 2, which holds for
+ring_ratio codes up to 100 (ratio 1.56) and for QPSK (F = 0). The table gives
+the figure at a few ratios.
+
+=========  ==========  ======  ====
+Ratio      (2 - k)/F   Code    f
+=========  ==========  ======  ====
+QPSK, 1    infinite    64      1
+1.5        6.76        96      1
+1.6        5.21        102     0
+2          2.78        128     0
+3          1.56        192     0
+=========  ==========  ======  ====
+
+At ratio 1.5 the reset steps left the outputs mixed after the 32 CMA blocks,
+and at ratio 3 a doubled step does so (section 9.16), which is why the step
+depends on the ratio rather than on the register alone. The flag comes from
+the set of the output beat, like the RDE levels.
 
 The update takes three cycles after the block end (rounding add, shift and
 saturation, tap add) and the load follows in the fourth. A block end waits
@@ -409,9 +436,9 @@ Field         Width   Meaning
 ============  ======  ===========================================================
 mode          2       ADAPT_OFF, ADAPT_CMA, ADAPT_RDE or ADAPT_DD
 hold          1       taps frozen and gradient discarded
-cma_step      4       CMA step, 2^-(8 + B + cma_step)
-rde_step      4       RDE step, as cma_step
-dd_step       4       DD step, as cma_step
+cma_step      4       CMA step, 2^-(8 + B + cma_step - f)
+rde_step      4       RDE step, 2^-(8 + B + rde_step)
+dd_step       4       DD step, 2^-(8 + B + dd_step)
 gear          2       step 2^gear larger at a mode entry
 gear_updates  8       updates per gear
 acc_beats     8       error beats per update
@@ -551,6 +578,11 @@ center blind   as cma with DGD 0.15 T and the samples taken with a clock 5 ppm s
 cma dgd 45     ring 8QAM at ratio 2, 12 dB, DGD 1.5 T with the principal states at 45 degrees,
                CMA for as many cycles as the reset CMA_BLOCKS gives at P = 16, then RDE, over
                8,000 cycles, ring dispersion below 0.12 and separated
+blind 1p5      ring 8QAM at ratio 1.5, 16 dB, DGD 0.85 T, input RMS 177 and the ADAPT_STEP
+               reset steps, CMA for the reset CMA_BLOCKS and RDE up to 3,600 cycles. Ring
+               dispersion below 0.06, separated, and each output's SNR no more than 1 dB
+               below that of the model equalizer (the floating-point CMA and RDE of the
+               receiver model) on the same input
 cma, P = 128   as cma over 800 cycles
 rde, P = 128   as rde at ratio 2, CMA for 256 cycles (32 blocks), over 800 cycles
 dd, P = 128    as dd over 600 cycles with DD latency 90 cycles
@@ -558,7 +590,8 @@ dd chain       as dd with the DD latency of the whole chain, 140 cycles
 tag overrun    DD latency 253 cycles, a_row_tag must fire
 =============  ==================================================================================
 
-The cma, reset, rde, dd and center cases also fail on any singularity event.
+The cma, reset, rde, dd, center and blind 1p5 cases also fail on any
+singularity event.
 A beat without errors is not an accumulated beat, so the dd and sing cases
 also fail on an update before their first DD error can have arrived.
 The final offset of the center blind case follows from the drift, because a
@@ -586,6 +619,27 @@ reset AGC target, rde_step 7 became unstable at P = 128, and at P = 16 cma_step
 steps (8 for CMA and RDE) are stable in all of these cases, and at P = 128 the
 pair settles after about 80 blocks, beyond the 64 of the budget.
 
+The blind 1p5 case (mimo_adapt_blind_1p5, KNOWN) is the link on which the
+reset steps fell short. The table gives its figures at the end of the run
+(seed 1) as built (f = 1) and with the former CMA step (cma_step 9, which
+with f = 1 gives the k of cma_step 8 without the flag). The model equalizer
+reaches 18.2 dB on both outputs.
+
+=========  ===================  ===============================  ================
+CMA k      SNR X, Y (dB)        Own and other source, X and Y    Rebuilds in CMA
+=========  ===================  ===============================  ================
+16         7.6, 4.9             0.92, 0.87 and 0.20, 0.25        0
+15         16.8, 16.0           0.98, 0.99 and 0.05, 0.05        5
+=========  ===================  ===============================  ================
+
+The case stays KNOWN because the Y output ends 2.2 dB below the model and CMA
+still rebuilds the Y taps. The doubled step is not safe at far rings. On the
+ratio 3 link above (run_adapt.py rde_3p0 with 18 dB and a DGD of 0.85 T,
+CMA for 2,048 cycles) cma_step 7 left both outputs below 0.4 on every source
+with 21 rebuilds, and with the rebuild disabled at 0.38 and 0.50 on their own
+sources. cma_step 8 separated them there (0.998 and 0.993, ring dispersion
+0.027).
+
 9.17 Limits
 ===========
 
@@ -597,14 +651,23 @@ and seed 1 with the low-pass start of section 9.13. The ratio links carry a
 ================  =========================================  ======================  ==========
 Test              Acquisition                                BER                     Bound
 ================  =========================================  ======================  ==========
-top_qpsk          LOCKED after 97,024 symbols                2.36e-4                 1.25e-4
-top_ratio_1p5     LOCKED after 179,264 symbols, one retry    1.28e-3                 2.1e-4
+top_qpsk          LOCKED after 88,576 symbols                2.26e-4                 1.25e-4
+top_ratio_1p5     LOCKED after 86,144 symbols                6.62e-4                 2.16e-4
 top_ratio_3p0     not LOCKED, FREQ timed out twice           not measured            not computed
 ================  =========================================  ======================  ==========
 
-At ratio 1.5 (16 dB) the first attempt still leaves FREQ on a timeout, and the
-second attempt locks within the budget. With the centre-spike start the same
-link did not lock. At ratio 3 (18 dB, DGD 0.85 T) the earlier measurements
+On ``top_qpsk`` the CMA flag brought LOCKED forward from 97,024 to 88,576
+symbols, while the BER stayed near its former 2.36e-4 (73 errors against
+60.5 allowed, and 55 in a run before the gradient pipeline change).
+
+At ratio 1.5 (16 dB) and without the CMA flag, RDE started on mixed outputs.
+At LOCKED the X output still held the Y source 7.6 dB below its own, with noise
+and interference 7 dB below it (probe fit in windows of 64 symbols), and DD
+then needed about 4,000 cycles to raise it from 4 to 9.5 dB, which gave a BER
+of 5.3e-2. With the CMA flag of section 9.12 the X output is separated by
+cycle 3,800 and the Y output by cycle 4,400, and both stay between 14.6 and
+15.4 dB genie SNR from LOCKED on (windows of 4,096 symbols). The rest of the
+loss against the bound was not located. At ratio 3 (18 dB, DGD 0.85 T) the earlier measurements
 with the centre-spike start showed both moments E(``|y|^4``) /
 E(``|y|^2``)^2 at 1.7 to 2.1 through 110 blocks of CMA (1.64 noise-free) and
 10 singularity rebuilds in 1,400 cycles of RDE, so a longer CMA part alone
@@ -612,6 +675,21 @@ does not settle it. The RDE criterion of the sequencer compares ERROR_POWER
 with a fixed threshold, and an unsettled equalizer at 16 dB read 2,100 to
 4,900 in RDE with the spike start, which a settled one at 12 dB also reads
 (3,500 to 5,000). The criterion therefore cannot tell the two apart.
+
+A dispersion commit under traffic moves the compensator by the change in
+one block, and the equalizer must then absorb the step. On
+``top_commit_traffic`` (ratio 2, 16 dB, a commit of 120 ps/nm) the genie SNR
+of the filter output, taken from the stream probes in windows of 2,048
+symbols, was 15.4 dB in the windows before the commit and 6.3 dB in the first
+window after it. DD took about 2,800 cycles to bring it back to 15 dB. A
+least-squares fit of the taps to the probed filter input and output shows no
+jump at the commit, so the fall comes from the input. The BER of that test
+(2.2e-2 against 7.9e-5 for the model, which sees no commit) is dominated by
+this recovery. The DD step cannot simply be raised, because the DD errors
+return about 135 beats after their beat. The update rule of section 9.12,
+run offline on the probed filter input of ``top_ratio_1p5`` with ideal phase
+and that latency, diverged at dd_step 7 and settled 0.5 dB lower at dd_step 8
+than at the reset value 10.
 
 A large DGD with the principal states at 45 degrees is the slowest link for
 CMA. The start taps then pass each source to both outputs at two delays, and
