@@ -637,8 +637,9 @@ arm and prints how many arms it credited.
 
 The table gives the figures per unit. The front end, compensator, timing
 recovery, MIMO and adaptation, carrier, frame sync and demapper figures were
-taken on this tree from unit tests alone. Every P = 16 unit test of the front end, timing recovery and frame
-sync ran. Of the other units, these tests ran: ``cdc_gen_p16``,
+taken in one pass of unit tests alone, ahead of the frame-sync split into
+``gsv_fs_front.sv``. Every P = 16 unit test of the front end, timing recovery
+and frame sync ran. Of the other units, these tests ran: ``cdc_gen_p16``,
 ``cdc_fft_p16_forward``, ``cdc_sqnr_pos_up``, ``cdc_commit``, ``cdc_reset``,
 ``cdc_scan``, ``mimo_filter_s1``, ``mimo_adapt_cma``, ``mimo_adapt_reset``,
 ``mimo_adapt_sing``, ``mimo_adapt_center``, ``mimo_adapt_center_limit``,
@@ -653,13 +654,13 @@ timing-recovery lock detector was split off.
 ==========================  ============  ======  ============  ========  ===========  ========
 Unit                        Lines         Line %  Branches      Branch %  Run          Result
 ==========================  ============  ======  ============  ========  ===========  ========
-Front end                   173 of 173     100.0  59 of 60          98.3  this tree    met
-Dispersion compensator      176 of 177      99.4  151 of 158        95.6  this tree    met
-Timing recovery             476 of 478      99.6  207 of 214        96.7  this tree    met
-MIMO and adaptation         319 of 325      98.2  106 of 122        86.9  this tree    missed
-Carrier                     440 of 443      99.3  203 of 210        96.7  this tree    met
-Frame sync                  414 of 415      99.8  150 of 158        94.9  this tree    met
-Demapper and output         191 of 191     100.0  79 of 80          98.8  this tree    met
+Front end                   173 of 173     100.0  59 of 60          98.3  this pass    met
+Dispersion compensator      176 of 177      99.4  151 of 158        95.6  this pass    met
+Timing recovery             476 of 478      99.6  207 of 214        96.7  this pass    met
+MIMO and adaptation         319 of 325      98.2  106 of 122        86.9  this pass    missed
+Carrier                     440 of 443      99.3  203 of 210        96.7  this pass    met
+Frame sync                  414 of 415      99.8  150 of 158        94.9  this pass    met
+Demapper and output         191 of 191     100.0  79 of 80          98.8  this pass    met
 Monitors                    548 of 562      97.5  215 of 218        98.6  earlier      met
 Control                     421 of 425      99.1  143 of 148        96.6  earlier      met
 Common cells                33 of 33       100.0  24 of 24         100.0  earlier      met
