@@ -639,11 +639,10 @@ The table gives the figures per unit. The front end, compensator, timing
 recovery, MIMO and adaptation, carrier, frame sync and demapper figures were
 taken in one pass of unit tests alone, ahead of the frame-sync split into
 ``gsv_fs_front.sv``. Every P = 16 unit test of the front end, timing recovery
-and frame sync ran. Of the other units, these tests ran: ``cdc_gen_p16``,
+and frame sync ran. The MIMO and adaptation figures come from a later pass of
+every P = 16 MIMO unit test on the merged tree. Of the other units, these tests ran: ``cdc_gen_p16``,
 ``cdc_fft_p16_forward``, ``cdc_sqnr_pos_up``, ``cdc_commit``, ``cdc_reset``,
-``cdc_scan``, ``mimo_filter_s1``, ``mimo_adapt_cma``, ``mimo_adapt_reset``,
-``mimo_adapt_sing``, ``mimo_adapt_center``, ``mimo_adapt_center_limit``,
-``carrier_foe_pull_pos``, ``carrier_unwrap_w8_pos``, ``carrier_tags_unknown``,
+``cdc_scan``, ``carrier_foe_pull_pos``, ``carrier_unwrap_w8_pos``, ``carrier_tags_unknown``,
 ``carrier_tracker_collapse``, ``back_demap_p16``, ``back_demap_p16_randinit``,
 ``back_out_random_p16``, ``back_out_full_p16``, ``ctrl_los`` and
 ``ctrl_commit_seq``. The rest did not finish in time on the shared machine.
@@ -657,7 +656,7 @@ Unit                        Lines         Line %  Branches      Branch %  Run   
 Front end                   173 of 173     100.0  59 of 60          98.3  this pass    met
 Dispersion compensator      176 of 177      99.4  151 of 158        95.6  this pass    met
 Timing recovery             476 of 478      99.6  207 of 214        96.7  this pass    met
-MIMO and adaptation         319 of 325      98.2  106 of 122        86.9  this pass    missed
+MIMO and adaptation         327 of 330      99.1  117 of 124        94.4  merged       met
 Carrier                     440 of 443      99.3  203 of 210        96.7  this pass    met
 Frame sync                  414 of 415      99.8  150 of 158        94.9  this pass    met
 Demapper and output         191 of 191     100.0  79 of 80          98.8  this pass    met
@@ -675,26 +674,20 @@ File                        Lines          Not reached
 fe/gsv_fe_agc.sv            150            AGC gain clamp at zero. With the fastest shift
                                            the step at P = 16 stays below the gain, so no
                                            test reaches it. It is not proved unreachable.
-mimo/gsv_adapt_error.sv     53-60,         error and product saturation, which needs an
-                            165, 166       equalizer input far above the AGC level
-mimo/gsv_adapt.sv           362, 363       lane error saturation, same reason
-mimo/gsv_adapt_sing.sv      30, 130        negative determinant and energy saturation
+mimo/gsv_adapt_error.sv     53, 54         error saturation, which needs an equalizer input
+                                           far above the AGC level
 mimo/gsv_adapt_grad.sv      44             gradient sum overflow
-mimo/gsv_adapt_update.sv    157-164        step and tap saturation
-mimo/gsv_adapt_update.sv    325-327        centering toward newer taps, which no GATE case
+mimo/gsv_adapt_update.sv    161, 162       step saturation
+mimo/gsv_adapt_update.sv    329-331        centering toward newer taps, which no GATE case
                                            asks for (cover point c_adapt_center_newer)
-mimo/gsv_adapt_update.sv    84, 121        a block of zero beats, and the DD step. The DD
-                                           tests did not run in this pass.
-mimo/gsv_adapt.sv           227            the QPSK ring level, reached by
-                                           mimo_adapt_rde_qpsk, which did not run in this
-                                           pass
+mimo/gsv_adapt_update.sv    85             a block of zero beats, which no test programs
 mimo/gsv_mimo.sv            172            a tap read past the last tap
 ==========================  =============  ==================================================
 
 The cover points of the test plan are bound into the units in coverage
 builds only. The table lists each point, what it shows, the test meant to hit
 it and whether a passing run of this pass hit it. A point marked not this pass
-is hit by a test that did not run again after the point was added. Twenty of
+is hit by a test that did not run again after the point was added. Twenty-one of
 the 26 points were hit, so the cover-point target is not yet met.
 
 ======================  ============================================  =========================  ==============
@@ -714,7 +707,7 @@ c_tr_long_beat          elastic stage emits P + 1 symbols             tr_chain_b
 c_adapt_center_older    taps moved one place older                    mimo_adapt_center          yes
 c_adapt_center_newer    taps moved one place newer                    none                       no
 c_adapt_rebuild         singular taps rebuilt                         mimo_adapt_sing            yes
-c_adapt_reinit          taps reinitialized                            mimo_adapt_reset           not this pass
+c_adapt_reinit          taps reinitialized                            mimo_adapt_reset           yes
 c_adapt_mode_change     adaptation mode changed                       mimo_adapt_rde             yes
 c_cdc_bank_done         coefficient bank generated                    cdc_gen_p16                yes
 c_cdc_scan_done         dispersion scan finished                      cdc_scan                   yes
@@ -730,9 +723,8 @@ c_seq_los_exit          SCAN entered from LOS                         ctrl_los  
 
 Before the fixes below, 37 unit tests failed in Verilator that pass in the
 simulator. Thirty-six failed on their testbench and one on a difference in
-how the two simulators stop at a failed assertion. Thirty of them now pass,
-and six adaptation tests with the same fix were not run again. None showed an
-RTL difference between the simulators. The table gives each group, its cause
+how the two simulators stop at a failed assertion. Thirty-six of them now
+pass. None showed an RTL difference between the simulators. The table gives each group, its cause
 and its result now.
 
 =================================  ====================================  ==========================================
@@ -760,10 +752,10 @@ back_fs_slipmid_p16,
 back_fs_noise_p16, back_fs_fo_p16,
 back_fs_reset_p16,
 back_fs_longest_p16
-mimo_adapt_cma,                    testbench, same printing fault        same fix, five pass (mimo_adapt_cma,
-mimo_adapt_cma_randinit,                                                 mimo_adapt_reset, mimo_adapt_sing and
-mimo_adapt_reset, mimo_adapt_rde,                                        both centering tests), the other six
-mimo_adapt_rde_1p5,                                                      were not run again
+mimo_adapt_cma,                    testbench, same printing fault        same fix, all eleven pass
+mimo_adapt_cma_randinit,
+mimo_adapt_reset, mimo_adapt_rde,
+mimo_adapt_rde_1p5,
 mimo_adapt_rde_3p0,
 mimo_adapt_dd,
 mimo_adapt_dd_chain,
