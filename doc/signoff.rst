@@ -990,8 +990,14 @@ ASAP7, from one set of layout settings (``pnr/config.mk``) and one SDC
 runs floorplan, placement, clock tree, global and detailed route and the GDS
 merge, times the result at both corners and proves the routed netlist equal
 to the RTL. The unit and its size are chosen by ``PNR_UNIT``, ``PNR_TOP`` and
-``PNR_P`` (by default the control unit at P = 16). ``tools/README.rst`` names
-the tools of each step.
+``PNR_P`` (by default the control unit at P = 16). A module without P is
+given ``PNR_SIZED=0`` and its parameters in ``PNR_PARAMS``.
+``tools/README.rst`` names the tools of each step.
+
+The RAM wrappers place ASAP7 fakeram and fakeregfile macros. Their
+simulation models in the file list are kept out of the netlist as black
+boxes, and the layout reads the LEF abstract and Liberty view of each macro
+from the platform. The equivalence check compares the macros at their pins.
 
 15.10.1 Corners and port timing
 ===============================
@@ -1035,7 +1041,10 @@ samples of history, more than one beat holds. The FFT length (4,096) and the
 MIMO tap count (31) are package constants, so they keep their shipped values
 in layout. ``make synth SYNTH_UNITS=syn/layout_units.txt`` synthesizes every
 unit at P = 8 with the slot modules kept as black boxes, and gives the cell
-counts below. All 23 runs pass and meet the clock by the estimate.
+counts below. All 23 runs of the last full pass met the clock by the
+estimate, and so do the 11 front-end and timing-recovery runs that were
+added since and run alone (``make synth SYNTH_UNITS=syn/layout_units.txt
+SYNTH_ONLY='fe*,tr*'``).
 
 A block of about 40,000 cells or fewer at P = 8 is laid out whole. A larger
 block is laid out unit by unit, one layout for each run of its unit list,
@@ -1049,17 +1058,17 @@ Control             7,765       whole
 Back end            263,180     by unit: output port 14,260, monitors 47,244,
                                 frame sync 59,563, demapper 1,425 with its
                                 slot module 7,817 (18 instances)
-Front end           224,870     by unit (skew, DC, Gram-Schmidt, AGC, power),
-                                whose counts at P = 8 are not measured yet;
-                                the count holds the input registers of the
-                                first attempt of section 15.9.4
+Front end           222,224     by unit: skew 29,080 (4 instances), DC 1,889
+                                (4 instances), Gram-Schmidt 25,853 (2
+                                instances), AGC 17,934 (2 instances), power
+                                4,322 (2 instances), top 2,144
 Compensator         3,081,985   by unit: FFT core 140,226 (4 instances),
                                 coefficient generator 95,101, scan 49,956,
                                 framer 907, deframer 7,906, top 9,039,
                                 complex multiplier 1,986 (1,188 instances)
-Timing recovery     240,230     by unit (interpolator, detector, elastic
-                                stage), whose counts at P = 8 are not measured
-                                yet
+Timing recovery     243,444     by unit: interpolator 121,442, detector
+                                90,262 with its adder tree 1,203 (8
+                                instances), elastic stage 3,797, top 18,330
 MIMO, adaptation    2,020,418   by unit: MIMO slice 167,027 (9 instances),
                                 filter 47,822, adaptation 469,362
 Carrier recovery    702,961     by unit: frequency estimator 41,883, phase
@@ -1067,45 +1076,181 @@ Carrier recovery    702,961     by unit: frequency estimator 41,883, phase
                                 76,328, CORDIC 3,431, rotator 2,394
 ==================  ==========  ===============================================
 
-The monitor and timing-recovery counts at P = 8 were taken before the latest
-changes to the monitors' tap analysis and the timing loop.
+The monitor count at P = 8 was taken before the latest change to the
+monitors' tap analysis, and the frame-sync count before its header
+correlators moved into a module of their own.
 
 Several runs stay well above 40,000 cells at P = 8. The MIMO slice does not
 depend on P, and a smaller tap count (7 for layout) needs the tap count as a
 parameter in place of the package constant. The FFT core
 holds its 128-point temporal pipeline at P = 8, and a shorter FFT needs the
 FFT length as a parameter. The coefficient generator, the adaptation, the
-phase stage and the flat front-end and timing-recovery runs must be split
-into their own units before layout, as the shipped-size unit list already
-does for most of them.
+phase stage, the Farrow interpolator and the timing detector must be split
+further before layout.
 
 15.10.3 Results
 ===============
 
-The table gives the result of ``make pnr`` for the control unit at P = 16,
-the first unit laid out. Slack is that of the worst path of each check at
-each corner.
+The units of about 40,000 cells or fewer at P = 8, and the monitors
+(47,244), are laid out one at a time with ``make pnr``. The table gives the
+result of each unit that passes, on the RTL of this release. Slack is that
+of the worst path of each check at each corner, and the die is square. Run
+time is the wall time of the whole target on the shared build machine, and
+memory is the peak of its largest step. Cells and registers are those of the
+netlist that the layout starts from.
 
-=====================================  ============================================
-Figure                                 ctrl, P = 16
-=====================================  ============================================
-Cells after synthesis                  7,512 (1,602 registers), 1,054 um2
-Die                                    63.3 um x 63.3 um, 37 % utilization after
-                                       repair
-Signal nets, without wire              11,163, none
-Route DRC violations                   0
-Setup slack, WC                        +923.8 ps
-Setup slack, BC                        +1,863.0 ps
-Hold slack, BC                         +15.2 ps
-Hold slack, WC                         +24.3 ps
-Equivalence, routed netlist to RTL     proved
-Run time, largest step memory          3.4 minutes, 426 MB
-=====================================  ============================================
+.. list-table::
+   :header-rows: 1
+   :widths: 20 14 12 12 12 12 8 10
 
-The worst setup path at the slow corner runs in the sequencer from
-``judge_estimates_r`` to ``allowed_r`` through a chain of full adders. The
-worst hold paths at both corners run from ``i_pwdata`` to a register of the
-register file and are set by the 50 ps minimum input delay.
+   * - Unit
+     - Cells (registers)
+     - Die side (um), utilization
+     - Setup WC / BC (ps)
+     - Hold WC / BC (ps)
+     - Route DRC, nets without wire
+     - Equivalence
+     - Run time, memory
+   * - Control (``ctrl``)
+     - 7,527 (1,606)
+     - 63.3, 37 %
+     - +870.1 / +1,835.2
+     - +28.9 / +20.2
+     - 0, 0 of 11,231
+     - proved
+     - 3.1 min, 426 MB
+   * - Output port (``out``)
+     - 14,458 (6,346), 8 macros
+     - 110.1, 34 %
+     - +1,874.3 / +2,167.1
+     - +37.6 / +12.1
+     - 0, 0 of 19,912
+     - proved
+     - 3.1 min, 470 MB
+   * - Demapper slot (``demap_slice``)
+     - 7,495 (1,281)
+     - 65.4, 32 %
+     - +742.5 / +1,609.3
+     - +35.8 / +15.8
+     - 0, 0 of 9,633
+     - proved
+     - 3.1 min, 420 MB
+   * - Monitors (``mon``)
+     - 46,810 (9,492), 8 macros
+     - 341.1, 31 %
+     - +587.1 / +1,574.1
+     - +41.0 / +12.8
+     - 0, 0 of 64,771
+     - proved
+     - 29.1 min, 1863 MB
+   * - Front-end DC (``fe_dc``)
+     - 1,607 (440)
+     - 34.2, 36 %
+     - +1,075.6 / +1,982.2
+     - +21.5 / +26.4
+     - 0, 0 of 2,702
+     - proved
+     - 2.8 min, 388 MB
+   * - Front-end power (``fe_power``)
+     - 3,956 (1,023)
+     - 50.2, 33 %
+     - +1,472.5 / +2,064.2
+     - +24.7 / +19.1
+     - 0, 0 of 5,431
+     - proved
+     - 4.0 min, 398 MB
+   * - Elastic stage (``tr_elastic``)
+     - 3,507 (933)
+     - 46.2, 43 %
+     - +2,055.1 / +2,216.6
+     - +20.7 / +21.2
+     - 0, 0 of 7,005
+     - proved
+     - 4.9 min, 406 MB
+   * - Detector adder tree (``tr_tree``)
+     - 1,052 (411)
+     - 29.7, 38 %
+     - +1,322.8 / +1,882.8
+     - +9.9 / +18.0
+     - 0, 0 of 2,186
+     - proved
+     - 3.7 min, 385 MB
+   * - Complex multiplier (``cdc_cmul``)
+     - 1,865 (160)
+     - 34.6, 33 %
+     - +479.9 / +1,474.3
+     - +43.2 / +42.7
+     - 0, 0 of 2,624
+     - proved
+     - 2.7 min, 390 MB
+   * - CORDIC (``carrier_cordic``)
+     - 2,951 (849)
+     - 45.7, 32 %
+     - +1,657.8 / +2,191.4
+     - +32.2 / +17.9
+     - 0, 0 of 3,837
+     - proved
+     - 3.4 min, 392 MB
 
-The other units have not been laid out. No gate-level simulation of a
-netlist has been run.
+Every unit in the table has all of its signal nets routed, no route DRC
+violation, no negative setup or hold slack at either corner and its routed
+netlist proved equal to its RTL.
+
+The worst setup path at the slow corner is in most units a port or a
+register that feeds a product or an adder chain: the sequencer's chain from
+``judge_estimates_r`` to ``allowed_r`` in the control unit, the tap-analysis
+product (``mstep_d1_r`` to ``mul_r``) in the monitors and the input ports of
+the complex multiplier and of the demapper slot. Hold is closest at the fast
+corner, on paths into the write pins of the RAM macros (output port,
+monitors) and from input ports, which have a minimum delay of 50 ps.
+
+The table lists the units of about 40,000 cells or fewer that have no passing
+layout, with the reason.
+
+==================  ==========  ===============================================
+Unit                Cells       Result at P = 8
+==================  ==========  ===============================================
+Deframer            7,906       routed with no DRC violation and setup met
+(``cdc_deframer``)              (+1,348.2 ps WC), but hold missed by 133.7 ps
+                                at WC (``i_start`` to ``running_r``) and by
+                                74.6 ps at BC (``i_y`` to the write data of a
+                                register file)
+Framer              907         3,672 route DRC violations at a core
+(``cdc_framer``)                utilization of 30 %, and 3,398 at 15 %
+                                (2,492 of them on M4, the pin layer of its
+                                20 register files, and 1,564 with a supply
+                                net)
+Rotator             2,394       refused by the layout synthesis, whose limit
+(``carrier_rotate``)            of 4,096 bits counts tables of constants: the
+                                sine table of ``gsv_carrier_sincos`` holds
+                                6,656 bits
+Front-end skew      29,080      not run, for lack of time
+(``fe_skew``)
+Gram-Schmidt        25,853      not run, for lack of time
+(``fe_gsop``)
+AGC (``fe_agc``)    17,934      not run, for lack of time
+Frame sync          59,563      not run, for lack of time
+(``fs``)
+==================  ==========  ===============================================
+
+The deframer writes its input bus straight into 20 register files, whose clock
+pins are about 120 ps after the clock port at the fast corner, so every bit of
+the bus needs hold buffers. The flow's hold repair found 1,348 endpoints that
+missed hold and stopped at its limit of 3,153 buffers before all were met. A
+trial with a second repair after the clock tree, which allowed 60 % of the
+instances as buffers, ran out of buffers as well and was dropped. A register
+stage on the write data in the RTL would remove these paths.
+
+Every carrier unit that instantiates the rotator (frequency estimator, phase
+stage, phase estimator) holds the same sine table, so none of them passes
+the layout synthesis under its present limit.
+
+Most of the framer's violations are on M4, the pin layer of its register
+files, and nearly half involve a supply net. A sparser core did not clear
+them, and their cause is not found yet.
+
+The tops of the demapper, front end, timing recovery and compensator keep
+their slot modules as black boxes, and the flow does not yet build the
+abstracts that their layout needs, so they are not laid out.
+
+Gate-level simulation is not part of the flow.
