@@ -1159,6 +1159,22 @@ netlist that the layout starts from.
      - 0, 0 of 5,431
      - proved
      - 4.0 min, 398 MB
+   * - AGC (``fe_agc``)
+     - 17,480 (2,110)
+     - 96.1, 32 %
+     - +521.2 / +1,512.3
+     - +56.4 / +23.4
+     - 0, 0 of 23,320
+     - proved
+     - 3.8 min, 761 MB
+   * - Gram-Schmidt (``fe_gsop``)
+     - 24,461 (4,064)
+     - 116.1, 34 %
+     - +722.5 / +1,609.4
+     - +36.8 / +10.8
+     - 0, 0 of 34,820
+     - proved
+     - 4.1 min, 970 MB
    * - Elastic stage (``tr_elastic``)
      - 3,507 (933)
      - 46.2, 43 %
@@ -1199,8 +1215,9 @@ netlist proved equal to its RTL.
 The worst setup path at the slow corner is in most units a port or a
 register that feeds a product or an adder chain: the sequencer's chain from
 ``judge_estimates_r`` to ``allowed_r`` in the control unit, the tap-analysis
-product (``mstep_d1_r`` to ``mul_r``) in the monitors and the input ports of
-the complex multiplier and of the demapper slot. Hold is closest at the fast
+product (``mstep_d1_r`` to ``mul_r``) in the monitors, and the input ports
+that feed the products of the AGC, the Gram-Schmidt stage, the complex
+multiplier and the demapper slot. Hold is closest at the fast
 corner, on paths into the write pins of the RAM macros (output port,
 monitors) and from input ports, which have a minimum delay of 50 ps.
 
@@ -1224,11 +1241,9 @@ Rotator             2,394       refused by the layout synthesis, whose limit
 (``carrier_rotate``)            of 4,096 bits counts tables of constants: the
                                 sine table of ``gsv_carrier_sincos`` holds
                                 6,656 bits
-Front-end skew      29,080      not run, for lack of time
-(``fe_skew``)
-Gram-Schmidt        25,853      not run, for lack of time
-(``fe_gsop``)
-AGC (``fe_agc``)    17,934      not run, for lack of time
+Front-end skew      29,080      refused by the layout synthesis for the same
+(``fe_skew``)                   reason, a table of 5,248 bits in
+                                ``gsv_fe_skew``
 Frame sync          59,563      not run, for lack of time
 (``fs``)
 ==================  ==========  ===============================================
@@ -1243,7 +1258,9 @@ stage on the write data in the RTL would remove these paths.
 
 Every carrier unit that instantiates the rotator (frequency estimator, phase
 stage, phase estimator) holds the same sine table, so none of them passes
-the layout synthesis under its present limit.
+the layout synthesis under its present limit. The synthesis of section 15.9
+holds arrays that store data to 4,096 bits but does not count tables of
+constants, which is why these runs pass there.
 
 Most of the framer's violations are on M4, the pin layer of its register
 files, and nearly half involve a supply net. A sparser core did not clear
