@@ -331,22 +331,22 @@ the assertion sees a state that no reset has touched yet.
 
 The table lists the largest areas that the passing tests leave uncovered.
 
-=================================  ==========  ==========================================
-File                               Lines       Not reached
-=================================  ==========  ==========================================
-fe/gsv_fe_agc.sv                   36, 37, 139 output saturation and the gain clamp
-fe/gsv_fe_gsop.sv                  34, 35,     output saturation and the coefficient
-                                   208, 209    clamps
-fe/gsv_fe_power.sv                 86, 90      power and accumulator saturation
-mimo/gsv_adapt_update.sv           311-322     re-initialization and tap-centering moves
-mimo/gsv_adapt_error.sv            53-60       error and product saturation
-mimo/gsv_adapt_sing.sv             29, 30, 130 determinant and energy saturation
-back/gsv_mon_taps_resp.sv          38-46       every arm of ``cos_eighth``
-ctrl/gsv_ctrl_seq.sv               266-269     entry into LOS from an acquisition state
-ctrl/gsv_ctrl_los.sv               44, 59      saturation of both LOS counters
-carrier/gsv_cpe_tracker.sv         266, 267    radius clamps of the ring tracker
-carrier/gsv_foe.sv                 263         the default state arm
-=================================  ==========  ==========================================
+=================================  ============  ==========================================
+File                               Lines         Not reached
+=================================  ============  ==========================================
+fe/gsv_fe_agc.sv                   36, 37, 139   output saturation and the gain clamp
+fe/gsv_fe_gsop.sv                  34, 35,       output saturation and the coefficient
+                                   208, 209      clamps
+fe/gsv_fe_power.sv                 86, 90        power and accumulator saturation
+mimo/gsv_adapt_update.sv           311-322       re-initialization and tap-centering moves
+mimo/gsv_adapt_error.sv            53-60         error and product saturation
+mimo/gsv_adapt_sing.sv             29, 30, 130   determinant and energy saturation
+back/gsv_mon_taps_resp.sv          38-46         every arm of ``cos_eighth``
+ctrl/gsv_ctrl_seq.sv               266-269       entry into LOS from an acquisition state
+ctrl/gsv_ctrl_los.sv               44, 59        saturation of both LOS counters
+carrier/gsv_cpe_tracker.sv         266, 267      radius clamps of the ring tracker
+carrier/gsv_foe.sv                 263           the default state arm
+=================================  ============  ==========================================
 
 The per-file figures, with the missed lines and branch lines, are written to
 ``build/signoff/coverage/files.txt``.
@@ -1224,29 +1224,29 @@ monitors) and from input ports, which have a minimum delay of 50 ps.
 The table lists the units of about 40,000 cells or fewer that have no passing
 layout, with the reason.
 
-==================  ==========  ===============================================
-Unit                Cells       Result at P = 8
-==================  ==========  ===============================================
-Deframer            7,906       routed with no DRC violation and setup met
-(``cdc_deframer``)              (+1,348.2 ps WC), but hold missed by 133.7 ps
-                                at WC (``i_start`` to ``running_r``) and by
-                                74.6 ps at BC (``i_y`` to the write data of a
-                                register file)
-Framer              907         3,672 route DRC violations at a core
-(``cdc_framer``)                utilization of 30 %, and 3,398 at 15 %
-                                (2,492 of them on M4, the pin layer of its
-                                20 register files, and 1,564 with a supply
-                                net)
-Rotator             2,394       refused by the layout synthesis, whose limit
-(``carrier_rotate``)            of 4,096 bits counts tables of constants: the
-                                sine table of ``gsv_carrier_sincos`` holds
-                                6,656 bits
-Front-end skew      29,080      refused by the layout synthesis for the same
-(``fe_skew``)                   reason, a table of 5,248 bits in
-                                ``gsv_fe_skew``
-Frame sync          59,563      not run, for lack of time
+======================  ==========  ===============================================
+Unit                    Cells       Result at P = 8
+======================  ==========  ===============================================
+Deframer                7,906       routed with no DRC violation and setup met
+(``cdc_deframer``)                  (+1,348.2 ps WC), but hold missed by 133.7 ps
+                                    at WC (``i_start`` to ``running_r``) and by
+                                    74.6 ps at BC (``i_y`` to the write data of a
+                                    register file)
+Framer                  907         3,672 route DRC violations at a core
+(``cdc_framer``)                    utilization of 30 %, and 3,398 at 15 %
+                                    (2,492 of them on M4, the pin layer of its
+                                    20 register files, and 1,564 with a supply
+                                    net)
+Rotator                 2,394       refused by the layout synthesis, whose limit
+(``carrier_rotate``)                of 4,096 bits counts tables of constants: the
+                                    sine table of ``gsv_carrier_sincos`` holds
+                                    6,656 bits
+Front-end skew          29,080      refused by the layout synthesis for the same
+(``fe_skew``)                       reason, a table of 5,248 bits in
+                                    ``gsv_fe_skew``
+Frame sync              59,563      not run, for lack of time
 (``fs``)
-==================  ==========  ===============================================
+======================  ==========  ===============================================
 
 The deframer writes its input bus straight into 20 register files, whose clock
 pins are about 120 ps after the clock port at the fast corner, so every bit of
