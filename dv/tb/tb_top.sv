@@ -1462,7 +1462,7 @@ module tb_top #(
   // ---------------------------------------------------------------------------
   task automatic test_interrupts();
     bit locked, met;
-    logic [31:0] status, events, hdr, drops;
+    logic [31:0] status, events, hdr, drops, timeouts;
     longint gap_start;
 
     // sources that need no lock
@@ -1483,7 +1483,8 @@ module tb_top #(
     check_irq(IRQ_LOS_EXIT, "LOS_EXIT");
 
     // a one-block SCAN timeout forces a retry, then the reset value returns
-    wr(REG_SEQ_TIMEOUT0, 32'h1080_2801);
+    rd(REG_SEQ_TIMEOUT0, timeouts);
+    wr(REG_SEQ_TIMEOUT0, {timeouts[31:8], 8'h01});
     wr(REG_SEQ_CTRL, SEQ_EN);
     met = 1'b0;
     for (int k = 0; k < 16 && !met; k++) begin
@@ -1492,7 +1493,7 @@ module tb_top #(
       met = status[15:8] != 0;
     end
     check(met, "no retry within 8 blocks of a one-block SCAN timeout");
-    wr(REG_SEQ_TIMEOUT0, 32'h1080_2840);
+    wr(REG_SEQ_TIMEOUT0, timeouts);
     check_irq(IRQ_SEQ_RETRY, "SEQ_RETRY");
     wr(REG_SEQ_CTRL, 32'h0);
     wr(REG_IRQ_STATUS, 32'h7FFF);
