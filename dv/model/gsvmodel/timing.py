@@ -30,7 +30,7 @@ def rrc(t, beta=tx.ROLL_OFF):
 
 
 def symbols(rng, count, qpsk=False, ring_ratio=2.0):
-    """Random points of the link constellation, unit mean power."""
+    """Random points of the link constellation in label order, unit mean power."""
     points, _ = tx.constellation(qpsk, ring_ratio)
     return points[rng.integers(0, points.size, count)]
 
@@ -38,19 +38,13 @@ def symbols(rng, count, qpsk=False, ring_ratio=2.0):
 # -----------------------------------------------------------------------------
 # Jones channel with DGD between principal states, sampled at any time
 # -----------------------------------------------------------------------------
-def unitary(theta, phi=0.0):
-    """Rotation by theta with phase phi between the axes."""
-    return np.array([[np.cos(theta), -np.sin(theta) * np.exp(-1j * phi)],
-                     [np.sin(theta) * np.exp(1j * phi), np.cos(theta)]])
-
-
 class Channel:
     """Two transmitted polarizations through V^H, DGD and U."""
 
     def __init__(self, sx, sy, dgd_ps=0.0, psp_deg=0.0, out_deg=0.0, phi=0.0):
         self.src = np.vstack([sx, sy])
-        self.v = unitary(np.deg2rad(psp_deg), phi)
-        self.u = unitary(np.deg2rad(out_deg), -phi)
+        self.v = channel.rotation(np.deg2rad(psp_deg), np.exp(1j * phi))
+        self.u = channel.rotation(np.deg2rad(out_deg), np.exp(-1j * phi))
         self.half = dgd_ps / SYMBOL_PS / 2
         self.z = self.v.conj().T @ self.src
 
