@@ -125,7 +125,7 @@ class LinkStream:
 
     LEVEL = 1.4
 
-    def __init__(self, p, beats, case_file, residual=0.0):
+    def __init__(self, p, beats, case_file, residual=0.0, loss=None, seed=1):
         spec = json.loads(Path(case_file).read_text())
         self.frame = tx.Frame(**spec["frame"])
         frames = int(np.ceil(beats * p * 1.02 / self.frame.length)) + 2
@@ -137,6 +137,14 @@ class LinkStream:
         sig = rx_float.compensate_dispersion(sig, self.case.link.dispersion - residual)
         self.signal = sig[:, :beats * 2 * p]
         scaled = self.signal * self.LEVEL
+        if loss is not None:
+            # Signal lost over beats [first, last), noise of the same power in its place
+            first, last = (b * 2 * p for b in loss)
+            rng = np.random.default_rng(seed)
+            shape = (2, last - first)
+            power = np.mean(np.abs(scaled) ** 2)
+            scaled = scaled.copy()
+            scaled[:, first:last] = np.sqrt(power / 2) * (rng.normal(size=shape) + 1j * rng.normal(size=shape))
         qx = quantize(scaled[0].real) + 1j * quantize(scaled[0].imag)
         qy = quantize(scaled[1].real) + 1j * quantize(scaled[1].imag)
         self.p = p
@@ -352,13 +360,19 @@ def count_pairs(beats, p):
     return pairs
 
 
-def check_link(stream, beats, args):
+def check_link(stream, beats, args, output):
     pairs = count_pairs(beats, stream.p)
     if args.need_pairs and pairs == 0:
         return ["no P-1/P+1 beats back to back"]
     if args.pairs_only:
         return []
-    locked = [i for i, b in enumerate(beats) if b["locked"]]
+    # Judged from the lock that follows the last reset or preload
+    preloads = [int(line.split()[1].rstrip(":")) for line in output.splitlines()
+                if line.startswith("cycle ") and "frequency preload" in line]
+    start = max([i for i, b in enumerate(beats) if b.get("restart")], default=0)
+    if preloads:
+        start = max(start, min((i for i, b in enumerate(beats) if b["cycle"] > preloads[-1]), default=len(beats)))
+    locked = [i for i in range(start, len(beats)) if beats[i]["locked"]]
     if not locked:
         return ["never locked"]
     keep = beats[locked[0] + LOCK_SETTLE_BEATS:]
@@ -457,7 +471,8 @@ def run_chain(args):
     path = sim.build_dir(f"tr/chain_{args.name}")
     beats = args.beats
     if args.link:
-        stream = LinkStream(args.p, beats, ROOT / args.link, args.dispersion)
+        loss = (args.hold_at, args.hold_at + args.hold_len) if args.hold_at >= 0 else None
+        stream = LinkStream(args.p, beats, ROOT / args.link, args.dispersion, loss, args.seed)
     else:
         stream = Stream(args.p, beats, args.ppm, args.dgd, args.psp, args.out, args.seed, args.delay,
                         snr=args.snr, qpsk=args.qpsk, drop_at=args.drop_at,
@@ -472,6 +487,8 @@ def run_chain(args):
             f"freq_at={args.freq_at}", f"blocks={args.blocks}", f"kp={args.kp}", f"ki={args.ki}"]
     if args.rst_at >= 0:
         plus += [f"rst_at={args.rst_at}", "rst_len=9"]
+    if args.hold_at >= 0:
+        plus += [f"hold_at={args.hold_at}", f"hold_len={args.hold_len}"]
     if args.stress or args.drop_at >= 0 or args.never_lock or args.landing:
         plus += ["nolock"]
     if args.landing:
@@ -485,7 +502,7 @@ def run_chain(args):
         return False
     dump = read_dump_with_resets(path / "dump.txt")
     if args.link:
-        failures = check_link(stream, dump, args)
+        failures = check_link(stream, dump, args, output)
     elif args.landing:
         failures = check_landing(stream, dump, output, args)
     elif args.stress:
@@ -662,6 +679,8 @@ def main():
     parser.add_argument("--kp", type=int, default=6)
     parser.add_argument("--ki", type=int, default=12)
     parser.add_argument("--rst-at", type=int, default=-1)
+    parser.add_argument("--hold-at", type=int, default=-1, help="link runs: signal lost and loops held from this beat")
+    parser.add_argument("--hold-len", type=int, default=0, help="beats of the loss")
     parser.add_argument("--need-pairs", action="store_true")
     parser.add_argument("--stress", action="store_true")
     parser.add_argument("--randinit", action="store_true")

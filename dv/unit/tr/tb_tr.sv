@@ -56,6 +56,8 @@ module tb_tr
   int blocks = 4;
   int rst_at = -1;
   int rst_len = 8;
+  int hold_at = -1;
+  int hold_len = 0;
   int kp_shift = 6;
   int ki_shift = 12;
   int watchdog = 0;
@@ -174,6 +176,8 @@ module tb_tr
     void'($value$plusargs("blocks=%d", blocks));
     void'($value$plusargs("rst_at=%d", rst_at));
     void'($value$plusargs("rst_len=%d", rst_len));
+    void'($value$plusargs("hold_at=%d", hold_at));
+    void'($value$plusargs("hold_len=%d", hold_len));
     void'($value$plusargs("kp=%d", kp_shift));
     void'($value$plusargs("ki=%d", ki_shift));
     watchdog = beats + 200;
@@ -207,6 +211,13 @@ module tb_tr
         ctrl.loop_en = 1'b0;
         freq_request = b + freq_at;
       end
+      // Loss of signal: loops held, then opened and measured again
+      if (b == hold_at) ctrl.hold = 1'b1;
+      if (hold_at >= 0 && b == hold_at + hold_len) begin
+        ctrl.hold    = 1'b0;
+        ctrl.loop_en = 1'b0;
+        freq_request = b + freq_at;
+      end
       if (b == freq_request) acquire();
       else @(negedge clk);
       // Left open after the preload, the output keeps the phase of the jump
@@ -216,7 +227,9 @@ module tb_tr
     repeat (80) @(negedge clk);
 
     checks++;
-    if (freq_done_seen != ($test$plusargs("loop_only") ? 0 : rst_at >= 0 ? 2 : 1)) begin
+    if (freq_done_seen != ($test$plusargs(
+            "loop_only"
+        ) ? 0 : (rst_at >= 0 || hold_at >= 0) ? 2 : 1)) begin
       errors++;
       $error("frequency preload done %0d times", freq_done_seen);
     end
