@@ -226,12 +226,19 @@ of NNEW / (2P) updates, whose beats no correction has reached after the
 jump, and takes the mean error e of that block. That mean is the phase the
 residual offset has built up over the T samples since the measured block.
 Delta is trimmed by w x e / T, where the weight w = T^2 / (T^2 + T0^2) with
-T0 = 5 NNEW balances the trim against the block measurement. A single
-correction of -e x G (at most 1/4 sample) then removes the phase reached by
-the time it lands, and for the next BLANK updates the detector error is taken
-with that correction added, because those beats precede it. The trim makes
-little difference at P = 16, where T is short and the proportional path
-holds 0.002 T/2 per ppm. The table gives the constants.
+T0 = 5 NNEW balances the trim against the block measurement. A correction
+of -e x G (at most one sample) then removes the phase reached by the time it
+lands. Like the jump, it is applied in steps of at most 1/4 sample on
+successive beats, and for the next BLANK updates the detector error is taken
+with the whole correction added, because those beats precede it. The trim
+makes little difference at P = 16, where T is short and the proportional
+path holds 0.002 T/2 per ppm. The table gives the constants.
+
+A preload that is 10 ppm or more off at P = 128 carries the phase of the
+trim block close to the wrap of the detector at half a sample, where errors
+of both signs would cancel in a plain mean. When the first error of the
+block lies beyond 1/4 sample, the errors are therefore summed with half a
+turn added and the half turn is taken off the mean again.
 
 ==========================================  ============  =============
 Trim constant                               P = 16        P = 128
@@ -433,7 +440,9 @@ channel and against the NumPy detector. The link tests instead take the link
 of a top-level case through the channel of the reference model, remove its
 dispersion in the model and scale the samples to the level that the
 compensator delivers, and compare the unit with the timing recovery of the
-reference receiver on the same input. Every testbench has a cycle watchdog
+reference receiver on the same input. Where the link is lost or the unit is
+reset, only the output after the last lock is judged, and the reference
+timing runs on the link without the loss. Every testbench has a cycle watchdog
 and runs with the assertions on, including the check that the parity of
 every beat entering the elastic stage equals its odd-sample state. With
 noise the RMS bound is the input noise power plus -24 dB. The symbols to
@@ -507,9 +516,20 @@ tr_link_edge_minus             link of top_edge_minus through the model channel,
                                times that of the model timing on the same input, model
                                receiver SNR on the unit output within 0.25 dB of the
                                same receiver on the model timing
-tr_link_edge_minus_p128        the same at P = 128 (known issue, section 8.11)             32,128 symbols, wander 0.075 T/2
-                                                                                           (model 0.067), 11.65 dB (model
-                                                                                           timing 11.69 dB)
+tr_link_edge_minus_p128        the same at P = 128 (known issue, section 8.11)             24,320 symbols, wander 0.069 T/2
+                                                                                           (model 0.062), 11.63 and 11.63 dB
+                                                                                           (model timing 11.66 and 11.66 dB)
+tr_link_16db                   link of top_los_tready_low through the model channel (20    9,744 symbols, wander 0.030 T/2
+                               ps, 1 GHz, 300 kHz, 100 ppm, 16 dB), same checks (known     (model 0.024), 15.64 and 15.64 dB
+                               issue, section 8.11)                                        (model timing 15.72 and 15.74 dB)
+tr_link_los                    the same link, signal replaced by noise of equal power      9,744 and 9,696 symbols, wander
+                               and HOLD set for 300 beats, then LOOP_EN low and a new      0.025 T/2 (model 0.026), 15.51 and
+                               FREQ_EST: lock budget at both acquisitions, wander and      15.51 dB (model timing 15.66 and
+                               SNR judged from the second lock on                          15.66 dB)
+tr_link_soft_reset             the same link with a reset after beat 1,200 and a new       9,744 and 9,728 symbols, wander
+                               acquisition, judged from the second lock on                 0.023 T/2 (model 0.027), 15.56 and
+                                                                                           15.54 dB (model timing 15.70 and
+                                                                                           15.68 dB)
 tr_gaps                        12 dB, -200 ppm, 35.2 ps at 45 degrees, a random 10 % of    9,648 symbols, -13.0 dB, offset
                                idle input cycles, some in runs of 4 to 11: lock within     -0.003 T/2
                                the budget counted in input beats, RMS, tags, mean timing
@@ -529,12 +549,29 @@ mu = 0 every output equals its basepoint sample exactly.
 8.11 Not built
 ==============
 
-At P = 128 the frequency measurement on the link of the minus edge (40 ps of
-DGD at a random state, -200 ppm, 12 dB, through the model channel) leaves
-delta 14 ppm off (3,116 against 3,356 after settling), and the loop locks
-after 32,128 symbols against the 20,480 of the timing stage
-(tr_link_edge_minus_p128). The same link locks in 9,696 symbols at P = 16. A
-preload over more blocks has not been built into the reset values.
+At P = 128 the link of the minus edge (40 ps of DGD at a random state,
+-200 ppm, 300 kHz, 12 dB, through the model channel) locks after 24,320
+symbols against the 20,480 of the timing stage (tr_link_edge_minus_p128).
+The same link locks in 9,696 symbols at P = 16. The frequency measurement
+leaves delta 14 ppm off (3,116 against 3,356 after settling). The error is
+not a bias of the determinant at large DGD. The carrier phase noise of the
+link enters after the fibre, so removing its 60,000 ps/nm of dispersion
+turns it into a slow wander of the clock tone. The NumPy detector over the
+same five blocks, on this link with the case seed and 11 further seeds,
+gave errors of +4.4 ppm on average with a standard deviation of 10.5 ppm.
+Without the phase noise the deviation was 5.2 ppm, and without the DGD it
+was 6.8 ppm. Before the trim took its mean across the wrap (section 8.6.1),
+this preload carried the phase to the wrap and the loop locked after 32,128
+symbols.
+
+The same wander limits the lock test on this link. The errors within a lock
+block mostly share one sign, so the block mean moves by up to 0.19 T/2 from
+one block to the next and the steady test of section 8.6.2 fails in some
+blocks even after a good preload. In seeds 13 to 15 of the case, the loop
+locked after 20,096, 23,040 and 20,096 symbols (preloads 2.7 ppm, 5 ppm and
+0.1 ppm off), and in seed 15 the wander was 1.32 times that of the model
+timing. A preload over more blocks has not been built into the reset
+values, because each block costs 1,024 symbols of the budget.
 
 The two-block lock run after a preload relies on the measurement being
 within its range of plus or minus 244 ppm. A gap in the input stream delays
@@ -544,7 +581,13 @@ misses gaps in the last few cycles before the load and in the CORR_LAT
 cycles after it, and the trim constants assume a beat on every cycle.
 
 The gear of section 8.6 is decided once per preload from one lock block, so
-a link whose detector noise sits near 1/16 T/2 can take either setting.
+a link whose detector noise sits near 1/16 T/2 can take either setting. On
+the link of top_los_tready_low (16 dB) the gear stays off and the wander is
+1.26 times that of the model timing (tr_link_16db). Gearing down on every
+preloaded lock gave 1.15 times on that link, but then tr_chain_back_to_back
+saw no back-to-back P - 1 and P + 1 beats. The mean error magnitude of the
+lock blocks was 0.28 to 1.6 times 1/16 T/2 on both links, so no threshold
+separates them.
 
 The gear removes the excess timing wander of the minus edge but does not make
 that link acquire. top_edge_minus still times out in FREQ at every attempt.

@@ -73,7 +73,8 @@ module gsv_tr_jump
     JUMP_SLEW  = 3'd1,
     JUMP_BLANK = 3'd2,
     JUMP_TRIM  = 3'd3,
-    JUMP_STEP  = 3'd4
+    JUMP_STEP  = 3'd4,
+    JUMP_SPLIT = 3'd5
   } jump_state_e;
 
   jump_state_e               jump_state_r;
@@ -96,14 +97,19 @@ module gsv_tr_jump
   localparam int GAIN_FREQ = int'((longint'(1) <<< (FRAC_W - ANGLE_W + 15)) * TRIM_T / TRIM_NORM);
   localparam int GAIN_STEP = int'((longint'(1) <<< 14) +
                                   (longint'(1) <<< 14) * TRIM_T * TRIM_AHEAD / TRIM_NORM);
-  localparam int TRIM_PROD_W = ANGLE_W + GAIN_W;
+  localparam int MEAN_W = ANGLE_W + 1;
+  localparam int TRIM_PROD_W = MEAN_W + GAIN_W;
+  localparam wide_t STEP_LIM = CORR_LIM <<< 2;
 
   typedef logic signed [TRIM_PROD_W-1:0] trim_prod_t;
 
   logic        [TRIM_CNT_W-1:0] trim_count_r;
   logic signed [TRIM_SUM_W-1:0] trim_sum_r;
   logic        [           1:0] step_phase_r;
-  logic signed [   ANGLE_W-1:0] trim_mean_r;
+  logic                         turn_r;
+  logic                         turn;
+  logic signed [   ANGLE_W-1:0] trim_err;
+  logic signed [    MEAN_W-1:0] trim_mean_r;
   trim_prod_t                   freq_prod_r;
   trim_prod_t                   step_prod_r;
   wide_t                        trim_raw_r;
@@ -131,10 +137,12 @@ module gsv_tr_jump
 
   split_t first_split;
   split_t rest_split;
+  split_t trim_split;
 
   assign first_jump = wide_t'(now_phase_r) <<< (FRAC_W - FREQ_ANGLE_W);
   assign first_split = split(first_jump);
   assign rest_split = split(rest_r);
+  assign trim_split = split(trim_step);
   assign settling = jump_state_r != JUMP_IDLE;
   assign jump_done = jump_state_r == JUMP_BLANK;
 
@@ -175,11 +183,21 @@ module gsv_tr_jump
             jump_state_r <= JUMP_STEP;
           end
         end
-        default: begin
+        JUMP_STEP: begin
           if (trim_step_valid) begin
-            jump_state_r <= JUMP_IDLE;
+            jump_state_r <= (trim_split.rest == '0) ? JUMP_IDLE : JUMP_SPLIT;
+            rest_r       <= trim_split.rest;
             slew_valid_r <= 1'b1;
-            slew_step_r  <= trim_step;
+            slew_step_r  <= trim_split.step;
+          end
+        end
+        default: begin
+          if (rest_r == '0) begin
+            jump_state_r <= JUMP_IDLE;
+          end else if (i_err_valid && !i_hold) begin
+            rest_r       <= rest_split.rest;
+            slew_valid_r <= 1'b1;
+            slew_step_r  <= rest_split.step;
           end
         end
       endcase
@@ -197,15 +215,32 @@ module gsv_tr_jump
   // step lands. Errors of beats that the step has not reached carry the step
   // added for BLANK updates, in place of a second blank. The trim matters at
   // large P, where T holds the most samples.
+
+  // A residual offset can carry the phase to the wrap of the detector at half
+  // a sample, where errors of both signs would cancel in a plain mean. When
+  // the first error of the block lies beyond a quarter sample, every error is
+  // summed with half a turn added (its sign bit inverted), and the half turn
+  // is taken off the mean again.
+  assign turn = (trim_count_r == '0) ? (i_err[ANGLE_W-1] ^ i_err[ANGLE_W-2]) : turn_r;
+  assign trim_err = {i_err[ANGLE_W-1] ^ turn, i_err[ANGLE_W-2:0]};
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || jump_state_r == JUMP_BLANK) begin
       trim_count_r <= '0;
       trim_sum_r   <= '0;
+      turn_r       <= 1'b0;
     end else if (jump_state_r == JUMP_TRIM && i_err_valid && !i_hold) begin
       trim_count_r <= trim_count_r + 1'b1;
-      trim_sum_r   <= trim_sum_r + TRIM_SUM_W'(i_err);
+      trim_sum_r   <= trim_sum_r + TRIM_SUM_W'(trim_err);
+      turn_r       <= turn;
     end
   end
+
+  localparam logic signed [MEAN_W-1:0] HALF_TURN = MEAN_W'(1) <<< (ANGLE_W - 1);
+
+  logic signed [MEAN_W-1:0] turned_mean;
+
+  assign turned_mean = MEAN_W'(trim_sum_r >>> LOG_BLOCK);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || jump_state_r != JUMP_STEP) step_phase_r <= '0;
@@ -213,14 +248,17 @@ module gsv_tr_jump
   end
 
   always_ff @(posedge i_clk) begin
-    trim_mean_r <= ANGLE_W'(trim_sum_r >>> LOG_BLOCK);
+    if (!turn_r) trim_mean_r <= turned_mean;
+    else if (turned_mean < 0) trim_mean_r <= turned_mean + HALF_TURN;
+    else trim_mean_r <= turned_mean - HALF_TURN;
     freq_prod_r <= TRIM_PROD_W'(trim_mean_r) * TRIM_PROD_W'(GAIN_FREQ);
     step_prod_r <= TRIM_PROD_W'(trim_mean_r) * TRIM_PROD_W'(GAIN_STEP);
     trim_raw_r  <= delta_r - wide_t'(freq_prod_r >>> 15);
     step_raw_r  <= -(wide_t'(step_prod_r >>> 14) <<< (FRAC_W - ANGLE_W));
   end
 
-  assign trim_step = clamp(step_raw_r, CORR_LIM);
+  // The step may exceed the correction limit, so it is split like the jump
+  assign trim_step = clamp(step_raw_r, STEP_LIM);
   assign trim_step_valid = jump_state_r == JUMP_STEP && step_phase_r == 2'd3 && !i_hold;
 
   always_ff @(posedge i_clk) begin
@@ -274,6 +312,11 @@ module gsv_tr_jump
   ) == JUMP_BLANK);
   a_no_step_in_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) trim_step_valid |-> !i_hold);
+  a_split_within_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    jump_state_r == JUMP_SPLIT |-> (rest_r <= STEP_LIM && rest_r >= -STEP_LIM && $past(
+      jump_state_r
+  ) inside {JUMP_STEP, JUMP_SPLIT}));
   a_step_within_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     slew_valid_r |-> (slew_step_r <= CORR_LIM && slew_step_r >= -CORR_LIM));
