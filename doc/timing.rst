@@ -530,6 +530,14 @@ tr_link_soft_reset             the same link with a reset after beat 1,200 and a
                                acquisition, judged from the second lock on                 0.023 T/2 (model 0.027), 15.56 and
                                                                                            15.54 dB (model timing 15.70 and
                                                                                            15.68 dB)
+tr_link_los_p128               the loss of tr_link_los at P = 128, HOLD for 40 beats       19,712 and 19,712 symbols, wander
+                                                                                           0.029 T/2 (model 0.024), 15.68 and
+                                                                                           15.69 dB (model timing 15.76 and
+                                                                                           15.77 dB)
+tr_link_soft_reset_p128        the reset of tr_link_soft_reset at P = 128, after beat      19,712 and 21,120 symbols, wander
+                               340 (known issue, section 8.11)                             0.029 T/2 (model 0.025), 15.67 and
+                                                                                           15.67 dB (model timing 15.74 and
+                                                                                           15.75 dB)
 tr_gaps                        12 dB, -200 ppm, 35.2 ps at 45 degrees, a random 10 % of    9,648 symbols, -13.0 dB, offset
                                idle input cycles, some in runs of 4 to 11: lock within     -0.003 T/2
                                the budget counted in input beats, RMS, tags, mean timing
@@ -571,7 +579,9 @@ blocks even after a good preload. In seeds 13 to 15 of the case, the loop
 locked after 20,096, 23,040 and 20,096 symbols (preloads 2.7 ppm, 5 ppm and
 0.1 ppm off), and in seed 15 the wander was 1.32 times that of the model
 timing. A preload over more blocks has not been built into the reset
-values, because each block costs 1,024 symbols of the budget.
+values, because each block costs 1,024 symbols of the budget. On the 16 dB link of top_los_tready_low at
+P = 128 the preload after a reset was 4.6 ppm off, and the second lock took
+21,120 symbols (tr_link_soft_reset_p128).
 
 The two-block lock run after a preload relies on the measurement being
 within its range of plus or minus 244 ppm. A gap in the input stream delays
