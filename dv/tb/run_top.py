@@ -65,9 +65,11 @@ def model_bound(case, capture, overrides=None):
     settings = rx_float.Settings(dispersion=case.link.dispersion)
     figures = {}
     for label, snr in (("model", case.link.snr), ("bound", case.link.snr - BOUND_MARGIN_DB)):
-        run_case = channel.Case(case.name, case.seed, case.frames, case.frame,
-                                channel.Link(**{**case.link.__dict__, **(overrides or {}), "snr": snr}))
-        cap = capture if label == "model" and not overrides else channel.run(run_case)
+        link = channel.Link(**{**case.link.__dict__, **(overrides or {}), "snr": snr})
+        if overrides:
+            cap = channel.run(channel.Case(case.name, case.seed, case.frames, case.frame, link))
+        else:
+            cap = capture if label == "model" else channel.with_snr(capture, link, snr)
         res = rx_float.receive(cap.lanes, case.frame, settings)
         if not res.info.get("frame_lock"):
             figures[label] = None

@@ -7,6 +7,7 @@ from dataclasses import dataclass, field, asdict
 from pathlib import Path
 
 import numpy as np
+from numpy.lib.stride_tricks import sliding_window_view
 
 from . import tx
 
@@ -145,17 +146,64 @@ def polarization_fade(samples, first, last, ramp=256):
 # -----------------------------------------------------------------------------
 # Clock offset
 # -----------------------------------------------------------------------------
+KERNEL_PHASES = 16384
+INTERPOLATE_CHUNK = 4096
+_kernel_tables = {}
+
+
+def kernel_table(taps):
+    """Windowed-sinc taps on a grid of fractional delays from 0 to 1, one row per step."""
+    if taps not in _kernel_tables:
+        half = taps // 2
+        frac = np.arange(KERNEL_PHASES + 1) / KERNEL_PHASES
+        arg = np.arange(-half + 1, half + 1)[None, :] - frac[:, None]
+        _kernel_tables[taps] = np.sinc(arg) * _kaiser(arg, half)
+    return _kernel_tables[taps]
+
+
+def kernel_rows(frac, taps):
+    """Taps for each fractional delay, cubic through four table rows.
+
+    The four rows stay inside the table at both ends, because the window is
+    clipped just outside it and a stencil across the clip loses accuracy.
+    """
+    table = kernel_table(taps)
+    scaled = frac * KERNEL_PHASES
+    first = np.clip(np.floor(scaled).astype(np.int64) - 1, 0, KERNEL_PHASES - 3)
+    u = scaled - first
+    weights = np.stack([-(u - 1) * (u - 2) * (u - 3) / 6, u * (u - 2) * (u - 3) / 2,
+                        -u * (u - 1) * (u - 3) / 2, u * (u - 1) * (u - 2) / 6], axis=1)
+    return np.einsum("cr,crk->ck", weights, table[first[:, None] + np.arange(4)])
+
+
 def interpolate(samples, positions, taps=64):
-    """Windowed-sinc values at fractional positions; indices wrap."""
+    """Windowed-sinc values at fractional positions; indices wrap.
+
+    The kernel comes from a table of fractional delays rather than a Bessel
+    function per tap and sample. The table step keeps the cubic error below
+    the rounding of the taps themselves.
+    """
     n = samples.shape[-1]
+    half = taps // 2
+    lead = samples.shape[:-1]
+    rows = samples.reshape(-1, n)
+    parts = np.concatenate([rows.real, rows.imag]) if np.iscomplexobj(rows) else rows.astype(float)
+    padded = parts[:, np.arange(-half + 1, n + half) % n]
+    windows = sliding_window_view(padded, taps, axis=-1)
+
     base = np.floor(positions).astype(np.int64)
     frac = positions - base
-    half = taps // 2
-    out = np.zeros(samples.shape[:-1] + (positions.size,), complex)
-    for k in range(-half + 1, half + 1):
-        arg = k - frac
-        out += np.sinc(arg) * _kaiser(arg, half) * samples[..., (base + k) % n]
-    return out
+    base %= n
+    out = np.empty((parts.shape[0], positions.size))
+    for first in range(0, positions.size, INTERPOLATE_CHUNK):
+        span = slice(first, first + INTERPOLATE_CHUNK)
+        kernel = kernel_rows(frac[span], taps)
+        out[:, span] = np.einsum("rck,ck->rc", windows[:, base[span], :], kernel)
+
+    if np.iscomplexobj(rows):
+        count = rows.shape[0]
+        out = out[:count] + 1j * out[count:]
+    return out.astype(complex).reshape(lead + (positions.size,))
 
 
 def resample(samples, ppm, taps=64):
@@ -269,6 +317,8 @@ class Capture:
     analog: np.ndarray       # [2, n] before quantization
     lanes: np.ndarray        # [4, n] ADC codes
     phase: np.ndarray        # carrier phase per output sample
+    clean: np.ndarray = None  # [2, n] before the noise
+    noise_state: dict = None  # generator state at the noise draw
 
 
 def run(case):
@@ -288,9 +338,23 @@ def run(case):
         signal = interpolate(signal, clock_positions(signal.shape[-1], link))
     elif link.clock_ppm:
         signal = resample(signal, link.clock_ppm)
-    signal, phase = carrier(signal, link, rng)
-    signal = add_noise(signal, link.snr, rng)
-    return Capture(burst, signal, quantize(signal, link), phase)
+    clean, phase = carrier(signal, link, rng)
+    state = rng.bit_generator.state
+    signal = add_noise(clean, link.snr, rng)
+    return Capture(burst, signal, quantize(signal, link), phase, clean, state)
+
+
+def with_snr(capture, link, snr):
+    """The capture again at another SNR, with the same noise draw scaled.
+
+    This is what run gives for the link with only its SNR changed, without
+    repeating the fibre and clock steps.
+    """
+    rng = np.random.Generator(np.random.PCG64())
+    rng.bit_generator.state = capture.noise_state
+    signal = add_noise(capture.clean, snr, rng)
+    return Capture(capture.burst, signal, quantize(signal, link), capture.phase, capture.clean,
+                   capture.noise_state)
 
 
 # -----------------------------------------------------------------------------

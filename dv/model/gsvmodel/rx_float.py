@@ -52,6 +52,8 @@ def lanes_to_complex(lanes):
 
 
 def compensate_dispersion(sig, dispersion):
+    if dispersion == 0:
+        return sig.astype(complex)
     n = sig.shape[-1]
     h = np.exp(-1j * channel.dispersion_phase(dispersion, n))
     return np.fft.ifft(np.fft.fft(sig, axis=-1) * h[None, :], axis=-1)
@@ -105,6 +107,9 @@ def recover_timing(sig, settings):
 # -----------------------------------------------------------------------------
 # 2x2 equalizer, block updates
 # -----------------------------------------------------------------------------
+EQ_CHUNK_BLOCKS = 256
+
+
 class Equalizer:
     def __init__(self, taps):
         self.taps = taps
@@ -129,16 +134,29 @@ class Equalizer:
         return False
 
     def run(self, win, error_fn, step, block, start=0, stop=None, adapt=True):
+        """Filter and adapt block by block.
+
+        The windows of a few hundred blocks are flattened at a time into rows
+        of both inputs' taps, so that each block costs two small products.
+        The taps are updated through a flat view of self.h.
+        """
         stop = win.shape[1] if stop is None else stop
         out = np.zeros((2, stop - start), complex)
-        for k0 in range(start, stop, block):
-            k1 = min(k0 + block, stop)
-            w = win[:, k0:k1, :]
-            y = self.filter(w)
-            out[:, k0 - start:k1 - start] = y
-            if adapt:
-                e = error_fn(y, k0, k1)
-                self.h += step * np.einsum("ak,bkj->abj", e, np.conj(w))
+        self.h = np.ascontiguousarray(self.h)
+        flat = self.h.reshape(2, 2 * self.taps)
+        chunk = EQ_CHUNK_BLOCKS * block
+        for c0 in range(start, stop, chunk):
+            c1 = min(c0 + chunk, stop)
+            rows = np.ascontiguousarray(win[:, c0:c1, :].transpose(1, 0, 2)).reshape(c1 - c0, 2 * self.taps)
+            columns = rows.T
+            conj_rows = rows.conj()
+            for k0 in range(c0, c1, block):
+                k1 = min(k0 + block, c1)
+                y = flat @ columns[:, k0 - c0:k1 - c0]
+                out[:, k0 - start:k1 - start] = y
+                if adapt:
+                    e = error_fn(y, k0, k1)
+                    flat += step * (e @ conj_rows[k0 - c0:k1 - c0])
         return out
 
 
@@ -210,11 +228,32 @@ def quadrant(z):
 
 
 def header_correlation(q, header):
+    """Circular correlation of the quadrant phasors with a header.
+
+    Every term is a unit step along one axis, so the sums are taken in
+    integers, one shift of the received quadrants per header symbol.
+    """
     n = q.size
-    a = np.exp(1j * np.pi / 2 * q)
-    b = np.zeros(n, complex)
-    b[:header.size] = np.exp(1j * np.pi / 2 * header)
-    return np.fft.ifft(np.fft.fft(a) * np.conj(np.fft.fft(b)))
+    axis = (np.array([1, 0, -1, 0]), np.array([0, 1, 0, -1]))
+    ext = np.concatenate([q, q[:header.size - 1]]) % 4
+    real, imag = axis[0][ext], axis[1][ext]
+    corr_real = np.zeros(n, np.int64)
+    corr_imag = np.zeros(n, np.int64)
+    for i, symbol in enumerate(np.asarray(header) % 4):
+        # multiply by the conjugate of 1j ** symbol
+        if symbol == 0:
+            corr_real += real[i:i + n]
+            corr_imag += imag[i:i + n]
+        elif symbol == 1:
+            corr_real += imag[i:i + n]
+            corr_imag -= real[i:i + n]
+        elif symbol == 2:
+            corr_real -= real[i:i + n]
+            corr_imag -= imag[i:i + n]
+        else:
+            corr_real -= imag[i:i + n]
+            corr_imag += real[i:i + n]
+    return corr_real + 1j * corr_imag
 
 
 def find_headers(z, frame, thresh):
