@@ -250,11 +250,12 @@ def check_receiver(chk):
 TARGET = 1e-2
 
 
-def model_ber(snr, seed, frames, qpsk=False):
+def model_ber(snr, seed, frames, qpsk=False, base=None):
+    """Model BER of the impairment corner; base is a capture of the same link at another SNR."""
     case = channel.Case("bisect", seed=seed, frames=frames, frame=tx.Frame(64, 16, qpsk, 2.0),
                         link=channel.Link(dispersion=60000.0, dgd=40.0, linewidth=300e3, freq_offset=3e9,
                                           snr=snr, clock_ppm=200.0))
-    cap = channel.run(case)
+    cap = channel.run(case) if base is None else channel.with_snr(base, case.link, snr)
     res = rx_float.receive(cap.lanes, case.frame, rx_float.Settings(dispersion=60000.0))
     if not res.info.get("frame_lock"):
         return 0.5
@@ -279,7 +280,10 @@ def bisect(fn, lo, hi, steps):
 
 
 def check_ber(chk, seed, frames):
-    model_snr = bisect(lambda s: model_ber(s, seed, frames), 9.0, 15.0, 6)
+    base = channel.run(channel.Case("bisect", seed=seed, frames=frames, frame=tx.Frame(64, 16, False, 2.0),
+                                    link=channel.Link(dispersion=60000.0, dgd=40.0, linewidth=300e3,
+                                                      freq_offset=3e9, snr=12.0, clock_ppm=200.0)))
+    model_snr = bisect(lambda s: model_ber(s, seed, frames, base=base), 9.0, 15.0, 6)
     symbols = frames * tx.Frame(64, 16).data_per_frame * 2
     genie_snr = bisect(lambda s: genie.ber(tx.Frame(64, 16), s, symbols, seed), 9.0, 15.0, 6)
     gap = model_snr - genie_snr

@@ -508,11 +508,13 @@ def check_stream(spec, case, capture, folder, p, bound=None):
     return verdict
 
 
-def model_ber(case, snr):
-    """Model BER of the case at one SNR, on its own seed; None without frame lock."""
-    run_case = channel.Case(case.name, case.seed, case.frames, case.frame,
-                            channel.Link(**{**case.link.__dict__, "snr": snr}))
-    capture = channel.run(run_case)
+def model_ber(case, base, snr):
+    """Model BER of the case at one SNR, on its own seed; None without frame lock.
+
+    base is a capture of the case link, whose noise draw is scaled to the SNR.
+    """
+    link = channel.Link(**{**case.link.__dict__, "snr": snr})
+    capture = channel.with_snr(base, link, snr)
     res = rx_float.receive(capture.lanes, case.frame, rx_float.Settings(dispersion=case.link.dispersion))
     if not res.info.get("frame_lock"):
         return None
@@ -544,6 +546,7 @@ def run_ber(args):
     frame = tx.Frame(**spec["frame"])
     case = channel.Case(spec["name"], seed=spec["seed"], frames=spec["model_frames"], frame=frame,
                         link=channel.Link(**{**spec["link"], "snr": 12.0}))
+    base = channel.run(case)
     print(f"{corner}: {json.dumps(spec['link'])}")
     if not deciding:
         print(f"this sub-case measures the gap at the {corner} only and does not decide the requirement")
@@ -553,7 +556,7 @@ def run_ber(args):
     lo, hi = 10.0, 14.0
     for _ in range(6):
         mid = (lo + hi) / 2
-        ber = model_ber(case, mid)
+        ber = model_ber(case, base, mid)
         print(f"model BER at {mid:.3f} dB: {ber}", flush=True)
         if ber is None or ber > target:
             lo = mid
@@ -599,7 +602,7 @@ def run_ber(args):
 
     # the SNR at which the model shows the RTL's BER, from points around it
     for offset in (-0.5, -0.25, 0.25):
-        ber = model_ber(case, snr + offset)
+        ber = model_ber(case, base, snr + offset)
         if ber:
             points.append((snr + offset, ber))
     near = [p for p in points if abs(p[0] - snr) <= 1.0]

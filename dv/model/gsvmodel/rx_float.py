@@ -152,11 +152,11 @@ class Equalizer:
             conj_rows = rows.conj()
             for k0 in range(c0, c1, block):
                 k1 = min(k0 + block, c1)
-                y = flat @ columns[:, k0 - c0:k1 - c0]
+                y = np.dot(flat, columns[:, k0 - c0:k1 - c0])
                 out[:, k0 - start:k1 - start] = y
                 if adapt:
                     e = error_fn(y, k0, k1)
-                    flat += step * (e @ conj_rows[k0 - c0:k1 - c0])
+                    flat += step * np.dot(e, conj_rows[k0 - c0:k1 - c0])
         return out
 
 
@@ -335,6 +335,8 @@ def receive_timed(sig, frame, settings, res=None):
     # blind convergence
     r2 = np.mean(np.abs(points) ** 4) / np.mean(np.abs(points) ** 2)
 
+    target_inner, target_outer = np.square(radii)
+
     def cma(y, k0, k1):
         return y * (r2 - np.abs(y) ** 2)
 
@@ -342,8 +344,7 @@ def receive_timed(sig, frame, settings, res=None):
         if frame.qpsk:
             return y * (1 - np.abs(y) ** 2)
         mag = np.abs(y)
-        target = np.where(mag >= threshold, radii[1], radii[0])
-        return y * (target ** 2 - mag ** 2)
+        return y * (np.where(mag >= threshold, target_outer, target_inner) - mag ** 2)
 
     stop = min(settings.cma_symbols, nsym)
     eq.run(win, cma, settings.cma_step, settings.block, 0, stop)
@@ -365,12 +366,13 @@ def receive_timed(sig, frame, settings, res=None):
 
     # decision-directed pass with the phase of the blind pass
     rot = ramp[None, :] * np.exp(-1j * theta)
+    back = np.conj(rot)
     scale = radii[1] / outer
 
     def dd(yk, k0, k1):
         zk = yk * rot[:, k0:k1] * scale
-        d = points[decide(zk, points)]
-        return (d - zk) * np.conj(rot[:, k0:k1]) / scale
+        d = points[(np.abs(zk[..., None] - points) ** 2).argmin(axis=-1)]
+        return (d - zk) * back[:, k0:k1] / scale
 
     eq.run(win, dd, settings.dd_step, settings.block, 0, stop)
     y = eq.run(win, dd, settings.dd_step, settings.block)
