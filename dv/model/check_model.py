@@ -125,6 +125,22 @@ def check_channel(chk):
     want = np.exp(2j * np.pi * 0.11 * np.arange(got.shape[1]) * (1 + 200e-6))
     chk.expect(evm_db(got[0, 100:-100], want[100:-100]) < -60, "resampler accuracy")
 
+    # tabled kernel against the windowed sinc summed tap by tap
+    rng = np.random.default_rng(21)
+    signal = rng.normal(size=(2, 3000)) + 1j * rng.normal(size=(2, 3000))
+    positions = np.sort(rng.uniform(-40.0, 3000.0, 2000))
+    positions[:3] = [0.0, 17.0, 2999.5]
+    for taps in (64, 32):
+        half = taps // 2
+        base = np.floor(positions).astype(np.int64)
+        frac = positions - base
+        direct = np.zeros((2, positions.size), complex)
+        for k in range(-half + 1, half + 1):
+            window = np.i0(8.0 * np.sqrt(1 - np.clip((k - frac) / half, -1, 1) ** 2)) / np.i0(8.0)
+            direct += np.sinc(k - frac) * window * signal[:, (base + k) % signal.shape[1]]
+        error = np.max(np.abs(channel.interpolate(signal, positions, taps) - direct))
+        chk.expect(error < 1e-12, f"{taps}-tap interpolation {error:.1e} from the direct sum")
+
     # receiver lanes: IQ imbalance, skew, offsets and transients
     rng = np.random.default_rng(13)
     quiet = (rng.normal(size=(2, 200000)) + 1j * rng.normal(size=(2, 200000))) / np.sqrt(2)
