@@ -314,9 +314,9 @@ def symbol_channel(symbols, swap, quarters, wander, snr_db, delay, rng):
 @dataclass
 class Capture:
     burst: tx.Burst
-    analog: np.ndarray       # [2, n] before quantization
-    lanes: np.ndarray        # [4, n] ADC codes
-    phase: np.ndarray        # carrier phase per output sample
+    analog: np.ndarray        # [2, n] before quantization
+    lanes: np.ndarray         # [4, n] ADC codes
+    phase: np.ndarray         # carrier phase per output sample
     clean: np.ndarray = None  # [2, n] before the noise
     noise_state: dict = None  # generator state at the noise draw
 
