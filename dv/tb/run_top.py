@@ -64,12 +64,15 @@ def model_bound(case, capture, overrides=None):
     """
     settings = rx_float.Settings(dispersion=case.link.dispersion)
     figures = {}
+    base = None
     for label, snr in (("model", case.link.snr), ("bound", case.link.snr - BOUND_MARGIN_DB)):
         link = channel.Link(**{**case.link.__dict__, **(overrides or {}), "snr": snr})
-        if overrides:
-            cap = channel.run(channel.Case(case.name, case.seed, case.frames, case.frame, link))
-        else:
+        if not overrides:
             cap = capture if label == "model" else channel.with_snr(capture, link, snr)
+        elif base is None:
+            cap = base = channel.run(channel.Case(case.name, case.seed, case.frames, case.frame, link))
+        else:
+            cap = channel.with_snr(base, link, snr)
         res = rx_float.receive(cap.lanes, case.frame, settings)
         if not res.info.get("frame_lock"):
             figures[label] = None
