@@ -335,7 +335,7 @@ QPSK, 1    infinite    64      1
 =========  ==========  ======  ====
 
 At ratio 1.5 the reset steps left the outputs mixed after the 32 CMA blocks,
-and at ratio 3 a doubled step does so (section 9.16), which is why the step
+and at ratio 3 a doubled step does so (section 9.17), which is why the step
 depends on the ratio rather than on the register alone. The flag comes from
 the set of the output beat, like the RDE levels.
 
@@ -423,7 +423,7 @@ slowly than the rest, and the filter has no tap leakage. A centre spike keeps
 its part above the band for the whole run and passes the noise there. On the
 ``top_qpsk`` link the spike start decoded at a BER of 6.2e-4 and the low-pass
 start at 2.36e-4. The same part also held the centroid of a drifting tap set
-near the old centre (section 9.17).
+near the old centre (section 9.18).
 
 9.14 Control and status
 =======================
@@ -489,7 +489,50 @@ the oldest value is formed in the cycle before (assertion a_pow_sum). A
 converged RDE or DD loop therefore reads about 65,536 / SNR. CMA on ring 8QAM keeps a floor from the two rings, about 16,000
 at ratio 2, so CMA is never judged by this value.
 
-9.15 Modules and assertions
+While the output check of section 9.15 finds the outputs coupled, error_power
+is taken as 65,535 at every update instead of the mean, so no threshold can
+pass a mixed pair. The sequencer also reads this value to run CMA past
+CMA_BLOCKS until the outputs are no longer coupled.
+
+9.15 Output coupling check
+==========================
+
+The radius error does not tell a mixed pair from a separated one. At 12 dB
+and a DGD of 1.5 T with the principal states at 45 degrees, RDE on outputs
+that still hold 0.37 and 0.40 of the other source reads 3,341 as a mean and
+3,761 on the worse polarization, below the 65,536 / SNR (4,135) of a settled
+equalizer at that SNR. Judging the worse polarization alone is therefore no
+cure, and it also kept the QPSK link of top_qpsk_switch (9 dB, where a
+settled equalizer reads about 8,250 against RDE_THRESH of 8,192) from meeting
+the RDE criterion on both attempts. The plain cross-correlation of the outputs does not see this pair
+either (at most 0.035 of the power product over 25 lags), because the overall
+response is nearly paraunitary. The powers of the two outputs still covary,
+so the check measures, with a = ``|x[n]|^2`` and b = ``|y[n+k]|^2``,
+
+.. code-block:: text
+
+   v(k) = |mean(a b) - mean(a) mean(b)| / (mean(a) mean(b))      k = -4 .. 4
+
+and reports the pair coupled when v(k) exceeds 2^-4 at any lag. X is taken
+at slot 16 g + 4 of each group g of 16 slots and Y at slots 16 g to 16 g + 8
+(P / 16 groups, one at P = 16), so every window holds 512 samples, 512 beats
+at P = 16 and 64 at P = 128. The squares are cut to 16 bits (>> 8), each
+product is divided by 512 before it is summed, and the group sums pass
+through a tree of registered adds. At the end of a window the sums are
+copied and the nine lags are judged one per cycle. The check starts coupled
+after reset, a mode change or a reinit, so a criterion is met no earlier
+than one window after the mode is entered. The table gives the statistic on
+two unit runs at P = 16, in windows of 512 samples taken from the output dump
+after RDE started.
+
+========================  ====================  ==================
+Run                       v, lowest to highest  Crosstalk, X and Y
+========================  ====================  ==================
+mimo_adapt_mixed (12 dB)  0.110 to 0.203        0.37, 0.40
+mimo_adapt_rde (25 dB)    0.017 to 0.036        0.06, 0.05
+========================  ====================  ==================
+
+9.16 Modules and assertions
 ===========================
 
 The table lists the modules behind the two units.
@@ -505,6 +548,7 @@ gsv_adapt_grad         gradient products and block accumulators
 gsv_adapt_update       block control, tap update, centering and rebuild choice
 gsv_adapt_center       energy profile and centroid test
 gsv_adapt_sing         DC determinant test
+gsv_adapt_xcorr        output power covariance over the tap span
 gsv_adapt_rom_pkg      ring levels and error power scales per ratio
 =====================  =============================================================
 
@@ -534,9 +578,11 @@ a_load_source            gsv_adapt_update  a load comes only from reinit or an u
 a_offset_range           gsv_adapt_update  the offset stays in -4 to +4
 a_block_after_update     gsv_adapt_update  a block ends only once the previous update has left
 a_fresh_after_mode       gsv_adapt_update  no update in the 8 cycles after a mode change
+a_scan_length            gsv_adapt_xcorr   the lag scan lasts nine cycles
+a_window_gap             gsv_adapt_xcorr   window ends are at least 13 cycles apart
 =======================  ================  ====================================================
 
-9.16 Verification
+9.17 Verification
 =================
 
 The filter is checked bit-exactly against the beat filter of the reference
@@ -576,8 +622,15 @@ center limit   data-aided errors 5.5 symbols late, c walks to -4 and stops there
 center blind   as cma with DGD 0.15 T and the samples taken with a clock 5 ppm slow over
                32,000 cycles (5.1 T/2 of drift), final offset -2, dispersion below 0.06
 cma dgd 45     ring 8QAM at ratio 2, 12 dB, DGD 1.5 T with the principal states at 45 degrees,
-               CMA for as many cycles as the reset CMA_BLOCKS gives at P = 16, then RDE, over
+               CMA for as many cycles as the reset CMA_BLOCKS gives at P = 16 and then on
+               while error_power reads 65,535, as the sequencer does, then RDE, over
                8,000 cycles, ring dispersion below 0.12 and separated
+mixed          the link of cma dgd 45 with RDE from the end of the reset CMA_BLOCKS, which
+               leaves the outputs mixed. The outputs must end with
+               crosstalk of at least 0.3 and a model power covariance (section 9.15) of at
+               least 1/16, the mean of the two model error powers must lie at or under
+               RDE_THRESH, and the reported error_power must never stay at or under it for
+               8 updates in a row after CMA
 blind 1p5      ring 8QAM at ratio 1.5, 16 dB, DGD 0.85 T, input RMS 177 and the ADAPT_STEP
                reset steps, CMA for the reset CMA_BLOCKS and RDE up to 3,600 cycles. Ring
                dispersion below 0.06, separated, and each output's SNR no more than 1 dB
@@ -640,7 +693,7 @@ with 21 rebuilds, and with the rebuild disabled at 0.38 and 0.50 on their own
 sources. cma_step 8 separated them there (0.998 and 0.993, ring dispersion
 0.027).
 
-9.17 Limits
+9.18 Limits
 ===========
 
 The table gives the top-level links that still miss their targets, at P = 16
@@ -708,10 +761,15 @@ DGD      X output     Y output
 1.7 T    3,584        4,096
 =======  ===========  ===========
 
-With the reset CMA_BLOCKS of 32 (2,048 cycles) RDE starts on mixed outputs
-and never separates them. In mimo_adapt_cma_dgd_45 (KNOWN) the outputs end at
-0.81 and 0.77 on their own sources and 0.36 and 0.41 on the other, while the
-RDE error power still falls to about 3,200. A CMA step of 6 or 7, or a gear of 1
+With RDE from the end of the reset CMA_BLOCKS of 32 (2,048 cycles) the outputs
+stay mixed, because RDE never separates them. In mimo_adapt_mixed they end at
+0.84 and 0.79 on their own sources and 0.37 and 0.40 on the other, while the
+mean RDE error power falls to about 3,300. The coupling check of section 9.15
+holds error_power at 65,535 there, and the sequencer keeps CMA running while
+it does. In mimo_adapt_cma_dgd_45, which switches to RDE by that rule, the
+check clears at cycle 3,134 (49 blocks of CMA), RDE reads under full scale
+from cycle 4,160, and the outputs end at 0.99
+and 0.98 on their own sources with ring dispersions of 0.073 and 0.079. A CMA step of 6 or 7, or a gear of 1
 to 3 at the CMA entry, also left the outputs mixed after 32 blocks at 12 dB. In CMA the error power of mixed outputs reads
 24,000 to 28,000 at 12 dB and that of separated outputs about 18,000.
 

@@ -373,8 +373,12 @@ of the X and Y polarizations of
 so that a converged RDE or DD loop reads about 65,536 / SNR whatever the
 modulation or ring ratio. The field holds the mean of the last 16 samples,
 taken at every update pulse, and the first sample after a mode change or
-REINIT fills the whole window. The arithmetic is given in the equalizer
-section.
+REINIT fills the whole window. The field reads 65,535 instead while the
+output coupling check of the equalizer section finds the two outputs
+coupled. That check starts coupled after reset, a mode change or REINIT and
+is decided once per window of 512 samples (512 beats at P = 16, 64 at
+P = 128), so RDE_THRESH and DD_THRESH are met no earlier than one window after
+their mode starts. The arithmetic is given in the equalizer section.
 
 4.5.6 Monitor counters
 ----------------------

@@ -463,11 +463,34 @@ module gsv_adapt
       .o_sing_event  (sing_event)
   );
 
+  // ---------------------------------------------------------------------------
+  // Output coupling check
+  // ---------------------------------------------------------------------------
+  logic xcorr_high;
+  /* verilator lint_off UNUSEDSIGNAL */  // window pulse for the testbench
+  logic xcorr_window;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  gsv_adapt_xcorr #(
+      .P(P)
+  ) u_xcorr (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_restart(mode_change || i_ctrl.reinit),
+      .i_valid  (i_out_sb.valid),
+      .i_x      (i_out_x),
+      .i_y      (i_out_y),
+      .o_high   (xcorr_high),
+      .o_window (xcorr_window)
+  );
+
+  // Coupled outputs report full scale, so that no power threshold passes a
+  // mixed pair whose radii have settled.
   logic [15:0] error_power_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) error_power_r <= '0;
-    else if (update) error_power_r <= pow_sum_r[15+POW_LEN_W:POW_LEN_W];
+    else if (update) error_power_r <= xcorr_high ? 16'hffff : pow_sum_r[15+POW_LEN_W:POW_LEN_W];
   end
 
   assign o_status.update       = update;

@@ -8,6 +8,12 @@ package gsv_mimo_pkg;
 
   localparam int OFFSET_W = 4;  // window offset c, symbols, signed
 
+  // Output power cross-covariance over lags of plus or minus XCORR_SPAN
+  // symbols and 2^XCORR_SAMPLES_LOG samples, high above 2^-XCORR_SHIFT
+  localparam int XCORR_SPAN = 4;
+  localparam int XCORR_SAMPLES_LOG = 9;
+  localparam int XCORR_SHIFT = 4;
+
   // hxx, hxy, hyx, hyy
   typedef tap_t [MAX_TAPS-1:0] tap_row_t;
   typedef tap_row_t [3:0] tap_set_t;

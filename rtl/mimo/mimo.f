@@ -6,5 +6,6 @@ gsv_adapt_error.sv
 gsv_adapt_grad.sv
 gsv_adapt_center.sv
 gsv_adapt_sing.sv
+gsv_adapt_xcorr.sv
 gsv_adapt_update.sv
 gsv_adapt.sv

@@ -162,6 +162,20 @@ def error_power(mode, y=None, dd_error=None, ratio=2.0, qpsk=False):
     return min(65535.0, 65536.0 * value)
 
 
+def output_covariance(x, y, span=4):
+    """Largest |E(a b) - E(a) E(b)| / (E(a) E(b)) over lags |k| <= span, with
+    a = |x[n]|^2 and b = |y[n + k]|^2. Separated outputs carry independent
+    sources and read near zero. A mixed pair can be uncorrelated at every lag
+    when the overall response is paraunitary, but its powers still covary."""
+    power_x = np.abs(np.asarray(x)[span:len(x) - span]) ** 2
+    best = 0.0
+    for k in range(-span, span + 1):
+        power_y = np.abs(np.asarray(y)[span + k:len(y) - span + k]) ** 2
+        mean = np.mean(power_x) * np.mean(power_y)
+        best = max(best, abs(np.mean(power_x * power_y) - mean) / mean)
+    return best
+
+
 # -----------------------------------------------------------------------------
 # Blind reference: the floating-point equalizer of the receiver, CMA then RDE
 # -----------------------------------------------------------------------------

@@ -73,6 +73,16 @@ def main():
                         help="no update before this cycle, when the first errors arrive")
     parser.add_argument("--offset", type=int, nargs=2, default=None,
                         help="lowest and highest accepted final window offset")
+    parser.add_argument("--mixed-refused", type=int, default=None, metavar="THRESH",
+                        help="outputs end mixed, the mean of the two radius errors passes "
+                             "THRESH, and no run of --run updates reports at most THRESH")
+    parser.add_argument("--run", type=int, default=8, help="updates in a row for --mixed-refused")
+    parser.add_argument("--min-crosstalk", type=float, default=0.3,
+                        help="crosstalk that makes a pair mixed for --mixed-refused")
+    parser.add_argument("--min-covariance", type=float, default=1 / 16,
+                        help="model power covariance of a mixed pair for --mixed-refused")
+    parser.add_argument("--from-cycle", type=int, default=0,
+                        help="updates before this cycle are not judged by --mixed-refused")
     args = parser.parse_args()
 
     folder = Path(args.dir)
@@ -170,6 +180,31 @@ def main():
         print(f"windows with both outputs on one source: {len(collapsed)}")
         if not collapsed:
             errors.append("the outputs never collapsed onto one source")
+
+    if args.mixed_refused is not None:
+        ratio, qpsk = meta.get("ratio", 2.0), meta["fmt"] == "qpsk"
+        crosstalk = max(match[pol, 1 - pairing[pol]] for pol in range(2))
+        pol_power = [mimo.error_power("rde", y=last[pol], ratio=ratio, qpsk=qpsk) for pol in range(2)]
+        mean_power, worse_power = np.mean(pol_power), max(pol_power)
+        coupling = mimo.output_covariance(last[0], last[1])
+        print(f"mixed pair: crosstalk {crosstalk:.3f}, model error power mean {mean_power:.0f}, "
+              f"worse {worse_power:.0f}, power covariance {coupling:.3f}")
+        if crosstalk < args.min_crosstalk:
+            errors.append(f"the outputs are not mixed (crosstalk {crosstalk:.3f})")
+        if coupling < args.min_covariance:
+            errors.append(f"the model sees no power covariance ({coupling:.3f})")
+        if mean_power > args.mixed_refused:
+            errors.append(f"a mean error power of {mean_power:.0f} would not pass either")
+        judged = [int(line[2]) for line in updates if int(line[1]) >= args.from_cycle]
+        run = longest = 0
+        for value in judged:
+            run = run + 1 if value <= args.mixed_refused else 0
+            longest = max(longest, run)
+        print(f"longest run at or under {args.mixed_refused}: {longest} of {len(judged)} updates")
+        if not judged:
+            errors.append("no updates to judge")
+        if longest >= args.run:
+            errors.append(f"{longest} updates in a row at or under {args.mixed_refused}")
 
     sing = sum(int(line[4]) for line in updates)
     print(f"singularity events {sing}")

@@ -131,8 +131,15 @@ CASES = {
     "cma_dgd_45": (
         ["--cycles", "8000", "--fmt", "8qam", "--rms", "181", "--dgd", "3.0", "--angle", "45",
          "--snr", "12"],
-        ["acc=8", "center=1", "sing=1", "rde_at=reset"],
+        ["acc=8", "center=1", "sing=1", "rde_at=reset", "rde_clear=1"],
         ["--max-dispersion", "0.12", "--rings", "--no-sing"],
+    ),
+    "mixed": (
+        ["--cycles", "8000", "--fmt", "8qam", "--rms", "181", "--dgd", "3.0", "--angle", "45",
+         "--snr", "12"],
+        ["acc=8", "center=1", "sing=1", "rde_at=reset"],
+        ["--rings", "--max-dispersion", "1", "--min-match", "0", "--max-cross", "1",
+         "--power-drop", "0", "--mixed-refused", "thresh=RDE", "--from-cycle", "rde_at"],
     ),
     "blind_1p5": (
         ["--cycles", "3600", "--fmt", "8qam", "--ratio", "1.5", "--rms", "177", "--dgd", "1.7",
@@ -225,6 +232,9 @@ def main():
     if "steps=reset" in plusargs:
         plusargs = [arg for arg in plusargs if arg != "steps=reset"] + reset_steps()
     checks = checks + [word for option in args.check for word in option.split()]
+    checks = [str(register_reset("SEQ_THRESH") & 0xFFFF) if word == "thresh=RDE" else word
+              for word in checks]
+    checks = [str(reset_cma_cycles(args.p)) if word == "rde_at" else word for word in checks]
     out = sim.build_dir(f"mimo/adapt_{args.case}_p{args.p}_s{args.seed}{args.tag}")
     write_stimulus(channel_options(link), args.p, args.seed, out)
 

@@ -311,6 +311,7 @@ module tb_gsv_adapt
     int    reinit_cycle;
     int    dd_cycle;
     int    rde_cycle;
+    int    rde_clear;
     int    errors;
     if (!$value$plusargs("dir=%s", dir)) dir = "build/mimo/adapt";
     stim_fd = $fopen({dir, "/adapt_stim.txt"}, "r");
@@ -371,6 +372,9 @@ module tb_gsv_adapt
     void'($value$plusargs("dd_at=%d", dd_cycle));
     rde_cycle = -1;
     void'($value$plusargs("rde_at=%d", rde_cycle));
+    // As the sequencer: CMA goes on past rde_at while the outputs read coupled.
+    rde_clear = 0;
+    void'($value$plusargs("rde_clear=%d", rde_clear));
     bank = '0;
     bank[0].ring_ratio = 8'd128;
     bank[1].ring_ratio = 8'd128;
@@ -404,7 +408,9 @@ module tb_gsv_adapt
       ctrl.reinit = (cycles == reinit_cycle);
       ctrl.hold = (cycles >= hold_from && cycles < hold_to);
       if (dd_cycle >= 0 && cycles >= dd_cycle) ctrl.mode = ADAPT_DD;
-      else if (rde_cycle >= 0 && cycles >= rde_cycle) ctrl.mode = ADAPT_RDE;
+      else if (rde_cycle >= 0 && cycles >= rde_cycle &&
+               (rde_clear == 0 || ctrl.mode == ADAPT_RDE || status.error_power != 16'hffff))
+        ctrl.mode = ADAPT_RDE;
       more = drive_line();
     end
     in_sb = '0;
