@@ -27,7 +27,7 @@ SCAN, before the scan result      1        0        0     0       0        0    
 SCAN, dispersion commit           0        0        0     0       0        0       0      0
 TIMING, before freq_done          0        0        0     0       0        0       0      0       FREQ_EST
 TIMING, loop closed               0        1        0     0       0        0       0      0
-CMA, first CMA_BLOCKS blocks      0        1        1     0       0        0       0      0
+CMA, before the RDE part          0        1        1     0       0        0       0      0
 CMA, RDE part                     0        1        2     1       1        0       0      0       FIRST
 FREQ                              0        1        2     1       1        0       0      0
 PHASE                             0        1        2     1       1        1       0      0
@@ -61,6 +61,11 @@ FRAME    frame sync reports locked
 DD       DD_UPDATES adaptation updates in a row with error_power at most DD_THRESH
 LOCKED   none, the state is kept while frame sync stays locked
 =======  ============================================================================================
+
+The RDE part of CMA starts once CMA_BLOCKS blocks have passed in the stage
+and the last ERROR_POWER is below 65,535, which it reads while the equalizer
+finds its two outputs coupled. CMA therefore runs on, up to the CMA timeout,
+on a link that CMA_BLOCKS leaves mixed.
 
 A count of 0 in SEQ_CRIT counts as 1. An update above the threshold starts
 the count of updates again. The first update after the mode changes (to RDE
@@ -164,7 +169,7 @@ the first that applies.
 
 HOLD stops rules 6 to 8 only. The work inside a stage goes on under HOLD: the
 scan result still starts the dispersion commit, freq_done still closes the
-timing loop and CMA still moves to RDE after CMA_BLOCKS blocks. Software can
+timing loop and CMA still moves to RDE as described above. Software can
 therefore drive acquisition stage by stage with HOLD set, forcing each stage
 when STAGE_MET shows that the previous one has locked. With EN at 0 the
 registers drive the units directly and the sequencer stays in IDLE.

@@ -104,6 +104,12 @@ module gsv_ctrl_seq
   logic       [ 7:0] rde_need;
   logic       [ 7:0] dd_need;
 
+  // The adaptation reports full scale while its outputs are coupled, and CMA
+  // then runs on past CMA_BLOCKS, because RDE does not separate a mixed pair.
+  logic              outputs_coupled;
+
+  assign outputs_coupled = (i_error_power == 16'hffff);
+
   assign rde_need = (i_rde_updates == '0) ? 8'd1 : i_rde_updates;
   assign dd_need  = (i_dd_updates == '0) ? 8'd1 : i_dd_updates;
 
@@ -300,7 +306,7 @@ module gsv_ctrl_seq
     case (state_r)
       SEQ_SCAN:   step_nxt = step_r || i_scan_result;
       SEQ_TIMING: step_nxt = step_r || i_freq_done;
-      SEQ_CMA:    step_nxt = step_r || (blocks_r >= {8'd0, i_cma_blocks});
+      SEQ_CMA:    step_nxt = step_r || ((blocks_r >= {8'd0, i_cma_blocks}) && !outputs_coupled);
       default:    step_nxt = step_r;
     endcase
 
