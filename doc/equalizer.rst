@@ -532,6 +532,25 @@ mimo_adapt_mixed (12 dB)  0.110 to 0.203        0.37, 0.40
 mimo_adapt_rde (25 dB)    0.017 to 0.036        0.06, 0.05
 ========================  ====================  ==================
 
+The window that the check needs after every mode change delays the RDE and
+DD criteria. The table gives the symbols per polarization to LOCKED at P = 16
+(seed 1) with the check and the CMA rule of the sequencer, beside the figures
+before them.
+
+===============  ===================  ============  ========
+Test             Counted from         Before        With it
+===============  ===================  ============  ========
+top_clean        reset                92,864        101,056
+top_rotation     reset                97,088        101,056
+top_fifo_full    reset                not recorded  101,056
+top_qpsk_switch  the switch to QPSK   not recorded  98,944
+top_interrupts   the sequencer start  169,152       251,392
+===============  ===================  ============  ========
+
+top_interrupts locks at its second attempt in both cases. Its first attempt
+now times out in FRAME instead of FREQ, and the second ends 10,752 symbols
+inside the budget of 262,144.
+
 9.16 Modules and assertions
 ===========================
 
