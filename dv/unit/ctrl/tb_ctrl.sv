@@ -1739,13 +1739,15 @@ module tb_ctrl
     wait_state(S_CMA, 10, "timing lock");
     expect_drive(0, 1, 1, 0, 0, 0, 0, 0, "CMA");
 
-    // CMA then RDE
+    // CMA then RDE, CMA held on while the outputs read coupled
     earlier = foe_first_pulses;
-    wait_blocks(3);
+    adapt_update(16'hFFFF);
+    wait_blocks(4);
     wait_cycles(2);
+    expect_drive(0, 1, 1, 0, 0, 0, 0, 0, "CMA past CMA_BLOCKS with coupled outputs");
+    adapt_update(16'h0100);
     expect_drive(0, 1, 2, 1, 1, 0, 0, 0, "RDE");
     check(foe_first_pulses == earlier + 1, "FOE FIRST on entry to RDE");
-    adapt_update(16'h0100);
     adapt_update(16'h0800);
     expect_state(S_CMA, "first RDE update counted");
     adapt_update(16'h0801);
