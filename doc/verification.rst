@@ -223,7 +223,10 @@ the superframes decoded plus two, and the waits of the test itself (commits,
 soft resets and the fade of top_singularity), rounded up to 500 cycles.
 Random TREADY at 92 percent stretches the decode of top_backpressure by the
 same ratio. An ADC gap pauses the stimulus and consumes none of it. The
-watchdog of a run is the stimulus length plus 20,000 cycles.
+watchdog of a run is the stimulus length plus 20,000 cycles. A shorter
+stimulus can end a passing run early: top_acq_dgd_11p7, which locked at the
+second try both from reset and after LOS, consumed about 29,000 cycles before
+the end of its decode, where its stimulus used to be 24,000.
 
 Only top_bringup follows the bring-up procedure of the section on acquisition
 control. It commits the link settings with DISP_SEL set, runs the sequencer
@@ -464,7 +467,9 @@ a failing GATE line fails the regression.
        sign combinations, 300 kHz, 40 ps DGD with a random rotation, 12 dB;
        no slip, header loss or drop
      - 2^18 symbols, model bound
-     - KNOWN, TIMING times out on every try (15.7)
+     - KNOWN, top_edge_plus, _mixed_a and _mixed_b LOCKED after 240,576,
+       192,128 and 88,576 symbols with no slip, BER 1.65e-2 to 2.0e-2
+       against a bound of about 1.17e-2; top_edge_minus not LOCKED (15.7)
    * - top_edge_plus_p128
      - top_edge_plus at the shipped P = 128, acquisition from reset and decode
      - 2^18 symbols, model bound
@@ -477,19 +482,24 @@ a failing GATE line fails the regression.
    * - top_ratio_1p5, top_ratio_3p0
      - decode at ring ratios 1.5 (N 32, K 8) and 3.0 (N 256, K 64) (DR-02)
      - 2^18 symbols, model bound
-     - KNOWN, not LOCKED; top_ratio_1p5 does not finish (15.7)
+     - KNOWN, top_ratio_3p0 LOCKED after 205,760 symbols, BER 3.9e-3
+       against a bound of 4.1e-4; top_ratio_1p5 not run on the last tree
+       (15.7)
    * - top_qpsk
      - decode in QPSK mode at 12 dB, minus 60,000 ps/nm, 40 ps, 3 GHz and
        minus 200 ppm (DR-02)
      - 2^18 symbols, model bound
-     - KNOWN, LOCKED after 101,248 symbols, BER 6.2e-4 against a bound of
+     - KNOWN, LOCKED after 86,336 symbols, BER 2.08e-4 against a bound of
        1.25e-4 (15.7)
    * - top_acq_dgd_11p7, top_acq_dgd_35p2
      - acquisition from reset and from the end of a 12-block ADC gap (LOS) at
        DGD 11.7 and 35.2 ps with principal states at 45 degrees (DR-01), then
        decode
      - 2^18 symbols each, model bound
-     - KNOWN, not LOCKED from reset (15.7)
+     - KNOWN, top_acq_dgd_11p7 LOCKED after 185,792 symbols from reset and
+       183,936 from the end of LOS, each at the second try, its own checks
+       pass, BER 5.1e-4 against a bound of 1.5e-4; top_acq_dgd_35p2 not run
+       on the last tree (15.7)
    * - top_acq_corner_plus, top_acq_corner_minus, and both with _p128
      - the same at the corners of the range (DR-07): plus 60,000 ps/nm,
        3 GHz, 200 ppm with N 256 and K 64, and minus 60,000 ps/nm, 3 GHz,
@@ -497,12 +507,14 @@ a failing GATE line fails the regression.
        P = 16 and at the shipped P = 128. The path from LOS is reached only
        after a lock from reset, and it fails as not measured otherwise.
      - 2^18 symbols each, model bound
-     - KNOWN, not LOCKED from reset (15.7)
+     - KNOWN, top_acq_corner_plus and top_acq_corner_plus_p128 not LOCKED
+       from reset on the last tree, so LOS is not measured; the minus corner
+       not run on the last tree (15.7)
    * - top_backpressure
      - random TREADY at 92 percent, every drop followed by a disc beat
      - model bound
-     - KNOWN, LOCKED after 185,792 symbols and its own checks pass, BER
-       8.6e-4 against a bound of 1.2e-4 (15.7)
+     - KNOWN, not LOCKED in the last run, a restart from SCAN after the
+       phase stage (15.7)
    * - top_fifo_full
      - TREADY low for 400 cycles: drops, DROP status and interrupt, disc beat,
        TVALID held (DR-11)
@@ -512,19 +524,23 @@ a failing GATE line fails the regression.
      - LOS from an ADC gap with TREADY low, LOS_ENTER and LOS_EXIT, presented
        beat held, re-acquisition, disc beat (DR-11)
      - 2^18 symbols
-     - KNOWN, not LOCKED (15.7)
+     - KNOWN, LOCKED after 92,864 symbols from reset and 245,248 from the
+       end of LOS, its own checks pass, BER 3.1e-2 against a bound of
+       1.1e-4 (15.7)
    * - top_soft_reset_tready
      - soft reset with TREADY low: beat held, registers kept, scan and
        snapshot reads refused, first-cycle scan read after the release,
        re-acquisition (DR-11)
      - 2^18 symbols, exact
-     - KNOWN, not LOCKED (15.7)
+     - KNOWN, LOCKED after 92,864 symbols from reset and 92,928 after the
+       soft reset, its own checks pass, BER 7.7e-4 against a bound of
+       1.1e-4 (15.7)
    * - top_reset_mid_traffic, top_soft_reset_mid
      - i_rst_n alone and soft reset alone in traffic, an APB access in the
        first cycle after each release, registers reset or kept,
        re-acquisition and decode
      - 2^18 symbols, exact
-     - KNOWN, not LOCKED (15.7)
+     - KNOWN, not LOCKED from reset (15.7)
    * - top_slip_at_pilot
      - pi/2 transmit phase steps exactly at pilots at plus 3 GHz and
        60,000 ps/nm; slip counted and raised, corrupted span from the LLR
@@ -620,6 +636,159 @@ Overlap-save framing SQNR at -60,000 ps/nm             35.8 dB       model_cd_re
 Residual with the reset CD_SCALE at 60,000 ps/nm       29.9 dB       model_cd_reference
 =====================================================  ============  ======================
 
+15.6.1 Coverage
+---------------
+
+Line and branch coverage is measured by ``make coverage``, which runs the
+unit and top-level tests in Verilator as described in section 15.8.5. The
+target is 90 % of lines and 90 % of branches in every unit, with every file
+of the unit reached and every cover point of the test plan hit.
+
+Verilator counts no hit for an ``if`` arm whose only statement is a
+``return``, although the arm is taken, as the counts of the function and of
+the ``else`` arm show. The saturation functions of the front end and the
+adaptation are written that way. The coverage script therefore credits such
+an arm with the executions of its ``if`` statement less those of its ``else``
+arm and prints how many arms it credited.
+
+The table gives the figures per unit. The front end, compensator, timing
+recovery, MIMO and adaptation, carrier, frame sync and demapper figures were
+taken in one pass of unit tests alone, ahead of the frame-sync split into
+``gsv_fs_front.sv``. Every P = 16 unit test of the front end, timing recovery
+and frame sync ran. The MIMO and adaptation figures come from a later pass of
+every P = 16 MIMO unit test on the merged tree. Of the other units, these tests ran: ``cdc_gen_p16``,
+``cdc_fft_p16_forward``, ``cdc_sqnr_pos_up``, ``cdc_commit``, ``cdc_reset``,
+``cdc_scan``, ``carrier_foe_pull_pos``, ``carrier_unwrap_w8_pos``, ``carrier_tags_unknown``,
+``carrier_tracker_collapse``, ``back_demap_p16``, ``back_demap_p16_randinit``,
+``back_out_random_p16``, ``back_out_full_p16``, ``ctrl_los`` and
+``ctrl_commit_seq``. The rest did not finish in time on the shared machine.
+The monitors, control and common cells figures come from the earlier full
+run, which also ran the top-level tests, on the tree before the
+timing-recovery lock detector was split off.
+
+==========================  ============  ======  ============  ========  ===========  ========
+Unit                        Lines         Line %  Branches      Branch %  Run          Result
+==========================  ============  ======  ============  ========  ===========  ========
+Front end                   173 of 173     100.0  59 of 60          98.3  this pass    met
+Dispersion compensator      176 of 177      99.4  151 of 158        95.6  this pass    met
+Timing recovery             476 of 478      99.6  207 of 214        96.7  this pass    met
+MIMO and adaptation         327 of 330      99.1  117 of 124        94.4  merged       met
+Carrier                     440 of 443      99.3  203 of 210        96.7  this pass    met
+Frame sync                  414 of 415      99.8  150 of 158        94.9  this pass    met
+Demapper and output         191 of 191     100.0  79 of 80          98.8  this pass    met
+Monitors                    548 of 562      97.5  215 of 218        98.6  earlier      met
+Control                     421 of 425      99.1  143 of 148        96.6  earlier      met
+Common cells                33 of 33       100.0  24 of 24         100.0  earlier      met
+==========================  ============  ======  ============  ========  ===========  ========
+
+The table lists what the passing unit tests still leave unreached, with the
+reason.
+
+==========================  =============  ==================================================
+File                        Lines          Not reached
+==========================  =============  ==================================================
+fe/gsv_fe_agc.sv            150            AGC gain clamp at zero. With the fastest shift
+                                           the step at P = 16 stays below the gain, so no
+                                           test reaches it. It is not proved unreachable.
+mimo/gsv_adapt_error.sv     53, 54         error saturation, which needs an equalizer input
+                                           far above the AGC level
+mimo/gsv_adapt_grad.sv      44             gradient sum overflow
+mimo/gsv_adapt_update.sv    161, 162       step saturation
+mimo/gsv_adapt_update.sv    329-331        centering toward newer taps, which no GATE case
+                                           asks for (cover point c_adapt_center_newer)
+mimo/gsv_adapt_update.sv    85             a block of zero beats, which no test programs
+mimo/gsv_mimo.sv            172            a tap read past the last tap
+==========================  =============  ==================================================
+
+The cover points of the test plan are bound into the units in coverage
+builds only. The table lists each point, what it shows, the test meant to hit
+it and whether a passing run of this pass hit it. A point marked not this pass
+is hit by a test that did not run again after the point was added. Twenty-one of
+the 26 points were hit, so the cover-point target is not yet met.
+
+======================  ============================================  =========================  ==============
+Cover point             Shows                                         Test                       Hit
+======================  ============================================  =========================  ==============
+c_fe_rho_max            Gram-Schmidt correlation held at plus 2       fe_p16_limits              yes
+c_fe_rho_min            Gram-Schmidt correlation held at minus 2      fe_p16_limits              yes
+c_fe_gain_max           Gram-Schmidt gain held at 4                   fe_p16_limits              yes
+c_fe_gain_zero          Gram-Schmidt gain held at 0                   fe_p16_limits              yes
+c_fe_agc_max            AGC gain held at 16                           fe_p16_limits              yes
+c_fe_power_full         block power saturated                         fe_p16_limits              yes
+c_fe_power_acc_full     block power accumulator saturated             fe_p16_limits              yes
+c_tr_lock_gained        lock detector asserts o_locked                tr_lock_clears_on_loss     yes
+c_tr_lock_lost          lock detector drops o_locked                  tr_lock_clears_on_loss     yes
+c_tr_short_beat         elastic stage emits P - 1 symbols             tr_chain_back_to_back      yes
+c_tr_long_beat          elastic stage emits P + 1 symbols             tr_chain_back_to_back      yes
+c_adapt_center_older    taps moved one place older                    mimo_adapt_center          yes
+c_adapt_center_newer    taps moved one place newer                    none                       no
+c_adapt_rebuild         singular taps rebuilt                         mimo_adapt_sing            yes
+c_adapt_reinit          taps reinitialized                            mimo_adapt_reset           yes
+c_adapt_mode_change     adaptation mode changed                       mimo_adapt_rde             yes
+c_cdc_bank_done         coefficient bank generated                    cdc_gen_p16                yes
+c_cdc_scan_done         dispersion scan finished                      cdc_scan                   yes
+c_fs_lock               frame sync locks                              back_fs_r15_p16            yes
+c_fs_slip_repair        slip repaired from two pilots                 back_fs_slipat_p16         not this pass
+c_fs_step               phase step reported                           back_fs_slipat9_p16        not this pass
+c_cpe_collapse          ring tracker enters collapse                  carrier_tracker_collapse   yes
+c_cpe_recover           ring tracker leaves collapse                  carrier_tracker_collapse   yes
+c_seq_locked            sequencer reaches LOCKED                      ctrl_seq                   not this pass
+c_seq_los               sequencer enters LOS                          ctrl_los                   yes
+c_seq_los_exit          SCAN entered from LOS                         ctrl_los                   not this pass
+======================  ============================================  =========================  ==============
+
+Before the fixes below, 37 unit tests failed in Verilator that pass in the
+simulator. Thirty-six failed on their testbench and one on a difference in
+how the two simulators stop at a failed assertion. Thirty-six of them now
+pass. None showed an RTL difference between the simulators. The table gives each group, its cause
+and its result now.
+
+=================================  ====================================  ==========================================
+Tests                              Cause                                 Result now
+=================================  ====================================  ==========================================
+cdc_fft_p16_forward,               testbench: a signed member of a       members cast to ``int`` before printing
+cdc_sqnr_pos_up, cdc_commit        packed struct, selected from a        in the testbench, the three pass
+                                   packed array by a loop index, is
+                                   printed by ``%0d`` with the
+                                   neighbouring member in its upper
+                                   bits
+tr_ppm_plus, tr_ppm_minus,         testbench, same printing fault        same fix, all ten pass
+tr_reset_mid_traffic,
+tr_chain_back_to_back,
+tr_lock_qpsk_12db,
+tr_lock_8qam_12db,
+tr_lock_loop_only, tr_centre,
+tr_lock_residual_cd,
+tr_lock_residual_cd_268
+back_fs_r15_p16, back_fs_r30_p16,  testbench, same printing fault        same fix, all ten pass
+back_fs_qpsk_p16,
+back_fs_loss_p16,
+back_fs_slipat_p16,
+back_fs_slipmid_p16,
+back_fs_noise_p16, back_fs_fo_p16,
+back_fs_reset_p16,
+back_fs_longest_p16
+mimo_adapt_cma,                    testbench, same printing fault        same fix, all eleven pass
+mimo_adapt_cma_randinit,
+mimo_adapt_reset, mimo_adapt_rde,
+mimo_adapt_rde_1p5,
+mimo_adapt_rde_3p0,
+mimo_adapt_dd,
+mimo_adapt_dd_chain,
+mimo_adapt_sing,
+mimo_adapt_center,
+mimo_adapt_center_limit
+ctrl_los, ctrl_commit_seq          testbench: the APB model assertion    the control testbench holds the
+                                   ``a_ready_low_in_reset`` fires at     assertions off for the first two reset
+                                   the first clock edge, because the     cycles in Verilator builds, both pass
+                                   random start reaches the DUT
+                                   registers and the ``$past`` values
+mimo_adapt_tag_overrun             expected assertion: Verilator stops   fails in Verilator only, left in the
+                                   at the first failed assertion, so     coverage list, not an RTL difference
+                                   the run summary that the test also
+                                   looks for is never printed
+=================================  ====================================  ==========================================
+
 15.7 Known issues
 =================
 
@@ -681,6 +850,43 @@ top_ratio_1p5                   the simulator restarted after an internal fault 
                                 and neither ended within 17 minutes, where the other tests end
                                 in 1 to 6 minutes on the same loaded machine.
 ==============================  ==============================================================
+
+The links that lock were measured again with the stream probes of section
+15.4.4 on the last tree, before the case lengths of section 15.4.1 were
+changed. The table gives the loss of each point against the model on the
+same capture, in dB for the two polarizations: at the timing output (model
+equalizer on the RTL timing output against the model), in the MIMO unit (RTL
+MIMO output against that equalizer) and in the units after the MIMO (frame
+sync output against the MIMO output, each against the model). top_clean is
+a GATE link, measured to check the method.
+
+===================  ======  ============  ============  ===========  ===========
+Link                 SNR     Timing        MIMO unit     After MIMO   First unit
+===================  ======  ============  ============  ===========  ===========
+top_clean            20 dB   0.20, 0.17    0.51, 0.44    0.00, 0.00   MIMO
+top_qpsk             12 dB   0.24, 0.24    1.35, 1.32    0.00, 0.00   MIMO
+top_edge_plus        12 dB   0.28, 0.27    1.60, 1.28    0.11, 0.04   timing
+top_ratio_3p0        18 dB   0.14, 0.19    2.48, 4.45    0.14, 0.37   MIMO
+top_commit_b2b       16 dB   0.98, 0.91    3.70, 5.77    0.14, 0.52   timing
+top_los_tready_low   16 dB   0.42, 0.39    7.16, 0.05    0.56, 0.13   timing
+top_soft_reset_...   16 dB   0.59, 0.60    0.26, 0.28    0.10, 0.09   timing
+===================  ======  ============  ============  ===========  ===========
+
+On every link the MIMO unit holds most of the loss. On the clean link the
+frequency estimator, the carrier-phase estimator and frame sync add nothing,
+which shows that the method reads no loss where the units match the model.
+The timing output passes 0.25 dB on the plus edge, in top_commit_b2b,
+whose span includes both commits, and after the LOS of top_los_tready_low and
+the soft reset of top_soft_reset_tready (top_soft_reset_... in the table).
+These two are measured over the six superframes after the new lock, and in
+top_los_tready_low one polarization leaves the MIMO unit at 8.2 dB where the
+model equalizer on the same input reaches 15.4 dB. The units after the MIMO add more than
+0.25 dB only on a polarization already below 13 dB, where the carrier-phase
+estimator makes more decision errors. No link shows a rotated pilot interval or a symbol lost
+or repeated. The timing wander of the RTL is 0.028 to 0.115 UI RMS against
+0.018 to 0.082 for the model, 1.4 to 1.6 times the model on every link.
+top_backpressure did not lock in its run, and restarted from SCAN after the
+phase stage.
 
 The BER shortfall at 12 to 16 dB was located with the stream probes of
 section 15.4.4 on three links. The table gives the genie SNR after each

@@ -67,12 +67,18 @@ Ports and registers are specified in `doc/interface.rst`.
 
 ## Running the checks
 
-The test command, which CI runs through `.ci/run` after installing what it
-needs, is:
+The checks of CI are:
 
 ```
 make lint elab mutants test
 ```
+
+CI (`.ci/run`) checks that the tools are installed and runs the same set as
+one queue, `make test LISTS=.ci/checks.txt`, in which each lint, structural
+check and the mutant run is one more line. The runner (`dv/run_tests.py`)
+starts the longest jobs first, runs as many at once as the machine has cores
+(`-j` sets another number) and keeps the planned memory of the running jobs
+under 90 % of the machine. It ends with its wall time and longest jobs.
 
 `make test T='cdc_*'` runs the tests whose names match a pattern. Tests
 marked KNOWN in the `tests.txt` lists are listed known issues: they run in
@@ -88,10 +94,10 @@ The table lists the figures measured so far, each with the test (run by
 
 | Figure | Measured | Requirement | Measured by |
 |---|---|---|---|
-| Automatic acquisition from reset, clean link (ring 8QAM, ratio 2.0, 20 dB), symbols per polarization to LOCKED | 92,864 at P = 16, 154,624 at P = 128 | at most 262,144 | `top_clean`, `top_clean_p128` |
-| Automatic acquisition and decode with a polarization rotation of 0.5 rad/us, 10,000 ps/nm, 10 ps, 500 MHz, 300 kHz, 50 ppm, 16 dB | LOCKED after 97,088 symbols, BER 3.6e-4 (model 5.2e-3) | within the model bound | `top_rotation` |
+| Automatic acquisition from reset, clean link (ring 8QAM, ratio 2.0, 20 dB), symbols per polarization to LOCKED | 84,416 at P = 16, 146,944 at P = 128 | at most 262,144 | `top_clean`, `top_clean_p128` |
+| Automatic acquisition and decode with a polarization rotation of 0.5 rad/us, 10,000 ps/nm, 10 ps, 500 MHz, 300 kHz, 50 ppm, 16 dB | LOCKED after 88,640 symbols, BER 3.6e-4 (model 5.2e-3) | within the model bound | `top_rotation` |
 | Decode after automatic acquisition, clean link | no bit error in 483,840 bits at P = 16 and 508,032 at P = 128 (model: none) | within the model bound | `top_clean`, `top_clean_p128` |
-| Switch to QPSK at 9 dB, then acquisition and decode | LOCKED 87,168 symbols after the switch, BER 3.95e-3 (model 3.09e-3, bound 3.92e-3 with its count allowance), no slip | within the model bound, no slip | `top_qpsk_switch` |
+| Switch to QPSK at 9 dB, then acquisition and decode | LOCKED 86,528 symbols after the switch, BER 3.69e-3 (model 3.09e-3, bound 3.92e-3), no slip | within the model bound, no slip | `top_qpsk_switch` |
 | RTL BER at the impairment corner against the model at BER 1e-2 | not measured, the corner link does not acquire (known issue 1) | within 0.25 dB | `make ber` |
 | Model against genie-phase AWGN detection at BER 1e-2 (60,000 ps/nm, 40 ps, 3 GHz, 300 kHz, 200 ppm) | 0.51 dB (model at 12.00 dB) | within 1.0 dB | `model_ber_bisection` |
 | Dispersion filter SQNR against a double-precision overlap-save, plus and minus 60,000 ps/nm with plus and minus 3 GHz | 51.7 dB, worst block 51.1 dB | at least 35 dB | `cdc_sqnr_pos_up`, `cdc_sqnr_pos_down`, `cdc_sqnr_neg_up`, `cdc_sqnr_neg_down` |
@@ -100,7 +106,7 @@ The table lists the figures measured so far, each with the test (run by
 | Scan and dispersion commit, cycles from SCAN to TIMING | 1,748 at P = 16, 412 at P = 128 | 1,728 and 384 (stage allowance) | `top_clean`, `top_clean_p128` |
 | Timing lock from the clock-frequency measurement at 12 dB, plus and minus 200 ppm, DGD 11.7 and 35.2 ps at 45 degrees, and with 137 ps/nm of residual dispersion at P = 128 | 9,728 to 9,744 symbols at P = 16, 19,712 to 20,096 at P = 128 | 20,480 (stage budget) | `tr_lock_*`, `tr_lock_residual_cd_p128` |
 | Short and long beats back to back through timing recovery, nothing lost or duplicated | 1 pair of 15- and 17-symbol beats in 4,000 beats at P = 16, parity assertion on | occur and pass | `tr_chain_back_to_back` |
-| Frequency estimator, NCO error after pull-in from plus and minus 3 GHz | 9.9 MHz worst; residual spread at 9 dB within half of FREQ_TOL | (unit bound 20 MHz) | `carrier_foe_*` |
+| Frequency estimator, NCO error after pull-in from plus and minus 3 GHz | 7.8 MHz worst; residual spread at 9 dB within half of FREQ_TOL | (unit bound 20 MHz) | `carrier_foe_*` |
 | Phase estimator at its reset settings, ring ratio 1.5 at 9 dB with a 5 MHz residual, cycle slips | none in 188,000 symbols at P = 16 and 1.5 million at P = 128 | no uncorrected slip in 4 million symbols | `carrier_slip_ratio15_9db`, `carrier_slip_ratio15_128` |
 | Frame sync at 9 dB QPSK without slips, false repairs | none in 600,000 symbols at P = 16 and 4 million at P = 128 | no uncorrected slip in 4 million symbols | `back_fs_quiet_p16`, `back_fs_quiet_p128` |
 | Monitor estimates against the model | frequency 1.2e-5 of the offset plus 0.5 kHz, SNR 5/256 dB, DGD 0.3 ps, residual dispersion 3 ps/nm; taps turning at 0.5 rad/us 0.16 ps and 3 ps/nm against the taps at the middle of the read | stated in the monitors datasheet | `mon_est`, `mon_taps`, `mon_taps_moving` |
@@ -194,8 +200,9 @@ found by a test or by reading, with its reason. Tests marked KNOWN in the
 4. Scan and dispersion commit take 1,748 cycles at P = 16 and 412 at
    P = 128 against allowances of 1,728 and 384: coefficient generation, one
    block boundary and the front-end, compensator and timing latency remain.
-   Frequency and phase take about 1,000 cycles at P = 16 against 768. The
-   totals stay within the budget.
+   The scan flag enters with the block at the compensator input, so the
+   first scanned block reaches the scan 188 cycles after SCAN entry at
+   P = 16. The totals stay within the budget.
 5. The P = 128 timing stage has 3 to 6 beats of margin (20,096 of 20,480
    symbols at worst in the unit tests, 160 of 160 cycles at the top). At
    268 ps/nm of residual dispersion one seed took 41,472 symbols; 137 ps/nm
@@ -261,12 +268,25 @@ found by a test or by reading, with its reason. Tests marked KNOWN in the
     model in the reference package repeat parts of the channel and
     transmitter modules, and the front-end, compensator, back-end and common
     unit testbenches have no APB port to use the shared APB model.
-18. A run of `.ci/run` takes about 30 minutes on 8 cores (28 min 28 s on a
-    clean clone), against the 10 that CI aims at. The mutants take about 4
-    minutes with lint and the structural check of both sizes beside them;
-    the tests take the rest, led by the Verilator build of the whole
-    testbench (about 13 minutes) and the KNOWN top-level tests, which run
-    until their watchdogs. A 2-core machine will take longer.
+18. CI misses its 10-minute aim. The last clean-clone run with lint ahead
+    of the tests took 28 min 28 s on 8 cores. Lint and the structural
+    checks took 9 min 13 s, led by the P = 128 Verilator lint (552 s,
+    7.3 GB), and the tests 19 min 15 s with all eight cores busy. The tests need about
+    9,100 test-seconds. The top-level tests take 6,100 of them, and in each
+    the model BER bound after the simulation takes about 70 % (3,700 s in
+    all, against 1,500 s of simulation). With lint, structural checks and
+    mutants now in the test queue, the same test times give 22.8 minutes on
+    8 cores and 95 on 2, which is the total work divided by the cores. A
+    shorter run needs less work, such as a faster model receiver or shorter
+    KNOWN top-level tests. This Verilator runs its whole scheduling pipeline
+    for `--lint-only` and emits code for every instance, so its lint and
+    build time grow with P. The runner waits for free memory, but a job
+    that grows after it starts can still be killed when other work shares
+    the machine. A `.ci/run` on the shared development machine, at a load
+    average of about 59 on its 8 cores, took 70 min 32 s. It lost the
+    P = 128 lint and the Verilator build of the whole testbench
+    (`top_registers_verilator`) to the kernel's out-of-memory killer, and
+    `top_acq_dgd_11p7` (KNOWN) reached the runner's 1,800 s time-out.
 19. MON_SNR reads the SNR at the demapper input. On the rotation link it is
     1.84 dB below the channel (`top_estimates`, KNOWN against a 1 dB
     allowance), on the clean link 0.62 dB (`top_estimates_clean`). The noise
@@ -283,7 +303,11 @@ found by a test or by reading, with its reason. Tests marked KNOWN in the
     compared superframes. `gsv_fs.sv` (624 lines of logic) and
     `gsv_tr_loop.sv` (606, of which about 170 are declarations and
     assertions) are past the 600-line split guideline.
-21. Acquisition at 16 dB with 1 GHz and 100 ppm depends on a few cycles of
-    timing: `top_interrupts` times out in FREQ at its first attempt and
-    locks at the second (169,152 symbols), and `top_backpressure` did not
-    lock in one run where it had locked before.
+21. Acquisition at 16 dB with 1 GHz and 100 ppm: `top_interrupts` now
+    passes FREQ at its first attempt, but that attempt times out in FRAME
+    because the Y output of the equalizer reads -2.2 dB (genie SNR) where
+    the model equalizer on the same timing output reaches 15.5 dB. The
+    second attempt, which keeps the taps, locks after 232,640 symbols
+    (169,152 when the first attempt timed out in the shorter FREQ stage).
+    `top_backpressure` fails the same way in FRAME at its second attempt
+    (Y output -0.3 dB) and does not lock.
