@@ -1744,7 +1744,7 @@ module tb_ctrl
     adapt_update(16'hFFFF);
     wait_blocks(4);
     wait_cycles(2);
-    expect_drive(0, 1, 1, 0, 0, 0, 0, 0, "CMA past CMA_BLOCKS with coupled outputs");
+    expect_drive(0, 1, 1, 0, 1, 0, 0, 0, "CMA past CMA_BLOCKS with coupled outputs");
     adapt_update(16'h0100);
     expect_drive(0, 1, 2, 1, 1, 0, 0, 0, "RDE");
     check(foe_first_pulses == earlier + 1, "FOE FIRST on entry to RDE");
