@@ -543,12 +543,12 @@ Test             Counted from         Before        With it
 top_clean        reset                92,864        101,056
 top_rotation     reset                97,088        101,056
 top_fifo_full    reset                not recorded  101,056
-top_qpsk_switch  the switch to QPSK   not recorded  98,944
-top_interrupts   the sequencer start  169,152       251,392
+top_qpsk_switch  the switch to QPSK   not recorded  99,904
+top_interrupts   the sequencer start  169,152       251,328
 ===============  ===================  ============  ========
 
 top_interrupts locks at its second attempt in both cases. Its first attempt
-now times out in FRAME instead of FREQ, and the second ends 10,752 symbols
+now times out in FRAME instead of FREQ, and the second ends 10,816 symbols
 inside the budget of 262,144.
 
 9.16 Modules and assertions
