@@ -125,6 +125,22 @@ def check_channel(chk):
     want = np.exp(2j * np.pi * 0.11 * np.arange(got.shape[1]) * (1 + 200e-6))
     chk.expect(evm_db(got[0, 100:-100], want[100:-100]) < -60, "resampler accuracy")
 
+    # tabled kernel against the windowed sinc summed tap by tap
+    rng = np.random.default_rng(21)
+    signal = rng.normal(size=(2, 3000)) + 1j * rng.normal(size=(2, 3000))
+    positions = np.sort(rng.uniform(-40.0, 3000.0, 2000))
+    positions[:3] = [0.0, 17.0, 2999.5]
+    for taps in (64, 32):
+        half = taps // 2
+        base = np.floor(positions).astype(np.int64)
+        frac = positions - base
+        direct = np.zeros((2, positions.size), complex)
+        for k in range(-half + 1, half + 1):
+            window = np.i0(8.0 * np.sqrt(1 - np.clip((k - frac) / half, -1, 1) ** 2)) / np.i0(8.0)
+            direct += np.sinc(k - frac) * window * signal[:, (base + k) % signal.shape[1]]
+        error = np.max(np.abs(channel.interpolate(signal, positions, taps) - direct))
+        chk.expect(error < 1e-12, f"{taps}-tap interpolation {error:.1e} from the direct sum")
+
     # receiver lanes: IQ imbalance, skew, offsets and transients
     rng = np.random.default_rng(13)
     quiet = (rng.normal(size=(2, 200000)) + 1j * rng.normal(size=(2, 200000))) / np.sqrt(2)
@@ -250,11 +266,12 @@ def check_receiver(chk):
 TARGET = 1e-2
 
 
-def model_ber(snr, seed, frames, qpsk=False):
+def model_ber(snr, seed, frames, qpsk=False, base=None):
+    """Model BER of the impairment corner; base is a capture of the same link at another SNR."""
     case = channel.Case("bisect", seed=seed, frames=frames, frame=tx.Frame(64, 16, qpsk, 2.0),
                         link=channel.Link(dispersion=60000.0, dgd=40.0, linewidth=300e3, freq_offset=3e9,
                                           snr=snr, clock_ppm=200.0))
-    cap = channel.run(case)
+    cap = channel.run(case) if base is None else channel.with_snr(base, case.link, snr)
     res = rx_float.receive(cap.lanes, case.frame, rx_float.Settings(dispersion=60000.0))
     if not res.info.get("frame_lock"):
         return 0.5
@@ -279,7 +296,10 @@ def bisect(fn, lo, hi, steps):
 
 
 def check_ber(chk, seed, frames):
-    model_snr = bisect(lambda s: model_ber(s, seed, frames), 9.0, 15.0, 6)
+    base = channel.run(channel.Case("bisect", seed=seed, frames=frames, frame=tx.Frame(64, 16, False, 2.0),
+                                    link=channel.Link(dispersion=60000.0, dgd=40.0, linewidth=300e3,
+                                                      freq_offset=3e9, snr=12.0, clock_ppm=200.0)))
+    model_snr = bisect(lambda s: model_ber(s, seed, frames, base=base), 9.0, 15.0, 6)
     symbols = frames * tx.Frame(64, 16).data_per_frame * 2
     genie_snr = bisect(lambda s: genie.ber(tx.Frame(64, 16), s, symbols, seed), 9.0, 15.0, 6)
     gap = model_snr - genie_snr

@@ -52,6 +52,8 @@ def lanes_to_complex(lanes):
 
 
 def compensate_dispersion(sig, dispersion):
+    if dispersion == 0:
+        return sig.astype(complex)
     n = sig.shape[-1]
     h = np.exp(-1j * channel.dispersion_phase(dispersion, n))
     return np.fft.ifft(np.fft.fft(sig, axis=-1) * h[None, :], axis=-1)
@@ -105,6 +107,9 @@ def recover_timing(sig, settings):
 # -----------------------------------------------------------------------------
 # 2x2 equalizer, block updates
 # -----------------------------------------------------------------------------
+EQ_CHUNK_BLOCKS = 256
+
+
 class Equalizer:
     def __init__(self, taps):
         self.taps = taps
@@ -129,16 +134,29 @@ class Equalizer:
         return False
 
     def run(self, win, error_fn, step, block, start=0, stop=None, adapt=True):
+        """Filter and adapt block by block.
+
+        The windows of a few hundred blocks are flattened at a time into rows
+        of both inputs' taps, so that each block costs two small products.
+        The taps are updated through a flat view of self.h.
+        """
         stop = win.shape[1] if stop is None else stop
         out = np.zeros((2, stop - start), complex)
-        for k0 in range(start, stop, block):
-            k1 = min(k0 + block, stop)
-            w = win[:, k0:k1, :]
-            y = self.filter(w)
-            out[:, k0 - start:k1 - start] = y
-            if adapt:
-                e = error_fn(y, k0, k1)
-                self.h += step * np.einsum("ak,bkj->abj", e, np.conj(w))
+        self.h = np.ascontiguousarray(self.h)
+        flat = self.h.reshape(2, 2 * self.taps)
+        chunk = EQ_CHUNK_BLOCKS * block
+        for c0 in range(start, stop, chunk):
+            c1 = min(c0 + chunk, stop)
+            rows = np.ascontiguousarray(win[:, c0:c1, :].transpose(1, 0, 2)).reshape(c1 - c0, 2 * self.taps)
+            columns = rows.T
+            conj_rows = rows.conj()
+            for k0 in range(c0, c1, block):
+                k1 = min(k0 + block, c1)
+                y = np.dot(flat, columns[:, k0 - c0:k1 - c0])
+                out[:, k0 - start:k1 - start] = y
+                if adapt:
+                    e = error_fn(y, k0, k1)
+                    flat += step * np.dot(e, conj_rows[k0 - c0:k1 - c0])
         return out
 
 
@@ -210,11 +228,32 @@ def quadrant(z):
 
 
 def header_correlation(q, header):
+    """Circular correlation of the quadrant phasors with a header.
+
+    Every term is a unit step along one axis, so the sums are taken in
+    integers, one shift of the received quadrants per header symbol.
+    """
     n = q.size
-    a = np.exp(1j * np.pi / 2 * q)
-    b = np.zeros(n, complex)
-    b[:header.size] = np.exp(1j * np.pi / 2 * header)
-    return np.fft.ifft(np.fft.fft(a) * np.conj(np.fft.fft(b)))
+    axis = (np.array([1, 0, -1, 0]), np.array([0, 1, 0, -1]))
+    ext = np.concatenate([q, q[:header.size - 1]]) % 4
+    real, imag = axis[0][ext], axis[1][ext]
+    corr_real = np.zeros(n, np.int64)
+    corr_imag = np.zeros(n, np.int64)
+    for i, symbol in enumerate(np.asarray(header) % 4):
+        # multiply by the conjugate of 1j ** symbol
+        if symbol == 0:
+            corr_real += real[i:i + n]
+            corr_imag += imag[i:i + n]
+        elif symbol == 1:
+            corr_real += imag[i:i + n]
+            corr_imag -= real[i:i + n]
+        elif symbol == 2:
+            corr_real -= real[i:i + n]
+            corr_imag -= imag[i:i + n]
+        else:
+            corr_real -= imag[i:i + n]
+            corr_imag += real[i:i + n]
+    return corr_real + 1j * corr_imag
 
 
 def find_headers(z, frame, thresh):
@@ -296,6 +335,8 @@ def receive_timed(sig, frame, settings, res=None):
     # blind convergence
     r2 = np.mean(np.abs(points) ** 4) / np.mean(np.abs(points) ** 2)
 
+    target_inner, target_outer = np.square(radii)
+
     def cma(y, k0, k1):
         return y * (r2 - np.abs(y) ** 2)
 
@@ -303,8 +344,7 @@ def receive_timed(sig, frame, settings, res=None):
         if frame.qpsk:
             return y * (1 - np.abs(y) ** 2)
         mag = np.abs(y)
-        target = np.where(mag >= threshold, radii[1], radii[0])
-        return y * (target ** 2 - mag ** 2)
+        return y * (np.where(mag >= threshold, target_outer, target_inner) - mag ** 2)
 
     stop = min(settings.cma_symbols, nsym)
     eq.run(win, cma, settings.cma_step, settings.block, 0, stop)
@@ -326,12 +366,13 @@ def receive_timed(sig, frame, settings, res=None):
 
     # decision-directed pass with the phase of the blind pass
     rot = ramp[None, :] * np.exp(-1j * theta)
+    back = np.conj(rot)
     scale = radii[1] / outer
 
     def dd(yk, k0, k1):
         zk = yk * rot[:, k0:k1] * scale
-        d = points[decide(zk, points)]
-        return (d - zk) * np.conj(rot[:, k0:k1]) / scale
+        d = points[(np.abs(zk[..., None] - points) ** 2).argmin(axis=-1)]
+        return (d - zk) * back[:, k0:k1] / scale
 
     eq.run(win, dd, settings.dd_step, settings.block, 0, stop)
     y = eq.run(win, dd, settings.dd_step, settings.block)
