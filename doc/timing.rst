@@ -568,20 +568,24 @@ turns it into a slow wander of the clock tone. The NumPy detector over the
 same five blocks, on this link with the case seed and 11 further seeds,
 gave errors of +4.4 ppm on average with a standard deviation of 10.5 ppm.
 Without the phase noise the deviation was 5.2 ppm, and without the DGD it
-was 6.8 ppm. Before the trim took its mean across the wrap (section 8.6.1),
+was 6.8 ppm. These figures were computed once and are not part of the
+test suite. Before the trim took its mean across the wrap (section 8.6.1),
 this preload carried the phase to the wrap and the loop locked after 32,128
 symbols.
 
 The same wander limits the lock test on this link. The errors within a lock
 block mostly share one sign, so the block mean moves by up to 0.19 T/2 from
 one block to the next and the steady test of section 8.6.2 fails in some
-blocks even after a good preload. In seeds 13 to 15 of the case, the loop
-locked after 20,096, 23,040 and 20,096 symbols (preloads 2.7 ppm, 5 ppm and
-0.1 ppm off), and in seed 15 the wander was 1.32 times that of the model
-timing. A preload over more blocks has not been built into the reset
-values, because each block costs 1,024 symbols of the budget. On the 16 dB link of top_los_tready_low at
-P = 128 the preload after a reset was 4.6 ppm off, and the second lock took
-21,120 symbols (tr_link_soft_reset_p128).
+blocks even after a good preload. In seeds 13 to 15 of the case, each run
+once outside the suite, the loop locked after 20,096, 23,040 and 20,096
+symbols (preloads 2.7 ppm, 5 ppm and 0.1 ppm off), and in seed 15 the wander
+was 1.32 times that of the model timing. A preload over more blocks has not
+been built into the reset values, because each block costs 1,024 symbols of
+the budget.
+
+On the 16 dB link of top_los_tready_low at P = 128 the preload after a reset
+was 4.6 ppm off, and the second lock took 21,120 symbols
+(tr_link_soft_reset_p128).
 
 The two-block lock run after a preload relies on the measurement being
 within its range of plus or minus 244 ppm. A gap in the input stream delays
