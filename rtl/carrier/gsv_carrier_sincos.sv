@@ -39,13 +39,19 @@ module gsv_carrier_sincos
   // ---------------------------------------------------------------------------
   // Quarter-wave table
   // ---------------------------------------------------------------------------
+  // The table is read as two halves, because layout synthesis refuses a
+  // constant array of more than 4,096 bits.
+  localparam int HALF = ROM_ENTRIES / 2;
+  localparam logic [25:0] ROM_LOW[HALF] = SINCOS_ROM[0:HALF-1];
+  localparam logic [25:0] ROM_HIGH[HALF] = SINCOS_ROM[HALF:ROM_ENTRIES-1];
+
   logic        [25:0] entry_r;
   logic        [ 1:0] quadrant_r;
   logic signed [13:0] cos_base;
   logic signed [13:0] sin_base;
 
   always_ff @(posedge i_clk) begin
-    entry_r    <= SINCOS_ROM[index_r[7:0]];
+    entry_r    <= index_r[7] ? ROM_HIGH[index_r[6:0]] : ROM_LOW[index_r[6:0]];
     quadrant_r <= index_r[9:8];
   end
 

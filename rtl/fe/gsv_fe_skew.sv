@@ -25,8 +25,15 @@ module gsv_fe_skew
   // ---------------------------------------------------------------------------
   // Delay and phase from the skew, registered with the beat
   // ---------------------------------------------------------------------------
+  // The tap table is read as two halves, because layout synthesis refuses a
+  // constant array of more than 4,096 bits.
+  localparam int HALF = FIR_PHASES / 2;
+  localparam fir_row_t ROM_LOW[HALF] = FIR_ROM[0:HALF-1];
+  localparam fir_row_t ROM_HIGH[HALF] = FIR_ROM[HALF:FIR_PHASES-1];
+
   logic signed [SKEW_W-1:0] skew_clip;
   logic [8:0] offset;
+  fir_row_t row;
   logic [2:0] delay_r;
   logic signed [COEF_W-1:0] coef_r[FIR_TAPS];
 
@@ -35,6 +42,7 @@ module gsv_fe_skew
     else if (i_skew > SKEW_W'(128)) skew_clip = SKEW_W'(128);
     else skew_clip = i_skew;
     offset = 9'(skew_clip + SKEW_W'(128));
+    row = offset[5] ? ROM_HIGH[offset[4:0]] : ROM_LOW[offset[4:0]];
   end
 
   always_ff @(posedge i_clk) begin
@@ -43,7 +51,7 @@ module gsv_fe_skew
       for (int k = 0; k < FIR_TAPS; k++) coef_r[k] <= FIR_ROM[0][k];
     end else begin
       delay_r <= offset[8:6];
-      for (int k = 0; k < FIR_TAPS; k++) coef_r[k] <= FIR_ROM[offset[5:0]][k];
+      for (int k = 0; k < FIR_TAPS; k++) coef_r[k] <= row[k];
     end
   end
 
