@@ -4,6 +4,7 @@
 
 include tools/tools.mk
 include tools/pnr.mk
+include tools/gate.mk
 include mk/signoff.mk
 
 BUILD    := build
@@ -13,7 +14,7 @@ SIZES    := 16 128
 T        ?= *
 LISTS    ?=
 
-.PHONY: all lint lint-verilator lint-slang test elab ber ber-plus synth pnr mutants mutants-all clean \
+.PHONY: all lint lint-verilator lint-slang test elab ber ber-plus synth pnr gate gate-run mutants mutants-all clean \
         $(foreach p,$(SIZES),lint-verilator-$(p) lint-slang-$(p) elab-$(p))
 
 all: lint test elab
@@ -83,6 +84,15 @@ synth:
 # Layout of one unit at a reduced size, ASAP7 slow and fast corners
 # -----------------------------------------------------------------------------
 pnr: pnr-netlist pnr-layout pnr-report pnr-equiv
+
+# -----------------------------------------------------------------------------
+# Control netlist at P = 16 in top_clean, outside CI
+# -----------------------------------------------------------------------------
+gate: gate-netlist
+	$(MAKE) --no-print-directory gate-run
+
+gate-run:
+	python3 dv/tb/run_top.py case dv/tests/cases/top_clean.json --seed 1 -p $(GATE_P) --gate $(GATE_NETLIST)
 
 # -----------------------------------------------------------------------------
 # Mutants: rows whose unit has joined CI, or every row

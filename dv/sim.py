@@ -21,8 +21,12 @@ def build_dir(name):
 
 
 def simulate(filelists, top, seed=1, plusargs=(), params=None, randinit=None,
-             cwd=None, log=None, timeout=1800):
-    """Compile and run; return (ok, output). ok needs exit 0 and the pass mark."""
+             cwd=None, log=None, timeout=1800, extra=()):
+    """Compile and run; return (ok, output). ok needs exit 0 and the pass mark.
+
+    randinit names one module, or a list of modules, that start from a random
+    two-state value. extra holds further simulator words.
+    """
     if os.environ.get("GSV_COVERAGE"):
         return coverage_run(filelists, top, seed, plusargs, params, randinit, cwd, log, timeout)
     sim = os.environ.get("GSV_SIM")
@@ -38,7 +42,15 @@ def simulate(filelists, top, seed=1, plusargs=(), params=None, randinit=None,
         template = os.environ.get("GSV_SIM_RANDINIT", "")
         if not template:
             return False, "GSV_SIM_RANDINIT is not set"
-        cmd += shlex.split(template.format(seed=seed, module=randinit))
+        modules = [randinit] if isinstance(randinit, str) else list(randinit)
+        words = shlex.split(template)
+        # the words that name the module, and the option before them, repeat per module
+        own = [i for i, word in enumerate(words) if "{module}" in word]
+        own += [i - 1 for i in own if i > 0 and words[i - 1].startswith("-")]
+        cmd += [word.format(seed=seed) for i, word in enumerate(words) if i not in own]
+        for module in modules:
+            cmd += [word.format(seed=seed, module=module) for i, word in enumerate(words) if i in own]
+    cmd += list(extra)
     cmd += [f"+{arg}" for arg in plusargs]
     try:
         proc = subprocess.run(cmd, cwd=cwd or ROOT, capture_output=True,

@@ -7,6 +7,8 @@ import argparse
 import json
 import math
 import multiprocessing
+import os
+import shlex
 import subprocess
 import sys
 import threading
@@ -386,9 +388,54 @@ def verilate(filelists, top, folder, seed, plusargs, params):
     return sim.verilate(filelists, top, folder, seed, plusargs, params)
 
 
+# -----------------------------------------------------------------------------
+# Control netlist in place of the control RTL
+# -----------------------------------------------------------------------------
+# The units around the control unit start from a random two-state value, as in
+# the RTL runs, and the netlist starts from X.
+GATE_RANDOM = ["gsv_fe", "gsv_cdc", "gsv_tr", "gsv_adapt", "gsv_mimo", "gsv_foe", "gsv_cpe",
+               "gsv_fs", "gsv_demap", "gsv_out", "gsv_mon"]
+
+
+def gate_filelist(folder, netlist, p):
+    """File list with the control netlist and the cell models; return (list, extra words)."""
+    cells = shlex.split(os.environ.get("GSV_GATE_CELLS", ""))
+    if not cells:
+        raise SystemExit("GSV_GATE_CELLS is not set; run through make gate")
+
+    # The netlist has lost its parameters, so the copy declares the P that the
+    # top level passes and that the netlist was synthesized at.
+    text = Path(netlist).read_text()
+    header = text.find(");", text.find("module gsv_ctrl("))
+    if header < 0:
+        raise SystemExit(f"{netlist} holds no module gsv_ctrl")
+    netlist = folder / "gsv_ctrl_netlist.v"
+    netlist.write_text(text[:header + 2] + f"\n  parameter int P = {p};" + text[header + 2:])
+    rtl = ROOT / "rtl"
+    lines = []
+    for entry in (rtl / "gsv.f").read_text().split("\n"):
+        if not entry.startswith("-F "):
+            continue
+        listed = rtl / entry[3:].strip()
+        if listed.name == "ctrl.f":
+            # keep the package, drop the modules that the netlist replaces
+            lines.append(str(listed.parent / "gsv_ctrl_pkg.sv"))
+        else:
+            lines.append(f"-F {listed}")
+    lines.append(str(Path(netlist).resolve()))
+    lines.append(f"-F {ROOT / 'dv' / 'tb' / 'tb.f'}")
+    lines += [str(ROOT / "dv" / "tb" / "tb_known.sv"), str(ROOT / "dv" / "tb" / "tb_ctrl_known.sv")]
+    # cell models last, because their timescale would carry into the files after them
+    lines += [f"-v {cell}" for cell in cells]
+    path = folder / "gate.f"
+    path.write_text("\n".join(lines) + "\n")
+    return path, shlex.split(os.environ.get("GSV_SIM_GATE", ""))
+
+
 def run_case(args):
     spec = json.loads(Path(args.case).read_text())
-    folder = sim.build_dir(f"dv/{spec['name']}_p{args.p}_s{args.seed}")
+    gate = "_gate" if args.gate else ""
+    folder = sim.build_dir(f"dv/{spec['name']}_p{args.p}_s{args.seed}{gate}")
     case, capture = make_case(spec, args.p, folder)
     for stale in ["noise_cycle.txt", "windows.txt", "figures.txt", "ber.json", *folder.glob("snapshot_*.txt")]:
         (folder / stale).unlink(missing_ok=True)
@@ -414,6 +461,10 @@ def run_case(args):
     plusargs += args.plusarg
     if args.verilator:
         run = lambda: verilate(FILELISTS, "tb_top", folder / "verilator", args.seed, plusargs, {"P": args.p})
+    elif args.gate:
+        filelist, extra = gate_filelist(folder, args.gate, args.p)
+        run = lambda: sim.simulate([filelist], "tb_top", args.seed, plusargs, {"P": args.p}, randinit=GATE_RANDOM,
+                                   log=folder / "sim.log", extra=extra)
     else:
         run = lambda: sim.simulate(FILELISTS, "tb_top", args.seed, plusargs, {"P": args.p}, randinit="gsv_top",
                                    log=folder / "sim.log")
@@ -538,7 +589,8 @@ def run_ber(args):
     corner = spec.get("corner", "impairment corner")
     deciding = spec.get("requirement", True)
     label = "BER GAP" if deciding else f"BER GAP ({corner}, sub-case)"
-    folder = sim.build_dir(f"dv/{spec['name']}_p{args.p}_s{args.seed}")
+    gate = "_gate" if args.gate else ""
+    folder = sim.build_dir(f"dv/{spec['name']}_p{args.p}_s{args.seed}{gate}")
     frame = tx.Frame(**spec["frame"])
     case = channel.Case(spec["name"], seed=spec["seed"], frames=spec["model_frames"], frame=frame,
                         link=channel.Link(**{**spec["link"], "snr": 12.0}))
@@ -624,6 +676,7 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("-p", type=int, default=16)
     parser.add_argument("--verilator", action="store_true")
+    parser.add_argument("--gate", metavar="NETLIST", help="control netlist in place of the control RTL (case only)")
     parser.add_argument("--dump", action="store_true", help="snapshots when frame lock fails")
     parser.add_argument("--probe", action="store_true", help="unit output streams for stage_error.py")
     parser.add_argument("--plusarg", action="append", default=[], help="extra NAME=VALUE for the testbench")
