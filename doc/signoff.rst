@@ -300,7 +300,9 @@ passed.
 monitors' tap analysis and the timing loop, before that pass. Cells
 and area of a unit are the sums over its runs, each multiplied by its
 instance count. The estimate slack is the lowest of the unit's runs, and so
-is the unrepaired slack.
+is the unrepaired slack. The ``fe_skew`` and ``carrier_rotate`` runs are
+from before their constant tables were read as two halves (section 15.10.3),
+and were not repeated after that change.
 
 .. list-table::
    :header-rows: 1
@@ -1093,6 +1095,22 @@ netlist that the layout starts from.
      - 0, 0 of 3,837
      - proved
      - 3.4 min, 392 MB
+   * - Rotator (``carrier_rotate``)
+     - 2,278 (298)
+     - 36.5, 33 %
+     - +1,080.6 / +2,080.2
+     - +34.6 / +20.3
+     - 0, 0 of 2,911
+     - proved
+     - 4.9 min, 392 MB
+   * - Front-end skew (``fe_skew``)
+     - 27,620 (4,978)
+     - 125.5, 33 %
+     - +1,043.5 / +1,763.8
+     - +45.0 / +19.6
+     - 0, 0 of 37,863
+     - proved
+     - 24.3 min, 683 MB
 
 Every unit in the table has all of its signal nets routed, no route DRC
 violation, no negative setup or hold slack at either corner and its routed
@@ -1123,13 +1141,6 @@ Framer                  907         3,672 route DRC violations at a core
                                     (2,492 of them on M4, the pin layer of its
                                     20 register files, and 1,564 with a supply
                                     net)
-Rotator                 2,394       refused by the layout synthesis, whose limit
-(``carrier_rotate``)                of 4,096 bits counts tables of constants: the
-                                    sine table of ``gsv_carrier_sincos`` holds
-                                    6,656 bits
-Front-end skew          29,080      refused by the layout synthesis for the same
-(``fe_skew``)                       reason, a table of 5,248 bits in
-                                    ``gsv_fe_skew``
 Frame sync              59,563      not run, for lack of time
 (``fs``)
 ======================  ==========  ===============================================
@@ -1142,11 +1153,28 @@ trial with a second repair after the clock tree, which allowed 60 % of the
 instances as buffers, ran out of buffers as well and was dropped. A register
 stage on the write data in the RTL would remove these paths.
 
-Every carrier unit that instantiates the rotator (frequency estimator, phase
-stage, phase estimator) holds the same sine table, so none of them passes
-the layout synthesis under its present limit. The synthesis of section 15.9
-holds arrays that store data to 4,096 bits but does not count tables of
-constants, which is why these runs pass there.
+The layout synthesis counts tables of constants against its limit of 4,096
+bits on an array, which the synthesis of section 15.9 does not. The sine
+table of ``gsv_carrier_sincos`` (6,656 bits) and the tap table of
+``gsv_fe_skew`` (64 phases of eight 12-bit taps) are therefore read as two
+constant halves, selected by the top address bit in front of the register
+that already took the read. Outputs and latency are unchanged, and the
+carrier and front-end unit tests at P = 16 pass on the split tables.
+
+Laid out whole, the frequency estimator and the phase stage are far over the
+guide of 40,000 cells. The table gives their counts, which are the sums of
+the runs of section 15.10.2 with each CORDIC and rotator counted once per
+instance. Laid out by unit, they need abstracts of the CORDIC and the
+rotator, which the flow does not build yet.
+
+======================  ==========  ===============================================
+Unit                    Cells       Content at P = 8
+======================  ==========  ===============================================
+Frequency estimator     128,618     41,883 of its own, 19 CORDICs and 9 rotators
+(``foe``)
+Phase stage             214,360     100,177 of its own, 27 CORDICs and 9 rotators
+(``cpe_pol``)
+======================  ==========  ===============================================
 
 Most of the framer's violations are on M4, the pin layer of its register
 files, and nearly half involve a supply net. A sparser core did not clear
@@ -1156,4 +1184,35 @@ The tops of the demapper, front end, timing recovery and compensator keep
 their slot modules as black boxes, and the flow does not yet build the
 abstracts that their layout needs, so they are not laid out.
 
-Gate-level simulation is not part of the flow.
+15.10.4 Gate-level run
+======================
+
+``make gate`` synthesizes the control unit at P = 16 with the layout
+settings, as ``make pnr`` does, and runs ``top_clean`` with that netlist in
+place of the control RTL. The cells are simulated by their ASAP7 models at
+zero delay. The netlist starts from X, while the other units start from a
+random two-state value as in the RTL runs. The netlist keeps the port names
+of ``gsv_ctrl``, and its struct ports become vectors of the same width, so
+the testbench connects to it unchanged. The run is outside CI.
+
+A checker (``dv/tb/tb_ctrl_known.sv``) is bound to every output of
+``gsv_ctrl``. It asserts that no bit is X or Z at any clock edge from the
+second edge after the reset is first sampled asserted, and it fails the run
+when the reset was never seen. The run passes only when no assertion fails
+and the case passes its own checks, which are those of the RTL run: lock
+within the budget and decode within the model bound. A checker fed with an
+output register that has no reset failed at the second edge, as intended.
+
+The table gives the result of the last run.
+
+=======================  =====================================================
+Item                     Result
+=======================  =====================================================
+Netlist                  7,586 cells, 1,607 registers
+Outputs known            all 20 outputs at each of 10,723 edges, from the
+                         second edge after reset
+Acquisition              LOCKED after 84,416 symbols per polarization, as in
+                         the RTL run
+Decode                   no bit error in 483,840 bits (model: none)
+Run time                 12.6 min on the shared build machine
+=======================  =====================================================
