@@ -1141,8 +1141,12 @@ Framer                  907         3,672 route DRC violations at a core
                                     (2,492 of them on M4, the pin layer of its
                                     20 register files, and 1,564 with a supply
                                     net)
-Frame sync              59,563      not run, for lack of time
-(``fs``)
+Frame sync              85,000      556 route DRC violations at a core
+(``fs``)                            utilization of 33 % (431 on M4, 401 with a
+                                    supply net, 5 shorts), after which the
+                                    extraction refused 10 nets that touch
+                                    another, so neither timing nor equivalence
+                                    was reached
 ======================  ==========  ===============================================
 
 The deframer writes its input bus straight into 20 register files, whose clock
@@ -1178,7 +1182,12 @@ Phase stage             214,360     100,177 of its own, 27 CORDICs and 9 rotator
 
 Most of the framer's violations are on M4, the pin layer of its register
 files, and nearly half involve a supply net. A sparser core did not clear
-them, and their cause is not found yet.
+them, and their cause is not found yet. Frame sync, with its 9 RAM macros,
+fails in the same way. Its layout netlist holds 85,000 cells, against the
+59,563 of section 15.10.2, which were counted before the header correlators
+moved into a module of their own. A split into the search with its header
+correlators and the rest has not been tried, and would not by itself remove
+the violations at the macros.
 
 The tops of the demapper, front end, timing recovery and compensator keep
 their slot modules as black boxes, and the flow does not yet build the
