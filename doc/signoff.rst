@@ -1217,11 +1217,12 @@ The table gives the result of the last run.
 =======================  =====================================================
 Item                     Result
 =======================  =====================================================
-Netlist                  7,586 cells, 1,607 registers
-Outputs known            all 20 outputs at each of 10,723 edges, from the
+Netlist                  7,539 cells, 1,607 registers
+Outputs known            all 20 outputs at each of 11,779 edges, from the
                          second edge after reset
-Acquisition              LOCKED after 84,416 symbols per polarization, as in
-                         the RTL run
+Acquisition              LOCKED after 101,056 symbols per polarization, as in
+                         the RTL run of ``top_clean``
 Decode                   no bit error in 483,840 bits (model: none)
-Run time                 12.6 min on the shared build machine
+Run time                 8.0 min for ``make gate`` on the shared build
+                         machine
 =======================  =====================================================
