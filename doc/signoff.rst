@@ -300,9 +300,9 @@ passed.
 monitors' tap analysis and the timing loop, before that pass. Cells
 and area of a unit are the sums over its runs, each multiplied by its
 instance count. The estimate slack is the lowest of the unit's runs, and so
-is the unrepaired slack. The ``fe_skew`` and ``carrier_rotate`` runs are
-from before their constant tables were read as two halves (section 15.10.3),
-and were not repeated after that change.
+is the unrepaired slack. The ``fe_skew`` and ``carrier_rotate`` runs were
+repeated alone after their constant tables were split into two halves
+(section 15.10.3), and gave the same cells, area and slacks.
 
 .. list-table::
    :header-rows: 1
