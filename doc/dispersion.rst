@@ -85,13 +85,13 @@ the latency in cycles.
 =================================  ========  =========
 Latency                            P = 16    P = 128
 =================================  ========  =========
-Unit, input beat to output beat    266       98
+Unit, input beat to output beat    267       99
 One transform core                 97        41
 Coefficient bank generation        85        43
 Budget for a bank (8 blocks)       512       64
 =================================  ========  =========
 
-The unit latency is FFT_T + 8 + 2 x (core latency). The core latency is the
+The unit latency is FFT_T + 9 + 2 x (core latency). The core latency is the
 temporal pipeline (delay D + 1 per stage, plus 2 for each twiddle multiply),
 the inter-dimension twiddle (2) and the spatial transform (1 per stage, plus
 2 for each stage with a twiddle).
@@ -126,7 +126,9 @@ j. The coefficient bank is stored in the same order, row j lane k2. The
 inverse transform takes this order and returns natural time order, cycle t
 lane l holding output sample FFT_W t + l. The deframer keeps cycles FFT_T/2 to
 FFT_T - 1 and sends each kept cycle as two output beats, lanes 0 to 2P - 1
-first.
+first. It rounds the inverse output to samples and registers it, with the
+block start, before its register files, so that no input port drives their
+write pins.
 
 7.4 Transform
 =============

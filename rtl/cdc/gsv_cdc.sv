@@ -31,7 +31,7 @@ module gsv_cdc
   localparam int FFT_LATENCY = fft_latency(P);
   localparam int FRAMER_LATENCY = 2;
   localparam int FILTER_LATENCY = 1 + MUL_LATENCY;
-  localparam int DEFRAMER_LATENCY = 3;
+  localparam int DEFRAMER_LATENCY = 4;
   localparam int LATENCY = FFT_T / 2 + FRAMER_LATENCY + FFT_LATENCY + FILTER_LATENCY
                          + FFT_LATENCY + FFT_T / 2 + DEFRAMER_LATENCY;
 

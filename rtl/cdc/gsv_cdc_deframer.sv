@@ -37,29 +37,11 @@ module gsv_cdc_deframer
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Inverse output cycle, second half kept
+  // Input register, rounded to samples
   // ---------------------------------------------------------------------------
-  logic [CYCLE_W-1:0] cycle_r;
-  logic [CYCLE_W-1:0] cycle;
-  logic               running_r;
-  logic               keep;
-
-  assign cycle = i_start ? '0 : cycle_r;
-  assign keep  = (running_r || i_start) && cycle[CYCLE_W-1];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cycle_r   <= '0;
-      running_r <= 1'b0;
-    end else begin
-      cycle_r <= cycle + 1'b1;
-      if (i_start) running_r <= 1'b1;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Row store, rounded to samples
-  // ---------------------------------------------------------------------------
+  // The rounded bus and the start are registered before the register files,
+  // because a port wired straight to their write pins needs a hold buffer on
+  // every bit at the fast corner.
   smp_t [4*P-1:0] row_x;
   smp_t [4*P-1:0] row_y;
 
@@ -70,12 +52,45 @@ module gsv_cdc_deframer
     assign row_y[l].im = to_sample(i_y[l].im);
   end
 
-  logic [2*HALF_W-1:0] write_data;
+  logic [2*HALF_W-1:0] write_data_r;
+  logic                start_r;
+
+  always_ff @(posedge i_clk) begin
+    write_data_r <= {row_y[4*P-1:2*P], row_x[4*P-1:2*P], row_y[2*P-1:0], row_x[2*P-1:0]};
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) start_r <= 1'b0;
+    else start_r <= i_start;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Inverse output cycle, second half kept
+  // ---------------------------------------------------------------------------
+  logic [CYCLE_W-1:0] cycle_r;
+  logic [CYCLE_W-1:0] cycle;
+  logic               running_r;
+  logic               keep;
+
+  assign cycle = start_r ? '0 : cycle_r;
+  assign keep  = (running_r || start_r) && cycle[CYCLE_W-1];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cycle_r   <= '0;
+      running_r <= 1'b0;
+    end else begin
+      cycle_r <= cycle + 1'b1;
+      if (start_r) running_r <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Row store
+  // ---------------------------------------------------------------------------
   logic [2*HALF_W-1:0] read_data;
   logic [   ROW_W-1:0] read_row;
   logic                read_en;
-
-  assign write_data = {row_y[4*P-1:2*P], row_x[4*P-1:2*P], row_y[2*P-1:0], row_x[2*P-1:0]};
 
   gsv_cdc_buffer #(
       .DEPTH  (ROWS),
@@ -85,7 +100,7 @@ module gsv_cdc_deframer
       .i_clk  (i_clk),
       .i_wen  (keep),
       .i_waddr(cycle[ROW_W-1:0]),
-      .i_wdata(write_data),
+      .i_wdata(write_data_r),
       .i_ren  (read_en),
       .i_raddr(read_row),
       .o_rdata(read_data)
@@ -136,6 +151,6 @@ module gsv_cdc_deframer
   a_start_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_start));
   a_start_on_boundary :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start && running_r |-> cycle_r == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start_r && running_r |-> cycle_r == '0);
 
 endmodule

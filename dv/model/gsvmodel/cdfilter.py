@@ -71,7 +71,7 @@ def gen_latency(p):
 
 def unit_latency(p):
     fft_t = NFFT // (4 * p)
-    return fft_t + 8 + 2 * fft_latency(p)
+    return fft_t + 9 + 2 * fft_latency(p)
 
 
 # -----------------------------------------------------------------------------
