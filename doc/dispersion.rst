@@ -65,7 +65,7 @@ gen_start              in   1       pulse, generate one bank
 gen_bank               in   1       bank to write, taken with gen_start
 gen_disp               in   18      dispersion D in ps/nm, signed, taken with gen_start
 gen_scale              in   16      phase scale (section 7.5.1), taken with gen_start
-scan_en                in   1       scan the blocks that start while it is high
+scan_en                in   1       scan the blocks whose spectrum starts while it is high
 scan_blocks            in   8       blocks accumulated per scan, 0 acts as 1
 gen_busy               out  1       high from the cycle after gen_start to the one before gen_done
 gen_done               out  1       pulse, the bank is complete
@@ -101,7 +101,8 @@ o_sb.valid is low for a beat when any of these holds:
 * i_sb.valid was low for the input beat.
 * The block is not primed. A block is primed when a block start has been seen
   since reset and the previous block ended exactly at this block start.
-* scan_en was high at the block start.
+* scan_en was high when the spectrum of the block started, which is
+  FFT_T/2 + 2 + (core latency) cycles after its block start.
 * The bank of the block's set was not ready at the block start (section 7.5.3).
 
 A block whose blk_start does not arrive FFT_T cycles after the previous one
@@ -272,7 +273,9 @@ contents.
 
 No warm-up beyond priming is needed, so the first primed block after reset is
 valid if its bank is ready. The window of that block holds only input written
-after the first blk_start. Each SDF stage returns the results of a block
+after the first blk_start. The window of the unprimed block before it begins
+with a quarter window of rows that were never written as one block, and the
+framer sends that quarter as zeros, so the scan can take the block. Each SDF stage returns the results of a block
 within its own latency and holds nothing of one block into the next, and the
 deframer writes every kept row of a block before it reads the row. Stale or
 unknown contents of the framer, the delay lines and the deframer therefore
@@ -316,9 +319,13 @@ candidate.
 7.7.2 Sequence and read port
 ----------------------------
 
-A scan starts with the first primed block whose scan_en was high at its block
-start. The next scan_blocks - 1 such blocks are accumulated, the first block
-writing and the others adding. While the last block leaves the inverse
+A scan starts with the first block whose spectrum starts while scan_en is
+high, primed or not, and the next scan_blocks - 1 such blocks are accumulated,
+the first block writing and the others adding. Blocks are taken at the
+spectrum rather than at the unit input, so a scan entered from reset begins
+with the first block that reaches the forward transforms. The output of every
+block whose spectrum starts while scan_en is high is invalid, because its
+inverse transform may carry scan products. While the last block leaves the inverse
 transforms, a pipelined comparator finds the largest metric (the lowest
 candidate wins a tie), and scan_done is pulsed with scan_peak and
 scan_peak_metric. They hold until the last block of the next scan. Further blocks with
@@ -441,10 +448,6 @@ cdc_gen_p128   P = 128, -60,000 and +30,000 ps/nm        43 cycles   64 cycles  
 * The output saturates when the compensated signal exceeds about 100 LSB RMS
   per component, which the AGC target must respect.
 * The scan metric cannot be read while a scan runs.
-* The scan adds each pooled metric to its stored sum and compares the sums of
-  a row in the same cycle, which is a 33-bit add with saturation and a 32-bit
-  compare in one stage. A register between them would add a cycle to
-  scan_done.
 * At P = 128, scan_done comes 103 cycles after the last scanned block, 11
   more than the acquisition budget allows (section 7.7.2), because the two
   transform cores alone take 82 cycles.
