@@ -85,16 +85,16 @@ the latency in cycles.
 =================================  ========  =========
 Latency                            P = 16    P = 128
 =================================  ========  =========
-Unit, input beat to output beat    267       99
-One transform core                 97        41
+Unit, input beat to output beat    261       93
+One transform core                 94        38
 Coefficient bank generation        85        43
 Budget for a bank (8 blocks)       512       64
 =================================  ========  =========
 
 The unit latency is FFT_T + 9 + 2 x (core latency). The core latency is the
-temporal pipeline (delay D + 1 per stage, plus 2 for each twiddle multiply),
-the inter-dimension twiddle (2) and the spatial transform (1 per stage, plus
-2 for each stage with a twiddle).
+temporal pipeline (delay D + 1 per stage, plus 2 for each twiddle multiply
+and 1 for the quarter turn), the inter-dimension twiddle (2) and the spatial
+transform (1 per stage, plus 2 for each stage with a twiddle multiply).
 
 o_sb.valid is low for a beat when any of these holds:
 
@@ -157,7 +157,13 @@ P = 128, FFT_W = 512        3 (8 points)      6 + 3 (512 points)
 The butterfly of each SDF stage sits in its feedback loop, which closes in one
 cycle through the delay line. Every other operation has a register after it.
 A complex multiply takes two cycles, four products in the first and the two
-sums with rounding and saturation in the second.
+sums with rounding and saturation in the second. The twiddles of a stage of
+span 4 (delay 2) are only 1 and -j, and those of span 2 only -j (+j in the
+inverse), so these stages multiply by nothing. The temporal one takes its
+quarter turn with a mux and a negation in one cycle, and the spatial one
+swaps the operands of its difference in the butterfly itself. The results
+equal those of the multiply except where the multiply would saturate, which
+they miss by at most 1 LSB.
 
 7.4.2 Widths and scaling
 ------------------------
@@ -339,13 +345,13 @@ scan_done follows the end of the last scanned block at the unit input by the
 latency in the table, as measured by cdc_scan and cdc_scan_p128. Most of it is
 the forward and the inverse transform core, which the last block passes
 before its metric is complete. The acquisition budget allows 92 cycles for
-this step, which the P = 128 build exceeds by 12 cycles.
+this step, which the P = 128 build exceeds by 6 cycles.
 
 ===============================================  ========  =========
 Latency                                          P = 16    P = 128
 ===============================================  ========  =========
-End of the last scanned block to scan_done       241       104
-Of which the two transform cores                 194       82
+End of the last scanned block to scan_done       235       98
+Of which the two transform cores                 188       76
 Allowance of the acquisition budget              92        92
 ===============================================  ========  =========
 
@@ -395,17 +401,17 @@ cdc_sqnr_neg_up         -60,000 ps/nm, +3 GHz                                   
 cdc_sqnr_neg_down       -60,000 ps/nm, -3 GHz                                        51.7 dB  51.4 dB
 cdc_commit              three commits under traffic, each block with its own set     50.8 dB  43.1 dB
 cdc_reset               reset in mid-traffic from a random start state               51.8 dB  51.6 dB
-cdc_sqnr_p128           P = 128, -60,000 ps/nm, +3 GHz                               51.7 dB  51.2 dB
+cdc_sqnr_p128           P = 128, -60,000 ps/nm, +3 GHz                               51.7 dB  51.4 dB
 cdc_commit_p128         P = 128, three commits under traffic                         51.6 dB  48.3 dB
 cdc_ready_hard          hard reset in mid-traffic, no generation after it            51.8 dB  51.7 dB
 cdc_ready_soft          datapath reset in mid-traffic, no generation after it        51.7 dB  51.4 dB
-cdc_ready_flip          no bank ready after reset, bank 1 generated, set flips to 1  51.6 dB  51.3 dB
-cdc_ready_flip_p128     P = 128, as cdc_ready_flip                                   51.7 dB  51.2 dB
+cdc_ready_flip          no bank ready after reset, bank 1 generated, set flips to 1  51.7 dB  51.4 dB
+cdc_ready_flip_p128     P = 128, as cdc_ready_flip                                   51.7 dB  51.4 dB
 ======================  ===========================================================  =======  =======
 
 The core tests measure an error power of 1.0 LSB squared per component
-against a bound of 2.8. The commit tests filter an undispersed signal, so the
-output is dispersed and its peaks reach the 10-bit limit, and saturation sets
+against bounds of 2.5 to 2.7. The commit tests filter an undispersed signal,
+so the output is dispersed and its peaks reach the 10-bit limit, and saturation sets
 the worst block. The reset test also starts a generation in the first cycle
 after reset. The ready tests drive unknown samples while the input is invalid
 before their last block, so a valid beat built from stale or unknown contents
@@ -422,6 +428,8 @@ Test                    Case                                         Peak       
 cdc_scan                +30,000 ps/nm, +1.5 GHz                      109         0.02 %
 cdc_scan_dgd            -55,000 ps/nm, -3 GHz, 45 degrees, 11.7 ps   311 (-201)  0.04 %
 cdc_scan_p128           P = 128, +60,000 ps/nm, +3 GHz               218         0.04 %
+cdc_scan_first          +45,000 ps/nm, +2 GHz, from the first block   164         0.05 %
+cdc_scan_first_p128     P = 128, -50,000 ps/nm, -2 GHz, first block  329 (-183)  0.06 %
 ======================  ===========================================  ==========  ===============
 
 The generator tests start two generations after a hard reset, one into each
@@ -448,9 +456,9 @@ cdc_gen_p128   P = 128, -60,000 and +30,000 ps/nm        43 cycles   64 cycles  
 * The output saturates when the compensated signal exceeds about 100 LSB RMS
   per component, which the AGC target must respect.
 * The scan metric cannot be read while a scan runs.
-* At P = 128, scan_done comes 103 cycles after the last scanned block, 11
+* At P = 128, scan_done comes 98 cycles after the last scanned block, 6
   more than the acquisition budget allows (section 7.7.2), because the two
-  transform cores alone take 82 cycles.
+  transform cores alone take 76 cycles.
 * The window of a block reaches half a block into the next one. When the input
   stops after a block (a gap or the end of traffic), that block is filtered
   with the half block of invalid input that follows it and still leaves with

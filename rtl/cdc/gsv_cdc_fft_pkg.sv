@@ -35,14 +35,14 @@ package gsv_cdc_fft_pkg;
     int sum;
     sum = 0;
     for (int delay = 1; delay < points; delay *= 2)
-    sum += delay + 1 + ((delay > 1) ? MUL_LATENCY : 0);
+    sum += delay + 1 + ((delay > 2) ? MUL_LATENCY : (delay == 2) ? 1 : 0);
     return sum;
   endfunction
 
   function automatic int spatial_latency(input int lanes);
     int sum;
     sum = 0;
-    for (int span = 1; span < lanes; span *= 2) sum += 1 + ((span > 1) ? MUL_LATENCY : 0);
+    for (int span = 1; span < lanes; span *= 2) sum += 1 + ((span > 2) ? MUL_LATENCY : 0);
     return sum;
   endfunction
 

@@ -18,6 +18,10 @@ module gsv_cdc_spatial_stage
   // ---------------------------------------------------------------------------
   // Butterflies
   // ---------------------------------------------------------------------------
+  // At span 2 the only twiddle is -j (+j inverse). It is taken by swapping the
+  // operands of the difference, so the stage needs no multiply.
+  localparam bit QUARTER = SPAN == 2;
+
   cplx_t [LANES-1:0] butterfly_r;
 
   always_ff @(posedge i_clk) begin
@@ -29,12 +33,20 @@ module gsv_cdc_spatial_stage
         logic signed [DATA_W+1:0] diff_im;
         cplx_t upper;
         cplx_t lower;
-        upper   = i_data[g+i];
-        lower   = i_data[g+i+SPAN];
-        sum_re  = (DATA_W + 2)'(upper.re) + (DATA_W + 2)'(lower.re);
-        sum_im  = (DATA_W + 2)'(upper.im) + (DATA_W + 2)'(lower.im);
-        diff_re = (DATA_W + 2)'(upper.re) - (DATA_W + 2)'(lower.re);
-        diff_im = (DATA_W + 2)'(upper.im) - (DATA_W + 2)'(lower.im);
+        upper  = i_data[g+i];
+        lower  = i_data[g+i+SPAN];
+        sum_re = (DATA_W + 2)'(upper.re) + (DATA_W + 2)'(lower.re);
+        sum_im = (DATA_W + 2)'(upper.im) + (DATA_W + 2)'(lower.im);
+        if (QUARTER && (i == 1) && !INVERSE) begin
+          diff_re = (DATA_W + 2)'(upper.im) - (DATA_W + 2)'(lower.im);
+          diff_im = (DATA_W + 2)'(lower.re) - (DATA_W + 2)'(upper.re);
+        end else if (QUARTER && (i == 1)) begin
+          diff_re = (DATA_W + 2)'(lower.im) - (DATA_W + 2)'(upper.im);
+          diff_im = (DATA_W + 2)'(upper.re) - (DATA_W + 2)'(lower.re);
+        end else begin
+          diff_re = (DATA_W + 2)'(upper.re) - (DATA_W + 2)'(lower.re);
+          diff_im = (DATA_W + 2)'(upper.im) - (DATA_W + 2)'(lower.im);
+        end
         if (SCALE) begin
           sum_re  = halve(sum_re);
           sum_im  = halve(sum_im);
@@ -52,7 +64,7 @@ module gsv_cdc_spatial_stage
   // ---------------------------------------------------------------------------
   // Twiddles on the difference outputs
   // ---------------------------------------------------------------------------
-  if (SPAN > 1) begin : g_twiddle
+  if (SPAN > 2) begin : g_twiddle
     for (genvar l = 0; l < LANES; l++) begin : g_lane
       localparam int POSITION = l % (2 * SPAN);
       if (POSITION >= SPAN + 1) begin : g_multiply

@@ -19,7 +19,10 @@ module gsv_cdc_twiddle
     output cplx_t [LANES-1:0] o_data
 );
 
-  localparam int LATENCY = MUL_LATENCY;
+  // A temporal stage of span 4 turns by 1 or -j (+j inverse) alone. It takes
+  // that turn with a mux and a negation in one cycle, in place of a multiply.
+  localparam bit QUARTER = !CROSS && (SPAN == 4);
+  localparam int LATENCY = QUARTER ? 1 : MUL_LATENCY;
   localparam int COUNT_W = $clog2(POINTS);
   localparam int POINT_BITS = $clog2(POINTS);
   localparam int LANE_TABLES = CROSS ? LANES : 1;
@@ -86,13 +89,36 @@ module gsv_cdc_twiddle
       assign factor = g_table[0].factor;
     end
 
-    gsv_cdc_cmul u_cmul (
-        .i_clk    (i_clk),
-        .i_data   (i_data[l]),
-        .i_coef_re(factor.re),
-        .i_coef_im(factor.im),
-        .o_data   (o_data[l])
-    );
+    if (QUARTER) begin : g_turn
+      /* verilator lint_off UNUSEDSIGNAL */  // the turn needs no table value
+      cplx_t factor_unused;
+      /* verilator lint_on UNUSEDSIGNAL */
+      cplx_t data_r;
+
+      assign factor_unused = factor;
+
+      always_ff @(posedge i_clk) begin
+        if (position[1:0] != 2'd3) begin
+          data_r <= i_data[l];
+        end else if (INVERSE) begin
+          data_r.re <= saturate(-(DATA_W + 2)'(i_data[l].im));
+          data_r.im <= i_data[l].re;
+        end else begin
+          data_r.re <= i_data[l].im;
+          data_r.im <= saturate(-(DATA_W + 2)'(i_data[l].re));
+        end
+      end
+
+      assign o_data[l] = data_r;
+    end else begin : g_multiply
+      gsv_cdc_cmul u_cmul (
+          .i_clk    (i_clk),
+          .i_data   (i_data[l]),
+          .i_coef_re(factor.re),
+          .i_coef_im(factor.im),
+          .o_data   (o_data[l])
+      );
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -102,7 +128,7 @@ module gsv_cdc_twiddle
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) start_r <= '0;
-    else start_r <= {start_r[LATENCY-2:0], i_start};
+    else start_r <= LATENCY'({start_r, i_start});
   end
 
   assign o_start = start_r[LATENCY-1];

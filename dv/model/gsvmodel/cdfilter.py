@@ -54,12 +54,12 @@ def fft_latency(p):
     temporal = 0
     delay = 1
     while delay < fft_t:
-        temporal += delay + 1 + (2 if delay > 1 else 0)
+        temporal += delay + 1 + (2 if delay > 2 else 1 if delay == 2 else 0)
         delay *= 2
     spatial = 0
     span = 1
     while span < fft_w:
-        spatial += 1 + (2 if span > 1 else 0)
+        spatial += 1 + (2 if span > 2 else 0)
         span *= 2
     return temporal + 2 + spatial
 
@@ -188,13 +188,13 @@ def noise_bound(p, inverse):
     t_bits = fft_t.bit_length() - 1
     w_bits = fft_w.bit_length() - 1
     stages = []  # (twiddle after the stage) in processing order
-    temporal = [d > 1 for d in (fft_t >> (s + 1) for s in range(t_bits))]
-    spatial = [(fft_w >> (s + 1)) > 1 for s in range(w_bits)]
+    temporal = [d > 2 for d in (fft_t >> (s + 1) for s in range(t_bits))]
+    spatial = [(fft_w >> (s + 1)) > 2 for s in range(w_bits)]
     if not inverse:
         stages = temporal[:-1] + [True] + spatial
     else:
         # the inverse multiplies ahead of a stage: fold it onto the stage before
-        dit = [(1 << s) > 1 for s in range(t_bits)]
+        dit = [(1 << s) > 2 for s in range(t_bits)]
         stages = spatial[:-1] + [True] + dit[1:] + [False]
     power = 0.0
     for index, twiddle_after in enumerate(stages):
