@@ -331,9 +331,12 @@ the first block writing and the others adding. Blocks are taken at the
 spectrum rather than at the unit input, so a scan entered from reset begins
 with the first block that reaches the forward transforms. The output of every
 block whose spectrum starts while scan_en is high is invalid, because its
-inverse transform may carry scan products. While the last block leaves the inverse
-transforms, a pipelined comparator finds the largest metric (the lowest
-candidate wins a tie), and scan_done is pulsed with scan_peak and
+inverse transform may carry scan products.
+
+While the last block leaves the inverse transforms, a pipelined comparator
+finds the largest metric (the lowest candidate wins a tie). Each of its stages
+picks one of four candidates from six compares made side by side, or one of
+two where only two are left. scan_done is then pulsed with scan_peak and
 scan_peak_metric. They hold until the last block of the next scan. Further blocks with
 scan_en high are not accumulated, and a new scan starts after a block with
 scan_en low. The metric of candidate m is on o_scan_rdata one cycle after m is
@@ -345,12 +348,12 @@ scan_done follows the end of the last scanned block at the unit input by the
 latency in the table, as measured by cdc_scan and cdc_scan_p128. Most of it is
 the forward and the inverse transform core, which the last block passes
 before its metric is complete. The acquisition budget allows 92 cycles for
-this step, which the P = 128 build exceeds by 6 cycles.
+this step, which the P = 128 build exceeds by 3 cycles.
 
 ===============================================  ========  =========
 Latency                                          P = 16    P = 128
 ===============================================  ========  =========
-End of the last scanned block to scan_done       235       98
+End of the last scanned block to scan_done       234       95
 Of which the two transform cores                 188       76
 Allowance of the acquisition budget              92        92
 ===============================================  ========  =========
@@ -456,7 +459,7 @@ cdc_gen_p128   P = 128, -60,000 and +30,000 ps/nm        43 cycles   64 cycles  
 * The output saturates when the compensated signal exceeds about 100 LSB RMS
   per component, which the AGC target must respect.
 * The scan metric cannot be read while a scan runs.
-* At P = 128, scan_done comes 98 cycles after the last scanned block, 6
+* At P = 128, scan_done comes 95 cycles after the last scanned block, 3
   more than the acquisition budget allows (section 7.7.2), because the two
   transform cores alone take 76 cycles.
 * The window of a block reaches half a block into the next one. When the input

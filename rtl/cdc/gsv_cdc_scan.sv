@@ -43,7 +43,7 @@ module gsv_cdc_scan
   localparam int POOL_IN = 2 * POOL;
   localparam int POOL_W = LANE_POWER_W + $clog2(POOL_IN);
   localparam int POOL_LATENCY = $clog2(POOL_IN);
-  localparam int TREE_LEVELS = $clog2(ROW_CAND);
+  localparam int TREE_LEVELS = tree_levels(ROW_CAND);
   localparam bit USE_RAM = FFT_T >= 32;
 
   // Tag bits carried with the block through the inverse transform
@@ -51,6 +51,27 @@ module gsv_cdc_scan
   localparam int TAG_FIRST = 2;
   localparam int TAG_LAST = 1;
   localparam int TAG_PAIR = 0;
+
+  // Peak tree, four candidates a level while four remain, else two
+  function automatic int level_radix(input int count);
+    return (count >= 4) ? 4 : 2;
+  endfunction
+
+  function automatic int tree_levels(input int count);
+    int levels;
+    levels = 0;
+    for (int remaining = count; remaining > 1; remaining /= level_radix(remaining)) begin
+      levels++;
+    end
+    return levels;
+  endfunction
+
+  function automatic int level_count(input int level);
+    int count;
+    count = ROW_CAND;
+    for (int l = 0; l < level; l++) count /= level_radix(count);
+    return count;
+  endfunction
 
   typedef enum logic [1:0] {
     SCAN_IDLE,
@@ -342,7 +363,7 @@ module gsv_cdc_scan
   } peak_t;
 
   for (genvar level = 0; level <= TREE_LEVELS; level++) begin : g_level
-    localparam int COUNT = ROW_CAND >> level;
+    localparam int COUNT = level_count(level);
     peak_t [COUNT-1:0] node;
     logic              valid;
     logic              last_row;
@@ -359,11 +380,31 @@ module gsv_cdc_scan
       logic              valid_r;
       logic              last_row_r;
 
+      localparam int RADIX = level_count(level - 1) / COUNT;
+
+      // All pairs are compared side by side, so a level holds one compare
+      // deep. A later candidate wins only when it is strictly larger.
       always_ff @(posedge i_clk) begin
         for (int c = 0; c < COUNT; c++) begin
-          if (g_level[level-1].node[2*c+1].metric > g_level[level-1].node[2*c].metric)
-            node_r[c] <= g_level[level-1].node[2*c+1];
-          else node_r[c] <= g_level[level-1].node[2*c];
+          logic [RADIX-1:0][RADIX-1:0] larger;
+          logic [RADIX-1:0]            wins;
+          for (int k = 0; k < RADIX; k++) begin
+            for (int j = 0; j < RADIX; j++) begin
+              larger[k][j] = g_level[level-1].node[RADIX*c+k].metric >
+                             g_level[level-1].node[RADIX*c+j].metric;
+            end
+          end
+          for (int k = 0; k < RADIX; k++) begin
+            wins[k] = 1'b1;
+            for (int j = 0; j < RADIX; j++) begin
+              if (j < k && !larger[k][j]) wins[k] = 1'b0;
+              if (j > k && larger[j][k]) wins[k] = 1'b0;
+            end
+          end
+          node_r[c] <= g_level[level-1].node[RADIX*c];
+          for (int k = 1; k < RADIX; k++) begin
+            if (wins[k]) node_r[c] <= g_level[level-1].node[RADIX*c+k];
+          end
         end
       end
 
