@@ -314,7 +314,7 @@ and passed their BER checks.
 Stage                       Allowance  Measured  Allowance  Measured
                             P = 16     P = 16    P = 128    P = 128
 ==========================  =========  ========  =========  ========
-Scan and dispersion commit  1,728      1,680     384        400
+Scan and dispersion commit  1,728      1,680     384        392
 Timing                      1,280      612       160        160
 CMA then RDE                4,096      2,128     512        352
 Frequency and phase         768        488       96         92
