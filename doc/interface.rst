@@ -294,7 +294,7 @@ Offset  Register      Field           Bits     Access  Reset    Seq  Meaning
 0x310   FOE_CTRL      HOLD            1        RW      0        or   freeze the NCO frequency
 0x310   FOE_CTRL      FIRST           2        W1P     0        or   next update at gain 1, gear restarts
 0x310   FOE_CTRL      SHIFT           7:4      RW      6        no   tracking gain 2^-k, last gear
-0x310   FOE_CTRL      BEATS           15:8     RW      64       no   beats per estimate
+0x310   FOE_CTRL      LENGTH          15:8     RW      64       no   estimate length in units of 16 symbols
 0x314   CPE_CTRL      EN              0        RW      0        yes
 0x314   CPE_CTRL      HOLD            1        RW      0        or   freeze the ring tracker
 0x314   CPE_CTRL      TRACKER_EN      2        RW      0        yes

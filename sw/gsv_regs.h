@@ -325,8 +325,8 @@
 #define GSV_FOE_CTRL_FIRST_MASK             0x00000004u
 #define GSV_FOE_CTRL_SHIFT_SHIFT            4u
 #define GSV_FOE_CTRL_SHIFT_MASK             0x000000F0u
-#define GSV_FOE_CTRL_BEATS_SHIFT            8u
-#define GSV_FOE_CTRL_BEATS_MASK             0x0000FF00u
+#define GSV_FOE_CTRL_LENGTH_SHIFT           8u
+#define GSV_FOE_CTRL_LENGTH_MASK            0x0000FF00u
 
 #define GSV_CPE_CTRL                        0x314u
 #define GSV_CPE_CTRL_EN_SHIFT               0u

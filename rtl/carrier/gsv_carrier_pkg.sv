@@ -15,10 +15,10 @@ package gsv_carrier_pkg;
 
   typedef struct packed {
     logic       en;
-    logic       hold;   // freeze the NCO frequency
-    logic       first;  // pulse, next update at gain 1
-    logic [3:0] shift;  // tracking gain 2^-k
-    logic [7:0] beats;  // beats per estimate
+    logic       hold;    // freeze the NCO frequency
+    logic       first;   // pulse, next update at gain 1
+    logic [3:0] shift;   // tracking gain 2^-k
+    logic [7:0] length;  // symbols per estimate / 16
   } foe_ctrl_t;
 
   // Differential lag of the frequency estimate, widened as the loop gears down

@@ -40,18 +40,17 @@ module gsv_foe
   localparam int ANGLE_W = 16;
   localparam int CORDIC_LAT = ANGLE_W + 1;
   localparam int TREE_LAT = $clog2(2 * SLOTS);
-  localparam int EST_LAT = CORDIC_LAT + 5 + SINCOS_LAT + TREE_LAT;
   localparam int SUM_W = 14 + TREE_LAT;
   localparam int ACC_W = SUM_W + 8;
   localparam int ANGLE_IN_W = ACC_W - 4;
-  // Cycles from a new frequency word to the first beat sum built only from
-  // symbols rotated with it, plus one beat for the differential neighbour.
-  localparam int FLUSH = 1 + 1 + NCO_LAT + ROT_LAT + EST_LAT + 2;
-  localparam int WAIT_CYCLES = CORDIC_LAT + 2 + FLUSH;
-  localparam int WAIT_W = $clog2(WAIT_CYCLES + 1);
+  // Cycles from a change of lag or threshold to the first beat sum that
+  // holds none of the old terms, with one beat of history for the lag.
+  localparam int FLUSH = 6 + SINCOS_LAT + TREE_LAT;
+  localparam int FLUSH_W = $clog2(FLUSH + 1);
+  localparam int MIN_BEATS = 4;
+  localparam int SYMBOLS_W = 13;
   /* verilator lint_off UNUSEDPARAM */  // documented latency
   localparam int LATENCY = 1 + NCO_LAT + ROT_LAT;
-  localparam int LOOP_LATENCY = 1 + NCO_LAT + ROT_LAT + EST_LAT + 1 + CORDIC_LAT + 2;
   /* verilator lint_on UNUSEDPARAM */
 
   localparam int BEAT_W = $bits(sb_t) + COUNT_W + SEQ_W + SLOTS;
@@ -87,6 +86,7 @@ module gsv_foe
   // NCO
   // ---------------------------------------------------------------------------
   logic [NCO_W-1:0]              freq_r;
+  logic                          update_r;
   logic [SLOTS-1:0][PHASE_W-1:0] phase;
 
   gsv_foe_nco #(
@@ -172,101 +172,124 @@ module gsv_foe
   // ---------------------------------------------------------------------------
   // Estimator
   // ---------------------------------------------------------------------------
-  foe_lag_e             lag_r;
-  logic                 est_valid;
-  logic     [SUM_W-1:0] est_re;
-  logic     [SUM_W-1:0] est_im;
+  // The estimator reads the rotator input, so each sum carries the whole
+  // offset and no estimate depends on the word in force while it was summed.
+  foe_lag_e               lag_r;
+  logic                   est_valid;
+  logic     [COUNT_W-1:0] est_count;
+  logic     [  SUM_W-1:0] est_re;
+  logic     [  SUM_W-1:0] est_im;
 
   gsv_foe_est #(
       .P(P)
   ) u_est (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
-      .i_valid (o_sb.valid),
-      .i_count (o_count),
-      .i_x     (o_x),
-      .i_y     (o_y),
+      .i_valid (sb_r.valid),
+      .i_count (count_r),
+      .i_x     (x_r),
+      .i_y     (y_r),
       .i_thresh(i_thresh),
-      .i_qpsk  (i_bank[o_sb.set].qpsk),
+      .i_qpsk  (i_bank[sb_r.set].qpsk),
       .i_lag   (lag_r),
       .o_valid (est_valid),
+      .o_count (est_count),
       .o_re    (est_re),
       .o_im    (est_im)
   );
 
   // ---------------------------------------------------------------------------
-  // Estimate control
+  // Estimate groups
   // ---------------------------------------------------------------------------
+  // Groups follow each other without a gap. Only a new lag, ctrl.first or
+  // ctrl.en drops the group in progress and the estimates still in the
+  // CORDIC, and waits FLUSH cycles for sums free of the old lag or class.
   typedef enum logic [1:0] {
     EST_IDLE,
     EST_ACC,
     EST_WAIT
   } est_state_e;
 
-  est_state_e              state_r;
-  logic       [       7:0] beats_r;
-  logic       [WAIT_W-1:0] wait_r;
-  logic                    first_r;
-  logic                    launch_r;
-  logic       [ ACC_W-1:0] acc_re_r;
-  logic       [ ACC_W-1:0] acc_im_r;
-  logic       [       7:0] target;
-  logic                    last_beat;
-  logic                    update_r;
+  est_state_e                  state_r;
+  logic       [ SYMBOLS_W-1:0] symbols_r;
+  logic       [           1:0] beats_r;
+  logic       [   FLUSH_W-1:0] wait_r;
+  logic                        first_r;
+  logic                        launch_r;
+  logic       [     ACC_W-1:0] acc_re_r;
+  logic       [     ACC_W-1:0] acc_im_r;
+  logic       [ANGLE_IN_W-1:0] group_re_r;
+  logic       [ANGLE_IN_W-1:0] group_im_r;
+  logic       [ SYMBOLS_W-1:0] symbols_sum;
+  logic       [ SYMBOLS_W-1:0] target;
+  logic       [     ACC_W-1:0] sum_re;
+  logic       [     ACC_W-1:0] sum_im;
+  logic                        last_beat;
+  logic                        restart;
+  logic                        relag;
+  logic                        apply;
 
-  assign target    = (i_ctrl.beats == 8'd0) ? 8'd1 : i_ctrl.beats;
-  assign last_beat = est_valid && (beats_r + 8'd1 >= target);
+  assign restart     = !i_ctrl.en || i_ctrl.first;
+  assign target      = SYMBOLS_W'({i_ctrl.length, 4'd0});
+  assign symbols_sum = symbols_r + SYMBOLS_W'(est_count);
+  assign sum_re      = acc_re_r + ACC_W'($signed(est_re));
+  assign sum_im      = acc_im_r + ACC_W'($signed(est_im));
+  assign last_beat   = est_valid && symbols_sum >= target && beats_r == 2'(MIN_BEATS - 1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r  <= EST_IDLE;
-      beats_r  <= '0;
-      wait_r   <= '0;
-      first_r  <= 1'b0;
-      launch_r <= 1'b0;
-      acc_re_r <= '0;
-      acc_im_r <= '0;
+      first_r <= 1'b0;
+    end else if (i_ctrl.first) begin
+      first_r <= 1'b1;
+    end else if (update_r) begin
+      first_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r    <= EST_IDLE;
+      symbols_r  <= '0;
+      beats_r    <= '0;
+      wait_r     <= '0;
+      launch_r   <= 1'b0;
+      acc_re_r   <= '0;
+      acc_im_r   <= '0;
+      group_re_r <= '0;
+      group_im_r <= '0;
     end else begin
       launch_r <= 1'b0;
-      if (i_ctrl.first) first_r <= 1'b1;
-      else if (update_r) first_r <= 1'b0;
 
       if (!i_ctrl.en) begin
         state_r <= EST_IDLE;
-      end else if (i_ctrl.first) begin
+      end else if (state_r == EST_IDLE || i_ctrl.first || relag) begin
         state_r <= EST_WAIT;
-        wait_r  <= WAIT_W'(FLUSH);
-      end else if (state_r == EST_IDLE) begin
-        state_r  <= EST_ACC;
-        beats_r  <= '0;
-        acc_re_r <= '0;
-        acc_im_r <= '0;
-      end else begin
-        case (state_r)
-          EST_ACC: begin
-            if (est_valid) begin
-              acc_re_r <= acc_re_r + ACC_W'($signed(est_re));
-              acc_im_r <= acc_im_r + ACC_W'($signed(est_im));
-              beats_r  <= beats_r + 8'd1;
-            end
-            if (last_beat) begin
-              state_r  <= EST_WAIT;
-              launch_r <= 1'b1;
-              wait_r   <= WAIT_W'(WAIT_CYCLES);
-            end
-          end
-          EST_WAIT: begin
-            if (wait_r == '0) begin
-              state_r  <= EST_ACC;
-              beats_r  <= '0;
-              acc_re_r <= '0;
-              acc_im_r <= '0;
-            end else begin
-              wait_r <= wait_r - WAIT_W'(1);
-            end
-          end
-          default: state_r <= EST_IDLE;
-        endcase
+        wait_r  <= FLUSH_W'(FLUSH);
+      end else if (state_r == EST_WAIT) begin
+        if (wait_r == '0) state_r <= EST_ACC;
+        else wait_r <= wait_r - FLUSH_W'(1);
+      end else if (est_valid) begin
+        if (last_beat) begin
+          group_re_r <= sum_re[ACC_W-1:4];
+          group_im_r <= sum_im[ACC_W-1:4];
+          launch_r   <= 1'b1;
+          symbols_r  <= '0;
+          beats_r    <= '0;
+          acc_re_r   <= '0;
+          acc_im_r   <= '0;
+        end else begin
+          symbols_r <= symbols_sum;
+          acc_re_r  <= sum_re;
+          acc_im_r  <= sum_im;
+          if (beats_r != 2'(MIN_BEATS - 1)) beats_r <= beats_r + 2'd1;
+        end
+      end
+
+      if (state_r != EST_ACC) begin
+        symbols_r <= '0;
+        beats_r   <= '0;
+        acc_re_r  <= '0;
+        acc_im_r  <= '0;
       end
     end
   end
@@ -276,11 +299,13 @@ module gsv_foe
   // ---------------------------------------------------------------------------
   // The 4 lowest bits of the sum are dropped, so that the CORDIC adders stay
   // within 32 bits in both builds.
-  logic               angle_valid;
-  logic [ANGLE_W-1:0] angle;
+  logic                  angle_valid;
+  logic [   ANGLE_W-1:0] angle;
   /* verilator lint_off UNUSEDSIGNAL */  // the magnitude is not needed
-  logic [        7:0] angle_mag;
+  logic [           7:0] angle_mag;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [CORDIC_LAT-1:0] live_r;
+  logic                  accept;
 
   gsv_cordic #(
       .IN_W   (ANGLE_IN_W),
@@ -290,12 +315,20 @@ module gsv_foe
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(launch_r),
-      .i_re   (acc_re_r[ACC_W-1:4]),
-      .i_im   (acc_im_r[ACC_W-1:4]),
+      .i_re   (group_re_r),
+      .i_im   (group_im_r),
       .o_valid(angle_valid),
       .o_angle(angle),
       .o_mag  (angle_mag)
   );
+
+  // Estimates in the CORDIC
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || restart || relag) live_r <= '0;
+    else live_r <= {live_r[CORDIC_LAT-2:0], launch_r};
+  end
+
+  assign accept = angle_valid && live_r[CORDIC_LAT-1];
 
   // ---------------------------------------------------------------------------
   // Loop gain
@@ -329,39 +362,61 @@ module gsv_foe
   // ---------------------------------------------------------------------------
   // Frequency word
   // ---------------------------------------------------------------------------
-  // The residual is angle / (4 x lag) turns per symbol, so the angle word
-  // lands at bit 14, 12 or 11 of the 32-bit frequency word.
-  logic signed [NCO_W-1:0] residual;
-  logic signed [NCO_W-1:0] residual_r;
-  logic signed [NCO_W-1:0] delta_r;
-  logic                    delta_valid_r;
-  logic                    accept;
+  // The angle is 4 x lag times the whole offset, so it fixes the offset only
+  // modulo 2^32 / (4 x lag). The residual is the difference from the word
+  // taken within that range, plus or minus Rs / (8 x lag).
+  localparam int RANGE_1_W = NCO_W - 2;
+  localparam int RANGE_4_W = NCO_W - 4;
+  localparam int RANGE_8_W = NCO_W - 5;
 
-  assign accept = angle_valid && state_r == EST_WAIT && wait_r == WAIT_W'(WAIT_CYCLES - CORDIC_LAT);
+  logic        [RANGE_1_W-1:0] estimate;
+  logic        [RANGE_1_W-1:0] diff_r;
+  logic                        accept_r;
+  logic signed [    NCO_W-1:0] residual;
+  logic signed [    NCO_W-1:0] residual_r;
+  logic signed [    NCO_W-1:0] delta_r;
+  logic                        delta_valid_r;
 
   always_comb begin
     case (lag_r)
-      FOE_LAG_4: residual = NCO_W'($signed(angle)) <<< (NCO_W - ANGLE_W - 4);
-      FOE_LAG_8: residual = NCO_W'($signed(angle)) <<< (NCO_W - ANGLE_W - 5);
-      default:   residual = NCO_W'($signed(angle)) <<< (NCO_W - ANGLE_W - 2);
+      FOE_LAG_4: estimate = RANGE_1_W'(angle) << (RANGE_4_W - ANGLE_W);
+      FOE_LAG_8: estimate = RANGE_1_W'(angle) << (RANGE_8_W - ANGLE_W);
+      default:   estimate = RANGE_1_W'(angle) << (RANGE_1_W - ANGLE_W);
     endcase
   end
 
   always_ff @(posedge i_clk) begin
+    diff_r <= estimate - freq_r[RANGE_1_W-1:0];
+  end
+
+  always_comb begin
+    case (lag_r)
+      FOE_LAG_4: residual = NCO_W'($signed(diff_r[RANGE_4_W-1:0]));
+      FOE_LAG_8: residual = NCO_W'($signed(diff_r[RANGE_8_W-1:0]));
+      default:   residual = NCO_W'($signed(diff_r[RANGE_1_W-1:0]));
+    endcase
+  end
+
+  // An estimate summed before ctrl.first or ctrl.en low never reaches the word.
+  assign apply = delta_valid_r && !restart;
+
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      accept_r      <= 1'b0;
       residual_r    <= '0;
       delta_r       <= '0;
       delta_valid_r <= 1'b0;
       update_r      <= 1'b0;
       freq_r        <= '0;
     end else begin
-      delta_valid_r <= accept && !i_ctrl.hold && i_ctrl.en;
-      update_r      <= delta_valid_r;
-      if (accept) begin
+      accept_r      <= accept && !restart;
+      delta_valid_r <= accept_r && !restart && !i_ctrl.hold;
+      update_r      <= apply;
+      if (accept_r) begin
         residual_r <= residual;
         delta_r    <= residual >>> gain_shift;
       end
-      if (delta_valid_r) freq_r <= freq_r + delta_r;
+      if (apply) freq_r <= freq_r + delta_r;
     end
   end
 
@@ -372,8 +427,7 @@ module gsv_foe
   // than adjacent symbols. The next estimate widens to lag 4 after a residual
   // within Rs / 128 and to lag 8 after one within Rs / 256 at lag 4 or 8,
   // each a quarter of the range it enters. A larger residual returns to lag
-  // 1, so a wrapped reading never steers the word to an alias. The lag
-  // changes with the word, so the flush of the wait state also covers it.
+  // 1, so a wrapped reading never steers the word to an alias.
   localparam int NEAR8_LSB = 24;
   localparam int NEAR4_LSB = 25;
 
@@ -391,16 +445,18 @@ module gsv_foe
     else lag_nxt = FOE_LAG_1;
   end
 
+  assign relag = apply && (lag_nxt != lag_r);
+
   // Only a lag wider than any since ctrl.first restarts the gear, so a
   // tracking loop that drops to a narrower lag and back keeps its gain.
   foe_lag_e widest_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_ctrl.en || i_ctrl.first) begin
+    if (!i_rst_n || restart) begin
       lag_r     <= FOE_LAG_1;
       widest_r  <= FOE_LAG_1;
       widened_r <= 1'b0;
-    end else if (delta_valid_r) begin
+    end else if (apply) begin
       lag_r     <= lag_nxt;
       widened_r <= lag_nxt > widest_r;
       if (lag_nxt > widest_r) widest_r <= lag_nxt;
@@ -421,13 +477,13 @@ module gsv_foe
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_sb));
   a_cordic_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) launch_r |-> ##CORDIC_LAT angle_valid);
-  a_launch_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) launch_r |=> !launch_r);
+  a_launch_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) launch_r |=> !launch_r [* MIN_BEATS - 1]);
   a_gain_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) gain_shift <= i_ctrl.shift);
   a_residual_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) update_r |-> $stable(residual_r));
-  a_beats_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == EST_ACC |-> beats_r < target);
+  a_accept_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept_r |-> !delta_valid_r && !apply);
 
 endmodule

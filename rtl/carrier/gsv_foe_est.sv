@@ -18,6 +18,7 @@ module gsv_foe_est
     input  logic                              i_qpsk,
     input  foe_lag_e                          i_lag,
     output logic                              o_valid,
+    output logic     [     $clog2(P + 2)-1:0] o_count,
     output logic     [14+$clog2(2*(P+1))-1:0] o_re,
     output logic     [14+$clog2(2*(P+1))-1:0] o_im
 );
@@ -176,9 +177,16 @@ module gsv_foe_est
     end
   end
 
+  logic [COUNT_W-1:0] count_delta_r;
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) valid_delta_r <= 1'b0;
-    else valid_delta_r <= valid_point_r;
+    if (!i_rst_n) begin
+      valid_delta_r <= 1'b0;
+      count_delta_r <= '0;
+    end else begin
+      valid_delta_r <= valid_point_r;
+      count_delta_r <= count_point_r;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -270,14 +278,14 @@ module gsv_foe_est
   );
 
   gsv_carrier_delay #(
-      .W    (1),
+      .W    (1 + COUNT_W),
       .N    (3 + SINCOS_LAT + TREE_LAT),
       .RESET(1'b1)
   ) u_delay_valid (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_data (valid_delta_r),
-      .o_data (o_valid)
+      .i_data ({valid_delta_r, count_delta_r}),
+      .o_data ({o_valid, o_count})
   );
 
   // ---------------------------------------------------------------------------

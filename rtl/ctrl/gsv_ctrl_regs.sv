@@ -412,7 +412,7 @@ module gsv_ctrl_regs
           hold: foe_ctrl_r[1],
           first: foe_first_r,
           shift: foe_ctrl_r[7:4],
-          beats: foe_ctrl_r[15:8]
+          length: foe_ctrl_r[15:8]
       };
 
   assign o_cpe_ctrl = '{

@@ -154,6 +154,19 @@ def foe_next_lag(lag, residual):
     return 1
 
 
+def foe_range_bits(lag):
+    """Bits of the residual range at a lag: the angle fixes 4 lag f modulo one turn."""
+    return 32 - 2 - {1: 0, 4: 2, 8: 3}[lag]
+
+
+def foe_angle(residual, freq, lag):
+    """16-bit estimate angle behind a residual, and whether the low bits are clear."""
+    bits = foe_range_bits(lag)
+    word = (int(residual) + int(freq)) % (1 << bits)
+    low = word & ((1 << (bits - 16)) - 1)
+    return word >> (bits - 16), low == 0
+
+
 def residual_word(angle_turns, lag=1):
     """Residual of an estimate in NCO units, from the angle of its sum."""
     return angle_turns / (4 * lag) * WORD_SCALE

@@ -10,10 +10,8 @@ from gsvmodel import tx
 AMPLITUDE = 600.0
 SINCOS_LAT = 2
 ROTATE_LAT = SINCOS_LAT + 4
-# Bound on the frequency word from PULL_IN cycles after the first update
-# request on: 20 MHz at 42.67 GBd
+# Bound on the frequency word, 20 MHz at 42.67 GBd
 FREQ_TOL_HZ = 20e6
-PULL_IN = 200
 # Bound on each estimate's fourth-power angle against NumPy, turns
 ANGLE_TOL = 2.0 ** -11
 # CORDIC magnitude error at the class threshold, CORDIC-scale LSB
@@ -24,24 +22,33 @@ SPREAD_SKIP = 4
 # residual spread of half the tolerance lets a window pass at 2.8 sigma.
 FREQ_TOL_RESET = 0x400000
 SPREAD_BOUND = FREQ_TOL_RESET / 2
+# Estimate groups of at least 4 beats, and the wait after a new lag or
+# ctrl.first, in cycles beyond the adder tree
+MIN_BEATS = 4
+FLUSH_BASE = 6 + SINCOS_LAT
 
-# The spread cases check the word from SETTLE cycles after the first update
-# request on, when the gear of the loop gain has reached 2^-3.
+# The word is checked from PULL cycles after each ctrl.first on. The stage
+# cases hold the word to its bound from the end of the frequency and phase
+# allowance of the acquisition budget at P = 128 (96 cycles) on, at the reset
+# LENGTH and SHIFT. The spread cases start once the gear has reached 2^-3.
+STAGE_CYCLES = 96
 SETTLE = 2500
 
-# name: offset Hz, SNR dB, ratio, QPSK, linewidth Hz, beats, shift, cycles
+# name: offset Hz, SNR dB, ratio, QPSK, linewidth Hz, length, shift, cycles, pull
 CASES = {
-    "pos": (3e9, 18.0, 2.0, False, 0.0, 32, 3, 5000),
-    "neg": (-3e9, 18.0, 2.0, False, 0.0, 32, 3, 5000),
-    "reset": (-3e9, 18.0, 2.0, False, 0.0, 32, 3, 8000),
-    "edge12p": (3e9, 12.0, 2.0, False, 300e3, 64, 6, 12000),
-    "edge12n": (-3e9, 12.0, 2.0, False, 300e3, 64, 6, 12000),
-    "zero20": (0.0, 20.0, 2.0, False, 0.0, 64, 6, 12000),
-    "ratio30": (1e9, 18.0, 3.0, False, 300e3, 64, 6, 12000),
-    "ratio15": (1e9, 16.0, 1.5, False, 300e3, 64, 6, 12000),
-    "qpsk12": (3e9, 12.0, 2.0, True, 300e3, 64, 6, 12000),
-    "edge9p": (3e9, 9.0, 2.0, False, 300e3, 64, 6, 12000),
-    "edge9n": (-3e9, 9.0, 2.0, False, 300e3, 64, 6, 12000),
+    "pos": (3e9, 18.0, 2.0, False, 0.0, 32, 3, 5000, 200),
+    "neg": (-3e9, 18.0, 2.0, False, 0.0, 32, 3, 5000, 200),
+    "reset": (-3e9, 18.0, 2.0, False, 0.0, 32, 3, 8000, 200),
+    "stagep": (3e9, 16.0, 2.0, False, 300e3, 64, 6, 1500, STAGE_CYCLES),
+    "stagen": (-3e9, 16.0, 2.0, False, 300e3, 64, 6, 1500, STAGE_CYCLES),
+    "edge12p": (3e9, 12.0, 2.0, False, 300e3, 64, 6, 12000, SETTLE),
+    "edge12n": (-3e9, 12.0, 2.0, False, 300e3, 64, 6, 12000, SETTLE),
+    "zero20": (0.0, 20.0, 2.0, False, 0.0, 64, 6, 12000, SETTLE),
+    "ratio30": (1e9, 18.0, 3.0, False, 300e3, 64, 6, 12000, SETTLE),
+    "ratio15": (1e9, 16.0, 1.5, False, 300e3, 64, 6, 12000, SETTLE),
+    "qpsk12": (3e9, 12.0, 2.0, True, 300e3, 64, 6, 12000, SETTLE),
+    "edge9p": (3e9, 9.0, 2.0, False, 300e3, 64, 6, 12000, SETTLE),
+    "edge9n": (-3e9, 9.0, 2.0, False, 300e3, 64, 6, 12000, SETTLE),
 }
 # Cases at the SNR seen at the equalizer output on the edge links, whose
 # residual spread must let the sequencer's FREQ window pass
@@ -61,14 +68,18 @@ def nco_latency(p):
     return int(np.ceil(np.log2(int(np.ceil(np.log2(p + 1))) + 1)))
 
 
+def tree_latency(p):
+    return int(np.ceil(np.log2(2 * (p + 1))))
+
+
 def est_latency(p):
-    return 17 + 5 + SINCOS_LAT + int(np.ceil(np.log2(2 * (p + 1))))
+    return 17 + 5 + SINCOS_LAT + tree_latency(p)
 
 
 def generate(path, p, seed, case):
     rng = np.random.default_rng(seed)
     slots = p + 1
-    offset_hz, snr_db, ratio, qpsk, linewidth, beats, shift, cycles = CASES[case]
+    offset_hz, snr_db, ratio, qpsk, linewidth, length, shift, cycles, pull_in = CASES[case]
     reset_at = 2500 if case == "reset" else None
 
     counts = cm.beat_counts(rng, cycles, p)
@@ -96,7 +107,7 @@ def generate(path, p, seed, case):
         xr, xi = cm.quantize(x[c])
         yr, yi = cm.quantize(y[c])
         err = 1 << int(rng.integers(0, n))
-        fields = [rst[c], 1, first[c], 0, shift, beats, thresh, int(qpsk),
+        fields = [rst[c], 1, first[c], 0, shift, length, thresh, int(qpsk),
                   int(valid[c]), int(c % 64 == 0), 0, n, c & 0xFF]
         text = " ".join(format(v, "x") for v in fields) + " " + format(err, "x")
         symbols = []
@@ -107,13 +118,12 @@ def generate(path, p, seed, case):
 
     freq_expect = int(round(delta * cm.WORD_SCALE))
     freq_tol = int(round(FREQ_TOL_HZ / tx.SYMBOL_RATE * cm.WORD_SCALE))
-    pull_in = PULL_IN if beats == 32 else SETTLE
     starts = np.nonzero(first)[0] + pull_in
     ends = list(starts[1:] - pull_in - 10) + [cycles]
     windows = " ".join(f"{s} {e}" for s, e in zip(starts, ends))
     (path / "param.txt").write_text(f"{cycles} {freq_expect} {freq_tol} {len(starts)} {windows}\n")
     meta = dict(p=p, thresh=thresh, first=np.nonzero(first)[0].tolist(), qpsk=qpsk,
-                rst=rst.tolist(), shift=shift, beats=beats, delta=delta,
+                rst=rst.tolist(), shift=shift, length=length, delta=delta,
                 spread_check=case in SPREAD_CASES)
     return cycles, meta
 
@@ -195,30 +205,57 @@ def check(path, meta):
     stim = [line.split() for line in (path / "stim.txt").read_text().split("\n") if line.strip()]
     errors, checks, report = check_rotator(rows, stim, p)
 
-    # Each estimate against the NumPy estimator on the same rotated beats, and
-    # each word change against the residual and the gear of the loop gain
-    k_lat = est_latency(p) + 17 + 3
-    first_lines = meta["first"]
+    # Input beats as the estimator takes them, one row after the line
+    slots = p + 1
+    inputs = {}
+    for c, f in enumerate(stim):
+        if int(f[8], 16) and int(f[0], 16):
+            n = int(f[11], 16)
+            sym = [np.array([cm.signed(int(f[14 + 4 * i + j], 16), 12) for i in range(slots)])
+                   for j in range(4)]
+            inputs[c] = ((sym[0] + 1j * sym[1])[:n], (sym[2] + 1j * sym[3])[:n])
+    # beats still in the estimator at a reset never reach the sum
+    est_lat = est_latency(p)
+    for c, f in enumerate(stim):
+        if not int(f[0], 16):
+            for t in range(c - est_lat, c):
+                inputs.pop(t, None)
+
+    # Each estimate against the NumPy estimator on the input beats of its
+    # group, and each word change against the residual and the gear
+    k_lat = est_lat + 21
+    flush = FLUSH_BASE + tree_latency(p)
+    target = 16 * meta["length"]
+    first_lines = set(meta["first"])
     worst = 0.0
     estimates = 0
     gain_bad = 0
+    group_bad = 0
+    word_bad = 0
     spread = []
     prev_freq = 0
     since_first = 0
     lag = next_lag = widest = 1
     settled = 0
+    resume = 0
+    last_end = None
     for u, row in enumerate(rows):
         if row["rst"] == 0:
             prev_freq = 0
             since_first = settled = 0
             next_lag = widest = 1
+            last_end = None
+            resume = u + 1 + flush + 1 - est_lat
             continue
-        if u - 1 in first_lines:
+        if u in first_lines:
             since_first = settled = 0
             next_lag = widest = 1
+            last_end = None
+            resume = u + flush + 1 - est_lat
         if not row["update"]:
             prev_freq = row["freq"]
             continue
+        word = rows[u - 1]["freq"] % cm.WORD_SCALE
         change = cm.signed(row["freq"] - prev_freq, 32)
         prev_freq = row["freq"]
         shift = cm.gain_shifts(since_first + 1, meta["shift"])[-1]
@@ -236,17 +273,33 @@ def check(path, meta):
         if next_lag > widest:
             widest = next_lag
             since_first = 0
-        angle_rtl = row["residual"] * 4 * lag / cm.WORD_SCALE
-        last = u - k_lat
-        group = [t for t in range(last, -1, -1) if rows[t]["valid"]][:meta["beats"]]
-        group.sort()
-        if len(group) < meta["beats"]:
+
+        # the residual is the estimate less the word, within the lag's range
+        angle16, exact = cm.foe_angle(row["residual"], word, lag)
+        checks += 1
+        if not exact:
+            word_bad += 1
+        angle_rtl = cm.signed(angle16, 16) / cm.PHASE_SCALE
+
+        # group from the beat after the last one, or after the flush
+        end = u - k_lat
+        begin = resume if last_end is None else max(resume, last_end + 1)
+        group = [t for t in range(begin, end + 1) if t in inputs]
+        last_end = end
+        if next_lag != lag:
+            resume = u + flush + 1 - est_lat
+            last_end = None
+        counts = [len(inputs[t][0]) for t in group]
+        checks += 1
+        if (end not in inputs or len(group) < MIN_BEATS or sum(counts) < target
+                or (len(group) > MIN_BEATS and sum(counts[:-1]) >= target)):
+            group_bad += 1
             continue
-        before = [t for t in range(group[0] - 1, -1, -1) if rows[t]["valid"]][:lag][::-1]
-        zx = np.concatenate([rows[t]["x"][:rows[t]["count"]] for t in group])
-        zy = np.concatenate([rows[t]["y"][:rows[t]["count"]] for t in group])
-        prev_x = np.concatenate([np.zeros(lag)] + [rows[t]["x"][:rows[t]["count"]] for t in before])
-        prev_y = np.concatenate([np.zeros(lag)] + [rows[t]["y"][:rows[t]["count"]] for t in before])
+        before = [t for t in range(group[0] - 1, -1, -1) if t in inputs][:lag][::-1]
+        zx = np.concatenate([inputs[t][0] for t in group])
+        zy = np.concatenate([inputs[t][1] for t in group])
+        prev_x = np.concatenate([np.zeros(lag)] + [inputs[t][0] for t in before])
+        prev_y = np.concatenate([np.zeros(lag)] + [inputs[t][1] for t in before])
         total = (cm.foe_sum(zx, prev_x, meta["thresh"], meta["qpsk"], lag)
                  + cm.foe_sum(zy, prev_y, meta["thresh"], meta["qpsk"], lag))
         angle_ref = np.angle(total) / (2 * np.pi)
@@ -268,6 +321,12 @@ def check(path, meta):
         if abs(diff) > tol:
             errors += 1
             report.append(f"estimate at cycle {u}: angle {angle_rtl:.5f} turns, NumPy {angle_ref:.5f}")
+    if group_bad:
+        errors += group_bad
+        report.append(f"{group_bad} estimates whose group breaks the length rule")
+    if word_bad:
+        errors += word_bad
+        report.append(f"{word_bad} residuals not taken against the word in force")
     if gain_bad:
         errors += gain_bad
         report.append(f"{gain_bad} word changes differ from the residual at the loop gain")

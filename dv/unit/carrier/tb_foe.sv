@@ -88,7 +88,7 @@ module tb_foe
   int    first_field;
   int    hold_field;
   int    shift_field;
-  int    beats_field;
+  int    length_field;
   int    thresh_field;
   int    qpsk_field;
   int    valid_field;
@@ -128,7 +128,7 @@ module tb_foe
         first_field,
         hold_field,
         shift_field,
-        beats_field,
+        length_field,
         thresh_field,
         qpsk_field,
         valid_field,
@@ -143,7 +143,7 @@ module tb_foe
     ctrl.first   = first_field[0];
     ctrl.hold    = hold_field[0];
     ctrl.shift   = 4'(shift_field);
-    ctrl.beats   = 8'(beats_field);
+    ctrl.length  = 8'(length_field);
     thresh       = RADIUS_W'(thresh_field);
     bank[0].qpsk = qpsk_field[0];
     bank[1].qpsk = qpsk_field[0];

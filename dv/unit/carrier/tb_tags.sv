@@ -258,7 +258,7 @@ module tb_tags
       bank[s].ring_min   = RATIO_W'(96);
     end
     bank[1].qpsk = 1'b1;
-    foe_ctrl = '{en: 1'b1, hold: 1'b0, first: 1'b0, shift: 4'd3, beats: 8'd4};
+    foe_ctrl = '{en: 1'b1, hold: 1'b0, first: 1'b0, shift: 4'd3, length: 8'd4};
     cpe_ctrl = '{en: 1'b1, hold: 1'b0, tracker_en: 1'b1, recover_blocks: 8'd2};
     sb = '0;
 
