@@ -134,40 +134,49 @@ module gsv_ctrl_seq
   // ---------------------------------------------------------------------------
   // Frequency residual windows
   // ---------------------------------------------------------------------------
-  // The residuals of the estimates in each window of FREQ_BLOCKS blocks are
+  // The magnitudes of the residuals in each window of FREQ_BLOCKS blocks are
   // summed, and the window passes when their mean is within the tolerance,
-  // |sum| <= n x FREQ_TOL for n >= 1 estimates. Sums are kept in units of
-  // 2^8 NCO steps so that 255 of them fit in 32 bits.
+  // sum |r| <= n x FREQ_TOL for n >= 1 estimates. Residuals of both signs
+  // therefore never cancel. Sums are kept in units of 2^8 NCO steps so that
+  // 255 of them fit in 32 bits.
   localparam int SUM_SHIFT = 8;
 
   logic                    foe_valid_r;
   logic signed [NCO_W-1:0] residual_r;
+  logic                    magnitude_valid_r;
+  logic        [NCO_W-1:0] magnitude_r;
+  logic        [NCO_W-1:0] magnitude_step;
   logic        [      7:0] window_blocks_r;
   logic        [      7:0] window_need;
   logic                    window_end;
-  logic signed [     31:0] sum_r;
+  logic        [     31:0] sum_r;
   logic        [      7:0] estimates_r;
   logic                    judge_r;
-  logic        [     31:0] sum_abs_r;
+  logic        [     31:0] sum_judge_r;
   logic        [      7:0] judge_estimates_r;
   logic                    compare_r;
-  logic        [     31:0] compare_abs_r;
+  logic        [     31:0] compare_sum_r;
   logic        [     31:0] allowed_r;
   logic                    freq_met_r;
 
   logic        [     31:0] allowed;
 
-  assign window_need = (i_freq_blocks == '0) ? 8'd1 : i_freq_blocks;
-  assign allowed     = 32'(judge_estimates_r) * 32'(i_freq_tol);
-  assign window_end  = i_blk_start && (window_blocks_r + 8'd1 >= window_need);
+  assign window_need    = (i_freq_blocks == '0) ? 8'd1 : i_freq_blocks;
+  assign allowed        = 32'(judge_estimates_r) * 32'(i_freq_tol);
+  assign window_end     = i_blk_start && (window_blocks_r + 8'd1 >= window_need);
+  assign magnitude_step = magnitude_r >> SUM_SHIFT;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      foe_valid_r <= 1'b0;
-      residual_r  <= '0;
+      foe_valid_r       <= 1'b0;
+      residual_r        <= '0;
+      magnitude_valid_r <= 1'b0;
+      magnitude_r       <= '0;
     end else begin
-      foe_valid_r <= i_foe_update;
-      residual_r  <= i_foe_residual;
+      foe_valid_r       <= i_foe_update;
+      residual_r        <= i_foe_residual;
+      magnitude_valid_r <= foe_valid_r;
+      magnitude_r       <= residual_r[NCO_W-1] ? NCO_W'(-residual_r) : NCO_W'(residual_r);
     end
   end
 
@@ -179,35 +188,35 @@ module gsv_ctrl_seq
       estimates_r     <= '0;
     end else if (window_end) begin
       window_blocks_r <= '0;
-      sum_r           <= foe_valid_r ? 32'(residual_r >>> SUM_SHIFT) : '0;
-      estimates_r     <= 8'(foe_valid_r);
+      sum_r           <= magnitude_valid_r ? 32'(magnitude_step) : '0;
+      estimates_r     <= 8'(magnitude_valid_r);
     end else begin
       if (i_blk_start) window_blocks_r <= window_blocks_r + 8'd1;
-      if (foe_valid_r && (estimates_r != '1)) begin
-        sum_r       <= sum_r + 32'(residual_r >>> SUM_SHIFT);
+      if (magnitude_valid_r && (estimates_r != '1)) begin
+        sum_r       <= sum_r + 32'(magnitude_step);
         estimates_r <= estimates_r + 8'd1;
       end
     end
   end
 
-  // Judgement, magnitude then product then compare
+  // Judgement, product then compare
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || enter) begin
       judge_r           <= 1'b0;
-      sum_abs_r         <= '0;
+      sum_judge_r       <= '0;
       judge_estimates_r <= '0;
       compare_r         <= 1'b0;
-      compare_abs_r     <= '0;
+      compare_sum_r     <= '0;
       allowed_r         <= '0;
       freq_met_r        <= 1'b0;
     end else begin
       judge_r           <= window_end;
-      sum_abs_r         <= sum_r[31] ? -sum_r : sum_r;
+      sum_judge_r       <= sum_r;
       judge_estimates_r <= estimates_r;
       compare_r         <= judge_r && (judge_estimates_r != '0);
-      compare_abs_r     <= sum_abs_r;
+      compare_sum_r     <= sum_judge_r;
       allowed_r         <= allowed >> SUM_SHIFT;
-      if (compare_r && (compare_abs_r <= allowed_r)) freq_met_r <= 1'b1;
+      if (compare_r && (compare_sum_r <= allowed_r)) freq_met_r <= 1'b1;
     end
   end
 
