@@ -4,7 +4,7 @@
 
 Carrier recovery is split into two units. The frequency estimator
 (``gsv_foe``) removes the frequency offset with a 32-bit NCO and a rotator on
-every slot, and estimates the residual offset from its own output. The
+every slot, and estimates the offset from its own input. The
 carrier-phase estimator (``gsv_cpe``) tracks the two ring radii, estimates the
 phase of every symbol in two stages, unwraps it across slots and beats, and
 returns the corrected symbols, the quadrant steps and the decision-directed
@@ -61,11 +61,13 @@ through unchanged and aligned with the symbols.
 10.2.2 Estimate
 ---------------
 
-The estimator reads the rotator output. Every symbol gets its angle theta and
-magnitude m from a CORDIC and is classed outer when m >= K ``i_thresh``, or
-always in QPSK mode. K ``i_thresh`` is formed as ``i_thresh`` x 26980 / 2^14,
-truncated, and the phase estimator classes its symbols the same way. Symbols not classed inner are turned by pi/4, which after
-the fourth power adds half a turn, so
+The estimator reads the rotator input, not its output, so each estimate
+holds the whole offset and no estimate depends on the word in force while
+its symbols went by. Every symbol gets its angle theta and magnitude m from
+a CORDIC and is classed outer when m >= K ``i_thresh``, or always in QPSK
+mode. K ``i_thresh`` is formed as ``i_thresh`` x 26980 / 2^14, truncated, and
+the phase estimator classes its symbols the same way. Symbols not classed
+inner are turned by pi/4, which after the fourth power adds half a turn, so
 
     a_k = 4 theta_k + (outer_k ? 1/2 : 0) turn.
 
@@ -74,11 +76,26 @@ The differential term of symbol k pairs it with the symbol L places earlier,
     (m_k + m_(k-L)) exp(j 2 pi (a_k - a_(k-L))),
 
 with the earlier symbol taken across the beat boundary by a slot window of
-8 symbols of history. The amplitude weight is rounded to a 14-bit term, both
-polarizations are summed by a pipelined adder tree, and ``ctrl.beats`` valid
-beats (0 counts as 1) are accumulated. The angle A of the sum, from a CORDIC,
-is 4 L times the residual offset, so the residual is A / (4 L) turn per
-symbol, unambiguous to Rs / (8 L).
+8 symbols of history. The amplitude weight is rounded to a 14-bit term, and
+both polarizations are summed by a pipelined adder tree. A group of beat
+sums closes on the valid beat that brings its symbol count to at least
+16 ``ctrl.length`` per polarization, and never before its fourth beat. At
+the reset length of 64 a group is 1,024 symbols, which is 64 beats at
+P = 16 and 8 beats at P = 128. The next group starts on the next beat, so
+estimates follow each other without a gap.
+
+The angle A of the group sum, from a CORDIC, is 4 L times the whole offset
+modulo one turn. It therefore fixes the offset f_in only modulo
+2^32 / (4 L) in NCO units, and the estimator takes the residual as the
+difference from the current word f within that range,
+
+    r = ((A 2^32 / (4 L)) - f) modulo 2^32 / (4 L), signed,
+
+which lies within plus or minus Rs / (8 L). The subtraction uses the word
+in the cycle when the angle is ready, which already holds every earlier
+update. Because groups are at least 4 beats long, updates are at least
+4 cycles apart, and the word of one update always reaches the subtraction
+of the next.
 
 Each estimate chooses the lag of the next one from its own residual r, as
 the table shows. Adjacent symbols give the full pull-in range. A longer lag
@@ -86,29 +103,32 @@ divides the spread of an estimate by about L at the same length, but also
 its range, so it is entered only when r lies within a quarter of that range.
 A larger residual returns the estimator to L = 1, so a reading wrapped at a
 long lag cannot steer the word to an alias. Reset, ``ctrl.first`` and
-``ctrl.en`` low set L = 1. The lag changes with the word, and the wait after
-each estimate covers both. On ``ctrl.first`` the group in progress is
-dropped and the estimator waits the same flush time before it starts a group
-at lag 1, so no sum holds terms of two lags.
+``ctrl.en`` low set L = 1.
+
+A change of lag, ``ctrl.first`` and ``ctrl.en`` low drop the group in
+progress and the estimates still in the CORDIC. The estimator then waits
+until the beat sums hold no term of the old lag or class (table below)
+before it starts a new group, so no sum mixes two lags, and the sums after
+``ctrl.first`` use the ring threshold of that moment.
 
 =================  ====================================  ===================  ==============
-Lag of the next    Condition on r of the last estimate   Range                Residual shift
+Lag of the next    Condition on r of the last estimate   Range                Range bits
 =================  ====================================  ===================  ==============
-L = 8              abs(r) < 2^24 (Rs / 256), last L > 1  Rs / 64 (667 MHz)    11
-L = 4              abs(r) < 2^25 (Rs / 128), otherwise   Rs / 32 (1.33 GHz)   12
-L = 1              otherwise                             Rs / 8 (5.3 GHz)     14
+L = 8              abs(r) < 2^24 (Rs / 256), last L > 1  Rs / 64 (667 MHz)    27
+L = 4              abs(r) < 2^25 (Rs / 128), otherwise   Rs / 32 (1.33 GHz)   28
+L = 1              otherwise                             Rs / 8 (5.3 GHz)     30
 =================  ====================================  ===================  ==============
 
-The residual shift is the left shift of the 16-bit angle into the word, and
-the conditions read r as a signed 32-bit word (-2^24 <= r < 2^24 and so on).
+The range bits are the width within which the difference from the word is
+taken, and the 16-bit angle lands in the upper 16 of them. The conditions
+read r as a signed 32-bit word (-2^24 <= r < 2^24 and so on).
 
 In top_edge_plus (seed 1) the equalizer output in RDE, measured from the
 ring spread at the estimator input, reads 2 to 7 dB below the channel SNR.
-There a lag of 1 spreads a 64-beat estimate by about 150 MHz in the
-reference model at 8 dB, and the mean of the two estimates in a FREQ window
-could not meet FREQ_TOL. At 6 dB the reference estimator
-spreads by 48, 12 and 6 million LSB at L = 1, 4 and 8, so a reading at L = 1
-moves to L = 4 only when it lies within 0.7 standard deviations of zero.
+There a lag of 1 spreads a 1,024-symbol estimate by about 150 MHz in the
+reference model at 8 dB. At 6 dB the reference estimator spreads by 48, 12
+and 6 million LSB at L = 1, 4 and 8, so a reading at L = 1 moves to L = 4
+only when it lies within 0.7 standard deviations of zero.
 
 The amplitude sum as weight suits both rings. In the reference model, at 1,024
 symbols per polarization, its spread stays within 20 % of the best of unit,
@@ -117,9 +137,8 @@ whereas unit weights lose 40 % at ratio 3.0 and 12 dB and product weights
 lose 60 % at 20 dB. Averaging is what narrows the estimate, so the estimate
 length and the gear of the loop gain below carry the noise budget.
 
-Each estimate leaves as a signed residual r = A / (4 L) in NCO units on
-``o_residual``, valid with the ``update`` pulse
-and held until the next one. The word is then updated as f = f + r 2^-g. The
+Each residual leaves on ``o_residual``, valid with the ``update`` pulse and
+held until the next one. The word is then updated as f = f + r 2^-g. The
 gear g is 0 for the first update after reset or ``ctrl.first`` and rises by
 one after 2^g updates at gear g (one update at gear 0, two at gear 1, four at
 gear 2) until it reaches ``ctrl.shift``, where it stays. The word therefore
@@ -129,10 +148,9 @@ estimate is wider than any lag used since reset or ``ctrl.first``, because
 the first estimate at the wider lag spreads 4 or 2 times less than the mean
 of the narrower ones before it. Pull-in from a large offset therefore takes
 one update at gain 1 at each of the lags 1, 4 and 8, and a tracking loop
-that drops to a narrower lag and returns keeps its gear. ``ctrl.hold`` suppresses the update, its pulse and the
-gear count. ``ctrl.en`` low stops the estimates and keeps the word. After each
-group the estimator waits until the new word has reached the beat sums
-(table below), so every estimate is built from symbols rotated with one word.
+that drops to a narrower lag and returns keeps its gear. ``ctrl.hold``
+suppresses the update, its pulse and the gear count. ``ctrl.en`` low stops
+the estimates and keeps the word.
 
 The table gives the status fields.
 
@@ -322,19 +340,17 @@ registers from the input port to the output port.
 Path                                                               P = 16    P = 128
 =================================================================  ========  =========
 Frequency estimator, input to rotated output                       10        11
-Rotated output to beat sum                                         30        33
-Last beat of an estimate at the input to the new word              60        64
+Input to beat sum                                                  31        34
+Last beat of an estimate at the input to the new word              52        55
 New word to the first output rotated with it                       10        11
-Idle cycles after each estimate                                    62        66
+Wait after a change of lag, ``ctrl.first`` or ``ctrl.en``          15        18
 Phase estimator, input to output, plus DEPTH valid beats           107       116
 DD error after its corrected beat                                  13        16
 =================================================================  ========  =========
 
-The frequency loop delay is therefore 70 cycles at P = 16 and 75 cycles at
-P = 128 (9,600 symbols). With every beat valid, an estimate of B beats takes
-B + 63 cycles at P = 16 and B + 67 cycles at P = 128, so at the reset value of
-``ctrl.beats`` the sequencer sees one residual every 127 cycles (two blocks)
-at P = 16 and every 131 cycles (16 blocks) at P = 128. A symbol
+An estimate takes no cycle beyond its own beats, so with every beat valid
+the sequencer sees about one residual per block at the reset ``ctrl.length`` in
+both builds (64 cycles at P = 16, 8 cycles at P = 128). A symbol
 leaves the phase estimator 112 cycles (P = 16) or 117 cycles (P = 128) after
 it entered, and its DD error 13 or 16 cycles later.
 
@@ -352,10 +368,12 @@ regression seeds (``make test T='carrier_*'``).
 Quantity                           Bound                                  Worst seen
 =================================  =====================================  =================
 Rotator output and slot phases     bit-exact                              exact
-Angle of each frequency estimate   2^-11 turn of NumPy, plus class ties   1.27e-3 turn
+Angle of each frequency estimate   2^-11 turn of NumPy, plus class ties   1.69e-3 turn
+Estimate group                     length rule of section 10.2.2          as the rule
+Residual against the word          bit-exact                              exact
 Word change per update             residual shifted by the gear exactly   exact
-Frequency word after pull-in       20 MHz (2,013,108 LSB)                 7.8 MHz
-Residual spread at 9 dB            half of FREQ_TOL at reset (2,097,152)  1,701,312 LSB
+Frequency word after pull-in       20 MHz (2,013,108 LSB)                 8.1 MHz
+Residual spread at 9 dB            half of FREQ_TOL at reset (2,097,152)  1,656,235 LSB
 Phase                              0.002 turn of NumPy                    0.00121 turn
 Step flags                         equal to NumPy outside ties            none differ
 Unflagged quadrant steps           none                                   none
@@ -370,12 +388,23 @@ Quadrant slips at 9 dB, reset      none                                   none
 A class tie is a symbol whose CORDIC magnitude lies within 2 LSB of the
 scaled threshold. It may take either class, so the bound on an estimate grows
 by the share of the sum carried by the two terms that such a symbol touches.
-The frequency word is checked on every cycle from 200 cycles after
-``ctrl.first`` on, for offsets of plus and minus 3 GHz at 18 dB SNR with
-32 beats per estimate and a shift of 3. The cases at the SNRs of the
-top-level tests run 64 beats per estimate and a shift of 6, with 300 kHz
-linewidth where the top-level case has it, and check the word from 2,500
-cycles after ``ctrl.first`` on. The phase is compared after one
+Each estimate is compared with NumPy over the input beats of its group. The
+checker rebuilds the group from the beat after the previous one, or after
+the wait that follows a new lag or ``ctrl.first``, and requires it to obey
+the length rule. It also recovers the angle from the residual and the word
+before the update, whose low bits must then be zero. The frequency word is
+checked on every cycle from 200 cycles after ``ctrl.first`` on, for offsets
+of plus and minus 3 GHz at 18 dB SNR with a length of 32 and a shift of 3.
+The stage cases (``carrier_foe_stage_128_pos`` and ``_neg``) run plus and
+minus 3 GHz at 16 dB with 300 kHz linewidth at P = 128, at the reset length
+and shift, and check the word from 96 cycles after ``ctrl.first`` on, which
+is the frequency and phase allowance of the acquisition budget at P = 128.
+The first update there comes 58 to 59 cycles after ``ctrl.first``, and the
+estimator with a wait after every estimate failed both cases, its first
+update coming after 134 and 138 cycles. The cases at the SNRs of the
+top-level tests run a length of 64 and a shift of 6, with 300 kHz linewidth
+where the top-level case has it, and check the word from 2,500 cycles after
+``ctrl.first`` on. The phase is compared after one
 quadrant offset per reset. A step flag may differ from NumPy only where
 NumPy's angle, or its angle difference, is within 0.01 turn of half a turn,
 where the two sides of the tie move the flag by one symbol.
@@ -405,34 +434,33 @@ polarizations, weights 8 and 8) the same test counts 23 and 25 slips. Reset is a
 mid-traffic in both units, once from a random initial state.
 
 The table gives the spread of the residual on ``o_residual`` at P = 16 with
-64 beats per estimate (1,024 symbols per polarization), over the estimates
-after the fourth update, which all run at L = 8, and the test that measured
-it. The spread scales as the inverse square root of the estimate length, so
-the P = 128 test (``carrier_foe_pull_128``, 32 beats of 128 symbols at 18 dB)
-shows 0.35 MHz. The 9 dB cases stand for the equalizer output at the edge
-links. Each holds its spread to half of FREQ_TOL at reset, so that the mean
-of the two estimates in a FREQ window at P = 16 passes at 2.8 standard
-deviations. Before the lag was widened these cases failed already on the
-frequency word, with an error of 43 MHz (4,299,420 LSB).
+a length of 64 (1,024 symbols per polarization), over the estimates after
+the fourth update, which all run at L = 8, and the test that measured it.
+The spread scales as the inverse square root of the estimate length. The
+P = 128 tests show 1.12 MHz at a length of 32 and 18 dB
+(``carrier_foe_pull_128``) and 1.89 to 1.97 MHz at the reset length and
+16 dB (``carrier_foe_stage_128_pos`` and ``_neg``). The 9 dB cases stand for
+the equalizer output at the edge links. Each holds its spread to half of
+FREQ_TOL at reset, so that the mean magnitude of the residuals in a FREQ
+window, about 0.8 standard deviations, stays well within the tolerance.
+Before the lag was widened these cases failed already on the frequency
+word, with an error of 43 MHz (4,299,420 LSB).
 
 ============================  ========  ======  =========  ==========  ===========  ==========================
 Signal                        Offset    SNR     Mean       Std. dev.   LSB          Test
 ============================  ========  ======  =========  ==========  ===========  ==========================
-Ring 8QAM, ratio 2.0          0         20 dB   -0.04 MHz  0.56 MHz    56,389       ``carrier_foe_zero20``
-Ring 8QAM, ratio 2.0          +3 GHz    12 dB   +0.25 MHz  4.80 MHz    482,913      ``carrier_foe_edge12_pos``
-Ring 8QAM, ratio 2.0          -3 GHz    12 dB   -0.25 MHz  4.68 MHz    470,608      ``carrier_foe_edge12_neg``
-Ring 8QAM, ratio 2.0          +3 GHz    9 dB    +0.85 MHz  16.4 MHz    1,647,285    ``carrier_foe_edge9_pos``
-Ring 8QAM, ratio 2.0          -3 GHz    9 dB    -0.00 MHz  16.9 MHz    1,701,312    ``carrier_foe_edge9_neg``
-Ring 8QAM, ratio 3.0          +1 GHz    18 dB   +0.13 MHz  2.06 MHz    207,826      ``carrier_foe_ratio30``
-Ring 8QAM, ratio 1.5          +1 GHz    16 dB   +0.03 MHz  2.04 MHz    205,547      ``carrier_foe_ratio15``
-QPSK                          +3 GHz    12 dB   +0.18 MHz  2.51 MHz    252,606      ``carrier_foe_qpsk12``
+Ring 8QAM, ratio 2.0          0         20 dB   +0.02 MHz  0.48 MHz    48,476       ``carrier_foe_zero20``
+Ring 8QAM, ratio 2.0          +3 GHz    12 dB   +0.22 MHz  5.06 MHz    509,411      ``carrier_foe_edge12_pos``
+Ring 8QAM, ratio 2.0          -3 GHz    12 dB   +0.29 MHz  4.91 MHz    494,087      ``carrier_foe_edge12_neg``
+Ring 8QAM, ratio 2.0          +3 GHz    9 dB    +0.76 MHz  16.5 MHz    1,656,235    ``carrier_foe_edge9_pos``
+Ring 8QAM, ratio 2.0          -3 GHz    9 dB    +0.69 MHz  16.0 MHz    1,605,193    ``carrier_foe_edge9_neg``
+Ring 8QAM, ratio 3.0          +1 GHz    18 dB   -0.00 MHz  2.07 MHz    208,431      ``carrier_foe_ratio30``
+Ring 8QAM, ratio 1.5          +1 GHz    16 dB   +0.03 MHz  2.21 MHz    222,672      ``carrier_foe_ratio15``
+QPSK                          +3 GHz    12 dB   +0.15 MHz  2.35 MHz    236,368      ``carrier_foe_qpsk12``
 ============================  ========  ======  =========  ==========  ===========  ==========================
 
-The largest single residual in these runs is 65 MHz (6.5 million LSB), in
-the 9 dB cases, and 13 MHz at 12 dB. It was 39 MHz before the gear restart
-on a wider lag, which leaves the word on the mean of fewer estimates at L = 8
-early in the count. With L = 1 the 12 dB cases spread by
-37 to 38 MHz.
+The largest single residual in these runs is 49.9 MHz (5.0 million LSB),
+in the 9 dB cases, and 17.9 MHz at 12 dB.
 
 A tag test drives both units together from an unknown initial state. It holds
 valid low for 300 cycles with ``set`` toggling, then runs traffic with gaps
