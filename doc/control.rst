@@ -61,7 +61,7 @@ Stage    Criterion
 SCAN     scan_done has arrived and the sequencer commit has completed and left timing recovery
 TIMING   freq_done has arrived and timing recovery reports locked
 CMA      in the RDE part, RDE_UPDATES adaptation updates in a row with error_power at most RDE_THRESH
-FREQ     a residual window whose n estimates (n at least 1) sum to at most n x FREQ_TOL in magnitude
+FREQ     a residual window whose n estimates (n at least 1) have magnitudes summing to at most n x FREQ_TOL
 PHASE    radii_valid high and collapse low at PHASE_BLOCKS successive block starts
 FRAME    frame sync reports locked
 DD       DD_UPDATES adaptation updates in a row with error_power at most DD_THRESH
@@ -76,18 +76,16 @@ hold errors of the previous mode.
 
 The frequency criterion uses the residual of each estimate, taken before the
 loop gain (the NCO change the estimate calls for at gain 1). FREQ is divided
-into windows of FREQ_BLOCKS block starts from the stage entry. Each residual
-is shifted right by 8 bits, rounding toward minus infinity, and the shifted
-residuals of the n estimates that arrive in a window are summed. At the end
-of the window it passes when the magnitude of the sum is at most
-n x FREQ_TOL / 2^8, rounded down. A window without estimates does not pass.
-The mean is used because the first estimate after FOE FIRST pairs adjacent
-symbols and spreads by about the tolerance at 12 dB. The estimates after it
-run at a lag of 4 or 8 symbols (frequency and phase recovery datasheet,
-estimate section), which spreads 4 to 8 times less, so at the equalizer
-output of the edge links (2 to 7 dB below the channel) the mean of the two
-estimates in a window at P = 16 passes. Before the lag was widened,
-top_edge_plus timed out in FREQ on every retry.
+into windows of FREQ_BLOCKS block starts from the stage entry. The magnitude
+of each residual is shifted right by 8 bits, and the shifted magnitudes of
+the n estimates that arrive in a window are summed. At the end of the window
+it passes when the sum is at most n x FREQ_TOL / 2^8, rounded down. A window
+without estimates does not pass. The mean magnitude is used so that
+residuals of opposite sign cannot cancel. The mean of the signed residuals,
+used before, passed a window holding +279 and -201 MHz in the second attempt
+of top_backpressure. The estimator delivers about one residual per block in
+both builds at its reset length (frequency and phase recovery datasheet,
+estimate section), so a window of 4 blocks holds about four.
 
 The table gives the reset values of the criteria and their basis.
 
@@ -99,7 +97,7 @@ DD_THRESH       0x2000      as RDE_THRESH, since a converged DD reads about 65,5
 RDE_UPDATES     8           eight adaptation updates, so neither a carried-over nor a single low update ends CMA
 DD_UPDATES      8           as RDE_UPDATES
 FREQ_TOL        0x400000    Rs / 1024 (41.7 MHz), half the slowest phase ramp the phase estimator tracks
-FREQ_BLOCKS     4           two estimates in a window at P = 16, one in four windows at P = 128 (reset settings)
+FREQ_BLOCKS     4           about four estimates in a window in both builds (reset settings)
 PHASE_BLOCKS    4           four block updates of the ring tracker
 ==============  ==========  ==========================================================================
 
@@ -152,10 +150,10 @@ radii became valid inside FREQ and the second FOE FIRST restarted the loop
 gain, the lag-1 estimates then dominated the running mean of the word, and
 the window that closed on the timeout block was never judged. With the
 tracker started at CMA entry, the gear restarted on a wider lag and the last
-window judged, top_interrupts passes FREQ at its first attempt 481 cycles
-after entry (residuals of 931, 51, 26 and 33 MHz). That attempt then times
-out in FRAME, and the second attempt locks after 232,640 symbols from the
-sequencer start, against 169,152 before, because the FRAME timeout is longer
+window judged, top_interrupts passes FREQ at its first attempt 736 cycles
+after entry, in its third window. That attempt then times out in FRAME, and
+the second attempt locks after 238,912 symbols from the sequencer start,
+against 169,152 before, because the FRAME timeout is longer
 than the FREQ timeout it used to hit. The signal error against the model
 over that FRAME stage places the fault in the equalizer. The X output reads
 14.9 dB and the Y output -2.2 dB (genie SNR), while the model equalizer on the
@@ -213,11 +211,9 @@ count has passed its timeout restarts as soon as HOLD is cleared.
 The default timeouts are about twice the stage budgets of section 5.7, except
 SCAN and FREQ. The scan and its commit take 52 blocks at P = 128 (412
 cycles in top_clean_p128), and the SCAN timeout of 128 blocks leaves room for
-the longest scan. At P = 128 the frequency estimator delivers one estimate
-every 16.4 blocks at its reset settings (131 cycles in top_clean), and the
-first after FOE FIRST about 6 blocks later, so the FREQ timeout of 24 blocks
-lets one estimate land in a window that closes before the timeout. The table
-lists them.
+the longest scan. The frequency estimator delivers about one estimate per
+block, so the FREQ timeout of 24 blocks spans six windows. The table lists
+them.
 
 =======  ===============  ==========================
 Stage    Timeout, blocks  Register field
@@ -349,9 +345,10 @@ any saving smaller than itself. The SCAN row stays over its allowance.
 The frequency and phase stages take 232 and 256 cycles at P = 16 and 60
 and 32 cycles at P = 128, within their allowances, because the frequency
 loop has pulled in during the RDE part of CMA. Before the tracker ran from
-CMA entry they took 992 and 156 cycles. At P = 128 one estimate still comes
-about every 16 blocks, so a link whose loop has not pulled in by FREQ
-entry gets at most two estimates before the FREQ timeout. The totals stay
+CMA entry they took 992 and 156 cycles. At P = 128 the frequency word
+comes within 20 MHz of a 3 GHz offset 59 cycles after FOE FIRST
+(``carrier_foe_stage_128_pos`` and ``_neg``), so a loop that has not pulled
+in by FREQ entry still settles within the stage allowance. The totals stay
 within the budget, at P = 128 by 701 cycles (89,728 symbols). The frame lock of
 top_clean (K = 32, N = 64) is far from the longest superframe that its
 allowance covers, which would take about 230 cycles more at P = 128.
