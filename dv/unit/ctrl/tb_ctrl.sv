@@ -1758,19 +1758,20 @@ module tb_ctrl
     expect_state(S_FREQ, "two errors at or under the RDE threshold");
     expect_drive(0, 1, 2, 1, 1, 0, 0, 0, "FREQ");
 
-    // FREQ, the last estimate of the first window is within the tolerance
-    // but the mean is not, and the first of the second window is not but the
-    // mean is
+    // FREQ, the last estimate of the first window and the signed mean are
+    // within the tolerance but the mean magnitude is not, and the first of
+    // the second window is not but the mean magnitude is
     foe_update(32'h0100_0000);
+    foe_update(32'hFF00_0000);
     foe_update(32'h0020_0000);
     wait_cycles(int'(freq_entry + FREQ_WINDOW + 40 - cycle));
-    expect_state(S_FREQ, "mean residual above the tolerance");
+    expect_state(S_FREQ, "mean residual magnitude above the tolerance");
     foe_update(32'h0060_0000);
     foe_update(32'hFFE0_0000);
     wait_cycles(int'(freq_entry + 2 * FREQ_WINDOW - 40 - cycle));
     expect_state(S_FREQ, "second window still open");
     wait_cycles(60);
-    expect_state(S_PHASE, "mean residual within the tolerance");
+    expect_state(S_PHASE, "mean residual magnitude within the tolerance");
     expect_drive(0, 1, 2, 1, 1, 1, 0, 0, "PHASE");
 
     // PHASE
