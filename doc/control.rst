@@ -155,9 +155,9 @@ radii became valid inside FREQ and the second FOE FIRST restarted the loop
 gain, the lag-1 estimates then dominated the running mean of the word, and
 the window that closed on the timeout block was never judged. With the
 tracker started at CMA entry, the gear restarted on a wider lag and the last
-window judged, top_interrupts passes FREQ at its first attempt 736 cycles
-after entry, in its third window. That attempt then times out in FRAME, and
-the second attempt locks after 238,912 symbols from the sequencer start,
+window judged, top_interrupts passes FREQ at its first attempt 204 cycles
+after entry, in its first window. That attempt then times out in FRAME, and
+the second attempt locks after 251,328 symbols from the sequencer start,
 against 169,152 before, because the FRAME timeout is longer
 than the FREQ timeout it used to hit. The signal error against the model
 over that FRAME stage places the fault in the equalizer. The X output reads
