@@ -56,11 +56,35 @@ def make_case(spec, p, folder):
     return case, capture
 
 
-def model_bound(case, capture, overrides=None):
+def read_dispersion(path):
+    """ADC beat and dispersion of each set from the testbench, or None before its last line."""
+    if not path.exists():
+        return None
+    lines = path.read_text().split("\n")
+    if "end" not in lines:
+        return None
+    return [tuple(int(v) for v in line.split()) for line in lines[:lines.index("end")]]
+
+
+def receive_committed(lanes, frame, settings, schedule, p):
+    """The model chain with each dispersion from the first sample of its ADC beat on."""
+    res = rx_float.Result()
+    sig = rx_float.lanes_to_complex(lanes)
+    compensated = rx_float.compensate_dispersion(sig, schedule[0][1])
+    for beat, value in schedule[1:]:
+        first = beat * 2 * p
+        compensated[:, first:] = rx_float.compensate_dispersion(sig, value)[:, first:]
+    sig, res.clock_ppm, _ = rx_float.recover_timing(compensated, settings)
+    return rx_float.receive_timed(sig, frame, settings, res)
+
+
+def model_bound(case, capture, overrides=None, schedule=None, p=16):
     """Model BER at the case SNR and at 0.25 dB less, on the same seed.
 
     Overrides change the link of the model runs only, for an impairment (such
     as a fade) after which the design must return to its normal performance.
+    A schedule of (ADC beat, dispersion) pairs replaces the link dispersion,
+    so that the model sees the commits of the design at the same blocks.
     """
     settings = rx_float.Settings(dispersion=case.link.dispersion)
     figures = {}
@@ -68,7 +92,10 @@ def model_bound(case, capture, overrides=None):
         run_case = channel.Case(case.name, case.seed, case.frames, case.frame,
                                 channel.Link(**{**case.link.__dict__, **(overrides or {}), "snr": snr}))
         cap = capture if label == "model" and not overrides else channel.run(run_case)
-        res = rx_float.receive(cap.lanes, case.frame, settings)
+        if schedule:
+            res = receive_committed(cap.lanes, case.frame, settings, schedule, p)
+        else:
+            res = rx_float.receive(cap.lanes, case.frame, settings)
         if not res.info.get("frame_lock"):
             figures[label] = None
             continue
@@ -85,16 +112,17 @@ class BoundJob:
     when the simulation fails.
     """
 
-    def __init__(self, case, capture, overrides):
+    def __init__(self, case, capture, overrides, schedule=None, p=16):
         context = multiprocessing.get_context("fork")
         self.receive, send = context.Pipe(duplex=False)
-        self.process = context.Process(target=self._run, args=(send, case, capture, overrides), daemon=True)
+        self.process = context.Process(target=self._run, args=(send, case, capture, overrides, schedule, p),
+                                       daemon=True)
         self.process.start()
         send.close()
 
     @staticmethod
-    def _run(send, case, capture, overrides):
-        send.send(model_bound(case, capture, overrides))
+    def _run(send, case, capture, overrides, schedule, p):
+        send.send(model_bound(case, capture, overrides, schedule, p))
         send.close()
 
     def result(self):
@@ -390,7 +418,8 @@ def run_case(args):
     spec = json.loads(Path(args.case).read_text())
     folder = sim.build_dir(f"dv/{spec['name']}_p{args.p}_s{args.seed}")
     case, capture = make_case(spec, args.p, folder)
-    for stale in ["noise_cycle.txt", "windows.txt", "figures.txt", "ber.json", *folder.glob("snapshot_*.txt")]:
+    for stale in ["noise_cycle.txt", "windows.txt", "figures.txt", "ber.json", "dispersion.txt",
+                  *folder.glob("snapshot_*.txt")]:
         (folder / stale).unlink(missing_ok=True)
     register_table(folder)
     frame = case.frame
@@ -418,7 +447,8 @@ def run_case(args):
         run = lambda: sim.simulate(FILELISTS, "tb_top", args.seed, plusargs, {"P": args.p}, randinit="gsv_top",
                                    log=folder / "sim.log")
     ok, output, bound = simulate_with_bound(run, folder, case, capture,
-                                            spec.get("model_link") if spec.get("ber_check", True) else False)
+                                            spec.get("model_link") if spec.get("ber_check", True) else False,
+                                            spec.get("model_commits", False), args.p)
     sys.stdout.write(output[-4000:])
     for snap in sorted(folder.glob("snapshot_*.txt")):
         describe_snapshot(snap)
@@ -436,11 +466,12 @@ def run_case(args):
     sys.exit(0 if verdict else 1)
 
 
-def simulate_with_bound(run, folder, case, capture, overrides):
+def simulate_with_bound(run, folder, case, capture, overrides, commits=False, p=16):
     """Run the simulation, and start the model bound once the testbench reports LOCKED.
 
     A run that never locks then costs no model time. overrides False means the
-    case needs no bound.
+    case needs no bound. A case with commits waits for the dispersion schedule
+    instead, which the testbench writes once its commits have completed.
     """
     answer = {}
     thread = threading.Thread(target=lambda: answer.update(zip(("ok", "output"), run())))
@@ -449,7 +480,13 @@ def simulate_with_bound(run, folder, case, capture, overrides):
     bound = None
     while thread.is_alive():
         thread.join(5)
-        if bound is None and overrides is not False and figures.exists() and "LOCKED" in figures.read_text():
+        if bound is not None or overrides is False:
+            continue
+        if commits:
+            schedule = read_dispersion(folder / "dispersion.txt")
+            if schedule:
+                bound = BoundJob(case, capture, overrides, schedule, p)
+        elif figures.exists() and "LOCKED" in figures.read_text():
             bound = BoundJob(case, capture, overrides)
     return answer["ok"], answer["output"], bound
 
@@ -472,7 +509,14 @@ def check_stream(spec, case, capture, folder, p, bound=None):
     error_map = result.pop("error_map")
     verdict = True
     if spec.get("ber_check", True):
-        figures = bound.result() if bound else model_bound(case, capture, spec.get("model_link"))
+        schedule = None
+        if spec.get("model_commits"):
+            schedule = read_dispersion(folder / "dispersion.txt")
+            if not schedule:
+                print("no dispersion schedule from the testbench, no bound")
+                return False
+            print("model dispersion from ADC beat: " + ", ".join(f"{v} ps/nm from {b}" for b, v in schedule))
+        figures = bound.result() if bound else model_bound(case, capture, spec.get("model_link"), schedule, p)
         ber = result["errors"] / max(result["bits"], 1)
         print(f"RTL BER {ber:.3e} ({result['errors']} of {result['bits']} bits, {result['zeros']} zero LLRs, "
               f"{result['frames']} superframes)")

@@ -293,6 +293,20 @@ module tb_top #(
   end
 
   // ---------------------------------------------------------------------------
+  // ADC beat of every set change at the front-end input
+  // ---------------------------------------------------------------------------
+  longint set_beats[$];
+  logic input_set = 1'b0;
+
+  // Sampled at the falling edge, when the lanes hold beat beats_sent - 1.
+  always @(negedge clk) begin
+    if (dut.dp_rst_n === 1'b1 && dut.in_blk_start === 1'b1) begin
+      if (dut.in_set !== input_set) set_beats.push_back(adc.beats_sent - 1);
+      input_set = dut.in_set;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Beat sizes after timing recovery
   // ---------------------------------------------------------------------------
   bit     count_beats = 1'b0;
@@ -1288,16 +1302,38 @@ module tb_top #(
     return 32'(signed'(scan[17:0]) + delta);
   endfunction
 
+  // The active dispersion at LOCKED stands for the whole burst ahead of the
+  // first commit, and each commit takes effect from the ADC beat that opened
+  // the block of its set. The driver gives the model the same dispersion.
+  task automatic write_dispersion(input logic [31:0] locked_disp, input logic [31:0] committed[$]);
+    int fd;
+    check(
+        set_beats.size() >= committed.size(), $sformatf(
+        "%0d set changes at the front-end input for %0d commits", set_beats.size(), committed.size()
+        ));
+    if (set_beats.size() < committed.size()) return;
+    fd = $fopen({case_dir, "/dispersion.txt"}, "w");
+    $fwrite(fd, "0 %0d\n", signed'(locked_disp[17:0]));
+    foreach (committed[k]) begin
+      longint beat = set_beats[set_beats.size()-committed.size()+k];
+      $fwrite(fd, "%0d %0d\n", beat, signed'(committed[k][17:0]));
+    end
+    $fwrite(fd, "end\n");
+    $fclose(fd);
+  endtask
+
   // A dispersion change committed under traffic (DR-12).
   task automatic test_commit_traffic();
     bit locked, done;
-    logic [31:0] scan, data;
+    logic [31:0] scan, data, locked_disp;
+    logic [31:0] committed[$];
     longint flips_before[STREAMS];
     start_link(locked);
     if (!locked) return;
     run_traffic(4);
     rd(REG_SCAN_DISP, scan);
     check(scan[31], "SCAN_DISP not valid after LOCKED");
+    rd(REG_ACTIVE + 18'h04, locked_disp);
     snapshot_flips(flips_before);
     wr(REG_IRQ_STATUS, 32'h1 << IRQ_COMMIT_DONE);
     wr(REG_CTRL, 32'h2);
@@ -1306,6 +1342,8 @@ module tb_top #(
     wait_commit("the dispersion commit", done);
     rd(REG_ACTIVE + 18'h04, data);
     check(data == scanned_plus(scan, commit_delta), $sformatf("active PS_DISP %08h", data));
+    committed.push_back(data);
+    write_dispersion(locked_disp, committed);
     run_traffic(run_frames);
     check_flips(flips_before, 1);
     expect_clean_run();
@@ -1314,13 +1352,15 @@ module tb_top #(
   // A second commit requested while the first is in flight (DR-09).
   task automatic test_commit_b2b();
     bit locked, done, met;
-    logic [31:0] scan, data, status;
+    logic [31:0] scan, data, status, locked_disp;
+    logic [31:0] committed[$];
     longint flips_before[STREAMS];
     start_link(locked);
     if (!locked) return;
     run_traffic(4);
     rd(REG_SCAN_DISP, scan);
     check(scan[31], "SCAN_DISP not valid after LOCKED");
+    rd(REG_ACTIVE + 18'h04, locked_disp);
     snapshot_flips(flips_before);
     wr(REG_IRQ_STATUS, 32'h1 << IRQ_COMMIT_DONE);
     wr(REG_CTRL, 32'h2);
@@ -1342,6 +1382,9 @@ module tb_top #(
     wait_commit("the second commit", done);
     rd(REG_ACTIVE + 18'h04, data);
     check(data == scanned_plus(scan, 0), $sformatf("active PS_DISP %08h after both", data));
+    committed.push_back(scanned_plus(scan, commit_delta));
+    committed.push_back(data);
+    write_dispersion(locked_disp, committed);
     run_traffic(run_frames);
     check_flips(flips_before, 2);
     expect_clean_run();
@@ -1352,6 +1395,7 @@ module tb_top #(
   task automatic test_commit_soft_reset();
     bit locked, done, met;
     logic [31:0] status, data, tag;
+    logic [31:0] committed[$];
     longint start;
     wr(REG_PS_MODE, (llr_shift << 8) | qpsk);
     wr(REG_PS_RING, (32'h50 << 8) | ring_ratio);
@@ -1405,6 +1449,8 @@ module tb_top #(
     wait_locked(start, "the sequencer start", locked);
     if (locked) wait_noise(locked);
     if (!locked) return;
+    rd(REG_ACTIVE + 18'h04, data);
+    write_dispersion(data, committed);
     run_traffic(run_frames);
     expect_clean_run();
   endtask
