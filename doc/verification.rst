@@ -250,6 +250,18 @@ applies the model bound. A superframe whose data symbol count differs from
 K (N - 1) fails the test, so a symbol lost or repeated anywhere in the chain
 is caught.
 
+The commit tests (top_commit_traffic, top_commit_b2b and
+top_commit_soft_reset) take their bound from a model run that sees the
+dispersion of the design. The testbench reads the active PS_DISP at LOCKED,
+and for every commit under traffic it records the ADC beat that opened the
+first block with the new set tag at the front-end input. The model compensates
+the whole burst with the value read at LOCKED, and from the first sample of
+each recorded beat on with the committed value, so both receivers take the
+same step at the same block. In top_commit_soft_reset every commit comes
+before the acquisition, and the model uses the value at LOCKED alone. The
+specification gives no cost for a commit under traffic, so the design is held
+to this bound.
+
 The corrupted span of a phase step is measured from the same comparison. It
 is the run of data symbols in error on either polarization that starts at
 most four symbols before the step and within one pilot interval after it,
@@ -575,19 +587,22 @@ a failing GATE line fails the regression.
      - a dispersion change committed under traffic (DR-12): COMMIT_DONE, the
        active value, one set change at every stream, no set mixed in a block,
        no slip or header loss
-     - exact, model bound
-     - KNOWN, not LOCKED, a DUT assertion fails (15.7)
+     - exact, model bound with the same commit
+     - KNOWN, LOCKED after 92,864 symbols, every check of its own passes,
+       BER 1.8e-2 against a bound of 4.4e-4 (15.7)
    * - top_commit_b2b
      - a second commit requested while the first is in flight (DR-09): it
        stays pending, both complete, two set changes at every stream
-     - exact, model bound
-     - KNOWN, commit and set checks pass, slips and BER (15.7)
+     - exact, model bound with the same commits
+     - KNOWN, LOCKED after 88,640 symbols, every check of its own passes
+       with no slip, BER 3.4e-2 against a bound of 6.5e-4 (15.7)
    * - top_commit_soft_reset
      - soft reset during coefficient generation and during an in-flight
        commit, each followed by a commit that must complete (DR-10), then
        acquisition and decode
      - exact, 2^18 symbols, model bound
-     - KNOWN, commit checks pass, not LOCKED (15.7)
+     - KNOWN, LOCKED after 93,120 symbols from the sequencer start, every
+       check of its own passes, BER 5.9e-2 against a bound of 1.3e-4 (15.7)
    * - top_qpsk_switch
      - a QPSK link at 9 dB received in ring 8QAM mode until the ring tracker
        collapses or for 160 blocks, then switched to QPSK by a commit and
