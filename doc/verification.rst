@@ -85,7 +85,8 @@ SNR and decides with the true phase.
 The BER bound of a top-level test is the model BER of the same seed at the
 test SNR minus 0.25 dB. The RTL may show at most E + 3 sqrt(E) + 1 errors,
 where E is that bound times the bits compared. An LLR of zero counts as an
-error.
+error. A model BER above 1e-1 at the lower SNR means that the model has not
+decoded the link, and the test then fails with no bound.
 
 15.3 Model parts and bounds
 ===========================

@@ -23,6 +23,9 @@ from gsvmodel import channel, rx_float, tx  # noqa: E402
 FILELISTS = [ROOT / "rtl" / "gsv.f", ROOT / "dv" / "tb" / "tb.f"]
 ACCESS = {"RO": 0, "RW": 1, "W1C": 2, "LIVE": 3, "HOLE": 4}
 BOUND_MARGIN_DB = 0.25
+# Ten times the BER target at the impairment corner. A model above it has not
+# decoded the link, and its figure would let any stream pass.
+MODEL_DECODE_LIMIT = 1e-1
 
 
 # -----------------------------------------------------------------------------
@@ -524,6 +527,9 @@ def check_stream(spec, case, capture, folder, p, bound=None):
               f"{case.link.snr - BOUND_MARGIN_DB} dB")
         if figures["bound"] is None:
             print("model did not lock, no bound")
+            verdict = False
+        elif figures["bound"] > MODEL_DECODE_LIMIT:
+            print(f"model BER above {MODEL_DECODE_LIMIT:g}, the model did not decode the link, no bound")
             verdict = False
         else:
             expected = figures["bound"] * result["bits"]
