@@ -482,7 +482,8 @@ a failing GATE line fails the regression.
      - 2^18 symbols, model bound
      - KNOWN, top_edge_plus, _mixed_a and _mixed_b LOCKED after 240,576,
        192,128 and 88,576 symbols with no slip, BER 1.65e-2 to 2.0e-2
-       against a bound of about 1.17e-2; top_edge_minus not LOCKED (15.7)
+       against a bound of about 1.17e-2 (_mixed_a 1.53e-2 against 1.16e-2 on
+       its last run); top_edge_minus not LOCKED (15.7)
    * - top_edge_plus_p128
      - top_edge_plus at the shipped P = 128, acquisition from reset and decode
      - 2^18 symbols, model bound
@@ -523,6 +524,13 @@ a failing GATE line fails the regression.
      - KNOWN, top_acq_corner_plus and top_acq_corner_plus_p128 not LOCKED
        from reset on the last tree, so LOS is not measured; the minus corner
        not run on the last tree (15.7)
+   * - top_acq_clean_p128
+     - acquisition from reset and from the end of a 12-block ADC gap (LOS) on
+       the clean link of top_clean at the shipped P = 128, then decode
+     - 2^18 symbols each, model bound
+     - KNOWN, LOCKED after 146,944 symbols from reset, then the run reached
+       the simulator's wall-clock limit of 30 minutes on a loaded machine, so
+       LOS is not measured
    * - top_backpressure
      - random TREADY at 92 percent, every drop followed by a disc beat
      - model bound
@@ -559,7 +567,9 @@ a failing GATE line fails the regression.
        60,000 ps/nm; slip counted and raised, corrupted span from the LLR
        stream
      - span at most one pilot interval, model bound
-     - KNOWN, not LOCKED (15.7)
+     - KNOWN, LOCKED after 88,576 symbols, both steps repaired with no data
+       symbol in error and two slips counted, BER 5.8e-4 against a bound of
+       2.7e-4 from errors away from the steps (15.7)
    * - top_singularity
      - a 40,000-symbol fade of one receiver input under a rotation of
        0.5 rad/us after lock: singularity counted and raised, lock regained,
@@ -567,12 +577,15 @@ a failing GATE line fails the regression.
        specified for the recovery, so it is held to the acquisition budget
        from the end of the fade.
      - 2^18 symbols, model bound
-     - KNOWN, not LOCKED (15.7)
+     - KNOWN, LOCKED after 92,864 symbols from reset and 62,464 after the
+       fade, 248 slips and one header loss, BER 1.6e-1. The model without the
+       fade does not decode this link (BER 0.50), so there is no bound (15.7)
    * - top_short_long
      - 30 ppm at 14 dB, P - 1 and P + 1 beats back to back out of timing
        recovery while locked; no symbol lost or repeated at the output
      - exact count, model bound
-     - KNOWN, no back-to-back beats, slips and BER (15.7)
+     - KNOWN, not LOCKED, FRAME and then FREQ ended in a restart from SCAN
+       (15.7)
    * - top_short_long_step
      - the link of top_backpressure on seed 51 at 30 ppm, with the clock
        offset stepping to minus 0.75 ppm at ADC sample 228,896, after a wrap
