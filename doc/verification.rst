@@ -835,14 +835,23 @@ automatic acquisition           (top_clean after 103,424 symbols, top_short_long
                                 sequencer restarts from SCAN. At the corners (60,000 ps/nm,
                                 3 GHz, 200 ppm, 40 ps) at 12 dB, TIMING times out after 40
                                 blocks on every try. SCAN takes 2,560 cycles (40 blocks).
-decode after LOCKED             the BER is far above the model bound: top_commit_b2b shows
-                                2.2e-2 against a bound of 1.1e-4 at 16 dB, top_backpressure
-                                1.8e-3 against 1.2e-4, top_fifo_full 6.3e-4 against 1.1e-4,
-                                top_short_long 1.4e-2 against 1.6e-3 at 14 dB (each found by
-                                the driver's comparison of the beat log after the run failed
-                                on its DUT assertion or its own checks). Frame sync repairs
-                                slips in runs without a phase step (41 in top_commit_b2b, 5
-                                in top_short_long).
+decode after LOCKED             the BER is far above the model bound: top_commit_soft_reset
+                                shows 5.9e-2 against a bound of 1.3e-4 at 16 dB with no
+                                commit under traffic, top_backpressure 1.8e-3 against
+                                1.2e-4, top_fifo_full 6.3e-4 against 1.1e-4, top_short_long
+                                1.4e-2 against 1.6e-3 at 14 dB (the last two found by the
+                                driver's comparison of the beat log after the run failed on
+                                its DUT assertion or its own checks). Frame sync repaired
+                                slips in earlier runs without a phase step (41 in
+                                top_commit_b2b, 5 in top_short_long), and none in the last
+                                runs of the commit tests.
+commit under traffic            with the model given the same commits at the same blocks,
+                                top_commit_traffic decodes at 1.8e-2 against a bound of
+                                4.4e-4 and top_commit_b2b at 3.4e-2 against 6.5e-4. The
+                                model reads 3.8e-4 on top_commit_traffic with the scanned
+                                dispersion and the commit, where an earlier run on the link
+                                dispersion with no commit gave 7.9e-5, so the model
+                                equalizer absorbs the step and the RTL equalizer does not.
 top_interrupts                  a pi/2 transmit phase step at a pilot after LOCKED is not
                                 counted as a slip, and SLIP is not raised.
 top_short_long                  at 30 ppm and 14 dB timing recovery gave one P - 1 and four
@@ -965,7 +974,7 @@ A step four times smaller than the reset value gains at most 0.07 dB, so the
 RTL adaptation settles on a floor about 1.5 dB below the model equalizer on
 the same input.
 
-The slips of top_commit_b2b come from its own stimulus. In the last run
+The slips of top_commit_b2b came from its own stimulus. In an earlier run
 (LOCKED after 181,568 symbols, 24 slips repaired) the MIMO genie SNR, taken
 over windows of 20 pilot intervals, stays at 13.8 to 15.3 dB except from
 about 1,000 to 1,600 cycles after the noise window, where it falls to 5.7 to
@@ -976,7 +985,8 @@ expected rate of one per 10,000 symbols through it, and no beat is lost. At
 6 dB the carrier-phase estimator slips 17 times on each polarization, and
 frame sync leaves 11 and 8 pilot intervals rotated. The specification does
 not say whether a dispersion change under traffic must be free of slips, so
-the test's demand of a slip-free run is in question.
+the test's demand of a slip-free run is in question. The last run (LOCKED
+after 88,640 symbols) repaired no slip.
 
 One impairment was varied at a time from the link of top_rotation toward
 the 16 dB corner, with the rotation kept. None of them breaks decoding, and
