@@ -647,7 +647,9 @@ the DGD and total dispersion may differ from the link by 3.4 ps and 52 ps/nm
 between 1 dB below the channel SNR, an implementation penalty assumed at about
 twice the model penalty of section 15.6, and 5/256 dB above it. The clean
 link passes with the SNR 0.62 dB below the channel. The rotation link is
-KNOWN because the SNR reads 1.84 dB below it.
+KNOWN because the SNR reads 2.24 dB below it in the last run, where the
+frame-sync output holds a genie SNR of 14.4 dB and the MIMO unit is 1.45 dB
+below the model equalizer on the same timing output.
 
 15.6 Measured figures
 =====================
