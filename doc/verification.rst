@@ -534,8 +534,8 @@ a failing GATE line fails the regression.
    * - top_backpressure
      - random TREADY at 92 percent, every drop followed by a disc beat
      - model bound
-     - KNOWN, not LOCKED in the last run, a restart from SCAN after the
-       phase stage (15.7)
+     - KNOWN, not LOCKED in the last run, FREQ and then FRAME ended in a
+       restart from SCAN (15.7)
    * - top_fifo_full
      - TREADY low for 400 cycles: drops, DROP status and interrupt, disc beat,
        TVALID held (DR-11)
