@@ -593,10 +593,10 @@ a failing GATE line fails the regression.
        wrap slowly; P - 1 and P + 1 beats back to back while locked, no
        symbol lost or repeated at the output
      - exact count, model bound
-     - KNOWN, not LOCKED on the last tree (FREQ timed out three times). On
-       the tree before the timing trim after the jump it locked, with 14
-       P - 1 and 14 P + 1 beats in the traffic, none back to back, and the
-       MIMO shortfall of 15.7
+     - KNOWN, LOCKED after 88,640 symbols in the last run, 160 superframes
+       with no symbol lost or repeated and no slip, but 12 P - 1 and 12 P + 1
+       beats in the traffic and none back to back, so the run fails before
+       the BER check (15.7)
    * - top_commit_traffic
      - a dispersion change committed under traffic (DR-12): COMMIT_DONE, the
        active value, one set change at every stream, no set mixed in a block,
