@@ -512,8 +512,10 @@ a failing GATE line fails the regression.
      - 2^18 symbols each, model bound
      - KNOWN, top_acq_dgd_11p7 LOCKED after 185,792 symbols from reset and
        183,936 from the end of LOS, each at the second try, its own checks
-       pass, BER 5.1e-4 against a bound of 1.5e-4; top_acq_dgd_35p2 not run
-       on the last tree (15.7)
+       pass, BER 5.1e-4 against a bound of 1.5e-4; top_acq_dgd_35p2 not
+       LOCKED from reset in the last run (FREQ ended in a restart from SCAN
+       twice, and the third try was in CMA when the budget ended), so LOS is
+       not measured (15.7)
    * - top_acq_corner_plus, top_acq_corner_minus, and both with _p128
      - the same at the corners of the range (DR-07): plus 60,000 ps/nm,
        3 GHz, 200 ppm with N 256 and K 64, and minus 60,000 ps/nm, 3 GHz,
