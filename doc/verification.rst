@@ -524,8 +524,9 @@ a failing GATE line fails the regression.
        after a lock from reset, and it fails as not measured otherwise.
      - 2^18 symbols each, model bound
      - KNOWN, top_acq_corner_plus and top_acq_corner_plus_p128 not LOCKED
-       from reset on the last tree, so LOS is not measured; the minus corner
-       not run on the last tree (15.7)
+       from reset on the last tree, so LOS is not measured; top_acq_corner_minus
+       not LOCKED from reset in its last run (FREQ ended in a restart from
+       SCAN twice, and the third try was in CMA when the budget ended) (15.7)
    * - top_acq_clean_p128
      - acquisition from reset and from the end of a 12-block ADC gap (LOS) on
        the clean link of top_clean at the shipped P = 128, then decode
