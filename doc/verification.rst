@@ -497,8 +497,8 @@ a failing GATE line fails the regression.
      - decode at ring ratios 1.5 (N 32, K 8) and 3.0 (N 256, K 64) (DR-02)
      - 2^18 symbols, model bound
      - KNOWN, top_ratio_3p0 LOCKED after 205,760 symbols, BER 3.9e-3
-       against a bound of 4.1e-4; top_ratio_1p5 not run on the last tree
-       (15.7)
+       against a bound of 4.1e-4; top_ratio_1p5 LOCKED after 98,176
+       symbols with no slip, BER 4.7e-4 against a bound of 2.2e-4 (15.7)
    * - top_qpsk
      - decode in QPSK mode at 12 dB, minus 60,000 ps/nm, 40 ps, 3 GHz and
        minus 200 ppm (DR-02)
@@ -889,9 +889,10 @@ top_acq_corner_plus_p128        SCAN ends after 892 cycles, TIMING after 216 mor
 top_edge_plus_p128              SCAN ends after 868 cycles and TIMING after 240 more, and CMA
                                 is still running when the budget of 2,048 cycles ends.
 top_bringup                     with the stages forced, FREQ is not met within 32 blocks.
-top_ratio_1p5                   the simulator restarted after an internal fault in two runs,
-                                and neither ended within 17 minutes, where the other tests end
-                                in 1 to 6 minutes on the same loaded machine.
+top_ratio_1p5                   the BER is 4.7e-4 against a bound of 2.2e-4 over 202
+                                superframes with no slip. Two earlier runs did not end within
+                                17 minutes after the simulator restarted on an internal
+                                fault, and the last one ended in under 5 minutes.
 ==============================  ==============================================================
 
 The links that lock were measured again with the stream probes of section
