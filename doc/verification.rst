@@ -618,8 +618,9 @@ a failing GATE line fails the regression.
        commit, each followed by a commit that must complete (DR-10), then
        acquisition and decode
      - exact, 2^18 symbols, model bound
-     - KNOWN, LOCKED after 93,120 symbols from the sequencer start, every
-       check of its own passes, BER 5.9e-2 against a bound of 1.3e-4 (15.7)
+     - KNOWN, LOCKED after 109,760 symbols from the sequencer start, every
+       check of its own passes, BER 9.3e-4 against a bound of 1.3e-4, with
+       the MIMO unit the first beyond the model (15.7)
    * - top_qpsk_switch
      - a QPSK link at 9 dB received in ring 8QAM mode until the ring tracker
        collapses or for 160 blocks, then switched to QPSK by a commit and
@@ -841,8 +842,9 @@ automatic acquisition           (top_clean after 103,424 symbols, top_short_long
                                 3 GHz, 200 ppm, 40 ps) at 12 dB, TIMING times out after 40
                                 blocks on every try. SCAN takes 2,560 cycles (40 blocks).
 decode after LOCKED             the BER is far above the model bound: top_commit_soft_reset
-                                shows 5.9e-2 against a bound of 1.3e-4 at 16 dB with no
-                                commit under traffic, top_backpressure 1.8e-3 against
+                                shows 9.3e-4 against a bound of 1.3e-4 at 16 dB with no
+                                commit under traffic (5.9e-2 on the tree before the last
+                                merge), top_backpressure 1.8e-3 against
                                 1.2e-4, top_fifo_full 6.3e-4 against 1.1e-4, top_short_long
                                 1.4e-2 against 1.6e-3 at 14 dB (the last two found by the
                                 driver's comparison of the beat log after the run failed on
