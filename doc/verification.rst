@@ -915,7 +915,7 @@ top_edge_plus        12 dB   0.28, 0.27    1.60, 1.28    0.11, 0.04   timing
 top_ratio_3p0        18 dB   0.14, 0.19    2.48, 4.45    0.14, 0.37   MIMO
 top_commit_b2b       16 dB   0.98, 0.91    3.70, 5.77    0.14, 0.52   timing
 top_los_tready_low   16 dB   0.42, 0.39    7.16, 0.05    0.56, 0.13   timing
-top_soft_reset_...   16 dB   0.59, 0.60    0.26, 0.28    0.10, 0.09   timing
+top_soft_reset\_...  16 dB   0.59, 0.60    0.26, 0.28    0.10, 0.09   timing
 ===================  ======  ============  ============  ===========  ===========
 
 On every link the MIMO unit holds most of the loss. On the clean link the
@@ -923,7 +923,7 @@ frequency estimator, the carrier-phase estimator and frame sync add nothing,
 which shows that the method reads no loss where the units match the model.
 The timing output passes 0.25 dB on the plus edge, in top_commit_b2b,
 whose span includes both commits, and after the LOS of top_los_tready_low and
-the soft reset of top_soft_reset_tready (top_soft_reset_... in the table).
+the soft reset of top_soft_reset_tready (top_soft_reset\_... in the table).
 These two are measured over the six superframes after the new lock, and in
 top_los_tready_low one polarization leaves the MIMO unit at 8.2 dB where the
 model equalizer on the same input reaches 15.4 dB. The units after the MIMO add more than
@@ -941,18 +941,18 @@ within 0.06 dB of the value shown. The rotation link of top_rotation without
 its rotation is called no-rotation, and the link of top_backpressure on the
 seed of top_rotation is called 16 dB corner.
 
-==========================  =============  =============  =============
-Point                       No-rotation    16 dB corner   top_qpsk
-==========================  =============  =============  =============
-Channel SNR                 16.0           16.0           12.0
-Model equalizer, model      15.95          15.81          11.65
-Model equalizer, RTL timing 15.87          15.68          11.42
-MIMO output, RTL            14.51          14.14          9.78
-CPE output, RTL             14.46          14.08          9.76
-Frame sync output, RTL      14.45          14.08          9.74
-RTL BER                     4.3e-4         8.7e-4         6.2e-4
-Model BER                   4.9e-5         8.0e-5         8.6e-5
-==========================  =============  =============  =============
+===========================  =============  =============  =============
+Point                        No-rotation    16 dB corner   top_qpsk
+===========================  =============  =============  =============
+Channel SNR                  16.0           16.0           12.0
+Model equalizer, model       15.95          15.81          11.65
+Model equalizer, RTL timing  15.87          15.68          11.42
+MIMO output, RTL             14.51          14.14          9.78
+CPE output, RTL              14.46          14.08          9.76
+Frame sync output, RTL       14.45          14.08          9.74
+RTL BER                      4.3e-4         8.7e-4         6.2e-4
+Model BER                    4.9e-5         8.0e-5         8.6e-5
+===========================  =============  =============  =============
 
 The model equalizer on the RTL timing output comes within 0.25 dB of the
 model (0.08, 0.13 and 0.24 dB), so timing recovery stays inside the bound.
