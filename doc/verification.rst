@@ -85,7 +85,8 @@ SNR and decides with the true phase.
 The BER bound of a top-level test is the model BER of the same seed at the
 test SNR minus 0.25 dB. The RTL may show at most E + 3 sqrt(E) + 1 errors,
 where E is that bound times the bits compared. An LLR of zero counts as an
-error.
+error. A model BER above 1e-1 at the lower SNR means that the model has not
+decoded the link, and the test then fails with no bound.
 
 15.3 Model parts and bounds
 ===========================
@@ -249,6 +250,18 @@ transmitted bits, superframe by superframe after each discontinuity, and
 applies the model bound. A superframe whose data symbol count differs from
 K (N - 1) fails the test, so a symbol lost or repeated anywhere in the chain
 is caught.
+
+The commit tests (top_commit_traffic, top_commit_b2b and
+top_commit_soft_reset) take their bound from a model run that sees the
+dispersion of the design. The testbench reads the active PS_DISP at LOCKED,
+and for every commit under traffic it records the ADC beat that opened the
+first block with the new set tag at the front-end input. The model compensates
+the whole burst with the value read at LOCKED, and from the first sample of
+each recorded beat on with the committed value, so both receivers take the
+same step at the same block. In top_commit_soft_reset every commit comes
+before the acquisition, and the model uses the value at LOCKED alone. The
+specification gives no cost for a commit under traffic, so the design is held
+to this bound.
 
 The corrupted span of a phase step is measured from the same comparison. It
 is the run of data symbols in error on either polarization that starts at
@@ -469,7 +482,8 @@ a failing GATE line fails the regression.
      - 2^18 symbols, model bound
      - KNOWN, top_edge_plus, _mixed_a and _mixed_b LOCKED after 240,576,
        192,128 and 88,576 symbols with no slip, BER 1.65e-2 to 2.0e-2
-       against a bound of about 1.17e-2; top_edge_minus not LOCKED (15.7)
+       against a bound of about 1.17e-2 (_mixed_a 1.53e-2 against 1.16e-2 on
+       its last run); top_edge_minus not LOCKED (15.7)
    * - top_edge_plus_p128
      - top_edge_plus at the shipped P = 128, acquisition from reset and decode
      - 2^18 symbols, model bound
@@ -483,8 +497,8 @@ a failing GATE line fails the regression.
      - decode at ring ratios 1.5 (N 32, K 8) and 3.0 (N 256, K 64) (DR-02)
      - 2^18 symbols, model bound
      - KNOWN, top_ratio_3p0 LOCKED after 205,760 symbols, BER 3.9e-3
-       against a bound of 4.1e-4; top_ratio_1p5 not run on the last tree
-       (15.7)
+       against a bound of 4.1e-4; top_ratio_1p5 LOCKED after 98,176
+       symbols with no slip, BER 4.7e-4 against a bound of 2.2e-4 (15.7)
    * - top_qpsk
      - decode in QPSK mode at 12 dB, minus 60,000 ps/nm, 40 ps, 3 GHz and
        minus 200 ppm (DR-02)
@@ -498,8 +512,10 @@ a failing GATE line fails the regression.
      - 2^18 symbols each, model bound
      - KNOWN, top_acq_dgd_11p7 LOCKED after 185,792 symbols from reset and
        183,936 from the end of LOS, each at the second try, its own checks
-       pass, BER 5.1e-4 against a bound of 1.5e-4; top_acq_dgd_35p2 not run
-       on the last tree (15.7)
+       pass, BER 5.1e-4 against a bound of 1.5e-4; top_acq_dgd_35p2 not
+       LOCKED from reset in the last run (FREQ ended in a restart from SCAN
+       twice, and the third try was in CMA when the budget ended), so LOS is
+       not measured (15.7)
    * - top_acq_corner_plus, top_acq_corner_minus, and both with _p128
      - the same at the corners of the range (DR-07): plus 60,000 ps/nm,
        3 GHz, 200 ppm with N 256 and K 64, and minus 60,000 ps/nm, 3 GHz,
@@ -508,13 +524,21 @@ a failing GATE line fails the regression.
        after a lock from reset, and it fails as not measured otherwise.
      - 2^18 symbols each, model bound
      - KNOWN, top_acq_corner_plus and top_acq_corner_plus_p128 not LOCKED
-       from reset on the last tree, so LOS is not measured; the minus corner
-       not run on the last tree (15.7)
+       from reset on the last tree, so LOS is not measured; top_acq_corner_minus
+       not LOCKED from reset in its last run (FREQ ended in a restart from
+       SCAN twice, and the third try was in CMA when the budget ended) (15.7)
+   * - top_acq_clean_p128
+     - acquisition from reset and from the end of a 12-block ADC gap (LOS) on
+       the clean link of top_clean at the shipped P = 128, then decode
+     - 2^18 symbols each, model bound
+     - KNOWN, LOCKED after 146,944 symbols from reset, then the run reached
+       the simulator's wall-clock limit of 30 minutes on a loaded machine, so
+       LOS is not measured
    * - top_backpressure
      - random TREADY at 92 percent, every drop followed by a disc beat
      - model bound
-     - KNOWN, not LOCKED in the last run, a restart from SCAN after the
-       phase stage (15.7)
+     - KNOWN, not LOCKED in the last run, FREQ and then FRAME ended in a
+       restart from SCAN (15.7)
    * - top_fifo_full
      - TREADY low for 400 cycles: drops, DROP status and interrupt, disc beat,
        TVALID held (DR-11)
@@ -546,7 +570,9 @@ a failing GATE line fails the regression.
        60,000 ps/nm; slip counted and raised, corrupted span from the LLR
        stream
      - span at most one pilot interval, model bound
-     - KNOWN, not LOCKED (15.7)
+     - KNOWN, LOCKED after 88,576 symbols, both steps repaired with no data
+       symbol in error and two slips counted, BER 5.8e-4 against a bound of
+       2.7e-4 from errors away from the steps (15.7)
    * - top_singularity
      - a 40,000-symbol fade of one receiver input under a rotation of
        0.5 rad/us after lock: singularity counted and raised, lock regained,
@@ -554,12 +580,15 @@ a failing GATE line fails the regression.
        specified for the recovery, so it is held to the acquisition budget
        from the end of the fade.
      - 2^18 symbols, model bound
-     - KNOWN, not LOCKED (15.7)
+     - KNOWN, LOCKED after 92,864 symbols from reset and 62,464 after the
+       fade, 248 slips and one header loss, BER 1.6e-1. The model without the
+       fade does not decode this link (BER 0.50), so there is no bound (15.7)
    * - top_short_long
      - 30 ppm at 14 dB, P - 1 and P + 1 beats back to back out of timing
        recovery while locked; no symbol lost or repeated at the output
      - exact count, model bound
-     - KNOWN, no back-to-back beats, slips and BER (15.7)
+     - KNOWN, not LOCKED, FRAME and then FREQ ended in a restart from SCAN
+       (15.7)
    * - top_short_long_step
      - the link of top_backpressure on seed 51 at 30 ppm, with the clock
        offset stepping to minus 0.75 ppm at ADC sample 228,896, after a wrap
@@ -567,27 +596,31 @@ a failing GATE line fails the regression.
        wrap slowly; P - 1 and P + 1 beats back to back while locked, no
        symbol lost or repeated at the output
      - exact count, model bound
-     - KNOWN, not LOCKED on the last tree (FREQ timed out three times). On
-       the tree before the timing trim after the jump it locked, with 14
-       P - 1 and 14 P + 1 beats in the traffic, none back to back, and the
-       MIMO shortfall of 15.7
+     - KNOWN, LOCKED after 88,640 symbols in the last run, 160 superframes
+       with no symbol lost or repeated and no slip, but 12 P - 1 and 12 P + 1
+       beats in the traffic and none back to back, so the run fails before
+       the BER check (15.7)
    * - top_commit_traffic
      - a dispersion change committed under traffic (DR-12): COMMIT_DONE, the
        active value, one set change at every stream, no set mixed in a block,
        no slip or header loss
-     - exact, model bound
-     - KNOWN, not LOCKED, a DUT assertion fails (15.7)
+     - exact, model bound with the same commit
+     - KNOWN, LOCKED after 92,864 symbols, every check of its own passes,
+       BER 1.8e-2 against a bound of 4.4e-4 (15.7)
    * - top_commit_b2b
      - a second commit requested while the first is in flight (DR-09): it
        stays pending, both complete, two set changes at every stream
-     - exact, model bound
-     - KNOWN, commit and set checks pass, slips and BER (15.7)
+     - exact, model bound with the same commits
+     - KNOWN, LOCKED after 88,640 symbols, every check of its own passes
+       with no slip, BER 3.4e-2 against a bound of 6.5e-4 (15.7)
    * - top_commit_soft_reset
      - soft reset during coefficient generation and during an in-flight
        commit, each followed by a commit that must complete (DR-10), then
        acquisition and decode
      - exact, 2^18 symbols, model bound
-     - KNOWN, commit checks pass, not LOCKED (15.7)
+     - KNOWN, LOCKED after 109,760 symbols from the sequencer start, every
+       check of its own passes, BER 9.3e-4 against a bound of 1.3e-4, with
+       the MIMO unit the first beyond the model (15.7)
    * - top_qpsk_switch
      - a QPSK link at 9 dB received in ring 8QAM mode until the ring tracker
        collapses or for 160 blocks, then switched to QPSK by a commit and
@@ -618,7 +651,9 @@ the DGD and total dispersion may differ from the link by 3.4 ps and 52 ps/nm
 between 1 dB below the channel SNR, an implementation penalty assumed at about
 twice the model penalty of section 15.6, and 5/256 dB above it. The clean
 link passes with the SNR 0.62 dB below the channel. The rotation link is
-KNOWN because the SNR reads 1.84 dB below it.
+KNOWN because the SNR reads 2.24 dB below it in the last run, where the
+frame-sync output holds a genie SNR of 14.4 dB and the MIMO unit is 1.45 dB
+below the model equalizer on the same timing output.
 
 15.6 Measured figures
 =====================
@@ -806,14 +841,24 @@ automatic acquisition           (top_clean after 103,424 symbols, top_short_long
                                 sequencer restarts from SCAN. At the corners (60,000 ps/nm,
                                 3 GHz, 200 ppm, 40 ps) at 12 dB, TIMING times out after 40
                                 blocks on every try. SCAN takes 2,560 cycles (40 blocks).
-decode after LOCKED             the BER is far above the model bound: top_commit_b2b shows
-                                2.2e-2 against a bound of 1.1e-4 at 16 dB, top_backpressure
-                                1.8e-3 against 1.2e-4, top_fifo_full 6.3e-4 against 1.1e-4,
-                                top_short_long 1.4e-2 against 1.6e-3 at 14 dB (each found by
-                                the driver's comparison of the beat log after the run failed
-                                on its DUT assertion or its own checks). Frame sync repairs
-                                slips in runs without a phase step (41 in top_commit_b2b, 5
-                                in top_short_long).
+decode after LOCKED             the BER is far above the model bound: top_commit_soft_reset
+                                shows 9.3e-4 against a bound of 1.3e-4 at 16 dB with no
+                                commit under traffic (5.9e-2 on the tree before the last
+                                merge), top_backpressure 1.8e-3 against
+                                1.2e-4, top_fifo_full 6.3e-4 against 1.1e-4, top_short_long
+                                1.4e-2 against 1.6e-3 at 14 dB (the last two found by the
+                                driver's comparison of the beat log after the run failed on
+                                its DUT assertion or its own checks). Frame sync repaired
+                                slips in earlier runs without a phase step (41 in
+                                top_commit_b2b, 5 in top_short_long), and none in the last
+                                runs of the commit tests.
+commit under traffic            with the model given the same commits at the same blocks,
+                                top_commit_traffic decodes at 1.8e-2 against a bound of
+                                4.4e-4 and top_commit_b2b at 3.4e-2 against 6.5e-4. The
+                                model reads 3.8e-4 on top_commit_traffic with the scanned
+                                dispersion and the commit, where an earlier run on the link
+                                dispersion with no commit gave 7.9e-5, so the model
+                                equalizer absorbs the step and the RTL equalizer does not.
 top_interrupts                  a pi/2 transmit phase step at a pilot after LOCKED is not
                                 counted as a slip, and SLIP is not raised.
 top_short_long                  at 30 ppm and 14 dB timing recovery gave one P - 1 and four
@@ -846,9 +891,10 @@ top_acq_corner_plus_p128        SCAN ends after 892 cycles, TIMING after 216 mor
 top_edge_plus_p128              SCAN ends after 868 cycles and TIMING after 240 more, and CMA
                                 is still running when the budget of 2,048 cycles ends.
 top_bringup                     with the stages forced, FREQ is not met within 32 blocks.
-top_ratio_1p5                   the simulator restarted after an internal fault in two runs,
-                                and neither ended within 17 minutes, where the other tests end
-                                in 1 to 6 minutes on the same loaded machine.
+top_ratio_1p5                   the BER is 4.7e-4 against a bound of 2.2e-4 over 202
+                                superframes with no slip. Two earlier runs did not end within
+                                17 minutes after the simulator restarted on an internal
+                                fault, and the last one ended in under 5 minutes.
 ==============================  ==============================================================
 
 The links that lock were measured again with the stream probes of section
@@ -869,7 +915,7 @@ top_edge_plus        12 dB   0.28, 0.27    1.60, 1.28    0.11, 0.04   timing
 top_ratio_3p0        18 dB   0.14, 0.19    2.48, 4.45    0.14, 0.37   MIMO
 top_commit_b2b       16 dB   0.98, 0.91    3.70, 5.77    0.14, 0.52   timing
 top_los_tready_low   16 dB   0.42, 0.39    7.16, 0.05    0.56, 0.13   timing
-top_soft_reset_...   16 dB   0.59, 0.60    0.26, 0.28    0.10, 0.09   timing
+top_soft_reset\_...  16 dB   0.59, 0.60    0.26, 0.28    0.10, 0.09   timing
 ===================  ======  ============  ============  ===========  ===========
 
 On every link the MIMO unit holds most of the loss. On the clean link the
@@ -877,7 +923,7 @@ frequency estimator, the carrier-phase estimator and frame sync add nothing,
 which shows that the method reads no loss where the units match the model.
 The timing output passes 0.25 dB on the plus edge, in top_commit_b2b,
 whose span includes both commits, and after the LOS of top_los_tready_low and
-the soft reset of top_soft_reset_tready (top_soft_reset_... in the table).
+the soft reset of top_soft_reset_tready (top_soft_reset\_... in the table).
 These two are measured over the six superframes after the new lock, and in
 top_los_tready_low one polarization leaves the MIMO unit at 8.2 dB where the
 model equalizer on the same input reaches 15.4 dB. The units after the MIMO add more than
@@ -895,18 +941,18 @@ within 0.06 dB of the value shown. The rotation link of top_rotation without
 its rotation is called no-rotation, and the link of top_backpressure on the
 seed of top_rotation is called 16 dB corner.
 
-==========================  =============  =============  =============
-Point                       No-rotation    16 dB corner   top_qpsk
-==========================  =============  =============  =============
-Channel SNR                 16.0           16.0           12.0
-Model equalizer, model      15.95          15.81          11.65
-Model equalizer, RTL timing 15.87          15.68          11.42
-MIMO output, RTL            14.51          14.14          9.78
-CPE output, RTL             14.46          14.08          9.76
-Frame sync output, RTL      14.45          14.08          9.74
-RTL BER                     4.3e-4         8.7e-4         6.2e-4
-Model BER                   4.9e-5         8.0e-5         8.6e-5
-==========================  =============  =============  =============
+===========================  =============  =============  =============
+Point                        No-rotation    16 dB corner   top_qpsk
+===========================  =============  =============  =============
+Channel SNR                  16.0           16.0           12.0
+Model equalizer, model       15.95          15.81          11.65
+Model equalizer, RTL timing  15.87          15.68          11.42
+MIMO output, RTL             14.51          14.14          9.78
+CPE output, RTL              14.46          14.08          9.76
+Frame sync output, RTL       14.45          14.08          9.74
+RTL BER                      4.3e-4         8.7e-4         6.2e-4
+Model BER                    4.9e-5         8.0e-5         8.6e-5
+===========================  =============  =============  =============
 
 The model equalizer on the RTL timing output comes within 0.25 dB of the
 model (0.08, 0.13 and 0.24 dB), so timing recovery stays inside the bound.
@@ -936,7 +982,7 @@ A step four times smaller than the reset value gains at most 0.07 dB, so the
 RTL adaptation settles on a floor about 1.5 dB below the model equalizer on
 the same input.
 
-The slips of top_commit_b2b come from its own stimulus. In the last run
+The slips of top_commit_b2b came from its own stimulus. In an earlier run
 (LOCKED after 181,568 symbols, 24 slips repaired) the MIMO genie SNR, taken
 over windows of 20 pilot intervals, stays at 13.8 to 15.3 dB except from
 about 1,000 to 1,600 cycles after the noise window, where it falls to 5.7 to
@@ -947,7 +993,8 @@ expected rate of one per 10,000 symbols through it, and no beat is lost. At
 6 dB the carrier-phase estimator slips 17 times on each polarization, and
 frame sync leaves 11 and 8 pilot intervals rotated. The specification does
 not say whether a dispersion change under traffic must be free of slips, so
-the test's demand of a slip-free run is in question.
+the test's demand of a slip-free run is in question. The last run (LOCKED
+after 88,640 symbols) repaired no slip.
 
 One impairment was varied at a time from the link of top_rotation toward
 the 16 dB corner, with the rotation kept. None of them breaks decoding, and
