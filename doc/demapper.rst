@@ -74,7 +74,7 @@ Metrics, one per point m at angle m pi/4, in units of LSB^2 / 4:
    M4 = 4 ro^2 + 8 px        M5 = 4 ri^2 + 2 pu
    M6 = 4 ro^2 + 8 py        M7 = 4 ri^2 + 2 pv
 
-Each metric is 4 (|z - s_m|^2 - |z|^2), with the inner-ring angle factor
+Each metric is 4 (\|z - s_m\|^2 - \|z\|^2), with the inner-ring angle factor
 1/sqrt(2) rounded into rh. The difference D of the smallest metric among the
 points whose bit is one and the smallest among those whose bit is zero is
 formed for each bit. The table gives the point sets.

@@ -1,6 +1,6 @@
-================
+=================
 16. Design review
-================
+=================
 
 Before design work the plan was reviewed by reviewers who had no part in it
 and who had only the requirements and the plan. They worked concrete cases

@@ -800,7 +800,8 @@ back_fs_qpsk_p16,
 back_fs_loss_p16,
 back_fs_slipat_p16,
 back_fs_slipmid_p16,
-back_fs_noise_p16, back_fs_fo_p16,
+back_fs_noise_p16,
+back_fs_fo_p16,
 back_fs_reset_p16,
 back_fs_longest_p16
 mimo_adapt_cma,                    testbench, same printing fault        same fix, all eleven pass
