@@ -116,7 +116,7 @@ unused slots have o_data, o_sf_last and all of o_llr at zero.
 ======================
 
 i_inv_var is a 16-bit unsigned integer V = round(2^24 / N0), saturated to
-65,535, where N0 is the mean of |z - s|^2 (I and Q error together) in squared
+65,535, where N0 is the mean of \|z - s\|^2 (I and Q error together) in squared
 LSB of the 12-bit symbol. The monitors produce it from a decision-directed
 estimate before frame lock and from the pilots after it (section 13.4). A
 symbol scale with the outer radius near 1,000 LSB and a ring ratio of 2 at
