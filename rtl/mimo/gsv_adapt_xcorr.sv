@@ -237,10 +237,13 @@ module gsv_adapt_xcorr
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  // A restart in the first cycle of a scan ends it after one cycle. The
+  // attempt starts after that restart has fallen, so disable iff cannot
+  // cover it and the antecedent leaves it out.
   a_scan_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_restart) $rose(
       scan_r
-  ) |-> scan_r [* LAGS] ##1 !scan_r);
+  ) && !i_restart |-> scan_r [* LAGS] ##1 !scan_r);
 
   a_window_gap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_restart)
