@@ -65,7 +65,7 @@ gen_start              in   1       pulse, generate one bank
 gen_bank               in   1       bank to write, taken with gen_start
 gen_disp               in   18      dispersion D in ps/nm, signed, taken with gen_start
 gen_scale              in   16      phase scale (section 7.5.1), taken with gen_start
-scan_en                in   1       scan the blocks whose spectrum starts while it is high
+scan_en                in   1       scan the blocks that start while it is high
 scan_blocks            in   8       blocks accumulated per scan, 0 acts as 1
 gen_busy               out  1       high from the cycle after gen_start to the one before gen_done
 gen_done               out  1       pulse, the bank is complete
@@ -101,8 +101,7 @@ o_sb.valid is low for a beat when any of these holds:
 * i_sb.valid was low for the input beat.
 * The block is not primed. A block is primed when a block start has been seen
   since reset and the previous block ended exactly at this block start.
-* scan_en was high when the spectrum of the block started, which is
-  FFT_T/2 + 2 + (core latency) cycles after its block start.
+* scan_en was high at the block start.
 * The bank of the block's set was not ready at the block start (section 7.5.3).
 
 A block whose blk_start does not arrive FFT_T cycles after the previous one
@@ -279,9 +278,7 @@ contents.
 
 No warm-up beyond priming is needed, so the first primed block after reset is
 valid if its bank is ready. The window of that block holds only input written
-after the first blk_start. The window of the unprimed block before it begins
-with a quarter window of rows that were never written as one block, and the
-framer sends that quarter as zeros, so the scan can take the block. Each SDF stage returns the results of a block
+after the first blk_start. Each SDF stage returns the results of a block
 within its own latency and holds nothing of one block into the next, and the
 deframer writes every kept row of a block before it reads the row. Stale or
 unknown contents of the framer, the delay lines and the deframer therefore
@@ -325,18 +322,13 @@ candidate.
 7.7.2 Sequence and read port
 ----------------------------
 
-A scan starts with the first block whose spectrum starts while scan_en is
-high, primed or not, and the next scan_blocks - 1 such blocks are accumulated,
-the first block writing and the others adding. Blocks are taken at the
-spectrum rather than at the unit input, so a scan entered from reset begins
-with the first block that reaches the forward transforms. The output of every
-block whose spectrum starts while scan_en is high is invalid, because its
-inverse transform may carry scan products.
-
-While the last block leaves the inverse transforms, a pipelined comparator
-finds the largest metric (the lowest candidate wins a tie). Each of its stages
-picks one of four candidates from six compares made side by side, or one of
-two where only two are left. scan_done is then pulsed with scan_peak and
+A scan starts with the first primed block whose scan_en was high at its block
+start. The next scan_blocks - 1 such blocks are accumulated, the first block
+writing and the others adding. While the last block leaves the inverse
+transforms, a pipelined comparator finds the largest metric (the lowest
+candidate wins a tie). Each of its stages picks one of four candidates from
+six compares made side by side, or one of two where only two are left.
+scan_done is then pulsed with scan_peak and
 scan_peak_metric. They hold until the last block of the next scan. Further blocks with
 scan_en high are not accumulated, and a new scan starts after a block with
 scan_en low. The metric of candidate m is on o_scan_rdata one cycle after m is
@@ -459,7 +451,7 @@ cdc_gen_p128   P = 128, -60,000 and +30,000 ps/nm        43 cycles   64 cycles  
 * The output saturates when the compensated signal exceeds about 100 LSB RMS
   per component, which the AGC target must respect.
 * The scan metric cannot be read while a scan runs.
-* At P = 128, scan_done comes 95 cycles after the last scanned block, 3
+* At P = 128, scan_done comes about 95 cycles after the last scanned block, 3
   more than the acquisition budget allows (section 7.7.2), because the two
   transform cores alone take 76 cycles.
 * The window of a block reaches half a block into the next one. When the input

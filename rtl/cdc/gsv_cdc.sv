@@ -36,20 +36,23 @@ module gsv_cdc
                          + FFT_LATENCY + FFT_T / 2 + DEFRAMER_LATENCY;
 
   // Block tag beside the forward transforms
-  localparam int BLOCK_TAG_W = 3;
+  localparam int BLOCK_TAG_W = 4;
   localparam int TAG_SET = 0;
   localparam int TAG_PRIMED = 1;
-  localparam int TAG_READY = 2;
+  localparam int TAG_SCAN = 2;
+  localparam int TAG_READY = 3;
 
   // ---------------------------------------------------------------------------
   // Framer
   // ---------------------------------------------------------------------------
   logic              in_primed;
+  logic              in_scan;
   logic              in_ready;
   logic  [      1:0] bank_ready;
   logic              window_start;
   logic              window_set;
   logic              window_primed;
+  logic              window_scan;
   logic              window_ready;
   cplx_t [FFT_W-1:0] window_x;
   cplx_t [FFT_W-1:0] window_y;
@@ -62,12 +65,15 @@ module gsv_cdc
       .i_sb        (i_sb),
       .i_x         (i_x),
       .i_y         (i_y),
+      .i_scan_en   (i_ctrl.scan_en),
       .i_bank_ready(bank_ready),
       .o_in_primed (in_primed),
+      .o_in_scan   (in_scan),
       .o_in_ready  (in_ready),
       .o_start     (window_start),
       .o_set       (window_set),
       .o_primed    (window_primed),
+      .o_scan      (window_scan),
       .o_ready     (window_ready),
       .o_x         (window_x),
       .o_y         (window_y)
@@ -91,7 +97,7 @@ module gsv_cdc
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_start(window_start),
-      .i_tag  ({window_ready, window_primed, window_set}),
+      .i_tag  ({window_ready, window_scan, window_primed, window_set}),
       .i_data (window_x),
       .o_start(spectrum_start),
       .o_tag  (spectrum_tag),
@@ -106,7 +112,7 @@ module gsv_cdc
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_start(window_start),
-      .i_tag  ({window_ready, window_primed, window_set}),
+      .i_tag  ({window_ready, window_scan, window_primed, window_set}),
       .i_data (window_y),
       .o_start(spectrum_start_y),
       .o_tag  (spectrum_tag_y),
@@ -221,7 +227,8 @@ module gsv_cdc
       .i_rst_n      (i_rst_n),
       .i_scan_blocks(i_ctrl.scan_blocks),
       .i_start      (spectrum_start),
-      .i_scan       (i_ctrl.scan_en),
+      .i_scan       (spectrum_tag[TAG_SCAN]),
+      .i_primed     (spectrum_tag[TAG_PRIMED]),
       .i_x          (aligned_x_r),
       .i_y          (aligned_y_r),
       .o_select     (scan_select),
@@ -303,34 +310,17 @@ module gsv_cdc
   // ---------------------------------------------------------------------------
   // Sideband, delayed by the unit latency with the block
   // ---------------------------------------------------------------------------
-  // A block whose spectrum starts while scan_en is high is invalid, because
-  // the scan may take its inverse transform. When its spectrum starts, its
-  // beats sit at positions SPECTRUM_DELAY - FFT_T to SPECTRUM_DELAY - 1 of the
-  // delay line, and are cleared there as they shift.
-  localparam int SPECTRUM_DELAY = FFT_T / 2 + FRAMER_LATENCY + FFT_LATENCY;
-
-  sb_t                sb_in;
-  sb_t  [LATENCY-1:0] sb_r;
-  sb_t  [LATENCY-1:0] sb_shift;
-  logic               scan_mask;
-
-  assign scan_mask = spectrum_start && i_ctrl.scan_en;
+  sb_t               sb_in;
+  sb_t [LATENCY-1:0] sb_r;
 
   always_comb begin
     sb_in       = i_sb;
-    sb_in.valid = i_sb.valid && in_primed && in_ready;
-  end
-
-  always_comb begin
-    sb_shift = {sb_r[LATENCY-2:0], sb_in};
-    for (int k = SPECTRUM_DELAY - FFT_T + 1; k <= SPECTRUM_DELAY; k++) begin
-      if (scan_mask) sb_shift[k].valid = 1'b0;
-    end
+    sb_in.valid = i_sb.valid && in_primed && in_ready && !in_scan;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) sb_r <= '0;
-    else sb_r <= sb_shift;
+    else sb_r <= {sb_r[LATENCY-2:0], sb_in};
   end
 
   assign o_sb = sb_r[LATENCY-1];

@@ -13,12 +13,15 @@ module gsv_cdc_framer
     input  sb_t             i_sb,
     input  smp_t  [2*P-1:0] i_x,
     input  smp_t  [2*P-1:0] i_y,
+    input  logic            i_scan_en,
     input  logic  [    1:0] i_bank_ready,
     output logic            o_in_primed,   // input beat belongs to a primed block
+    output logic            o_in_scan,     // input beat belongs to a scanned block
     output logic            o_in_ready,    // bank of the input beat's block was ready at its start
     output logic            o_start,
     output logic            o_set,
     output logic            o_primed,
+    output logic            o_scan,
     output logic            o_ready,
     output cplx_t [4*P-1:0] o_x,
     output cplx_t [4*P-1:0] o_y
@@ -41,6 +44,7 @@ module gsv_cdc_framer
   logic               boundary;
   logic [        1:0] set_r;
   logic [        1:0] primed_r;
+  logic [        1:0] scan_r;
   logic [        1:0] ready_r;
   logic               start_primed;
   logic               start_ready;
@@ -52,6 +56,7 @@ module gsv_cdc_framer
   assign parity       = boundary ? !parity_r : parity_r;
   assign start_primed = synced_r && (phase_r == '0);
   assign o_in_primed  = i_sb.blk_start ? start_primed : primed_r[parity_r];
+  assign o_in_scan    = i_sb.blk_start ? i_scan_en : scan_r[parity_r];
   assign start_ready  = i_bank_ready[i_sb.set];
   assign o_in_ready   = i_sb.blk_start ? start_ready : ready_r[parity_r];
 
@@ -62,6 +67,7 @@ module gsv_cdc_framer
       synced_r <= 1'b0;
       set_r    <= '0;
       primed_r <= '0;
+      scan_r   <= '0;
       ready_r  <= '0;
     end else begin
       phase_r  <= phase + 1'b1;
@@ -70,10 +76,12 @@ module gsv_cdc_framer
         synced_r         <= 1'b1;
         set_r[parity]    <= i_sb.set;
         primed_r[parity] <= start_primed;
+        scan_r[parity]   <= i_scan_en;
         ready_r[parity]  <= start_ready;
       end else if (boundary) begin
         set_r[parity]    <= set_r[parity_r];
         primed_r[parity] <= primed_r[parity_r];
+        scan_r[parity]   <= scan_r[parity_r];
         ready_r[parity]  <= ready_r[parity_r];
       end
     end
@@ -156,24 +164,24 @@ module gsv_cdc_framer
   // Window output
   // ---------------------------------------------------------------------------
   logic start_r;
-  logic zero_r;
   logic set_out_r;
   logic primed_out_r;
+  logic scan_out_r;
   logic ready_out_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       start_r      <= 1'b0;
-      zero_r       <= 1'b0;
       set_out_r    <= 1'b0;
       primed_out_r <= 1'b0;
+      scan_out_r   <= 1'b0;
       ready_out_r  <= 1'b0;
     end else begin
       start_r <= last_synced_r && (window_cycle == '0);
-      zero_r  <= !primed_r[window_parity] && (window_cycle < CYCLE_W'(FFT_T / 4));
       if (window_cycle == '0) begin
         set_out_r    <= set_r[window_parity];
         primed_out_r <= primed_r[window_parity] && last_synced_r;
+        scan_out_r   <= scan_r[window_parity];
         ready_out_r  <= ready_r[window_parity];
       end
     end
@@ -182,6 +190,7 @@ module gsv_cdc_framer
   assign o_start  = start_r;
   assign o_set    = set_out_r;
   assign o_primed = primed_out_r;
+  assign o_scan   = scan_out_r;
   assign o_ready  = ready_out_r;
 
   smp_t [2*P-1:0] even_x;
@@ -192,18 +201,15 @@ module gsv_cdc_framer
   assign {even_y, even_x} = even_data;
   assign {odd_y, odd_x}   = odd_data;
 
-  // An unprimed window reads the rows of the block before the start, which
-  // were never written as one block. Its first quarter is zeroed so that the
-  // scan can take it.
   for (genvar l = 0; l < 2 * P; l++) begin : g_lane
-    assign o_x[l].re     = zero_r ? '0 : DATA_W'(even_x[l].re) <<< IN_SHIFT;
-    assign o_x[l].im     = zero_r ? '0 : DATA_W'(even_x[l].im) <<< IN_SHIFT;
-    assign o_x[l+2*P].re = zero_r ? '0 : DATA_W'(odd_x[l].re) <<< IN_SHIFT;
-    assign o_x[l+2*P].im = zero_r ? '0 : DATA_W'(odd_x[l].im) <<< IN_SHIFT;
-    assign o_y[l].re     = zero_r ? '0 : DATA_W'(even_y[l].re) <<< IN_SHIFT;
-    assign o_y[l].im     = zero_r ? '0 : DATA_W'(even_y[l].im) <<< IN_SHIFT;
-    assign o_y[l+2*P].re = zero_r ? '0 : DATA_W'(odd_y[l].re) <<< IN_SHIFT;
-    assign o_y[l+2*P].im = zero_r ? '0 : DATA_W'(odd_y[l].im) <<< IN_SHIFT;
+    assign o_x[l].re     = DATA_W'(even_x[l].re) <<< IN_SHIFT;
+    assign o_x[l].im     = DATA_W'(even_x[l].im) <<< IN_SHIFT;
+    assign o_x[l+2*P].re = DATA_W'(odd_x[l].re) <<< IN_SHIFT;
+    assign o_x[l+2*P].im = DATA_W'(odd_x[l].im) <<< IN_SHIFT;
+    assign o_y[l].re     = DATA_W'(even_y[l].re) <<< IN_SHIFT;
+    assign o_y[l].im     = DATA_W'(even_y[l].im) <<< IN_SHIFT;
+    assign o_y[l+2*P].re = DATA_W'(odd_y[l].re) <<< IN_SHIFT;
+    assign o_y[l+2*P].im = DATA_W'(odd_y[l].im) <<< IN_SHIFT;
   end
 
   // ---------------------------------------------------------------------------

@@ -13,7 +13,8 @@ module gsv_cdc_scan
     input  logic                    i_rst_n,
     input  logic  [            7:0] i_scan_blocks,
     input  logic                    i_start,        // first cycle of a block, spectrum side
-    input  logic                    i_scan,         // sampled at the block start
+    input  logic                    i_scan,
+    input  logic                    i_primed,
     input  cplx_t [        4*P-1:0] i_x,            // one cycle behind i_start
     input  cplx_t [        4*P-1:0] i_y,
     output logic                    o_select,
@@ -94,7 +95,7 @@ module gsv_cdc_scan
   logic                         counted;
 
   assign last_index = (i_scan_blocks == '0) ? 8'd0 : i_scan_blocks - 1'b1;
-  assign counted    = i_scan && (state_r != SCAN_HOLD);
+  assign counted    = i_scan && i_primed && (state_r != SCAN_HOLD);
 
   always_comb begin
     block_tag = block_tag_r;

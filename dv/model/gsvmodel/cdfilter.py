@@ -69,12 +69,6 @@ def gen_latency(p):
     return {16: 85, 128: 43}[p]
 
 
-def spectrum_delay(p):
-    """Cycles from the first beat of a block to the start of its spectrum."""
-    fft_t = NFFT // (4 * p)
-    return fft_t // 2 + 2 + fft_latency(p)
-
-
 def unit_latency(p):
     fft_t = NFFT // (4 * p)
     return fft_t + 9 + 2 * fft_latency(p)
@@ -96,17 +90,14 @@ class Framer:
         self.synced = False
         self.primed = [False, False]
         self.ready = [False, False]
-        self.boundary = False
+        self.scan_hold = False
 
-    def step(self, blk_start, bank_ready=True):
+    def step(self, blk_start, scan_en, bank_ready=True):
         """Returns whether this beat may be valid, then advances one cycle.
 
-        A block begins at a start, or where the phase wraps without one, and
-        boundary tells whether this beat began one. A block passes only if it
-        is primed and its bank was ready at its start. The scan mask is applied
-        by the caller, at the spectrum start of the block.
+        A block begins at a start, or where the phase wraps without one. A block
+        passes only if it is primed, not scanned and its bank was ready at its start.
         """
-        self.boundary = bool(blk_start) or (self.synced and self.phase == 0)
         if blk_start:
             primed = self.synced and self.phase == 0
             self.parity ^= 1
@@ -114,6 +105,8 @@ class Framer:
             self.ready[self.parity] = bank_ready
             self.synced = True
             self.phase = 1 % self.fft_t
+            self.scan_hold = scan_en
+            scanning = scan_en
         else:
             if self.synced and self.phase == 0:
                 self.primed[self.parity ^ 1] = self.primed[self.parity]
@@ -121,29 +114,26 @@ class Framer:
                 self.parity ^= 1
             primed = self.primed[self.parity]
             self.phase = (self.phase + 1) % self.fft_t
-        return primed and self.ready[self.parity]
+            scanning = self.scan_hold
+        return primed and self.ready[self.parity] and not scanning
 
 
 # -----------------------------------------------------------------------------
 # Blind scan
 # -----------------------------------------------------------------------------
 def scan_metric(records, starts, transform_shift=6, in_shift=4, product_frac=12, metric_shift=8,
-                pool=8, unprimed=()):
+                pool=8):
     """Pooled clock-tone metric over the given blocks, in the unit's own scaling.
 
     Blocks alternate between the xx, yy products and the xy, yx products, each
     formed as conj(X_a[k]) X_b[k + NFFT/2] so that the candidate grows with
-    the dispersion. The window of a block in unprimed has zeros ahead of the
-    block start.
+    the dispersion.
     """
     metric = np.zeros(NFFT // pool)
     half = NFFT // 2
     for index, start in enumerate(starts):
-        windows = [np.array(r[start - NNEW // 2:start - NNEW // 2 + NFFT]) for r in records]
-        if start in unprimed:
-            for window in windows:
-                window[:NNEW // 2] = 0
-        spectra = [np.fft.fft(w * 2 ** in_shift) / 2 ** transform_shift for w in windows]
+        spectra = [np.fft.fft(r[start - NNEW // 2:start - NNEW // 2 + NFFT] * 2 ** in_shift)
+                   / 2 ** transform_shift for r in records]
         pairs = [(0, 0), (1, 1)] if index % 2 == 0 else [(0, 1), (1, 0)]
         for a, b in pairs:
             product = np.zeros(NFFT, dtype=complex)

@@ -51,7 +51,7 @@ def read_output(path, p):
     return sideband, samples[..., 0] + 1j * samples[..., 1]
 
 
-def check_scan(path, records, starts, disp, scale, unprimed=()):
+def check_scan(path, records, starts, disp, scale):
     """Peak and metric read back against the model; returns True on failure."""
     peaks = []
     metric = {}
@@ -65,7 +65,7 @@ def check_scan(path, records, starts, disp, scale, unprimed=()):
         print(f"FAIL: {len(peaks)} scan results and {len(metric)} metrics read back")
         return True
     got = np.array([metric[m] for m in range(len(metric))], dtype=float)
-    expected = model.scan_metric(records, starts, unprimed=unprimed)
+    expected = model.scan_metric(records, starts)
     peak, peak_metric = peaks[0]
     best = int(np.argmax(expected))
     error = np.sqrt(np.mean((got - expected) ** 2)) / np.sqrt(np.mean(expected ** 2))
@@ -101,8 +101,6 @@ def main():
     parser.add_argument("--unknown-idle", action="store_true",
                         help="unknown samples while the input is invalid, up to the last block")
     parser.add_argument("--scan-blocks", type=int, default=4)
-    parser.add_argument("--scan-first", type=int, default=2,
-                        help="first scanned block, 0 for the unprimed block after the first start")
     parser.add_argument("--angle", type=float, default=0.0, help="polarization rotation, degrees")
     parser.add_argument("--dgd", type=float, default=0.0, help="differential group delay, ps")
     args = parser.parse_args()
@@ -111,7 +109,7 @@ def main():
     fft_t = model.NFFT // (4 * p)
     latency = model.unit_latency(p)
     scale = model.CD_SCALE_RESET
-    plan = stimulus.plan(args.scenario, p, args.disp, args.scan_blocks, args.scan_first)
+    plan = stimulus.plan(args.scenario, p, args.disp, args.scan_blocks)
     scenario, starts, scan_starts = plan.scenario, plan.starts, plan.scan_starts
     cycles = scenario.cycles
 
@@ -204,9 +202,7 @@ def main():
         print(f"largest error mean {100 * worst_bias:.0f} % of its bound "
               f"({BIAS_TIES:.4f} LSB plus {BIAS_SIGMAS:g} standard errors)")
     if args.scenario == "scan":
-        unprimed = [starts[0] * 2 * p]
-        failed |= check_scan(scan_out, [x, y], [s * 2 * p for s in scan_starts], args.disp, scale,
-                             unprimed)
+        failed |= check_scan(scan_out, [x, y], [s * 2 * p for s in scan_starts], args.disp, scale)
         done = [int(v) for v in re.findall(r"scan_done at cycle (\d+)", output)]
         if len(done) != 1:
             print(f"FAIL: {len(done)} scan_done pulses")

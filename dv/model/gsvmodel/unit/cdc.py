@@ -73,7 +73,7 @@ class Plan:
         return cdfilter.coefficients(*setting)
 
 
-def plan(name, p, dispersion, scan_blocks=4, scan_first=2):
+def plan(name, p, dispersion, scan_blocks=4):
     """Traffic, generations, resets and scans of one scenario."""
     fft_t = cdfilter.NFFT // (4 * p)
     latency = cdfilter.unit_latency(p)
@@ -104,16 +104,15 @@ def plan(name, p, dispersion, scan_blocks=4, scan_first=2):
         starts = scenario.traffic(first, blocks, sets)
         channel_disp = 0
     elif name == "scan":
+        scan_first = 2
         blocks = scan_first + scan_blocks + 4
         cycles = first + blocks * fft_t + latency + 2 * fft_t + 600
         scenario = Scenario(p, cycles)
         scenario.gen[6] = (0, dispersion, scale)
         starts = scenario.traffic(first, blocks, [0] * blocks)
         scan_starts = starts[scan_first:scan_first + scan_blocks]
-        # scan_en is sampled where the spectrum of a block starts
-        spectrum = cdfilter.spectrum_delay(p)
         for start in scan_starts:
-            scenario.scan[start + spectrum:start + spectrum + fft_t] = 1
+            scenario.scan[start:start + fft_t] = 1
         channel_disp = dispersion
     elif name in ("soft", "hard"):
         blocks = 12 + latency // fft_t
@@ -178,12 +177,9 @@ def expected_sideband(scenario):
 
     A bank is ready from the cycle after its generation completes until a hard
     reset or the next generation into it starts. A datapath reset aborts a
-    generation and leaves the ready flags alone. A block is invalid when scan_en
-    is high at the start of its spectrum.
+    generation and leaves the ready flags alone.
     """
     latency = cdfilter.unit_latency(scenario.p)
-    spectrum = cdfilter.spectrum_delay(scenario.p)
-    masked_until = -1
     gen_latency = cdfilter.gen_latency(scenario.p)
     framer = cdfilter.Framer(scenario.p)
     line = [None] * latency
@@ -202,15 +198,11 @@ def expected_sideband(scenario):
             framer.reset()
             line = [(0, 0, 0)] * latency
             pending = None
-            masked_until = -1
         else:
-            primed = framer.step(scenario.blk_start[c], ready[scenario.set[c]])
-            if framer.boundary:
-                scanned = c + spectrum < scenario.cycles and scenario.scan[c + spectrum]
-                masked_until = c + scenario.fft_t if scanned else -1
-            masked = c < masked_until
-            entry = (int(scenario.valid[c] and primed and not masked),
-                     int(scenario.blk_start[c]), int(scenario.set[c]))
+            primed = framer.step(scenario.blk_start[c], scenario.scan[c],
+                                 ready[scenario.set[c]])
+            entry = (int(scenario.valid[c] and primed), int(scenario.blk_start[c]),
+                     int(scenario.set[c]))
             line = [entry] + line[:-1]
             if c in scenario.gen:
                 bank = scenario.gen[c][0]
