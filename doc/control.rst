@@ -310,20 +310,21 @@ and passed their BER checks.
 Stage                       Allowance  Measured  Allowance  Measured
                             P = 16     P = 16    P = 128    P = 128
 ==========================  =========  ========  =========  ========
-Scan and dispersion commit  1,728      1,680     384        392
-Timing                      1,280      612       160        160
-CMA then RDE                4,096      2,128     512        352
-Frequency and phase         768        488       96         92
-Frame lock                  2,056      188       257        20
-DD                          2,560      88        320        88
-Total from reset, cycles    12,608     5,276     1,849      1,148
-Total, symbols              201,728    84,416    236,672    146,944
+Scan and dispersion commit  1,728      1,744     384        400
+Timing                      1,280      608       160        156
+CMA then RDE                4,096      2,648     512        444
+Frequency and phase         768        488       96         64
+Frame lock                  2,056      196       257        32
+DD                          2,560      604       320        156
+Total from reset, cycles    12,608     6,312     1,849      1,276
+Total, symbols              201,728    100,992   236,672    163,328
 ==========================  =========  ========  =========  ========
 
-The scan and commit exceed their allowance by 20 cycles at P = 16 and 28
-cycles at P = 128. The table gives the parts at P = 16, from a trace of the
-sequencer, the commit path and the scan in top_backpressure (seed 1), whose
-SCAN state also lasts 1,748 cycles.
+The scan and commit exceed their allowance by 16 cycles at both sizes. The
+table gives the parts at P = 16 from an earlier trace of the sequencer, the
+commit path and the scan in top_backpressure (seed 1), whose SCAN state then
+lasted 1,748 cycles. The transform cores and the peak search have since
+become a few cycles shorter.
 
 =================================================================  ======
 Part of the SCAN state at P = 16                                   Cycles

@@ -32,24 +32,28 @@ control, from one 333.3 MHz clock.
   candidates at once.
 - Timing recovery: cubic Farrow interpolator, polarization-diverse Gardner
   detector on the determinant of the 2x2 clock-tone matrix, clock-frequency
-  preload with a phase jump that puts sample 0 on the symbol centre, PI loop,
-  block lock detector, elastic stage emitting P - 1, P or P + 1 symbols.
+  preload with a phase jump that puts sample 0 on the symbol centre, PI loop
+  with lower gains once locked on a noisy detector, block lock detector,
+  elastic stage emitting P - 1, P or P + 1 symbols.
 - MIMO filter: 2x2 butterfly, 7 to 31 T/2-spaced taps, 10-bit data, 14-bit
   taps. Adaptation from a low-pass start by CMA, RDE on radii fixed by the
   programmed ring ratio and DD LMS, each with its own step and an optional
   gear, latency-compensated error alignment, tap centering, singularity
-  rebuild and a normalised error power for the sequencer.
+  rebuild, a check of the two output powers for coupling that holds CMA
+  until the outputs are separated, and a normalised error power for the
+  sequencer.
 - Frequency estimator: ring-partitioned fourth-power differential estimate
   over a lag of 1, 4 or 8 symbols chosen from the last residual, loop gain
-  geared down from 1 after the first update, 32-bit NCO, rotator on every
-  slot, residual of each estimate reported to the sequencer.
+  geared down from 1 after the first update and restarted when the lag
+  widens, 32-bit NCO, rotator on every slot, residual of each estimate
+  reported to the sequencer.
 - Carrier-phase estimator: ring tracker with collapse recovery, weighted
   fourth-power window of 8 to 64 symbols, parallel prefix unwrapping, second
   stage with ring-aware decisions, joint-polarization option with a tracked
   inter-polarization offset.
 - Frame sync: header search at every slot, swap and quadrant removal, lock on
-  two headers, pilot-aided slip repair on two pilots past a soft margin, slip
-  and step events for the monitors.
+  two headers, pilot-aided slip repair on windows of three pilots against
+  half the tracked pilot amplitude, slip and step events for the monitors.
 - Soft demapper: ring-aware max-log LLRs scaled by the noise variance, which a
   blind estimate seeds before frame lock; output port packing data symbols
   into full beats ahead of a skid FIFO.
@@ -67,15 +71,18 @@ Ports and registers are specified in `doc/interface.rst`.
 
 ## Running the checks
 
-The checks of CI are:
+The test command, which CI runs through `.ci/run` after installing what it
+needs, is:
 
 ```
-make lint elab mutants test
+make test LISTS=.ci/checks.txt
 ```
 
-CI (`.ci/run`) checks that the tools are installed and runs the same set as
-one queue, `make test LISTS=.ci/checks.txt`, in which each lint, structural
-check and the mutant run is one more line. The runner (`dv/run_tests.py`)
+It runs lint (Verilator and slang at P = 16 and P = 128), the structural
+check of both sizes, the mutants and every unit, formal and top-level test as
+one queue: each line of `.ci/checks.txt` is one more job beside the test
+lists. `make lint elab mutants test` runs the same checks one target after
+another. The runner (`dv/run_tests.py`)
 starts the longest jobs first, runs as many at once as the machine has cores
 (`-j` sets another number) and keeps the planned memory of the running jobs
 under 90 % of the machine. It ends with its wall time and longest jobs.
@@ -83,8 +90,8 @@ under 90 % of the machine. It ends with its wall time and longest jobs.
 `make test T='cdc_*'` runs the tests whose names match a pattern. Tests
 marked KNOWN in the `tests.txt` lists are listed known issues: they run in
 every regression and are reported without failing it. The formal proofs run
-with the tests and again with `make formal`. `make coverage`, `make ber` and
-`make synth` run outside CI. The commands of the simulator and of synthesis
+with the tests and again with `make formal`. `make coverage`, `make ber`,
+`make synth`, `make pnr` and `make gate` run outside CI. The commands of the simulator and of synthesis
 are kept in `tools/` (see `tools/README.rst`).
 
 ## Measured results
@@ -94,42 +101,52 @@ The table lists the figures measured so far, each with the test (run by
 
 | Figure | Measured | Requirement | Measured by |
 |---|---|---|---|
-| Automatic acquisition from reset, clean link (ring 8QAM, ratio 2.0, 20 dB), symbols per polarization to LOCKED | 84,416 at P = 16, 146,944 at P = 128 | at most 262,144 | `top_clean`, `top_clean_p128` |
-| Automatic acquisition and decode with a polarization rotation of 0.5 rad/us, 10,000 ps/nm, 10 ps, 500 MHz, 300 kHz, 50 ppm, 16 dB | LOCKED after 88,640 symbols, BER 3.6e-4 (model 5.2e-3) | within the model bound | `top_rotation` |
+| Automatic acquisition from reset, clean link (ring 8QAM, ratio 2.0, 20 dB), symbols per polarization to LOCKED | 100,992 at P = 16, 163,328 at P = 128 | at most 262,144 | `top_clean`, `top_clean_p128` |
+| Acquisition at P = 128 from the end of LOS, clean link | 158,720 symbols (passes in the last run, KNOWN) | at most 262,144 | `top_acq_clean_p128` |
+| Automatic acquisition and decode with a polarization rotation of 0.5 rad/us, 10,000 ps/nm, 10 ps, 500 MHz, 300 kHz, 50 ppm, 16 dB | LOCKED after 100,992 symbols, BER 3.4e-4 (model 5.2e-3) | within the model bound | `top_rotation` |
 | Decode after automatic acquisition, clean link | no bit error in 483,840 bits at P = 16 and 508,032 at P = 128 (model: none) | within the model bound | `top_clean`, `top_clean_p128` |
-| Switch to QPSK at 9 dB, then acquisition and decode | LOCKED 86,528 symbols after the switch, BER 3.69e-3 (model 3.09e-3, bound 3.92e-3), no slip | within the model bound, no slip | `top_qpsk_switch` |
-| RTL BER at the impairment corner against the model at BER 1e-2 | not measured, the corner link does not acquire (known issue 1) | within 0.25 dB | `make ber` |
+| Decode of QPSK at 12 dB after automatic acquisition | BER 1.7e-4 (model 8.8e-5, bound 1.25e-4 with its count allowance) | within the model bound | `top_qpsk` |
+| Switch to QPSK at 9 dB, then acquisition and decode | LOCKED 98,816 symbols after the switch, BER 3.53e-3 (model 3.09e-3, bound 3.92e-3 with its count allowance), no slip | within the model bound, no slip | `top_qpsk_switch` |
+| RTL BER at the impairment corner against the model at BER 1e-2 | not measured, the corner link does not acquire (known issue 1); on the plus corner (the `top_edge_plus` link) the RTL is 0.83 dB from the model | within 0.25 dB | `make ber`, `make ber-plus` |
 | Model against genie-phase AWGN detection at BER 1e-2 (60,000 ps/nm, 40 ps, 3 GHz, 300 kHz, 200 ppm) | 0.51 dB (model at 12.00 dB) | within 1.0 dB | `model_ber_bisection` |
 | Dispersion filter SQNR against a double-precision overlap-save, plus and minus 60,000 ps/nm with plus and minus 3 GHz | 51.7 dB, worst block 51.1 dB | at least 35 dB | `cdc_sqnr_pos_up`, `cdc_sqnr_pos_down`, `cdc_sqnr_neg_up`, `cdc_sqnr_neg_down` |
 | Same, P = 128, and commits under traffic | worst block 43.1 dB | at least 35 dB | `cdc_sqnr_p128`, `cdc_commit`, `cdc_commit_p128` |
 | Coefficient generation of a full bank | 85 cycles at P = 16, 43 at P = 128 | within 8 blocks | `cdc_gen_p16`, `cdc_gen_p128` |
-| Scan and dispersion commit, cycles from SCAN to TIMING | 1,748 at P = 16, 412 at P = 128 | 1,728 and 384 (stage allowance) | `top_clean`, `top_clean_p128` |
-| Timing lock from the clock-frequency measurement at 12 dB, plus and minus 200 ppm, DGD 11.7 and 35.2 ps at 45 degrees, and with 137 ps/nm of residual dispersion at P = 128 | 9,728 to 9,744 symbols at P = 16, 19,712 to 20,096 at P = 128 | 20,480 (stage budget) | `tr_lock_*`, `tr_lock_residual_cd_p128` |
-| Short and long beats back to back through timing recovery, nothing lost or duplicated | 1 pair of 15- and 17-symbol beats in 4,000 beats at P = 16, parity assertion on | occur and pass | `tr_chain_back_to_back` |
-| Frequency estimator, NCO error after pull-in from plus and minus 3 GHz | 7.8 MHz worst; residual spread at 9 dB within half of FREQ_TOL | (unit bound 20 MHz) | `carrier_foe_*` |
+| Scan and dispersion commit, cycles from SCAN to TIMING | 1,744 at P = 16, 400 at P = 128 | 1,728 and 384 (stage allowance) | `top_clean`, `top_clean_p128` |
+| Frequency and phase stages, cycles | 488 at P = 16, 64 at P = 128 | 768 and 96 (stage allowance) | `top_clean`, `top_clean_p128` |
+| Timing lock from the clock-frequency measurement at 12 dB, plus and minus 200 ppm, DGD 11.7 and 35.2 ps at 45 degrees, with 137 ps/nm of residual dispersion at P = 128, and with 10 % idle input cycles | 9,648 to 9,744 symbols at P = 16, 19,712 to 20,096 at P = 128 | 20,480 (stage budget) | `tr_lock_*`, `tr_lock_residual_cd_p128`, `tr_gaps`, `tr_gaps_p128` |
+| Timing output on the links of the top-level cases through the model channel, and after LOS and a soft reset, against the model's timing loop on the same input | edge-minus link: wander 0.063 T/2 (model 0.056), model receiver 11.53 and 11.57 dB on it (11.60 and 11.64 dB on the model timing); after LOS and reset within 0.15 dB of the model at P = 16 and 0.08 dB at P = 128 | within the unit bounds | `tr_link_edge_minus`, `tr_link_los`, `tr_link_soft_reset`, `tr_link_los_p128` |
+| Short and long beats back to back through timing recovery, nothing lost or duplicated | 2 pairs of 15- and 17-symbol beats in 4,000 beats at P = 16, parity assertion on | occur and pass | `tr_chain_back_to_back` |
+| Equalizer separation at 35.2 ps of DGD with principal states at 45 degrees | outputs 0.99 and 0.98 on their own sources; the coupling check clears after 49 blocks | separated within the CMA stage | `mimo_adapt_cma_dgd_45` |
+| Frequency estimator, NCO error after pull-in from plus and minus 3 GHz; at P = 128 within the stage | 7.8 MHz worst; within 8.1 MHz from 96 cycles after FIRST at P = 128; residual spread at 9 dB within half of FREQ_TOL | (unit bound 20 MHz) | `carrier_foe_*`, `carrier_foe_stage_128_pos`, `carrier_foe_stage_128_neg` |
 | Phase estimator at its reset settings, ring ratio 1.5 at 9 dB with a 5 MHz residual, cycle slips | none in 188,000 symbols at P = 16 and 1.5 million at P = 128 | no uncorrected slip in 4 million symbols | `carrier_slip_ratio15_9db`, `carrier_slip_ratio15_128` |
 | Frame sync at 9 dB QPSK without slips, false repairs | none in 600,000 symbols at P = 16 and 4 million at P = 128 | no uncorrected slip in 4 million symbols | `back_fs_quiet_p16`, `back_fs_quiet_p128` |
+| Frame sync at 9 dB QPSK, slips with and without a step flag, repaired from the first pilot after the slip | every slip of the tests | no corrupted span over one pilot interval | `back_fs_slipmid9_p128`, `back_fs_slipnf9_p16`, `back_fs_slipnf9_p128` |
 | Monitor estimates against the model | frequency 1.2e-5 of the offset plus 0.5 kHz, SNR 5/256 dB, DGD 0.3 ps, residual dispersion 3 ps/nm; taps turning at 0.5 rad/us 0.16 ps and 3 ps/nm against the taps at the middle of the read | stated in the monitors datasheet | `mon_est`, `mon_taps`, `mon_taps_moving` |
-| Estimates read over APB after automatic acquisition, against the applied link (rotation link and clean link) | frequency 499,705 kHz for 499,975 and -32 kHz for 0; DGD 10.09 ps for 10 and 0.26 ps for 0; total dispersion 10,011 ps/nm for 10,000 and -16 for 0; SNR 0.62 dB below the channel on the clean link and 1.84 dB below on the rotation link (known issue 19) | monitors datasheet accuracy | `top_estimates_clean`, `top_estimates` |
+| Estimates read over APB after automatic acquisition, against the applied link (rotation link and clean link) | frequency 499,705 kHz for 499,975 and -32 kHz for 0; DGD 10.09 ps for 10 and 0.26 ps for 0; total dispersion 10,011 ps/nm for 10,000 and -16 for 0; SNR 0.62 dB below the channel on the clean link and 2.24 dB below on the rotation link (known issue 19) | monitors datasheet accuracy | `top_estimates_clean`, `top_estimates` |
 | Tap analysis against the link it inverts, up to 600 ps/nm and 44 ps | 3.1 ps, 49 ps/nm | stated in the monitors datasheet | `model_taps_truth` |
 | Elastic stage loses or duplicates no sample | proved, unbounded, P = 2 and P = 4 | proved formally | `tr_elastic_proof` |
 | Parameter-set commit never mixes two sets in a block, stages that shift tags through a soft reset and the drain at the compensator output included | proved, unbounded, small sizes | proved formally | `formal_commit_t2_l3`, `formal_commit_t4_l6`, `formal_commit_shift_stages`, `formal_commit_split` |
 | Output port: handshake rules and FIFO drain | proved, unbounded, P = 2 | (sign-off) | `formal_out_handshake_p2` |
 | Output port: order, no loss or duplication | no failure to depth 21 cycles, P = 2 | (sign-off) | `formal_out_stream_p2` |
-| Line and branch coverage, unit and top-level tests | lines 96.9 to 100 %, branches 77.8 to 100 % by unit; carrier, frame sync, demapper and output, monitors, control and common cells meet both; front end, compensator, timing recovery and MIMO miss (known issue 12) | 90 % | `make coverage` |
-| Mutants | 31 rows in CI: 28 caught by their tests, M08 and M18 waived with reasons, M25 proved equivalent; M33 now joined with `tr_jump_landing_p128` (known issue 8) | every one caught, proved equivalent or among at most two waived | `make mutants`, table in `dv/mutants/mutants.tsv` |
-| Every interrupt source with its enable, write-one-to-clear and o_irq, at the top | passes | specified behaviour | `top_interrupts` |
-| Layout of the control unit at P = 16, ASAP7, 3.0 ns | 7,512 cells, every net routed, no DRC violation, setup slack +924 ps (slow) and +1,863 ps (fast), hold slack +15 ps (fast) and +24 ps (slow), routed netlist proved equal to the RTL | no violation, no negative slack | `make pnr` |
+| Line and branch coverage, unit and top-level tests | front end 100 % and 98.3 %, compensator 99.4 and 95.6, timing recovery 99.6 and 96.7, MIMO and adaptation 99.1 and 94.4, carrier 99.3 and 96.7, frame sync 99.8 and 94.9, demapper and output 100 and 98.8; monitors, control and common cells met on an earlier tree (known issue 12) | 90 % | `make coverage` |
+| Mutants | 31 rows in CI: 28 caught by their tests, M08 and M18 waived with reasons, M25 proved equivalent (known issue 8) | every one caught, proved equivalent or among at most two waived | `make mutants`, table in `dv/mutants/mutants.tsv` |
+| Every interrupt source with its enable, write-one-to-clear and o_irq, at the top | passes; LOCKED at the second attempt after 251,200 symbols (known issue 21) | specified behaviour | `top_interrupts` |
+| Control netlist from synthesis in place of the control RTL in `top_clean`, started from X | every control output known from the second clock edge after reset, LOCKED after 101,056 symbols, no bit error in 483,840 | every control output known after reset | `make gate` |
+| Layout at P = 8, ASAP7, 3.0 ns, unit by unit | 14 units: every net routed, no router DRC violation, no negative setup or hold slack at either corner, routed netlist proved equal to the RTL (table below); 4 units fail (known issue 10) | no violation, no negative slack | `make pnr` |
 | Synthesis, P = 128, ASAP7 slow corner, 3.0 ns, by unit | see below | no negative slack | `make synth` |
 
 Synthesis runs unit by unit, with each replicated slice synthesized once at
 full width, because the whole design at P = 128 (about 73 million cells and
 10.4 mm2) is far beyond one machine. The table gives the sums per unit from
-`make synth`, where all 43 runs complete. The estimate slack is the synthesis
-tool's layout-aware figure, and the unrepaired slack is before any buffering.
-Synthesis spends spare time on area, so a run that meets shows only a few
-picoseconds of estimate slack whatever its real margin. The worst paths are
-in the sign-off section of the datasheet.
+`make synth`, where all 43 runs complete and every run meets the clock by the
+estimate. The estimate slack is the synthesis tool's layout-aware figure, and
+the unrepaired slack is before any buffering. Synthesis spends spare time on
+area, so a run that meets shows only a few picoseconds of estimate slack
+whatever its real margin. The worst paths are in the sign-off section of the
+datasheet. The figures of frame sync, the frequency estimator, the compensator's
+transform cores and deframer, the timing jump and the adaptation predate
+the last changes to those units (known issue 10).
 
 | Unit | Cells | Area (um2) | RAM macros | Estimate slack | Unrepaired slack |
 |---|---|---|---|---|---|
@@ -138,13 +155,31 @@ in the sign-off section of the datasheet.
 | Front end | 3.19 M | 445 k | 0 | +2 ps | -972 ps |
 | Dispersion compensator | 30.8 M | 4.23 M | 0 | +7 ps | -927 ps |
 | Timing recovery | 3.23 M | 472 k | 0 | +5 ps | -948 ps |
-| MIMO and adaptation | 23.7 M | 3.43 M | 322 | -3 ps | -1,054 ps |
+| MIMO and adaptation | 23.7 M | 3.43 M | 322 | +6 ps | -918 ps |
 | Frequency and phase estimators | 8.67 M | 1.30 M | 784 | +2 ps | -13,362 ps |
 
 Layout runs at P = 8, unit by unit, because the blocks exceed 40,000 cells
-(`make synth SYNTH_UNITS=syn/layout_units.txt` gives their counts). Only the
-control unit has been laid out. Regressions run at P = 16, and `make lint`
-and `make elab` cover both P = 16 and P = 128.
+(`make synth SYNTH_UNITS=syn/layout_units.txt` gives their counts). The
+table lists the units laid out with every check passed, with the setup and
+hold slack at the slow (WC) and fast (BC) corners. Regressions run at
+P = 16, and the lint and structural checks cover both P = 16 and P = 128.
+
+| Unit | Cells | Setup WC / BC (ps) | Hold WC / BC (ps) |
+|---|---|---|---|
+| Control | 7,527 | +870 / +1,835 | +29 / +20 |
+| Output port (8 macros) | 14,458 | +1,874 / +2,167 | +38 / +12 |
+| Demapper slice | 7,495 | +743 / +1,609 | +36 / +16 |
+| Monitors (8 macros) | 46,810 | +587 / +1,574 | +41 / +13 |
+| Front-end DC removal | 1,607 | +1,076 / +1,982 | +22 / +26 |
+| Front-end power | 3,956 | +1,473 / +2,064 | +25 / +19 |
+| Front-end AGC | 17,480 | +521 / +1,512 | +56 / +23 |
+| Front-end Gram-Schmidt | 24,461 | +723 / +1,609 | +37 / +11 |
+| Front-end skew | 27,620 | +1,044 / +1,764 | +45 / +20 |
+| Elastic stage | 3,507 | +2,055 / +2,217 | +21 / +21 |
+| Timing-detector tree | 1,052 | +1,323 / +1,883 | +10 / +18 |
+| Compensator complex multiply | 1,865 | +480 / +1,474 | +43 / +43 |
+| Carrier CORDIC | 2,951 | +1,658 / +2,191 | +32 / +18 |
+| Carrier rotator | 2,278 | +1,081 / +2,080 | +35 / +20 |
 
 ## Known issues
 
@@ -152,162 +187,213 @@ Each line is a missing feature, a missed or unmeasured target, or a weakness
 found by a test or by reading, with its reason. Tests marked KNOWN in the
 `tests.txt` lists run in every regression without failing it.
 
-1. Acquisition at the edges of the range is incomplete. On the plus edge the
-   links now lock within the budget, often at the second attempt because the
-   equalizer is unsettled at the first FREQ: `top_acq_corner_plus` after
-   222,208 symbols from reset and 99,136 from LOS, `top_edge_mixed_a` after
-   192,128, `top_edge_plus` after 240,576, `top_acq_dgd_11p7` after 88,512
-   and 122,944 from LOS. They repair no slip, but decode above the model
-   bound (BER 1.65e-2 to 2.0e-2 against 1.2e-2 at 12 dB, 6.9e-4 against
-   1.4e-4 at 16 dB). The minus edge does not lock (`top_edge_minus`,
-   `top_acq_corner_minus`): with 40 ps of DGD and -200 ppm together the
-   timing output wanders by 0.118 UI rms (model 0.081), and even the model's
-   receiver fed with that output fails, while either impairment alone locks.
-   At 35.2 ps of DGD with principal states at 45 degrees CMA needs about 80
-   blocks to separate the outputs and the reset CMA_BLOCKS is 32; RDE then
-   keeps them mixed and the DC singularity test does not see Y following X
-   at a different delay (`top_acq_dgd_35p2`, `mimo_adapt_cma_dgd_45`,
-   KNOWN). 80 blocks of CMA cost 48 blocks on every acquisition and still
-   left the top-level test in FRAME. At P = 128 neither corner locks
-   (`top_acq_corner_plus_p128`, `top_acq_corner_minus_p128`). `make ber`
-   therefore stops at lock (after about 11 minutes), and the slip-free run
-   of 4 million symbols at the corner is not measured.
-2. Ring ratios 1.5 and 3.0. `top_ratio_1p5` locks after 90,624 symbols and
-   repairs no slip since the phase estimator's reset settings changed, but
-   decodes at BER 5.3e-2 against 2.1e-4, with one polarization at 6.5 dB
-   after the equalizer; `top_ratio_3p0` locks after 222,208 symbols and
-   decodes at BER 6.3e-4 against 4.1e-4. The RDE criterion depends on the
-   SNR: it passes unsettled and mixed equalizers (about 3,200 at 12 dB), and
-   also one adapted to the wrong modulation (2,808 to 4,171 with a QPSK link
-   and ring 8QAM settings).
-3. Decoding at 12 to 16 dB falls short of the model. `top_qpsk` decodes at
-   2.4e-4 against 1.25e-4, and `top_backpressure` does not lock in this run
-   (8.6e-4 against 1.2e-4 when it did). The signal error after each unit,
-   against the model on the same link, put the loss in the MIMO filter and
-   adaptation (1.4 to 1.8 dB below the model equalizer, measured before the
-   equalizer started from a low-pass); timing recovery costs at most
-   0.24 dB and the units after the MIMO 0.07 dB. The adapted taps are now
-   within 0.2 dB of a least-squares filter on their own input. `top_rotation`
+1. Acquisition at the edges of the range is incomplete, and the corner links
+   that lock decode above the model bound. `make ber` fails because the
+   impairment corner (60,000 ps/nm, 40 ps, 3 GHz, 300 kHz, 200 ppm, at the
+   model's 1e-2 point of 11.92 dB) does not lock. Its plus-corner sub-case
+   (`make ber-plus`, the `top_edge_plus` link) locked after 185,664 symbols
+   and decoded at 1.71e-2, a gap of 0.83 dB against the 0.25 dB limit.
+   On the plus edge `top_edge_plus` locks at its first attempt after
+   101,120 symbols but repairs 6 slips in a slip-free run (with the timing
+   loop's gear off it locked after 183,680 symbols without slips, at
+   1.75e-2 against 1.19e-2). `top_acq_corner_plus` did not lock on the
+   stimulus of the current case length (it reached PHASE, then restarted
+   from SCAN), and `top_acq_dgd_11p7` locks after 185,792 symbols from
+   reset and 183,936 from LOS, at BER 5.1e-4 against 1.5e-4. The minus edge
+   (`top_edge_minus`, `top_acq_corner_minus`) times out in FREQ at every
+   attempt: the timing wander now matches the model within the unit test
+   of that link (`tr_link_edge_minus`, 0.063 T/2 against 0.056), and the
+   model equalizer on the RTL timing output reaches 11.5 dB, but the RTL
+   equalizer output stays below 1 dB. At P = 128 the corner stops in FREQ
+   with the equalizer outputs at -19 and -3 dB (model 11.6 dB), and on the
+   minus-edge link the clock-frequency measurement scatters by about 10 ppm
+   with the laser phase noise once 60,000 ps/nm is removed, so timing lock
+   takes 24,320 symbols against 20,480 (`tr_link_edge_minus_p128`). At
+   35.2 ps of DGD with principal states at 45 degrees the unit test now
+   separates the outputs, but `top_acq_dgd_35p2` locked in one run of this
+   landing and not in the last. The slip-free run of 4 million symbols at
+   the corner is not measured.
+2. Ring ratios 1.5 and 3.0. With the CMA step doubled for ratios up to 1.56
+   and QPSK, `top_ratio_1p5` locks after 86,144 symbols and decodes at
+   6.6e-4 against 2.2e-4 (5.3e-2 before); in the unit case
+   (`mimo_adapt_blind_1p5`, KNOWN) output Y ends at 16.0 dB against the
+   model equalizer's 18.2 dB and CMA rebuilds the Y taps five times.
+   `top_ratio_3p0` decodes at 3.9e-3 against 4.1e-4, with the MIMO unit
+   2.5 and 4.5 dB below the model. A doubled CMA step leaves ratio-3 links
+   mixed, which is why the step depends on the ratio. False alarms of the
+   output coupling check at ratio 3 are not measured; the 1/16 threshold is
+   estimated at only 2.2 standard deviations above its noise there.
+3. Decoding at 12 to 16 dB falls short of the model, and the loss sits in
+   the MIMO filter and its adaptation. Against the model equalizer run on
+   the RTL's own timing output (probes and `dv/tb/stage_error.py`) the MIMO
+   unit loses 1.3 dB on `top_qpsk` (1.7e-4, inside its count allowance),
+   1.3 to 1.6 dB on `top_edge_plus`, 3.7 to 5.8 dB on `top_commit_b2b`, and 7.2 dB on one
+   polarization after LOS (`top_los_tready_low`, 3.1e-2 against 1.1e-4);
+   0.5 dB on the clean link. The timing output itself is 0.3 to 1.0 dB below
+   the model on the plus edge, after commits, after LOS and after a soft
+   reset (`top_soft_reset_tready`, 7.7e-4 against 1.1e-4), with wander 1.4
+   to 1.6 times the model's. In `top_commit_traffic` the equalizer output
+   is at 15.1 to 15.4 dB until the commit moves the dispersion 120 ps/nm
+   off the link, then falls to 6.3 dB and needs about 2,800 cycles of DD to
+   recover. The commit tests now take their bound from a model run that
+   applies the same commits from the same input beats, and the RTL decodes
+   at 1.8e-2 against 4.4e-4 (`top_commit_traffic`), 3.4e-2 against 6.5e-4
+   (`top_commit_b2b`) and 9.3e-4 against 1.3e-4 (`top_commit_soft_reset`),
+   so the model equalizer absorbs the step and the RTL's does not. Their
+   checks of one set per block, completion and slips pass. The
+   specification does not say what a dispersion change under traffic may
+   cost. `top_backpressure`, `top_reset_mid_traffic` and
+   `top_soft_reset_mid` did not lock in the last runs. `top_rotation`
    passes its bound only because the model loses about 3.5 dB under
-   rotation; without rotation the RTL decodes at 4.3e-4 against 9.5e-5. The
-   commit, LOS and reset tests at 16 dB (DR-09 to DR-12) pass their own
-   checks of the commit, port and reset behaviour and repair no slip, but
-   fail on BER (2.2e-2 to 4.1e-2 against about 1.2e-4), because one
-   polarization leaves the equalizer at 9 to 13 dB. In `top_commit_b2b` the
-   first commit moves the dispersion 120 ps/nm off the scanned value and
-   the MIMO output falls to about 6 dB for 9 blocks. The specification does
-   not say whether a dispersion change under traffic must be slip-free.
-4. Scan and dispersion commit take 1,748 cycles at P = 16 and 412 at
-   P = 128 against allowances of 1,728 and 384: coefficient generation, one
-   block boundary and the front-end, compensator and timing latency remain.
-   The scan flag enters with the block at the compensator input, so the
-   first scanned block reaches the scan 188 cycles after SCAN entry at
-   P = 16. The totals stay within the budget.
-5. The P = 128 timing stage has 3 to 6 beats of margin (20,096 of 20,480
-   symbols at worst in the unit tests, 160 of 160 cycles at the top). At
-   268 ps/nm of residual dispersion one seed took 41,472 symbols; 137 ps/nm
-   is the most the scan leaves. The trim after the jump assumes input on
-   every cycle, and acquisition with input gaps is untested.
+   rotation.
+4. Scan and dispersion commit take 1,744 cycles at P = 16 and 400 at
+   P = 128 against allowances of 1,728 and 384. The scan flag enters with
+   the block at the compensator input, so the first scanned block reaches
+   the scan 188 cycles after SCAN entry at P = 16; coefficient generation,
+   one block boundary and the compensator latency make up the rest. Taking
+   the scanned blocks where their spectrum starts met the P = 16 allowance
+   (1,680 cycles, and 392 at P = 128), but it changed the state from which CMA
+   starts, and on the 16 dB link of `top_interrupts` the first attempt then
+   held CMA to its timeout and the second missed the budget, so that change
+   was taken out again. At P = 128 scan_done comes about 95 cycles after the
+   last scanned block against 92 in the budget. The peak search compares
+   six pairs side by side in one stage, each path through one 32-bit
+   compare. The totals stay within the budget.
+5. The P = 128 timing stage has 3 to 6 beats of margin (19,712 to 20,096 of
+   20,480 symbols in the unit tests). With input gaps the trim constants
+   still assume one beat per cycle, and the idle count misses gaps in the
+   last few cycles before the frequency load (`tr_gaps_p128` locks after
+   19,968 symbols with 10 % idle cycles). The loop's lower gains after lock
+   are chosen from the one block that sets LOCKED, so a link whose detector
+   noise is near the 1/16 T/2 threshold can go either way, and the gear is
+   off at P = 128.
 6. Back-to-back P - 1 and P + 1 beats are not produced at the top level
    (`top_short_long`, `top_short_long_step`). In timing recovery alone they
-   occur at P = 16 only near 0 ppm with the loop at the wrap point, and at
-   P = 128 in no condition tried. A clock-offset step makes short and long
-   beats alternate 2 to 5 cycles apart, with no symbol lost or repeated.
+   occur only with the loop phase held at the wrap near 0 ppm
+   (`tr_chain_back_to_back`); no clock offset from 0 to 30 ppm, jitter of
+   0.02 to 0.25 symbol or clock step tried at the top produced them.
 7. In `top_qpsk_switch` the ring tracker does not enter collapse at 9 dB. No
    requirement needs the collapse, so the test reports it and checks the
    decode after the switch.
-8. Mutant M33 (timing-loop block sum) is caught by `tr_jump_landing_p128`
-   only with its stimulus: across other realizations the mutant moves the
-   jump's landing by -0.025 to +0.04 T/2, and the design itself lands 0.005
-   to 0.017 T/2 late, an offset the model does not reproduce.
+8. Mutant M33 (timing block sum) is caught by `tr_jump_landing_p128` only
+   with its stimulus: across other realizations the mutant moves the jump's
+   landing by -0.025 to +0.04 T/2, and the design itself lands 0.005 to
+   0.017 T/2 late, an offset the model does not reproduce.
 9. The Verilator build of the whole testbench (`top_registers_verilator`)
-   takes about 9 minutes and under 4 GB. Its assertions are held off for the
-   first four reset cycles, because Verilator starts the `$past` values at
-   random too.
-10. Timing closure at P = 128. The adaptation's gradient products miss by
-    3 ps in the estimate (error port to the product register, one 16x16
-    multiply with a fan-out of 124 multipliers). The front-end AGC is timed
-    from its input ports (+2 ps); registering them moved the latency and
-    failed `top_clean_p128`. Frame sync's block tick (-4,965 ps unrepaired)
-    and the phase estimator's delay-line address (-13.4 ns unrepaired, 52
-    macros) must be buffered in layout. Layout has run only for the control
-    unit. At P = 8 the MIMO slice, the FFT core, the coefficient generator,
-    the adaptation and the phase stage exceed 40,000 cells and need further
-    parameters or splits, and P = 4 does not elaborate because the skew
-    history exceeds a beat. The gate-level test and the check from an X
-    start are not run. The fast-corner library lacks the A-to-Y arcs of
-    XOR2x2 and XNOR2x2, so those arcs are not timed there.
+   holds its assertions off for the first four reset cycles, because
+   Verilator starts the `$past` values at random too.
+10. Implementation. Frame sync's block tick (-4,965 ps unrepaired) and the
+    phase estimator's delay-line address (-13.4 ns unrepaired, 52 macros)
+    must be buffered in layout. The synthesis figures of frame sync, the
+    frequency estimator, the compensator's transform cores and deframer, the
+    timing jump and the adaptation (with its new output coupling check)
+    predate the last changes to those units and were not run again; only
+    the gradient, skew and rotator runs are current. Layout passes for 14
+    units at P = 8 (table above). `cdc_deframer` routes with setup met but
+    misses hold from its input ports by 57.4 ps (slow corner) and 25.8 ps
+    (fast corner), because the clock reaches the write-data registers 110
+    to 169 ps after the clock port against a 50 ps minimum input delay and
+    hold repair runs out of buffers. `cdc_framer` does not route (3,672 DRC
+    violations at 30 % utilization, mostly on M4): the M4 power straps of
+    the 128-row register-file abstract end 24 nm from its pin column against
+    a 40 nm end-to-end spacing (analysis only). Frame sync (85,000 cells at
+    P = 8) routes with 556 DRC violations, and timing and equivalence were
+    not reached. The frequency estimator (128,618 cells) and the phase stage
+    (214,360) are not laid out, the tops that keep slot modules as black
+    boxes are not built, and the MIMO slice, FFT core, coefficient
+    generator, adaptation, Farrow interpolator and timing detector exceed
+    40,000 cells at P = 8. P = 4 does not elaborate because the skew history
+    exceeds a beat. The gate-level check (`make gate`) covers only the
+    synthesized control netlist at zero delay, not a routed one. The
+    fast-corner library lacks the A-to-Y arcs of XOR2x2 and XNOR2x2, so
+    those arcs are not timed there.
 11. At P = 128 the clean link once decoded 3 bits wrong in 508,032, always
     at the same two symbols, when a control change made it lock earlier, and
     once 2 bits wrong when the front-end latency grew by two cycles. The
     P = 16 run decodes the same superframes correctly, and the cause is not
     found. The final tree decodes the link without error.
-12. Coverage misses 90 % in the front end (77.8 % of branches, saturation
-    never reached), the MIMO and adaptation (85.0 % of branches, the
-    reinitialisation and centering moves), the compensator (its buffer file
-    not reached) and timing recovery (its lock detector split after the
-    run). Under Verilator 37 unit tests fail that pass in the simulator: the
-    compensator ones on a Verilator printing fault now avoided in the
-    testbenches, the timing, frame-sync and adaptation ones probably so but
-    unconfirmed, and the rest stop at an assertion the test expects.
+12. Coverage: the figures of the front end, compensator, timing recovery,
+    carrier, frame sync and demapper were taken before the last merge, and
+    those of the monitors, control and common cells on an older tree; a full
+    `make coverage` has not run on this tree. 21 of the 26 cover points were
+    hit: `c_adapt_center_newer` has no GATE test, and four frame-sync and
+    sequencer points were hit by tests not run again after the points were
+    added. The front-end AGC clamp at zero is not reached (it looks
+    unreachable at P = 16, not proved). In the MIMO the error, gradient and
+    step saturation, centering toward newer taps, zero-beat blocks and a
+    tap read past the last tap are not reached. `mimo_adapt_tag_overrun`
+    cannot pass in Verilator, which stops at the first failed assertion
+    before the summary that the test also reads.
 13. The adaptation has no tap leakage. Centering under blind errors with a
     5 ppm drift ends one tap short (`mimo_adapt_center_blind`, KNOWN).
-    Tap analysis under rotation faster than 0.5 rad/us is untested.
+    Tap analysis under rotation faster than 0.5 rad/us is untested. With an
+    input at 3.2 times the nominal level (outside what the AGC delivers) CMA
+    does not separate the outputs and the error power sticks at 65,535.
 14. Monitor limits: the blind noise estimate reads 10 % low at 10 dB, so the
     LLRs are about 10 % too large until the first pilot window after frame
     lock; the frequency conversion has an error of 1.2e-5 of the offset
     plus 0.5 kHz; the DGD estimate folds above 46.9 ps and the residual
     dispersion saturates at plus and minus 1,097 ps/nm.
-15. At P = 128 the frequency estimator gives one estimate per about 16
-    blocks at the reset FOE_CTRL.BEATS of 64, the first about 6 blocks after
-    FREQ starts, so FREQ relies on its 24-block timeout.
+15. The frequency estimator drops the estimate in progress at each change
+    of lag, so at P = 128 the lag-8 estimate arrives about 160 cycles after
+    FIRST, although the word is within 20 MHz after 59.
 16. A commit stays in flight while the stream is stopped after data has
     flowed, and completes once data flows again; SOFT_RST ends it, as the
     interface datasheet specifies.
-17. The channel code of the timing model and the symbol code of the carrier
-    model in the reference package repeat parts of the channel and
-    transmitter modules, and the front-end, compensator, back-end and common
-    unit testbenches have no APB port to use the shared APB model.
-18. CI misses its 10-minute aim. The last clean-clone run with lint ahead
-    of the tests took 28 min 28 s on 8 cores. Lint and the structural
-    checks took 9 min 13 s, led by the P = 128 Verilator lint (552 s,
-    7.3 GB), and the tests 19 min 15 s with all eight cores busy. The tests need about
-    9,100 test-seconds. The top-level tests take 6,100 of them, and in each
-    the model BER bound after the simulation takes about 70 % (3,700 s in
-    all, against 1,500 s of simulation). With lint, structural checks and
-    mutants now in the test queue, the same test times give 22.8 minutes on
-    8 cores and 95 on 2, which is the total work divided by the cores. A
-    shorter run needs less work, such as a faster model receiver or shorter
-    KNOWN top-level tests. This Verilator runs its whole scheduling pipeline
-    for `--lint-only` and emits code for every instance, so its lint and
-    build time grow with P. The runner waits for free memory, but a job
-    that grows after it starts can still be killed when other work shares
-    the machine. A `.ci/run` on the shared development machine, at a load
-    average of about 59 on its 8 cores, took 70 min 32 s. It lost the
-    P = 128 lint and the Verilator build of the whole testbench
-    (`top_registers_verilator`) to the kernel's out-of-memory killer, and
-    `top_acq_dgd_11p7` (KNOWN) reached the runner's 1,800 s time-out.
+17. The symbol, rotation and pulse code of the timing model and the symbol,
+    noise and fixed-point code of the carrier model repeat functions of the
+    transmitter and channel modules of the reference package.
+18. CI misses its 10-minute aim. The last `.ci/run` on a clean clone, with no
+    other work on the machine, took 16 min 42 s on 8 cores (7,066
+    test-seconds with 7 jobs running on average). Its longest jobs are the
+    P = 128 Verilator lint (534 s, about 7.5 GB) and the Verilator build of
+    the whole testbench (478 s), which start first and overlap the rest.
+    This Verilator runs its whole scheduling pipeline for `--lint-only` and
+    emits code for every instance, so its lint and build time grow with P.
+    The model now takes about a third of its former time in each top-level
+    test. On 2 cores the same work would take about an hour. The runner
+    plans memory as if CI had the machine alone: in two runs beside other
+    work, the P = 128 lint and the Verilator build were killed for memory.
 19. MON_SNR reads the SNR at the demapper input. On the rotation link it is
     1.84 dB below the channel (`top_estimates`, KNOWN against a 1 dB
     allowance), on the clean link 0.62 dB (`top_estimates_clean`). The noise
     is real: the MIMO taps pass noise above 0.6 Rs, which the low-pass start
     reduced but did not remove. The estimates are not tested at the corners
     of the range, which do not acquire.
-20. Frame sync acts on two pilots only past a soft margin, which removes the
-    false repairs at 9 dB (2.2e-8 per pilot pair expected). The margin is a
-    constant in codes, not scaled from the tracked radius, and at 9 dB QPSK
-    1.6e-2 of real slips are repaired one pilot late, so a corrupted span
-    can reach two pilot intervals (`back_fs_slipmid9_p128`, KNOWN).
-    `top_slip_at_pilot` repairs its first step with one corrupted symbol but
-    fails on its BER (2.23e-3) and leaves its second step outside the
-    compared superframes. `gsv_fs.sv` (624 lines of logic) and
-    `gsv_tr_loop.sv` (606, of which about 170 are declarations and
-    assertions) are past the 600-line split guideline.
-21. Acquisition at 16 dB with 1 GHz and 100 ppm: `top_interrupts` now
-    passes FREQ at its first attempt, but that attempt times out in FRAME
-    because the Y output of the equalizer reads -2.2 dB (genie SNR) where
-    the model equalizer on the same timing output reaches 15.5 dB. The
-    second attempt, which keeps the taps, locks after 232,640 symbols
-    (169,152 when the first attempt timed out in the shorter FREQ stage).
-    `top_backpressure` fails the same way in FRAME at its second attempt
-    (Y output -0.3 dB) and does not lock.
+20. Frame sync repairs a slip from the first pilot after it, found on a
+    window of three pilots. At 9 dB QPSK a slip that no step flag places is
+    repaired one pilot late with a probability of 2e-4 (a corrupted span of
+    up to two intervals) and one pilot early with 2e-2 (shorter than one
+    interval, which the requirement allows but the unit check does not: 2
+    of 60 slips in a 30-seed sweep of `back_fs_slipnf9_p16`, outside the
+    suite). The false-repair rate (6e-9 per window and direction) is
+    computed, not measured past 4 million symbols. The margin starts from a
+    fixed 704 codes after reset and settles after about 16 beats with
+    pilots. `top_slip_at_pilot` repairs its first step with one corrupted
+    symbol and decodes at 8e-4, a loss of the link rather than of frame
+    sync, and its second step falls outside the compared superframes.
+21. Acquisition at 16 dB with 1 GHz and 100 ppm is marginal. FREQ now passes
+    at the first attempt, but the equalizer's Y output is still unseparated
+    in FRAME (-2.2 dB genie SNR where the model equalizer on the same timing
+    output reaches 15.5 dB), and since the RDE and DD criteria wait for one
+    window of the coupling check after each mode change, `top_interrupts`
+    locks at its second attempt after 251,328 symbols, 10,816 inside the
+    budget. At 9 dB QPSK a settled equalizer reads about 8,250 against
+    RDE_THRESH 8,192, so the RDE criterion has no margin at the bottom of
+    the SNR range. The sequencer reads coupled outputs from ERROR_POWER at
+    full scale, so a saturated error power also holds CMA.
+22. `top_singularity` has no valid BER bound: the reference model does not
+    decode its link without the fade (model BER 0.50), so the test now fails
+    with "no bound". After the fade the RTL relocks (62,464 symbols) but
+    repairs 248 slips, loses a header once and decodes at 1.6e-1.
+23. `top_short_long` did not lock in its last run (FRAME, then FREQ, then a
+    restart from SCAN), and in `top_short_long_step` the 12 P - 1 and 12
+    P + 1 beats are never back to back, so its stimulus misses the case it is
+    for.
+24. `top_acq_clean_p128` (acquisition at P = 128 from reset, 163,328 symbols,
+    and from the end of LOS, 158,720) passed in the last run but stays KNOWN
+    until it has passed on more than one tree; the corner links do not
+    reach LOS at P = 128.
+25. `top_soft_reset_tready` passed in the last run but stays KNOWN until it
+    has passed on more than one tree. `top_qpsk` passes within its bound by
+    6 errors (55 against 60.5 allowed).
