@@ -146,9 +146,9 @@ area, so a run that meets shows only a few picoseconds of estimate slack
 whatever its real margin. The worst paths are in the sign-off section of the
 datasheet. After the last changes to those units, the runs of frame sync, the
 transform core, the deframer, the adaptation (with its new output coupling
-check) and the frequency estimator were repeated alone and meet the clock by
-the estimate (+50, +595, +363, +6 and +0.1 ps); the table keeps the sums of
-the earlier full pass.
+check), the frequency estimator and timing recovery were repeated alone and
+meet the clock by the estimate (+50, +595, +363, +6, +0.1 and 0.0 ps); the
+table keeps the sums of the earlier full pass.
 
 | Unit | Cells | Area (um2) | RAM macros | Estimate slack | Unrepaired slack |
 |---|---|---|---|---|---|
@@ -286,9 +286,10 @@ found by a test or by reading, with its reason. Tests marked KNOWN in the
    Verilator starts the `$past` values at random too.
 10. Implementation. Frame sync's block tick (-4,965 ps unrepaired) and the
     phase estimator's delay-line address (-13.4 ns unrepaired, 52 macros)
-    must be buffered in layout. The frequency estimator meets the clock by
-    only 0.1 ps in the estimate. The timing-recovery run predates the last
-    change to its phase-jump trim. Layout passes for 14
+    must be buffered in layout. The frequency estimator and timing recovery
+    meet the clock by only 0.1 and 0.0 ps in the estimate (synthesis spends
+    spare time on area, so this is no measure of their margin). Layout
+    passes for 14
     units at P = 8 (table above). `cdc_deframer` routes with setup met but
     misses hold from its input ports by 57.4 ps (slow corner) and 25.8 ps
     (fast corner), because the clock reaches the write-data registers 110
