@@ -375,6 +375,8 @@
 #define GSV_ADAPT_STEP_GEAR_MASK            0x00003000u
 #define GSV_ADAPT_STEP_GEAR_UPDATES_SHIFT   16u
 #define GSV_ADAPT_STEP_GEAR_UPDATES_MASK    0x00FF0000u
+#define GSV_ADAPT_STEP_LEAK_SHIFT_SHIFT     24u
+#define GSV_ADAPT_STEP_LEAK_SHIFT_MASK      0x1F000000u
 
 /* -----------------------------------------------------------------------------
  * Unit status, read only

@@ -252,7 +252,7 @@ package gsv_ctrl_pkg;
   localparam word_t CDC_CTRL_MASK = 32'h0000_FF01;
   localparam word_t TR_CTRL_MASK = 32'hFFFF_0FF3;
   localparam word_t ADAPT_CTRL_MASK = 32'h00FF_F01F;
-  localparam word_t ADAPT_STEP_MASK = 32'h00FF_3FFF;
+  localparam word_t ADAPT_STEP_MASK = 32'h1FFF_3FFF;
   localparam word_t FOE_CTRL_MASK = 32'h0000_FFF3;
   localparam word_t CPE_CTRL_MASK = 32'h0000_FF07;
   localparam word_t FS_CTRL_MASK = 32'h0000_7FF3;

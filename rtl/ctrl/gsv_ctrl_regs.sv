@@ -404,7 +404,8 @@ module gsv_ctrl_regs
           center_en: adapt_ctrl_r[3],
           sing_en: adapt_ctrl_r[4],
           sing_shift: adapt_ctrl_r[15:12],
-          reinit: reinit_r
+          reinit: reinit_r,
+          leak_shift: adapt_step_r[28:24]
       };
 
   assign o_foe_ctrl = '{

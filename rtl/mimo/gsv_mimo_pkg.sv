@@ -36,6 +36,7 @@ package gsv_mimo_pkg;
     logic        sing_en;
     logic [3:0]  sing_shift;    // singularity threshold 2^-k of tap energy
     logic        reinit;        // pulse, load centre-spike taps
+    logic [4:0]  leak_shift;    // tap leakage 2^-k per update, 0 off
   } adapt_ctrl_t;
 
   typedef struct packed {
