@@ -132,58 +132,61 @@ module gsv_ctrl
   // ---------------------------------------------------------------------------
   // Register file
   // ---------------------------------------------------------------------------
-  logic                           pending;
-  logic                           seq_pending;
-  logic                           gen_busy;
-  logic                           gen_ready;
-  logic                           in_flight;
-  logic                           seq_busy;
-  logic                           commit_done;
-  logic signed [ DISP_W-1:0]      scan_disp;
-  logic                           scan_valid;
-  logic                           scan_result;
-  param_set_t                     stage;
-  logic                           sw_commit;
-  logic                           disp_sel;
+  logic                                 pending;
+  logic                                 seq_pending;
+  logic                                 gen_busy;
+  logic                                 gen_ready;
+  logic                                 in_flight;
+  logic                                 seq_busy;
+  logic                                 commit_done;
+  logic                                 ramp;
+  logic        [  RAMP_STEP_W-1:0]      ramp_step;
+  logic        [RAMP_BLOCKS_W-1:0]      ramp_blocks;
+  logic signed [       DISP_W-1:0]      scan_disp;
+  logic                                 scan_valid;
+  logic                                 scan_result;
+  param_set_t                           stage;
+  logic                                 sw_commit;
+  logic                                 disp_sel;
 
-  seq_state_e                     seq_state;
-  logic                           stage_met;
-  logic        [        7:0]      retries;
-  logic        [       15:0]      stage_blocks;
-  logic                           seq_en;
-  logic                           seq_hold;
-  logic                           skip_scan;
-  logic                           force_state_pulse;
-  logic        [        3:0]      force_state;
-  logic        [        6:0][7:0] timeout;
-  logic        [        7:0]      cma_blocks;
-  logic        [        7:0]      phase_blocks;
-  logic        [       15:0]      rde_thresh;
-  logic        [       15:0]      dd_thresh;
-  logic        [       23:0]      freq_tol;
-  logic        [        7:0]      rde_updates;
-  logic        [        7:0]      dd_updates;
-  logic        [        7:0]      freq_blocks;
-  logic signed [       15:0]      scan_step;
-  logic        [POWER_W-1:0]      los_thresh;
-  logic        [        7:0]      los_blocks;
-  logic                           los;
-  logic                           los_enter;
-  logic                           los_exit;
+  seq_state_e                           seq_state;
+  logic                                 stage_met;
+  logic        [              7:0]      retries;
+  logic        [             15:0]      stage_blocks;
+  logic                                 seq_en;
+  logic                                 seq_hold;
+  logic                                 skip_scan;
+  logic                                 force_state_pulse;
+  logic        [              3:0]      force_state;
+  logic        [              6:0][7:0] timeout;
+  logic        [              7:0]      cma_blocks;
+  logic        [              7:0]      phase_blocks;
+  logic        [             15:0]      rde_thresh;
+  logic        [             15:0]      dd_thresh;
+  logic        [             23:0]      freq_tol;
+  logic        [              7:0]      rde_updates;
+  logic        [              7:0]      dd_updates;
+  logic        [              7:0]      freq_blocks;
+  logic signed [             15:0]      scan_step;
+  logic        [      POWER_W-1:0]      los_thresh;
+  logic        [              7:0]      los_blocks;
+  logic                                 los;
+  logic                                 los_enter;
+  logic                                 los_exit;
 
-  fe_ctrl_t                       reg_fe_ctrl;
-  logic                           reg_scan_en;
-  logic        [        7:0]      reg_scan_blocks;
-  tr_ctrl_t                       reg_tr_ctrl;
-  adapt_ctrl_t                    reg_adapt_ctrl;
-  foe_ctrl_t                      reg_foe_ctrl;
-  cpe_ctrl_t                      reg_cpe_ctrl;
-  fs_ctrl_t                       reg_fs_ctrl;
-  out_ctrl_t                      reg_out_ctrl;
+  fe_ctrl_t                             reg_fe_ctrl;
+  logic                                 reg_scan_en;
+  logic        [              7:0]      reg_scan_blocks;
+  tr_ctrl_t                             reg_tr_ctrl;
+  adapt_ctrl_t                          reg_adapt_ctrl;
+  foe_ctrl_t                            reg_foe_ctrl;
+  cpe_ctrl_t                            reg_cpe_ctrl;
+  fs_ctrl_t                             reg_fs_ctrl;
+  out_ctrl_t                            reg_out_ctrl;
 
-  logic        [  IRQ_N-1:0]      events;
-  param_bank_t                    bank;
-  logic                           in_set;
+  logic        [        IRQ_N-1:0]      events;
+  param_bank_t                          bank;
+  logic                                 in_set;
 
   gsv_ctrl_regs #(
       .P(P)
@@ -202,6 +205,7 @@ module gsv_ctrl
       .i_gen_busy    (gen_busy),
       .i_gen_ready   (gen_ready),
       .i_in_flight   (in_flight),
+      .i_ramp        (ramp),
       .i_tag         (in_set),
       .i_tail_tag    (i_tail_set),
       .i_active      (bank[in_set]),
@@ -211,6 +215,8 @@ module gsv_ctrl
       .o_commit      (sw_commit),
       .o_soft_rst    (soft_rst),
       .o_disp_sel    (disp_sel),
+      .o_ramp_step   (ramp_step),
+      .o_ramp_blocks (ramp_blocks),
       .i_seq_state   (seq_state),
       .i_los         (los),
       .i_stage_met   (stage_met),
@@ -263,6 +269,10 @@ module gsv_ctrl
   logic                     gen_bank;
   logic signed [DISP_W-1:0] gen_disp;
   logic        [      15:0] gen_scale;
+  logic                     ramp_en;
+
+  // A dispersion change is ramped only while the taps adapt in DD
+  assign ramp_en = (o_adapt_ctrl.mode == ADAPT_DD) && !o_adapt_ctrl.hold;
 
   gsv_ctrl_commit #(
       .P(P)
@@ -275,6 +285,9 @@ module gsv_ctrl
       .i_disp_sel    (disp_sel),
       .i_sw_commit   (sw_commit),
       .i_seq_commit  (seq_commit),
+      .i_ramp_en     (ramp_en),
+      .i_ramp_step   (ramp_step),
+      .i_ramp_blocks (ramp_blocks),
       .i_scan_done   (i_cdc_status.scan_done),
       .i_scan_peak   (i_cdc_status.scan_peak),
       .i_scan_step   (scan_step),
@@ -297,6 +310,7 @@ module gsv_ctrl
       .o_in_flight   (in_flight),
       .o_seq_busy    (seq_busy),
       .o_commit_done (commit_done),
+      .o_ramp        (ramp),
       .o_scan_disp   (scan_disp),
       .o_scan_valid  (scan_valid),
       .o_scan_result (scan_result)

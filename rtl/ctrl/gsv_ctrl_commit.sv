@@ -20,6 +20,11 @@ module gsv_ctrl_commit
     input logic       i_sw_commit,
     input logic       i_seq_commit,
 
+    // dispersion ramp
+    input logic                     i_ramp_en,
+    input logic [  RAMP_STEP_W-1:0] i_ramp_step,
+    input logic [RAMP_BLOCKS_W-1:0] i_ramp_blocks,
+
     // scan result
     input logic                          i_scan_done,
     input logic        [SCAN_ADDR_W-1:0] i_scan_peak,
@@ -47,6 +52,7 @@ module gsv_ctrl_commit
     output logic                     o_in_flight,
     output logic                     o_seq_busy,
     output logic                     o_commit_done,
+    output logic                     o_ramp,
     output logic signed [DISP_W-1:0] o_scan_disp,
     output logic                     o_scan_valid,
     output logic                     o_scan_result
@@ -56,6 +62,7 @@ module gsv_ctrl_commit
   localparam int FFT_T = NFFT / FFT_W;
   localparam int BLK_W = (FFT_T > 1) ? $clog2(FFT_T) : 1;
   localparam int PROD_W = SCAN_ADDR_W + 16;
+  localparam int RAMP_W = DISP_W + 2;
 
   localparam logic signed [PROD_W-1:0] DISP_MAX = PROD_W'((1 <<< (DISP_W - 1)) - 1);
   localparam logic signed [PROD_W-1:0] DISP_MIN = -PROD_W'(1 <<< (DISP_W - 1));
@@ -149,8 +156,14 @@ module gsv_ctrl_commit
   param_bank_t              bank_r;
   logic signed [DISP_W-1:0] gen_disp_r;
   logic        [      15:0] gen_scale_r;
+  logic                     step_r;
+  logic                     ramp_r;
 
   logic                     gen_go;
+  logic                     sw_go;
+  logic                     sw_last;
+  logic signed [DISP_W-1:0] sw_disp;
+  logic signed [DISP_W-1:0] sw_target;
   logic                     take;
   logic                     use_seq;
   param_set_t               active;
@@ -161,8 +174,8 @@ module gsv_ctrl_commit
 
   // Nothing starts in the last cycle before a soft reset takes the datapath,
   // or the tag would flip in a cycle that is no block start.
-  assign gen_go = flow_rst_n && !i_soft_rst && (pending_r || seq_pending_r) && !in_flight_r &&
-      !gen_start_r && !gen_busy_r && !gen_ready_r;
+  assign gen_go = flow_rst_n && !i_soft_rst && (sw_go || (!pending_r && seq_pending_r)) &&
+      !in_flight_r && !gen_start_r && !gen_busy_r && !gen_ready_r;
 
   assign take = blk_last && !i_soft_rst && gen_ready_r && !in_flight_r && !tail_wait_r;
 
@@ -172,11 +185,12 @@ module gsv_ctrl_commit
     request.cd_scale = gen_scale_r;
   end
 
-  // Software pending survives the soft reset, so generation restarts for it
+  // Software pending survives the soft reset, so generation restarts for it.
+  // It is kept through the steps of a ramp and cleared by the last.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pending_r <= 1'b0;
-    end else if (take && !src_seq_r) begin
+    end else if (take && !src_seq_r && !step_r) begin
       pending_r <= 1'b0;
     end else if (i_sw_commit) begin
       pending_r <= 1'b1;
@@ -190,6 +204,74 @@ module gsv_ctrl_commit
       seq_pending_r <= 1'b0;
     end else if (i_seq_commit) begin
       seq_pending_r <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Dispersion ramp
+  // ---------------------------------------------------------------------------
+  // The bounds one step away from the active dispersion are registered, so
+  // that the step choice at generation start is a single compare. They are
+  // one cycle late after a take, which the in-flight commit covers.
+  logic signed [       RAMP_W-1:0] up_r;
+  logic signed [       RAMP_W-1:0] down_r;
+  logic signed [       RAMP_W-1:0] target_wide;
+  logic signed [       DISP_W-1:0] ramp_target_r;
+  logic        [RAMP_BLOCKS_W-1:0] ramp_wait_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      up_r   <= '0;
+      down_r <= '0;
+    end else begin
+      up_r   <= RAMP_W'(active.disp) + RAMP_W'(i_ramp_step);
+      down_r <= RAMP_W'(active.disp) - RAMP_W'(i_ramp_step);
+    end
+  end
+
+  // The target of a ramp is fixed once its first step is taken
+  assign sw_target = ramp_r ? ramp_target_r :
+      (i_disp_sel || !scan_valid_r) ? i_stage.disp : scan_disp_r;
+  assign target_wide = RAMP_W'(sw_target);
+
+  always_comb begin
+    sw_last = 1'b1;
+    sw_disp = sw_target;
+    if (i_ramp_en && (i_ramp_step != '0)) begin
+      if (target_wide > up_r) begin
+        sw_last = 1'b0;
+        sw_disp = up_r[DISP_W-1:0];
+      end else if (target_wide < down_r) begin
+        sw_last = 1'b0;
+        sw_disp = down_r[DISP_W-1:0];
+      end
+    end
+  end
+
+  assign sw_go = pending_r && (ramp_wait_r == '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ramp_r        <= 1'b0;
+      ramp_target_r <= '0;
+    end else begin
+      if (gen_go && !use_seq) begin
+        ramp_target_r <= sw_target;
+      end
+      if (take && !src_seq_r) begin
+        ramp_r <= step_r;
+      end
+    end
+  end
+
+  // Blocks to the next step, counted from the take of the step before
+  always_ff @(posedge i_clk) begin
+    if (!flow_rst_n) begin
+      ramp_wait_r <= '0;
+    end else if (take && !src_seq_r && step_r) begin
+      ramp_wait_r <= i_ramp_blocks;
+    end else if (o_in_blk_start && (ramp_wait_r != '0)) begin
+      ramp_wait_r <= ramp_wait_r - 1'b1;
     end
   end
 
@@ -221,14 +303,17 @@ module gsv_ctrl_commit
       src_seq_r   <= 1'b0;
       gen_disp_r  <= '0;
       gen_scale_r <= '0;
+      step_r      <= 1'b0;
     end else if (gen_go) begin
       src_seq_r <= use_seq;
       if (use_seq) begin
         gen_disp_r  <= scan_disp_r;
         gen_scale_r <= active.cd_scale;
+        step_r      <= 1'b0;
       end else begin
-        gen_disp_r  <= (i_disp_sel || !scan_valid_r) ? i_stage.disp : scan_disp_r;
+        gen_disp_r  <= sw_disp;
         gen_scale_r <= i_stage.cd_scale;
+        step_r      <= !sw_last;
       end
     end
   end
@@ -325,7 +410,8 @@ module gsv_ctrl_commit
   assign o_gen_ready   = gen_ready_r;
   assign o_in_flight   = in_flight_r;
   assign o_seq_busy    = seq_pending_r || in_flight_r || tr_wait_r;
-  assign o_commit_done = done;
+  assign o_commit_done = done && !step_r;
+  assign o_ramp        = ramp_r;
   assign o_scan_disp   = scan_disp_r;
   assign o_scan_valid  = scan_valid_r;
   assign o_scan_result = scan_result_r;
@@ -370,6 +456,23 @@ module gsv_ctrl_commit
 
   a_inactive_bank_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !take |=> $stable(bank_r));
+
+  a_step_from_software :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) step_r |-> !src_seq_r);
+
+  a_ramp_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ramp_r |-> pending_r);
+
+  a_ramp_wait_in_ramp :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (ramp_wait_r != '0) |-> ramp_r);
+
+  a_step_size :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_gen_start && step_r && $stable(
+      i_ramp_step
+  ) && $past(
+      $stable(i_ramp_step)
+  ) |-> (gen_disp_r - active.disp == DISP_W'(i_ramp_step)) ||
+      (active.disp - gen_disp_r == DISP_W'(i_ramp_step)));
 `endif
 
 endmodule

@@ -51,6 +51,7 @@ package gsv_ctrl_pkg;
   localparam addr_t SCAN_STEP_OFS = 18'h04C;
   localparam addr_t LOS_CFG_OFS = 18'h050;
   localparam addr_t SEQ_CRIT_OFS = 18'h054;
+  localparam addr_t CD_RAMP_OFS = 18'h058;
 
   // Parameter set, staging at 0x100 and active copy at 0x200
   localparam addr_t STAGE_OFS = 18'h100;
@@ -134,6 +135,12 @@ package gsv_ctrl_pkg;
   localparam int PSET_IN_FLIGHT = 4;
   localparam int PSET_TAG = 5;
   localparam int PSET_TAIL_TAG = 6;
+  localparam int PSET_RAMP = 7;
+
+  // CD_RAMP
+  localparam int RAMP_STEP_W = 16;
+  localparam int RAMP_BLOCKS_W = 8;
+  localparam int RAMP_BLOCKS = 16;  // field position
 
   // SCAN_DISP
   localparam int SCAN_DISP_VALID = 31;
@@ -194,6 +201,7 @@ package gsv_ctrl_pkg;
   localparam index_t I_SCAN_STEP = SCAN_STEP_OFS[REG_W+1:2];
   localparam index_t I_LOS_CFG = LOS_CFG_OFS[REG_W+1:2];
   localparam index_t I_SEQ_CRIT = SEQ_CRIT_OFS[REG_W+1:2];
+  localparam index_t I_CD_RAMP = CD_RAMP_OFS[REG_W+1:2];
   localparam index_t I_STAGE = STAGE_OFS[REG_W+1:2];
   localparam index_t I_ACTIVE = ACTIVE_OFS[REG_W+1:2];
   localparam index_t I_FE_CTRL = FE_CTRL_OFS[REG_W+1:2];
@@ -247,6 +255,7 @@ package gsv_ctrl_pkg;
   localparam word_t HALF_MASK = 32'h0000_FFFF;
   localparam word_t LOS_CFG_MASK = 32'h00FF_FFFF;
   localparam word_t SEQ_CRIT_MASK = 32'h00FF_FFFF;
+  localparam word_t CD_RAMP_MASK = 32'h00FF_FFFF;
   localparam word_t SEQ_FREQ_TOL_MASK = 32'h00FF_FFFF;
   localparam word_t FE_CTRL_MASK = 32'h0000_FF0F;
   localparam word_t CDC_CTRL_MASK = 32'h0000_FF01;
@@ -282,6 +291,7 @@ package gsv_ctrl_pkg;
     word_t scan_step;
     word_t los_cfg;
     word_t seq_crit;
+    word_t cd_ramp;
     word_t fe_ctrl;
     word_t cdc_ctrl;
     word_t tr_ctrl;
@@ -308,6 +318,7 @@ package gsv_ctrl_pkg;
   localparam word_t SCAN_STEP_RESET = 32'h0000_0112;  // 274 ps/nm per candidate
   localparam word_t LOS_CFG_RESET = 32'h0004_0040;  // 4 blocks under 0x0040
   localparam word_t SEQ_CRIT_RESET = 32'h0004_0808;  // FREQ 4 blocks, DD 8 and RDE 8 updates
+  localparam word_t CD_RAMP_RESET = 32'h0008_0014;  // 8 blocks per step, 20 ps/nm
 
   localparam word_t PS_MODE_RESET = 32'h0000_0000;
   localparam word_t PS_DISP_RESET = 32'h0000_0000;

@@ -25,6 +25,7 @@ module gsv_ctrl_rdmux
     input logic                     i_gen_busy,
     input logic                     i_gen_ready,
     input logic                     i_in_flight,
+    input logic                     i_ramp,
     input logic                     i_tag,
     input logic                     i_tail_tag,
     input logic signed [DISP_W-1:0] i_scan_disp,
@@ -119,6 +120,7 @@ module gsv_ctrl_rdmux
           rdata[PSET_IN_FLIGHT]   = i_in_flight;
           rdata[PSET_TAG]         = i_tag;
           rdata[PSET_TAIL_TAG]    = i_tail_tag;
+          rdata[PSET_RAMP]        = i_ramp;
         end
         I_SCAN_DISP: begin
           read_only = 1'b1;
@@ -139,6 +141,7 @@ module gsv_ctrl_rdmux
         I_SCAN_STEP:    rdata = i_words.scan_step;
         I_LOS_CFG:      rdata = i_words.los_cfg;
         I_SEQ_CRIT:     rdata = i_words.seq_crit;
+        I_CD_RAMP:      rdata = i_words.cd_ramp;
         I_FE_CTRL:      rdata = i_words.fe_ctrl;
         I_CDC_CTRL:     rdata = i_words.cdc_ctrl;
         I_TR_CTRL:      rdata = i_words.tr_ctrl;

@@ -27,20 +27,23 @@ module gsv_ctrl_regs
     output logic              o_err,
 
     // commit
-    input  logic                     i_pending,
-    input  logic                     i_seq_pending,
-    input  logic                     i_gen_busy,
-    input  logic                     i_gen_ready,
-    input  logic                     i_in_flight,
-    input  logic                     i_tag,
-    input  logic                     i_tail_tag,
-    input  param_set_t               i_active,
-    input  logic signed [DISP_W-1:0] i_scan_disp,
-    input  logic                     i_scan_valid,
-    output param_set_t               o_stage,
-    output logic                     o_commit,
-    output logic                     o_soft_rst,
-    output logic                     o_disp_sel,
+    input  logic                            i_pending,
+    input  logic                            i_seq_pending,
+    input  logic                            i_gen_busy,
+    input  logic                            i_gen_ready,
+    input  logic                            i_in_flight,
+    input  logic                            i_ramp,
+    input  logic                            i_tag,
+    input  logic                            i_tail_tag,
+    input  param_set_t                      i_active,
+    input  logic signed [       DISP_W-1:0] i_scan_disp,
+    input  logic                            i_scan_valid,
+    output param_set_t                      o_stage,
+    output logic                            o_commit,
+    output logic                            o_soft_rst,
+    output logic                            o_disp_sel,
+    output logic        [  RAMP_STEP_W-1:0] o_ramp_step,
+    output logic        [RAMP_BLOCKS_W-1:0] o_ramp_blocks,
 
     // sequencer and LOS
     input  seq_state_e                     i_seq_state,
@@ -109,6 +112,7 @@ module gsv_ctrl_regs
   word_t                         scan_step_r;
   word_t                         los_cfg_r;
   word_t                         seq_crit_r;
+  word_t                         cd_ramp_r;
   ps_words_t                     stage_r;
   word_t                         fe_ctrl_r;
   word_t                         cdc_ctrl_r;
@@ -162,6 +166,7 @@ module gsv_ctrl_regs
           scan_step: scan_step_r,
           los_cfg: los_cfg_r,
           seq_crit: seq_crit_r,
+          cd_ramp: cd_ramp_r,
           fe_ctrl: fe_ctrl_r,
           cdc_ctrl: cdc_ctrl_r,
           tr_ctrl: tr_ctrl_r,
@@ -200,6 +205,7 @@ module gsv_ctrl_regs
       .i_gen_busy    (i_gen_busy),
       .i_gen_ready   (i_gen_ready),
       .i_in_flight   (i_in_flight),
+      .i_ramp        (i_ramp),
       .i_tag         (i_tag),
       .i_tail_tag    (i_tail_tag),
       .i_scan_disp   (i_scan_disp),
@@ -248,6 +254,7 @@ module gsv_ctrl_regs
       scan_step_r    <= SCAN_STEP_RESET;
       los_cfg_r      <= LOS_CFG_RESET;
       seq_crit_r     <= SEQ_CRIT_RESET;
+      cd_ramp_r      <= CD_RAMP_RESET;
       stage_r        <= PS_RESET;
       fe_ctrl_r      <= FE_CTRL_RESET;
       cdc_ctrl_r     <= CDC_CTRL_RESET;
@@ -277,6 +284,7 @@ module gsv_ctrl_regs
         I_SCAN_STEP: scan_step_r <= merge(scan_step_r, i_wdata, i_strb, HALF_MASK);
         I_LOS_CFG: los_cfg_r <= merge(los_cfg_r, i_wdata, i_strb, LOS_CFG_MASK);
         I_SEQ_CRIT: seq_crit_r <= merge(seq_crit_r, i_wdata, i_strb, SEQ_CRIT_MASK);
+        I_CD_RAMP: cd_ramp_r <= merge(cd_ramp_r, i_wdata, i_strb, CD_RAMP_MASK);
         I_FE_CTRL: fe_ctrl_r <= merge(fe_ctrl_r, i_wdata, i_strb, FE_CTRL_MASK);
         I_CDC_CTRL: cdc_ctrl_r <= merge(cdc_ctrl_r, i_wdata, i_strb, CDC_CTRL_MASK);
         I_TR_CTRL: tr_ctrl_r <= merge(tr_ctrl_r, i_wdata, i_strb, TR_CTRL_MASK);
@@ -351,6 +359,8 @@ module gsv_ctrl_regs
   assign o_commit = commit_r;
   assign o_soft_rst = ctrl_r[CTRL_SOFT_RST];
   assign o_disp_sel = ctrl_r[CTRL_DISP_SEL];
+  assign o_ramp_step = cd_ramp_r[RAMP_STEP_W-1:0];
+  assign o_ramp_blocks = cd_ramp_r[RAMP_BLOCKS+:RAMP_BLOCKS_W];
 
   assign o_seq_en = seq_ctrl_r[SEQ_EN];
   assign o_seq_hold = seq_ctrl_r[SEQ_HOLD];
