@@ -27,7 +27,7 @@ module tb_ctrl
   localparam logic [17:0] SEQ_CTRL = 18'h030, SEQ_STATUS = 18'h034;
   localparam logic [17:0] SEQ_TIMEOUT0 = 18'h038, SEQ_TIMEOUT1 = 18'h03C, SEQ_ACQ = 18'h040;
   localparam logic [17:0] SEQ_THRESH = 18'h044, SEQ_FREQ_TOL = 18'h048, SCAN_STEP = 18'h04C;
-  localparam logic [17:0] LOS_CFG = 18'h050, SEQ_CRIT = 18'h054;
+  localparam logic [17:0] LOS_CFG = 18'h050, SEQ_CRIT = 18'h054, CD_RAMP = 18'h058;
   localparam logic [17:0] STAGE = 18'h100, ACTIVE = 18'h200;
   localparam logic [17:0] FE_CTRL = 18'h300, CDC_CTRL = 18'h304, TR_CTRL = 18'h308;
   localparam logic [17:0] ADAPT_CTRL = 18'h30C, FOE_CTRL = 18'h310, CPE_CTRL = 18'h314;
@@ -100,6 +100,7 @@ module tb_ctrl
     regs.push_back('{SCAN_STEP, K_RW, 32'h0000_0112, 32'h0000_FFFF});
     regs.push_back('{LOS_CFG, K_RW, 32'h0004_0040, 32'h00FF_FFFF});
     regs.push_back('{SEQ_CRIT, K_RW, 32'h0004_0808, 32'h00FF_FFFF});
+    regs.push_back('{CD_RAMP, K_RW, 32'h0008_0014, 32'h00FF_FFFF});
     for (int i = 0; i < 10; i++) begin
       regs.push_back('{STAGE + 18'(4 * i), K_RW, STAGE_RESET[i], STAGE_MASK[i]});
       regs.push_back('{ACTIVE + 18'(4 * i), K_RO, STAGE_RESET[i], 32'h0});
@@ -626,7 +627,7 @@ module tb_ctrl
       18'h00C,
       18'h028,
       18'h02C,
-      18'h058,
+      18'h05C,
       18'h0FC,
       18'h128,
       18'h1FC,
@@ -2004,6 +2005,268 @@ module tb_ctrl
     power_on = 1'b0;
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Dispersion ramp
+  // ---------------------------------------------------------------------------
+  localparam int PSET_RAMP = 7;
+  localparam logic [31:0] ADAPT_DD = 32'h0008_401B;
+  localparam logic [31:0] ADAPT_DD_HELD = 32'h0008_401F;
+  localparam logic [31:0] ADAPT_RDE = 32'h0008_401A;
+
+  // Expected dispersion of every step, from the register description: steps
+  // of STEP toward the target, the last one partial, or the target at once
+  function automatic void ramp_plan(input int from, input int to, input int step, ref int plan[$]);
+    int value = from;
+    plan.delete();
+    do begin
+      if (step != 0 && to - value > step) value += step;
+      else if (step != 0 && value - to > step) value -= step;
+      else value = to;
+      plan.push_back(value);
+    end while (value != to);
+  endfunction
+
+  function automatic words_t with_disp(words_t w, int value);
+    words_t out = w;
+    out[1] = 32'(value) & STAGE_MASK[1];
+    return out;
+  endfunction
+
+  // Waits for the real beats of a step to leave the tail and checks that no
+  // COMMIT_DONE comes of it
+  task automatic check_step_drain(input bit new_tag);
+    int n = 0;
+    while (!tail_real(
+        new_tag
+    )) begin
+      @(negedge clk);
+      n++;
+      if (n > MAX_LAT + 4 * FFT_T) begin
+        check(1'b0, "step never reached the tail");
+        return;
+      end
+    end
+    repeat (3) begin
+      @(negedge clk);
+      check(!irq, "COMMIT_DONE raised by a step before the last");
+    end
+  endtask
+
+  // Runs one commit from the staging words w and checks each step against
+  // the plan. A negative break_after leaves the ramp alone; otherwise the
+  // task returns after that many steps with the ramp in progress.
+  task automatic ramp_steps(input words_t w, input int plan[$], input int blocks, input string what,
+                            input int break_after = -1);
+    longint        flip_at;
+    longint        prev_flip;
+    int            earlier;
+    int            flips_before;
+    logic   [31:0] status;
+
+    flips_before = flips;
+    earlier = gen_starts;
+    apb_write(PSET_CMD, 32'h1);
+    foreach (plan[k]) begin
+      if (k > 0) begin
+        wait_gen_start(earlier);
+        // the next step waits for the drain and for BLOCKS block starts
+        check(gen_start_cycle - prev_flip >= longint'(blocks - 1) * FFT_T, $sformatf(
+              "%s: step %0d generated %0d cycles after the step before, BLOCKS %0d",
+              what,
+              k,
+              gen_start_cycle - prev_flip,
+              blocks
+              ));
+        check(gen_start_cycle - prev_flip <= longint'(blocks) * FFT_T + tail_lat + 8, $sformatf(
+              "%s: step %0d generated late, %0d cycles after the step before",
+              what,
+              k,
+              gen_start_cycle - prev_flip
+              ));
+      end
+      wait_flip(20 * FFT_T + MAX_LAT, flip_at);
+      earlier   = gen_starts;
+      prev_flip = flip_at;
+      check(bank[in_set] == words_to_set(with_disp(w, plan[k])), $sformatf(
+            "%s: step %0d set, dispersion %0d, expected %0d", what, k, bank[in_set].disp, plan[k]));
+      if (k < plan.size() - 1) begin
+        read_field(PSET_STATUS, status);
+        check(status[0] && status[PSET_RAMP], $sformatf(
+              "%s: PENDING or RAMP clear after step %0d, PSET_STATUS %08h", what, k, status));
+        if (k == break_after) return;
+        check_step_drain(in_set);
+      end
+    end
+    check_drain(in_set);
+    read_field(PSET_STATUS, status);
+    check(status[4:0] == 5'h0 && !status[PSET_RAMP], $sformatf(
+          "%s: PSET_STATUS %08h after the last step", what, status));
+    check(flips - flips_before == plan.size(), $sformatf(
+          "%s: %0d flips for %0d steps", what, flips - flips_before, plan.size()));
+    clear_commit_irq();
+  endtask
+
+  task automatic ramp_commit(input int to, input int step, input int blocks, input bit ramped,
+                             input string what);
+    words_t w;
+    int     plan[$];
+    w = with_disp(random_set(), to);
+    apb_write(CD_RAMP, (32'(blocks) << 16) | 32'(step));
+    write_stage(w);
+    ramp_plan(int'(bank[in_set].disp), to, ramped ? step : 0, plan);
+    ramp_steps(w, plan, blocks, what);
+  endtask
+
+  task automatic test_commit_ramp();
+    apb_read_check(CD_RAMP, 32'h0008_0014);
+    apb_write(CD_RAMP, 32'hFFFF_FFFF);
+    apb_read_check(CD_RAMP, 32'h00FF_FFFF);
+    apb_write(CTRL, 32'h2);
+    apb_write(IRQ_ENABLE, 32'h1 << B_COMMIT);
+    apb_write(ADAPT_CTRL, ADAPT_DD);
+
+    ramp_commit(137, 20, 8, 1'b1, "137 ps/nm at the reset step");
+    ramp_commit(-45, 50, 2, 1'b1, "down by 182 in steps of 50");
+    ramp_commit(15, 20, 1, 1'b1, "up by a multiple of the step");
+    ramp_commit(-300, 100, 0, 1'b1, "BLOCKS 0");
+    ramp_commit(1000, 0, 3, 1'b1, "STEP 0");
+    ramp_commit(1000, 20, 3, 1'b1, "no change");
+    ramp_commit(-2000, 65535, 1, 1'b1, "step above the change");
+    apb_write(ADAPT_CTRL, ADAPT_DD_HELD);
+    ramp_commit(500, 20, 1, 1'b0, "taps held in DD");
+    apb_write(ADAPT_CTRL, ADAPT_RDE);
+    ramp_commit(-131072, 20, 1, 1'b0, "RDE");
+    apb_write(ADAPT_CTRL, ADAPT_DD);
+    ramp_commit(-131000, 20, 1, 1'b1, "from the range end");
+  endtask
+
+  // Requests that meet a ramp: COMMIT and staging writes, leaving DD by the
+  // register and by the sequencer, soft reset with and without the
+  // sequencer, and LOS
+  task automatic ramp_break(input int to, input int step, input int blocks, input int after,
+                            output words_t w, output int plan[$]);
+    w = with_disp(random_set(), to);
+    apb_write(CD_RAMP, (32'(blocks) << 16) | 32'(step));
+    write_stage(w);
+    ramp_plan(int'(bank[in_set].disp), to, step, plan);
+    ramp_steps(w, plan, blocks, $sformatf("ramp to %0d", to), after);
+  endtask
+
+  task automatic finish_at_once(input words_t w, input int blocks, input string what);
+    int plan[$];
+    logic [31:0] status;
+    longint flip_at;
+    wait_flip(20 * FFT_T + MAX_LAT + blocks * FFT_T, flip_at);
+    check(bank[in_set] == words_to_set(w), $sformatf(
+          "%s: dispersion %0d after the break, expected %0d at once",
+          what,
+          bank[in_set].disp,
+          disp_of(
+              w
+          )
+          ));
+    check_drain(in_set);
+    read_field(PSET_STATUS, status);
+    check(status[4:0] == 5'h0 && !status[PSET_RAMP], $sformatf(
+          "%s: PSET_STATUS %08h at the end", what, status));
+    clear_commit_irq();
+  endtask
+
+  task automatic test_commit_ramp_break();
+    words_t        w;
+    int            plan         [$];
+    int            rest         [$];
+    int            flips_before;
+    logic   [31:0] status;
+
+    apb_write(CTRL, 32'h2);
+    apb_write(IRQ_ENABLE, 32'h1 << B_COMMIT);
+    apb_write(SEQ_TIMEOUT0, 32'h0);
+    apb_write(SEQ_TIMEOUT1, 32'h0);
+    apb_write(ADAPT_CTRL, ADAPT_DD);
+
+    // COMMIT and a staging write during the ramp
+    flips_before = flips;
+    ramp_break(100, 20, 4, 1, w, plan);
+    apb_write(PSET_CMD, 32'h1);
+    apb_write(STAGE + 18'h4, 32'h0000_0777, 4'hF, 1'b1);
+    apb_read_check(STAGE + 18'h4, w[1]);
+    read_field(PSET_STATUS, status);
+    check(status[0] && status[PSET_RAMP], "ramp lost after a COMMIT in mid-ramp");
+    for (int k = 2; k < plan.size(); k++) rest.push_back(plan[k]);
+    check_step_drain(in_set);
+    ramp_steps(w, rest, 4, "after a COMMIT in mid-ramp");
+    wait_blocks(8 + (tail_lat + gen_lat) / FFT_T);
+    check(flips - flips_before == plan.size(), $sformatf(
+          "%0d flips for a ramp of %0d steps and a COMMIT in mid-ramp",
+          flips - flips_before,
+          plan.size()
+          ));
+    check(!irq, "second COMMIT_DONE after a COMMIT in mid-ramp");
+
+    // adaptation leaves DD by its register
+    ramp_break(300, 20, 2, 2, w, plan);
+    apb_write(ADAPT_CTRL, ADAPT_RDE);
+    finish_at_once(w, 2, "RDE written in mid-ramp");
+
+    // sequencer in DD, then forced to FRAME
+    apb_write(ADAPT_CTRL, ADAPT_RDE);
+    apb_write(SEQ_CTRL, 32'h0000_007B);
+    wait_state(S_DD, 20, "forced DD");
+    ramp_break(200, 20, 2, 1, w, plan);
+    apb_write(SEQ_CTRL, 32'h0000_006B);
+    wait_state(S_FRAME, 20, "forced FRAME");
+    finish_at_once(w, 2, "sequencer left DD in mid-ramp");
+
+    // soft reset with the sequencer in DD: it restarts, and the rest is at once
+    apb_write(SEQ_CTRL, 32'h0000_007B);
+    wait_state(S_DD, 20, "forced DD");
+    ramp_break(400, 20, 2, 1, w, plan);
+    apb_write(CTRL, 32'h3);
+    wait_blocks(2);
+    read_field(PSET_STATUS, status);
+    check(status[0] && status[PSET_RAMP] && !status[4], $sformatf(
+          "PSET_STATUS %08h in a soft reset in mid-ramp", status));
+    apb_write(CTRL, 32'h2);
+    finish_at_once(w, 2, "soft reset in mid-ramp, sequencer on");
+
+    // soft reset with the adaptation in DD by its register: the ramp goes on
+    apb_write(SEQ_CTRL, 32'h0);
+    apb_write(ADAPT_CTRL, ADAPT_DD);
+    ramp_break(500, 20, 2, 1, w, plan);
+    apb_write(CTRL, 32'h3);
+    wait_blocks(2);
+    apb_write(CTRL, 32'h2);
+    ramp_plan(int'(bank[in_set].disp), 500, 20, rest);
+    rest.delete(0);  // generation restarts for the step lost in the reset
+    ramp_plan(int'(bank[in_set].disp), 500, 20, plan);
+    begin
+      longint flip_at;
+      foreach (plan[k]) begin
+        wait_flip(20 * FFT_T + MAX_LAT + 2 * FFT_T, flip_at);
+        check(bank[in_set] == words_to_set(with_disp(w, plan[k])), $sformatf(
+              "after a soft reset in mid-ramp: dispersion %0d, expected %0d",
+              bank[in_set].disp,
+              plan[k]
+              ));
+      end
+    end
+    check_drain(in_set);
+    clear_commit_irq();
+
+    // LOS in mid-ramp holds the taps, and the rest is at once
+    apb_write(LOS_CFG, 32'h0002_0040);
+    power    = 16'h0100;
+    power_on = 1'b1;
+    apb_write(SEQ_CTRL, 32'h0000_007B);
+    wait_state(S_DD, 20, "forced DD");
+    ramp_break(700, 20, 6, 1, w, plan);
+    power = 16'h0010;
+    wait_state(S_LOS, 6 * FFT_T, "LOS");
+    finish_at_once(w, 6, "LOS in mid-ramp");
+    power = 16'h0100;
+  endtask
+
 `ifdef VERILATOR
   // The DUT registers and every $past value start at random in this build, so
   // the assertions wait until the reset has been sampled twice.
@@ -2030,21 +2293,23 @@ module tb_ctrl
     apply_reset();
     wait_cycles(2);
     case (test)
-      "regs":             test_regs();
-      "windows":          test_windows();
-      "commit":           test_commit();
-      "commit_b2b":       test_commit_b2b();
-      "commit_reset":     test_commit_reset();
-      "commit_soft_edge": test_commit_soft_edge();
-      "commit_seq":       test_commit_seq();
-      "commit_empty":     test_commit_empty();
-      "commit_random":    test_commit_random();
-      "irq":              test_irq();
-      "resets":           test_resets();
-      "seq":              test_seq();
-      "seq_timeout":      test_seq_timeout();
-      "los":              test_los();
-      default:            $fatal(1, "unknown test %s", test);
+      "regs":              test_regs();
+      "windows":           test_windows();
+      "commit":            test_commit();
+      "commit_b2b":        test_commit_b2b();
+      "commit_reset":      test_commit_reset();
+      "commit_soft_edge":  test_commit_soft_edge();
+      "commit_seq":        test_commit_seq();
+      "commit_empty":      test_commit_empty();
+      "commit_random":     test_commit_random();
+      "irq":               test_irq();
+      "resets":            test_resets();
+      "seq":               test_seq();
+      "seq_timeout":       test_seq_timeout();
+      "los":               test_los();
+      "commit_ramp":       test_commit_ramp();
+      "commit_ramp_break": test_commit_ramp_break();
+      default:             $fatal(1, "unknown test %s", test);
     endcase
     wait_cycles(4);
     if (errors == 0 && checks > 0) begin
