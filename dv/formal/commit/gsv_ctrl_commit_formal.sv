@@ -11,23 +11,26 @@ module gsv_ctrl_commit_formal
     parameter int L = 4,
     parameter int M = 2
 ) (
-    input  logic                               i_clk,
-    input  logic                               i_rst_n,
-    input  logic                               i_soft_rst,
-    input  param_set_t                         i_stage,
-    input  logic                               i_disp_sel,
-    input  logic                               i_sw_commit,
-    input  logic                               i_seq_commit,
-    input  logic                               i_scan_done,
-    input  logic        [SCAN_ADDR_W-1:0]      i_scan_peak,
-    input  logic signed [           15:0]      i_scan_step,
-    input  logic                               i_gen_done,
-    input  logic                               i_beat_valid,
-    input  logic                               i_cdc_drop,
-    input  logic        [          L-1:0][1:0] i_stage_kind,
-    output logic                               o_take,
-    output logic                               o_commit_done,
-    output logic                               o_in_set
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
+    input  logic                                 i_soft_rst,
+    input  param_set_t                           i_stage,
+    input  logic                                 i_disp_sel,
+    input  logic                                 i_sw_commit,
+    input  logic                                 i_seq_commit,
+    input  logic                                 i_ramp_en,
+    input  logic        [  RAMP_STEP_W-1:0]      i_ramp_step,
+    input  logic        [RAMP_BLOCKS_W-1:0]      i_ramp_blocks,
+    input  logic                                 i_scan_done,
+    input  logic        [  SCAN_ADDR_W-1:0]      i_scan_peak,
+    input  logic signed [             15:0]      i_scan_step,
+    input  logic                                 i_gen_done,
+    input  logic                                 i_beat_valid,
+    input  logic                                 i_cdc_drop,
+    input  logic        [            L-1:0][1:0] i_stage_kind,
+    output logic                                 o_take,
+    output logic                                 o_commit_done,
+    output logic                                 o_in_set
 );
 
   // ---------------------------------------------------------------------------
@@ -61,6 +64,7 @@ module gsv_ctrl_commit_formal
   logic                     in_flight;
   logic                     seq_busy;
   logic                     commit_done;
+  logic                     ramp;
   logic signed [DISP_W-1:0] scan_disp;
   logic                     scan_valid;
   logic                     scan_result;
@@ -76,6 +80,9 @@ module gsv_ctrl_commit_formal
       .i_disp_sel    (i_disp_sel),
       .i_sw_commit   (i_sw_commit),
       .i_seq_commit  (i_seq_commit),
+      .i_ramp_en     (i_ramp_en),
+      .i_ramp_step   (i_ramp_step),
+      .i_ramp_blocks (i_ramp_blocks),
       .i_scan_done   (i_scan_done),
       .i_scan_peak   (i_scan_peak),
       .i_scan_step   (i_scan_step),
@@ -98,6 +105,7 @@ module gsv_ctrl_commit_formal
       .o_in_flight   (in_flight),
       .o_seq_busy    (seq_busy),
       .o_commit_done (commit_done),
+      .o_ramp        (ramp),
       .o_scan_disp   (scan_disp),
       .o_scan_valid  (scan_valid),
       .o_scan_result (scan_result)
@@ -190,6 +198,8 @@ module gsv_ctrl_commit_formal
   logic              coef_ok;
   logic              tag_ok;
   logic              gen_ok;
+  logic              done_ok;
+  logic              ramp_ok;
   param_bank_t       bank_r;
 
   always_comb begin
@@ -221,6 +231,11 @@ module gsv_ctrl_commit_formal
   assign gen_ok = !gen_start || !in_flight;
   assign bank_ok = (bank[0] == bank_r[0] || !in_use_r[0]) && (bank[1] == bank_r[1] || !in_use_r[1]);
   assign coef_ok = !(gen_start || gen_busy) || !coef_in_use[gen_bank];
+
+  // A ramp step is a commit of its own, but only the last one completes the
+  // request, and software sees it pending from the first step to the last.
+  assign done_ok = !commit_done || !u_dut.step_r;
+  assign ramp_ok = !ramp || pending;
   assign o_take = u_dut.take;
 
   // ---------------------------------------------------------------------------
@@ -254,7 +269,11 @@ module gsv_ctrl_commit_formal
       assert (gen_ok);
       assert (bank_ok);
       assert (coef_ok);
+      assert (done_ok);
+      assert (ramp_ok);
       cover (commit_done && in_use != '0);
+      cover (u_dut.take && !u_dut.step_r && ramp);
+      cover (u_dut.take && u_dut.step_r && ramp);
       cover (gen_busy && in_use[!gen_bank]);
       cover (u_dut.take && in_use != '0);
       cover (commit_done && u_dut.src_seq_r);
@@ -289,6 +308,18 @@ module gsv_ctrl_commit_formal
   else begin
     failures++;
     $error("a_coef_not_in_use");
+  end
+  a_done_at_last_step :
+  assert property (@(posedge i_clk) disable iff (!check) done_ok)
+  else begin
+    failures++;
+    $error("a_done_at_last_step");
+  end
+  a_ramp_pending :
+  assert property (@(posedge i_clk) disable iff (!check) ramp_ok)
+  else begin
+    failures++;
+    $error("a_ramp_pending");
   end
 `endif
 

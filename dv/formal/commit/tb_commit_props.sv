@@ -5,6 +5,7 @@
 module tb_commit_props
   import gsv_pkg::*;
   import gsv_cdc_pkg::*;
+  import gsv_ctrl_pkg::*;
 #(
     parameter int P = 128,
     parameter int L = 12,
@@ -14,23 +15,26 @@ module tb_commit_props
   localparam int CYCLES = 40000;
   localparam int WATCHDOG = CYCLES + 1000;
 
-  logic                               clk = 1'b0;
-  logic                               rst_n;
-  logic                               soft_rst;
-  param_set_t                         stage;
-  logic                               disp_sel;
-  logic                               sw_commit;
-  logic                               seq_commit;
-  logic                               scan_done;
-  logic        [SCAN_ADDR_W-1:0]      scan_peak;
-  logic signed [           15:0]      scan_step;
-  logic                               gen_done;
-  logic                               beat_valid;
-  logic                               cdc_drop;
-  logic        [          L-1:0][1:0] stage_kind;
-  logic                               take;
-  logic                               commit_done;
-  logic                               in_set;
+  logic                                 clk = 1'b0;
+  logic                                 rst_n;
+  logic                                 soft_rst;
+  param_set_t                           stage;
+  logic                                 disp_sel;
+  logic                                 sw_commit;
+  logic                                 seq_commit;
+  logic                                 ramp_en;
+  logic        [  RAMP_STEP_W-1:0]      ramp_step;
+  logic        [RAMP_BLOCKS_W-1:0]      ramp_blocks;
+  logic                                 scan_done;
+  logic        [  SCAN_ADDR_W-1:0]      scan_peak;
+  logic signed [             15:0]      scan_step;
+  logic                                 gen_done;
+  logic                                 beat_valid;
+  logic                                 cdc_drop;
+  logic        [            L-1:0][1:0] stage_kind;
+  logic                                 take;
+  logic                                 commit_done;
+  logic                                 in_set;
 
   always #5 clk = ~clk;
 
@@ -46,6 +50,9 @@ module tb_commit_props
       .i_disp_sel   (disp_sel),
       .i_sw_commit  (sw_commit),
       .i_seq_commit (seq_commit),
+      .i_ramp_en    (ramp_en),
+      .i_ramp_step  (ramp_step),
+      .i_ramp_blocks(ramp_blocks),
       .i_scan_done  (scan_done),
       .i_scan_peak  (scan_peak),
       .i_scan_step  (scan_step),
@@ -73,10 +80,12 @@ module tb_commit_props
   // ---------------------------------------------------------------------------
   int takes = 0;
   int dones = 0;
+  int steps = 0;
 
   always @(posedge clk) begin
     if (rst_n && take) takes <= takes + 1;
     if (rst_n && commit_done) dones <= dones + 1;
+    if (rst_n && take && u_harness.u_dut.step_r) steps <= steps + 1;
   end
 
   // ---------------------------------------------------------------------------
@@ -108,37 +117,43 @@ module tb_commit_props
   endfunction
 
   initial begin
-    rst_n      = 1'b0;
-    soft_rst   = 1'b0;
-    stage      = random_set();
-    disp_sel   = 1'b0;
-    sw_commit  = 1'b0;
-    seq_commit = 1'b0;
-    scan_done  = 1'b0;
-    scan_peak  = '0;
-    scan_step  = 16'sd274;
-    beat_valid = 1'b0;
-    cdc_drop   = 1'b0;
+    rst_n       = 1'b0;
+    soft_rst    = 1'b0;
+    stage       = random_set();
+    disp_sel    = 1'b0;
+    sw_commit   = 1'b0;
+    seq_commit  = 1'b0;
+    ramp_en     = 1'b0;
+    ramp_step   = 16'd20;
+    ramp_blocks = 8'd1;
+    scan_done   = 1'b0;
+    scan_peak   = '0;
+    scan_step   = 16'sd274;
+    beat_valid  = 1'b0;
+    cdc_drop    = 1'b0;
     for (int k = 0; k < L; k++) stage_kind[k] = ($urandom_range(0, 3) == 0) ? 2'd2 : 2'd0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
 
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
-      stage      <= ($urandom_range(0, 7) == 0) ? random_set() : stage;
-      disp_sel   <= $urandom_range(0, 1);
-      sw_commit  <= ($urandom_range(0, 99) < 3);
-      seq_commit <= ($urandom_range(0, 99) < 2);
-      scan_done  <= ($urandom_range(0, 499) == 0);
-      scan_peak  <= SCAN_ADDR_W'($urandom());
-      beat_valid <= ($urandom_range(0, 9) != 0);
-      cdc_drop   <= (cycle % 5000 < 1200);
-      soft_rst   <= ($urandom_range(0, 999) < 3);
-      rst_n      <= (cycle % 10000 < 9997);
+      stage       <= ($urandom_range(0, 7) == 0) ? random_set() : stage;
+      disp_sel    <= $urandom_range(0, 1);
+      sw_commit   <= ($urandom_range(0, 99) < 3);
+      seq_commit  <= ($urandom_range(0, 99) < 2);
+      ramp_en     <= (cycle % 3000 < 2000);
+      ramp_step   <= ($urandom_range(0, 999) == 0) ? 16'($urandom_range(0, 30000)) : ramp_step;
+      ramp_blocks <= ($urandom_range(0, 999) == 0) ? 8'($urandom_range(0, 3)) : ramp_blocks;
+      scan_done   <= ($urandom_range(0, 499) == 0);
+      scan_peak   <= SCAN_ADDR_W'($urandom());
+      beat_valid  <= ($urandom_range(0, 9) != 0);
+      cdc_drop    <= (cycle % 5000 < 1200);
+      soft_rst    <= ($urandom_range(0, 999) < 3);
+      rst_n       <= (cycle % 10000 < 9997);
       @(posedge clk);
     end
 
-    $display("%0d takes, %0d commits completed", takes, dones);
-    if (takes > 0 && dones > 0 && u_harness.failures == 0)
+    $display("%0d takes, %0d of them ramp steps, %0d commits completed", takes, steps, dones);
+    if (takes > 0 && dones > 0 && steps > 0 && u_harness.failures == 0)
       $display("TEST PASSED: %0d checks", takes + dones);
     else $error("%0d property failures, or no commit taken or completed", u_harness.failures);
     $finish;
