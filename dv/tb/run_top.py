@@ -68,17 +68,51 @@ def read_dispersion(path):
     lines = path.read_text().split("\n")
     if "end" not in lines:
         return None
-    return [tuple(int(v) for v in line.split()) for line in lines[:lines.index("end")]]
+    return ramp_schedule([tuple(int(v) for v in line.split()) for line in lines[:lines.index("end")]])
+
+
+def ramp_schedule(lines):
+    """(ADC beat, dispersion) of every set change.
+
+    A line of three numbers is one set change of a commit, with the commit's
+    target and the ramp step in force (0 for a change at once). Each such
+    change moves the dispersion toward the target by at most the step, as
+    the control datasheet specifies the ramp, so the model sees the same
+    dispersion at each step as the design.
+    """
+    schedule = [lines[0][:2]]
+    value = lines[0][1]
+    for line in lines[1:]:
+        beat, target = line[:2]
+        step = line[2] if len(line) > 2 else 0
+        if step and target - value > step:
+            value += step
+        elif step and value - target > step:
+            value -= step
+        else:
+            value = target
+        schedule.append((beat, value))
+    return schedule
 
 
 def receive_committed(lanes, frame, settings, schedule, p):
-    """The model chain with each dispersion from the first sample of its ADC beat on."""
+    """The model chain with each dispersion from the first sample of its ADC beat on.
+
+    The spectrum of the input is taken once, and each dispersion of the
+    schedule fills only the samples up to the next change.
+    """
     res = rx_float.Result()
     sig = rx_float.lanes_to_complex(lanes)
-    compensated = rx_float.compensate_dispersion(sig, schedule[0][1])
-    for beat, value in schedule[1:]:
-        first = beat * 2 * p
-        compensated[:, first:] = rx_float.compensate_dispersion(sig, value)[:, first:]
+    n = sig.shape[-1]
+    spectrum = np.fft.fft(sig, axis=-1)
+    compensated = np.empty(sig.shape, dtype=complex)
+    firsts = [0] + [beat * 2 * p for beat, _ in schedule[1:]] + [n]
+    for (_, value), first, last in zip(schedule, firsts[:-1], firsts[1:]):
+        first, last = min(first, n), min(last, n)
+        if last <= first:
+            continue
+        h = np.exp(-1j * channel.dispersion_phase(value, n))
+        compensated[:, first:last] = np.fft.ifft(spectrum * h[None, :], axis=-1)[:, first:last]
     sig, res.clock_ppm, _ = rx_float.recover_timing(compensated, settings)
     return rx_float.receive_timed(sig, frame, settings, res)
 
@@ -275,6 +309,25 @@ def corrupted_spans(error_map, frame, steps):
             end += 1 + int(np.argmax(flags[end + 1:end + 5]))
         spans.append(end - begin + 1)
     return spans
+
+
+def longest_span(error_map):
+    """Longest run of data symbols in error anywhere in the compared stream.
+
+    Runs are formed as in corrupted_spans, with gaps of at most three symbols
+    inside them, and they may cross superframes that follow each other.
+    """
+    longest = 0
+    begin = last = None
+    for index in sorted(error_map):
+        per = error_map[index].size
+        for k in np.nonzero(error_map[index])[0]:
+            symbol = index * per + int(k)
+            if last is None or symbol - last > 4:
+                begin = symbol
+            last = symbol
+            longest = max(longest, last - begin + 1)
+    return longest
 
 
 def describe_snapshot(path):
@@ -574,7 +627,9 @@ def check_stream(spec, case, capture, folder, p, bound=None):
             if not schedule:
                 print("no dispersion schedule from the testbench, no bound")
                 return False
-            print("model dispersion from ADC beat: " + ", ".join(f"{v} ps/nm from {b}" for b, v in schedule))
+            shown = schedule if len(schedule) <= 12 else schedule[:6] + schedule[-6:]
+            print(f"model dispersion from ADC beat, {len(schedule)} sets: " +
+                  ", ".join(f"{v} ps/nm from {b}" for b, v in shown))
         figures = bound.result() if bound else model_bound(case, capture, spec.get("model_link"), schedule, p)
         ber = result["errors"] / max(result["bits"], 1)
         print(f"RTL BER {ber:.3e} ({result['errors']} of {result['bits']} bits, {result['zeros']} zero LLRs, "
@@ -593,6 +648,12 @@ def check_stream(spec, case, capture, folder, p, bound=None):
             verdict = result["bits"] > 0 and result["errors"] <= allowed
             print(f"allowed errors {allowed:.1f}")
         (folder / "ber.json").write_text(json.dumps({**result, **figures}, indent=2) + "\n")
+    if spec.get("ramp_span_check"):
+        span = longest_span(error_map)
+        limit = case.frame.pilot_n - 1
+        print(f"longest corrupted span in the compared stream: {span} data symbols, limit {limit} "
+              f"(one pilot interval)")
+        verdict = verdict and span <= limit
     if spec.get("span_check"):
         spans = corrupted_spans(error_map, case.frame, case.link.phase_steps)
         limit = case.frame.pilot_n - 1

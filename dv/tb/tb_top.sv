@@ -26,6 +26,7 @@ module tb_top #(
   localparam logic [17:0] REG_SEQ_TIMEOUT0 = 18'h00038;
   localparam logic [17:0] REG_SEQ_ACQ = 18'h00040;
   localparam logic [17:0] REG_LOS_CFG = 18'h00050;
+  localparam logic [17:0] REG_CD_RAMP = 18'h00058;
   localparam logic [17:0] REG_PS_MODE = 18'h00100;
   localparam logic [17:0] REG_PS_DISP = 18'h00104;
   localparam logic [17:0] REG_PS_RING = 18'h00120;
@@ -69,6 +70,7 @@ module tb_top #(
   localparam int PSET_GEN_BUSY = 2;
   localparam int PSET_IN_FLIGHT = 4;
   localparam int PSET_TAG = 5;
+  localparam int PSET_RAMP = 7;
 
   localparam int STATE_IDLE = 0;
   localparam int STATE_SCAN = 1;
@@ -1263,9 +1265,9 @@ module tb_top #(
   endtask
 
   // Wait for a software commit to end; COMMIT_DONE must follow.
-  task automatic wait_commit(input string what, output bit done);
+  task automatic wait_commit(input string what, output bit done, input int steps = 1);
     logic [31:0] status;
-    poll(REG_PSET_STATUS, 32'h1F, 32'h0, 80, what, done);
+    poll(REG_PSET_STATUS, 32'h1F, 32'h0, 80 + 24 * steps, what, done);
     rd(REG_IRQ_STATUS, status);
     check(status[IRQ_COMMIT_DONE], $sformatf("COMMIT_DONE not raised by %s", what));
     wr(REG_IRQ_STATUS, 32'h1 << IRQ_COMMIT_DONE);
@@ -1302,24 +1304,72 @@ module tb_top #(
     return 32'(signed'(scan[17:0]) + delta);
   endfunction
 
+  // Set changes of one commit: one, or one per step of a ramp toward the
+  // target, the last step partial
+  function automatic int ramp_changes(input int from, input int to, input int step);
+    int magnitude = (to > from) ? to - from : from - to;
+    if (step == 0 || magnitude <= step) return 1;
+    return (magnitude + step - 1) / step;
+  endfunction
+
+  // The ramp step in force for a commit made now: CD_RAMP.STEP while the
+  // sequencer has the taps in DD, 0 otherwise
+  task automatic ramp_step_now(output int step);
+    logic [31:0] data, state;
+    rd(REG_CD_RAMP, data);
+    rd(REG_SEQ_STATUS, state);
+    step = (state[3:0] == STATE_DD || state[3:0] == STATE_LOCKED) ? int'(data[15:0]) : 0;
+  endtask
+
   // The active dispersion at LOCKED stands for the whole burst ahead of the
-  // first commit, and each commit takes effect from the ADC beat that opened
-  // the block of its set. The driver gives the model the same dispersion.
-  task automatic write_dispersion(input logic [31:0] locked_disp, input logic [31:0] committed[$]);
+  // first commit, and each set change takes effect from the ADC beat that
+  // opened its block. Each line gives the target of the commit and the ramp
+  // step, and the driver moves the model dispersion toward the target by at
+  // most that step at each set change, so the model sees the same ramp.
+  task automatic write_dispersion(input logic [31:0] locked_disp, input logic [31:0] committed[$],
+                                  input int steps[$] = {});
     int fd;
-    check(
-        set_beats.size() >= committed.size(), $sformatf(
-        "%0d set changes at the front-end input for %0d commits", set_beats.size(), committed.size()
-        ));
-    if (set_beats.size() < committed.size()) return;
+    int changes = 0;
+    int from = signed'(locked_disp[17:0]);
+    int per_commit[$];
+    foreach (committed[k]) begin
+      int step = (k < steps.size()) ? steps[k] : 0;
+      per_commit.push_back(ramp_changes(from, signed'(committed[k][17:0]), step));
+      changes += per_commit[k];
+      from = signed'(committed[k][17:0]);
+    end
+    check(set_beats.size() >= changes, $sformatf(
+          "%0d set changes at the front-end input for %0d commits and their steps",
+          set_beats.size(),
+          changes
+          ));
+    if (set_beats.size() < changes) return;
     fd = $fopen({case_dir, "/dispersion.txt"}, "w");
     $fwrite(fd, "0 %0d\n", signed'(locked_disp[17:0]));
+    changes = set_beats.size() - changes;
     foreach (committed[k]) begin
-      longint beat = set_beats[set_beats.size()-committed.size()+k];
-      $fwrite(fd, "%0d %0d\n", beat, signed'(committed[k][17:0]));
+      int step = (k < steps.size()) ? steps[k] : 0;
+      repeat (per_commit[k]) begin
+        $fwrite(fd, "%0d %0d %0d\n", set_beats[changes], signed'(committed[k][17:0]), step);
+        changes++;
+      end
     end
     $fwrite(fd, "end\n");
     $fclose(fd);
+  endtask
+
+  // A ramp shows RAMP from its first step, and COMMIT_DONE only at the end
+  longint commit_blocks;
+
+  task automatic expect_ramp(input string what);
+    bit met;
+    logic [31:0] status;
+    longint start = sink.cycle;
+    poll(REG_PSET_STATUS, 32'h1 << PSET_RAMP, 32'h1 << PSET_RAMP, 40, {what, " in progress"}, met);
+    rd(REG_IRQ_STATUS, status);
+    check(!status[IRQ_COMMIT_DONE], {"COMMIT_DONE raised by the first step of ", what});
+    poll(REG_PSET_STATUS, 32'h1 << PSET_RAMP, 32'h0, 4000, {what, " done"}, met);
+    commit_blocks = (sink.cycle - start) / FFT_T;
   endtask
 
   // A dispersion change committed under traffic (DR-12).
@@ -1327,6 +1377,8 @@ module tb_top #(
     bit locked, done;
     logic [31:0] scan, data, locked_disp;
     logic [31:0] committed[$];
+    int steps[$];
+    int step, changes;
     longint flips_before[STREAMS];
     start_link(locked);
     if (!locked) return;
@@ -1338,22 +1390,35 @@ module tb_top #(
     wr(REG_IRQ_STATUS, 32'h1 << IRQ_COMMIT_DONE);
     wr(REG_CTRL, 32'h2);
     wr(REG_PS_DISP, scanned_plus(scan, commit_delta));
+    ramp_step_now(step);
+    changes = ramp_changes(signed'(locked_disp[17:0]), signed'(scan[17:0]) + commit_delta, step);
     wr(REG_PSET_CMD, 32'h1);
-    wait_commit("the dispersion commit", done);
+    if (changes > 1) expect_ramp("the dispersion ramp");
+    wait_commit("the dispersion commit", done, changes);
     rd(REG_ACTIVE + 18'h04, data);
     check(data == scanned_plus(scan, commit_delta), $sformatf("active PS_DISP %08h", data));
+    figure($sformatf(
+           "dispersion change of %0d ps/nm in %0d steps, %0d blocks from COMMIT to done",
+           commit_delta,
+           changes,
+           commit_blocks
+           ));
     committed.push_back(data);
-    write_dispersion(locked_disp, committed);
+    steps.push_back(step);
+    write_dispersion(locked_disp, committed, steps);
     run_traffic(run_frames);
-    check_flips(flips_before, 1);
+    check_flips(flips_before, changes);
     expect_clean_run();
   endtask
+
 
   // A second commit requested while the first is in flight (DR-09).
   task automatic test_commit_b2b();
     bit locked, done, met;
     logic [31:0] scan, data, status, locked_disp;
     logic [31:0] committed[$];
+    int steps[$];
+    int step, second_step, changes, second;
     longint flips_before[STREAMS];
     start_link(locked);
     if (!locked) return;
@@ -1365,8 +1430,11 @@ module tb_top #(
     wr(REG_IRQ_STATUS, 32'h1 << IRQ_COMMIT_DONE);
     wr(REG_CTRL, 32'h2);
     wr(REG_PS_DISP, scanned_plus(scan, commit_delta));
+    ramp_step_now(step);
+    changes = ramp_changes(signed'(locked_disp[17:0]), signed'(scan[17:0]) + commit_delta, step);
     wr(REG_PSET_CMD, 32'h1);
-    poll(REG_PSET_STATUS, 32'h1 << PSET_PENDING, 32'h0, 40, "first commit taken", met);
+    poll(REG_PSET_STATUS, 32'h1 << PSET_PENDING, 32'h0, 40 + 24 * changes, "first commit taken",
+         met);
     wr(REG_PS_DISP, scanned_plus(scan, 0));
     wr(REG_PSET_CMD, 32'h1);
     rd(REG_PSET_STATUS, status);
@@ -1379,14 +1447,119 @@ module tb_top #(
     rd(REG_PSET_STATUS, status);
     check(status[PSET_PENDING] || status[PSET_IN_FLIGHT], $sformatf(
           "second commit lost when the first ended, PSET_STATUS %08h", status));
-    wait_commit("the second commit", done);
+    ramp_step_now(second_step);
+    second = ramp_changes(signed'(scan[17:0]) + commit_delta, signed'(scan[17:0]), second_step);
+    wait_commit("the second commit", done, second);
     rd(REG_ACTIVE + 18'h04, data);
     check(data == scanned_plus(scan, 0), $sformatf("active PS_DISP %08h after both", data));
     committed.push_back(scanned_plus(scan, commit_delta));
     committed.push_back(data);
-    write_dispersion(locked_disp, committed);
+    steps.push_back(step);
+    steps.push_back(second_step);
+    write_dispersion(locked_disp, committed, steps);
     run_traffic(run_frames);
-    check_flips(flips_before, 2);
+    check_flips(flips_before, changes + second);
+    expect_clean_run();
+  endtask
+
+  // A COMMIT and a staging write in mid-ramp: the COMMIT is absorbed, the
+  // write refused, and the ramp ends at its own target with one COMMIT_DONE.
+  task automatic test_commit_ramp_recommit();
+    bit locked, done, met;
+    logic [31:0] scan, data, status, locked_disp;
+    logic [31:0] committed[$];
+    logic err;
+    int steps[$];
+    int step, changes;
+    longint flips_before[STREAMS];
+    start_link(locked);
+    if (!locked) return;
+    run_traffic(4);
+    rd(REG_SCAN_DISP, scan);
+    rd(REG_ACTIVE + 18'h04, locked_disp);
+    snapshot_flips(flips_before);
+    wr(REG_IRQ_STATUS, 32'h1 << IRQ_COMMIT_DONE);
+    wr(REG_CTRL, 32'h2);
+    wr(REG_PS_DISP, scanned_plus(scan, commit_delta));
+    ramp_step_now(step);
+    changes = ramp_changes(signed'(locked_disp[17:0]), signed'(scan[17:0]) + commit_delta, step);
+    check(changes > 2, $sformatf("a change of %0d ps/nm makes no ramp of three steps", commit_delta
+          ));
+    wr(REG_PSET_CMD, 32'h1);
+    poll(REG_PSET_STATUS, 32'h1 << PSET_RAMP, 32'h1 << PSET_RAMP, 40, "the ramp", met);
+    wr(REG_PSET_CMD, 32'h1);
+    apb.apb_write(REG_PS_DISP, scanned_plus(scan, 0), err);
+    check(err, "staging write in mid-ramp not refused");
+    rd(REG_PSET_STATUS, status);
+    check(status[PSET_PENDING] && status[PSET_RAMP], $sformatf(
+          "ramp lost after a COMMIT in mid-ramp, PSET_STATUS %08h", status));
+    wait_commit("the ramp with a COMMIT in mid-ramp", done, changes);
+    rd(REG_ACTIVE + 18'h04, data);
+    check(data == scanned_plus(scan, commit_delta), $sformatf("active PS_DISP %08h", data));
+    committed.push_back(data);
+    steps.push_back(step);
+    write_dispersion(locked_disp, committed, steps);
+    wait_blocks(32);
+    rd(REG_IRQ_STATUS, status);
+    check(!status[IRQ_COMMIT_DONE], "second COMMIT_DONE after a COMMIT in mid-ramp");
+    run_traffic(run_frames);
+    check_flips(flips_before, changes);
+    expect_clean_run();
+  endtask
+
+  // A soft reset in mid-ramp: the sequencer restarts, so the rest of the
+  // change is taken at once, and the sequencer commit of the scan follows.
+  task automatic test_commit_ramp_soft_reset();
+    bit locked, done, met;
+    logic [31:0] scan, data, status, locked_disp, reset_disp, relock_disp;
+    logic [31:0] committed[$];
+    int steps[$];
+    int step, taken;
+    longint from_cycle;
+    start_link(locked);
+    if (!locked) return;
+    run_traffic(4);
+    rd(REG_SCAN_DISP, scan);
+    rd(REG_ACTIVE + 18'h04, locked_disp);
+    wr(REG_IRQ_STATUS, 32'h1 << IRQ_COMMIT_DONE);
+    wr(REG_CTRL, 32'h2);
+    wr(REG_PS_DISP, scanned_plus(scan, commit_delta));
+    ramp_step_now(step);
+    check(ramp_changes(signed'(locked_disp[17:0]), signed'(scan[17:0]) + commit_delta, step) > 2,
+          $sformatf("a change of %0d ps/nm makes no ramp of three steps", commit_delta));
+    wr(REG_PSET_CMD, 32'h1);
+    poll(REG_ACTIVE + 18'h04, 32'h3FFFF, (locked_disp + 32'(2 * step)) & 32'h3FFFF, 40,
+         "second step of the ramp", met);
+    from_cycle = sink.cycle;
+    wr(REG_CTRL, 32'h3);
+    rd(REG_ACTIVE + 18'h04, reset_disp);
+    rd(REG_PSET_STATUS, status);
+    check(status[PSET_PENDING] && status[PSET_RAMP], $sformatf(
+          "PSET_STATUS %08h in a soft reset in mid-ramp", status));
+    repeat (3 * FFT_T) @(posedge clk);
+    wr(REG_CTRL, 32'h2);
+    wait_commit("the ramp after a soft reset", done);
+    rd(REG_ACTIVE + 18'h04, data);
+    check(data == scanned_plus(scan, commit_delta), $sformatf("active PS_DISP %08h", data));
+    relock(from_cycle, from_cycle, "a soft reset in mid-ramp", 1'b1, locked);
+    if (!locked) return;
+    rd(REG_ACTIVE + 18'h04, relock_disp);
+    taken = ramp_changes(signed'(locked_disp[17:0]), signed'(reset_disp[17:0]), step);
+    figure($sformatf(
+           "soft reset after %0d ramp steps at %0d ps/nm, rest at once to %0d, scan %0d",
+           taken,
+           signed'(reset_disp[17:0]),
+           signed'(data[17:0]),
+           signed'(relock_disp[17:0])
+           ));
+    committed.push_back(reset_disp);
+    steps.push_back(step);
+    committed.push_back(data);
+    steps.push_back(0);
+    committed.push_back(relock_disp);
+    steps.push_back(0);
+    write_dispersion(locked_disp, committed, steps);
+    run_traffic(run_frames);
     expect_clean_run();
   endtask
 
@@ -1740,6 +1913,8 @@ module tb_top #(
       "commit_traffic":    test_commit_traffic();
       "commit_b2b":        test_commit_b2b();
       "commit_soft_reset": test_commit_soft_reset();
+      "ramp_recommit":     test_commit_ramp_recommit();
+      "ramp_soft_reset":   test_commit_ramp_soft_reset();
       "qpsk_switch":       test_qpsk_switch();
       "interrupts":        test_interrupts();
       "estimates":         test_estimates();
