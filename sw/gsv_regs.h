@@ -65,6 +65,8 @@
 #define GSV_PSET_STATUS_TAG_MASK            0x00000020u
 #define GSV_PSET_STATUS_TAIL_TAG_SHIFT      6u
 #define GSV_PSET_STATUS_TAIL_TAG_MASK       0x00000040u
+#define GSV_PSET_STATUS_RAMP_SHIFT          7u
+#define GSV_PSET_STATUS_RAMP_MASK           0x00000080u
 
 /* DISP reads sign extended through bit 30 */
 #define GSV_SCAN_DISP               0x01Cu
@@ -186,6 +188,13 @@
 #define GSV_SEQ_CRIT_DD_UPDATES_MASK        0x0000FF00u
 #define GSV_SEQ_CRIT_FREQ_BLOCKS_SHIFT      16u
 #define GSV_SEQ_CRIT_FREQ_BLOCKS_MASK       0x00FF0000u
+
+/* STEP in ps/nm, unsigned, 0 takes a change at once */
+#define GSV_CD_RAMP                         0x058u
+#define GSV_CD_RAMP_STEP_SHIFT              0u
+#define GSV_CD_RAMP_STEP_MASK               0x0000FFFFu
+#define GSV_CD_RAMP_BLOCKS_SHIFT            16u
+#define GSV_CD_RAMP_BLOCKS_MASK             0x00FF0000u
 
 /* -----------------------------------------------------------------------------
  * Parameter set: staging (RW, shadowed) and active copy (RO), same layout
