@@ -171,6 +171,7 @@ Offset  Register      Field         Bits     Access  Reset        Sh   Meaning
 0x018   PSET_STATUS   IN_FLIGHT     4        RO      0            no   commit taken and not yet complete (4.6.2)
 0x018   PSET_STATUS   TAG           5        RO      0            no   set tag given to input beats
 0x018   PSET_STATUS   TAIL_TAG      6        RO      0            no   set tag leaving the demapper
+0x018   PSET_STATUS   RAMP          7        RO      0            no   dispersion ramp in progress (4.6.3)
 0x01C   SCAN_DISP     DISP          17:0     RO      0            no   scanned dispersion, ps/nm, signed
 0x01C   SCAN_DISP     VALID         31       RO      0            no   a scan has completed
 0x020   IRQ_STATUS    (sources)     14:0     W1C     0            no   interrupt status (section 4.8)
@@ -217,6 +218,8 @@ Offset  Register      Field         Bits     Access  Reset        Sh   Meaning
 0x054   SEQ_CRIT      RDE_UPDATES   7:0      RW      8            no   updates in a row that end CMA in RDE, 0 counts as 1
 0x054   SEQ_CRIT      DD_UPDATES    15:8     RW      8            no   updates in a row that end DD, 0 counts as 1
 0x054   SEQ_CRIT      FREQ_BLOCKS   23:16    RW      4            no   blocks per FREQ residual window, 0 counts as 1
+0x058   CD_RAMP       STEP          15:0     RW      20           no   largest dispersion step in DD, ps/nm, 0 takes a change at once
+0x058   CD_RAMP       BLOCKS        23:16    RW      32           no   blocks from one ramp step to the next
 ======  ============  ============  =======  ======  ===========  ===  ==========================================
 
 4.5.3 Parameter set
@@ -457,7 +460,8 @@ A commit runs in these steps:
 3. At the last cycle of a block, with GEN_READY set, no commit in flight and
    SOFT_RST clear, the commit is taken. The request is copied into the inactive bank and TAG
    flips, so that the first beat of the next block carries the new tag.
-   PENDING clears and IN_FLIGHT sets.
+   PENDING clears and IN_FLIGHT sets. A ramp step keeps PENDING set
+   (section 4.6.3).
 4. In flight, control watches the tag of beats at the compensator output and
    at the demapper output. In the cycle after the commit completes
    (section 4.6.2), IN_FLIGHT is clear and IRQ_STATUS.COMMIT_DONE is set.
@@ -465,7 +469,8 @@ A commit runs in these steps:
 The dispersion of a software commit is the staged PS_DISP when CTRL.DISP_SEL
 is 1, or when no scan has completed. Otherwise it is the scanned dispersion
 (SCAN_DISP), and the staged value is kept in staging but not used. The choice
-is made when generation starts. The scanned value is (2k + 1) times
+is made when generation starts, and for a ramp it is kept from the take of
+its first step. The scanned value is (2k + 1) times
 SCAN_STEP divided by 2, rounded toward minus infinity, with k the peak
 candidate read as a 9-bit two's complement number, saturated to 18 bits.
 
@@ -489,6 +494,11 @@ Staging write while only SEQ_PENDING                     accepted
 Coefficient generation against a bank in use             never started while IN_FLIGHT, so the bank is idle
 Generation done in the last cycle of a block             taken at the end of the following block
 Commit ready at a block end in which SOFT_RST is set     not taken, generation restarts after the reset
+COMMIT during a ramp                                     accepted, no effect, the ramp goes on to its target
+Staging write during a ramp                              PSLVERR, staging unchanged (PENDING is set)
+SOFT_RST in mid-ramp                                     ramp kept, the next step is generated after the reset (4.6.3)
+LOS in mid-ramp                                          taps held, so the rest of the change is taken in one step
+Adaptation leaving DD in mid-ramp                        the rest of the change is taken in one step
 Software and sequencer request waiting together          software first, the sequencer request waits
 Snapshot read during snapshot capture                    PSLVERR from the monitor, read data zero
 Scan or snapshot read during soft reset                  PSLVERR, no request is sent
@@ -550,6 +560,34 @@ rewrite the bank that they still use. Software that must commit while the
 stream is stopped sets and clears SOFT_RST first. The soft reset clears
 IN_FLIGHT and empties the datapath, and the commit made after it completes
 when its first block leaves the compensator, without any valid beat.
+
+4.6.3 Dispersion ramp
+---------------------
+
+A software commit made while the adaptation runs in DD (MODE 3, as driven by
+the sequencer or by ADAPT_CTRL, with HOLD clear) moves the dispersion in
+steps of at most CD_RAMP.STEP, because a large change taken at once leaves
+the equalizer too much interference for DD to recover. Each step is a commit
+of its own through steps 2 to 4 of section 4.6 and follows their rules. The
+step moves the active dispersion toward the target by STEP, and the last
+step takes the rest. The other fields of the staged set take effect with the
+first step. PENDING stays set and RAMP is set from the take of the first
+step until the take of the last, and only the last step raises COMMIT_DONE.
+The sequencer commit after the scan is never ramped.
+
+Whether a step is needed is decided when its generation starts. A commit
+whose target is within STEP of the active dispersion, a STEP of 0, and any
+commit made while the adaptation is not in DD or is held are taken in one
+step as before. The target is fixed when the first step is taken. The
+next step is generated once the previous step has completed and BLOCKS block
+starts have passed since its take, so with BLOCKS at 0 the steps follow each
+other as fast as the commit path allows. When the adaptation leaves DD in
+mid-ramp, the rest of the change is therefore taken in one step. LOS holds
+the taps while the sequencer runs, with the same result. SOFT_RST stops a step that is being
+generated and ends one in flight, as for any commit, and keeps the ramp. The
+sequencer restarts from IDLE after it, so with SEQ_CTRL.EN set the rest of
+the change is taken in one step, while with the adaptation in DD by its own
+register the ramp goes on from the active dispersion.
 
 4.7 Sequencer states
 ====================
@@ -614,6 +652,7 @@ Output FIFO                in reset, ``o_tvalid`` low              kept, a prese
 ADC input                  ignored                                 ignored
 Parameter banks and TAG    banks to staging reset values, TAG 0    kept
 PENDING and staging        cleared, staging to reset values        kept
+RAMP and its target        cleared                                 kept, the next step restarts
 SEQ_PENDING                cleared                                 cleared
 Generation                 stopped                                 stopped, restarted for PENDING
 IN_FLIGHT                  cleared                                 cleared
