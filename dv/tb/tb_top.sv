@@ -1264,10 +1264,13 @@ module tb_top #(
     expect_clean_run();
   endtask
 
+  // BLOCKS of CD_RAMP, read with the ramp step
+  int ramp_blocks = 0;
+
   // Wait for a software commit to end; COMMIT_DONE must follow.
   task automatic wait_commit(input string what, output bit done, input int steps = 1);
     logic [31:0] status;
-    poll(REG_PSET_STATUS, 32'h1F, 32'h0, 80 + 24 * steps, what, done);
+    poll(REG_PSET_STATUS, 32'h1F, 32'h0, 80 + (ramp_blocks + 16) * steps, what, done);
     rd(REG_IRQ_STATUS, status);
     check(status[IRQ_COMMIT_DONE], $sformatf("COMMIT_DONE not raised by %s", what));
     wr(REG_IRQ_STATUS, 32'h1 << IRQ_COMMIT_DONE);
@@ -1319,6 +1322,7 @@ module tb_top #(
     rd(REG_CD_RAMP, data);
     rd(REG_SEQ_STATUS, state);
     step = (state[3:0] == STATE_DD || state[3:0] == STATE_LOCKED) ? int'(data[15:0]) : 0;
+    ramp_blocks = int'(data[23:16]);
   endtask
 
   // The active dispersion at LOCKED stands for the whole burst ahead of the
@@ -1368,7 +1372,7 @@ module tb_top #(
     poll(REG_PSET_STATUS, 32'h1 << PSET_RAMP, 32'h1 << PSET_RAMP, 40, {what, " in progress"}, met);
     rd(REG_IRQ_STATUS, status);
     check(!status[IRQ_COMMIT_DONE], {"COMMIT_DONE raised by the first step of ", what});
-    poll(REG_PSET_STATUS, 32'h1 << PSET_RAMP, 32'h0, 4000, {what, " done"}, met);
+    poll(REG_PSET_STATUS, 32'h1 << PSET_RAMP, 32'h0, 16000, {what, " done"}, met);
     commit_blocks = (sink.cycle - start) / FFT_T;
   endtask
 
@@ -1433,8 +1437,8 @@ module tb_top #(
     ramp_step_now(step);
     changes = ramp_changes(signed'(locked_disp[17:0]), signed'(scan[17:0]) + commit_delta, step);
     wr(REG_PSET_CMD, 32'h1);
-    poll(REG_PSET_STATUS, 32'h1 << PSET_PENDING, 32'h0, 40 + 24 * changes, "first commit taken",
-         met);
+    poll(REG_PSET_STATUS, 32'h1 << PSET_PENDING, 32'h0, 40 + (ramp_blocks + 16) * changes,
+         "first commit taken", met);
     wr(REG_PS_DISP, scanned_plus(scan, 0));
     wr(REG_PSET_CMD, 32'h1);
     rd(REG_PSET_STATUS, status);
