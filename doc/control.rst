@@ -403,3 +403,79 @@ Register               QPSK            Ring 8QAM       Field
 =====================  ==============  ==============  ======================
 SEQ_ACQ, step 4        0x0440          0x0464          CMA_BLOCKS 64 or 100
 =====================  ==============  ==============  ======================
+
+5.9 Dispersion changes under traffic
+====================================
+
+A dispersion commit changes the compensator coefficients on one block
+boundary, and the MIMO taps must then absorb the difference between the old
+and the new value. A change of 137 ps/nm taken at once leaves the equalizer
+at about 5 dB of SINR, from which DD on ring 8QAM does not recover, and a
+model that runs the same algorithm loses the same. Control therefore applies
+a software commit made while the adaptation runs in DD as a ramp of smaller
+commits, as the dispersion ramp section of the interface datasheet
+specifies. The interference left by a step grows with the square of its
+size, so a step of 20 ps/nm leaves an interference about 23 dB below the
+signal at the band edge, which DD tracks without decision errors. A change
+outside DD, including the sequencer commit after the scan, is taken at
+once.
+
+Each step is a full commit, so the rules of the commit path hold for each:
+the generator writes the inactive bank only while no commit is in flight,
+the tag flips on a block boundary and every unit sees one parameter set per
+block. The proof of the commit path (``formal_commit_*``) covers the ramp
+with free STEP, BLOCKS and DD inputs, and proves in addition that only the
+last step raises COMMIT_DONE and that PENDING stays set through a ramp.
+
+The table gives the reset values of CD_RAMP and their basis.
+
+======  =====  ==========================================================================
+Field   Reset  Basis
+======  =====  ==========================================================================
+STEP    20     interference about 23 dB down at the band edge after each step
+BLOCKS  32     the error count of top_commit_ramp_137 stays at its level before the ramp
+======  =====  ==========================================================================
+
+BLOCKS was chosen from four runs of ``top_commit_ramp_137`` (16 dB, 137
+ps/nm in 7 steps) at P = 16, three of them with CD_RAMP written ahead of EN
+(the run at 64 blocks on a longer stimulus of the same link). The BER was
+counted over three parts of the compared stream: the 9 superframes ahead of
+the first step, the superframes from the first step to three superframes
+after the last, and the rest. The table lists them.
+
+======  ===========  ==========================  =======  =======  =======
+BLOCKS  Step period  Blocks from COMMIT to done  Before   During   After
+======  ===========  ==========================  =======  =======  =======
+8       10 blocks    61                          1.29e-4  5.12e-4  1.50e-4
+16      17 blocks    103                         1.29e-4  2.76e-4  1.72e-4
+32      33 blocks    199                         1.29e-4  1.90e-4  0.95e-4
+64      65 blocks    391                         2.02e-4  1.65e-4  1.35e-4
+======  ===========  ==========================  =======  =======  =======
+
+At 8 and 16 blocks per step DD falls behind and the ramp raises the BER two
+to four times. From 32 blocks the BER during the ramp lies within the spread
+of 0.95e-4 to 2.02e-4 that the same link shows outside it from run to run,
+and 64 blocks double the time of the ramp without a clear gain. At 32 a
+change of 137 ps/nm completes in 199 blocks (about 204,000 symbols per
+polarization, 4.8 us). The step period is BLOCKS plus the generation and the
+wait for the next boundary, because the drain of a step at P = 16 is shorter
+than 8 blocks.
+
+The link decodes at 0.95e-4 to 2.02e-4 outside the ramp against the bound
+of 1.19e-4 to 1.21e-4 that the model gives it, which is the loss of the MIMO
+unit listed among the known issues and not an effect of the commit, so the
+top-level commit tests stay above their bound.
+
+A change of 2,000 ps/nm (``top_commit_ramp_2000``) moves the compensator
+that far from the link. The dispersion then spreads a symbol over about 29
+symbols, against the 7 symbols that 15 taps at T/2 cover, so the MIMO filter
+cannot follow the ramp to its end. In the run frame sync repaired 68 slips
+and lost the header 3 times during the ramp, the units saw 21 set changes
+where 100 were expected, and at the end the active dispersion was the
+scanned value of a new acquisition. A decodable test of that size needs a
+link whose dispersion changes with the commit, which the channel model does
+not provide.
+
+At P = 128 a block is 8 cycles, so the drain of a step spans more blocks
+and the same BLOCKS gives a slower ramp. The ramp at P = 128 has been run in
+the unit tests of the control unit only.
