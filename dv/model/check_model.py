@@ -486,7 +486,8 @@ def check_fe(chk):
 def check_cd(chk):
     rng = np.random.default_rng(51)
     noise = rng.normal(size=5 * 2048) + 1j * rng.normal(size=5 * 2048)
-    chk.expect(np.allclose(cdfilter.overlap_save(noise, 0.0), noise), "zero dispersion is not a pass-through")
+    chk.expect(np.allclose(cdfilter.overlap_save(noise, 0.0, matched=False), noise),
+               "zero dispersion is not a pass-through")
 
     burst = tx.transmit(tx.Frame(64, 16), 40, 3)
     exact = (channel.WAVELENGTH ** 2 * 1e-3 * (tx.SAMPLE_RATE / cdfilter.NFFT) ** 2 / channel.LIGHT_SPEED
@@ -495,7 +496,8 @@ def check_cd(chk):
     for disp in (60000.0, -60000.0):
         sig = channel.fibre(burst.samples, channel.Link(dispersion=disp, dgd=0.0, psp_angle=0.0),
                             np.random.default_rng(1))[0]
-        ideal = np.fft.ifft(np.fft.fft(sig) * np.exp(-1j * channel.dispersion_phase(disp, sig.size)))
+        ideal = cdfilter.matched_filter(
+            np.fft.ifft(np.fft.fft(sig) * np.exp(-1j * channel.dispersion_phase(disp, sig.size))))
         start = 2 * cdfilter.NNEW
         framed = cdfilter.overlap_save(sig, disp, exact)
         floor = cdfilter.sqnr_db(framed[start:], ideal[start:framed.size])

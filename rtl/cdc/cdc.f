@@ -1,5 +1,6 @@
 gsv_cdc_pkg.sv
 gsv_cdc_sine_pkg.sv
+gsv_cdc_rrc_pkg.sv
 gsv_cdc_fft_pkg.sv
 gsv_cdc_buffer.sv
 gsv_cdc_delay.sv

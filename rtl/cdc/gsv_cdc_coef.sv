@@ -107,7 +107,7 @@ module gsv_cdc_coef
         end
         GEN_FLUSH: begin
           count_r <= count_r + 1'b1;
-          if (count_r == COUNT_W'(1)) begin
+          if (count_r == COUNT_W'(2)) begin
             state_r <= GEN_IDLE;
             done_r  <= 1'b1;
           end
@@ -266,6 +266,73 @@ module gsv_cdc_coef
   end
 
   // ---------------------------------------------------------------------------
+  // Matched-filter gain of every lane and row
+  // ---------------------------------------------------------------------------
+  localparam int GAIN_W = gsv_cdc_rrc_pkg::RRC_W;
+  localparam int GAIN_FRAC = gsv_cdc_rrc_pkg::RRC_FRAC;
+  localparam int SLOTS = GROUPS * FFT_T;
+  localparam int SHAPED_W = DATA_W + GAIN_W + 1;
+
+  typedef logic [GAIN_W-1:0] gain_t;
+  typedef logic signed [SHAPED_W-1:0] shaped_t;
+
+  gain_t [GROUP_LANES-1:0][SLOTS-1:0] lane_gain;
+
+  // Slot g FFT_T + k1 of lookup position i is lane g GROUP_LANES + i in row k1
+  for (genvar i = 0; i < GROUP_LANES; i++) begin : g_gain_lane
+    for (genvar slot = 0; slot < SLOTS; slot++) begin : g_gain_slot
+      localparam int LANE = (slot / FFT_T) * GROUP_LANES + i;
+      localparam int SIGNED_LANE = (LANE < FFT_W / 2) ? LANE : LANE - FFT_W;
+      localparam int BIN = slot % FFT_T + FFT_T * SIGNED_LANE;
+      localparam int DISTANCE = (BIN < 0) ? -BIN : BIN;
+      assign lane_gain[i][slot] = gsv_cdc_rrc_pkg::RRC[DISTANCE];
+    end
+  end
+
+  gain_t [GROUP_LANES-1:0] gain_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < GROUP_LANES; i++) begin
+      gain_r[i] <= lane_gain[i][int'(index_group_r)*FFT_T+int'(index_row_r)];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Coefficient times gain, rounded on the way into the bank
+  // ---------------------------------------------------------------------------
+  shaped_t [GROUP_LANES-1:0] product_re_r;
+  shaped_t [GROUP_LANES-1:0] product_im_r;
+  logic                      product_valid_r;
+  logic    [    GROUP_W-1:0] product_group_r;
+  logic    [     T_BITS-1:0] product_row_r;
+  cplx_t   [GROUP_LANES-1:0] shaped;
+
+  localparam shaped_t HALF = shaped_t'(1) <<< (GAIN_FRAC - 1);
+
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < GROUP_LANES; i++) begin
+      product_re_r[i] <= shaped_t'(lookup_r[i].re) * shaped_t'({1'b0, gain_r[i]});
+      product_im_r[i] <= shaped_t'(lookup_r[i].im) * shaped_t'({1'b0, gain_r[i]});
+    end
+    product_group_r <= lookup_group_r;
+    product_row_r   <= lookup_row_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) product_valid_r <= 1'b0;
+    else product_valid_r <= lookup_valid_r;
+  end
+
+  // The gain is at most 1.0 and the coefficient within the unit square, so the
+  // rounded product needs no saturation
+  always_comb begin
+    for (int i = 0; i < GROUP_LANES; i++) begin
+      shaped[i].re = DATA_W'((product_re_r[i] + HALF) >>> GAIN_FRAC);
+      shaped[i].im = DATA_W'((product_im_r[i] + HALF) >>> GAIN_FRAC);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Row assembly, written whole at the bit-reversed row
   // ---------------------------------------------------------------------------
   logic [ROW_BITS-1:0] write_data;
@@ -277,19 +344,19 @@ module gsv_cdc_coef
     cplx_t [GROUPS-2:0][GROUP_LANES-1:0] assembly_r;
 
     always_ff @(posedge i_clk) begin
-      if (lookup_valid_r && lookup_group_r != GROUP_W'(GROUPS - 1))
-        assembly_r[lookup_group_r] <= lookup_r;
+      if (product_valid_r && product_group_r != GROUP_W'(GROUPS - 1))
+        assembly_r[product_group_r] <= shaped;
     end
 
-    assign write_data = {lookup_r, assembly_r};
+    assign write_data = {shaped, assembly_r};
   end else begin : g_direct
-    assign write_data = lookup_r;
+    assign write_data = shaped;
   end
 
-  assign write_en = lookup_valid_r && (lookup_group_r == GROUP_W'(GROUPS - 1));
+  assign write_en = product_valid_r && (product_group_r == GROUP_W'(GROUPS - 1));
 
   for (genvar b = 0; b < T_BITS; b++) begin : g_reverse
-    assign write_row[b] = lookup_row_r[T_BITS-1-b];
+    assign write_row[b] = product_row_r[T_BITS-1-b];
   end
 
   // ---------------------------------------------------------------------------

@@ -4,6 +4,8 @@
 
 import numpy as np
 
+from . import tx
+
 NFFT = 4096
 NNEW = 2048
 CD_SCALE_RESET = 0x0778
@@ -12,12 +14,23 @@ CD_SCALE_RESET = 0x0778
 # -----------------------------------------------------------------------------
 # Coefficients and overlap-save in double precision
 # -----------------------------------------------------------------------------
-def coefficients(dispersion, cd_scale=CD_SCALE_RESET, nfft=NFFT):
-    """H[k] = exp(-j a D ks^2) (-j)^k, a in units of 2^-40 turn."""
+def coefficients(dispersion, cd_scale=CD_SCALE_RESET, nfft=NFFT, matched=True):
+    """H[k] = M[k] exp(-j a D ks^2) (-j)^k, a in units of 2^-40 turn.
+
+    M is the receive matched filter, a root-raised cosine of unit gain in
+    its flat passband. matched=False leaves it out.
+    """
     k = np.arange(nfft)
     ks = np.where(k < nfft // 2, k, k - nfft)
     turns = cd_scale * 2.0 ** -40 * dispersion * ks.astype(float) ** 2
-    return np.exp(-2j * np.pi * turns) * (-1j) ** (k % 4)
+    gain = tx.rrc_response(nfft) if matched else np.ones(nfft)
+    return gain * np.exp(-2j * np.pi * turns) * (-1j) ** (k % 4)
+
+
+def matched_filter(samples):
+    """The matched filter of the compensator over a whole record, circularly."""
+    n = samples.shape[-1]
+    return np.fft.ifft(np.fft.fft(samples, axis=-1) * tx.rrc_response(n), axis=-1)
 
 
 def block(record, start, spectrum):
@@ -30,9 +43,9 @@ def block(record, start, spectrum):
     return np.fft.ifft(np.fft.fft(window) * spectrum)[NFFT - NNEW:]
 
 
-def overlap_save(samples, dispersion, cd_scale=CD_SCALE_RESET):
+def overlap_save(samples, dispersion, cd_scale=CD_SCALE_RESET, matched=True):
     """Filter one polarization block by block, zeros before the stream."""
-    h = coefficients(dispersion, cd_scale)
+    h = coefficients(dispersion, cd_scale, matched=matched)
     nblocks = samples.size // NNEW
     padded = np.concatenate([np.zeros(NNEW // 2, complex), samples, np.zeros(NNEW, complex)])
     out = np.zeros(nblocks * NNEW, complex)
@@ -66,7 +79,7 @@ def fft_latency(p):
 
 def gen_latency(p):
     """Cycles from gen_start to gen_done, from the latency table."""
-    return {16: 85, 128: 43}[p]
+    return {16: 86, 128: 44}[p]
 
 
 def unit_latency(p):

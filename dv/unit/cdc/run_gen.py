@@ -15,17 +15,19 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 import sim  # noqa: E402
 from gsvmodel import cdfilter as model  # noqa: E402
+from gsvmodel import tx  # noqa: E402
 
 HERE = Path(__file__).resolve().parent
 UNIT = 2 ** 14        # coefficient 1.0
 PHASE_BITS = 36       # generator phase, turns
 SCALE_DROP = 4        # scale LSB is 2^-40 turn
 INDEX_BITS = 12       # sine table, 1/4096 turn
+GAIN_FRAC = 11        # matched-filter gain, 1.0 = 2048
 
-# The table index is within 2^-13 turn of the exact phase, one LSB more for
-# the table's own rounding.
-MODEL_BOUND = 2 * np.pi * 2.0 ** -13 * UNIT + 1
-TABLE_BOUND = 1
+# The table index is within 2^-13 turn of the exact phase, the gain within half
+# its LSB of the exact one, and the sine table and the product add one LSB
+MODEL_BOUND = 2 * np.pi * 2.0 ** -13 * UNIT + UNIT * 2.0 ** -(GAIN_FRAC + 1) + 1
+TABLE_BOUND = 0
 
 
 def table_index(disp, scale):
@@ -38,6 +40,16 @@ def table_index(disp, scale):
     index = [((int(ph) >> drop) + ((int(ph) >> (drop - 1)) & 1) + 1024 * (int(kk) % 4)) % 4096
              for ph, kk in zip(phase, k)]
     return np.array(index, dtype=float)
+
+
+def table_coefficients(disp, scale):
+    """Integer bank of the datasheet: Q14 table value at the index times the Q11 gain, rounded half up."""
+    turns = table_index(disp, scale) / 4096
+    table_re = np.round(UNIT * np.cos(2 * np.pi * turns)).astype(np.int64)
+    table_im = np.round(-UNIT * np.sin(2 * np.pi * turns)).astype(np.int64)
+    gain = np.round(tx.rrc_response(model.NFFT) * 2 ** GAIN_FRAC).astype(np.int64)
+    half = 1 << (GAIN_FRAC - 1)
+    return ((table_re * gain + half) >> GAIN_FRAC) + 1j * ((table_im * gain + half) >> GAIN_FRAC)
 
 
 def main():
@@ -91,13 +103,12 @@ def main():
             continue
         got = np.array([rows[j] for j in range(fft_t)])
         reference = model.permuted_rows(model.coefficients(disp, scale) * UNIT, fft_w, fft_t)
-        indexed = model.permuted_rows(np.exp(-2j * np.pi * table_index(disp, scale) / 4096) * UNIT,
-                                      fft_w, fft_t)
+        indexed = model.permuted_rows(table_coefficients(disp, scale), fft_w, fft_t)
         model_error = np.max(np.maximum(np.abs((got - reference).real), np.abs((got - reference).imag)))
         table_error = np.max(np.maximum(np.abs((got - indexed).real), np.abs((got - indexed).imag)))
         print(f"bank {bank}, {disp} ps/nm: largest error {model_error:.2f} LSB against the model "
-              f"(bound {MODEL_BOUND:.2f}), {table_error:.2f} LSB against the table at the exact "
-              f"index (bound {TABLE_BOUND})")
+              f"(bound {MODEL_BOUND:.2f}), {table_error:.2f} LSB against the table and gain at the "
+              f"exact index (bound {TABLE_BOUND})")
         if model_error > MODEL_BOUND or table_error > TABLE_BOUND:
             failed = True
 
