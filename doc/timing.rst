@@ -131,6 +131,36 @@ not depend on the polarization state or the DGD. For a plain Gardner sum, a
 DGD of T/2 or 3T/2 with principal states at 45 degrees cancels the tone,
 which the determinant does not.
 
+The compensator ahead of the unit applies the receive matched filter (section
+7.5.1), which shapes the two band edges that form the clock tone. Every
+element of M, and so the trace, is weaker than on the unfiltered line signal,
+and more so with a carrier offset, which moves one band edge into the stop
+band of the filter. The table gives the tone with the filter against the tone
+without it, from the reference detector on noiseless ring 8QAM without DGD.
+The determinant, a product of two elements, falls by twice these figures.
+They were computed once and are not part of the test suite.
+
+====================  ==========================
+Carrier offset, GHz   Tone with the filter, dB
+====================  ==========================
+0                     -8.1
+0.5                   -8.2
+1                     -8.7
+2                     -10.2
+3                     -12.8
+====================  ==========================
+
+No constant of the unit depends on the tone magnitude. The sums are
+normalized by a common shift, and the lock test, the gear and the frequency
+measurement read angles only, so no threshold was rescaled for the filter.
+The balance of the two parts does not change either. Over offsets of -0.4 to
+0.4 T/2 and 0, 11.7 and 35.2 ps of DGD, the reference detector at TED_GAIN =
+64 leaves an RMS angle error of 0.0007 T/2 with the filter and 0.0011 T/2
+without it, against 0.006 T/2 or more at 60 and 68. With the filter, the
+mean error magnitude over 256-sample windows at 12 dB was 0.020 to 0.022 T/2
+against 0.035 to 0.037 T/2 without it with the carrier centred, and 0.039 to
+0.040 T/2 against 0.035 to 0.039 T/2 at 3 GHz (DGD of 11.7, 35.2 and 40 ps).
+
 The products use the upper 8 bits of each sample. The terms centred on the
 samples of a beat, from the last sample of the previous beat on, are summed by
 adder trees, and a sliding sum over WIN beats (WIN = max(1, 128 / P), so
@@ -436,19 +466,21 @@ The tests run from NumPy stimulus made by the timing part of the reference
 model (roll-off 0.2 RRC, two samples per symbol, a clock offset by resampling,
 a unitary polarization rotation with DGD between principal states, and ASE
 noise at a given Es/N0) and check against the ideal samples of the same
-channel and against the NumPy detector. The link tests instead take the link
-of a top-level case through the channel of the reference model, remove its
-dispersion in the model and scale the samples to the level that the
-compensator delivers, and compare the unit with the timing recovery of the
-reference receiver on the same input. Where the link is lost or the unit is
-reset, only the output after the last lock is judged, and the reference
-timing runs on the link without the loss. Every testbench has a cycle watchdog
-and runs with the assertions on, including the check that the parity of
-every beat entering the elastic stage equals its odd-sample state. With
-noise the RMS bound is the input noise power plus -24 dB. The symbols to
-lock are counted in input beats from FREQ_EST to LOCKED and held to the 20,480 symbols of
-the timing stage of the acquisition budget (section 5.7). The table lists
-the tests and the results measured.
+channel and against the NumPy detector. These streams carry no matched filter,
+so at zero carrier offset their detector noise is that of the unfiltered
+signal, above what the compensator now delivers (section 8.5). The link tests
+instead take the link of a top-level case through the channel of the reference
+model, remove its dispersion and apply the matched filter of the compensator
+in the model, scale the samples to the level that the compensator delivers,
+and compare the unit with the timing recovery of the reference receiver on the
+same input. Where the link is lost or the unit is reset, only the output after
+the last lock is judged, and the reference timing runs on the link without the
+loss. Every testbench has a cycle watchdog and runs with the assertions on,
+including the check that the parity of every beat entering the elastic stage
+equals its odd-sample state. With noise the RMS bound is the input noise power
+plus -24 dB. The symbols to lock are counted in input beats from FREQ_EST to
+LOCKED and held to the 20,480 symbols of the timing stage of the acquisition
+budget (section 5.7). The table lists the tests and the results measured.
 
 =============================  ==========================================================  ===================================
 Test                           Checks                                                      Result
@@ -509,34 +541,35 @@ tr_lock_residual_cd_268        the same at 268 ps/nm                            
                                                                                            +0.022 T/2
 tr_lock_residual_cd_p128       P = 128, the same at 137 ps/nm                              19,712 symbols, -12.6 dB, offset
                                                                                            -0.009 T/2
-tr_link_edge_minus             link of top_edge_minus through the model channel, its       9,696 symbols, wander 0.063 T/2
-                               dispersion removed in the model (40 ps, -3 GHz, 300 kHz,    (model 0.056, 0.088 without the
-                               -200 ppm, 12 dB): lock within the budget, wander of the     gear), 11.53 and 11.57 dB (model
-                               determinant phase over 2,048-sample blocks at most 1.25     timing 11.60 and 11.64 dB)
+tr_link_edge_minus             link of top_edge_minus through the model channel, its       9,696 symbols, wander 0.061 T/2
+                               dispersion removed in the model (40 ps, -3 GHz, 300 kHz,    (model 0.055), 11.32 and 11.36 dB
+                               -200 ppm, 12 dB): lock within the budget, wander of the     (model timing 11.38 and 11.42 dB)
+                               determinant phase over 2,048-sample blocks at most 1.25
                                times that of the model timing on the same input, model
                                receiver SNR on the unit output within 0.25 dB of the
                                same receiver on the model timing
-tr_link_edge_minus_p128        the same at P = 128 (known issue, section 8.11)             24,320 symbols, wander 0.069 T/2
-                                                                                           (model 0.062), 11.63 and 11.63 dB
-                                                                                           (model timing 11.66 and 11.66 dB)
-tr_link_16db                   link of top_los_tready_low through the model channel (20    9,744 symbols, wander 0.030 T/2
-                               ps, 1 GHz, 300 kHz, 100 ppm, 16 dB), same checks (known     (model 0.024), 15.64 and 15.64 dB
-                               issue, section 8.11)                                        (model timing 15.72 and 15.74 dB)
+tr_link_edge_minus_p128        the same at P = 128 (known issue, section 8.11)             20,992 symbols, wander 0.063 T/2
+                                                                                           (model 0.062), 11.40 and 11.38 dB
+                                                                                           (model timing 11.44 and 11.42 dB)
+tr_link_16db                   link of top_los_tready_low through the model channel (20    9,744 symbols, wander 0.034 T/2
+                               ps, 1 GHz, 300 kHz, 100 ppm, 16 dB), same checks (known     (model 0.022), 15.66 and 15.65 dB
+                               issue, section 8.11)                                        (model timing 15.74 and 15.75 dB)
 tr_link_los                    the same link, signal replaced by noise of equal power      9,744 and 9,696 symbols, wander
-                               and HOLD set for 300 beats, then LOOP_EN low and a new      0.025 T/2 (model 0.026), 15.51 and
-                               FREQ_EST: lock budget at both acquisitions, wander and      15.51 dB (model timing 15.66 and
-                               SNR judged from the second lock on                          15.66 dB)
+                               and HOLD set for 300 beats, then LOOP_EN low and a new      0.031 T/2 (model 0.027), 15.60 and
+                               FREQ_EST: lock budget at both acquisitions, wander and      15.62 dB (model timing 15.75 and
+                               SNR judged from the second lock on                          15.73 dB)
 tr_link_soft_reset             the same link with a reset after beat 1,200 and a new       9,744 and 9,728 symbols, wander
-                               acquisition, judged from the second lock on                 0.023 T/2 (model 0.027), 15.56 and
-                                                                                           15.54 dB (model timing 15.70 and
-                                                                                           15.68 dB)
-tr_link_los_p128               the loss of tr_link_los at P = 128, HOLD for 40 beats       19,712 and 19,712 symbols, wander
-                                                                                           0.029 T/2 (model 0.024), 15.68 and
-                                                                                           15.69 dB (model timing 15.76 and
-                                                                                           15.77 dB)
+                               acquisition, judged from the second lock on                 0.029 T/2 (model 0.026), 15.62 and
+                                                                                           15.62 dB (model timing 15.77 and
+                                                                                           15.72 dB)
+tr_link_los_p128               the loss of tr_link_los at P = 128, HOLD for 40 beats       wander 0.027 T/2 over 1.25 times
+                                                                                           the model's 0.018, so the test
+                                                                                           fails (section 8.11), 19,712 and
+                                                                                           19,712 symbols, 15.69 and 15.71 dB
+                                                                                           (model timing 15.76 and 15.76 dB)
 tr_link_soft_reset_p128        the reset of tr_link_soft_reset at P = 128, after beat      19,712 and 21,120 symbols, wander
-                               340 (known issue, section 8.11)                             0.029 T/2 (model 0.025), 15.67 and
-                                                                                           15.67 dB (model timing 15.74 and
+                               340 (known issue, section 8.11)                             0.028 T/2 (model 0.016), 15.68 and
+                                                                                           15.70 dB (model timing 15.75 and
                                                                                            15.75 dB)
 tr_gaps                        12 dB, -200 ppm, 35.2 ps at 45 degrees, a random 10 % of    9,648 symbols, -13.0 dB, offset
                                idle input cycles, some in runs of 4 to 11: lock within     -0.003 T/2
@@ -558,10 +591,12 @@ mu = 0 every output equals its basepoint sample exactly.
 ==============
 
 At P = 128 the link of the minus edge (40 ps of DGD at a random state,
--200 ppm, 300 kHz, 12 dB, through the model channel) locks after 24,320
+-200 ppm, 300 kHz, 12 dB, through the model channel) locks after 20,992
 symbols against the 20,480 of the timing stage (tr_link_edge_minus_p128).
+It took 24,320 symbols before the compensator applied the matched filter.
 The same link locks in 9,696 symbols at P = 16. The frequency measurement
-leaves delta 14 ppm off (3,116 against 3,356 after settling). The error is
+left delta 14 ppm off (3,116 against 3,356 after settling) without the
+matched filter and 4 ppm off (3,286) with it. The error is
 not a bias of the determinant at large DGD. The carrier phase noise of the
 link enters after the fibre, so removing its 60,000 ps/nm of dispersion
 turns it into a slow wander of the clock tone. The NumPy detector over the
@@ -586,6 +621,19 @@ the budget.
 On the 16 dB link of top_los_tready_low at P = 128 the preload after a reset
 was 4.6 ppm off, and the second lock took 21,120 symbols
 (tr_link_soft_reset_p128).
+
+The matched filter lowers the wander of the model timing on the link of
+top_los_tready_low far more than that of the unit. The model's wander fell
+from 0.024 to 0.018 T/2 in tr_link_los_p128, while the unit's fell only from
+0.029 to 0.027 T/2, so that test now fails its bound of 1.25 times the model.
+tr_link_soft_reset_p128 (0.028 against 0.016 T/2) and tr_link_16db (0.034
+against 0.022 T/2) miss it by more. In runs outside the suite on the link of
+tr_link_los_p128, TED_GAIN of 48 to 80 left the unit at 0.026 to 0.027 T/2,
+and halving both loop gains (KP_SHIFT 7, KI_SHIFT 14) gave 0.0245 T/2. At
+P = 16, a gear threshold of 1/32 T/2 in place of 1/16 T/2 brought
+tr_link_16db to 0.027 T/2 (1.24 times the model) and tr_link_los to 0.026 T/2,
+but tr_chain_back_to_back then saw no back-to-back P - 1 and P + 1 beats, so
+the threshold was kept. The P = 128 build has no gear.
 
 The two-block lock run after a preload relies on the measurement being
 within its range of plus or minus 244 ppm. A gap in the input stream delays

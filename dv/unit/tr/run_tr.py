@@ -23,7 +23,7 @@ sys.path.insert(0, str(ROOT / "dv" / "tb"))
 
 import sim  # noqa: E402
 import stage_error  # noqa: E402
-from gsvmodel import channel, rx_float, timing, tx  # noqa: E402
+from gsvmodel import cdfilter, channel, rx_float, timing, tx  # noqa: E402
 
 FILELISTS = [ROOT / "rtl/common/common.f", ROOT / "rtl/tr/tr.f", HERE / "tb_tr.f"]
 SMP_W = 10
@@ -117,10 +117,12 @@ class Stream:
 
 
 class LinkStream:
-    """Samples of a top-level case through the model channel, dispersion removed in the model.
+    """Samples of a top-level case through the model channel, compensated in the model.
 
-    The level matches the compensator output of the top level (about 1.4 times
-    the unit scale), and a residual dispersion can be left as the scan would.
+    The model removes the dispersion and applies the matched filter of the
+    compensator. The level matches the compensator output of the top level
+    (about 1.4 times the unit scale), and a residual dispersion can be left as
+    the scan would.
     """
 
     LEVEL = 1.4
@@ -134,7 +136,7 @@ class LinkStream:
         capture = channel.run(self.case)
         self.burst = capture.burst
         sig = rx_float.lanes_to_complex(capture.lanes)
-        sig = rx_float.compensate_dispersion(sig, self.case.link.dispersion - residual)
+        sig = cdfilter.matched_filter(rx_float.compensate_dispersion(sig, self.case.link.dispersion - residual))
         self.signal = sig[:, :beats * 2 * p]
         scaled = self.signal * self.LEVEL
         if loss is not None:
