@@ -505,5 +505,6 @@ of the gain, so the bank carries the matched filter alone.
   stops after a block (a gap or the end of traffic), that block is filtered
   with the half block of invalid input that follows it and still leaves with
   valid high.
-* The structural check of synthesis passes at P = 16 and P = 128. Synthesis
-  and timing have not been run.
+* The structural check of synthesis passes at P = 16 and P = 128. Of the
+  synthesis runs of the unit, only that of the generator has been repeated
+  since the gain stage was added.

@@ -109,13 +109,13 @@ The table lists the figures measured so far, each with the test (run by
 | Switch to QPSK at 9 dB, then acquisition and decode | LOCKED 98,816 symbols after the switch, BER 3.53e-3 (model 3.09e-3, bound 3.92e-3 with its count allowance), no slip | within the model bound, no slip | `top_qpsk_switch` |
 | RTL BER at the impairment corner against the model at BER 1e-2 | not measured, the corner link does not acquire (known issue 1); on the plus corner (the `top_edge_plus` link) the RTL is 0.83 dB from the model | within 0.25 dB | `make ber`, `make ber-plus` |
 | Model against genie-phase AWGN detection at BER 1e-2 (60,000 ps/nm, 40 ps, 3 GHz, 300 kHz, 200 ppm) | 0.51 dB (model at 12.00 dB) | within 1.0 dB | `model_ber_bisection` |
-| Dispersion filter SQNR against a double-precision overlap-save, plus and minus 60,000 ps/nm with plus and minus 3 GHz | 51.7 dB, worst block 51.1 dB | at least 35 dB | `cdc_sqnr_pos_up`, `cdc_sqnr_pos_down`, `cdc_sqnr_neg_up`, `cdc_sqnr_neg_down` |
-| Same, P = 128, and commits under traffic | worst block 43.1 dB | at least 35 dB | `cdc_sqnr_p128`, `cdc_commit`, `cdc_commit_p128` |
-| Coefficient generation of a full bank | 85 cycles at P = 16, 43 at P = 128 | within 8 blocks | `cdc_gen_p16`, `cdc_gen_p128` |
+| Dispersion filter SQNR against a double-precision overlap-save, matched filter included, plus and minus 60,000 ps/nm with plus and minus 3 GHz | 51.4 to 51.5 dB, worst block 50.9 dB | at least 35 dB | `cdc_sqnr_pos_up`, `cdc_sqnr_pos_down`, `cdc_sqnr_neg_up`, `cdc_sqnr_neg_down` |
+| Same, P = 128, and commits under traffic | worst block 47.1 dB | at least 35 dB | `cdc_sqnr_p128`, `cdc_commit`, `cdc_commit_p128` |
+| Coefficient generation of a full bank, matched-filter gain included | 86 cycles at P = 16, 44 at P = 128 | within 8 blocks | `cdc_gen_p16`, `cdc_gen_p128` |
 | Scan and dispersion commit, cycles from SCAN to TIMING | 1,744 at P = 16, 400 at P = 128 | 1,728 and 384 (stage allowance) | `top_clean`, `top_clean_p128` |
 | Frequency and phase stages, cycles | 488 at P = 16, 64 at P = 128 | 768 and 96 (stage allowance) | `top_clean`, `top_clean_p128` |
 | Timing lock from the clock-frequency measurement at 12 dB, plus and minus 200 ppm, DGD 11.7 and 35.2 ps at 45 degrees, with 137 ps/nm of residual dispersion at P = 128, and with 10 % idle input cycles | 9,648 to 9,744 symbols at P = 16, 19,712 to 20,096 at P = 128 | 20,480 (stage budget) | `tr_lock_*`, `tr_lock_residual_cd_p128`, `tr_gaps`, `tr_gaps_p128` |
-| Timing output on the links of the top-level cases through the model channel, and after LOS and a soft reset, against the model's timing loop on the same input | edge-minus link: wander 0.063 T/2 (model 0.056), model receiver 11.53 and 11.57 dB on it (11.60 and 11.64 dB on the model timing); after LOS and reset within 0.15 dB of the model at P = 16 and 0.08 dB at P = 128 | within the unit bounds | `tr_link_edge_minus`, `tr_link_los`, `tr_link_soft_reset`, `tr_link_los_p128` |
+| Timing output on the links of the top-level cases through the model channel, and after LOS and a soft reset, against the model's timing loop on the same input | samples matched-filtered as the compensator does; edge-minus link: wander 0.061 T/2 (model 0.055), model receiver 11.32 and 11.36 dB on it (11.38 and 11.42 dB on the model timing); after LOS and reset within 0.15 dB of the model at P = 16 and 0.07 dB at P = 128, but at P = 128 the wander after LOS is 0.027 T/2 against the model's 0.018 and fails its bound (timing datasheet, section 8.11) | within the unit bounds | `tr_link_edge_minus`, `tr_link_los`, `tr_link_soft_reset`, `tr_link_los_p128` |
 | Short and long beats back to back through timing recovery, nothing lost or duplicated | 2 pairs of 15- and 17-symbol beats in 4,000 beats at P = 16, parity assertion on | occur and pass | `tr_chain_back_to_back` |
 | Equalizer separation at 35.2 ps of DGD with principal states at 45 degrees | outputs 0.99 and 0.98 on their own sources; the coupling check clears after 49 blocks | separated within the CMA stage | `mimo_adapt_cma_dgd_45` |
 | Frequency estimator, NCO error after pull-in from plus and minus 3 GHz; at P = 128 within the stage | 7.8 MHz worst; within 8.1 MHz from 96 cycles after FIRST at P = 128; residual spread at 9 dB within half of FREQ_TOL | (unit bound 20 MHz) | `carrier_foe_*`, `carrier_foe_stage_128_pos`, `carrier_foe_stage_128_neg` |
