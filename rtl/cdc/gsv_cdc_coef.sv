@@ -289,12 +289,15 @@ module gsv_cdc_coef
     end
   end
 
+  localparam int SLOT_W = $clog2(SLOTS);
+
   gain_t [GROUP_LANES-1:0] gain_r;
+  logic  [     SLOT_W-1:0] gain_slot;
+
+  assign gain_slot = SLOT_W'(int'(index_group_r) * FFT_T + int'(index_row_r));
 
   always_ff @(posedge i_clk) begin
-    for (int i = 0; i < GROUP_LANES; i++) begin
-      gain_r[i] <= lane_gain[i][int'(index_group_r)*FFT_T+int'(index_row_r)];
-    end
+    for (int i = 0; i < GROUP_LANES; i++) gain_r[i] <= lane_gain[i][gain_slot];
   end
 
   // ---------------------------------------------------------------------------
