@@ -7,6 +7,8 @@
 
 The dispersion compensator removes chromatic dispersion with a 4,096-point
 overlap-save filter that takes 2,048 new samples per block and polarization.
+The same filter is the receive matched filter, because every coefficient also
+carries the root-raised-cosine gain of its bin.
 Each polarization has a framer, a forward transform, a coefficient multiply,
 an inverse transform and a deframer. Both polarizations read one coefficient
 bank. A generator computes the bank from one dispersion value, and two banks
@@ -87,7 +89,7 @@ Latency                            P = 16    P = 128
 =================================  ========  =========
 Unit, input beat to output beat    261       93
 One transform core                 94        38
-Coefficient bank generation        85        43
+Coefficient bank generation        86        44
 Budget for a bank (8 blocks)       512       64
 =================================  ========  =========
 
@@ -175,6 +177,7 @@ Point                          Format
 Transform data                 16-bit signed I and Q, input sample x 16
 Twiddles and coefficients      16-bit signed I and Q, 1.0 = 16,384
 Sine table                     1,025 entries of sin(2 pi i / 4096), quarter wave
+Matched-filter gain table      M for abs(ks) 0 to 2,048, 12 bits unsigned, 1.0 = 2,048
 Generator phase                36 bits, unit 2^-36 turn
 Scan products                  16-bit signed I and Q, product / 4,096
 Scan metric                    32 bits unsigned, saturating
@@ -196,14 +199,34 @@ The coefficient of bin k is
 
 .. code-block:: text
 
-   H[k] = exp(-j a D ks^2) x (-j)^k
+   H[k] = M[k] x exp(-j a D ks^2) x (-j)^k
    a    = 2 pi x gen_scale x 2^-40   rad per (ps/nm x bin^2)
 
 with ks = k for k < 2,048 and ks = k - 4,096 otherwise, and D = gen_disp. The
 (-j)^k term delays the response by NFFT/4 samples, so the response of either
-sign of dispersion lies inside the overlap. For 1550 nm at 85.33 GS/s, a =
-pi lambda^2 (fs / 4096)^2 / c x 10^-3 = 1.0927 x 10^-8 rad, which gives the
-reset value gen_scale = 1,912 (0x0778) to within 0.004 %.
+sign of dispersion lies inside the overlap.
+
+M[k] is the root-raised-cosine amplitude at roll-off 0.2 and two samples per
+symbol, with f = 2 abs(ks) / 4,096 in units of the symbol rate:
+
+.. code-block:: text
+
+   M = 1                                              f <= 0.4
+   M = sqrt((1 + cos(pi / 0.2 x (f - 0.4))) / 2)      0.4 < f < 0.6
+   M = 0                                              f >= 0.6
+
+M is 1 in the flat passband, so the signal keeps its level while the noise
+outside the signal band is removed and the band edges are shaped. M is even in
+ks and applies whatever the dispersion, so a zero dispersion still gives the
+matched filter. The table holds M for abs(ks) = 0 to 2,048, rounded to 12 bits
+with 1.0 = 2,048. gen_cdc_rrc_pkg.py writes it into the package
+gsv_cdc_rrc_pkg. The rounding error is at most 2^-12 per bin, and computed
+from the table it is -84 dB against the signal weighted by its own spectrum,
+far below the rounding noise of the transforms (section 7.9).
+
+For 1550 nm at 85.33 GS/s, a = pi lambda^2 (fs / 4096)^2 / c x 10^-3 = 1.0927
+x 10^-8 rad, which gives the reset value gen_scale = 1,912 (0x0778) to within
+0.004 %.
 
 7.5.2 Generator
 ---------------
@@ -229,6 +252,13 @@ cycle at P = 16 and two groups of 256 lanes at P = 128. The rounding of c D
 bounds the phase error to 2^-15 turn at the band edge, and the table index to
 2^-13 turn.
 
+Beside each lookup, the gain M of the lane's bin in that row is read from a
+constant per lane (FFT_T entries, or 2 FFT_T at P = 128, where one lookup
+position serves two lanes). The next stage multiplies both parts of the table
+value by the gain, one 16 x 13-bit product each, and the rounded product
+(half up, 11 bits dropped) is written to the bank. Because the gain is at most
+1.0 and the table value at most 1.0, the result needs no saturation.
+
 Generation runs in the steps below, counted in cycles from the cycle after
 gen_start to the cycle in which gen_done is high. The bank is ready one cycle
 later. The figures are measured by cdc_gen_p16 and cdc_gen_p128 (section 7.9),
@@ -240,8 +270,8 @@ Step                                        P = 16    P = 128
 Step c D, product and rounding              3         3
 Start values, two prefix sums               15        21
 Rows                                        64        16
-Last row into the bank, gen_done            3         3
-Total                                       85        43
+Last row, gain product, bank, gen_done      4         4
+Total                                       86        44
 Allowance, 8 blocks                         512       64
 ==========================================  ========  =========
 
@@ -303,11 +333,14 @@ For each scanned block the products
 
 are formed in lanes 0 to FFT_W/2 - 1 of every forward output cycle, with zeros
 in the upper lanes, and go through the inverse transforms in place of the
-filtered spectrum. The inverse transform of X takes the xx product and that of
-Y the yy product in even blocks of the scan, and xy and yx in odd blocks. The
-metric of candidate m is the sum over the block's two inverse outputs u of
-the squared magnitude of u[n], divided by 256 and truncated, for n = 8m to
-8m + 7, accumulated over scan_blocks blocks. Because all four products enter, the metric does not depend on the
+filtered spectrum. The scan takes the forward spectra ahead of the coefficient
+multiply, so the matched filter does not enter the metric, and the scan
+results of section 7.9 are the same with and without it. The inverse transform
+of X takes the xx product and that of Y the yy product in even blocks of the
+scan, and xy and yx in odd blocks. The metric of candidate m is the sum over
+the block's two inverse outputs u of the squared magnitude of u[n], divided by
+256 and truncated, for n = 8m to 8m + 7, accumulated over scan_blocks blocks.
+Because all four products enter, the metric does not depend on the
 polarization state or the DGD. An even scan_blocks gives each product the same
 weight.
 
@@ -371,17 +404,18 @@ Scan metric                 FFT_T rows, FFT_W/8 x 32 bits           1R1W RAM    
 
 The FFT core is tested alone against numpy.fft, and the whole unit against a
 double-precision NumPy overlap-save of the same input blocks with the exact
-coefficients of section 7.5.1, which wrap the same way as the hardware. The unit
-tests take their signal from the channel generator of the reference model
-(section 15.1). It carries ring 8QAM superframes at ring ratio 2.0, shaped at
-2 samples per symbol with roll-off 0.2, with the channel dispersion and a
-frequency offset and no noise, and is scaled to an RMS of 120 LSB per
-component. In cdc_scan_dgd the principal states sit at 45 degrees to the
-receiver axes. The SQNR of every output block must reach 35 dB, and the
-sideband must match the input delayed by the unit latency in every cycle.
-The core tests allow twice the rounding noise predicted from the widths of
-section 7.4.2. The table lists the results of ``make test T='cdc_*'``, with the
-SQNR over all blocks and that of the worst block.
+coefficients of section 7.5.1, matched-filter gain included, which wrap the
+same way as the hardware. The unit tests take their signal from the channel
+generator of the reference model (section 15.1). It carries ring 8QAM
+superframes at ring ratio 2.0, shaped at 2 samples per symbol with roll-off
+0.2, with the channel dispersion and a frequency offset and no noise, and is
+scaled to an RMS of 120 LSB per component. In cdc_scan_dgd the principal
+states sit at 45 degrees to the receiver axes. The SQNR of every output block
+must reach 35 dB, and the sideband must match the input delayed by the unit
+latency in every cycle. The core tests allow twice the rounding noise
+predicted from the widths of section 7.4.2. The table lists the results of
+``make test T='cdc_*'``, with the SQNR over all blocks and that of the worst
+block.
 
 ======================  ===========================================================  =======  =======
 Test                    Case                                                         All      Worst
@@ -390,30 +424,30 @@ cdc_fft_p16_forward     core, P = 16, 4 random blocks                           
 cdc_fft_p16_inverse     core, P = 16, 4 random blocks                                66.0 dB
 cdc_fft_p128_forward    core, P = 128, 2 random blocks                               66.0 dB
 cdc_fft_p128_inverse    core, P = 128, 2 random blocks                               66.2 dB
-cdc_sqnr_pos_up         +60,000 ps/nm, +3 GHz                                        51.8 dB  51.4 dB
-cdc_sqnr_pos_down       +60,000 ps/nm, -3 GHz                                        51.7 dB  51.1 dB
-cdc_sqnr_neg_up         -60,000 ps/nm, +3 GHz                                        51.7 dB  51.2 dB
-cdc_sqnr_neg_down       -60,000 ps/nm, -3 GHz                                        51.7 dB  51.4 dB
-cdc_commit              three commits under traffic, each block with its own set     50.8 dB  43.1 dB
-cdc_reset               reset in mid-traffic from a random start state               51.8 dB  51.6 dB
-cdc_sqnr_p128           P = 128, -60,000 ps/nm, +3 GHz                               51.7 dB  51.4 dB
-cdc_commit_p128         P = 128, three commits under traffic                         51.6 dB  48.3 dB
-cdc_ready_hard          hard reset in mid-traffic, no generation after it            51.8 dB  51.7 dB
-cdc_ready_soft          datapath reset in mid-traffic, no generation after it        51.7 dB  51.4 dB
-cdc_ready_flip          no bank ready after reset, bank 1 generated, set flips to 1  51.7 dB  51.4 dB
-cdc_ready_flip_p128     P = 128, as cdc_ready_flip                                   51.7 dB  51.4 dB
+cdc_sqnr_pos_up         +60,000 ps/nm, +3 GHz                                        51.5 dB  51.1 dB
+cdc_sqnr_pos_down       +60,000 ps/nm, -3 GHz                                        51.5 dB  50.9 dB
+cdc_sqnr_neg_up         -60,000 ps/nm, +3 GHz                                        51.4 dB  51.1 dB
+cdc_sqnr_neg_down       -60,000 ps/nm, -3 GHz                                        51.5 dB  51.2 dB
+cdc_commit              three commits under traffic, each block with its own set     51.2 dB  47.1 dB
+cdc_reset               reset in mid-traffic from a random start state               51.5 dB  51.5 dB
+cdc_sqnr_p128           P = 128, -60,000 ps/nm, +3 GHz                               51.5 dB  51.1 dB
+cdc_commit_p128         P = 128, three commits under traffic                         51.5 dB  51.1 dB
+cdc_ready_hard          hard reset in mid-traffic, no generation after it            51.6 dB  51.5 dB
+cdc_ready_soft          datapath reset in mid-traffic, no generation after it        51.5 dB  51.2 dB
+cdc_ready_flip          no bank ready after reset, bank 1 generated, set flips to 1  51.5 dB  51.2 dB
+cdc_ready_flip_p128     P = 128, as cdc_ready_flip                                   51.5 dB  51.2 dB
 ======================  ===========================================================  =======  =======
 
-The core tests measure an error power of 1.0 LSB squared per component
-against bounds of 2.5 to 2.7. The commit tests filter an undispersed signal,
-so the output is dispersed and its peaks reach the 10-bit limit, and saturation sets
-the worst block. The reset test also starts a generation in the first cycle
-after reset. The ready tests drive unknown samples while the input is invalid
-before their last block, so a valid beat built from stale or unknown contents
-fails the check for known samples. In cdc_ready_hard no block is valid after
-the reset. In cdc_ready_flip the blocks of the never generated bank 0 and the
-blocks of set 1 that start before bank 1 is ready must leave invalid. The
-table lists the scan tests, which pass when the peak is the
+The core tests measure an error power of 1.0 LSB squared per component against
+bounds of 2.5 to 2.7. The commit tests filter an undispersed signal, so the
+output is dispersed and its peaks reach the 10-bit limit, and saturation sets
+the worst block of cdc_commit. The reset test also starts a generation in the
+first cycle after reset. The ready tests drive unknown samples while the input
+is invalid before their last block, so a valid beat built from stale or
+unknown contents fails the check for known samples. In cdc_ready_hard no block
+is valid after the reset. In cdc_ready_flip the blocks of the never generated
+bank 0 and the blocks of set 1 that start before bank 1 is ready must leave
+invalid. The table lists the scan tests, which pass when the peak is the
 model's peak, lies within one candidate of the channel dispersion, and the 512
 metrics read back are within 2 % RMS of the model.
 
@@ -430,22 +464,38 @@ cdc_scan_first_p128     P = 128, -50,000 ps/nm, -2 GHz, first block  329 (-183) 
 The generator tests start two generations after a hard reset, one into each
 bank, and read both banks back. They pass when every generation ends exactly
 at the latency of section 7.5.2 and within its allowance of 8 blocks, when
-every coefficient is within 4 pi + 1 LSB (13.6 LSB) of the exact coefficient
-of section 7.5.1, and within 1 LSB of the sine table value at the index
-computed from the integer phase of section 7.5.2. The table lists the results.
+every coefficient is within 4 pi + 5 LSB (17.6 LSB) of the exact coefficient
+of section 7.5.1, and when it equals the product of section 7.5.2 formed in
+NumPy from the sine value at the index computed from the integer phase and
+the rounded gain. Of the bound, 4 pi LSB come from the index, 4 LSB from the
+rounding of the gain and 1 LSB from the two table roundings. The table lists
+the results, with the largest error against the exact coefficient. The
+product matched exactly in every test.
 
-=============  ========================================  ==========  ==========  =============
-Test           Case                                      Generation  Allowance   Largest error
-=============  ========================================  ==========  ==========  =============
-cdc_gen_p16    P = 16, +60,000 and -45,000 ps/nm         85 cycles   512 cycles  12.97 LSB
-cdc_gen_p128   P = 128, -60,000 and +30,000 ps/nm        43 cycles   64 cycles   12.97 LSB
-=============  ========================================  ==========  ==========  =============
+=================  ========================================  ==========  ==========  =============
+Test               Case                                      Generation  Allowance   Largest error
+=================  ========================================  ==========  ==========  =============
+cdc_gen_p16        P = 16, +60,000 and -45,000 ps/nm         86 cycles   512 cycles  12.88 LSB
+cdc_gen_p128       P = 128, -60,000 and +30,000 ps/nm        44 cycles   64 cycles   12.92 LSB
+cdc_gen_zero       P = 16, 0 and -60,000 ps/nm               86 cycles   512 cycles  12.61 LSB
+cdc_gen_zero_p128  P = 128, 0 and +45,000 ps/nm              44 cycles   64 cycles   12.88 LSB
+=================  ========================================  ==========  ==========  =============
+
+At zero dispersion the largest error is 3.99 LSB in both sizes, the rounding
+of the gain, so the bank carries the matched filter alone.
 
 7.10 Limitations
 ================
 
 * The generator adds 36-bit phases, wider than the 32-bit add of the pipeline
-  rule. Synthesis has not yet timed it.
+  rule. Synthesis of the generator alone at P = 128 (``make synth`` on a unit
+  list holding only ``gsv_cdc_coef``, prefix sums as black boxes) meets
+  3.0 ns at the slow corner by the layout estimate with 1 ps to spare, and
+  its worst paths end in that add. The gain products of section 7.5.2 finish
+  1.31 to 1.40 ns into the cycle by the same estimate, and the gain stage
+  adds 3.0 % of cells (1,638,042 against 1,590,928) and 2.9 % of area
+  (223,444 against 217,126 um2) to the generator. The worst unrepaired path
+  (-1,239 ps, -927 ps before the gain stage) ends at the sine table lookup.
 * The SDF feedback loop holds a delay-line read, an 18-bit add with saturation
   and a mux in one cycle. At P = 16 the read comes from a register-file macro.
 * The output saturates when the compensated signal exceeds about 100 LSB RMS
@@ -458,5 +508,6 @@ cdc_gen_p128   P = 128, -60,000 and +30,000 ps/nm        43 cycles   64 cycles  
   stops after a block (a gap or the end of traffic), that block is filtered
   with the half block of invalid input that follows it and still leaves with
   valid high.
-* The structural check of synthesis passes at P = 16 and P = 128. Synthesis
-  and timing have not been run.
+* The structural check of synthesis passes at P = 16 and P = 128. Of the
+  synthesis runs of the unit, only that of the generator has been repeated
+  since the gain stage was added.
