@@ -315,14 +315,21 @@ module tb_top #(
   longint short_long_pairs = 0;
   int     last_count = P;
 
+  // pair cycles and every P - 1 or P + 1 beat go to a file for the driver
+  int     beat_fd = 0;
+  longint pair_cycles          [$];
+
   always @(posedge clk) begin
     if (count_beats && dut.tr_sb.valid === 1'b1) begin
       int count;
       count = int'(dut.tr_count);
       if (count == P - 1) short_beats++;
       if (count == P + 1) long_beats++;
-      if ((count == P - 1 && last_count == P + 1) || (count == P + 1 && last_count == P - 1))
+      if ((count == P - 1 && last_count == P + 1) || (count == P + 1 && last_count == P - 1)) begin
         short_long_pairs++;
+        pair_cycles.push_back(sink.cycle);
+      end
+      if (beat_fd != 0 && count != P) $fwrite(beat_fd, "%0d %0d\n", sink.cycle, count);
       last_count = count;
     end
   end
@@ -1262,6 +1269,65 @@ module tb_top #(
     expect_clean_run();
   endtask
 
+  // Traffic with the sequencer state read once a block; every read must show LOCKED.
+  task automatic run_traffic_locked(input int frames, output int unlocked_reads);
+    logic [31:0] status;
+    longint start_frames = sink.frames_checked;
+    longint start = sink.cycle;
+    longint limit = longint'(frames + 4) * (64 + frame_k * pilot_n) / P * 2 + 2000;
+    unlocked_reads = 0;
+    while (sink.frames_checked - start_frames < frames && sink.cycle - start < limit) begin
+      rd(REG_SEQ_STATUS, status);
+      if (status[3:0] != STATE_LOCKED) unlocked_reads++;
+      repeat (FFT_T) @(posedge clk);
+    end
+    check(sink.frames_checked - start_frames >= frames, $sformatf(
+          "only %0d of %0d superframes delivered", sink.frames_checked - start_frames, frames));
+  endtask
+
+  // The loop phase sits at the wrap of the elastic stage, so P - 1 and P + 1
+  // beats follow each other. Frame lock and the sequencer must stay locked
+  // through them, and the driver checks the symbol count and the BER.
+  task automatic test_short_long_wrap();
+    bit locked;
+    int unlocked_reads;
+    string first_pairs = "";
+    logic [31:0] status, fs_status, base_status;
+    start_link(locked);
+    if (!locked) return;
+    rd(REG_SEQ_STATUS, base_status);
+    wr(REG_IRQ_STATUS, 32'h1 << IRQ_SEQ_RETRY);
+    beat_fd = $fopen({case_dir, "/short_long_beats.txt"}, "w");
+    count_beats = 1'b1;
+    run_traffic_locked(run_frames, unlocked_reads);
+    count_beats = 1'b0;
+    $fclose(beat_fd);
+    beat_fd = 0;
+
+    foreach (pair_cycles[k])
+      if (k < 8) first_pairs = {first_pairs, $sformatf(" %0d", pair_cycles[k])};
+    figure($sformatf(
+           "beats of P - 1 %0d, of P + 1 %0d, back to back %0d, first pairs at cycles%s",
+           short_beats,
+           long_beats,
+           short_long_pairs,
+           first_pairs
+           ));
+    figure($sformatf("sequencer reads outside LOCKED during the traffic: %0d", unlocked_reads));
+    check(short_long_pairs > 0, "no P - 1 and P + 1 beats back to back in the traffic");
+    check(unlocked_reads == 0, $sformatf("sequencer left LOCKED in %0d reads", unlocked_reads));
+
+    // frame lock held, no restart
+    rd(REG_FS_STATUS, fs_status);
+    check(fs_status[0], "frame sync not locked after the traffic");
+    rd(REG_SEQ_STATUS, status);
+    check(status[15:8] == base_status[15:8], $sformatf(
+          "%0d sequencer restarts during the traffic", status[15:8] - base_status[15:8]));
+    rd(REG_IRQ_STATUS, status);
+    check(!status[IRQ_SEQ_RETRY], "SEQ_RETRY raised during the traffic");
+    expect_clean_run();
+  endtask
+
   // Wait for a software commit to end; COMMIT_DONE must follow.
   task automatic wait_commit(input string what, output bit done);
     logic [31:0] status;
@@ -1737,6 +1803,7 @@ module tb_top #(
       "soft_reset_mid":    test_soft_reset_mid_traffic();
       "singularity":       test_singularity();
       "short_long":        test_short_long();
+      "short_long_wrap":   test_short_long_wrap();
       "commit_traffic":    test_commit_traffic();
       "commit_b2b":        test_commit_b2b();
       "commit_soft_reset": test_commit_soft_reset();
