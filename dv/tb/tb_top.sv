@@ -1226,27 +1226,66 @@ module tb_top #(
   // ---------------------------------------------------------------------------
   // Corner cases
   // ---------------------------------------------------------------------------
-  // One polarization fades out under fast rotation, so both outputs lock to
-  // the other; the singularity must be detected, counted and recovered from.
+  // One receiver input fades out under fast rotation, so both outputs lock to
+  // the other input. The singularity must be counted and raised from the start
+  // of the fade, and the sequencer must hold LOCKED or regain it afterwards.
+  // Counts before the fade come from acquisition and are taken as the base.
   task automatic test_singularity();
     bit locked;
-    logic [31:0] events, hdr, drops, status;
+    logic [31:0] events, hdr, drops, status, base_events, base_hdr, base_drops;
+    longint sing_cycle = -1;
+    int state = -1;
+    string history = "";
     start_link(locked);
     if (!locked) return;
-    wr(REG_IRQ_STATUS, 32'h7FFF);
     check(sink.cycle < fade_from, $sformatf(
           "locked at cycle %0d, after the fade started at %0d", sink.cycle, fade_from));
-    while (sink.cycle < fade_to) @(posedge clk);
+    if (sink.cycle >= fade_from) return;
+    while (sink.cycle < fade_from - 2 * FFT_T) @(posedge clk);
+    read_monitors(base_events, base_hdr, base_drops);
+    wr(REG_IRQ_STATUS, 32'h7FFF);
+
+    // fade
+    while (sink.cycle < fade_to) begin
+      rd(REG_SEQ_STATUS, status);
+      if (int'(status[3:0]) != state) begin
+        state   = int'(status[3:0]);
+        history = {history, $sformatf(" %0d@%0d", state, sink.cycle - fade_from)};
+      end
+      if (sing_cycle < 0) begin
+        rd(REG_IRQ_STATUS, status);
+        if (status[IRQ_SING]) sing_cycle = sink.cycle;
+      end
+      repeat (FFT_T / 4) @(posedge clk);
+    end
+    $display("sequencer states from the fade start (state@cycle):%s", history);
+
+    // rebuild and reacquisition
     relock(fade_from, sink.cycle, "the end of the fade", 1'b0, locked);
     read_monitors(events, hdr, drops);
-    check(events[31:16] >= 1, "no singularity counted");
     rd(REG_IRQ_STATUS, status);
-    check(status[IRQ_SING], "SING status not raised");
+    if (sing_cycle < 0 && status[IRQ_SING]) sing_cycle = sink.cycle;
+    figure($sformatf(
+           "singularities from the fade start %0d (%0d before it), SING first seen %0d cycles after the fade start",
+           events[31:16] - base_events[31:16],
+           base_events[31:16],
+           sing_cycle < 0 ? -1 : sing_cycle - fade_from
+           ));
+    figure($sformatf(
+           "slips %0d and header losses %0d from the fade start",
+           events[15:0] - base_events[15:0],
+           hdr[15:0] - base_hdr[15:0]
+           ));
+    check(events[31:16] != base_events[31:16], "no singularity counted from the fade start");
+    check_irq(IRQ_SING, "SING");
     if (!locked) return;
+
     // the taps rebuilt from X still need DD to settle
     wait_blocks(16);
     skip_window(fade_from, sink.cycle);
     run_traffic(run_frames);
+    rd(REG_SEQ_STATUS, status);
+    check(status[3:0] == STATE_LOCKED, $sformatf("state %0d after the decode", status[3:0]));
   endtask
 
   // P - 1 and P + 1 beats back to back must reach the output with no symbol
@@ -1521,30 +1560,58 @@ module tb_top #(
     expect_clean_run();
   endtask
 
-  // The link runs QPSK at low SNR while the receiver is set to ring 8QAM, and
-  // software switches the mode to QPSK at the ring collapse or after a time.
-  // The specification does not say that such a link must collapse the ring
-  // threshold, so the collapse is reported, not checked.
-  task automatic test_qpsk_switch();
-    bit locked, done;
-    logic [31:0] status, base_events, base_hdr, base_drops;
+  // ---------------------------------------------------------------------------
+  // Switch to QPSK
+  // ---------------------------------------------------------------------------
+  // With only COLLAPSE enabled, o_irq rises exactly when the ring tracker
+  // enters collapse, so the point is seen at the ports of the top.
+  bit     collapse_watch = 1'b0;
+  longint collapse_covers = 0;
+
+  c_top_collapse :
+  cover property (@(posedge clk) disable iff (!rst_n) collapse_watch && $rose(
+      irq
+  ))
+    collapse_covers++;
+
+  // The link runs QPSK while the receiver is set to ring 8QAM, as after a
+  // switch of the transmitter that software has not yet followed. The ring
+  // tracker then sees one ring and is watched for collapse for switch_blocks.
+  task automatic qpsk_link_in_8qam(output bit seen, output logic [31:0] cpe);
+    logic [31:0] status;
     longint start;
-    bit seen = 1'b0;
     qpsk = 0;
     program_link_settings();
     sink.check_qpsk = 1'b0;
+    wr(REG_IRQ_ENABLE, 32'h1 << IRQ_COLLAPSE);
+    collapse_watch = 1'b1;
     wr(REG_SEQ_CTRL, SEQ_EN);
     start = sink.cycle;
+    seen  = 1'b0;
     while (sink.cycle - start < longint'(switch_blocks) * FFT_T && !seen) begin
       rd(REG_IRQ_STATUS, status);
       seen = status[IRQ_COLLAPSE];
       repeat (FFT_T / 4) @(posedge clk);
     end
+    rd(REG_CPE_STATUS, cpe);
+    collapse_watch = 1'b0;
+    wr(REG_IRQ_ENABLE, 32'h0);
     figure($sformatf(
-           "ring collapse in ring 8QAM mode on the QPSK link: %0s after %0d cycles",
+           "ring collapse in ring 8QAM mode on the QPSK link: %0s after %0d cycles, CPE_STATUS %08h",
            seen ? "raised" : "not raised",
-           sink.cycle - start
+           sink.cycle - start,
+           cpe
            ));
+  endtask
+
+  // The software switch to QPSK, then a restart of the sequencer. In QPSK mode
+  // the threshold is zero and collapse is never set, so both are checked once
+  // the commit has completed, and no COLLAPSE event may follow.
+  task automatic switch_to_qpsk_and_decode();
+    bit locked, done;
+    logic [31:0] status, cpe, base_events, base_hdr, base_drops;
+    longint start;
+
     // Slips and header losses of the ring 8QAM receiver on a QPSK link are
     // not errors, so the clean run is counted from the switch.
     read_monitors(base_events, base_hdr, base_drops);
@@ -1554,6 +1621,11 @@ module tb_top #(
     wr(REG_PSET_CMD, 32'h1);
     wait_commit("the switch to QPSK", done);
     sink.expect_qpsk = 1'b1;
+    rd(REG_CPE_STATUS, cpe);
+    figure($sformatf("CPE_STATUS %08h once the switch to QPSK has completed", cpe));
+    check(!cpe[1], "COLLAPSE still set in QPSK mode");
+    check(cpe[27:16] == 0, $sformatf("ring threshold %0d in QPSK mode", cpe[27:16]));
+    wr(REG_IRQ_STATUS, 32'(1) << IRQ_COLLAPSE);
 
     // acquisition restarts in the new mode
     wr(REG_SEQ_CTRL, 32'h0);
@@ -1567,6 +1639,35 @@ module tb_top #(
     if (!locked) return;
     run_traffic(run_frames);
     expect_clean_run(base_events, base_hdr, base_drops);
+    rd(REG_IRQ_STATUS, status);
+    check(!status[IRQ_COLLAPSE], "COLLAPSE raised in QPSK mode");
+  endtask
+
+  // At low SNR the single ring splits at its mean amplitude into classes
+  // whose ratio stays above RING_MIN, so the collapse is reported, not
+  // required, and the switch itself clears the threshold.
+  task automatic test_qpsk_switch();
+    bit seen;
+    logic [31:0] cpe;
+    qpsk_link_in_8qam(seen, cpe);
+    switch_to_qpsk_and_decode();
+  endtask
+
+  // At an SNR where the class ratio of one ring falls below RING_MIN the
+  // tracker must collapse: flag, interrupt with its enable and o_irq, the
+  // cover point at the top, and the radii of the programmed ratio.
+  task automatic test_qpsk_collapse();
+    bit seen;
+    logic [31:0] cpe;
+    qpsk_link_in_8qam(seen, cpe);
+    figure($sformatf("collapse cover point at the top hit %0d times", collapse_covers));
+    check(seen, "COLLAPSE not raised on the QPSK link in ring 8QAM mode");
+    check(collapse_covers > 0, "cover point c_top_collapse not hit");
+    if (!seen) return;
+    check(cpe[1], "CPE_STATUS.COLLAPSE low after the COLLAPSE event");
+    check(cpe[27:16] != 0, "ring threshold zero in collapse");
+    check_irq(IRQ_COLLAPSE, "COLLAPSE");
+    switch_to_qpsk_and_decode();
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1808,6 +1909,7 @@ module tb_top #(
       "commit_b2b":        test_commit_b2b();
       "commit_soft_reset": test_commit_soft_reset();
       "qpsk_switch":       test_qpsk_switch();
+      "qpsk_collapse":     test_qpsk_collapse();
       "interrupts":        test_interrupts();
       "estimates":         test_estimates();
       default:             $fatal(1, "unknown test %s", test_name);
