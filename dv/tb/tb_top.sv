@@ -48,6 +48,7 @@ module tb_top #(
   localparam logic [17:0] REG_MON_HDR = 18'h00518;
   localparam logic [17:0] REG_MON_DROPS = 18'h0051C;
   localparam logic [17:0] REG_MON_SNAP = 18'h00520;
+  localparam logic [17:0] REG_MON_DGD = 18'h00534;
   localparam logic [17:0] WIN_SCAN = 18'h00800;
   localparam logic [17:0] WIN_SNAP = 18'h10000;
 
@@ -315,7 +316,7 @@ module tb_top #(
   longint short_long_pairs = 0;
   int     last_count = P;
 
-  // pair cycles and every P - 1 or P + 1 beat go to a file for the driver
+  // cycles of the pairs, and every P - 1 or P + 1 beat logged with its cycle
   int     beat_fd = 0;
   longint pair_cycles          [$];
 
@@ -1233,6 +1234,9 @@ module tb_top #(
   task automatic test_singularity();
     bit locked;
     logic [31:0] events, hdr, drops, status, base_events, base_hdr, base_drops;
+    logic [31:0] dgd, adapt;
+    int dgd_reads = 0;
+    int singular_reads = 0;
     longint sing_cycle = -1;
     int state = -1;
     string history = "";
@@ -1256,9 +1260,18 @@ module tb_top #(
         rd(REG_IRQ_STATUS, status);
         if (status[IRQ_SING]) sing_cycle = sink.cycle;
       end
+      rd(REG_MON_DGD, dgd);
+      rd(REG_ADAPT_STATUS, adapt);
+      dgd_reads++;
+      if (!dgd[31]) singular_reads++;
+      if (dump)
+        $display(
+            "fade cycle %0d: MON_DGD %08h ADAPT_STATUS %08h", sink.cycle - fade_from, dgd, adapt
+        );
       repeat (FFT_T / 4) @(posedge clk);
     end
     $display("sequencer states from the fade start (state@cycle):%s", history);
+    $display("MON_DGD.VALID low in %0d of %0d reads in the fade", singular_reads, dgd_reads);
 
     // rebuild and reacquisition
     relock(fade_from, sink.cycle, "the end of the fade", 1'b0, locked);
@@ -1286,6 +1299,63 @@ module tb_top #(
     run_traffic(run_frames);
     rd(REG_SEQ_STATUS, status);
     check(status[3:0] == STATE_LOCKED, $sformatf("state %0d after the decode", status[3:0]));
+  endtask
+
+  // Under fast rotation CMA can bring both outputs onto one source during
+  // acquisition. The singularity must be counted and raised, and the sequencer
+  // must still reach LOCKED after the rebuild within the budget.
+  task automatic test_singularity_acquisition();
+    bit locked;
+    logic [31:0] status, events, hdr, drops;
+    longint sing_cycle = -1;
+    int state = -1;
+    int sing_state = -1;
+    string history = "";
+    program_link_settings();
+    wr(REG_SEQ_CTRL, SEQ_EN);
+
+    // acquisition, with the first SING noted against the sequencer state
+    while (sink.cycle - reset_cycle <= acq_limit && state != STATE_LOCKED) begin
+      rd(REG_SEQ_STATUS, status);
+      if (int'(status[3:0]) != state) begin
+        state   = int'(status[3:0]);
+        history = {history, $sformatf(" %0d@%0d", state, sink.cycle - reset_cycle)};
+      end
+      if (sing_cycle < 0) begin
+        rd(REG_IRQ_STATUS, status);
+        if (status[IRQ_SING]) begin
+          sing_cycle = sink.cycle;
+          sing_state = state;
+        end
+      end
+    end
+    locked = state == STATE_LOCKED;
+    lock_cycle = sink.cycle;
+    $display("sequencer states (state@cycle):%s", history);
+    figure($sformatf(
+           "acquisition from reset: %0s after %0d cycles, %0d symbols per polarization, budget %0d",
+           locked ? "LOCKED" : "not locked",
+           lock_cycle - reset_cycle,
+           (lock_cycle - reset_cycle) * P,
+           acq_limit * P
+           ));
+    read_monitors(events, hdr, drops);
+    figure($sformatf(
+           "singularities %0d, SING first seen at cycle %0d in state %0d (-1 for never)",
+           events[31:16],
+           sing_cycle < 0 ? -1 : sing_cycle - reset_cycle,
+           sing_state
+           ));
+    check(locked, $sformatf("sequencer not LOCKED within %0d symbols from reset", acq_limit * P));
+    check(events[31:16] != 0, "no singularity counted in the acquisition");
+    check(sing_cycle >= 0 && sing_cycle < lock_cycle, "SING not raised ahead of LOCKED");
+    check_irq(IRQ_SING, "SING");
+    if (!locked) return;
+    wr(REG_IRQ_STATUS, 32'h1 << IRQ_HDR_LOST);
+    wait_noise(locked);
+    if (!locked) return;
+    run_traffic(run_frames);
+    expect_clean_run(events, hdr, drops);
   endtask
 
   // P - 1 and P + 1 beats back to back must reach the output with no symbol
@@ -1903,6 +1973,7 @@ module tb_top #(
       "reset_mid_traffic": test_reset_mid_traffic();
       "soft_reset_mid":    test_soft_reset_mid_traffic();
       "singularity":       test_singularity();
+      "singularity_acq":   test_singularity_acquisition();
       "short_long":        test_short_long();
       "short_long_wrap":   test_short_long_wrap();
       "commit_traffic":    test_commit_traffic();
