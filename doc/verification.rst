@@ -365,6 +365,123 @@ no symbol decision. The demapper and the output port are checked by the
 stream comparison of section 15.4.2, not here, and the acquisition before the
 first noise window is not measured.
 
+15.4.5 Corner cases
+-------------------
+
+Three corner cases of the requirements are reached at the top level at P = 16,
+each under automatic acquisition from the reset values.
+
+15.4.5.1 Short and long beats back to back
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The elastic stage emits P - 1 symbols after a beat of 2P - 1 samples taken
+with an even fill, and P + 1 symbols after a beat of 2P + 1 samples taken with
+an odd fill (section 8.7). The two follow each other only when the accumulator
+wraps one way and back in consecutive beats, at the one wrap of the two in
+each symbol where the on-time samples fall on odd positions of the
+timing-recovery input. The model places every symbol centre on an even ADC
+sample, the skew filter delays each lane by 5 samples at its reset value
+(section 6.3.2) and the compensator delays by an even number of samples, so at
+0 ppm the locked loop phase rests at that wrap and the detector noise carries
+it across and back. top_short_long_wrap runs the clean link of top_clean at 0
+ppm for 160 superframes after LOCKED. The testbench counts, on the stream
+probe of the timing output, the beats of P - 1 and P + 1 symbols and the pairs
+of them in consecutive valid beats, and fails without a pair. SEQ_STATUS is
+read once a block during the traffic and must show LOCKED every time, frame
+sync must still be locked at the end with no restart, slip or header loss, and
+the driver checks the symbol count of every superframe and the BER against the
+model bound. No jitter or wander was needed. top_short_long_drift runs the
+same link at 4 ppm, which carries the phase through the wrap in one direction
+only.
+
+15.4.5.2 Equalizer singularity under fast rotation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+top_singularity fades out the second receiver input for 40,000 symbols under a
+rotation of 0.5 rad/us, which leaves both equalizer outputs with one input.
+The singularity count and the interrupt are taken from the fade start, with
+the counts of the acquisition as the base, SING is checked with its enable,
+write-one-to-clear and o_irq, the sequencer must hold LOCKED or regain it
+within 2^18 symbols of the fade end, and the decode after it is held to the
+model run on the link without the fade. The checks do not depend on the
+adaptation mode that follows a rebuild. On its seed (21) the model decodes
+that link at 0.2 rad/us (8.2e-5 at 16 dB) but not at 0.3 rad/us (0.18) or 0.5
+rad/us (0.50). top_singularity_seed51 runs the link on seed 51, where the
+model reads 5.0e-3 at 0.5 rad/us, top_singularity_long_fade the same with a
+fade of 120,000 symbols, and top_singularity_rot02 seed 21 at 0.2 rad/us.
+Without a fade, top_singularity_acq_rot02 (seed 21 at 0.2 rad/us) and
+top_singularity_acq_s22 and _s51 (0.5 rad/us) require the singularity during
+acquisition instead, ahead of LOCKED, and top_singularity_cma_fade_s22 and
+_s51 fade the second input out from symbol 40,000 to 88,000, over the CMA
+stage. The model decodes these rotation links only on some seeds and burst
+lengths. On the 25,000 cycles of the acquisition cases it reads 5.7e-3 on seed
+22, 0.16 on seed 51 and 0.50 on seed 21 at 0.2 rad/us, and at 0.5 rad/us over
+60 superframes it does not decode 19 of the seeds 1 to 30 (BER 0.15 to 0.50,
+or no frame lock). The model figures of this section were computed once on the
+stimulus of each case, outside the suite. None of these runs counted a
+singularity after lock, and only top_singularity counted one in acquisition,
+on the link that the model does not decode. In the fade the output coupling
+check of section 9.15 finds the outputs coupled and the DGD analysis of the
+monitors still reads the taps as non-singular, so the determinant test of
+section 9.13 is not reached by these stimuli.
+
+15.4.5.3 Switch to QPSK at low SNR
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ring tracker splits the magnitudes at their mean, so one ring seen in ring
+8QAM mode keeps a class ratio that the noise sets. In the reference model it
+is 1.32 at 12 dB and 1.20 at 16 dB against a RING_MIN of 1.25 (section 10.7),
+so at low SNR a QPSK signal in ring 8QAM mode does not collapse the threshold,
+and it is the switch to QPSK mode that sets the threshold to zero.
+top_qpsk_switch covers that path at 9 dB. The QPSK link is received in ring
+8QAM mode for 160 blocks, as after a switch of the transmitter that software
+has not yet followed, then PS_MODE.QPSK is committed. Once COMMIT_DONE is set,
+CPE_STATUS must read COLLAPSE low and THRESH zero, no COLLAPSE event may
+follow, and the receiver must lock again and decode within the model bound
+without a slip. top_qpsk_collapse_16db runs the same sequence at 16 dB, where
+the class ratio of the model lies below RING_MIN. It requires the COLLAPSE
+event, CPE_STATUS.COLLAPSE set with a non-zero threshold, the interrupt with
+its enable, write-one-to-clear and o_irq, and the testbench cover point
+c_top_collapse, which counts the rises of o_irq while COLLAPSE is the only
+enabled source. The switch must then clear the flag and the threshold as at 9
+dB.
+
+15.4.5.4 Results
+~~~~~~~~~~~~~~~~
+
+The table gives the last run of each test at P = 16.
+
+=========================  ======  ==============================================================
+Test                       Status  Last run
+=========================  ======  ==============================================================
+top_short_long_wrap        GATE    LOCKED after 100,992 symbols, 132 beats of P - 1 and 132 of
+                                   P + 1, 8 pairs back to back, LOCKED in every read, no slip,
+                                   no bit error in 1,935,360 (model none)
+top_short_long_drift       KNOWN   one beat of P - 1 and two of P + 1, none back to back
+top_singularity            KNOWN   no bound (model BER 0.50), LOCKED after 126,080 symbols with
+                                   one singularity in acquisition, none from the fade start,
+                                   not LOCKED again within 2^18 symbols of the fade end
+top_singularity_seed51     KNOWN   LOCKED after 100,992 symbols, no singularity from the fade
+                                   start, frame lock lost 1,168 cycles into the fade, not LOCKED
+                                   again within 2^18 symbols of its end
+top_singularity_long_fade  KNOWN   no singularity in the fade, MON_DGD.VALID set in all 238
+                                   reads, ERROR_POWER at 65,535 from 612 cycles into it, LOCKED
+                                   again 81,280 symbols after its end
+top_singularity_rot02      KNOWN   not LOCKED from reset, CMA timed out
+top_singularity_acq_rot02  KNOWN   not LOCKED from reset, no singularity
+top_singularity_acq_s22    KNOWN   LOCKED after 109,504 symbols, no singularity
+top_singularity_acq_s51    KNOWN   LOCKED after 101,056 symbols, no singularity
+top_singularity_cma_fade   KNOWN   seeds 22 and 51 (_s22, _s51), not LOCKED from reset, no
+                                   singularity
+top_qpsk_switch            GATE    no collapse in 160 blocks (threshold 722), threshold zero and
+                                   collapse low after the switch, LOCKED 102,720 symbols after
+                                   it, BER 3.45e-3 against a bound of 3.92e-3, no slip
+top_qpsk_collapse_16db     GATE    collapse 4,448 cycles after EN (CPE_STATUS 0x03A30003,
+                                   threshold 931), cover point hit once, threshold zero and
+                                   collapse low after the switch, LOCKED 99,968 symbols after
+                                   it, no bit error in 241,920 (model none)
+=========================  ======  ==============================================================
+
 15.5 Tests and status
 =====================
 
@@ -573,22 +690,40 @@ a failing GATE line fails the regression.
      - KNOWN, LOCKED after 88,576 symbols, both steps repaired with no data
        symbol in error and two slips counted, BER 5.8e-4 against a bound of
        2.7e-4 from errors away from the steps (15.7)
-   * - top_singularity
-     - a 40,000-symbol fade of one receiver input under a rotation of
-       0.5 rad/us after lock: singularity counted and raised, lock regained,
-       decode after it against the model without the fade. No figure is
-       specified for the recovery, so it is held to the acquisition budget
-       from the end of the fade.
+   * - top_singularity, top_singularity_seed51, top_singularity_long_fade,
+       top_singularity_rot02
+     - a fade of one receiver input under a rotation of 0.5 or 0.2 rad/us
+       after lock: singularity counted and raised from the fade start, lock
+       held or regained, decode after it against the model without the fade.
+       No figure is specified for the recovery, so it is held to the
+       acquisition budget from the end of the fade (15.4.5).
      - 2^18 symbols, model bound
-     - KNOWN, LOCKED after 92,864 symbols from reset and 62,464 after the
-       fade, 248 slips and one header loss, BER 1.6e-1. The model without the
-       fade does not decode this link (BER 0.50), so there is no bound (15.7)
+     - KNOWN, no singularity counted from the fade start in any of them; on
+       seed 21 at 0.5 rad/us the model does not decode the link (15.4.5)
+   * - top_singularity_acq_rot02, top_singularity_acq_s22,
+       top_singularity_acq_s51, top_singularity_cma_fade_s22,
+       top_singularity_cma_fade_s51
+     - a singularity counted and raised during acquisition under rotation,
+       with or without a fade over the CMA stage, then LOCKED and decode
+     - 2^18 symbols, model bound
+     - KNOWN, no singularity counted (15.4.5)
    * - top_short_long
      - 30 ppm at 14 dB, P - 1 and P + 1 beats back to back out of timing
        recovery while locked; no symbol lost or repeated at the output
      - exact count, model bound
      - KNOWN, not LOCKED, FRAME and then FREQ ended in a restart from SCAN
        (15.7)
+   * - top_short_long_wrap
+     - the clean link at 0 ppm, where the loop phase rests at the wrap of the
+       elastic stage: P - 1 and P + 1 beats back to back on the timing
+       output, LOCKED in every read of SEQ_STATUS during the traffic, frame
+       lock held, no restart, slip or header loss (15.4.5)
+     - exact count, model bound
+     - GATE, pass
+   * - top_short_long_drift
+     - the same at 4 ppm
+     - exact count, model bound
+     - KNOWN, no beats back to back (15.4.5)
    * - top_short_long_step
      - the link of top_backpressure on seed 51 at 30 ppm, with the clock
        offset stepping to minus 0.75 ppm at ADC sample 228,896, after a wrap
@@ -628,7 +763,14 @@ a failing GATE line fails the regression.
        was raised is reported, because the specification does not require it
        of a QPSK link in ring 8QAM mode. Slips and header losses are counted
        from the switch, because the ring 8QAM receiver may slip on a QPSK
-       link.
+       link. After the switch CPE_STATUS must read COLLAPSE low and THRESH
+       zero, and no COLLAPSE event may follow (15.4.5).
+     - 2^18 symbols, model bound, no slip after the switch
+     - GATE, pass
+   * - top_qpsk_collapse_16db
+     - the same at 16 dB, where the collapse is required: COLLAPSE status
+       and flag, threshold, interrupt with its enable, write-one-to-clear and
+       o_irq, cover point c_top_collapse, then the switch as above (15.4.5)
      - 2^18 symbols, model bound, no slip after the switch
      - GATE, pass
    * - top_interrupts
@@ -886,6 +1028,9 @@ top_short_long_step             on the tree before the timing trim after the jum
                                 On the last tree the link did not lock, because FREQ timed
                                 out on each of three tries, while the same link at 100 ppm
                                 and top_rotation locked after 101,312 and 97,088 symbols.
+top_singularity and its         no run counts a singularity after lock, neither from a fade
+variants                        of the second input nor under rotation alone, and on several
+                                of these links the model does not decode (15.4.5.2).
 top_acq_corner_plus_p128        SCAN ends after 892 cycles, TIMING after 216 more and CMA
                                 after 392 more, then FREQ ends in a retry after 120 cycles, so
                                 the budget of 2,048 cycles ends in SCAN.
