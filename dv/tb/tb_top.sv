@@ -1358,6 +1358,58 @@ module tb_top #(
     expect_clean_run(events, hdr, drops);
   endtask
 
+  // Rotation alone, after lock, until RUN_UNTIL: the first singularity must be
+  // counted and raised, and the sequencer must hold LOCKED or regain it within
+  // the budget from that event. The beats from the event to the new lock are
+  // left out of the comparison.
+  task automatic test_singularity_tracking();
+    bit locked;
+    logic [31:0] status, events, hdr, drops, base_events, base_hdr, base_drops;
+    longint sing_cycle = -1;
+    int state = -1;
+    string history = "";
+    start_link(locked);
+    if (!locked) return;
+    read_monitors(base_events, base_hdr, base_drops);
+    wr(REG_IRQ_STATUS, 32'h7FFF);
+
+    // watch
+    while (sink.cycle < run_until && sing_cycle < 0) begin
+      rd(REG_SEQ_STATUS, status);
+      if (int'(status[3:0]) != state) begin
+        state   = int'(status[3:0]);
+        history = {history, $sformatf(" %0d@%0d", state, sink.cycle - lock_cycle)};
+      end
+      rd(REG_IRQ_STATUS, status);
+      if (status[IRQ_SING]) sing_cycle = sink.cycle;
+    end
+    $display("sequencer states from LOCKED (state@cycle):%s", history);
+    read_monitors(events, hdr, drops);
+    figure($sformatf(
+           "singularities after LOCKED %0d, first SING %0d cycles after LOCKED (-1 for never)",
+           events[31:16] - base_events[31:16],
+           sing_cycle < 0 ? -1 : sing_cycle - lock_cycle
+           ));
+    check(sing_cycle >= 0, $sformatf("SING not raised by cycle %0d", run_until));
+    check(events[31:16] != base_events[31:16], "no singularity counted after LOCKED");
+    if (sing_cycle < 0) return;
+    check_irq(IRQ_SING, "SING");
+
+    // rebuild and reacquisition
+    relock(sing_cycle, sing_cycle, "the first singularity", 1'b0, locked);
+    read_monitors(events, hdr, drops);
+    figure($sformatf(
+           "after LOCKED: singularities %0d, slips %0d, header losses %0d",
+           events[31:16] - base_events[31:16],
+           events[15:0] - base_events[15:0],
+           hdr[15:0] - base_hdr[15:0]
+           ));
+    if (!locked) return;
+    wait_blocks(16);
+    skip_window(sing_cycle, sink.cycle);
+    run_traffic(run_frames);
+  endtask
+
   // P - 1 and P + 1 beats back to back must reach the output with no symbol
   // lost or repeated; the driver checks the symbol count of every superframe.
   task automatic test_short_long();
@@ -1974,6 +2026,7 @@ module tb_top #(
       "soft_reset_mid":    test_soft_reset_mid_traffic();
       "singularity":       test_singularity();
       "singularity_acq":   test_singularity_acquisition();
+      "singularity_track": test_singularity_tracking();
       "short_long":        test_short_long();
       "short_long_wrap":   test_short_long_wrap();
       "commit_traffic":    test_commit_traffic();
