@@ -394,36 +394,62 @@ model bound. No jitter or wander was needed. top_short_long_drift runs the
 same link at 4 ppm, which carries the phase through the wrap in one direction
 only.
 
+On an impaired link the wrap moves. The compensator removes the dispersion
+about the centre of the band, so a frequency offset delays the signal by the
+dispersion times the wavelength offset, 40.1 ps or 3.42 samples for 500 MHz
+against 10,000 ps/nm. top_short_long_wrap_16db runs the link of top_rotation
+without its rotation at 0 ppm (10,000 ps/nm, 10 ps, 500 MHz, 300 kHz, 16 dB)
+and delays all four lanes by a further 0.581 sample in the channel, which
+makes the total delay an even number of samples. The clock-tone determinant of
+the model puts the result 0.0008 sample from the sample grid.
+top_short_long_off_wrap is the same link without that delay.
+
 15.4.5.2 Equalizer singularity under fast rotation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-top_singularity fades out the second receiver input for 40,000 symbols under a
-rotation of 0.5 rad/us, which leaves both equalizer outputs with one input.
-The singularity count and the interrupt are taken from the fade start, with
-the counts of the acquisition as the base, SING is checked with its enable,
-write-one-to-clear and o_irq, the sequencer must hold LOCKED or regain it
-within 2^18 symbols of the fade end, and the decode after it is held to the
-model run on the link without the fade. The checks do not depend on the
-adaptation mode that follows a rebuild. On its seed (21) the model decodes
-that link at 0.2 rad/us (8.2e-5 at 16 dB) but not at 0.3 rad/us (0.18) or 0.5
-rad/us (0.50). top_singularity_seed51 runs the link on seed 51, where the
-model reads 5.0e-3 at 0.5 rad/us, top_singularity_long_fade the same with a
-fade of 120,000 symbols, and top_singularity_rot02 seed 21 at 0.2 rad/us.
-Without a fade, top_singularity_acq_rot02 (seed 21 at 0.2 rad/us) and
-top_singularity_acq_s22 and _s51 (0.5 rad/us) require the singularity during
-acquisition instead, ahead of LOCKED, and top_singularity_cma_fade_s22 and
-_s51 fade the second input out from symbol 40,000 to 88,000, over the CMA
-stage. The model decodes these rotation links only on some seeds and burst
-lengths. On the 25,000 cycles of the acquisition cases it reads 5.7e-3 on seed
-22, 0.16 on seed 51 and 0.50 on seed 21 at 0.2 rad/us, and at 0.5 rad/us over
-60 superframes it does not decode 19 of the seeds 1 to 30 (BER 0.15 to 0.50,
-or no frame lock). The model figures of this section were computed once on the
-stimulus of each case, outside the suite. None of these runs counted a
-singularity after lock, and only top_singularity counted one in acquisition,
-on the link that the model does not decode. In the fade the output coupling
-check of section 9.15 finds the outputs coupled and the DGD analysis of the
-monitors still reads the taps as non-singular, so the determinant test of
-section 9.13 is not reached by these stimuli.
+Three tests look for the singularity of section 9.13 on the link of
+top_singularity (20,000 ps/nm, 20 ps, 1 GHz, 300 kHz, 100 ppm, 16 dB) under a
+rotation of the Jones vector. top_singularity fades out the second receiver
+input for 40,000 symbols after lock, which leaves both equalizer outputs with
+one input. It takes the counts at the fade start as its base, so a singularity
+of the acquisition does not count, and then requires a singularity, SING with
+its enable, write-one-to-clear and o_irq, LOCKED held or regained within 2^18
+symbols of the fade end, and the decode after it against the model on the link
+without the fade. top_singularity_acq requires the singularity during
+acquisition, ahead of LOCKED, and top_singularity_track runs the rotation
+alone after lock until cycle 20,000 and requires the first singularity there,
+SING, and LOCKED held or regained within 2^18 symbols of that event. The
+checks do not depend on the adaptation mode that follows a rebuild.
+
+The model decodes these rotation links only on some seeds, rates and burst
+lengths, so the rate was chosen on seed 21, the seed of top_singularity, on
+the stimulus of each case. A name that begins with an underscore below stands
+for top_singularity followed by that suffix. The model reads a BER of 0.50 at
+0.5 rad/us and decodes at 0.2, 0.4, 0.55 and 0.6 rad/us (8.2e-5, 8.9e-5,
+9.2e-5 and 1.0e-4 at 16 dB on the 43,500 cycles of the fade cases). Over the
+25,000 cycles of _acq_rot02, _acq_rot04 and _acq_rot06 it reads 0.50, 7.7e-5
+and 8.5e-5, and _acq_rot055 and _track_rot055 keep the 43,500 cycles, over
+which it decodes 0.55 rad/us and not over 25,000 cycles (0.50). On seed 51 it
+reads 5.0e-3 at 0.5 rad/us, and at 0.5 rad/us over 60 superframes it does not
+decode 19 of the seeds 1 to 30 (BER 0.15 to 0.50, or no frame lock). These
+model figures were computed once, outside the suite. The cases vary the rate,
+the seed, the length of the fade (120,000 symbols in _long_fade) and its place
+(symbols 40,000 to 88,000, over the CMA stage, in _cma_fade), as the table in
+section 15.4.5.4 lists.
+
+The singularity is reached on links that the model decodes in four runs, and
+in each the receiver then fails. At 0.55 rad/us it comes after LOCKED with the
+rotation alone. In _track_rot055 frame sync repairs 234 slips after LOCKED,
+the first singularity comes 9,108 cycles after LOCKED, SING passes its checks
+and the sequencer stays in LOCKED, but no superframe is delivered whole in the
+next 8,336 cycles. In _rot055 the same stretch gives five singularities and
+the loss of frame lock before the fade. In _acq_rot04 one singularity comes in
+CMA, and in _rot06 two come in the acquisition that follows the fade, and
+neither run locks within 2^18 symbols. No singularity came within a fade in
+any run. In the fade the output coupling check of section 9.15 holds
+ERROR_POWER at 65,535 and the DGD analysis of the monitors reads the taps as
+non-singular, so the two outputs take one input while the determinant of their
+DC response stays above the threshold.
 
 15.4.5.3 Switch to QPSK at low SNR
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -449,7 +475,8 @@ dB.
 15.4.5.4 Results
 ~~~~~~~~~~~~~~~~
 
-The table gives the last run of each test at P = 16.
+The table gives the last run of each test at P = 16. A name that begins with
+an underscore stands for top_singularity followed by that suffix.
 
 =========================  ======  ==============================================================
 Test                       Status  Last run
@@ -458,21 +485,37 @@ top_short_long_wrap        GATE    LOCKED after 100,992 symbols, 132 beats of P 
                                    P + 1, 8 pairs back to back, LOCKED in every read, no slip,
                                    no bit error in 1,935,360 (model none)
 top_short_long_drift       KNOWN   one beat of P - 1 and two of P + 1, none back to back
+top_short_long_wrap_16db   KNOWN   LOCKED after 100,992 symbols, 90 beats of P - 1 and 89 of
+                                   P + 1, 2 pairs back to back, LOCKED in every read, no slip,
+                                   BER 1.20e-4 against a bound of 8.6e-5 (232 errors, 205.3
+                                   allowed)
+top_short_long_off_wrap    KNOWN   no beat of P - 1 or P + 1 in 160 superframes
 top_singularity            KNOWN   no bound (model BER 0.50), LOCKED after 126,080 symbols with
                                    one singularity in acquisition, none from the fade start,
                                    not LOCKED again within 2^18 symbols of the fade end
-top_singularity_seed51     KNOWN   LOCKED after 100,992 symbols, no singularity from the fade
+_seed51 (0.5 rad/us)       KNOWN   LOCKED after 100,992 symbols, no singularity from the fade
                                    start, frame lock lost 1,168 cycles into the fade, not LOCKED
                                    again within 2^18 symbols of its end
-top_singularity_long_fade  KNOWN   no singularity in the fade, MON_DGD.VALID set in all 238
+_long_fade (seed 51)       KNOWN   no singularity in the fade, MON_DGD.VALID set in all 238
                                    reads, ERROR_POWER at 65,535 from 612 cycles into it, LOCKED
                                    again 81,280 symbols after its end
-top_singularity_rot02      KNOWN   not LOCKED from reset, CMA timed out
-top_singularity_acq_rot02  KNOWN   not LOCKED from reset, no singularity
-top_singularity_acq_s22    KNOWN   LOCKED after 109,504 symbols, no singularity
-top_singularity_acq_s51    KNOWN   LOCKED after 101,056 symbols, no singularity
-top_singularity_cma_fade   KNOWN   seeds 22 and 51 (_s22, _s51), not LOCKED from reset, no
-                                   singularity
+_rot02, _rot04             KNOWN   not LOCKED from reset, CMA timed out
+_rot055                    KNOWN   LOCKED after 109,440 symbols, five singularities after
+                                   LOCKED and ahead of the fade, frame lock lost before it,
+                                   none from the fade start
+_rot06                     KNOWN   LOCKED after 100,992 symbols, frame lock lost before the
+                                   fade, two singularities in the acquisition after it, not
+                                   LOCKED again within 2^18 symbols
+_acq_rot02                 KNOWN   not LOCKED from reset, no singularity
+_acq_rot04                 KNOWN   not LOCKED from reset, one singularity in CMA 15,364 cycles
+                                   after reset
+_acq_rot055, _acq_rot06    KNOWN   LOCKED after 109,504 and 101,056 symbols, no singularity
+_acq_s3, _acq_s7           KNOWN   LOCKED after 238,272 symbols and not LOCKED, no singularity
+_acq_s22, _acq_s51         KNOWN   LOCKED after 109,504 and 101,056 symbols, no singularity
+_cma_fade_s22, _s51        KNOWN   not LOCKED from reset, no singularity
+_track_rot055              KNOWN   LOCKED after 109,440 symbols, 234 slips, first singularity
+                                   9,108 cycles after LOCKED, SING checks pass, LOCKED held,
+                                   no superframe delivered in the next 8,336 cycles
 top_qpsk_switch            GATE    no collapse in 160 blocks (threshold 722), threshold zero and
                                    collapse low after the switch, LOCKED 102,720 symbols after
                                    it, BER 3.45e-3 against a bound of 3.92e-3, no slip
@@ -691,7 +734,7 @@ a failing GATE line fails the regression.
        symbol in error and two slips counted, BER 5.8e-4 against a bound of
        2.7e-4 from errors away from the steps (15.7)
    * - top_singularity, top_singularity_seed51, top_singularity_long_fade,
-       top_singularity_rot02
+       top_singularity_rot02, _rot04, _rot055 and _rot06
      - a fade of one receiver input under a rotation of 0.5 or 0.2 rad/us
        after lock: singularity counted and raised from the fade start, lock
        held or regained, decode after it against the model without the fade.
@@ -700,13 +743,20 @@ a failing GATE line fails the regression.
      - 2^18 symbols, model bound
      - KNOWN, no singularity counted from the fade start in any of them; on
        seed 21 at 0.5 rad/us the model does not decode the link (15.4.5)
-   * - top_singularity_acq_rot02, top_singularity_acq_s22,
-       top_singularity_acq_s51, top_singularity_cma_fade_s22,
-       top_singularity_cma_fade_s51
+   * - top_singularity_acq_rot02, _rot04, _rot055 and _rot06,
+       top_singularity_acq_s3, _s7, _s22 and _s51,
+       top_singularity_cma_fade_s22 and _s51
      - a singularity counted and raised during acquisition under rotation,
        with or without a fade over the CMA stage, then LOCKED and decode
      - 2^18 symbols, model bound
-     - KNOWN, no singularity counted (15.4.5)
+     - KNOWN, one singularity in _acq_rot04, which does not lock, none in
+       the others (15.4.5)
+   * - top_singularity_track_rot055
+     - rotation of 0.55 rad/us alone after lock: a singularity counted and
+       raised, LOCKED held or regained, decode after it
+     - 2^18 symbols, model bound
+     - KNOWN, singularity and SING pass, LOCKED held, no superframe
+       delivered afterwards (15.4.5)
    * - top_short_long
      - 30 ppm at 14 dB, P - 1 and P + 1 beats back to back out of timing
        recovery while locked; no symbol lost or repeated at the output
@@ -724,6 +774,12 @@ a failing GATE line fails the regression.
      - the same at 4 ppm
      - exact count, model bound
      - KNOWN, no beats back to back (15.4.5)
+   * - top_short_long_wrap_16db, top_short_long_off_wrap
+     - the link of top_rotation without its rotation at 0 ppm, with and
+       without a channel delay that puts the loop phase at the wrap
+     - exact count, model bound
+     - KNOWN, BER above the bound with the delay, no beats of P - 1 or
+       P + 1 without it (15.4.5)
    * - top_short_long_step
      - the link of top_backpressure on seed 51 at 30 ppm, with the clock
        offset stepping to minus 0.75 ppm at ADC sample 228,896, after a wrap
