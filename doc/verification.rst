@@ -1084,9 +1084,10 @@ top_short_long_step             on the tree before the timing trim after the jum
                                 On the last tree the link did not lock, because FREQ timed
                                 out on each of three tries, while the same link at 100 ppm
                                 and top_rotation locked after 101,312 and 97,088 symbols.
-top_singularity and its         no run counts a singularity after lock, neither from a fade
-variants                        of the second input nor under rotation alone, and on several
-                                of these links the model does not decode (15.4.5.2).
+top_singularity and its         no fade of the second input produces a singularity. Under
+variants                        0.55 rad/us alone a singularity follows 234 slips after
+                                LOCKED and no superframe is delivered whole after it, and on
+                                several of these links the model does not decode (15.4.5.2).
 top_acq_corner_plus_p128        SCAN ends after 892 cycles, TIMING after 216 more and CMA
                                 after 392 more, then FREQ ends in a retry after 120 cycles, so
                                 the budget of 2,048 cycles ends in SCAN.

@@ -1358,10 +1358,10 @@ module tb_top #(
     expect_clean_run(events, hdr, drops);
   endtask
 
-  // Rotation alone, after lock, until RUN_UNTIL: the first singularity must be
-  // counted and raised, and the sequencer must hold LOCKED or regain it within
-  // the budget from that event. The beats from the event to the new lock are
-  // left out of the comparison.
+  // The rotation alone runs after lock until RUN_UNTIL. The first singularity
+  // must be counted and raised, and the sequencer must hold LOCKED or regain
+  // it within the budget from that event. The beats from the event to the new
+  // lock are left out of the comparison.
   task automatic test_singularity_tracking();
     bit locked;
     logic [31:0] status, events, hdr, drops, base_events, base_hdr, base_drops;
@@ -1430,7 +1430,7 @@ module tb_top #(
     expect_clean_run();
   endtask
 
-  // Traffic with the sequencer state read once a block; every read must show LOCKED.
+  // Traffic with SEQ_STATUS read once a block, and every read must show LOCKED.
   task automatic run_traffic_locked(input int frames, output int unlocked_reads);
     logic [31:0] status;
     longint start_frames = sink.frames_checked;
@@ -1776,8 +1776,8 @@ module tb_top #(
   endtask
 
   // At an SNR where the class ratio of one ring falls below RING_MIN the
-  // tracker must collapse: flag, interrupt with its enable and o_irq, the
-  // cover point at the top, and the radii of the programmed ratio.
+  // tracker must collapse, with the flag, a non-zero threshold, the interrupt
+  // with its enable and o_irq, and the cover point at the top.
   task automatic test_qpsk_collapse();
     bit seen;
     logic [31:0] cpe;
