@@ -49,6 +49,7 @@ module tb_top #(
   localparam logic [17:0] REG_MON_HDR = 18'h00518;
   localparam logic [17:0] REG_MON_DROPS = 18'h0051C;
   localparam logic [17:0] REG_MON_SNAP = 18'h00520;
+  localparam logic [17:0] REG_MON_DGD = 18'h00534;
   localparam logic [17:0] WIN_SCAN = 18'h00800;
   localparam logic [17:0] WIN_SNAP = 18'h10000;
 
@@ -317,14 +318,21 @@ module tb_top #(
   longint short_long_pairs = 0;
   int     last_count = P;
 
+  // cycles of the pairs, and every P - 1 or P + 1 beat logged with its cycle
+  int     beat_fd = 0;
+  longint pair_cycles          [$];
+
   always @(posedge clk) begin
     if (count_beats && dut.tr_sb.valid === 1'b1) begin
       int count;
       count = int'(dut.tr_count);
       if (count == P - 1) short_beats++;
       if (count == P + 1) long_beats++;
-      if ((count == P - 1 && last_count == P + 1) || (count == P + 1 && last_count == P - 1))
+      if ((count == P - 1 && last_count == P + 1) || (count == P + 1 && last_count == P - 1)) begin
         short_long_pairs++;
+        pair_cycles.push_back(sink.cycle);
+      end
+      if (beat_fd != 0 && count != P) $fwrite(beat_fd, "%0d %0d\n", sink.cycle, count);
       last_count = count;
     end
   end
@@ -1221,26 +1229,186 @@ module tb_top #(
   // ---------------------------------------------------------------------------
   // Corner cases
   // ---------------------------------------------------------------------------
-  // One polarization fades out under fast rotation, so both outputs lock to
-  // the other; the singularity must be detected, counted and recovered from.
+  // One receiver input fades out under fast rotation, so both outputs lock to
+  // the other input. The singularity must be counted and raised from the start
+  // of the fade, and the sequencer must hold LOCKED or regain it afterwards.
+  // Counts before the fade come from acquisition and are taken as the base.
   task automatic test_singularity();
     bit locked;
-    logic [31:0] events, hdr, drops, status;
+    logic [31:0] events, hdr, drops, status, base_events, base_hdr, base_drops;
+    logic [31:0] dgd, adapt;
+    int dgd_reads = 0;
+    int singular_reads = 0;
+    longint sing_cycle = -1;
+    int state = -1;
+    string history = "";
     start_link(locked);
     if (!locked) return;
-    wr(REG_IRQ_STATUS, 32'h7FFF);
     check(sink.cycle < fade_from, $sformatf(
           "locked at cycle %0d, after the fade started at %0d", sink.cycle, fade_from));
-    while (sink.cycle < fade_to) @(posedge clk);
+    if (sink.cycle >= fade_from) return;
+    while (sink.cycle < fade_from - 2 * FFT_T) @(posedge clk);
+    read_monitors(base_events, base_hdr, base_drops);
+    wr(REG_IRQ_STATUS, 32'h7FFF);
+
+    // fade
+    while (sink.cycle < fade_to) begin
+      rd(REG_SEQ_STATUS, status);
+      if (int'(status[3:0]) != state) begin
+        state   = int'(status[3:0]);
+        history = {history, $sformatf(" %0d@%0d", state, sink.cycle - fade_from)};
+      end
+      if (sing_cycle < 0) begin
+        rd(REG_IRQ_STATUS, status);
+        if (status[IRQ_SING]) sing_cycle = sink.cycle;
+      end
+      rd(REG_MON_DGD, dgd);
+      rd(REG_ADAPT_STATUS, adapt);
+      dgd_reads++;
+      if (!dgd[31]) singular_reads++;
+      if (dump)
+        $display(
+            "fade cycle %0d: MON_DGD %08h ADAPT_STATUS %08h", sink.cycle - fade_from, dgd, adapt
+        );
+      repeat (FFT_T / 4) @(posedge clk);
+    end
+    $display("sequencer states from the fade start (state@cycle):%s", history);
+    $display("MON_DGD.VALID low in %0d of %0d reads in the fade", singular_reads, dgd_reads);
+
+    // rebuild and reacquisition
     relock(fade_from, sink.cycle, "the end of the fade", 1'b0, locked);
     read_monitors(events, hdr, drops);
-    check(events[31:16] >= 1, "no singularity counted");
     rd(REG_IRQ_STATUS, status);
-    check(status[IRQ_SING], "SING status not raised");
+    if (sing_cycle < 0 && status[IRQ_SING]) sing_cycle = sink.cycle;
+    figure($sformatf(
+           "singularities from the fade start %0d (%0d before it), SING first seen %0d cycles after the fade start",
+           events[31:16] - base_events[31:16],
+           base_events[31:16],
+           sing_cycle < 0 ? -1 : sing_cycle - fade_from
+           ));
+    figure($sformatf(
+           "slips %0d and header losses %0d from the fade start",
+           events[15:0] - base_events[15:0],
+           hdr[15:0] - base_hdr[15:0]
+           ));
+    check(events[31:16] != base_events[31:16], "no singularity counted from the fade start");
+    check_irq(IRQ_SING, "SING");
     if (!locked) return;
+
     // the taps rebuilt from X still need DD to settle
     wait_blocks(16);
     skip_window(fade_from, sink.cycle);
+    run_traffic(run_frames);
+    rd(REG_SEQ_STATUS, status);
+    check(status[3:0] == STATE_LOCKED, $sformatf("state %0d after the decode", status[3:0]));
+  endtask
+
+  // Under fast rotation CMA can bring both outputs onto one source during
+  // acquisition. The singularity must be counted and raised, and the sequencer
+  // must still reach LOCKED after the rebuild within the budget.
+  task automatic test_singularity_acquisition();
+    bit locked;
+    logic [31:0] status, events, hdr, drops;
+    longint sing_cycle = -1;
+    int state = -1;
+    int sing_state = -1;
+    string history = "";
+    program_link_settings();
+    wr(REG_SEQ_CTRL, SEQ_EN);
+
+    // acquisition, with the first SING noted against the sequencer state
+    while (sink.cycle - reset_cycle <= acq_limit && state != STATE_LOCKED) begin
+      rd(REG_SEQ_STATUS, status);
+      if (int'(status[3:0]) != state) begin
+        state   = int'(status[3:0]);
+        history = {history, $sformatf(" %0d@%0d", state, sink.cycle - reset_cycle)};
+      end
+      if (sing_cycle < 0) begin
+        rd(REG_IRQ_STATUS, status);
+        if (status[IRQ_SING]) begin
+          sing_cycle = sink.cycle;
+          sing_state = state;
+        end
+      end
+    end
+    locked = state == STATE_LOCKED;
+    lock_cycle = sink.cycle;
+    $display("sequencer states (state@cycle):%s", history);
+    figure($sformatf(
+           "acquisition from reset: %0s after %0d cycles, %0d symbols per polarization, budget %0d",
+           locked ? "LOCKED" : "not locked",
+           lock_cycle - reset_cycle,
+           (lock_cycle - reset_cycle) * P,
+           acq_limit * P
+           ));
+    read_monitors(events, hdr, drops);
+    figure($sformatf(
+           "singularities %0d, SING first seen at cycle %0d in state %0d (-1 for never)",
+           events[31:16],
+           sing_cycle < 0 ? -1 : sing_cycle - reset_cycle,
+           sing_state
+           ));
+    check(locked, $sformatf("sequencer not LOCKED within %0d symbols from reset", acq_limit * P));
+    check(events[31:16] != 0, "no singularity counted in the acquisition");
+    check(sing_cycle >= 0 && sing_cycle < lock_cycle, "SING not raised ahead of LOCKED");
+    check_irq(IRQ_SING, "SING");
+    if (!locked) return;
+    wr(REG_IRQ_STATUS, 32'h1 << IRQ_HDR_LOST);
+    wait_noise(locked);
+    if (!locked) return;
+    run_traffic(run_frames);
+    expect_clean_run(events, hdr, drops);
+  endtask
+
+  // The rotation alone runs after lock until RUN_UNTIL. The first singularity
+  // must be counted and raised, and the sequencer must hold LOCKED or regain
+  // it within the budget from that event. The beats from the event to the new
+  // lock are left out of the comparison.
+  task automatic test_singularity_tracking();
+    bit locked;
+    logic [31:0] status, events, hdr, drops, base_events, base_hdr, base_drops;
+    longint sing_cycle = -1;
+    int state = -1;
+    string history = "";
+    start_link(locked);
+    if (!locked) return;
+    read_monitors(base_events, base_hdr, base_drops);
+    wr(REG_IRQ_STATUS, 32'h7FFF);
+
+    // watch
+    while (sink.cycle < run_until && sing_cycle < 0) begin
+      rd(REG_SEQ_STATUS, status);
+      if (int'(status[3:0]) != state) begin
+        state   = int'(status[3:0]);
+        history = {history, $sformatf(" %0d@%0d", state, sink.cycle - lock_cycle)};
+      end
+      rd(REG_IRQ_STATUS, status);
+      if (status[IRQ_SING]) sing_cycle = sink.cycle;
+    end
+    $display("sequencer states from LOCKED (state@cycle):%s", history);
+    read_monitors(events, hdr, drops);
+    figure($sformatf(
+           "singularities after LOCKED %0d, first SING %0d cycles after LOCKED (-1 for never)",
+           events[31:16] - base_events[31:16],
+           sing_cycle < 0 ? -1 : sing_cycle - lock_cycle
+           ));
+    check(sing_cycle >= 0, $sformatf("SING not raised by cycle %0d", run_until));
+    check(events[31:16] != base_events[31:16], "no singularity counted after LOCKED");
+    if (sing_cycle < 0) return;
+    check_irq(IRQ_SING, "SING");
+
+    // rebuild and reacquisition
+    relock(sing_cycle, sing_cycle, "the first singularity", 1'b0, locked);
+    read_monitors(events, hdr, drops);
+    figure($sformatf(
+           "after LOCKED: singularities %0d, slips %0d, header losses %0d",
+           events[31:16] - base_events[31:16],
+           events[15:0] - base_events[15:0],
+           hdr[15:0] - base_hdr[15:0]
+           ));
+    if (!locked) return;
+    wait_blocks(16);
+    skip_window(sing_cycle, sink.cycle);
     run_traffic(run_frames);
   endtask
 
@@ -1266,6 +1434,65 @@ module tb_top #(
 
   // BLOCKS of CD_RAMP, read with the ramp step
   int ramp_blocks = 0;
+
+  // Traffic with SEQ_STATUS read once a block, and every read must show LOCKED.
+  task automatic run_traffic_locked(input int frames, output int unlocked_reads);
+    logic [31:0] status;
+    longint start_frames = sink.frames_checked;
+    longint start = sink.cycle;
+    longint limit = longint'(frames + 4) * (64 + frame_k * pilot_n) / P * 2 + 2000;
+    unlocked_reads = 0;
+    while (sink.frames_checked - start_frames < frames && sink.cycle - start < limit) begin
+      rd(REG_SEQ_STATUS, status);
+      if (status[3:0] != STATE_LOCKED) unlocked_reads++;
+      repeat (FFT_T) @(posedge clk);
+    end
+    check(sink.frames_checked - start_frames >= frames, $sformatf(
+          "only %0d of %0d superframes delivered", sink.frames_checked - start_frames, frames));
+  endtask
+
+  // The loop phase sits at the wrap of the elastic stage, so P - 1 and P + 1
+  // beats follow each other. Frame lock and the sequencer must stay locked
+  // through them, and the driver checks the symbol count and the BER.
+  task automatic test_short_long_wrap();
+    bit locked;
+    int unlocked_reads;
+    string first_pairs = "";
+    logic [31:0] status, fs_status, base_status;
+    start_link(locked);
+    if (!locked) return;
+    rd(REG_SEQ_STATUS, base_status);
+    wr(REG_IRQ_STATUS, 32'h1 << IRQ_SEQ_RETRY);
+    beat_fd = $fopen({case_dir, "/short_long_beats.txt"}, "w");
+    count_beats = 1'b1;
+    run_traffic_locked(run_frames, unlocked_reads);
+    count_beats = 1'b0;
+    $fclose(beat_fd);
+    beat_fd = 0;
+
+    foreach (pair_cycles[k])
+      if (k < 8) first_pairs = {first_pairs, $sformatf(" %0d", pair_cycles[k])};
+    figure($sformatf(
+           "beats of P - 1 %0d, of P + 1 %0d, back to back %0d, first pairs at cycles%s",
+           short_beats,
+           long_beats,
+           short_long_pairs,
+           first_pairs
+           ));
+    figure($sformatf("sequencer reads outside LOCKED during the traffic: %0d", unlocked_reads));
+    check(short_long_pairs > 0, "no P - 1 and P + 1 beats back to back in the traffic");
+    check(unlocked_reads == 0, $sformatf("sequencer left LOCKED in %0d reads", unlocked_reads));
+
+    // frame lock held, no restart
+    rd(REG_FS_STATUS, fs_status);
+    check(fs_status[0], "frame sync not locked after the traffic");
+    rd(REG_SEQ_STATUS, status);
+    check(status[15:8] == base_status[15:8], $sformatf(
+          "%0d sequencer restarts during the traffic", status[15:8] - base_status[15:8]));
+    rd(REG_IRQ_STATUS, status);
+    check(!status[IRQ_SEQ_RETRY], "SEQ_RETRY raised during the traffic");
+    expect_clean_run();
+  endtask
 
   // Wait for a software commit to end; COMMIT_DONE must follow.
   task automatic wait_commit(input string what, output bit done, input int steps = 1);
@@ -1632,30 +1859,58 @@ module tb_top #(
     expect_clean_run();
   endtask
 
-  // The link runs QPSK at low SNR while the receiver is set to ring 8QAM, and
-  // software switches the mode to QPSK at the ring collapse or after a time.
-  // The specification does not say that such a link must collapse the ring
-  // threshold, so the collapse is reported, not checked.
-  task automatic test_qpsk_switch();
-    bit locked, done;
-    logic [31:0] status, base_events, base_hdr, base_drops;
+  // ---------------------------------------------------------------------------
+  // Switch to QPSK
+  // ---------------------------------------------------------------------------
+  // With only COLLAPSE enabled, o_irq rises exactly when the ring tracker
+  // enters collapse, so the point is seen at the ports of the top.
+  bit     collapse_watch = 1'b0;
+  longint collapse_covers = 0;
+
+  c_top_collapse :
+  cover property (@(posedge clk) disable iff (!rst_n) collapse_watch && $rose(
+      irq
+  ))
+    collapse_covers++;
+
+  // The link runs QPSK while the receiver is set to ring 8QAM, as after a
+  // switch of the transmitter that software has not yet followed. The ring
+  // tracker then sees one ring and is watched for collapse for switch_blocks.
+  task automatic qpsk_link_in_8qam(output bit seen, output logic [31:0] cpe);
+    logic [31:0] status;
     longint start;
-    bit seen = 1'b0;
     qpsk = 0;
     program_link_settings();
     sink.check_qpsk = 1'b0;
+    wr(REG_IRQ_ENABLE, 32'h1 << IRQ_COLLAPSE);
+    collapse_watch = 1'b1;
     wr(REG_SEQ_CTRL, SEQ_EN);
     start = sink.cycle;
+    seen  = 1'b0;
     while (sink.cycle - start < longint'(switch_blocks) * FFT_T && !seen) begin
       rd(REG_IRQ_STATUS, status);
       seen = status[IRQ_COLLAPSE];
       repeat (FFT_T / 4) @(posedge clk);
     end
+    rd(REG_CPE_STATUS, cpe);
+    collapse_watch = 1'b0;
+    wr(REG_IRQ_ENABLE, 32'h0);
     figure($sformatf(
-           "ring collapse in ring 8QAM mode on the QPSK link: %0s after %0d cycles",
+           "ring collapse in ring 8QAM mode on the QPSK link: %0s after %0d cycles, CPE_STATUS %08h",
            seen ? "raised" : "not raised",
-           sink.cycle - start
+           sink.cycle - start,
+           cpe
            ));
+  endtask
+
+  // The software switch to QPSK, then a restart of the sequencer. In QPSK mode
+  // the threshold is zero and collapse is never set, so both are checked once
+  // the commit has completed, and no COLLAPSE event may follow.
+  task automatic switch_to_qpsk_and_decode();
+    bit locked, done;
+    logic [31:0] status, cpe, base_events, base_hdr, base_drops;
+    longint start;
+
     // Slips and header losses of the ring 8QAM receiver on a QPSK link are
     // not errors, so the clean run is counted from the switch.
     read_monitors(base_events, base_hdr, base_drops);
@@ -1665,6 +1920,11 @@ module tb_top #(
     wr(REG_PSET_CMD, 32'h1);
     wait_commit("the switch to QPSK", done);
     sink.expect_qpsk = 1'b1;
+    rd(REG_CPE_STATUS, cpe);
+    figure($sformatf("CPE_STATUS %08h once the switch to QPSK has completed", cpe));
+    check(!cpe[1], "COLLAPSE still set in QPSK mode");
+    check(cpe[27:16] == 0, $sformatf("ring threshold %0d in QPSK mode", cpe[27:16]));
+    wr(REG_IRQ_STATUS, 32'(1) << IRQ_COLLAPSE);
 
     // acquisition restarts in the new mode
     wr(REG_SEQ_CTRL, 32'h0);
@@ -1678,6 +1938,35 @@ module tb_top #(
     if (!locked) return;
     run_traffic(run_frames);
     expect_clean_run(base_events, base_hdr, base_drops);
+    rd(REG_IRQ_STATUS, status);
+    check(!status[IRQ_COLLAPSE], "COLLAPSE raised in QPSK mode");
+  endtask
+
+  // At low SNR the single ring splits at its mean amplitude into classes
+  // whose ratio stays above RING_MIN, so the collapse is reported, not
+  // required, and the switch itself clears the threshold.
+  task automatic test_qpsk_switch();
+    bit seen;
+    logic [31:0] cpe;
+    qpsk_link_in_8qam(seen, cpe);
+    switch_to_qpsk_and_decode();
+  endtask
+
+  // At an SNR where the class ratio of one ring falls below RING_MIN the
+  // tracker must collapse, with the flag, a non-zero threshold, the interrupt
+  // with its enable and o_irq, and the cover point at the top.
+  task automatic test_qpsk_collapse();
+    bit seen;
+    logic [31:0] cpe;
+    qpsk_link_in_8qam(seen, cpe);
+    figure($sformatf("collapse cover point at the top hit %0d times", collapse_covers));
+    check(seen, "COLLAPSE not raised on the QPSK link in ring 8QAM mode");
+    check(collapse_covers > 0, "cover point c_top_collapse not hit");
+    if (!seen) return;
+    check(cpe[1], "CPE_STATUS.COLLAPSE low after the COLLAPSE event");
+    check(cpe[27:16] != 0, "ring threshold zero in collapse");
+    check_irq(IRQ_COLLAPSE, "COLLAPSE");
+    switch_to_qpsk_and_decode();
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1913,13 +2202,17 @@ module tb_top #(
       "reset_mid_traffic": test_reset_mid_traffic();
       "soft_reset_mid":    test_soft_reset_mid_traffic();
       "singularity":       test_singularity();
+      "singularity_acq":   test_singularity_acquisition();
+      "singularity_track": test_singularity_tracking();
       "short_long":        test_short_long();
+      "short_long_wrap":   test_short_long_wrap();
       "commit_traffic":    test_commit_traffic();
       "commit_b2b":        test_commit_b2b();
       "commit_soft_reset": test_commit_soft_reset();
       "ramp_recommit":     test_commit_ramp_recommit();
       "ramp_soft_reset":   test_commit_ramp_soft_reset();
       "qpsk_switch":       test_qpsk_switch();
+      "qpsk_collapse":     test_qpsk_collapse();
       "interrupts":        test_interrupts();
       "estimates":         test_estimates();
       default:             $fatal(1, "unknown test %s", test_name);
