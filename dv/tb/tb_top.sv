@@ -2174,16 +2174,13 @@ module tb_top #(
     // The ADC stream starts inside the reset so that no gap beat follows the release.
     if (test_name == "registers") adc.start_noise(40);
     else adc.open_files(case_dir);
-`ifdef VERILATOR
-    // The Verilator build starts every register and every $past value at random,
-    // so the assertions are held off until the reset has reached all units.
+    // Both simulators start every register at random (and Verilator every $past
+    // value too), and the RAM wrappers have no reset of their own, so the
+    // assertions are held off until the reset has reached all units.
     $assertoff;
     repeat (4) @(posedge clk);
     $asserton;
     repeat (6) @(posedge clk);
-`else
-    repeat (10) @(posedge clk);
-`endif
     rst_n <= 1'b1;
     @(posedge clk);
     reset_cycle = sink.cycle;
