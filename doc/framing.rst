@@ -157,68 +157,96 @@ in the frame of A, call for a change as follows:
 * to A - 1 when the sum of y is below -m and the sum of x is not,
 * to A + 2 when both sums are below -m.
 
-A call moves A from pilot j on, and status slip pulses, only when the slip
-is placed in the interval before pilot j. It is placed there when the net
-flagged step of that interval matches the change. Failing that, a matching
-net step in the interval before pilot j + 1 places it one pilot later, and
-the window at j makes no change. With neither, the projection of pilot j
-that moves toward the new quadrant must be below m/2. Otherwise A is kept.
-With repair_en low the rule is evaluated and counted, but A is not changed
-by pilots. Each queue entry keeps its projections and their sums with the
-pilot pushed before it, so a window sum takes one add when it is read. The
-window sums and the two compares of pilot j do not depend on A, so they are
-formed in parallel for every window of the beat, and the pass through the
-pilots of a beat only selects among them.
+A call moves A from pilot j on, and status slip pulses, only when the pair
+of pilots j and j + 1 places the slip. For a change to A + 1 the pair sum
+x_j + x_j+1 must be below zero, for A - 1 the pair sum of y, and for A + 2
+both. A flagged step takes precedence over the pair. When the net flagged
+step of the interval before pilot j matches a change, that change is made
+at pilot j as soon as the window sum toward it is below zero (rather than
+below -m) and the other sum is not below -m. When the net flagged step of
+the interval before pilot j + 1 matches the call instead, the window at j
+makes no change and the flag places the slip one pilot later. With
+repair_en low the rule is evaluated and counted, but A is not changed by
+pilots. Each queue entry keeps its projections and their sums with the
+pilot pushed before it, so the pair sum is read from the entry of pilot
+j + 1 and a window sum takes one add. The window sums, the pair sums and
+their compares do not depend on A, so they are formed in parallel for every
+window of the beat, and the pass through the pilots of a beat only selects
+among them.
 
-A slip between pilots j - 1 and j corrupts the symbols from the slip up to
-pilot j, which is less than one pilot interval, and a slip exactly at pilot
-j corrupts nothing. It is detected at the check of pilot j + 2, no more than
-three pilot intervals after the slip, and the held stream lets the repair
-still apply from pilot j. Windows across a header are checked like any
-other. A flagged step never calls for a change by itself, so a flag without
-a slip costs nothing.
+Let s be the first pilot after a slip. A repair at pilot s leaves the
+symbols from the slip up to pilot s in the old rotation, and a repair at
+pilot s - 1 turns the symbols from pilot s - 1 up to the slip. Both spans
+are no longer than one pilot interval, so either placement meets the
+requirement, and the pair of pilots s - 1 and s, which straddles the slip,
+may decide either way. A corrupted span longer than one pilot interval
+needs a repair at pilot s - 2 or earlier (two pilots early) or at s + 1 or
+later (late). The first needs the pair sum of pilots s - 2 and s - 1, both
+still at A, to fall below zero, and the second needs the pair of pilots s
+and s + 1, both turned, to stay above zero or the window at s to miss its
+call. Each pair sum sits twice the pilot amplitude from zero with the noise
+of two pilots, and no rule that places an unflagged slip from the pilots
+alone does much better, because the pilots on either side of the slip are
+all that tells the two placements apart. The decision is taken at the check
+of pilot j + 2, no more than three pilot intervals after the slip, and the
+held stream lets the repair still apply from pilot j. Windows across a
+header are checked like any other. A flagged step never calls for a change
+by itself.
 
 The table gives the rates of the rule for additive Gaussian noise, per
 output, at N = 32 and K = 13. False repairs are given per window and
 direction, and as a count per 4 million symbols on both outputs. A false
 repair is followed by a repair back within the next windows, so it gives
-two slip pulses. A late repair is one that the window at the first pilot
-after the slip misses, so that the corrupted span grows by one pilot
-interval. An early repair is made at the pilot before the slip. It turns
-the symbols from that pilot up to the slip, which is less than one pilot
-interval. Slips of the estimator are flagged at the slot where they occur.
-A phase step in the link is not flagged, and for it the placement rests on
-pilot j alone. Pilots are outer-ring points, so in ring 8QAM their SNR is
-the link SNR plus 1.4 dB (ring ratio 1.5) to 2.6 dB (ring ratio 3.0).
+two slip pulses. A lone flag is a flagged step without a slip, and its rate
+is the share of such flags that move A. Late and two-early repairs are the
+ones that make a corrupted span longer than one pilot interval, and the
+one-early share (a repair at pilot s - 1) is given for reference only,
+because its span is within the interval. Slips of the estimator are
+flagged at the slot where they occur. A phase step in the link is not
+flagged, and for it the placement rests on the pilot pairs alone. Pilots
+are outer-ring points, so in ring 8QAM their SNR is the link SNR plus
+1.4 dB (ring ratio 1.5) to 2.6 dB (ring ratio 3.0).
 
-================  ============  =========  =========  ==========  ==========
-Link              False repair  Per 4M     Late,      Late,       Early,
-                                symbols    flagged    unflagged   unflagged
-================  ============  =========  =========  ==========  ==========
-QPSK, 9 dB        6e-9          0.003      3e-5       2e-4        2e-2
-8QAM 1.5, 12 dB   2e-21         < 1e-14    < 1e-5     < 1e-5      4e-4
-8QAM 3.0, 12 dB   2e-27         < 1e-20    < 1e-5     < 1e-5      4e-5
-================  ============  =========  =========  ==========  ==========
+================  ============  =========  ==========  =========  ==========  ==========  ==========
+Link              False repair  Per 4M     Lone flag   Late,      Late,       Two early,  One early,
+                                symbols                flagged    unflagged   unflagged   unflagged
+================  ============  =========  ==========  =========  ==========  ==========  ==========
+QPSK, 9 dB        6e-9          0.003      3e-6        2e-6       6e-5        3e-5        0.48
+8QAM 1.5, 12 dB   2e-21         < 1e-15    none        none       none        none        0.47
+8QAM 3.0, 12 dB   2e-27         < 1e-21    none        none       none        none        0.46
+================  ============  =========  ==========  =========  ==========  ==========  ==========
 
 The table is printed by the rate count of the frame-sync model
-(gsvmodel.unit.fsrates, seed 1), which applies the rule to quantized pilots
-as the boundary distances and the queue form them. The false repair rate is
-the Gaussian tail of the window sum, scaled by the ratio of a count of
-quantized pilots to that tail at 5 and 6 dB QPSK, where both can be counted
-(0.82 at most). The other rates are counts over 400,000 slips, at a = 700,
-900 and 1,100 codes for QPSK, which agree within their count error, and at
-a = 700 for 8QAM. Because the margin follows the pilot amplitude, the rates
+(gsvmodel.unit.fsrates with 2 million slips, seed 1), which applies the
+rule to quantized pilots as the boundary distances and the queue form them.
+The false repair rate is the Gaussian tail of the window sum, scaled by the
+ratio of a count of quantized pilots to that tail at 5 and 6 dB QPSK, where
+both can be counted (0.78 at most). It leaves out the condition on the pair
+sum, so it is an upper bound. The other rates are counts over 2 million
+slips ("none" means none was counted), at a = 700, 900 and 1,100 codes
+for QPSK, which agree within their count error, and at a = 700 for 8QAM.
+The QPSK figures are the largest of the three amplitudes, and those of
+the lone and flagged columns rest on 1 to 5 counts. Because the margin follows the pilot amplitude, the rates
 do not depend on a. A residual phase error of the carrier loops moves the
 pilots toward one boundary and raises the rates above these figures.
 
 The unit tests back_fs_quiet_p16 (600,000 symbols) and back_fs_quiet_p128
 (4 million symbols) send 9 dB QPSK with a = 700 and no slip, and require no
 slip pulse. The back_fs_slipat9 and back_fs_slipmid9 tests send one flagged
-slip on each output at 9 dB QPSK and require every corrupted span to stay
-within one pilot interval. The back_fs_slipnf9 tests do the same with slips
-that carry no flag, as a phase step of the link does. Their check allows
-the old rotation from the slip to the next pilot only, so an early repair
-fails them although its span is shorter than one pilot interval.
+slip on each output at 9 dB QPSK, and the back_fs_slipnf9 tests send slips
+that carry no flag, as a phase step of the link does. Around each slip the
+check accepts either rotation between the pilot before the slip and the
+second pilot after it, measures the corrupted span from the first to the
+last symbol sent in the wrong rotation, and fails a span longer than one
+pilot interval (N symbols). Every other symbol must match.
+
+``make fs-sweep`` runs the case of back_fs_slipnf9_p16 over seeds 101 to
+300 (200 runs, 400 unflagged slips at 9 dB QPSK, random N and K) and counts
+the placements. In the last run 199 slips were repaired on time and 201
+one pilot early, none late or two early, and the longest corrupted span was
+0.99 of a pilot interval. At the rates of the table the chance of a span
+over one interval in 400 slips is about 4 %, so the sweep shows the
+one-early share and the span limit but cannot confirm the small rates.
 
 While locked, a header found at its expected end reloads A of each output
 whose peak was found from that peak, from the first slot of the beat that

@@ -156,30 +156,34 @@ module gsv_fs_repair #(
   // ---------------------------------------------------------------------------
   // Window sums of three successive pilots
   // ---------------------------------------------------------------------------
-  // Slot order of toward and lean: quadrant 0 moving to 1, 1 to 2, 2 to 3 and
-  // 3 to 0, so with applied quadrant A, slot A calls for A + 1 and slot A + 1
-  // for A - 1. Toward holds the window sums past the margin m, and lean the
-  // first pilot of the window past -m/2. Neither depends on A, so both are
-  // formed for every window of the beat.
+  // Slot order of toward, sign and lean: quadrant 0 moving to 1, 1 to 2, 2 to 3
+  // and 3 to 0, so with applied quadrant A, slot A calls for A + 1 and slot
+  // A + 1 for A - 1. Toward holds the window sums past the margin m, sign the
+  // window sums past zero, and lean the sum of the first two pilots of the
+  // window past zero. None depends on A, so all are formed for every window of
+  // the beat.
   logic [1:0][SEGMENTS-1:0][3:0] toward;
+  logic [1:0][SEGMENTS-1:0][3:0] sign;
   logic [1:0][SEGMENTS-1:0][3:0] lean;
 
   always_comb begin
     for (int o = 0; o < 2; o++) begin
       for (int k = 0; k < SEGMENTS; k++) begin
         logic signed [WINDOW_W-1:0] total  [2];
-        logic signed [WINDOW_W-1:0] first  [2];
+        logic signed [WINDOW_W-1:0] pair   [2];
         logic signed [WINDOW_W-1:0] margin;
         margin = WINDOW_W'(threshold_r[o]);
         for (int side = 0; side < 2; side++) begin
-          first[side] =
-              WINDOW_W'($signed(queue_r[ADDR_W'(read_r+(ADDR_W+1)'(k))].projection[o][side]));
-          total[side] = first[side] +
+          pair[side] = WINDOW_W'($signed(queue_r[ADDR_W'(read_r+(ADDR_W+1)'(k+1))].head[o][side]));
+          total[side] =
+              WINDOW_W'($signed(queue_r[ADDR_W'(read_r+(ADDR_W+1)'(k))].projection[o][side])) +
               WINDOW_W'($signed(queue_r[ADDR_W'(read_r+(ADDR_W+1)'(k+2))].head[o][side]));
           toward[o][k][side] = (total[side] <<< 1) + margin < 0;
           toward[o][k][side+2] = (total[side] <<< 1) > margin;
-          lean[o][k][side] = (first[side] <<< 2) < margin;
-          lean[o][k][side+2] = (first[side] <<< 2) + margin > 0;
+          sign[o][k][side] = total[side] < 0;
+          sign[o][k][side+2] = total[side] > 0;
+          lean[o][k][side] = pair[side] < 0;
+          lean[o][k][side+2] = pair[side] > 0;
         end
       end
     end
@@ -209,6 +213,8 @@ module gsv_fs_repair #(
         logic window;
         logic up;
         logic down;
+        logic up_sign;
+        logic down_sign;
         logic place_up;
         logic place_down;
         logic found;
@@ -218,15 +224,26 @@ module gsv_fs_repair #(
         window     = live && ((ADDR_W + 1)'(k + 2) < fill);
         up         = toward[o][k][stage[o][k]];
         down       = toward[o][k][stage[o][k]+2'd1];
+        up_sign    = sign[o][k][stage[o][k]];
+        down_sign  = sign[o][k][stage[o][k]+2'd1];
         place_up   = lean[o][k][stage[o][k]];
         place_down = lean[o][k][stage[o][k]+2'd1];
 
-        // A flagged step that matches the change places the slip in its own
-        // interval. Without one, the first pilot of the window must lean
-        // toward the new quadrant.
+        // A flagged step before pilot k places the slip and needs only the sign
+        // of the window sum. Without one, the pair of pilots k and k + 1 places
+        // it, and a window whose slip a flag places one pilot later waits.
         found      = 1'b0;
         target     = stage[o][k];
-        if (up && !down && place(net, next_net, 2'd1, place_up)) begin
+        if (net == 2'd3 && up_sign && !down) begin
+          found  = 1'b1;
+          target = stage[o][k] + 2'd1;
+        end else if (net == 2'd1 && down_sign && !up) begin
+          found  = 1'b1;
+          target = stage[o][k] + 2'd3;
+        end else if (net == 2'd2 && up_sign && down_sign) begin
+          found  = 1'b1;
+          target = stage[o][k] + 2'd2;
+        end else if (up && !down && place(net, next_net, 2'd1, place_up)) begin
           found  = 1'b1;
           target = stage[o][k] + 2'd1;
         end else if (down && !up && place(net, next_net, 2'd3, place_down)) begin

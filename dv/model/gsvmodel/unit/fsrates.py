@@ -59,36 +59,61 @@ def margin_of(rng, amplitude, snr_db):
 # -----------------------------------------------------------------------------
 # Rule at applied quadrant 0, toward quadrant 1
 # -----------------------------------------------------------------------------
-def calls_up(margin, x, y):
-    up = 2 * x.sum(axis=0) + margin < 0
-    down = 2 * y.sum(axis=0) + margin < 0
-    return up & ~down
+def calls(margin, total):
+    return 2 * total + margin < 0
 
 
-def leans_up(margin, x_first):
-    return 4 * x_first < margin
+def repairs_up(margin, x, y, k, net, next_net):
+    """Whether the window at pilot k moves A to 1; net flags as in the design."""
+    sum_x = x[k] + x[k + 1] + x[k + 2]
+    sum_y = y[k] + y[k + 1] + y[k + 2]
+    down = calls(margin, sum_y)
+
+    # A matching flag before pilot k needs only the sign of the window sum
+    flagged = net & (sum_x < 0) & ~down
+
+    # Otherwise the pair of pilots k and k + 1 places the slip, unless a
+    # matching flag before pilot k + 1 holds the window back
+    up = calls(margin, sum_x) & ~down
+    placed = x[k] + x[k + 1] < 0
+    return flagged | (~net & ~next_net & up & placed)
 
 
 def false_rate(rng, n, amplitude, snr_db, margin):
     x, y, _ = pilots(rng, 3 * n, amplitude, snr_db, 0)
     x, y = x.reshape(3, n), y.reshape(3, n)
-    return np.mean(calls_up(margin, x, y) & leans_up(margin, x[0]))
+    none = np.zeros(n, dtype=bool)
+    return np.mean(repairs_up(margin, x, y, 0, none, none))
+
+
+def lone_rate(rng, n, amplitude, snr_db, margin):
+    """Share of flags without a slip that move A, the flag matching the change."""
+    x, y, _ = pilots(rng, 3 * n, amplitude, snr_db, 0)
+    x, y = x.reshape(3, n), y.reshape(3, n)
+    return np.mean(repairs_up(margin, x, y, 0, np.ones(n, dtype=bool), np.zeros(n, dtype=bool)))
 
 
 def slip_rates(rng, n, amplitude, snr_db, margin, flagged):
-    """Early and late shares of n slips between pilot j - 1 and pilot j."""
-    x_before, y_before, _ = pilots(rng, n, amplitude, snr_db, 0)
-    x_after, y_after, _ = pilots(rng, 3 * n, amplitude, snr_db, 1)
-    x_after, y_after = x_after.reshape(3, n), y_after.reshape(3, n)
+    """Shares of n slips between pilots s - 1 and s repaired two or more pilots
+    early, one pilot early, and late.
 
-    # Window at j - 1; a flag in the interval before j holds it back
-    x = np.stack([x_before, x_after[0], x_after[1]])
-    y = np.stack([y_before, y_after[0], y_after[1]])
-    early = calls_up(margin, x, y) & leans_up(margin, x_before) & (not flagged)
-
-    # Window at j, placed by the flag or by pilot j itself
-    on_time = calls_up(margin, x_after, y_after) & (leans_up(margin, x_after[0]) | flagged)
-    return np.mean(early), np.mean(~early & ~on_time)
+    The windows at pilots s - 3 to s + 2 are applied in stream order and the
+    first repair ends the count. A slip that none of them repairs counts as late.
+    """
+    before, after = 3, 5
+    xb, yb, _ = pilots(rng, before * n, amplitude, snr_db, 0)
+    xa, ya, _ = pilots(rng, after * n, amplitude, snr_db, 1)
+    x = np.concatenate([xb.reshape(before, n), xa.reshape(after, n)])
+    y = np.concatenate([yb.reshape(before, n), ya.reshape(after, n)])
+    done = np.zeros(n, dtype=bool)
+    at = np.full(n, after, dtype=int)
+    for k in range(before + after - 2):
+        net = np.full(n, flagged and k == before)
+        next_net = np.full(n, flagged and k + 1 == before)
+        hit = ~done & repairs_up(margin, x, y, k, net, next_net)
+        at[hit] = k - before
+        done |= hit
+    return np.mean(at <= -2), np.mean(at == -1), np.mean(at >= 1)
 
 
 def gaussian_false(amplitude, snr_db, margin):
@@ -119,18 +144,18 @@ def main():
     scale = max(excess)
 
     windows = 2 * 2 * SYMBOLS * FRAME_K / (HDR_LEN + PILOT_N * FRAME_K)
-    print(f"{'link':18s}{'a':>6s}{'margin':>8s}{'false':>10s}{'per 4M':>10s}"
-          f"{'late fl':>10s}{'late':>10s}{'early':>10s}")
+    print(f"{'link':18s}{'a':>6s}{'margin':>8s}{'false':>10s}{'per 4M':>10s}{'lone fl':>10s}"
+          f"{'late fl':>10s}{'2 early':>10s}{'late':>10s}{'1 early':>10s}")
     for name, snr_db, pilot_gain, amplitudes in LINKS:
         pilot_snr = snr_db + pilot_gain
         for amplitude in amplitudes:
             margin = margin_of(rng, amplitude, pilot_snr)
             false = scale * gaussian_false(amplitude, pilot_snr, margin)
-            _, late_flagged = slip_rates(rng, args.slips, amplitude, pilot_snr, margin, True)
-            early, late = slip_rates(rng, args.slips, amplitude, pilot_snr, margin, False)
+            lone = lone_rate(rng, args.slips, amplitude, pilot_snr, margin)
+            _, _, late_flagged = slip_rates(rng, args.slips, amplitude, pilot_snr, margin, True)
+            two, one, late = slip_rates(rng, args.slips, amplitude, pilot_snr, margin, False)
             print(f"{name:18s}{amplitude:6d}{margin:8d}{false:10.1e}{false * windows:10.1e}"
-                  f"{late_flagged:10.1e}{late:10.1e}{early:10.1e}")
-
+                  f"{lone:10.1e}{late_flagged:10.1e}{two:10.1e}{late:10.1e}{one:10.1e}")
 
 if __name__ == "__main__":
     main()
