@@ -14,7 +14,8 @@ SIZES    := 16 128
 T        ?= *
 LISTS    ?=
 
-.PHONY: all lint lint-verilator lint-slang test elab ber ber-plus synth pnr gate gate-run mutants mutants-all clean \
+.PHONY: all lint lint-verilator lint-slang test elab ber ber-plus fs-sweep synth pnr gate gate-run mutants \
+        mutants-all clean \
         $(foreach p,$(SIZES),lint-verilator-$(p) lint-slang-$(p) elab-$(p))
 
 all: lint test elab
@@ -56,6 +57,14 @@ ber:
 
 ber-plus:
 	python3 dv/tb/run_top.py ber dv/tests/cases/top_ber_plus.json --seed 1
+
+# -----------------------------------------------------------------------------
+# Frame-sync slip repair over many seeds (outside test)
+# -----------------------------------------------------------------------------
+FS_SWEEP_SEEDS ?= 200
+
+fs-sweep:
+	python3 dv/unit/back/sweep.py --case slipnf9 --p 16 --seeds $(FS_SWEEP_SEEDS) -j 2
 
 # -----------------------------------------------------------------------------
 # Structural checks: latches, loops, undriven and multiply driven nets

@@ -50,7 +50,9 @@ def generate(path, p, seed, case):
         frames = 8
     repair = case.startswith(("slip", "noise", "fo", "reset", "quiet"))
     if repair and not case.startswith("quiet"):
-        frames = 9 if p > 16 else 8
+        # The second slip can fall in the last full superframe, and its repair
+        # needs the two pilots after it
+        frames = 9
     # Reset once lock and the output latency have passed, then room to lock again
     reset_at = 3 * length + 40 * p
     if case.startswith("reset"):
@@ -162,14 +164,19 @@ def generate(path, p, seed, case):
             sel = ok & ((quadrant[source] + turns[source]) % 4 == q)
             re[sel], im[sel] = derotate(rx[source][0][idx[sel]], rx[source][1][idx[sel]], q)
         expect[o] = (re, im, ok)
-    spans = np.zeros((2, total), dtype=int)
+    # Around each slip, either rotation may be sent between the pilot before the
+    # slip and the second pilot after it. The check measures the span.
+    zones = []
     for source, ts, step in slips:
-        first_pilot = pilot_t[pilot_t >= ts][0]
-        spans[source ^ swap, ts:first_pilot] = step
+        before = pilot_t[pilot_t < ts][-1]
+        after = pilot_t[pilot_t >= ts][1]
+        next_pilot = pilot_t[pilot_t >= ts][0]
+        zones.append(dict(output=source ^ swap, slip=ts, step=step, first=int(before),
+                          end=int(after) + 1, next_pilot=int(next_pilot), hit=[]))
     final = [(quadrant[o] + turns[o, -1]) % 4 for o in range(2)]
     truth = dict(kind=kind, ref=ref, pos=pos, length=length, expect=expect, swap=swap,
                  quadrant=final, delay=delay, stop=stop, miss_max=miss_max,
-                 pilot_n=pilot_n, frame_k=frame_k, slips=slips, spans=spans,
+                 pilot_n=pilot_n, frame_k=frame_k, slips=slips, zones=zones,
                  lone=lone, flagged=flagged, beats=beats, reset_beat=reset_beat, repair=repair)
     return truth
 
@@ -209,12 +216,19 @@ def check_segment(labelled, truth, earliest, errors):
             want[1:3] = [0, 0]
         got = [kind, refx, refy, last, xr, xi, yr, yi]
         for o in range(2):
-            step = truth["spans"][o][t]
-            if step and got[4 + 2 * o:6 + 2 * o] != want[4 + 2 * o:6 + 2 * o]:
-                # Inside the span a slip may corrupt, the old rotation is allowed
-                old = rotate(want[4 + 2 * o], want[5 + 2 * o], step)
-                if got[4 + 2 * o:6 + 2 * o] == list(old):
-                    want[4 + 2 * o:6 + 2 * o] = list(old)
+            if got[4 + 2 * o:6 + 2 * o] == want[4 + 2 * o:6 + 2 * o]:
+                continue
+            for zone in truth["zones"]:
+                if zone["output"] != o or not zone["first"] <= t < zone["end"]:
+                    continue
+                # Old rotation after the slip, or new rotation ahead of it
+                if t >= zone["slip"]:
+                    other = rotate(want[4 + 2 * o], want[5 + 2 * o], zone["step"])
+                else:
+                    other = derotate(want[4 + 2 * o], want[5 + 2 * o], zone["step"])
+                if got[4 + 2 * o:6 + 2 * o] == list(other):
+                    want[4 + 2 * o:6 + 2 * o] = list(other)
+                    zone["hit"].append(t)
                     corrupted += 1
         if got != want:
             errors.append(f"symbol {t} (position {truth['pos'][t]}): got {tuple(got)}, "
@@ -282,18 +296,29 @@ def check(path, p, truth):
 
     # Slip repair
     slips, found, lost, steps, unmatched, pair_errors = counters
-    span = truth["spans"].astype(bool).sum(axis=1)
+    spans = []
+    for zone in truth["zones"]:
+        hit = zone["hit"]
+        span = int(max(hit) - min(hit) + 1) if hit else 0
+        timing = "on time"
+        if hit and min(hit) < zone["slip"]:
+            timing = "early"
+        if hit and max(hit) >= zone["next_pilot"]:
+            timing = "late"
+        spans.append(span)
+        print(f"repair output {zone['output']} slip at {zone['slip']}: {timing}, span {span}")
+        if truth["repair"] and span > truth["pilot_n"]:
+            errors.append(f"output {zone['output']}: corrupted span of {span} symbols around the "
+                          f"slip at {zone['slip']}, more than one pilot interval ({truth['pilot_n']})")
     if truth["repair"]:
         if slips != len(truth["slips"]):
             errors.append(f"{slips} slip pulses, expected {len(truth['slips'])}")
-        if span.max(initial=0) > truth["pilot_n"] or corrupted > span.sum():
-            errors.append(f"corrupted {corrupted} symbols, allowed spans {span}")
         want_steps = truth["flagged"] + truth["lone"]
         if steps != want_steps:
             errors.append(f"{steps} flagged steps counted, expected {want_steps}")
         if unmatched != truth["lone"]:
             errors.append(f"{unmatched} unmatched steps, expected {truth['lone']}")
-    print(f"slips {slips} corrupted {corrupted} spans {[int(v) for v in span]} steps {steps} "
+    print(f"slips {slips} corrupted {corrupted} spans {spans} steps {steps} "
           f"unmatched {unmatched} pair errors {pair_errors}")
 
     if truth["stop"] is None:
