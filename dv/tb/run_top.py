@@ -249,32 +249,66 @@ def compare(beats, burst):
             "error_map": error_map}
 
 
+def error_runs(flags, gap=3):
+    """First and last index of each run of True, runs joined across gaps of up to gap."""
+    hits = np.nonzero(flags)[0]
+    if not hits.size:
+        return []
+    breaks = np.nonzero(np.diff(hits) > gap + 1)[0]
+    firsts = np.concatenate([hits[:1], hits[breaks + 1]])
+    lasts = np.concatenate([hits[breaks], hits[-1:]])
+    return list(zip(firsts.tolist(), lasts.tolist()))
+
+
 def corrupted_spans(error_map, frame, steps):
     """Data symbols hit around each transmit phase step, from the error map.
 
-    A span is the run of symbols in error (either polarization) that starts
-    within a pilot interval after the step, with gaps of at most three
-    symbols inside it. None marks a step outside the compared superframes.
+    A span is a run of symbols in error (either polarization), with gaps of at
+    most three symbols inside it, that reaches into the pilot interval before
+    or after the step. A repair made one pilot early corrupts the interval
+    ahead of the step, and a late one runs past the pilot after it. The
+    longest such run is given, 0 when there is none, and None marks a step
+    whose superframe or either neighbour was not compared.
     """
     per = frame.data_per_frame
+    reach = frame.pilot_n - 1
     spans = []
     for symbol in steps:
         first = tx.data_index(frame, symbol)
         tx_frame = first // per
-        if tx_frame not in error_map or tx_frame + 1 not in error_map:
+        if any(f not in error_map for f in (tx_frame - 1, tx_frame, tx_frame + 1)):
             spans.append(None)
             continue
-        flags = np.concatenate([error_map[tx_frame], error_map[tx_frame + 1]])
-        start = first - tx_frame * per
-        hits = np.nonzero(flags[max(start - 4, 0):start + frame.pilot_n])[0]
-        if not hits.size:
-            spans.append(0)
-            continue
-        begin = end = max(start - 4, 0) + int(hits[0])
-        while end + 1 < flags.size and np.any(flags[end + 1:end + 5]):
-            end += 1 + int(np.argmax(flags[end + 1:end + 5]))
-        spans.append(end - begin + 1)
+        flags = np.concatenate([error_map[tx_frame - 1], error_map[tx_frame], error_map[tx_frame + 1]])
+        start = first - (tx_frame - 1) * per
+        runs = [(a, b) for a, b in error_runs(flags) if b >= start - reach and a < start + reach]
+        spans.append(max((b - a + 1 for a, b in runs), default=0))
     return spans
+
+
+def check_spans(case, error_map):
+    """Every phase step of the case compared after LOCKED, each span within one pilot interval.
+
+    The error map holds only superframes compared after LOCKED and the first
+    noise window, so a step outside it was not reached.
+    """
+    frame = case.frame
+    spans = corrupted_spans(error_map, frame, case.link.phase_steps)
+    limit = frame.pilot_n - 1
+    ok = True
+    for symbol, span in zip(case.link.phase_steps, spans):
+        position = symbol % frame.length
+        pilot = (position - tx.HEADER_LEN) / frame.pilot_n
+        where = f"pilot {int(pilot)}" if pilot == int(pilot) and pilot >= 0 else f"position {position}"
+        if span is None:
+            print(f"phase step at symbol {symbol} ({where}): not reached, outside the superframes compared "
+                  f"after LOCKED")
+            ok = False
+        else:
+            print(f"phase step at symbol {symbol} ({where}): corrupted span {span} data symbols, "
+                  f"limit {limit} (one pilot interval)")
+            ok = ok and span <= limit
+    return ok
 
 
 def describe_snapshot(path):
@@ -379,12 +413,14 @@ def run_selfcheck(args):
     frame = burst.frame
     step = frame.length * 5 + tx.HEADER_LEN + 3 * frame.pilot_n
     first = tx.data_index(frame, step) - 5 * frame.data_per_frame
-    error_map = {f: np.zeros(frame.data_per_frame, bool) for f in range(4, 8)}
+    error_map = {f: np.zeros(frame.data_per_frame, bool) for f in range(4, 9)}
     error_map[5][first:first + 40] = True
     error_map[5][first + 50] = True
     error_map[6][10:12] = True
-    spans = corrupted_spans(error_map, frame, [step, step + frame.length, step + 9 * frame.length])
-    ok = spans == [40, 0, None]
+    error_map[7][first - 30:first] = True
+    spans = corrupted_spans(error_map, frame, [step, step + frame.length, step + 2 * frame.length,
+                                               step + 9 * frame.length])
+    ok = spans == [40, 0, 30, None]
     print(f"{'spans':6s} {spans} {'ok' if ok else 'WRONG'}")
     good += ok
 
@@ -593,16 +629,8 @@ def check_stream(spec, case, capture, folder, p, bound=None):
             verdict = result["bits"] > 0 and result["errors"] <= allowed
             print(f"allowed errors {allowed:.1f}")
         (folder / "ber.json").write_text(json.dumps({**result, **figures}, indent=2) + "\n")
-    if spec.get("span_check"):
-        spans = corrupted_spans(error_map, case.frame, case.link.phase_steps)
-        limit = case.frame.pilot_n - 1
-        print(f"corrupted spans at the phase steps: {spans} data symbols, limit {limit} (one pilot interval)")
-        for symbol, span in zip(case.link.phase_steps, spans):
-            if span is None:
-                print(f"phase step at symbol {symbol} is outside the compared superframes")
-                verdict = False
-            elif span > limit:
-                verdict = False
+    if spec.get("span_check") and not check_spans(case, error_map):
+        verdict = False
     if result["short_frames"]:
         print(f"{result['short_frames']} superframes with a wrong symbol count")
         verdict = False
