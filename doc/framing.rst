@@ -178,20 +178,22 @@ Let s be the first pilot after a slip. A repair at pilot s leaves the
 symbols from the slip up to pilot s in the old rotation, and a repair at
 pilot s - 1 turns the symbols from pilot s - 1 up to the slip. Both spans
 are no longer than one pilot interval, so either placement meets the
-requirement, and the pair of pilots s - 1 and s, which straddles the slip,
-may decide either way. A corrupted span longer than one pilot interval
-needs a repair at pilot s - 2 or earlier (two pilots early) or at s + 1 or
-later (late). The first needs the pair sum of pilots s - 2 and s - 1, both
-still at A, to fall below zero, and the second needs the pair of pilots s
-and s + 1, both turned, to stay above zero or the window at s to miss its
-call. Each pair sum sits twice the pilot amplitude from zero with the noise
-of two pilots, and no rule that places an unflagged slip from the pilots
-alone does much better, because the pilots on either side of the slip are
-all that tells the two placements apart. The decision is taken at the check
-of pilot j + 2, no more than three pilot intervals after the slip, and the
-held stream lets the repair still apply from pilot j. Windows across a
-header are checked like any other. A flagged step never calls for a change
-by itself.
+requirement. A slip exactly at pilot s corrupts nothing when it is repaired
+at s and the whole interval ahead of s when it is repaired at s - 1. The
+pair of pilots s - 1 and s, which straddles the slip, may therefore decide
+either way. A corrupted span longer than one pilot interval needs a repair
+at pilot s - 2 or earlier (two pilots early) or at s + 1 or later (late).
+The first needs the pair sum of pilots s - 2 and s - 1, both still at A, to
+fall below zero, and the second needs the pair of pilots s and s + 1, both
+turned, to stay above zero or the window at s to miss its call. Each pair
+sum sits twice the pilot amplitude from zero with the noise of two pilots.
+For an unflagged slip these pilots are all that tells an allowed placement
+from a wrong one, so the rates below are set by the pilot SNR, and at 9 dB
+QPSK they are small but not zero. The decision is taken at the check of
+pilot j + 2, no more than three pilot intervals after the slip, and the held
+stream lets the repair still apply from pilot j. Windows across a header are
+checked like any other. A flagged step never calls for a change by itself,
+because its window sum must still be below zero.
 
 The table gives the rates of the rule for additive Gaussian noise, per
 output, at N = 32 and K = 13. False repairs are given per window and
@@ -217,7 +219,7 @@ QPSK, 9 dB        6e-9          0.003      3e-6        2e-6       6e-5        3e
 ================  ============  =========  ==========  =========  ==========  ==========  ==========
 
 The table is printed by the rate count of the frame-sync model
-(gsvmodel.unit.fsrates with 2 million slips, seed 1), which applies the
+(gsvmodel.unit.fsrates with --slips 2000000 and seed 1), which applies the
 rule to quantized pilots as the boundary distances and the queue form them.
 The false repair rate is the Gaussian tail of the window sum, scaled by the
 ratio of a count of quantized pilots to that tail at 5 and 6 dB QPSK, where
@@ -226,8 +228,9 @@ sum, so it is an upper bound. The other rates are counts over 2 million
 slips ("none" means none was counted), at a = 700, 900 and 1,100 codes
 for QPSK, which agree within their count error, and at a = 700 for 8QAM.
 The QPSK figures are the largest of the three amplitudes, and those of
-the lone and flagged columns rest on 1 to 5 counts. Because the margin follows the pilot amplitude, the rates
-do not depend on a. A residual phase error of the carrier loops moves the
+the lone and flagged columns rest on 1 to 5 counts. A flagged slip is
+late only when the window at s misses even the sign of its sum. Because the
+margin follows the pilot amplitude, the rates do not depend on a. A residual phase error of the carrier loops moves the
 pilots toward one boundary and raises the rates above these figures.
 
 The unit tests back_fs_quiet_p16 (600,000 symbols) and back_fs_quiet_p128
