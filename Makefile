@@ -14,7 +14,7 @@ SIZES    := 16 128
 T        ?= *
 LISTS    ?=
 
-.PHONY: all lint lint-verilator lint-slang test elab ber ber-plus fs-sweep synth pnr gate gate-run mutants \
+.PHONY: all lint lint-verilator lint-slang test elab ber ber-plus fs-sweep slip-run synth pnr gate gate-run mutants \
         mutants-all clean \
         $(foreach p,$(SIZES),lint-verilator-$(p) lint-slang-$(p) elab-$(p))
 
@@ -65,6 +65,19 @@ FS_SWEEP_SEEDS ?= 200
 
 fs-sweep:
 	python3 dv/unit/back/sweep.py --case slipnf9 --p 16 --seeds $(FS_SWEEP_SEEDS) -j 2
+
+# -----------------------------------------------------------------------------
+# Slips over 4 million decoded symbols at the impairment corner (outside test)
+# -----------------------------------------------------------------------------
+# The SNR is the model's BER 1e-2 point of the corner as make ber measures it.
+# Each part acquires from reset and decodes its share.
+SLIP_RUN_SNR     ?= 11.92
+SLIP_RUN_SYMBOLS ?= 4000000
+SLIP_RUN_PARTS   ?= 40
+
+slip-run:
+	python3 dv/tb/run_top.py slip-run --seed 101 --snr $(SLIP_RUN_SNR) --symbols $(SLIP_RUN_SYMBOLS) \
+	  --parts $(SLIP_RUN_PARTS) -j 2
 
 # -----------------------------------------------------------------------------
 # Structural checks: latches, loops, undriven and multiply driven nets

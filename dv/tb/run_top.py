@@ -424,8 +424,20 @@ def run_selfcheck(args):
     print(f"{'spans':6s} {spans} {'ok' if ok else 'WRONG'}")
     good += ok
 
-    print(f"TEST PASSED: {good} checks" if good == len(cases) + 3 else "TEST FAILED")
-    sys.exit(0 if good == len(cases) + 3 else 1)
+    # slip-run spans among errors at a link rate of 8 % of symbols
+    rng = np.random.default_rng(3)
+    error_map = {f: rng.random(frame.data_per_frame) < 0.08 for f in range(10, 14)}
+    error_map[11][100:200] = True
+    error_map[12][300:340] = True
+    found = slip_regions(error_map, frame)
+    lengths = [length for _, length in found]
+    ok = (len(found) == 2 and found[0][0] in range(11 * frame.data_per_frame + 92, 11 * frame.data_per_frame + 101)
+          and 100 <= lengths[0] <= 116 and 40 <= lengths[1] <= 56)
+    print(f"{'slips':6s} {found} {'ok' if ok else 'WRONG'}")
+    good += ok
+
+    print(f"TEST PASSED: {good} checks" if good == len(cases) + 4 else "TEST FAILED")
+    sys.exit(0 if good == len(cases) + 4 else 1)
 
 
 def run_registers(args):
@@ -755,9 +767,127 @@ def run_ber(args):
     sys.exit(0 if ok else 1)
 
 
+# -----------------------------------------------------------------------------
+# Slip run: uncorrected slips over millions of decoded symbols, in parts
+# -----------------------------------------------------------------------------
+SLIP_WINDOW = 32
+
+
+def slip_regions(error_map, frame):
+    """Corrupted spans in the compared superframes, in data symbols.
+
+    A span is found where more than half of a window of 32 data symbols is in
+    error, far above the symbol error rate of a link at BER 1e-2, and its ends
+    are those of the run of errors (gaps of up to three symbols) that covers it.
+    """
+    spans = []
+    keys = sorted(error_map)
+    groups = []
+    for f in keys:
+        if groups and f == groups[-1][-1] + 1:
+            groups[-1].append(f)
+        else:
+            groups.append([f])
+    for group in groups:
+        flags = np.concatenate([error_map[f] for f in group]).astype(float)
+        if flags.size < SLIP_WINDOW:
+            continue
+        density = np.convolve(flags, np.ones(SLIP_WINDOW) / SLIP_WINDOW, mode="same")
+        dense = density > 0.5
+        for a, b in error_runs(flags):
+            if np.any(dense[a:b + 1]):
+                spans.append(((group[0] * frame.data_per_frame) + a, b - a + 1))
+    return spans
+
+
+def slip_run_part(spec, p, seed, snr):
+    """One part: acquisition from reset, then run_frames superframes compared."""
+    spec = json.loads(json.dumps(spec))
+    spec["name"] = f"slip_run_{seed}"
+    spec["seed"] = seed
+    spec["link"]["snr"] = snr
+    folder = sim.build_dir(f"dv/slip_run_p{p}_s{seed}")
+    case, capture = make_case(spec, p, folder)
+    for stale in ["noise_cycle.txt", "windows.txt", "figures.txt", "rx_beats.txt"]:
+        (folder / stale).unlink(missing_ok=True)
+    register_table(folder)
+    frame = case.frame
+    plusargs = [f"TEST={spec['test']}", f"CASE={folder}", f"DISP={int(round(case.link.dispersion))}",
+                f"PILOT_N={frame.pilot_n}", f"FRAME_K={frame.frame_k}", f"QPSK={int(frame.qpsk)}",
+                f"RATIO={int(round(frame.ring_ratio * 64))}", f"LLR_SHIFT={spec.get('llr_shift', 0)}",
+                f"FRAMES={spec['run_frames']}", f"WATCHDOG={case_cycles(spec, p) + 20000}"]
+    ok, output = sim.simulate(FILELISTS, "tb_top", seed, plusargs, {"P": p}, randinit="gsv_top",
+                              log=folder / "sim.log")
+    part = {"seed": seed, "sim_ok": ok, "locked": False, "symbols": 0, "spans": [], "errors": 0, "bits": 0,
+            "short_frames": 0, "tail": "\n".join(output.splitlines()[-8:])}
+    figures = folder / "figures.txt"
+    part["locked"] = figures.exists() and "LOCKED" in figures.read_text()
+    for line in output.splitlines():
+        if line.startswith("monitors:"):
+            part["monitors"] = line
+    noise_file = folder / "noise_cycle.txt"
+    if not part["locked"] or not noise_file.exists() or not (folder / "rx_beats.txt").exists():
+        return part
+    beats, _ = settled(read_beats(folder / "rx_beats.txt", p), int(noise_file.read_text()))
+    result = compare(beats, capture.burst)
+    nbits = tx.bits_per_symbol(frame.qpsk)
+    part.update(errors=result["errors"], bits=result["bits"], short_frames=result["short_frames"],
+                symbols=result["bits"] // (2 * nbits), spans=slip_regions(result["error_map"], frame))
+    return part
+
+
+def run_slip_run(args):
+    """Decoded symbols at the impairment corner, split into parts that each acquire.
+
+    The count is of symbol periods decoded on both polarizations. A part that
+    does not lock, fails its simulation or loses a symbol fails the run. A
+    corrupted span longer than one pilot interval counts as an uncorrected slip.
+    """
+    from concurrent.futures import ThreadPoolExecutor
+
+    if args.snr is None:
+        sys.exit("slip-run needs --snr")
+    case_file = Path(args.case) if args.case else ROOT / "dv" / "tests" / "cases" / "top_ber.json"
+    spec = json.loads(case_file.read_text())
+    spec["test"] = "slip_run"
+    spec["ber_check"] = False
+    spec["link"]["snr"] = args.snr
+    frame = tx.Frame(**spec["frame"])
+    per_part = math.ceil(args.symbols / args.parts)
+    spec["run_frames"] = math.ceil(per_part / frame.data_per_frame) + 1
+    # acquisition budget of 262,144 symbols, then the superframes and the output latency
+    spec["cycles"] = 262144 // 16 + math.ceil((spec["run_frames"] + 6) * frame.length / 16) + 2000
+    limit = frame.pilot_n - 1
+    print(f"slip run: {args.symbols} symbols in {args.parts} parts of {spec['run_frames']} superframes, "
+          f"{spec['cycles']} cycles each, at {args.snr} dB on {json.dumps(spec['link'])}", flush=True)
+    seeds = [args.seed + k for k in range(args.parts)]
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        parts = list(pool.map(lambda seed: slip_run_part(spec, args.p, seed, args.snr), seeds))
+
+    symbols = uncorrected = longest = repaired = 0
+    ok = True
+    for part in parts:
+        spans = [length for _, length in part["spans"]]
+        print(f"part seed {part['seed']}: {'LOCKED' if part['locked'] else 'not locked'}, "
+              f"simulation {'passed' if part['sim_ok'] else 'failed'}, {part['symbols']} symbols, "
+              f"BER {part['errors'] / max(part['bits'], 1):.2e}, spans {spans}; {part.get('monitors', '')}")
+        if not part["locked"] or not part["sim_ok"] or part["short_frames"] or not part["symbols"]:
+            print(f"  part failed:\n{part['tail']}")
+            ok = False
+        symbols += part["symbols"]
+        uncorrected += sum(length > limit for length in spans)
+        repaired += sum(length <= limit for length in spans)
+        longest = max([longest] + spans)
+    print(f"slip run: {symbols} symbols decoded of {args.symbols}, {uncorrected} uncorrected slips, "
+          f"{repaired} shorter corrupted spans, longest span {longest} data symbols (limit {limit})")
+    ok = ok and symbols >= args.symbols and uncorrected == 0
+    print(f"SLIP RUN {'PASSED' if ok else 'FAILED'}")
+    sys.exit(0 if ok else 1)
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("what", choices=["registers", "selftest", "selfcheck", "case", "ber"])
+    parser.add_argument("what", choices=["registers", "selftest", "selfcheck", "case", "ber", "slip-run"])
     parser.add_argument("case", nargs="?")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("-p", type=int, default=16)
@@ -766,9 +896,13 @@ def main():
     parser.add_argument("--dump", action="store_true", help="snapshots when frame lock fails")
     parser.add_argument("--probe", action="store_true", help="unit output streams for stage_error.py")
     parser.add_argument("--plusarg", action="append", default=[], help="extra NAME=VALUE for the testbench")
+    parser.add_argument("--snr", type=float, help="link SNR in dB (slip-run)")
+    parser.add_argument("--symbols", type=int, default=4_000_000, help="symbols to decode (slip-run)")
+    parser.add_argument("--parts", type=int, default=40, help="runs that each acquire (slip-run)")
+    parser.add_argument("-j", "--jobs", type=int, default=2, help="parts at once (slip-run)")
     args = parser.parse_args()
     {"registers": run_registers, "selftest": run_selftest, "selfcheck": run_selfcheck,
-     "case": run_case, "ber": run_ber}[args.what](args)
+     "case": run_case, "ber": run_ber, "slip-run": run_slip_run}[args.what](args)
 
 
 if __name__ == "__main__":

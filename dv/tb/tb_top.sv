@@ -1047,6 +1047,19 @@ module tb_top #(
     check(status[IRQ_SLIP], "SLIP status not raised");
   endtask
 
+  // One part of the long slip run. Repaired slips are counted from the stream,
+  // so only lock losses and drops fail the part here.
+  task automatic test_slip_run();
+    bit locked;
+    logic [31:0] events, hdr, drops;
+    start_link(locked);
+    if (!locked) return;
+    run_traffic(run_frames);
+    read_monitors(events, hdr, drops);
+    check(hdr[15:0] == 0, $sformatf("%0d header losses", hdr[15:0]));
+    check(drops == 0, $sformatf("%0d beats dropped with TREADY high", drops));
+  endtask
+
   // Random TREADY at the given percentage; every drop must show as a disc beat.
   task automatic test_backpressure();
     bit locked;
@@ -1729,6 +1742,7 @@ module tb_top #(
       "decode":            test_decode();
       "acquire":           test_acquire();
       "slip_at_pilot":     test_slip_at_pilot();
+      "slip_run":          test_slip_run();
       "backpressure":      test_backpressure();
       "fifo_full":         test_fifo_full();
       "los_tready_low":    test_los_tready_low();
