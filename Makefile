@@ -74,10 +74,12 @@ fs-sweep:
 SLIP_RUN_SNR     ?= 11.92
 SLIP_RUN_SYMBOLS ?= 4000000
 SLIP_RUN_PARTS   ?= 40
+SLIP_RUN_SEED    ?= 101
+SLIP_RUN_JOBS    ?= 2
 
 slip-run:
-	python3 dv/tb/run_top.py slip-run --seed 101 --snr $(SLIP_RUN_SNR) --symbols $(SLIP_RUN_SYMBOLS) \
-	  --parts $(SLIP_RUN_PARTS) -j 2
+	python3 dv/tb/run_top.py slip-run --seed $(SLIP_RUN_SEED) --snr $(SLIP_RUN_SNR) \
+	  --symbols $(SLIP_RUN_SYMBOLS) --parts $(SLIP_RUN_PARTS) -j $(SLIP_RUN_JOBS)
 
 # -----------------------------------------------------------------------------
 # Structural checks: latches, loops, undriven and multiply driven nets
