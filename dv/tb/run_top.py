@@ -424,15 +424,17 @@ def run_selfcheck(args):
     print(f"{'spans':6s} {spans} {'ok' if ok else 'WRONG'}")
     good += ok
 
-    # slip-run spans among errors at a link rate of 8 % of symbols
+    # slip-run spans: two slips among symbol errors at 8 %, and a burst of errors with no common turn
     rng = np.random.default_rng(3)
-    error_map = {f: rng.random(frame.data_per_frame) < 0.08 for f in range(10, 14)}
-    error_map[11][100:200] = True
-    error_map[12][300:340] = True
-    found = slip_regions(error_map, frame)
-    lengths = [length for _, length in found]
-    ok = (len(found) == 2 and found[0][0] in range(11 * frame.data_per_frame + 92, 11 * frame.data_per_frame + 101)
-          and 100 <= lengths[0] <= 116 and 40 <= lengths[1] <= 56)
+    quadrants = {f: np.where(rng.random((2, frame.data_per_frame)) < 0.08,
+                             rng.integers(0, 4, (2, frame.data_per_frame)), 0) for f in range(10, 14)}
+    quadrants[11][0, 100:200] = 1
+    quadrants[12][1, 300:340] = 3
+    quadrants[13][0, 50:150] = rng.integers(0, 4, 100)
+    found = slip_regions(quadrants, frame)
+    ok = (len(found) == 2 and found[0][2:] == (0, 1) and found[1][2:] == (1, 3)
+          and found[0][0] in range(11 * frame.data_per_frame + 92, 11 * frame.data_per_frame + 101)
+          and 100 <= found[0][1] <= 116 and 40 <= found[1][1] <= 56)
     print(f"{'slips':6s} {found} {'ok' if ok else 'WRONG'}")
     good += ok
 
@@ -773,66 +775,121 @@ def run_ber(args):
 SLIP_WINDOW = 32
 
 
-def slip_regions(error_map, frame):
-    """Corrupted spans in the compared superframes, in data symbols.
+def quadrant_map(beats, burst):
+    """Quarter turns of each decoded data symbol against the sent one, per superframe.
 
-    A span is found where more than half of a window of 32 data symbols is in
-    error, far above the symbol error rate of a link at BER 1e-2, and its ends
-    are those of the run of errors (gaps of up to three symbols) that covers it.
+    The decisions are the signs of the LLRs, aligned to the sent superframes
+    as in compare. Values are 0 to 3 per polarization and symbol.
+    """
+    frame = burst.frame
+    per = frame.data_per_frame
+    nbits = tx.bits_per_symbol(frame.qpsk)
+    points, _ = tx.constellation(frame.qpsk, frame.ring_ratio)
+    labels = burst.data_labels().reshape(2, -1, per)
+    tx_bits = tx.labels_to_bits(labels.ravel(), frame.qpsk).reshape(2, labels.shape[1], per, nbits)
+    weights = 1 << np.arange(nbits)
+    quadrants = {}
+    for run in segments(beats):
+        if len(run["starts"]) < 2:
+            continue
+        llr = run["llr"]
+        whole = [(i, a, b) for i, (a, b) in enumerate(zip(run["starts"][:-1], run["starts"][1:])) if b - a == per]
+        if not whole:
+            continue
+        first_index, a, b = whole[0]
+        first = np.stack([llr[a:b, 0:nbits], llr[a:b, 3:3 + nbits]])
+        scores = [np.count_nonzero((first < 0) != tx_bits[:, f]) for f in range(tx_bits.shape[1])]
+        start = int(np.argmin(scores)) - first_index
+        for i, a, b in whole:
+            f = start + i
+            if f >= labels.shape[1]:
+                break
+            got = np.stack([(llr[a:b, 0:nbits] < 0) @ weights, (llr[a:b, 3:3 + nbits] < 0) @ weights])
+            turn = np.angle(points[got] / points[labels[:, f]]) / (np.pi / 2)
+            quadrants[f] = np.round(turn).astype(int) % 4
+    return quadrants
+
+
+def slip_regions(quadrants, frame):
+    """Corrupted spans of a slip in the compared superframes, in data symbols.
+
+    A slip is found where more than half of a window of 32 data symbols of one
+    polarization is turned by the same quarter, which noise alone does not do
+    at BER 1e-2, and its ends are those of the run of such symbols (gaps of
+    up to three symbols) that covers it. Each span is (first symbol, length,
+    polarization, quarter turn).
     """
     spans = []
-    keys = sorted(error_map)
     groups = []
-    for f in keys:
+    for f in sorted(quadrants):
         if groups and f == groups[-1][-1] + 1:
             groups[-1].append(f)
         else:
             groups.append([f])
     for group in groups:
-        flags = np.concatenate([error_map[f] for f in group]).astype(float)
-        if flags.size < SLIP_WINDOW:
+        turns = np.concatenate([quadrants[f] for f in group], axis=1)
+        if turns.shape[1] < SLIP_WINDOW:
             continue
-        density = np.convolve(flags, np.ones(SLIP_WINDOW) / SLIP_WINDOW, mode="same")
-        dense = density > 0.5
-        for a, b in error_runs(flags):
-            if np.any(dense[a:b + 1]):
-                spans.append(((group[0] * frame.data_per_frame) + a, b - a + 1))
-    return spans
+        for pol in range(2):
+            for quarter in (1, 2, 3):
+                flags = turns[pol] == quarter
+                density = np.convolve(flags.astype(float), np.ones(SLIP_WINDOW) / SLIP_WINDOW, mode="same")
+                dense = density > 0.5
+                for a, b in error_runs(flags):
+                    if np.any(dense[a:b + 1]):
+                        spans.append((group[0] * frame.data_per_frame + a, b - a + 1, pol, quarter))
+    return sorted(spans)
 
 
-def slip_run_part(spec, p, seed, snr):
-    """One part: acquisition from reset, then run_frames superframes compared."""
+def slip_run_part(spec, p, seed, snr, collect=False):
+    """One part: acquisition from reset, then run_frames superframes compared.
+
+    With collect the simulation of an earlier run is read again, with the
+    verdict that run wrote beside its log.
+    """
     spec = json.loads(json.dumps(spec))
     spec["name"] = f"slip_run_{seed}"
     spec["seed"] = seed
     spec["link"]["snr"] = snr
     folder = sim.build_dir(f"dv/slip_run_p{p}_s{seed}")
-    case, capture = make_case(spec, p, folder)
-    for stale in ["noise_cycle.txt", "windows.txt", "figures.txt", "rx_beats.txt"]:
-        (folder / stale).unlink(missing_ok=True)
-    register_table(folder)
-    frame = case.frame
-    plusargs = [f"TEST={spec['test']}", f"CASE={folder}", f"DISP={int(round(case.link.dispersion))}",
-                f"PILOT_N={frame.pilot_n}", f"FRAME_K={frame.frame_k}", f"QPSK={int(frame.qpsk)}",
-                f"RATIO={int(round(frame.ring_ratio * 64))}", f"LLR_SHIFT={spec.get('llr_shift', 0)}",
-                f"FRAMES={spec['run_frames']}", f"WATCHDOG={case_cycles(spec, p) + 20000}"]
-    ok, output = sim.simulate(FILELISTS, "tb_top", seed, plusargs, {"P": p}, randinit="gsv_top",
-                              log=folder / "sim.log")
+    frame = tx.Frame(**spec["frame"])
+    if collect:
+        frames = math.ceil(case_cycles(spec, p) * p / frame.length) + 2
+        burst = tx.transmit(frame, frames, seed)
+        log = folder / "sim.log"
+        verdict = folder / "sim_verdict.txt"
+        output = log.read_text() if log.exists() else "no simulation log"
+        ok = verdict.exists() and verdict.read_text().strip() == "passed"
+    else:
+        case, capture = make_case(spec, p, folder)
+        burst = capture.burst
+        for stale in ["noise_cycle.txt", "windows.txt", "figures.txt", "rx_beats.txt", "sim_verdict.txt"]:
+            (folder / stale).unlink(missing_ok=True)
+        register_table(folder)
+        plusargs = [f"TEST={spec['test']}", f"CASE={folder}", f"DISP={int(round(case.link.dispersion))}",
+                    f"PILOT_N={frame.pilot_n}", f"FRAME_K={frame.frame_k}", f"QPSK={int(frame.qpsk)}",
+                    f"RATIO={int(round(frame.ring_ratio * 64))}", f"LLR_SHIFT={spec.get('llr_shift', 0)}",
+                    f"FRAMES={spec['run_frames']}", f"WATCHDOG={case_cycles(spec, p) + 20000}"]
+        ok, output = sim.simulate(FILELISTS, "tb_top", seed, plusargs, {"P": p}, randinit="gsv_top",
+                                  log=folder / "sim.log")
+        (folder / "sim_verdict.txt").write_text("passed\n" if ok else "failed\n")
+    lines = output.splitlines()
+    errors = [line for line in lines if "error" in line.lower()][:4]
     part = {"seed": seed, "sim_ok": ok, "locked": False, "symbols": 0, "spans": [], "errors": 0, "bits": 0,
-            "short_frames": 0, "tail": "\n".join(output.splitlines()[-8:])}
+            "short_frames": 0, "tail": "\n".join(errors + lines[-4:])}
     figures = folder / "figures.txt"
     part["locked"] = figures.exists() and "LOCKED" in figures.read_text()
-    for line in output.splitlines():
+    for line in lines:
         if line.startswith("monitors:"):
             part["monitors"] = line
     noise_file = folder / "noise_cycle.txt"
     if not part["locked"] or not noise_file.exists() or not (folder / "rx_beats.txt").exists():
         return part
     beats, _ = settled(read_beats(folder / "rx_beats.txt", p), int(noise_file.read_text()))
-    result = compare(beats, capture.burst)
+    result = compare(beats, burst)
     nbits = tx.bits_per_symbol(frame.qpsk)
     part.update(errors=result["errors"], bits=result["bits"], short_frames=result["short_frames"],
-                symbols=result["bits"] // (2 * nbits), spans=slip_regions(result["error_map"], frame))
+                symbols=result["bits"] // (2 * nbits), spans=slip_regions(quadrant_map(beats, burst), frame))
     return part
 
 
@@ -862,12 +919,12 @@ def run_slip_run(args):
           f"{spec['cycles']} cycles each, at {args.snr} dB on {json.dumps(spec['link'])}", flush=True)
     seeds = [args.seed + k for k in range(args.parts)]
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        parts = list(pool.map(lambda seed: slip_run_part(spec, args.p, seed, args.snr), seeds))
+        parts = list(pool.map(lambda seed: slip_run_part(spec, args.p, seed, args.snr, args.collect), seeds))
 
     symbols = uncorrected = longest = repaired = 0
     ok = True
     for part in parts:
-        spans = [length for _, length in part["spans"]]
+        spans = [span[1] for span in part["spans"]]
         print(f"part seed {part['seed']}: {'LOCKED' if part['locked'] else 'not locked'}, "
               f"simulation {'passed' if part['sim_ok'] else 'failed'}, {part['symbols']} symbols, "
               f"BER {part['errors'] / max(part['bits'], 1):.2e}, spans {spans}; {part.get('monitors', '')}")
@@ -900,6 +957,7 @@ def main():
     parser.add_argument("--symbols", type=int, default=4_000_000, help="symbols to decode (slip-run)")
     parser.add_argument("--parts", type=int, default=40, help="runs that each acquire (slip-run)")
     parser.add_argument("-j", "--jobs", type=int, default=2, help="parts at once (slip-run)")
+    parser.add_argument("--collect", action="store_true", help="read the parts of an earlier run again (slip-run)")
     args = parser.parse_args()
     {"registers": run_registers, "selftest": run_selftest, "selfcheck": run_selfcheck,
      "case": run_case, "ber": run_ber, "slip-run": run_slip_run}[args.what](args)
