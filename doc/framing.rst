@@ -251,6 +251,38 @@ one pilot early, none late or two early, and the longest corrupted span was
 over one interval in 400 slips is about 4 %, so the sweep shows the
 one-early share and the span limit but cannot confirm the small rates.
 
+At the top level, top_slip_at_pilot and top_slip_at_pilot_minus put two
+phase steps of a quarter turn on the link exactly at pilots 10 and 21 of
+two superframes, after the link has locked under the sequencer. They run
+at 16 dB on the plus and the minus edge of the range (3 GHz, 60,000 ps/nm
+and 200 ppm, each with its sign). The check takes the longest run of data
+symbols in error that reaches into the pilot interval before or after each
+step. It fails a step outside the superframes compared after LOCKED and a
+span over 63 data symbols, which is one pilot interval less its pilot. In
+the last runs (make test T='top_slip_at_pilot*') the plus case locked
+after 100,992 symbols with spans of 0 and 0, and the minus case after
+130,624 symbols with spans of 63 and 0, its first step being repaired one
+pilot early. Both cases stay known issues because their BER (5.7e-4 and
+6.8e-4) is above the model bound (2.7e-4 and 3.0e-4).
+
+``make slip-run`` measures the requirement of no uncorrected slip in 4
+million symbols at the impairment corner at the model's BER 1e-2 point
+(11.92 dB, as measured by make ber). It splits the count into parts (40
+parts of 101 superframes by default), each acquiring from reset under the
+sequencer at its own seed, and counts the symbol periods decoded on both
+polarizations. A slip is found where more than half of 32 data symbols of
+one polarization are turned by the same quarter against the sent symbols,
+and a span longer than one pilot interval is an uncorrected slip. A part
+that does not lock or whose simulation fails fails the run. In the last
+full run (seeds 101 to 140) 36 parts locked and 4 did not. 13 of the locked
+parts failed on the address range assertions of the dispersion
+compensator's delay buffers, which fire before reset under the random
+start of the simulation. The locked parts decoded 3,665,088 symbol periods
+at BER 1.5e-2 to 8.6e-2 and showed two slip spans, of 74 and 17 data
+symbols, both in the part of seed 135 (BER 7.4e-2, one singularity event).
+The span of 74 symbols is an uncorrected slip, and its cause has not been
+analysed, so the requirement is not met.
+
 While locked, a header found at its expected end reloads A of each output
 whose peak was found from that peak, from the first slot of the beat that
 holds the header end. A reload that changes A also pulses slip. A slip
