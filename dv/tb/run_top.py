@@ -841,7 +841,7 @@ def slip_regions(quadrants, frame):
     return sorted(spans)
 
 
-def slip_run_part(spec, p, seed, snr, collect=False):
+def slip_run_part(spec, p, seed, snr, collect=False, probe=False):
     """One part: acquisition from reset, then run_frames superframes compared.
 
     With collect the simulation of an earlier run is read again, with the
@@ -870,6 +870,7 @@ def slip_run_part(spec, p, seed, snr, collect=False):
                     f"PILOT_N={frame.pilot_n}", f"FRAME_K={frame.frame_k}", f"QPSK={int(frame.qpsk)}",
                     f"RATIO={int(round(frame.ring_ratio * 64))}", f"LLR_SHIFT={spec.get('llr_shift', 0)}",
                     f"FRAMES={spec['run_frames']}", f"WATCHDOG={case_cycles(spec, p) + 20000}"]
+        plusargs += ["PROBE_STREAMS"] if probe else []
         ok, output = sim.simulate(FILELISTS, "tb_top", seed, plusargs, {"P": p}, randinit="gsv_top",
                                   log=folder / "sim.log")
         (folder / "sim_verdict.txt").write_text("passed\n" if ok else "failed\n")
@@ -919,7 +920,8 @@ def run_slip_run(args):
           f"{spec['cycles']} cycles each, at {args.snr} dB on {json.dumps(spec['link'])}", flush=True)
     seeds = [args.seed + k for k in range(args.parts)]
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        parts = list(pool.map(lambda seed: slip_run_part(spec, args.p, seed, args.snr, args.collect), seeds))
+        parts = list(pool.map(lambda seed: slip_run_part(spec, args.p, seed, args.snr, args.collect, args.probe),
+                              seeds))
 
     symbols = uncorrected = longest = repaired = 0
     ok = True
