@@ -282,9 +282,9 @@ at BER 1.5e-2 to 8.6e-2 and showed two slip spans, of 74 and 17 data
 symbols, both in the part of seed 135 (BER 7.4e-2, one singularity event),
 so the requirement is not met. The unit output streams of that part
 (SLIP_RUN_PROBE=1) show no step at the carrier-phase output of the
-polarization concerned, but 24 % of its symbols off their quadrant in the
-ten superframes after LOCKED, while the equalizer output was still
-converging. At that error rate frame sync changed A at one pilot and back
+polarization concerned, but 24 % of its symbols off their quadrant over
+the ten superframes around the span, while the equalizer output was still
+converging (3 % by the end of the part). At that error rate frame sync changed A at one pilot and back
 two pilots later, a false repair that turned two whole pilot intervals. The
 errors inside that span split it into the two spans that the run counted.
 
