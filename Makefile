@@ -14,7 +14,8 @@ SIZES    := 16 128
 T        ?= *
 LISTS    ?=
 
-.PHONY: all lint lint-verilator lint-slang test elab ber ber-plus synth pnr gate gate-run mutants mutants-all clean \
+.PHONY: all lint lint-verilator lint-slang test elab ber ber-plus fs-sweep slip-run synth pnr gate gate-run mutants \
+        mutants-all clean \
         $(foreach p,$(SIZES),lint-verilator-$(p) lint-slang-$(p) elab-$(p))
 
 all: lint test elab
@@ -56,6 +57,32 @@ ber:
 
 ber-plus:
 	python3 dv/tb/run_top.py ber dv/tests/cases/top_ber_plus.json --seed 1
+
+# -----------------------------------------------------------------------------
+# Frame-sync slip repair over many seeds (outside test)
+# -----------------------------------------------------------------------------
+FS_SWEEP_SEEDS ?= 200
+
+fs-sweep:
+	python3 dv/unit/back/sweep.py --case slipnf9 --p 16 --seeds $(FS_SWEEP_SEEDS) -j 2
+
+# -----------------------------------------------------------------------------
+# Slips over 4 million decoded symbols at the impairment corner (outside test)
+# -----------------------------------------------------------------------------
+# The SNR is the model's BER 1e-2 point of the corner as make ber measures it.
+# Each part acquires from reset and decodes its share. SLIP_RUN_COLLECT=1 reads
+# the parts of an earlier run again without simulating, and SLIP_RUN_PROBE=1
+# dumps the unit output streams of each part.
+SLIP_RUN_SNR     ?= 11.92
+SLIP_RUN_SYMBOLS ?= 4000000
+SLIP_RUN_PARTS   ?= 40
+SLIP_RUN_SEED    ?= 101
+SLIP_RUN_JOBS    ?= 2
+
+slip-run:
+	python3 dv/tb/run_top.py slip-run --seed $(SLIP_RUN_SEED) --snr $(SLIP_RUN_SNR) \
+	  --symbols $(SLIP_RUN_SYMBOLS) --parts $(SLIP_RUN_PARTS) -j $(SLIP_RUN_JOBS) $(if $(SLIP_RUN_COLLECT),--collect) \
+	  $(if $(SLIP_RUN_PROBE),--probe)
 
 # -----------------------------------------------------------------------------
 # Structural checks: latches, loops, undriven and multiply driven nets

@@ -283,31 +283,40 @@ def compare(beats, burst):
             "error_map": error_map}
 
 
+def error_runs(flags, gap=3):
+    """First and last index of each run of True, runs joined across gaps of up to gap."""
+    hits = np.nonzero(flags)[0]
+    if not hits.size:
+        return []
+    breaks = np.nonzero(np.diff(hits) > gap + 1)[0]
+    firsts = np.concatenate([hits[:1], hits[breaks + 1]])
+    lasts = np.concatenate([hits[breaks], hits[-1:]])
+    return list(zip(firsts.tolist(), lasts.tolist()))
+
+
 def corrupted_spans(error_map, frame, steps):
     """Data symbols hit around each transmit phase step, from the error map.
 
-    A span is the run of symbols in error (either polarization) that starts
-    within a pilot interval after the step, with gaps of at most three
-    symbols inside it. None marks a step outside the compared superframes.
+    A span is a run of symbols in error (either polarization), with gaps of at
+    most three symbols inside it, that reaches into the pilot interval before
+    or after the step. A repair made one pilot early corrupts the interval
+    ahead of the step, and a late one runs past the pilot after it. The
+    longest such run is given, 0 when there is none, and None marks a step
+    whose superframe or either neighbour was not compared.
     """
     per = frame.data_per_frame
+    reach = frame.pilot_n - 1
     spans = []
     for symbol in steps:
         first = tx.data_index(frame, symbol)
         tx_frame = first // per
-        if tx_frame not in error_map or tx_frame + 1 not in error_map:
+        if any(f not in error_map for f in (tx_frame - 1, tx_frame, tx_frame + 1)):
             spans.append(None)
             continue
-        flags = np.concatenate([error_map[tx_frame], error_map[tx_frame + 1]])
-        start = first - tx_frame * per
-        hits = np.nonzero(flags[max(start - 4, 0):start + frame.pilot_n])[0]
-        if not hits.size:
-            spans.append(0)
-            continue
-        begin = end = max(start - 4, 0) + int(hits[0])
-        while end + 1 < flags.size and np.any(flags[end + 1:end + 5]):
-            end += 1 + int(np.argmax(flags[end + 1:end + 5]))
-        spans.append(end - begin + 1)
+        flags = np.concatenate([error_map[tx_frame - 1], error_map[tx_frame], error_map[tx_frame + 1]])
+        start = first - (tx_frame - 1) * per
+        runs = [(a, b) for a, b in error_runs(flags) if b >= start - reach and a < start + reach]
+        spans.append(max((b - a + 1 for a, b in runs), default=0))
     return spans
 
 
@@ -328,6 +337,31 @@ def longest_span(error_map):
             last = symbol
             longest = max(longest, last - begin + 1)
     return longest
+
+
+def check_spans(case, error_map):
+    """Every phase step of the case compared after LOCKED, each span within one pilot interval.
+
+    The error map holds only superframes compared after LOCKED and the first
+    noise window, so a step outside it was not reached.
+    """
+    frame = case.frame
+    spans = corrupted_spans(error_map, frame, case.link.phase_steps)
+    limit = frame.pilot_n - 1
+    ok = True
+    for symbol, span in zip(case.link.phase_steps, spans):
+        position = symbol % frame.length
+        pilot = (position - tx.HEADER_LEN) / frame.pilot_n
+        where = f"pilot {int(pilot)}" if pilot == int(pilot) and pilot >= 0 else f"position {position}"
+        if span is None:
+            print(f"phase step at symbol {symbol} ({where}): not reached, outside the superframes compared "
+                  f"after LOCKED")
+            ok = False
+        else:
+            print(f"phase step at symbol {symbol} ({where}): corrupted span {span} data symbols, "
+                  f"limit {limit} (one pilot interval)")
+            ok = ok and span <= limit
+    return ok
 
 
 def describe_snapshot(path):
@@ -432,17 +466,33 @@ def run_selfcheck(args):
     frame = burst.frame
     step = frame.length * 5 + tx.HEADER_LEN + 3 * frame.pilot_n
     first = tx.data_index(frame, step) - 5 * frame.data_per_frame
-    error_map = {f: np.zeros(frame.data_per_frame, bool) for f in range(4, 8)}
+    error_map = {f: np.zeros(frame.data_per_frame, bool) for f in range(4, 9)}
     error_map[5][first:first + 40] = True
     error_map[5][first + 50] = True
     error_map[6][10:12] = True
-    spans = corrupted_spans(error_map, frame, [step, step + frame.length, step + 9 * frame.length])
-    ok = spans == [40, 0, None]
+    error_map[7][first - 30:first] = True
+    spans = corrupted_spans(error_map, frame, [step, step + frame.length, step + 2 * frame.length,
+                                               step + 9 * frame.length])
+    ok = spans == [40, 0, 30, None]
     print(f"{'spans':6s} {spans} {'ok' if ok else 'WRONG'}")
     good += ok
 
-    print(f"TEST PASSED: {good} checks" if good == len(cases) + 3 else "TEST FAILED")
-    sys.exit(0 if good == len(cases) + 3 else 1)
+    # slip-run spans: two slips among symbol errors at 8 %, and a burst of errors with no common turn
+    rng = np.random.default_rng(3)
+    quadrants = {f: np.where(rng.random((2, frame.data_per_frame)) < 0.08,
+                             rng.integers(0, 4, (2, frame.data_per_frame)), 0) for f in range(10, 14)}
+    quadrants[11][0, 100:200] = 1
+    quadrants[12][1, 300:340] = 3
+    quadrants[13][0, 50:150] = rng.integers(0, 4, 100)
+    found = slip_regions(quadrants, frame)
+    ok = (len(found) == 2 and found[0][2:] == (0, 1) and found[1][2:] == (1, 3)
+          and found[0][0] in range(11 * frame.data_per_frame + 92, 11 * frame.data_per_frame + 101)
+          and 100 <= found[0][1] <= 116 and 40 <= found[1][1] <= 56)
+    print(f"{'slips':6s} {found} {'ok' if ok else 'WRONG'}")
+    good += ok
+
+    print(f"TEST PASSED: {good} checks" if good == len(cases) + 4 else "TEST FAILED")
+    sys.exit(0 if good == len(cases) + 4 else 1)
 
 
 def run_registers(args):
@@ -654,16 +704,8 @@ def check_stream(spec, case, capture, folder, p, bound=None):
         print(f"longest corrupted span in the compared stream: {span} data symbols, limit {limit} "
               f"(one pilot interval)")
         verdict = verdict and span <= limit
-    if spec.get("span_check"):
-        spans = corrupted_spans(error_map, case.frame, case.link.phase_steps)
-        limit = case.frame.pilot_n - 1
-        print(f"corrupted spans at the phase steps: {spans} data symbols, limit {limit} (one pilot interval)")
-        for symbol, span in zip(case.link.phase_steps, spans):
-            if span is None:
-                print(f"phase step at symbol {symbol} is outside the compared superframes")
-                verdict = False
-            elif span > limit:
-                verdict = False
+    if spec.get("span_check") and not check_spans(case, error_map):
+        verdict = False
     if result["short_frames"]:
         print(f"{result['short_frames']} superframes with a wrong symbol count")
         verdict = False
@@ -788,9 +830,184 @@ def run_ber(args):
     sys.exit(0 if ok else 1)
 
 
+# -----------------------------------------------------------------------------
+# Slip run: uncorrected slips over millions of decoded symbols, in parts
+# -----------------------------------------------------------------------------
+SLIP_WINDOW = 32
+
+
+def quadrant_map(beats, burst):
+    """Quarter turns of each decoded data symbol against the sent one, per superframe.
+
+    The decisions are the signs of the LLRs, aligned to the sent superframes
+    as in compare. Values are 0 to 3 per polarization and symbol.
+    """
+    frame = burst.frame
+    per = frame.data_per_frame
+    nbits = tx.bits_per_symbol(frame.qpsk)
+    points, _ = tx.constellation(frame.qpsk, frame.ring_ratio)
+    labels = burst.data_labels().reshape(2, -1, per)
+    tx_bits = tx.labels_to_bits(labels.ravel(), frame.qpsk).reshape(2, labels.shape[1], per, nbits)
+    weights = 1 << np.arange(nbits)
+    quadrants = {}
+    for run in segments(beats):
+        if len(run["starts"]) < 2:
+            continue
+        llr = run["llr"]
+        whole = [(i, a, b) for i, (a, b) in enumerate(zip(run["starts"][:-1], run["starts"][1:])) if b - a == per]
+        if not whole:
+            continue
+        first_index, a, b = whole[0]
+        first = np.stack([llr[a:b, 0:nbits], llr[a:b, 3:3 + nbits]])
+        scores = [np.count_nonzero((first < 0) != tx_bits[:, f]) for f in range(tx_bits.shape[1])]
+        start = int(np.argmin(scores)) - first_index
+        for i, a, b in whole:
+            f = start + i
+            if f >= labels.shape[1]:
+                break
+            got = np.stack([(llr[a:b, 0:nbits] < 0) @ weights, (llr[a:b, 3:3 + nbits] < 0) @ weights])
+            turn = np.angle(points[got] / points[labels[:, f]]) / (np.pi / 2)
+            quadrants[f] = np.round(turn).astype(int) % 4
+    return quadrants
+
+
+def slip_regions(quadrants, frame):
+    """Corrupted spans of a slip in the compared superframes, in data symbols.
+
+    A slip is found where more than half of a window of 32 data symbols of one
+    polarization is turned by the same quarter, which noise alone does not do
+    at BER 1e-2, and its ends are those of the run of such symbols (gaps of
+    up to three symbols) that covers it. Each span is (first symbol, length,
+    polarization, quarter turn).
+    """
+    spans = []
+    groups = []
+    for f in sorted(quadrants):
+        if groups and f == groups[-1][-1] + 1:
+            groups[-1].append(f)
+        else:
+            groups.append([f])
+    for group in groups:
+        turns = np.concatenate([quadrants[f] for f in group], axis=1)
+        if turns.shape[1] < SLIP_WINDOW:
+            continue
+        for pol in range(2):
+            for quarter in (1, 2, 3):
+                flags = turns[pol] == quarter
+                density = np.convolve(flags.astype(float), np.ones(SLIP_WINDOW) / SLIP_WINDOW, mode="same")
+                dense = density > 0.5
+                for a, b in error_runs(flags):
+                    if np.any(dense[a:b + 1]):
+                        spans.append((group[0] * frame.data_per_frame + a, b - a + 1, pol, quarter))
+    return sorted(spans)
+
+
+def slip_run_part(spec, p, seed, snr, collect=False, probe=False):
+    """One part: acquisition from reset, then run_frames superframes compared.
+
+    With collect the simulation of an earlier run is read again, with the
+    verdict that run wrote beside its log.
+    """
+    spec = json.loads(json.dumps(spec))
+    spec["name"] = f"slip_run_{seed}"
+    spec["seed"] = seed
+    spec["link"]["snr"] = snr
+    folder = sim.build_dir(f"dv/slip_run_p{p}_s{seed}")
+    frame = tx.Frame(**spec["frame"])
+    if collect:
+        frames = math.ceil(case_cycles(spec, p) * p / frame.length) + 2
+        burst = tx.transmit(frame, frames, seed)
+        log = folder / "sim.log"
+        verdict = folder / "sim_verdict.txt"
+        output = log.read_text() if log.exists() else "no simulation log"
+        ok = verdict.exists() and verdict.read_text().strip() == "passed"
+    else:
+        case, capture = make_case(spec, p, folder)
+        burst = capture.burst
+        for stale in ["noise_cycle.txt", "windows.txt", "figures.txt", "rx_beats.txt", "sim_verdict.txt"]:
+            (folder / stale).unlink(missing_ok=True)
+        register_table(folder)
+        plusargs = [f"TEST={spec['test']}", f"CASE={folder}", f"DISP={int(round(case.link.dispersion))}",
+                    f"PILOT_N={frame.pilot_n}", f"FRAME_K={frame.frame_k}", f"QPSK={int(frame.qpsk)}",
+                    f"RATIO={int(round(frame.ring_ratio * 64))}", f"LLR_SHIFT={spec.get('llr_shift', 0)}",
+                    f"FRAMES={spec['run_frames']}", f"WATCHDOG={case_cycles(spec, p) + 20000}"]
+        plusargs += ["PROBE_STREAMS"] if probe else []
+        ok, output = sim.simulate(FILELISTS, "tb_top", seed, plusargs, {"P": p}, randinit="gsv_top",
+                                  log=folder / "sim.log")
+        (folder / "sim_verdict.txt").write_text("passed\n" if ok else "failed\n")
+    lines = output.splitlines()
+    errors = [line for line in lines if "error" in line.lower()][:4]
+    part = {"seed": seed, "sim_ok": ok, "locked": False, "symbols": 0, "spans": [], "errors": 0, "bits": 0,
+            "short_frames": 0, "tail": "\n".join(errors + lines[-4:])}
+    figures = folder / "figures.txt"
+    part["locked"] = figures.exists() and "LOCKED" in figures.read_text()
+    for line in lines:
+        if line.startswith("monitors:"):
+            part["monitors"] = line
+    noise_file = folder / "noise_cycle.txt"
+    if not part["locked"] or not noise_file.exists() or not (folder / "rx_beats.txt").exists():
+        return part
+    beats, _ = settled(read_beats(folder / "rx_beats.txt", p), int(noise_file.read_text()))
+    result = compare(beats, burst)
+    nbits = tx.bits_per_symbol(frame.qpsk)
+    part.update(errors=result["errors"], bits=result["bits"], short_frames=result["short_frames"],
+                symbols=result["bits"] // (2 * nbits), spans=slip_regions(quadrant_map(beats, burst), frame))
+    return part
+
+
+def run_slip_run(args):
+    """Decoded symbols at the impairment corner, split into parts that each acquire.
+
+    The count is of symbol periods decoded on both polarizations. A part that
+    does not lock, fails its simulation or loses a symbol fails the run. A
+    corrupted span longer than one pilot interval counts as an uncorrected slip.
+    """
+    from concurrent.futures import ThreadPoolExecutor
+
+    if args.snr is None:
+        sys.exit("slip-run needs --snr")
+    case_file = Path(args.case) if args.case else ROOT / "dv" / "tests" / "cases" / "top_ber.json"
+    spec = json.loads(case_file.read_text())
+    spec["test"] = "slip_run"
+    spec["ber_check"] = False
+    spec["link"]["snr"] = args.snr
+    frame = tx.Frame(**spec["frame"])
+    per_part = math.ceil(args.symbols / args.parts)
+    spec["run_frames"] = math.ceil(per_part / frame.data_per_frame) + 1
+    # acquisition budget of 262,144 symbols, then the superframes and the output latency
+    spec["cycles"] = 262144 // 16 + math.ceil((spec["run_frames"] + 6) * frame.length / 16) + 2000
+    limit = frame.pilot_n - 1
+    print(f"slip run: {args.symbols} symbols in {args.parts} parts of {spec['run_frames']} superframes, "
+          f"{spec['cycles']} cycles each, at {args.snr} dB on {json.dumps(spec['link'])}", flush=True)
+    seeds = [args.seed + k for k in range(args.parts)]
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        parts = list(pool.map(lambda seed: slip_run_part(spec, args.p, seed, args.snr, args.collect, args.probe),
+                              seeds))
+
+    symbols = uncorrected = longest = repaired = 0
+    ok = True
+    for part in parts:
+        spans = [span[1] for span in part["spans"]]
+        print(f"part seed {part['seed']}: {'LOCKED' if part['locked'] else 'not locked'}, "
+              f"simulation {'passed' if part['sim_ok'] else 'failed'}, {part['symbols']} symbols, "
+              f"BER {part['errors'] / max(part['bits'], 1):.2e}, spans {spans}; {part.get('monitors', '')}")
+        if not part["locked"] or not part["sim_ok"] or part["short_frames"] or not part["symbols"]:
+            print(f"  part failed:\n{part['tail']}")
+            ok = False
+        symbols += part["symbols"]
+        uncorrected += sum(length > limit for length in spans)
+        repaired += sum(length <= limit for length in spans)
+        longest = max([longest] + spans)
+    print(f"slip run: {symbols} symbols decoded of {args.symbols}, {uncorrected} uncorrected slips, "
+          f"{repaired} shorter corrupted spans, longest span {longest} data symbols (limit {limit})")
+    ok = ok and symbols >= args.symbols and uncorrected == 0
+    print(f"SLIP RUN {'PASSED' if ok else 'FAILED'}")
+    sys.exit(0 if ok else 1)
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("what", choices=["registers", "selftest", "selfcheck", "case", "ber"])
+    parser.add_argument("what", choices=["registers", "selftest", "selfcheck", "case", "ber", "slip-run"])
     parser.add_argument("case", nargs="?")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("-p", type=int, default=16)
@@ -799,9 +1016,14 @@ def main():
     parser.add_argument("--dump", action="store_true", help="snapshots when frame lock fails")
     parser.add_argument("--probe", action="store_true", help="unit output streams for stage_error.py")
     parser.add_argument("--plusarg", action="append", default=[], help="extra NAME=VALUE for the testbench")
+    parser.add_argument("--snr", type=float, help="link SNR in dB (slip-run)")
+    parser.add_argument("--symbols", type=int, default=4_000_000, help="symbols to decode (slip-run)")
+    parser.add_argument("--parts", type=int, default=40, help="runs that each acquire (slip-run)")
+    parser.add_argument("-j", "--jobs", type=int, default=2, help="parts at once (slip-run)")
+    parser.add_argument("--collect", action="store_true", help="read the parts of an earlier run again (slip-run)")
     args = parser.parse_args()
     {"registers": run_registers, "selftest": run_selftest, "selfcheck": run_selfcheck,
-     "case": run_case, "ber": run_ber}[args.what](args)
+     "case": run_case, "ber": run_ber, "slip-run": run_slip_run}[args.what](args)
 
 
 if __name__ == "__main__":
