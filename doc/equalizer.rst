@@ -138,7 +138,7 @@ beat works in the same way. i_offset must lie in -4 to +4.
 
 After reset the active set is the centre spike (hxx[15] = hyy[15] = 4096,
 every other tap zero) and the offset is zero. The adaptation starts from its
-own start set (section 9.13), which the filter takes with the first load.
+own start set (section 9.13.2), which the filter takes with the first load.
 
 9.7 Filter pipeline
 ===================
@@ -273,6 +273,15 @@ R. The squares come from a constant table of 256 entries
 (gsv_adapt_rom_pkg, written by gen_adapt_rom.py). At ratio 2 the radii are
 555 and 1111, at 1.5 they are 750 and 1125, and at 3 they are 358 and 1073.
 
+The DD decisions of the phase estimator use the same programmed levels, not
+the tracked radii. An outer decision lies at Ro on the nearer axis, an inner
+one at Ri on the nearer diagonal with each component floor(Ri 46341 / 2^16),
+and in QPSK every decision lies at R on the nearer axis. Ri and Ro are the
+square roots of the exact levels rounded to integers, held in the same table
+(inner and outer). Only the choice of ring comes from the ring tracker's
+threshold. Every mode therefore refers the output to the CMA modulus, and
+leakage cannot make the level sink.
+
 For CMA and RDE the radius difference is scaled to 16 bits before the
 product and the product is scaled back to 16 bits:
 
@@ -283,8 +292,9 @@ product and the product is scaled back to 16 bits:
 
 The DD error is scaled by 8 to keep resolution in the 16-bit error once the
 loop has converged. Every error carries the mode it was formed in. An error
-whose mode differs from the current mode is not used, so after a mode change
-no error of the old mode reaches the gradient.
+whose mode differs from the current mode of its output (section 9.13.1) is
+not used, so after a mode change no error of the old mode reaches the
+gradient.
 
 9.12 Gradient and update
 ========================
@@ -299,22 +309,69 @@ hold the gradient of a beat 4 + log2(ERR_SLOTS) cycles after its error and
 row meet (4 at P = 16, 7 at P = 128). A block ends with the acc_beats-th
 accumulated beat, and an acc_beats value of zero is taken as one. The
 accumulators are read and restarted in the same cycle, so accumulation
-never pauses and every error is used. The taps update as
+never pauses and every error is used. A block can end in every cycle, so
+acc_beats = 1 gives one update per beat with errors.
+
+9.12.1 Tap accumulators
+-----------------------
+
+Each tap of the four filters is held in an accumulator A of 30 bits on I and
+Q, the 14-bit tap with 16 fraction bits below its LSB. The filter reads the
+rounded tap
 
 .. code-block:: text
 
-   k     = 8 + B + step - gear - f
-   delta = (G + 2^(k-1)) >> k
-   h     = sat14(h + sat16(delta))
+   t = min((A + 2^15) >> 16, 8191)          arithmetic shift, on I and Q
 
-where step is the step of the current mode (cma_step, rde_step or dd_step),
-gear is the gear in force, B = floor(log2(ERR_SLOTS) / 2) (0 at P = 16,
-1 at P = 128) and f is the CMA flag of the ring-level table (below) in CMA
-mode and 0 in the other modes. A beat at P = 128 sums eight error slots, and the loop delay of
-about 30 cycles is eight times as many symbols as at P = 16, so the step per
-error is scaled by about 1/sqrt(ERR_SLOTS) to let one setting serve both
-builds. Taps outside the tap count of section 9.5 (bank[set] of the beat on
-i_in_* at the block end) are set to zero.
+which is the tap set o_taps carries. A lies in -2^29 to 2^29 - 1, so t never
+falls below -8192.
+
+The fraction width follows from the DD error. A DD error is 8 d, so the
+smallest gradient of one error is 8 (d of one LSB on a sample of one LSB).
+At the reset DD step of 10 the shift k below is 18 at P = 16 and 19 at
+P = 128, so that gradient moves a tap by 2^-15 or 2^-16 of its LSB, and 16
+fraction bits hold it exactly in both builds. A one-LSB decision error on a
+sample at the input RMS of 150 moves a tap by about 2^-8 LSB at P = 16, which
+a 14-bit tap alone would round away at every update of one beat. The 30 bits
+keep every add of the update within 32 bits.
+
+9.12.2 Update
+-------------
+
+For output a (X for the filters XX and XY, Y for YX and YY) block n updates
+the accumulators as
+
+.. code-block:: text
+
+   k = 8 + B + step_a - gear - f_a
+   s = k - 16
+   D = (G + 2^(s-1)) >> s                   if s > 0
+   D = G << -s                              if s <= 0
+   D = min(max(D, -2^30), 2^30 - 1)
+   A = min(max(A + D - (A' >> L), -2^29), 2^29 - 1)
+
+G is the block sum of the tap, and the shifts are arithmetic. step_a is the
+step of the mode that output a adapts in (cma_step, rde_step or dd_step).
+That is the mode of the adaptation, except for an output rebuilt in RDE or DD
+(section 9.13). gear is the gear in force, B = floor(log2(ERR_SLOTS) / 2) (0
+at P = 16, 1 at P = 128) and f_a is the CMA flag of the ring-level table
+(below) while output a adapts in CMA, 0 otherwise. k lies in 4 to 24. L is
+leak_shift, and the leak term A' >> L is zero when L is 0. A' is the
+accumulator in the cycle before the add. It equals A unless the previous
+update was added in that cycle, which happens only with updates in
+successive cycles (acc_beats = 1 and every beat valid), and then A' is the
+value before the previous update. Accumulators of taps outside the tap count
+of section 9.5 (bank[set] of the beat on i_in_* at the block end) are set to
+zero after the add.
+
+A beat at P = 128 sums eight error slots, and the loop delay is eight times as
+many symbols as at P = 16, so B scales the step per error by about
+1/sqrt(ERR_SLOTS) to let one setting serve both builds. G is a sum over the
+errors of the block, so the step per error is 2^-k whatever acc_beats is.
+Fewer beats per update therefore leave the adaptation per symbol as it was
+and shorten the loop by the beats the block no longer waits for. The gear and
+the leak act per update, so at acc_beats = 1 the gear steps eight times as
+fast as at 8, and L must be three larger for the same leak per symbol.
 
 The CMA flag doubles the CMA step where the constellation allows it. With
 unit-power rings of kurtosis k = E``|s|^4`` (also the CMA modulus), CMA pulls
@@ -339,42 +396,93 @@ and at ratio 3 a doubled step does so (section 9.17), which is why the step
 depends on the ratio rather than on the register alone. The flag comes from
 the set of the output beat, like the RDE levels.
 
-The update takes three cycles after the block end (rounding add, shift and
-saturation, tap add) and the load follows in the fourth. A block end waits
-until the previous update has left the pipeline. The errors of the next block
-still come from beats filtered with the old taps for about 30 cycles, which
-the step values allow for.
+9.12.3 Leakage
+--------------
+
+Every update takes A' >> L from each accumulator of the four filters, a
+decay of 2^-L per update, in every mode. No update is made in hold, in
+ADAPT_OFF and during a flush, so no leak is made there either. The floor
+shift leaks a positive tap only from 2^(L - 16) LSB up and takes one
+accumulator LSB (2^-16 of a tap LSB) from every negative tap at large L,
+which has no measurable effect.
+
+Leakage bounds taps that no error drives, such as the taps above the signal
+band, whose gradient is noise alone. In DD and RDE the error pulls the
+output back to the programmed levels of section 9.11, so leakage leaves only
+a small gain deficit g. For a white input of power Px (LSB^2 per
+polarization) and N errors per update, DD settles where
+
+.. code-block:: text
+
+   g = 2^(k + 7 - L) / (N Px)
+
+which at the reset DD step, acc_beats of 8 and an input RMS of 150 at P = 16
+is 2^(7.5 - L), or 7.2e-4 (0.006 dB) at L = 18. Without the error the same
+leak would lower the level by 2^-L per update, 3 % per million symbols at
+P = 16 and L = 18. The leak drift test of section 9.17 checks the output
+level against the programmed radius over a long DD run.
+
+9.12.4 Pipeline and loop delay
+------------------------------
+
+The update takes four cycles after the block end (rounding add, shift and
+clamp, leak term, accumulator add with the choice of section 9.13), and the
+rounded taps and the load follow one cycle after the add. A new block can
+end in every cycle, and the add closes its loop on the accumulator register
+in one cycle. A mode change or REINIT clears the gradient accumulators, drops
+every update in progress (also one in its last stage) and holds the gradient
+cleared for 8 cycles, so the first update after the change is computed only
+from errors of the new mode.
+
+The table gives the loop delay, in beats with every beat valid, from a beat
+entering the filter to the first beat filtered with an update that its
+errors closed. A block of acc_beats beats adds acc_beats - 1 beats for its
+first beat. The DD rows add the return of the DD error through the frequency
+estimator, the phase estimator and its DD stage (10, 112 and 13 cycles at
+P = 16 and 11, 117 and 16 at P = 128, frequency and phase recovery
+datasheet, latency section) to the 12 cycles of the filter.
+
+======  ===========  ===========  ==============================================
+Mode    P = 16       P = 128      Path
+======  ===========  ===========  ==============================================
+CMA     29           32           filter 12, error 7, row 1, gradient 4 + log2(ERR_SLOTS), update 5
+RDE     29           32           as CMA
+DD      157          169          filter 12, DD return 135 or 144, row 1, gradient, update 5
+======  ===========  ===========  ==============================================
+
+At P = 128 a block of 8 beats spans 1,024 symbols, so DD at acc_beats = 8 is
+bound by its delay of 169 beats, and acc_beats = 1 takes 7 beats off the
+delay of every error.
 
 After a mode change or REINIT the gear starts at the programmed gear and
 drops by one after every gear_updates updates, so each mode begins with a
-step 2^gear larger and ends at its own step. A mode change also clears the
-accumulators, drops an update in progress (also one in its last stage) and
-holds the gradient cleared for 8 cycles, so the first update after the change
-is computed only from errors of the new mode.
+step 2^gear larger and ends at its own step.
 
 9.13 Centering and singularity
 ==============================
 
-At every block end the energy profile of the current taps is checked before
+At every block end the energy profile of the rounded taps t is checked before
 the update is applied. The tests see a tap load 15 cycles later, so for 15
-cycles after a load no move and no rebuild is made. With E_i = (sum over the four filters of
-``|h_ab[i]|^2``) >> 12, the centroid test is done without a divide:
+cycles after a load no move and no rebuild is made. With E_i = (sum over the
+four filters of ``|t_ab[i]|^2``) >> 12, the centroid test is done without a
+divide:
 
 .. code-block:: text
 
    M = sum over i of (i - 15) E_i       T = sum over i of E_i
    late  : M >  2 T          early : M < -2 T
 
-If the taps are late (energy on old samples), every tap moves two positions
-towards tap 0 and c decreases by one. If they are early, every tap moves two
-positions towards tap 30 and c increases by one. The two taps shifted in are
-zero, and the filter output is unchanged apart from the taps shifted out. The
-gradient of that block is discarded, and the accumulators are cleared and
-held for 8 cycles, as after a rebuild. A move that would take c past plus or
-minus 4 is not made, and center_limit is set while c sits at either limit.
+If the taps are late (energy on old samples), every accumulator moves two
+positions towards tap 0 and c decreases by one. If they are early, every
+accumulator moves two positions towards tap 30 and c increases by one. The
+two accumulators shifted in are zero, and the filter output is unchanged
+apart from the taps shifted out. The gradient of that block is discarded,
+and the gradient accumulators are cleared and held for 8 cycles, as after a
+rebuild. A move that would take c past plus or minus 4 is not made, and
+center_limit is set while c sits at either limit.
 
-The singularity test uses the DC response of the current taps. With
-S_ab = (sum over i of h_ab[i]) >> 3,
+The singularity test uses the DC response of the rounded taps. With
+S_ab = (sum over i of t_ab[i]) >> 3,
 
 .. code-block:: text
 
@@ -384,24 +492,71 @@ S_ab = (sum over i of h_ab[i]) >> 3,
    singular : D < Q >> sing_shift
 
 so the test is about ``|det|^2`` < 2^-sing_shift (sum ``|h|^2``)^2. A unit centre
-spike has a ratio of 1/4 and the start set a ratio of 0.68. When singular, the update is applied and the Y
-taps are then rebuilt from the X taps, and sing_event pulses:
+spike has a ratio of 1/4 and the start set a ratio of 0.68. When singular,
+the X accumulators take the update, the Y accumulators are rebuilt from the
+X accumulators as they stood before it, and sing_event pulses:
 
 .. code-block:: text
 
-   hyy[i] =  conj(hxx[30 - i])
-   hyx[i] = -conj(hxy[30 - i])
+   Ayy[i] =  conj(Axx[30 - i])
+   Ayx[i] = -conj(Axy[30 - i])             -(-2^29) is taken as 2^29 - 1
 
 The test is then skipped for the next 16 updates. Without this pause a CMA
 transient whose X taps have a low DC gain would rebuild the Y taps at every
 block and keep them from converging. Centering takes priority over the
 singularity test at the same block end.
 
+9.13.1 Recovery after a rebuild
+-------------------------------
+
+The rebuild conjugates the common phase of the X filters, so a residual
+dispersion r in the X taps appears as 2 r on the rebuilt output, and DD
+cannot converge from there. A rebuild in ADAPT_CMA needs nothing more, because
+both outputs go on in CMA. A rebuild in ADAPT_RDE or ADAPT_DD keeps every tap
+and sends the Y output alone back to the blind modes, while X stays in the
+mode of the adaptation. The Y output then adapts
+
+1. by CMA for 32,768 / P beats with errors (32,768 symbols, 2,048 beats at
+   P = 16 and 256 at P = 128),
+2. then by RDE until 8 successive windows of 16 beats with errors each have
+   a Y error power sum of at most 131,072 (a mean of 8,192),
+
+and returns to the mode of the adaptation after that. The Y error power of a
+beat is p_y >> 8, saturated to 16 bits, with p_y the RDE value of error slot
+0 of the Y output in section 9.14, so a window mean equals what error_power
+would read with both outputs alike. The windows are counted only in the RDE
+part, and the count starts again at any window above the limit.
+
+While Y recovers, its errors are formed from the Y filter output as in
+section 9.11, in its own mode, with its own step (cma_step with the CMA flag,
+then rde_step) and the gear in force. In ADAPT_RDE both errors come from the
+filter output. In ADAPT_DD the X error comes from the phase estimator, and the
+Y error of the same beat is kept in an error line of 256 rows, written by tag
+when it is formed and read with the DD error's tag, so both errors of a beat
+reach the gradient together. The DD error of Y is not used. An error of Y
+formed in another mode than the one Y is now in is replaced by zero. The
+change from the CMA part to the RDE part, and the return, clear and hold the
+gradient accumulators for 8 cycles like a mode change, but restart neither
+the gear, the error power nor the coupling check.
+
+The rebuilt output carries the filter output of its adapting taps, which is
+not decodable until it has separated, and the stages after the filter see it
+as before. The sequencer sees the sing_event pulse and an error_power of
+65,535 at every update of the recovery, so neither the RDE nor the DD
+criterion can pass until Y is back in the mode of the adaptation. A change
+of the adaptation mode to ADAPT_CMA or ADAPT_OFF, a REINIT and a reset end
+the recovery. A change between ADAPT_RDE and ADAPT_DD does not, and a
+further rebuild starts it again from the CMA part.
+
+9.13.2 Start taps
+-----------------
+
 The adaptation starts hxx and hyy from a low-pass of 15 taps on taps 8 to 22,
 with hxy and hyx zero. The table gives the start taps, which
 gen_adapt_rom.py writes into gsv_adapt_rom_pkg as a Hann-windowed sinc with
 its cut-off at 0.33 cycles per sample and a DC gain of exactly 4096. Reset and
-reinit load this set with c = 0.
+reinit load this set into the accumulators (the tap value times 2^16) with
+c = 0.
 
 ==========  ======================================================
 Taps        Value
@@ -419,8 +574,8 @@ Taps        Value
 The signal ends at 0.3 cycles per sample (roll-off 0.2), and the noise at the
 filter input is white up to 0.5. The errors drive the taps above the signal
 band only through that noise, so those taps change about SNR times more
-slowly than the rest, and the filter has no tap leakage. A centre spike keeps
-its part above the band for the whole run and passes the noise there. On the
+slowly than the rest. A centre spike keeps its part above the band until the
+leak of section 9.12.3 removes it and passes the noise there. On the
 ``top_qpsk`` link the spike start decoded at a BER of 6.2e-4 and the low-pass
 start at 2.36e-4. The same part also held the centroid of a drifting tap set
 near the old centre (section 9.18).
@@ -436,22 +591,23 @@ Field         Width   Meaning
 ============  ======  ===========================================================
 mode          2       ADAPT_OFF, ADAPT_CMA, ADAPT_RDE or ADAPT_DD
 hold          1       taps frozen and gradient discarded
-cma_step      4       CMA step, 2^-(8 + B + cma_step - f)
-rde_step      4       RDE step, 2^-(8 + B + rde_step)
-dd_step       4       DD step, 2^-(8 + B + dd_step)
+cma_step      4       CMA step, 2^-(8 + B + cma_step - f) per error
+rde_step      4       RDE step, 2^-(8 + B + rde_step) per error
+dd_step       4       DD step, 2^-(8 + B + dd_step) per error
 gear          2       step 2^gear larger at a mode entry
 gear_updates  8       updates per gear
-acc_beats     8       error beats per update
+acc_beats     8       error beats per update, 0 taken as 1
 center_en     1       centering enabled
 sing_en       1       singularity test enabled
 sing_shift    4       singularity threshold 2^-sing_shift
 reinit        1       pulse, load the start set with c = 0
+leak_shift    5       tap leakage 2^-leak_shift per update, 0 off
 ============  ======  ===========================================================
 
 With mode ADAPT_OFF or hold high, no update is made and the gradient is
 cleared. A reinit pulse loads the start set and c = 0 in any mode, clears
-the gradient, restarts the gear and ends an update in progress. The table
-lists the status fields.
+the gradient, restarts the gear, ends a recovery and ends an update in
+progress. The table lists the status fields.
 
 ============  ======  ===========================================================
 Field         Width   Meaning
@@ -493,6 +649,9 @@ While the output check of section 9.15 finds the outputs coupled, error_power
 is taken as 65,535 at every update instead of the mean, so no threshold can
 pass a mixed pair. The sequencer also reads this value to run CMA past
 CMA_BLOCKS until the outputs are no longer coupled.
+
+While an output recovers from a rebuild (section 9.13.1), error_power is
+likewise 65,535 at every update.
 
 9.15 Output coupling check
 ==========================
@@ -716,7 +875,7 @@ sources. cma_step 8 separated them there (0.998 and 0.993, ring dispersion
 ===========
 
 The table gives the top-level links that still miss their targets, at P = 16
-and seed 1 with the low-pass start of section 9.13. The ratio links carry a
+and seed 1 with the low-pass start of section 9.13.2. The ratio links carry a
 1 GHz offset and 300 kHz of linewidth, and the QPSK link is the one of
 ``top_qpsk``.
 
