@@ -469,11 +469,16 @@ module gsv_cpe
   // ---------------------------------------------------------------------------
   // Decision-directed errors
   // ---------------------------------------------------------------------------
-  logic qpsk_out_r;
+  logic               qpsk_out_r;
+  logic [RATIO_W-1:0] ratio_out_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) qpsk_out_r <= 1'b0;
     else qpsk_out_r <= i_bank[sb_rot.set].qpsk;
+  end
+
+  always_ff @(posedge i_clk) begin
+    ratio_out_r <= i_bank[sb_rot.set].ring_ratio;
   end
 
   gsv_cpe_dd #(
@@ -490,8 +495,7 @@ module gsv_cpe
       .i_outer_y   (out_rot.outer_y),
       .i_phase_x   (out_rot.total_x),
       .i_phase_y   (out_rot.total_y),
-      .i_radius_in (o_status.radius_in),
-      .i_radius_out(o_status.radius_out),
+      .i_ring_ratio(ratio_out_r),
       .i_qpsk      (qpsk_out_r),
       .o_valid     (o_dd_valid),
       .o_seq       (o_dd_seq),

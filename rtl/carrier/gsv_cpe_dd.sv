@@ -5,6 +5,7 @@
 module gsv_cpe_dd
   import gsv_pkg::*;
   import gsv_carrier_pkg::*;
+  import gsv_adapt_rom_pkg::*;
 #(
     parameter int P = 16
 ) (
@@ -19,8 +20,7 @@ module gsv_cpe_dd
     input  logic [                         P:0]                    i_outer_y,
     input  logic [                         P:0][             15:0] i_phase_x,
     input  logic [                         P:0][             15:0] i_phase_y,
-    input  logic [                RADIUS_W-1:0]                    i_radius_in,
-    input  logic [                RADIUS_W-1:0]                    i_radius_out,
+    input  logic [                 RATIO_W-1:0]                    i_ring_ratio,
     input  logic                                                   i_qpsk,
     output logic [((P >= 16) ? P / 16 : 1)-1:0]                    o_valid,
     output logic [                   SEQ_W-1:0]                    o_seq,
@@ -41,6 +41,7 @@ module gsv_cpe_dd
 
   // 2^16 / sqrt(2)
   localparam logic [15:0] INV_SQRT2 = 16'd46341;
+  localparam int QPSK_LEVEL = 64;  // ring ratio 1
 
   typedef struct packed {
     sym_t        x;
@@ -134,12 +135,21 @@ module gsv_cpe_dd
   // ---------------------------------------------------------------------------
   // Decision and d - z
   // ---------------------------------------------------------------------------
+  // The decision points are the programmed levels of the equalizer, not the tracked
+  // radii, so DD holds the output level to the CMA modulus. Only the ring choice is tracked.
   /* verilator lint_off UNUSEDSIGNAL */  // fraction of the scaled radius
   logic [RADIUS_W+15:0] diagonal_product;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [ RADIUS_W-1:0] diagonal_r;
+  logic [ RADIUS_W-1:0] radius_in_r;
+  logic [ RADIUS_W-1:0] radius_out_r;
 
-  assign diagonal_product = i_radius_in * INV_SQRT2;
+  always_ff @(posedge i_clk) begin
+    if (i_qpsk) {radius_in_r, radius_out_r} <= DD_RADIUS[QPSK_LEVEL];
+    else {radius_in_r, radius_out_r} <= DD_RADIUS[i_ring_ratio];
+  end
+
+  assign diagonal_product = radius_in_r * INV_SQRT2;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) diagonal_r <= '0;
@@ -186,10 +196,10 @@ module gsv_cpe_dd
   always_ff @(posedge i_clk) begin
     for (int e = 0; e < ERR_SLOTS; e++) begin
       {diff_re_r[e][0], diff_im_r[e][0]} <= distance(
-          pick_r[e].x, pick_r[e].outer_x, i_qpsk, i_radius_out, diagonal_r
+          pick_r[e].x, pick_r[e].outer_x, i_qpsk, radius_out_r, diagonal_r
       );
       {diff_re_r[e][1], diff_im_r[e][1]} <= distance(
-          pick_r[e].y, pick_r[e].outer_y, i_qpsk, i_radius_out, diagonal_r
+          pick_r[e].y, pick_r[e].outer_y, i_qpsk, radius_out_r, diagonal_r
       );
       diff_phase_r[e][0] <= pick_r[e].phase_x;
       diff_phase_r[e][1] <= pick_r[e].phase_y;

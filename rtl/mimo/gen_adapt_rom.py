@@ -15,6 +15,9 @@ R^2, the entry holds:
   dd_norm  round(2^14 / sqrt(c))                  DD error power scale
   cma_fast 1 where the CMA step may be doubled
 
+A second table holds the radii of the DD decisions at the same levels,
+round(sqrt(inner2)) and round(r sqrt(inner2)) before the squares are rounded.
+
 For unit-power rings, with kurtosis k = E|s|^4 and the CMA modulus k, CMA
 pulls the taps in proportion to 2 - k and is disturbed by the error floor
 F = E |s|^2 (k - |s|^2)^2 that remains at the ideal taps. cma_fast is set
@@ -53,7 +56,8 @@ def entry(code):
     c = (1 + r * r) ** 2 / (2 * (1 + r**4))
     fast = int(cma_margin(r) >= 2 * cma_margin(2.0))
     return (round(inner2), round(r * r * inner2), round(((1 + r) / 2) ** 2 * inner2),
-            round(2**16 / (4 * math.sqrt(2) * c)), round(2**14 / math.sqrt(c)), fast)
+            round(2**16 / (4 * math.sqrt(2) * c)), round(2**14 / math.sqrt(c)), fast,
+            round(math.sqrt(inner2)), round(r * math.sqrt(inner2)))
 
 
 def start_taps():
@@ -92,10 +96,20 @@ def main():
         "  localparam ring_level_t RING_LEVEL[LEVEL_ENTRIES] = '{",
     ]
     for code in range(ENTRIES):
-        inner2, outer2, thresh2, rde_norm, dd_norm, fast = entry(code)
+        inner2, outer2, thresh2, rde_norm, dd_norm, fast, inner, outer = entry(code)
         sep = "," if code < ENTRIES - 1 else ""
         lines.append(f"      '{{21'd{inner2}, 21'd{outer2}, 21'd{thresh2}, 16'd{rde_norm}, "
                      f"16'd{dd_norm}, 1'b{fast}}}{sep}  // {code:3d}")
+    lines += ["  };", ""]
+
+    lines += [
+        "  // {inner, outer} radius of the DD decisions at the same ratios",
+        "  localparam logic [23:0] DD_RADIUS[LEVEL_ENTRIES] = '{",
+    ]
+    for code in range(ENTRIES):
+        inner, outer = entry(code)[6:]
+        sep = "," if code < ENTRIES - 1 else ""
+        lines.append(f"      {{12'd{inner}, 12'd{outer}}}{sep}  // {code:3d}")
     lines += ["  };", ""]
 
     taps = start_taps()

@@ -8,6 +8,7 @@ from pathlib import Path
 import numpy as np
 
 from gsvmodel import carrier as cm
+from gsvmodel import mimo
 from gsvmodel import tx
 
 ROOT = Path(__file__).resolve().parents[3]
@@ -369,6 +370,12 @@ def check_slips(meta, seg_in, seg_out, number):
     return errors, checks, report
 
 
+def programmed_radii(ratio, qpsk):
+    """DD decision radii, the equalizer's programmed levels rounded to integers."""
+    inner, outer, _ = mimo.ring_levels(round(ratio * 64) / 64, qpsk)
+    return round(inner), round(outer)
+
+
 def check_dd(meta, stim, out):
     errors = checks = 0
     report = []
@@ -414,7 +421,8 @@ def check_dd(meta, stim, out):
             for pol in ("x", "y"):
                 z_in, outer, phase_ref = reference[(source["cycle"], pol)]
                 z = z_in[slot] * np.exp(-2j * np.pi * phase_ref[slot])
-                expect, d = cm.dd_error(z, outer[slot], row["radius_in"], row["radius_out"],
+                radius_in, radius_out = programmed_radii(meta["ratio"], source["qpsk"])
+                expect, d = cm.dd_error(z, outer[slot], radius_in, radius_out,
                                         phase_ref[slot], source["phase"][slot] / 65536.0)
                 got = entry[pol]
                 tol = DD_TOL + DD_TOL_FRACTION * abs(d)

@@ -15,7 +15,8 @@ sys.path.insert(0, str(ROOT / "dv" / "model"))
 
 import sim  # noqa: E402
 
-FILELISTS = [ROOT / "rtl/common/common.f", ROOT / "rtl/carrier/carrier.f", HERE / "tb.f"]
+FILELISTS = [ROOT / "rtl/common/common.f", ROOT / "rtl/mimo/levels.f", ROOT / "rtl/carrier/carrier.f",
+             HERE / "tb.f"]
 
 
 def run_foe(args, path):

@@ -1,0 +1,1 @@
+gsv_adapt_rom_pkg.sv
