@@ -71,9 +71,7 @@ module gsv_adapt
   localparam int ROW_W = ERR_SLOTS * (WIN_SYM * SYM_BITS + COUNT_W + 1) + SEQ_W + OFFSET_W;
   localparam int DD_SHIFT = 3;
   localparam int QPSK_LEVEL = 64;  // ring ratio 1
-  localparam int NORM_SHIFT = 12;
-  localparam int POW_LEN = 16;
-  localparam int POW_LEN_W = $clog2(POW_LEN);
+  localparam int LINE_W = ERR_SLOTS * (2 * ERR_W + 1) + SEQ_W + $bits(adapt_mode_e);
 
   typedef logic [SYM_BITS-1:0] sym_bits_t;
 
@@ -209,8 +207,10 @@ module gsv_adapt
   logic                                        mode_change;
   logic                                        use_dd;
   ring_level_t                                 level_r;
+  adapt_mode_e                                 mode_y;
+  logic                                        recovering;
   logic                                        cma_valid;
-  adapt_mode_e                                 cma_mode;
+  adapt_mode_e [          1:0]                 cma_mode;
   logic        [    SEQ_W-1:0]                 cma_seq;
   logic        [ERR_SLOTS-1:0]                 cma_slot_valid;
   logic signed [ERR_SLOTS-1:0][1:0][ERR_W-1:0] cma_err_re;
@@ -233,7 +233,7 @@ module gsv_adapt
   ) u_error (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_mode     (i_ctrl.mode),
+      .i_mode     ({mode_y, i_ctrl.mode}),
       .i_level    (level_r),
       .i_valid    (i_out_sb.valid),
       .i_x        (i_out_x),
@@ -252,7 +252,8 @@ module gsv_adapt
   // Read the row in the cycle the error is ready, so row and error meet one cycle later
   logic                                                err_valid_r;
   logic                                                err_dd_r;
-  logic                                                err_mode_ok_r;
+  logic        [          1:0]                         err_mode_ok_r;
+  logic                                                err_line_r;
   logic signed [          1:0][  ERR_W-1:0]            err_diff_r;
   logic        [    SEQ_W-1:0]                         err_seq_r;
   logic        [ERR_SLOTS-1:0]                         err_slot_valid_r;
@@ -271,13 +272,16 @@ module gsv_adapt
     end
   end
 
-  // An error formed under another mode is dropped, so a block after a mode change holds only its own mode.
+  // An error formed under another mode than its output's is dropped, so a block after a mode
+  // change holds only the new mode.
   always_ff @(posedge i_clk) begin
-    err_dd_r      <= use_dd;
-    err_mode_ok_r <= use_dd || (cma_mode == i_ctrl.mode);
-    err_seq_r     <= rd_seq;
-    err_slot_r    <= i_dd_slot;
-    err_diff_r    <= cma_diff[0];
+    err_dd_r         <= use_dd;
+    err_line_r       <= use_dd && recovering;
+    err_mode_ok_r[0] <= use_dd || (cma_mode[0] == i_ctrl.mode);
+    err_mode_ok_r[1] <= use_dd ? (mode_y == ADAPT_DD) : (cma_mode[1] == mode_y);
+    err_seq_r        <= rd_seq;
+    err_slot_r       <= i_dd_slot;
+    err_diff_r       <= cma_diff[0];
     if (use_dd) begin
       err_slot_valid_r <= i_dd_valid;
       for (int j = 0; j < ERR_SLOTS; j++) begin
@@ -290,6 +294,60 @@ module gsv_adapt
       err_slot_valid_r <= cma_slot_valid;
       err_re_r         <= cma_err_re;
       err_im_r         <= cma_err_im;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Error line of Y, for a rebuilt Y output that recovers blind while X runs DD
+  // ---------------------------------------------------------------------------
+  // The blind error of Y is kept by tag until the DD error of its beat returns, so
+  // both errors of a beat reach the gradient together.
+  logic        [   LINE_W-1:0]                         line_row;
+  adapt_mode_e                                         line_mode;
+  logic        [    SEQ_W-1:0]                         line_seq;
+  logic        [ERR_SLOTS-1:0]                         line_slot_valid;
+  logic signed [ERR_SLOTS-1:0][        1:0][ERR_W-1:0] line_err;
+  logic        [ERR_SLOTS-1:0][2*ERR_W-1:0]            line_wdata;
+  logic                                                y_ok;
+
+  always_comb begin
+    for (int j = 0; j < ERR_SLOTS; j++) line_wdata[j] = {cma_err_im[j][1], cma_err_re[j][1]};
+  end
+
+  gsv_ram_1r1w #(
+      .DEPTH(DELAY_ROWS),
+      .WIDTH(LINE_W)
+  ) u_line (
+      .i_clk  (i_clk),
+      .i_wen  (cma_valid),
+      .i_waddr(cma_seq[ROW_ADDR_W-1:0]),
+      .i_wdata({cma_mode[1], cma_seq, cma_slot_valid, line_wdata}),
+      .i_ren  (rd_en && use_dd),
+      .i_raddr(rd_seq[ROW_ADDR_W-1:0]),
+      .o_rdata(line_row)
+  );
+
+  assign {line_mode, line_seq, line_slot_valid, line_err} = line_row;
+
+  assign y_ok = err_line_r ? (line_seq == err_seq_r) && (line_mode == mode_y) : err_mode_ok_r[1];
+
+  logic signed [ERR_SLOTS-1:0][1:0][ERR_W-1:0] grad_err_re;
+  logic signed [ERR_SLOTS-1:0][1:0][ERR_W-1:0] grad_err_im;
+
+  always_comb begin
+    for (int j = 0; j < ERR_SLOTS; j++) begin
+      grad_err_re[j][0] = err_mode_ok_r[0] ? err_re_r[j][0] : '0;
+      grad_err_im[j][0] = err_mode_ok_r[0] ? err_im_r[j][0] : '0;
+      if (!y_ok || (err_line_r && !line_slot_valid[j])) begin
+        grad_err_re[j][1] = '0;
+        grad_err_im[j][1] = '0;
+      end else if (err_line_r) begin
+        grad_err_re[j][1] = line_err[j][0];
+        grad_err_im[j][1] = line_err[j][1];
+      end else begin
+        grad_err_re[j][1] = err_re_r[j][1];
+        grad_err_im[j][1] = err_im_r[j][1];
+      end
     end
   end
 
@@ -309,7 +367,8 @@ module gsv_adapt
 
   // A row written under another offset had its taps aligned differently, so it is skipped.
   assign row_match = (row_seq == err_seq_r) && (row_offset == o_offset);
-  assign grad_valid = err_valid_r && err_mode_ok_r && row_match && mode_active && !mode_change;
+  assign grad_valid = err_valid_r && (err_mode_ok_r[0] || y_ok) && row_match && mode_active &&
+                      !mode_change;
   assign grad_slot_valid = err_slot_valid_r & row_slot_valid;
 
   logic                                       grad_clear;
@@ -326,8 +385,8 @@ module gsv_adapt
       .i_rst_n     (i_rst_n),
       .i_valid     (grad_valid),
       .i_slot_valid(grad_slot_valid),
-      .i_err_re    (err_re_r),
-      .i_err_im    (err_im_r),
+      .i_err_re    (grad_err_re),
+      .i_err_im    (grad_err_im),
       .i_window    (row_window),
       .i_clear     (grad_clear),
       .i_restart   (grad_restart),
@@ -340,103 +399,46 @@ module gsv_adapt
   // ---------------------------------------------------------------------------
   // Error power, slot 0 of both polarizations, normalized to the symbol power
   // ---------------------------------------------------------------------------
-  // Lanes: X re, X im, Y re, Y im for DD, X and Y radius differences for CMA and RDE
-  logic signed [           3:0][  ERR_W-1:0] lane;
-  logic        [     ERR_W-1:0]              norm;
-  logic signed [           3:0][2*ERR_W-1:0] lane_prod_r;
-  logic signed [           3:0][  ERR_W-1:0] lane_scaled_r;
-  logic        [           3:0][2*ERR_W-1:0] lane_sq_r;
-  /* verilator lint_off UNUSEDSIGNAL */  // the low bits are below the reported LSB
-  logic        [   2*ERR_W+1:0]              beat_pow_r;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic        [           1:0][  2*ERR_W:0] pol_pow_r;
-  logic        [           4:0]              pow_valid_r;
-  logic        [          15:0]              beat_pow_sat;
-  logic        [   POW_LEN-1:0][       15:0] pow_hist_r;
-  logic signed [          16:0]              pow_diff_r;
-  logic                                      pow_diff_valid_r;
-  logic        [15+POW_LEN_W:0]              pow_sum_r;
-  logic                                      pow_fresh_r;
+  logic [15:0] pow_mean;
 
-  function automatic logic signed [ERR_W-1:0] sat_lane(input logic signed [2*ERR_W-1:0] value);
-    if (value > (2 * ERR_W)'(32767)) return ERR_W'(32767);
-    if (value < -(2 * ERR_W)'(32768)) return ERR_W'(-32768);
-    return value[ERR_W-1:0];
-  endfunction
-
-  always_comb begin
-    if (err_dd_r) begin
-      lane[0] = $signed(err_re_r[0][0]) >>> DD_SHIFT;
-      lane[1] = $signed(err_im_r[0][0]) >>> DD_SHIFT;
-      lane[2] = $signed(err_re_r[0][1]) >>> DD_SHIFT;
-      lane[3] = $signed(err_im_r[0][1]) >>> DD_SHIFT;
-      norm    = level_r.dd_norm;
-    end else begin
-      lane[0] = err_diff_r[0];
-      lane[1] = '0;
-      lane[2] = err_diff_r[1];
-      lane[3] = '0;
-      norm    = level_r.rde_norm;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int k = 0; k < 4; k++) begin
-      lane_prod_r[k] <= (2 * ERR_W)'($signed(lane[k]) * $signed({1'b0, norm}));
-      lane_scaled_r[k] <= sat_lane($signed(lane_prod_r[k]) >>> NORM_SHIFT);
-      lane_sq_r[k] <= (2 * ERR_W)'($signed(lane_scaled_r[k]) * $signed(lane_scaled_r[k]));
-    end
-    pol_pow_r[0] <= (2 * ERR_W + 1)'(lane_sq_r[0]) + (2 * ERR_W + 1)'(lane_sq_r[1]);
-    pol_pow_r[1] <= (2 * ERR_W + 1)'(lane_sq_r[2]) + (2 * ERR_W + 1)'(lane_sq_r[3]);
-    beat_pow_r   <= (2 * ERR_W + 2)'(pol_pow_r[0]) + (2 * ERR_W + 2)'(pol_pow_r[1]);
-  end
-
-  // mean of the two polarizations, 2^16 is a power equal to the symbol power
-  assign beat_pow_sat = (beat_pow_r[2*ERR_W+1:9] > (2 * ERR_W - 7)'(16'hffff)) ? 16'hffff :
-                        beat_pow_r[24:9];
-
-  // Mean of the last POW_LEN beat values. The difference of the newest and the
-  // oldest value is formed a cycle ahead, so the running sum closes its loop
-  // through one add.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pow_valid_r      <= '0;
-      pow_hist_r       <= '0;
-      pow_diff_r       <= '0;
-      pow_diff_valid_r <= 1'b0;
-      pow_sum_r        <= '0;
-      pow_fresh_r      <= 1'b1;
-    end else begin
-      pow_valid_r      <= {pow_valid_r[3:0], grad_valid && grad_slot_valid[0]};
-      pow_diff_valid_r <= 1'b0;
-
-      if (mode_change || i_ctrl.reinit) begin
-        pow_fresh_r <= 1'b1;
-      end else if (pow_valid_r[4]) begin
-        pow_fresh_r <= 1'b0;
-        if (pow_fresh_r) begin
-          pow_hist_r <= {POW_LEN{beat_pow_sat}};
-        end else begin
-          pow_hist_r <= {pow_hist_r[POW_LEN-2:0], beat_pow_sat};
-          pow_diff_r <= $signed({1'b0, beat_pow_sat}) - $signed({1'b0, pow_hist_r[POW_LEN-1]});
-          pow_diff_valid_r <= 1'b1;
-        end
-      end
-
-      // a fresh window is loaded whole and drops a difference still in flight
-      if (pow_valid_r[4] && pow_fresh_r && !(mode_change || i_ctrl.reinit)) begin
-        pow_sum_r <= {beat_pow_sat, POW_LEN_W'(0)};
-      end else if (pow_diff_valid_r) begin
-        pow_sum_r <= pow_sum_r + (16 + POW_LEN_W)'(pow_diff_r);
-      end
-    end
-  end
+  gsv_adapt_power u_power (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_valid   (grad_valid && grad_slot_valid[0]),
+      .i_restart (mode_change || i_ctrl.reinit),
+      .i_dd      (err_dd_r),
+      .i_err_re  (err_re_r[0]),
+      .i_err_im  (err_im_r[0]),
+      .i_diff    (err_diff_r),
+      .i_rde_norm(level_r.rde_norm),
+      .i_dd_norm (level_r.dd_norm),
+      .o_mean    (pow_mean)
+  );
 
   // ---------------------------------------------------------------------------
   // Block control and tap update
   // ---------------------------------------------------------------------------
   logic update;
   logic sing_event;
+  logic recover_flush;
+
+  gsv_adapt_recover #(
+      .P(P)
+  ) u_recover (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_mode      (i_ctrl.mode),
+      .i_reinit    (i_ctrl.reinit),
+      .i_rebuild   (sing_event),
+      .i_grad_beat (grad_beat),
+      .i_diff_valid(cma_valid && cma_slot_valid[0]),
+      .i_diff_mode (cma_mode[1]),
+      .i_diff      (cma_diff[0][1]),
+      .i_rde_norm  (level_r.rde_norm),
+      .o_active    (recovering),
+      .o_mode_y    (mode_y),
+      .o_flush     (recover_flush)
+  );
 
   gsv_adapt_update #(
       .P(P)
@@ -446,6 +448,8 @@ module gsv_adapt
       .i_active      (mode_active),
       .i_reinit      (i_ctrl.reinit),
       .i_mode        (i_ctrl.mode),
+      .i_mode_y      (mode_y),
+      .i_flush       (recover_flush),
       .i_ctrl        (i_ctrl),
       .i_half_taps   (i_bank[i_in_sb.set].num_taps[4:1]),
       .i_cma_fast    (level_r.cma_fast),
@@ -484,13 +488,13 @@ module gsv_adapt
       .o_window (xcorr_window)
   );
 
-  // Coupled outputs report full scale, so that no power threshold passes a
-  // mixed pair whose radii have settled.
+  // Coupled outputs, and a Y output recovering from a rebuild, report full scale, so that no
+  // power threshold passes a mixed pair whose radii have settled.
   logic [15:0] error_power_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) error_power_r <= '0;
-    else if (update) error_power_r <= xcorr_high ? 16'hffff : pow_sum_r[15+POW_LEN_W:POW_LEN_W];
+    else if (update) error_power_r <= (xcorr_high || recovering) ? 16'hffff : pow_mean;
   end
 
   assign o_status.update       = update;
@@ -523,19 +527,6 @@ module gsv_adapt
   a_out_err_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_out_sb.valid |-> (i_out_err >> i_out_count) == '0);
-
-  // Running sum: the sum plus a difference in flight equals the window.
-  a_pow_sum :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !pow_fresh_r |-> pow_sum_r + (pow_diff_valid_r ? (16 + POW_LEN_W)'(pow_diff_r) : '0) ==
-      window_sum(
-      pow_hist_r
-  ));
-
-  function automatic logic [15+POW_LEN_W:0] window_sum(input logic [POW_LEN-1:0][15:0] values);
-    window_sum = '0;
-    for (int k = 0; k < POW_LEN; k++) window_sum += (16 + POW_LEN_W)'(values[k]);
-  endfunction
 
   function automatic logic [ERR_SLOTS-1:0] slot_equal(
       input logic [ERR_SLOTS-1:0][COUNT_W-1:0] slot_a,

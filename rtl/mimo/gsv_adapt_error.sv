@@ -14,7 +14,7 @@ module gsv_adapt_error
     input logic i_clk,
     input logic i_rst_n,
 
-    input adapt_mode_e i_mode,
+    input adapt_mode_e [1:0] i_mode,  // per polarization
     /* verilator lint_off UNUSEDSIGNAL */  // the error power scales are read by the caller
     input ring_level_t i_level,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -26,7 +26,7 @@ module gsv_adapt_error
     input logic [      P:0] i_err,
 
     output logic                                        o_valid,
-    output adapt_mode_e                                 o_mode,
+    output adapt_mode_e [          1:0]                 o_mode,
     output logic        [    SEQ_W-1:0]                 o_seq,
     output logic        [ERR_SLOTS-1:0]                 o_err_valid,
     output logic signed [ERR_SLOTS-1:0][1:0][ERR_W-1:0] o_err_re,
@@ -66,7 +66,7 @@ module gsv_adapt_error
   // ---------------------------------------------------------------------------
   logic        [   STAGES-1:0]                valid_r;
   logic        [   STAGES-1:0][    SEQ_W-1:0] seq_r;
-  adapt_mode_e [   STAGES-1:0]                mode_r;
+  adapt_mode_e [   STAGES-1:0][          1:0] mode_r;
   logic        [   STAGES-1:0][ERR_SLOTS-1:0] slot_valid_r;
 
   logic        [ERR_SLOTS-1:0]                slot_valid;
@@ -115,7 +115,7 @@ module gsv_adapt_error
   logic [POW_W-1:0] thresh2_r;
   logic [POW_W-1:0] inner2_r;
   logic [POW_W-1:0] outer2_r;
-  logic             rde;
+  logic [      1:0] rde;
 
   always_ff @(posedge i_clk) begin
     thresh2_r <= POW_W'(i_level.thresh2);
@@ -124,7 +124,8 @@ module gsv_adapt_error
   end
 
   // mode of the beat now at the radius choice
-  assign rde = (mode_r[2] == ADAPT_RDE);
+  assign rde[0] = (mode_r[2][0] == ADAPT_RDE);
+  assign rde[1] = (mode_r[2][1] == ADAPT_RDE);
 
   // ---------------------------------------------------------------------------
   // Error per slot and polarization
@@ -161,7 +162,7 @@ module gsv_adapt_error
       // radius choice
       always_ff @(posedge i_clk) begin
         power2_r <= power_r;
-        if (!rde) target_r <= CMA_R2;
+        if (!rde[a]) target_r <= CMA_R2;
         else if (power_r > thresh2_r) target_r <= outer2_r;
         else target_r <= inner2_r;
       end

@@ -7,6 +7,7 @@ package gsv_mimo_pkg;
   import gsv_pkg::*;
 
   localparam int OFFSET_W = 4;  // window offset c, symbols, signed
+  localparam int TAP_FRAC = 16;  // tap accumulator bits below the tap LSB
 
   // Output power cross-covariance over lags of plus or minus XCORR_SPAN
   // symbols and 2^XCORR_SAMPLES_LOG samples, high above 2^-XCORR_SHIFT

@@ -7,5 +7,7 @@ gsv_adapt_grad.sv
 gsv_adapt_center.sv
 gsv_adapt_sing.sv
 gsv_adapt_xcorr.sv
+gsv_adapt_power.sv
+gsv_adapt_recover.sv
 gsv_adapt_update.sv
 gsv_adapt.sv

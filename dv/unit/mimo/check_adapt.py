@@ -83,6 +83,14 @@ def main():
                         help="model power covariance of a mixed pair for --mixed-refused")
     parser.add_argument("--from-cycle", type=int, default=0,
                         help="updates before this cycle are not judged by --mixed-refused")
+    parser.add_argument("--level", type=float, default=None, metavar="TOL",
+                        help="output RMS within TOL of the programmed level at the end")
+    parser.add_argument("--level-from", type=int, default=0,
+                        help="first output symbol of the level and drift windows")
+    parser.add_argument("--max-drift", type=float, default=None,
+                        help="largest level slope, relative to the programmed level per million symbols")
+    parser.add_argument("--recovery", choices=["blind"], default=None,
+                        help="a rebuild sends Y to blind recovery while X keeps its mode")
     args = parser.parse_args()
 
     folder = Path(args.dir)
@@ -205,6 +213,57 @@ def main():
             errors.append("no updates to judge")
         if longest >= args.run:
             errors.append(f"{longest} updates in a row at or under {args.mixed_refused}")
+
+    if args.level is not None or args.max_drift is not None:
+        _, _, power = mimo.ring_levels(meta.get("ratio", 2.0), meta["fmt"] == "qpsk")
+        level = np.sqrt(power)
+        span = 1 << 16
+        starts = list(range(args.level_from, out.shape[1] - span + 1, span))
+        if len(starts) < 2:
+            errors.append("too few symbols for the level windows")
+        else:
+            centres = np.array(starts) + span / 2
+            for pol in range(2):
+                rms = np.array([np.sqrt(np.mean(np.abs(out[pol, k:k + span]) ** 2)) for k in starts])
+                ratio = rms / level
+                slope = np.polyfit(centres / 1e6, ratio, 1)[0]
+                print(f"output {pol}: RMS over programmed level {ratio[0]:.4f} to {ratio[-1]:.4f} "
+                      f"in {len(starts)} windows of {span}, slope {slope:+.5f} per million symbols")
+                if args.level is not None and abs(ratio[-1] - 1) > args.level:
+                    errors.append(f"output {pol} level {ratio[-1]:.4f} of the programmed level, "
+                                  f"beyond {args.level}")
+                if args.max_drift is not None and abs(slope) > args.max_drift:
+                    errors.append(f"output {pol} level drifts {slope:+.5f} per million symbols")
+
+    if args.recovery == "blind":
+        rebuilds = [int(line[1]) for line in updates if int(line[4])]
+        if not rebuilds:
+            errors.append("no rebuild to recover from")
+        else:
+            after = [(int(line[1]), int(line[2])) for line in updates if int(line[1]) >= rebuilds[0]]
+            held = [cycle for cycle, value in after if value == 65535]
+            freed = [cycle for cycle, value in after if value < 65535 and cycle > rebuilds[-1]]
+            print(f"first rebuild at cycle {rebuilds[0]}, last at {rebuilds[-1]}, error power held "
+                  f"at full scale in {len(held)} updates, first update under it at "
+                  f"{freed[0] if freed else 'none'}")
+            if not held:
+                errors.append("error power never showed the recovery")
+            if not freed:
+                errors.append("the rebuilt output did not return to the adaptation mode")
+            else:
+                # X keeps its mode and stays converged while Y recovers
+                rate = meta["symbols"] / meta["cycles"]
+                first_sym, last_sym = int(rebuilds[0] * rate), int(freed[0] * rate)
+                x_part = out[0, first_sym:last_sym]
+                if x_part.size < 1024:
+                    errors.append("the recovery is too short to judge X")
+                else:
+                    x_disp = max(measure(x_part[k:k + 1024])
+                                 for k in range(0, x_part.size - 1023, 1024))
+                    print(f"output 0 during the recovery: worst dispersion {x_disp:.3f} "
+                          f"in blocks of 1,024")
+                    if x_disp > args.max_dispersion:
+                        errors.append(f"output 0 dispersion {x_disp:.3f} during the recovery")
 
     sing = sum(int(line[4]) for line in updates)
     print(f"singularity events {sing}")

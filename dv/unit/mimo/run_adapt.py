@@ -33,6 +33,8 @@ def channel_options(words):
     parser.add_argument("--delay", type=int, default=0, help="T/2 samples, both polarizations")
     parser.add_argument("--ppm", type=float, default=0.0,
                         help="sampling clock offset after the channel, drifts the symbol timing")
+    parser.add_argument("--residual", type=float, default=0.0,
+                        help="residual dispersion in ps/nm on both polarizations")
     return parser.parse_args(words)
 
 
@@ -56,6 +58,10 @@ def write_stimulus(options, p, seed, out):
     else:
         u_in, u_out = channel.real_rotation(np.radians(options.angle)), np.eye(2)
     rx = channel.eq_channel(tx, rng, u_in, u_out, options.dgd, options.snr, options.rms)
+    if options.residual:
+        spectrum = np.fft.fft(rx, axis=1)
+        spectrum *= np.exp(1j * channel.dispersion_phase(options.residual, rx.shape[1]))
+        rx = np.fft.ifft(spectrum, axis=1)
     rx = np.roll(rx, options.delay, axis=1)
     if options.ppm:
         rx = channel.resample(rx, options.ppm)
@@ -112,6 +118,25 @@ CASES = {
          "swap_until=2500"],
         ["--max-dispersion", "0.06", "--sing-events", "1", "--collapse",
          "--first-update-after", "90"],
+    ),
+    "leak_drift": (
+        ["--cycles", "125000", "--angle", "20", "--dgd", "0.4", "--rms", "181", "--snr", "20"],
+        ["acc=8", "center=1", "sing=1", "dd_at=3000", "dd_radius=1024", "leak=18"],
+        ["--max-dispersion", "0.06", "--no-sing", "--level", "0.01", "--level-from", "16000",
+         "--max-drift", "0.005"],
+    ),
+    "rebuild_cma": (
+        ["--cycles", "10000", "--angle", "20", "--dgd", "0.4", "--rms", "256", "--residual", "137"],
+        ["mode=3", "acc=8", "dd_lat=90", "dd_radius=1024", "sing=1", "sing_from=1500",
+         "cma_at=1500", "swap_until=1500"],
+        ["--max-dispersion", "0.03", "--sing-events", "1", "--collapse"],
+    ),
+    "rebuild_dd": (
+        ["--cycles", "12000", "--angle", "20", "--dgd", "0.4", "--rms", "256", "--residual", "137"],
+        ["mode=3", "acc=8", "dd_lat=140", "dd_radius=1024", "sing=1", "sing_from=1500",
+         "swap_until=1500"],
+        ["--max-dispersion", "0.06", "--sing-events", "1", "--collapse",
+         "--recovery", "blind"],
     ),
     "rde": (
         ["--cycles", "6000", "--fmt", "8qam", "--rms", "181"],

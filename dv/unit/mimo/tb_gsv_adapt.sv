@@ -312,6 +312,9 @@ module tb_gsv_adapt
     int    dd_cycle;
     int    rde_cycle;
     int    rde_clear;
+    int    cma_cycle;
+    int    sing_from;
+    logic  sing_on;
     int    errors;
     if (!$value$plusargs("dir=%s", dir)) dir = "build/mimo/adapt";
     stim_fd = $fopen({dir, "/adapt_stim.txt"}, "r");
@@ -345,6 +348,12 @@ module tb_gsv_adapt
     if ($value$plusargs("sing=%d", value)) ctrl.sing_en = value[0];
     ctrl.sing_shift = 4'd4;
     if ($value$plusargs("sing_shift=%d", value)) ctrl.sing_shift = 4'(value);
+    if ($value$plusargs("leak=%d", value)) ctrl.leak_shift = 5'(value);
+    sing_on   = ctrl.sing_en;
+    sing_from = 0;
+    void'($value$plusargs("sing_from=%d", sing_from));
+    cma_cycle = -1;
+    void'($value$plusargs("cma_at=%d", cma_cycle));
     if ($value$plusargs("dd_lat=%d", value)) dd_lat = value;
     if ($value$plusargs("dd_radius=%d", value)) dd_radius = value;
     if ($value$plusargs("swap_until=%d", value)) swap_until = value;
@@ -407,7 +416,9 @@ module tb_gsv_adapt
       rst_n = !(cycles >= reset_cycle && cycles < reset_cycle + 3);
       ctrl.reinit = (cycles == reinit_cycle);
       ctrl.hold = (cycles >= hold_from && cycles < hold_to);
-      if (dd_cycle >= 0 && cycles >= dd_cycle) ctrl.mode = ADAPT_DD;
+      ctrl.sing_en = sing_on && (cycles >= sing_from);
+      if (cma_cycle >= 0 && cycles >= cma_cycle) ctrl.mode = ADAPT_CMA;
+      else if (dd_cycle >= 0 && cycles >= dd_cycle) ctrl.mode = ADAPT_DD;
       else if (rde_cycle >= 0 && cycles >= rde_cycle &&
                (rde_clear == 0 || ctrl.mode == ADAPT_RDE || status.error_power != 16'hffff))
         ctrl.mode = ADAPT_RDE;
