@@ -353,14 +353,16 @@ the accumulators as
 G is the block sum of the tap, and the shifts are arithmetic. step_a is the
 step of the mode that output a adapts in (cma_step, rde_step or dd_step).
 That is the mode of the adaptation, except for an output rebuilt in RDE or DD
-(section 9.13). gear is the gear in force, B = floor(log2(ERR_SLOTS) / 2) (0
-at P = 16, 1 at P = 128) and f_a is the CMA flag of the ring-level table
-(below) while output a adapts in CMA, 0 otherwise. k lies in 4 to 24. L is
-leak_shift, and the leak term A' >> L is zero when L is 0. A' is the
-accumulator in the cycle before the add. It equals A unless the previous
+(section 9.13.1), and in ADAPT_DD both outputs take dd_step. gear is the gear
+in force, B = floor(log2(ERR_SLOTS) / 2) (0 at P = 16, 1 at P = 128) and f_a
+is the CMA flag of the ring-level table (below) while output a adapts in CMA
+outside ADAPT_DD, 0 otherwise. k lies in 4 to 24. L is
+leak_shift, and the leak term A' >> L is zero when L is 0. A' and L are
+taken in the cycle before the add. A' equals A unless the previous
 update was added in that cycle, which happens only with updates in
 successive cycles (acc_beats = 1 and every beat valid), and then A' is the
-value before the previous update. Accumulators of taps outside the tap count
+value before the previous update. The tap count (below) travels with its
+update. Accumulators of taps outside the tap count
 of section 9.5 (bank[set] of the beat on i_in_* at the block end) are set to
 zero after the add.
 
@@ -528,12 +530,17 @@ would read with both outputs alike. The windows are counted only in the RDE
 part, and the count starts again at any window above the limit.
 
 While Y recovers, its errors are formed from the Y filter output as in
-section 9.11, in its own mode, with its own step (cma_step with the CMA flag,
-then rde_step) and the gear in force. In ADAPT_RDE both errors come from the
-filter output. In ADAPT_DD the X error comes from the phase estimator, and the
-Y error of the same beat is kept in an error line of 256 rows, written by tag
-when it is formed and read with the DD error's tag, so both errors of a beat
-reach the gradient together. The DD error of Y is not used. An error of Y
+section 9.11, in its own mode, and the gear in force applies. In ADAPT_RDE
+both errors come from the filter output, and Y takes cma_step with the CMA
+flag and then rde_step. In ADAPT_DD the X error comes from the phase
+estimator, and the Y error of the same beat is kept in an error line of 256
+rows, written by tag when it is formed and read with the DD error's tag, so
+both errors of a beat reach the gradient together. The DD error of Y is not
+used. Both errors then return with the DD loop delay, so Y takes dd_step
+without the CMA flag in both parts. Near the CMA level a CMA or RDE error is
+about as large as a DD error (both about 8 times the radius error), so this
+keeps the loop gain of DD. With the CMA step the rebuilt output of the
+rebuild test (section 9.17) diverged and was rebuilt 30 times. An error of Y
 formed in another mode than the one Y is now in is replaced by zero. The
 change from the CMA part to the RDE part, and the return, clear and hold the
 gradient accumulators for 8 cycles like a mode change, but restart neither
