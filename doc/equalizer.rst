@@ -727,10 +727,12 @@ Module                 Contents
 =====================  =============================================================
 gsv_mimo               slot window, tap capture, offset shift, tap count mask
 gsv_mimo_slice         products, adder trees, rounding and saturation of one slot
-gsv_adapt              error slots, windows, delay line, error choice, error power
-gsv_adapt_error        CMA and RDE errors
+gsv_adapt              error slots, windows, delay line, Y error line, error choice
+gsv_adapt_error        CMA and RDE errors, in the mode of each output
 gsv_adapt_grad         gradient products and block accumulators
-gsv_adapt_update       block control, tap update, centering and rebuild choice
+gsv_adapt_power        normalized error power
+gsv_adapt_recover      blind recovery of a rebuilt Y output
+gsv_adapt_update       block control, tap accumulators and leakage, centering and rebuild
 gsv_adapt_center       energy profile and centroid test
 gsv_adapt_sing         DC determinant test
 gsv_adapt_xcorr        output power covariance over the tap span
@@ -739,33 +741,34 @@ gsv_adapt_rom_pkg      ring levels and error power scales per ratio
 
 The table lists the concurrent assertions at the end of the modules.
 
-=======================  ================  ====================================================
-Assertion                Module            Check
-=======================  ================  ====================================================
-a_offset_range           gsv_mimo          a loaded offset lies in -4 to +4
-a_count_range            gsv_mimo          a valid beat has P - 1, P or P + 1 symbols
-a_num_taps               gsv_mimo          the tap count of a valid beat is odd and at least 7
-a_err_below_count        gsv_mimo          no error mark at or above count at the input
-a_sb_known               gsv_mimo          the output sideband is never unknown
-a_out_err_below_count    gsv_mimo          no error mark at or above count at the output
-a_sum_range              gsv_mimo_slice    the rounded sum stays within 21 bits
-a_row_tag                gsv_adapt         the delay-line row belongs to the error's beat
-a_dd_slot                gsv_adapt         a DD error sits on a stored error slot
-a_pow_sum                gsv_adapt         the running error-power sum equals its window
-a_err_count              gsv_adapt         at most ERR_SLOTS marks, all below count
-a_out_err_count          gsv_adapt         no returned error mark at or above count
-a_one_slot_each          gsv_adapt_error   at most ERR_SLOTS error marks per beat
-a_clear                  gsv_adapt_grad    a clear empties the accumulators
-a_beat_enabled           gsv_adapt_grad    a beat is counted only while enabled
-a_one_direction          gsv_adapt_center  never late and early at once, energy not negative
-a_energy_positive        gsv_adapt_sing    the energy input is not negative
-a_load_source            gsv_adapt_update  a load comes only from reinit or an update
-a_offset_range           gsv_adapt_update  the offset stays in -4 to +4
-a_block_after_update     gsv_adapt_update  a block ends only once the previous update has left
-a_fresh_after_mode       gsv_adapt_update  no update in the 8 cycles after a mode change
-a_scan_length            gsv_adapt_xcorr   the lag scan lasts nine cycles
-a_window_gap             gsv_adapt_xcorr   window ends are at least 13 cycles apart
-=======================  ================  ====================================================
+=======================  =================  ====================================================
+Assertion                Module             Check
+=======================  =================  ====================================================
+a_offset_range           gsv_mimo           a loaded offset lies in -4 to +4
+a_count_range            gsv_mimo           a valid beat has P - 1, P or P + 1 symbols
+a_num_taps               gsv_mimo           the tap count of a valid beat is odd and at least 7
+a_err_below_count        gsv_mimo           no error mark at or above count at the input
+a_sb_known               gsv_mimo           the output sideband is never unknown
+a_out_err_below_count    gsv_mimo           no error mark at or above count at the output
+a_sum_range              gsv_mimo_slice     the rounded sum stays within 21 bits
+a_row_tag                gsv_adapt          the delay-line row belongs to the error's beat
+a_dd_slot                gsv_adapt          a DD error sits on a stored error slot
+a_pow_sum                gsv_adapt_power    the running error-power sum equals its window
+a_err_count              gsv_adapt          at most ERR_SLOTS marks, all below count
+a_out_err_count          gsv_adapt          no returned error mark at or above count
+a_one_slot_each          gsv_adapt_error    at most ERR_SLOTS error marks per beat
+a_clear                  gsv_adapt_grad     a clear empties the accumulators
+a_beat_enabled           gsv_adapt_grad     a beat is counted only while enabled
+a_one_direction          gsv_adapt_center   never late and early at once, energy not negative
+a_energy_positive        gsv_adapt_sing     the energy input is not negative
+a_load_source            gsv_adapt_update   a load follows a change of the accumulators
+a_offset_range           gsv_adapt_update   the offset stays in -4 to +4
+a_fresh_after_mode       gsv_adapt_update   no update is added in the 8 cycles after a mode change
+a_recover_blind          gsv_adapt_recover  a recovering output adapts by CMA or RDE
+a_recover_start          gsv_adapt_recover  a recovery starts only with a rebuild
+a_scan_length            gsv_adapt_xcorr    the lag scan lasts nine cycles
+a_window_gap             gsv_adapt_xcorr    window ends are at least 13 cycles apart
+=======================  =================  ====================================================
 
 9.17 Verification
 =================
@@ -826,7 +829,27 @@ rde, P = 128   as rde at ratio 2, CMA for 256 cycles (32 blocks), over 800 cycle
 dd, P = 128    as dd over 600 cycles with DD latency 90 cycles
 dd chain       as dd with the DD latency of the whole chain, 140 cycles
 tag overrun    DD latency 253 cycles, a_row_tag must fire
+leak drift     QPSK at 20 dB, input RMS 181, CMA for 3,000 cycles and then DD at the programmed
+               radius 1024 with leak_shift 18, 125,000 cycles (2 million symbols). In windows of
+               65,536 symbols from symbol 16,000 the output RMS must end within 1 % of the
+               programmed level and its fitted slope stay under 0.5 % per million symbols
+rebuild cma    as dd with input RMS 256, decisions at 1024 and 137 ps/nm of residual dispersion,
+               the singularity test off and the Y errors from the X decisions until cycle 1,500,
+               then CMA with the test on. A collapsed window, at least one rebuild, separated
+               and dispersion below 0.03
+rebuild dd     as rebuild cma but DD throughout with the DD latency of 140 cycles. A collapsed
+               window, at least one rebuild, error_power at 65,535 after it and below later,
+               X below 0.06 in every block of 1,024 symbols while Y recovers, separated
+               and dispersion below 0.06 at the end
 =============  ==================================================================================
+
+The update case (run_update.py, P = 16 and 128) drives the update stage alone
+with random block gradients and controls in six phases: blocks of 8 beats,
+blocks of one beat in successive cycles with leak_shift 18 and Y in CMA,
+strong leakage (3), full-scale gradients at the smallest shift with a tap
+count of 21, leakage alone at leak_shift 6, and leak_shift 31. Every
+accumulator change and every tap load must equal the fixed-point update of
+the reference model (taps_fixed in the model package), bit for bit.
 
 The cma, reset, rde, dd, center and blind 1p5 cases also fail on any
 singularity event.

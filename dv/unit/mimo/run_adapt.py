@@ -121,7 +121,7 @@ CASES = {
     ),
     "leak_drift": (
         ["--cycles", "125000", "--angle", "20", "--dgd", "0.4", "--rms", "181", "--snr", "20"],
-        ["acc=8", "center=1", "sing=1", "dd_at=3000", "dd_radius=1024", "leak=18"],
+        ["acc=8", "center=1", "sing=1", "dd_at=3000", "dd_lat=100", "dd_radius=1024", "leak=18"],
         ["--max-dispersion", "0.06", "--no-sing", "--level", "0.01", "--level-from", "16000",
          "--max-drift", "0.005"],
     ),
