@@ -323,10 +323,13 @@ unit forms
 
     e = (d - z) exp(+j 2 pi (phi_nco + phi)),
 
-with z the corrected symbol, d its decision at the exported radii (outer
-points at radius_out on the axes, inner points at radius_in on the
-diagonals, all points outer in QPSK mode), phi_nco the slot's ``i_phase`` and
-phi the CPE phase. The result is rounded and saturated to 12 bits. Entry e of
+with z the corrected symbol, d its decision on the ring the tracker's
+threshold chooses (outer points on the axes, inner points on the diagonals,
+all points outer in QPSK mode), phi_nco the slot's ``i_phase`` and phi the CPE
+phase. The decision radii are the programmed levels of the equalizer (section
+9.11) for the ring_ratio of the beat's set, or 1024 in QPSK mode, not the
+tracked radii, so DD holds the equalizer output to an absolute level. The
+result is rounded and saturated to 12 bits. Entry e of
 ``o_dd_*`` holds the (e + 1)-th error slot of the beat in slot order, with its
 slot index, and ``o_dd_seq`` is the beat's ``i_seq``.
 

@@ -424,6 +424,31 @@ leak would lower the level by 2^-L per update, 3 % per million symbols at
 P = 16 and L = 18. The leak drift test of section 9.17 checks the output
 level against the programmed radius over a long DD run.
 
+The table gives the output RMS over the programmed level in the last window
+of 65,536 symbols of that run (mimo_adapt_leak_drift, seed 1, input RMS 181,
+20 dB) at three shifts, beside the deficit the formula gives for that input,
+and the out-of-band tap energy (above 0.35 cycles per sample, against the
+band below 0.25) at the end of the run. It fell from -18.6 dB at the first
+update in every run. The runs at L = 0 and 14 were made with the same case
+and a leak_shift plusarg.
+
+=====  ====================  ===============  ===================
+L      Level, X and Y        Formula, g       Out-of-band energy
+=====  ====================  ===============  ===================
+0      0.9952, 0.9966        0                -29.56 dB
+14     0.9929, 0.9925        7.8e-3           -30.86 dB
+18     0.9950, 0.9963        4.9e-4           -29.80 dB
+=====  ====================  ===============  ===================
+
+The measured deficit is about a third of the formula's, because the input is
+not white, and it scales with 2^-L as the formula does. At L = 18 it is
+0.0002 to 0.0003 (0.002 dB), and the level slope stays under 0.0003 per million symbols at every
+shift. On this link the out-of-band energy falls nearly as fast without leakage,
+so the run shows no drift that a stronger leak would have to stop. L = 18 is
+the proposed setting for acc_beats of 8, with a decay time of 2^18 updates
+(about 33 million symbols at P = 16), and L = 21 gives the same leak per
+symbol at acc_beats of 1.
+
 9.12.4 Pipeline and loop delay
 ------------------------------
 
@@ -581,8 +606,8 @@ Taps        Value
 The signal ends at 0.3 cycles per sample (roll-off 0.2), and the noise at the
 filter input is white up to 0.5. The errors drive the taps above the signal
 band only through that noise, so those taps change about SNR times more
-slowly than the rest. A centre spike keeps its part above the band until the
-leak of section 9.12.3 removes it and passes the noise there. On the
+slowly than the rest. Without leakage a centre spike keeps its part above
+the band for the whole run and passes the noise there. On the
 ``top_qpsk`` link the spike start decoded at a BER of 6.2e-4 and the low-pass
 start at 2.36e-4. The same part also held the centroid of a drifting tap set
 near the old centre (section 9.18).
