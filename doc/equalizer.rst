@@ -440,10 +440,10 @@ L      Level, X and Y        Formula, g       Out-of-band energy
 18     0.9950, 0.9963        4.9e-4           -29.80 dB
 =====  ====================  ===============  ===================
 
-The measured deficit is about a third of the formula's, because the input is
-not white, and it scales with 2^-L as the formula does. At L = 18 it is
-0.0002 to 0.0003 (0.002 dB), and the level slope stays under 0.0003 per million symbols at every
-shift. On this link the out-of-band energy falls nearly as fast without leakage,
+The measured deficit is a third to a half of the formula's, because the
+input is not white, and it scales roughly with 2^-L as the formula does. At
+L = 18 it is 0.0002 to 0.0003 (0.002 dB), and the level slope stays under
+0.0003 per million symbols at every shift. On this link the out-of-band energy falls nearly as fast without leakage,
 so the run shows no drift that a stronger leak would have to stop. L = 18 is
 the proposed setting for acc_beats of 8, with a decay time of 2^18 updates
 (about 33 million symbols at P = 16), and L = 21 gives the same leak per
@@ -868,13 +868,19 @@ rebuild dd     as rebuild cma but DD throughout with the DD latency of 140 cycle
                and dispersion below 0.06 at the end
 =============  ==================================================================================
 
-The update case (run_update.py, P = 16 and 128) drives the update stage alone
-with random block gradients and controls in six phases: blocks of 8 beats,
-blocks of one beat in successive cycles with leak_shift 18 and Y in CMA,
-strong leakage (3), full-scale gradients at the smallest shift with a tap
-count of 21, leakage alone at leak_shift 6, and leak_shift 31. Every
-accumulator change and every tap load must equal the fixed-point update of
-the reference model (taps_fixed in the model package), bit for bit.
+The update case (mimo_adapt_update and mimo_adapt_update_p128) drives the
+update stage alone with random block gradients and controls in six phases,
+with a gear of 2 stepping down every 40 updates and a mode change between
+some of them. The phases are blocks of 8 beats in DD, blocks of one beat in
+successive cycles with leak_shift 18 and X in RDE while Y is in CMA with the
+CMA flag, strong leakage (3) with another CMA step, full-scale gradients at
+the smallest shift with a tap count of 21, leakage alone at leak_shift 6,
+and leak_shift 31 with Y in CMA in DD. Every accumulator change and every
+tap load must equal the fixed-point update of the reference model
+(taps_fixed in the model package), bit for bit, and the block schedule is
+derived from the rules of section 9.12, not taken from the design. The case
+dd, P = 128, also runs with acc_beats = 1 (mimo_adapt_dd_p128_acc1), one
+update per beat.
 
 The cma, reset, rde, dd, center and blind 1p5 cases also fail on any
 singularity event.

@@ -19,6 +19,7 @@ from gsvmodel import taps_fixed as tf  # noqa: E402
 
 ADAPT_CMA, ADAPT_RDE, ADAPT_DD = 1, 2, 3
 FLUSH = 8
+RDE_STEP = 8
 START_TAPS = [7, -4, -65, 148, -19, -470, 1100, 2702, 1100, -470, -19, 148, -65, -4, 7]
 WARMUP = 12
 
@@ -31,8 +32,8 @@ def phases(p):
     cma_fast, gradient scale) per phase."""
     return [
         (400, 1, ADAPT_DD, ADAPT_DD, 8, 10, 8, 0, 15, 0, 2**12),
-        (300, 1, ADAPT_DD, ADAPT_CMA, 8, 10, 1, 18, 15, 1, 2**14),
-        (200, 2, ADAPT_DD, ADAPT_CMA, 3, 12, 2, 3, 15, 0, 2**10),
+        (300, 1, ADAPT_RDE, ADAPT_CMA, 8, 10, 1, 18, 15, 1, 2**14),
+        (200, 2, ADAPT_RDE, ADAPT_CMA, 3, 12, 2, 3, 15, 0, 2**10),
         (200, 1, ADAPT_DD, ADAPT_DD, 0, 0, 1, 1, 10, 0, 2**31),
         (300, 1, ADAPT_DD, ADAPT_DD, 15, 15, 1, 6, 15, 0, 0),
         (200, 3, ADAPT_DD, ADAPT_CMA, 8, 10, 0, 31, 12, 1, 2**20),
@@ -82,6 +83,7 @@ def model(ctrl_rows, grads, p, gear0, gear_updates):
     beats = 0
     gear = gear0
     gear_count = 0
+    prev_mode = 0
     n = len(ctrl_rows)
     for j in range(n + 8):
         # after the stimulus the testbench keeps the last controls without beats
@@ -90,10 +92,13 @@ def model(ctrl_rows, grads, p, gear0, gear_updates):
         history.append((acc[0].copy(), acc[1].copy()))
         new = None
         finish = False
+        mode_change = mode != prev_mode
+        prev_mode = mode
+        stop = reinit or flush or mode_change
         if reinit:
             new = [start << tf.FRAC, np.zeros((4, 31), dtype=np.int64)]
             pending.clear()
-        elif j in pending and flush == 0:
+        elif j in pending and not stop:
             k_out, mask, round_re, round_im = pending.pop(j)
             # the leak term is formed in the cycle before the add, with that cycle's shift
             before = history[j - 1]
@@ -104,17 +109,21 @@ def model(ctrl_rows, grads, p, gear0, gear_updates):
                                  mask=mask)
                 new.append(step)
             finish = True
-        block_end = beat and flush == 0 and beats + 1 >= max(acc_beats, 1) and not reinit
-        if block_end:
+        block_end = beat and flush == 0 and beats + 1 >= max(acc_beats, 1)
+        if block_end and not stop:
             k_out = []
             for out_mode in (mode, mode_y):
-                step = {ADAPT_CMA: cma_step, ADAPT_RDE: 8, ADAPT_DD: dd_step}[out_mode]
-                flag = int(fast and out_mode == ADAPT_CMA)
+                # in DD both outputs take the DD step, and the CMA flag only acts outside DD
+                if mode == ADAPT_DD:
+                    step = dd_step
+                else:
+                    step = {ADAPT_CMA: cma_step, ADAPT_RDE: RDE_STEP}[out_mode]
+                flag = int(fast and out_mode == ADAPT_CMA and mode != ADAPT_DD)
                 k_out.append(tf.shift_k(step, gear, flag, err_slots))
             mask = np.abs(np.arange(31) - 15) <= half
             pending[j + 3] = (k_out, mask, grads[j][0], grads[j][1])
         # counters at the end of cycle j
-        if reinit or flush:
+        if stop:
             beats = 0
             pending.clear()
         elif block_end:
@@ -127,10 +136,10 @@ def model(ctrl_rows, grads, p, gear0, gear_updates):
                 gear_count = 0
             else:
                 gear_count += 1
-        if reinit:
+        if reinit or mode_change:
             gear = gear0
             gear_count = 0
-        flush = FLUSH if reinit else max(flush - 1, 0)
+        flush = FLUSH if reinit or mode_change else max(flush - 1, 0)
         if new is not None:
             acc = new
             changes.append((new[0].copy(), new[1].copy()))
