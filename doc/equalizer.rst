@@ -463,7 +463,7 @@ from errors of the new mode.
 
 The table gives the loop delay, in beats with every beat valid, from a beat
 entering the filter to the first beat filtered with an update that its
-errors closed. A block of acc_beats beats adds acc_beats - 1 beats for its
+errors closed, counted from the registers of each path. A block of acc_beats beats adds acc_beats - 1 beats for its
 first beat. The DD rows add the return of the DD error through the frequency
 estimator, the phase estimator and its DD stage (10, 112 and 13 cycles at
 P = 16 and 11, 117 and 16 at P = 128, frequency and phase recovery
