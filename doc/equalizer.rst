@@ -924,8 +924,11 @@ CMA k      SNR X, Y (dB)        Own and other source, X and Y    Rebuilds in CMA
 15         16.8, 16.0           0.98, 0.99 and 0.05, 0.05        5
 =========  ===================  ===============================  ================
 
-The case stays KNOWN because the Y output ends 2.2 dB below the model and CMA
-still rebuilds the Y taps. The doubled step is not safe at far rings. On the
+These figures were taken with 14-bit taps. With the tap accumulators of
+section 9.12.1 the same case ends at 15.1 and 15.6 dB on X and Y, after 8
+rebuilds, all in CMA (the run of the current design, not split by k). The
+case stays KNOWN because both outputs end more than 2.5 dB below the model
+and CMA still rebuilds the Y taps. The doubled step is not safe at far rings. On the
 ratio 3 link above (run_adapt.py rde_3p0 with 18 dB and a DGD of 0.85 T,
 CMA for 2,048 cycles) cma_step 7 left both outputs below 0.4 on every source
 with 21 rebuilds, and with the rebuild disabled at 0.38 and 0.50 on their own
