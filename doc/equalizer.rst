@@ -863,10 +863,19 @@ rebuild cma    as dd with input RMS 256, decisions at 1024 and 137 ps/nm of resi
                then CMA with the test on. A collapsed window, at least one rebuild, separated
                and dispersion below 0.03
 rebuild dd     as rebuild cma but DD throughout with the DD latency of 140 cycles. A collapsed
-               window, at least one rebuild, error_power at 65,535 after it and below later,
-               X below 0.06 in every block of 1,024 symbols while Y recovers, separated
-               and dispersion below 0.06 at the end
+               window, at least one rebuild, error_power at 65,535 for at least the 256
+               updates of the CMA part after it and below later, X below 0.06 in every block
+               of 1,024 symbols while Y recovers, separated and dispersion below 0.06 at the end
 =============  ==================================================================================
+
+In the rebuild dd case (seed 1) the rebuild comes at cycle 1,505, error_power
+reads 65,535 for 272 updates, the Y output returns to DD at cycle 3,774, and
+X stays at a dispersion of 0.015 or less meanwhile. With the recovery
+disabled in a copy of the design, DD alone also brought the rebuilt output
+back on this case (Y within 0.06 from block 94 of 187, against 79 with the
+recovery), so the unit case shows that the recovery works but not that DD
+fails without it. Its DD errors come from ideal QPSK decisions of the
+testbench at 25 dB, without the phase estimator of the receiver.
 
 The update case (mimo_adapt_update and mimo_adapt_update_p128) drives the
 update stage alone with random block gradients and controls in six phases,

@@ -91,6 +91,8 @@ def main():
                         help="largest level slope, relative to the programmed level per million symbols")
     parser.add_argument("--recovery", choices=["blind"], default=None,
                         help="a rebuild sends Y to blind recovery while X keeps its mode")
+    parser.add_argument("--recovery-updates", type=int, default=1,
+                        help="updates that the CMA part of the recovery lasts at least")
     args = parser.parse_args()
 
     folder = Path(args.dir)
@@ -241,13 +243,18 @@ def main():
             errors.append("no rebuild to recover from")
         else:
             after = [(int(line[1]), int(line[2])) for line in updates if int(line[1]) >= rebuilds[0]]
-            held = [cycle for cycle, value in after if value == 65535]
+            held = []
+            for cycle, value in after:
+                if value != 65535:
+                    break
+                held.append(cycle)
             freed = [cycle for cycle, value in after if value < 65535 and cycle > rebuilds[-1]]
             print(f"first rebuild at cycle {rebuilds[0]}, last at {rebuilds[-1]}, error power held "
-                  f"at full scale in {len(held)} updates, first update under it at "
+                  f"at full scale for {len(held)} updates after it, first update under it at "
                   f"{freed[0] if freed else 'none'}")
-            if not held:
-                errors.append("error power never showed the recovery")
+            if len(held) < args.recovery_updates:
+                errors.append(f"error power held at full scale for {len(held)} updates after the "
+                              f"rebuild, fewer than the {args.recovery_updates} of the CMA part")
             if not freed:
                 errors.append("the rebuilt output did not return to the adaptation mode")
             else:

@@ -136,7 +136,7 @@ CASES = {
         ["mode=3", "acc=8", "dd_lat=140", "dd_radius=1024", "sing=1", "sing_from=1500",
          "swap_until=1500"],
         ["--max-dispersion", "0.06", "--sing-events", "1", "--collapse",
-         "--recovery", "blind"],
+         "--recovery", "blind", "--recovery-updates", "256"],
     ),
     "rde": (
         ["--cycles", "6000", "--fmt", "8qam", "--rms", "181"],
