@@ -452,9 +452,10 @@ symbol at acc_beats of 1.
 9.12.4 Pipeline and loop delay
 ------------------------------
 
-The update takes four cycles after the block end (rounding add, shift and
-clamp, leak term, accumulator add with the choice of section 9.13), and the
-rounded taps and the load follow one cycle after the add. A new block can
+The rounding add is registered in the cycle of the block end, and the shift
+and clamp, the leak term and the accumulator add (with the choice of section
+9.13) take the next three cycles. The rounded taps and the load follow one
+cycle after the add, and status.update and sing_event pulse with the load. A new block can
 end in every cycle, and the add closes its loop on the accumulator register
 in one cycle. A mode change or REINIT clears the gradient accumulators, drops
 every update in progress (also one in its last stage) and holds the gradient
