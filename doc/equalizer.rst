@@ -8,10 +8,12 @@ streams at one sample per symbol. It computes every valid slot of every beat,
 so it needs no clock enable and never stalls. The equalizer adaptation
 (``gsv_adapt``) sits beside it. It picks a few error slots per beat, keeps the
 MIMO input windows of those slots in a delay line, forms CMA, RDE or DD
-errors, accumulates the gradient of all four filters over a block of beats and
-writes a new tap set that the filter takes on a beat boundary. Between
-updates it keeps the taps centred in the window and rebuilds the Y output
-when both outputs lock to one polarization.
+errors, accumulates the gradient of all four filters over a block of beats,
+updates tap accumulators with 16 bits below the tap LSB and writes the
+rounded tap set, which the filter takes on a beat boundary. Between updates
+it keeps the taps centred in the window and rebuilds the Y output when both
+outputs lock to one polarization, after which that output adapts blind
+until it has settled again.
 
 9.1 Filter ports
 ================
