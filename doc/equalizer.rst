@@ -967,6 +967,18 @@ On ``top_qpsk`` the CMA flag brought LOCKED forward from 97,024 to 88,576
 symbols, while the BER stayed near its former 2.36e-4 (73 errors against
 60.5 allowed, and 55 in a run before the gradient pipeline change).
 
+With the tap accumulators, the programmed DD levels and the recovery of
+section 9.13.1, ``top_qpsk`` locks after 100,992 symbols and decodes at
+1.52e-4 (49 errors, within its bound with the count allowance), and
+``top_clean`` locks after 100,992 symbols without a bit error in 483,840.
+``top_rotation`` passes. ``top_interrupts`` no longer locks. Its second
+attempt enters FRAME at cycle 14,984 and frame sync has not locked when the
+budget ends at cycle 16,388, where the design before these changes entered
+FRAME at 14,920 and locked at 15,700 (251,200 symbols). The error power and
+the coupling check read alike in the two runs, and a copy with the recovery
+disabled fails in the same way, so the change comes from the accumulator
+arithmetic or the extra cycle of the tap load. Its cause is not found.
+
 At ratio 1.5 (16 dB) and without the CMA flag, RDE started on mixed outputs.
 At LOCKED the X output still held the Y source 7.6 dB below its own, with noise
 and interference 7 dB below it (probe fit in windows of 64 symbols), and DD
