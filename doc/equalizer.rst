@@ -975,9 +975,25 @@ section 9.13.1, ``top_qpsk`` locks after 100,992 symbols and decodes at
 attempt enters FRAME at cycle 14,984 and frame sync has not locked when the
 budget ends at cycle 16,388, where the design before these changes entered
 FRAME at 14,920 and locked at 15,700 (251,200 symbols). The error power and
-the coupling check read alike in the two runs, and a copy with the recovery
-disabled fails in the same way, so the change comes from the accumulator
-arithmetic or the extra cycle of the tap load. Its cause is not found.
+the coupling check read alike in the two runs. Copies of the design gave the
+table below, each on the same case.
+
+===============================================  ==========================================
+Copy                                             top_interrupts
+===============================================  ==========================================
+as built                                         second attempt ends in FRAME, not LOCKED
+recovery disabled                                the same state sequence, not LOCKED
+rounded taps loaded without the extra cycle      the same state sequence, not LOCKED
+updates rounded to whole tap LSBs                LOCKED at the first attempt, 129,536 symbols
+===============================================  ==========================================
+
+The last copy rounds every update to D = round(G 2^-k) 2^16, as the 14-bit
+taps did, and keeps the rest of the design. The fraction bits alone
+therefore change the outcome. The link is the
+marginal one of the 16 dB acquisition, and the CMA and RDE trajectory
+decides whether FRAME locks, so the result says nothing yet about which
+arithmetic acquires it more reliably. Runs over more realizations of the
+link are needed before the test can pass again.
 
 At ratio 1.5 (16 dB) and without the CMA flag, RDE started on mixed outputs.
 At LOCKED the X output still held the Y source 7.6 dB below its own, with noise
