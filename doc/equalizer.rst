@@ -456,8 +456,10 @@ symbol at acc_beats of 1.
 
 The rounding add is registered in the cycle of the block end, and the shift
 and clamp, the leak term and the accumulator add (with the choice of section
-9.13) take the next three cycles. The rounded taps and the load follow one
-cycle after the add, and status.update and sing_event pulse with the load. A new block can
+9.13) take the next three cycles. The rounded taps are formed from the
+accumulator register without a register of their own, so the load follows
+the add by one cycle, and status.update and sing_event pulse with the load.
+The tap tests read the rounded taps through one register. A new block can
 end in every cycle, and the add closes its loop on the accumulator register
 in one cycle. A mode change or REINIT clears the gradient accumulators, drops
 every update in progress (also one in its last stage) and holds the gradient
@@ -475,13 +477,13 @@ datasheet, latency section) to the 12 cycles of the filter.
 ======  ===========  ===========  ==============================================
 Mode    P = 16       P = 128      Path
 ======  ===========  ===========  ==============================================
-CMA     29           32           filter 12, error 7, row 1, gradient 4 + log2(ERR_SLOTS), update 5
-RDE     29           32           as CMA
-DD      157          169          filter 12, DD return 135 or 144, row 1, gradient, update 5
+CMA     28           31           filter 12, error 7, row 1, gradient 4 + log2(ERR_SLOTS), update 4
+RDE     28           31           as CMA
+DD      156          168          filter 12, DD return 135 or 144, row 1, gradient, update 4
 ======  ===========  ===========  ==============================================
 
 At P = 128 a block of 8 beats spans 1,024 symbols, so DD at acc_beats = 8 is
-bound by its delay of 169 beats, and acc_beats = 1 takes 7 beats off the
+bound by its delay of 168 beats, and acc_beats = 1 takes 7 beats off the
 delay of every error.
 
 After a mode change or REINIT the gear starts at the programmed gear and
@@ -492,7 +494,7 @@ step 2^gear larger and ends at its own step.
 ==============================
 
 At every block end the energy profile of the rounded taps t is checked before
-the update is applied. The tests see a tap load 15 cycles later, so for 15
+the update is applied. The tests see a tap load 16 cycles later, so for 16
 cycles after a load no move and no rebuild is made. With E_i = (sum over the
 four filters of ``|t_ab[i]|^2``) >> 12, the centroid test is done without a
 divide:
@@ -937,10 +939,11 @@ CMA k      SNR X, Y (dB)        Own and other source, X and Y    Rebuilds in CMA
 =========  ===================  ===============================  ================
 
 These figures were taken with 14-bit taps. With the tap accumulators of
-section 9.12.1 the same case ends at 15.1 and 15.6 dB on X and Y, after 8
-rebuilds, all in CMA (the run of the current design, not split by k). The
-case stays KNOWN because both outputs end more than 2.5 dB below the model
-and CMA still rebuilds the Y taps. The doubled step is not safe at far rings. On the
+section 9.12.1 the same case ends at 16.9 and 17.3 dB on X and Y, after 5
+rebuilds, all in CMA (the run of the current design, not split by k). With
+the rounded taps loaded one cycle later it ended at 15.1 and 15.6 dB after 8
+rebuilds. The case stays KNOWN because X ends 1.35 dB below the model and
+CMA still rebuilds the Y taps. The doubled step is not safe at far rings. On the
 ratio 3 link above (run_adapt.py rde_3p0 with 18 dB and a DGD of 0.85 T,
 CMA for 2,048 cycles) cma_step 7 left both outputs below 0.4 on every source
 with 21 rebuilds, and with the rebuild disabled at 0.38 and 0.50 on their own

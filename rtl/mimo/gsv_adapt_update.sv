@@ -401,11 +401,8 @@ module gsv_adapt_update
   assign restart_taps = finish && (move_older || move_newer || rebuild);
 
   logic acc_load_r;
-  logic tap_load_r;
   logic update_r;
-  logic update_d_r;
   logic sing_event_r;
-  logic sing_event_d_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -440,8 +437,18 @@ module gsv_adapt_update
     end
   end
 
-  // The offset moves with the accumulators and reaches the filter with the rounded taps.
-  logic signed [OFFSET_W-1:0] offset_load_r;
+  // The filter takes the rounded accumulators straight from the register, so a load follows
+  // its add by one cycle. The tap tests read them through one more register.
+  tap_set_t taps_round;
+
+  always_comb begin
+    for (int f = 0; f < 4; f++) begin
+      for (int i = 0; i < MAX_TAPS; i++) begin
+        taps_round[f][i].re = round_tap(acc_re_r[f][i]);
+        taps_round[f][i].im = round_tap(acc_im_r[f][i]);
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -451,47 +458,40 @@ module gsv_adapt_update
           taps_r[f][i].im <= '0;
         end
       end
-      offset_load_r <= '0;
-      tap_load_r    <= 1'b0;
     end else begin
-      for (int f = 0; f < 4; f++) begin
-        for (int i = 0; i < MAX_TAPS; i++) begin
-          taps_r[f][i].re <= round_tap(acc_re_r[f][i]);
-          taps_r[f][i].im <= round_tap(acc_im_r[f][i]);
-        end
-      end
-      offset_load_r <= offset_r;
-      tap_load_r    <= acc_load_r && !i_reinit;
+      taps_r <= taps_round;
     end
   end
 
-  // update and sing_event pulse with the load of the rounded taps
+  // update and sing_event pulse with the load
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      update_r       <= 1'b0;
-      update_d_r     <= 1'b0;
-      sing_event_r   <= 1'b0;
-      sing_event_d_r <= 1'b0;
+      update_r     <= 1'b0;
+      sing_event_r <= 1'b0;
     end else begin
-      update_r       <= finish;
-      update_d_r     <= update_r && !i_reinit;
-      sing_event_r   <= finish && rebuild;
-      sing_event_d_r <= sing_event_r && !i_reinit;
+      update_r     <= finish;
+      sing_event_r <= finish && rebuild;
     end
   end
 
-  assign o_taps        = taps_r;
-  assign o_tap_load    = tap_load_r;
-  assign o_offset      = offset_load_r;
-  assign o_update      = update_d_r;
+  assign o_taps        = taps_round;
+  assign o_tap_load    = acc_load_r;
+  assign o_offset      = offset_r;
+  assign o_update      = update_r;
   assign o_mode_change = mode_change;
-  assign o_sing_event  = sing_event_d_r;
+  assign o_sing_event  = sing_event_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
   a_load_source :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tap_load |-> $past(acc_load_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tap_load && $past(
+      i_rst_n
+  ) && !$past(
+      i_reinit
+  ) |-> $past(
+      finish
+  ));
 
   // The first update after a mode change comes from a block of the new mode only.
   a_fresh_after_mode :
