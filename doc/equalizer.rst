@@ -437,8 +437,8 @@ and a leak_shift plusarg.
 =====  ====================  ===============  ===================
 L      Level, X and Y        Formula, g       Out-of-band energy
 =====  ====================  ===============  ===================
-0      0.9952, 0.9966        0                -29.56 dB
-14     0.9929, 0.9925        7.8e-3           -30.86 dB
+0      0.9952, 0.9966        0                -29.54 dB
+14     0.9929, 0.9925        7.8e-3           -30.90 dB
 18     0.9950, 0.9963        4.9e-4           -29.80 dB
 =====  ====================  ===============  ===================
 
@@ -971,32 +971,35 @@ symbols, while the BER stayed near its former 2.36e-4 (73 errors against
 60.5 allowed, and 55 in a run before the gradient pipeline change).
 
 With the tap accumulators, the programmed DD levels and the recovery of
-section 9.13.1, ``top_qpsk`` locks after 100,992 symbols and decodes at
-1.52e-4 (49 errors, within its bound with the count allowance), and
+section 9.13.1, ``top_qpsk`` locks after 100,928 symbols and decodes at
+1.55e-4 (50 errors, within its bound with the count allowance), and
 ``top_clean`` locks after 100,992 symbols without a bit error in 483,840.
-``top_rotation`` passes. ``top_interrupts`` no longer locks. Its second
-attempt enters FRAME at cycle 14,984 and frame sync has not locked when the
-budget ends at cycle 16,388, where the design before these changes entered
-FRAME at 14,920 and locked at 15,700 (251,200 symbols). The error power and
-the coupling check read alike in the two runs. Copies of the design gave the
-table below, each on the same case.
+``top_clean_p128`` locks after 163,328 symbols without a bit error in 508,032,
+and ``top_rotation`` passes (both with the rounded taps loaded one cycle
+later than now). ``top_interrupts`` no longer locks. Its second attempt
+enters FRAME at cycle 14,984 and frame sync has not locked when the budget
+ends at cycle 16,388, where the design before these changes entered FRAME at
+14,920 and locked at 15,700 (251,200 symbols). The error power and the
+coupling check read alike in the two runs. The table gives the same case on
+copies of the design. The last three rows were run on the version that
+loaded the rounded taps one cycle later, which failed in the same way.
 
 ===============================================  ==========================================
 Copy                                             top_interrupts
 ===============================================  ==========================================
 as built                                         second attempt ends in FRAME, not LOCKED
-recovery disabled                                the same state sequence, not LOCKED
-rounded taps loaded without the extra cycle      the same state sequence, not LOCKED
-updates rounded to whole tap LSBs                LOCKED at the first attempt, 129,536 symbols
+one cycle more before the load                   the same state sequence, not LOCKED
+that version with the recovery disabled          the same state sequence, not LOCKED
+that version with updates rounded to whole LSBs  LOCKED at the first attempt, 129,536 symbols
 ===============================================  ==========================================
 
 The last copy rounds every update to D = round(G 2^-k) 2^16, as the 14-bit
 taps did, and keeps the rest of the design. The fraction bits alone
-therefore change the outcome. The link is the
-marginal one of the 16 dB acquisition, and the CMA and RDE trajectory
-decides whether FRAME locks, so the result says nothing yet about which
-arithmetic acquires it more reliably. Runs over more realizations of the
-link are needed before the test can pass again.
+therefore change the outcome. The link is the marginal one of the 16 dB
+acquisition, and the CMA and RDE trajectory decides whether FRAME locks, so
+the result says nothing yet about which arithmetic acquires it more
+reliably. Runs over more realizations of the link are needed before the
+test can pass again.
 
 At ratio 1.5 (16 dB) and without the CMA flag, RDE started on mixed outputs.
 At LOCKED the X output still held the Y source 7.6 dB below its own, with noise
