@@ -437,19 +437,19 @@ and a leak_shift plusarg.
 =====  ====================  ===============  ===================
 L      Level, X and Y        Formula, g       Out-of-band energy
 =====  ====================  ===============  ===================
-0      0.9952, 0.9966        0                -29.54 dB
-14     0.9929, 0.9925        7.8e-3           -30.90 dB
-18     0.9950, 0.9963        4.9e-4           -29.80 dB
+0      0.9966, 0.9972        0                -29.54 dB
+14     0.9925, 0.9933        7.8e-3           -30.90 dB
+18     0.9963, 0.9970        4.9e-4           -29.80 dB
 =====  ====================  ===============  ===================
 
-The measured deficit is a third to a half of the formula's, because the
-input is not white, and it scales roughly with 2^-L as the formula does. At
-L = 18 it is 0.0002 to 0.0003 (0.002 dB), and the level slope stays under
-0.0003 per million symbols at every shift. On this link the out-of-band energy falls nearly as fast without leakage,
-so the run shows no drift that a stronger leak would have to stop. L = 18 is
-the proposed setting for acc_beats of 8, with a decay time of 2^18 updates
-(about 33 million symbols at P = 16), and L = 21 gives the same leak per
-symbol at acc_beats of 1.
+The measured deficit is about half of the formula's, because the input is not
+white, and it scales with 2^-L as the formula does. At L = 18 it is 0.0002 to
+0.0003 (0.002 dB), and the level slope stays under 0.0003 per million symbols
+at every shift. On this link the out-of-band energy falls nearly as fast
+without leakage, so the run shows no drift that a stronger leak would have to
+stop. L = 18 is the proposed setting for acc_beats of 8, with a decay time of
+2^18 updates (about 33 million symbols at P = 16), and L = 21 gives the same
+leak per symbol at acc_beats of 1.
 
 9.12.4 Pipeline and loop delay
 ------------------------------
