@@ -974,9 +974,9 @@ With the tap accumulators, the programmed DD levels and the recovery of
 section 9.13.1, ``top_qpsk`` locks after 100,928 symbols and decodes at
 1.55e-4 (50 errors, within its bound with the count allowance), and
 ``top_clean`` locks after 100,992 symbols without a bit error in 483,840.
-``top_clean_p128`` locks after 163,328 symbols without a bit error in 508,032,
-and ``top_rotation`` passes (both with the rounded taps loaded one cycle
-later than now). ``top_interrupts`` no longer locks. Its second attempt
+``top_rotation`` locks after 100,992 symbols and decodes at 2.65e-4 against
+a bound of 5.3e-3, and ``top_clean_p128`` locks after 163,328 symbols without
+a bit error in 508,032. ``top_interrupts`` no longer locks. Its second attempt
 enters FRAME at cycle 14,984 and frame sync has not locked when the budget
 ends at cycle 16,388, where the design before these changes entered FRAME at
 14,920 and locked at 15,700 (251,200 symbols). The error power and the
