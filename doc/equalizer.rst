@@ -8,10 +8,12 @@ streams at one sample per symbol. It computes every valid slot of every beat,
 so it needs no clock enable and never stalls. The equalizer adaptation
 (``gsv_adapt``) sits beside it. It picks a few error slots per beat, keeps the
 MIMO input windows of those slots in a delay line, forms CMA, RDE or DD
-errors, accumulates the gradient of all four filters over a block of beats and
-writes a new tap set that the filter takes on a beat boundary. Between
-updates it keeps the taps centred in the window and rebuilds the Y output
-when both outputs lock to one polarization.
+errors, accumulates the gradient of all four filters over a block of beats,
+updates tap accumulators with 16 bits below the tap LSB and writes the
+rounded tap set, which the filter takes on a beat boundary. Between updates
+it keeps the taps centred in the window and rebuilds the Y output when both
+outputs lock to one polarization, after which that output adapts blind
+until it has settled again.
 
 9.1 Filter ports
 ================
@@ -138,7 +140,7 @@ beat works in the same way. i_offset must lie in -4 to +4.
 
 After reset the active set is the centre spike (hxx[15] = hyy[15] = 4096,
 every other tap zero) and the offset is zero. The adaptation starts from its
-own start set (section 9.13), which the filter takes with the first load.
+own start set (section 9.13.2), which the filter takes with the first load.
 
 9.7 Filter pipeline
 ===================
@@ -273,6 +275,15 @@ R. The squares come from a constant table of 256 entries
 (gsv_adapt_rom_pkg, written by gen_adapt_rom.py). At ratio 2 the radii are
 555 and 1111, at 1.5 they are 750 and 1125, and at 3 they are 358 and 1073.
 
+The DD decisions of the phase estimator use the same programmed levels, not
+the tracked radii. An outer decision lies at Ro on the nearer axis, an inner
+one at Ri on the nearer diagonal with each component floor(Ri 46341 / 2^16),
+and in QPSK every decision lies at R on the nearer axis. Ri and Ro are the
+square roots of the exact levels rounded to integers, held in the same table
+(inner and outer). Only the choice of ring comes from the ring tracker's
+threshold. Every mode therefore refers the output to the CMA modulus, and
+leakage cannot make the level sink.
+
 For CMA and RDE the radius difference is scaled to 16 bits before the
 product and the product is scaled back to 16 bits:
 
@@ -283,8 +294,9 @@ product and the product is scaled back to 16 bits:
 
 The DD error is scaled by 8 to keep resolution in the 16-bit error once the
 loop has converged. Every error carries the mode it was formed in. An error
-whose mode differs from the current mode is not used, so after a mode change
-no error of the old mode reaches the gradient.
+whose mode differs from the current mode of its output (section 9.13.1) is
+not used, so after a mode change no error of the old mode reaches the
+gradient.
 
 9.12 Gradient and update
 ========================
@@ -299,22 +311,71 @@ hold the gradient of a beat 4 + log2(ERR_SLOTS) cycles after its error and
 row meet (4 at P = 16, 7 at P = 128). A block ends with the acc_beats-th
 accumulated beat, and an acc_beats value of zero is taken as one. The
 accumulators are read and restarted in the same cycle, so accumulation
-never pauses and every error is used. The taps update as
+never pauses and every error is used. A block can end in every cycle, so
+acc_beats = 1 gives one update per beat with errors.
+
+9.12.1 Tap accumulators
+-----------------------
+
+Each tap of the four filters is held in an accumulator A of 30 bits on I and
+Q, the 14-bit tap with 16 fraction bits below its LSB. The filter reads the
+rounded tap
 
 .. code-block:: text
 
-   k     = 8 + B + step - gear - f
-   delta = (G + 2^(k-1)) >> k
-   h     = sat14(h + sat16(delta))
+   t = min((A + 2^15) >> 16, 8191)          arithmetic shift, on I and Q
 
-where step is the step of the current mode (cma_step, rde_step or dd_step),
-gear is the gear in force, B = floor(log2(ERR_SLOTS) / 2) (0 at P = 16,
-1 at P = 128) and f is the CMA flag of the ring-level table (below) in CMA
-mode and 0 in the other modes. A beat at P = 128 sums eight error slots, and the loop delay of
-about 30 cycles is eight times as many symbols as at P = 16, so the step per
-error is scaled by about 1/sqrt(ERR_SLOTS) to let one setting serve both
-builds. Taps outside the tap count of section 9.5 (bank[set] of the beat on
-i_in_* at the block end) are set to zero.
+which is the tap set o_taps carries. A lies in -2^29 to 2^29 - 1, so t never
+falls below -8192.
+
+The fraction width follows from the DD error. A DD error is 8 d, so the
+smallest gradient of one error is 8 (d of one LSB on a sample of one LSB).
+At the reset DD step of 10 the shift k below is 18 at P = 16 and 19 at
+P = 128, so that gradient moves a tap by 2^-15 or 2^-16 of its LSB, and 16
+fraction bits hold it exactly in both builds. A one-LSB decision error on a
+sample at the input RMS of 150 moves a tap by about 2^-8 LSB at P = 16, which
+a 14-bit tap alone would round away at every update of one beat. The 30 bits
+keep every add of the update within 32 bits.
+
+9.12.2 Update
+-------------
+
+For output a (X for the filters XX and XY, Y for YX and YY) block n updates
+the accumulators as
+
+.. code-block:: text
+
+   k = 8 + B + step_a - gear - f_a
+   s = k - 16
+   D = (G + 2^(s-1)) >> s                   if s > 0
+   D = G << -s                              if s <= 0
+   D = min(max(D, -2^30), 2^30 - 1)
+   A = min(max(A + D - (A' >> L), -2^29), 2^29 - 1)
+
+G is the block sum of the tap, and the shifts are arithmetic. step_a is the
+step of the mode that output a adapts in (cma_step, rde_step or dd_step).
+That is the mode of the adaptation, except for an output rebuilt in RDE or DD
+(section 9.13.1), and in ADAPT_DD both outputs take dd_step. gear is the gear
+in force, B = floor(log2(ERR_SLOTS) / 2) (0 at P = 16, 1 at P = 128) and f_a
+is the CMA flag of the ring-level table (below) while output a adapts in CMA
+outside ADAPT_DD, 0 otherwise. k lies in 4 to 24. L is
+leak_shift, and the leak term A' >> L is zero when L is 0. A' and L are
+taken in the cycle before the add. A' equals A unless the previous
+update was added in that cycle, which happens only with updates in
+successive cycles (acc_beats = 1 and every beat valid), and then A' is the
+value before the previous update. The tap count (below) travels with its
+update. Accumulators of taps outside the tap count
+of section 9.5 (bank[set] of the beat on i_in_* at the block end) are set to
+zero after the add.
+
+A beat at P = 128 sums eight error slots, and the loop delay is eight times as
+many symbols as at P = 16, so B scales the step per error by about
+1/sqrt(ERR_SLOTS) to let one setting serve both builds. G is a sum over the
+errors of the block, so the step per error is 2^-k whatever acc_beats is.
+Fewer beats per update therefore leave the adaptation per symbol as it was
+and shorten the loop by the beats the block no longer waits for. The gear and
+the leak act per update, so at acc_beats = 1 the gear steps eight times as
+fast as at 8, and L must be three larger for the same leak per symbol.
 
 The CMA flag doubles the CMA step where the constellation allows it. With
 unit-power rings of kurtosis k = E``|s|^4`` (also the CMA modulus), CMA pulls
@@ -339,42 +400,121 @@ and at ratio 3 a doubled step does so (section 9.17), which is why the step
 depends on the ratio rather than on the register alone. The flag comes from
 the set of the output beat, like the RDE levels.
 
-The update takes three cycles after the block end (rounding add, shift and
-saturation, tap add) and the load follows in the fourth. A block end waits
-until the previous update has left the pipeline. The errors of the next block
-still come from beats filtered with the old taps for about 30 cycles, which
-the step values allow for.
+9.12.3 Leakage
+--------------
+
+Every update takes A' >> L from each accumulator of the four filters, a
+decay of 2^-L per update, in every mode. No update is made in hold, in
+ADAPT_OFF and during a flush, so no leak is made there either. The floor
+shift leaks a positive tap only from 2^(L - 16) LSB up and takes one
+accumulator LSB (2^-16 of a tap LSB) from every negative tap at large L,
+which has no measurable effect.
+
+Leakage bounds taps that no error drives, such as the taps above the signal
+band, whose gradient is noise alone. In DD and RDE the error pulls the
+output back to the programmed levels of section 9.11, so leakage leaves only
+a small gain deficit g. For a white input of power Px (LSB^2 per
+polarization) and N errors per update, DD settles where
+
+.. code-block:: text
+
+   g = 2^(k + 7 - L) / (N Px)
+
+which at the reset DD step, acc_beats of 8 and an input RMS of 150 at P = 16
+is 2^(7.5 - L), or 7.2e-4 (0.006 dB) at L = 18. Without the error the same
+leak would lower the level by 2^-L per update, 3 % per million symbols at
+P = 16 and L = 18. The leak drift test of section 9.17 checks the output
+level against the programmed radius over a long DD run.
+
+The table gives the output RMS over the programmed level in the last window
+of 65,536 symbols of that run (mimo_adapt_leak_drift, seed 1, input RMS 181,
+20 dB) at three shifts, beside the deficit the formula gives for that input,
+and the out-of-band tap energy (above 0.35 cycles per sample, against the
+band below 0.25) at the end of the run. It fell from -18.6 dB at the first
+update in every run. The runs at L = 0 and 14 were made with the same case
+and a leak_shift plusarg.
+
+=====  ====================  ===============  ===================
+L      Level, X and Y        Formula, g       Out-of-band energy
+=====  ====================  ===============  ===================
+0      0.9966, 0.9972        0                -29.54 dB
+14     0.9925, 0.9933        7.8e-3           -30.90 dB
+18     0.9963, 0.9970        4.9e-4           -29.80 dB
+=====  ====================  ===============  ===================
+
+The measured deficit is about half of the formula's, because the input is not
+white, and it scales with 2^-L as the formula does. At L = 18 it is 0.0002 to
+0.0003 (0.002 dB), and the level slope stays under 0.0003 per million symbols
+at every shift. On this link the out-of-band energy falls nearly as fast
+without leakage, so the run shows no drift that a stronger leak would have to
+stop. L = 18 is the proposed setting for acc_beats of 8, with a decay time of
+2^18 updates (about 33 million symbols at P = 16), and L = 21 gives the same
+leak per symbol at acc_beats of 1.
+
+9.12.4 Pipeline and loop delay
+------------------------------
+
+The rounding add is registered in the cycle of the block end, and the shift
+and clamp, the leak term and the accumulator add (with the choice of section
+9.13) take the next three cycles. The rounded taps are formed from the
+accumulator register without a register of their own, so the load follows
+the add by one cycle, and status.update and sing_event pulse with the load.
+The tap tests read the rounded taps through one register. A new block can
+end in every cycle, and the add closes its loop on the accumulator register
+in one cycle. A mode change or REINIT clears the gradient accumulators, drops
+every update in progress (also one in its last stage) and holds the gradient
+cleared for 8 cycles, so the first update after the change is computed only
+from errors of the new mode.
+
+The table gives the loop delay, in beats with every beat valid, from a beat
+entering the filter to the first beat filtered with an update that its
+errors closed, counted from the registers of each path. A block of acc_beats beats adds acc_beats - 1 beats for its
+first beat. The DD rows add the return of the DD error through the frequency
+estimator, the phase estimator and its DD stage (10, 112 and 13 cycles at
+P = 16 and 11, 117 and 16 at P = 128, frequency and phase recovery
+datasheet, latency section) to the 12 cycles of the filter.
+
+======  ===========  ===========  ==============================================
+Mode    P = 16       P = 128      Path
+======  ===========  ===========  ==============================================
+CMA     28           31           filter 12, error 7, row 1, gradient 4 + log2(ERR_SLOTS), update 4
+RDE     28           31           as CMA
+DD      156          168          filter 12, DD return 135 or 144, row 1, gradient, update 4
+======  ===========  ===========  ==============================================
+
+At P = 128 a block of 8 beats spans 1,024 symbols, so DD at acc_beats = 8 is
+bound by its delay of 168 beats, and acc_beats = 1 takes 7 beats off the
+delay of every error.
 
 After a mode change or REINIT the gear starts at the programmed gear and
 drops by one after every gear_updates updates, so each mode begins with a
-step 2^gear larger and ends at its own step. A mode change also clears the
-accumulators, drops an update in progress (also one in its last stage) and
-holds the gradient cleared for 8 cycles, so the first update after the change
-is computed only from errors of the new mode.
+step 2^gear larger and ends at its own step.
 
 9.13 Centering and singularity
 ==============================
 
-At every block end the energy profile of the current taps is checked before
-the update is applied. The tests see a tap load 15 cycles later, so for 15
-cycles after a load no move and no rebuild is made. With E_i = (sum over the four filters of
-``|h_ab[i]|^2``) >> 12, the centroid test is done without a divide:
+At every block end the energy profile of the rounded taps t is checked before
+the update is applied. The tests see a tap load 16 cycles later, so for 16
+cycles after a load no move and no rebuild is made. With E_i = (sum over the
+four filters of ``|t_ab[i]|^2``) >> 12, the centroid test is done without a
+divide:
 
 .. code-block:: text
 
    M = sum over i of (i - 15) E_i       T = sum over i of E_i
    late  : M >  2 T          early : M < -2 T
 
-If the taps are late (energy on old samples), every tap moves two positions
-towards tap 0 and c decreases by one. If they are early, every tap moves two
-positions towards tap 30 and c increases by one. The two taps shifted in are
-zero, and the filter output is unchanged apart from the taps shifted out. The
-gradient of that block is discarded, and the accumulators are cleared and
-held for 8 cycles, as after a rebuild. A move that would take c past plus or
-minus 4 is not made, and center_limit is set while c sits at either limit.
+If the taps are late (energy on old samples), every accumulator moves two
+positions towards tap 0 and c decreases by one. If they are early, every
+accumulator moves two positions towards tap 30 and c increases by one. The
+two accumulators shifted in are zero, and the filter output is unchanged
+apart from the taps shifted out. The gradient of that block is discarded,
+and the gradient accumulators are cleared and held for 8 cycles, as after a
+rebuild. A move that would take c past plus or minus 4 is not made, and
+center_limit is set while c sits at either limit.
 
-The singularity test uses the DC response of the current taps. With
-S_ab = (sum over i of h_ab[i]) >> 3,
+The singularity test uses the DC response of the rounded taps. With
+S_ab = (sum over i of t_ab[i]) >> 3,
 
 .. code-block:: text
 
@@ -384,24 +524,76 @@ S_ab = (sum over i of h_ab[i]) >> 3,
    singular : D < Q >> sing_shift
 
 so the test is about ``|det|^2`` < 2^-sing_shift (sum ``|h|^2``)^2. A unit centre
-spike has a ratio of 1/4 and the start set a ratio of 0.68. When singular, the update is applied and the Y
-taps are then rebuilt from the X taps, and sing_event pulses:
+spike has a ratio of 1/4 and the start set a ratio of 0.68. When singular,
+the X accumulators take the update, the Y accumulators are rebuilt from the
+X accumulators as they stood before it, and sing_event pulses:
 
 .. code-block:: text
 
-   hyy[i] =  conj(hxx[30 - i])
-   hyx[i] = -conj(hxy[30 - i])
+   Ayy[i] =  conj(Axx[30 - i])
+   Ayx[i] = -conj(Axy[30 - i])             -(-2^29) is taken as 2^29 - 1
 
 The test is then skipped for the next 16 updates. Without this pause a CMA
 transient whose X taps have a low DC gain would rebuild the Y taps at every
 block and keep them from converging. Centering takes priority over the
 singularity test at the same block end.
 
+9.13.1 Recovery after a rebuild
+-------------------------------
+
+The rebuild conjugates the common phase of the X filters, so a residual
+dispersion r in the X taps appears as 2 r on the rebuilt output, and DD
+cannot converge from there. A rebuild in ADAPT_CMA needs nothing more, because
+both outputs go on in CMA. A rebuild in ADAPT_RDE or ADAPT_DD keeps every tap
+and sends the Y output alone back to the blind modes, while X stays in the
+mode of the adaptation. The Y output then adapts
+
+1. by CMA for 32,768 / P beats with errors (32,768 symbols, 2,048 beats at
+   P = 16 and 256 at P = 128),
+2. then by RDE until 8 successive windows of 16 beats with errors each have
+   a Y error power sum of at most 131,072 (a mean of 8,192),
+
+and returns to the mode of the adaptation after that. The Y error power of a
+beat is p_y >> 8, saturated to 16 bits, with p_y the RDE value of error slot
+0 of the Y output in section 9.14, so a window mean equals what error_power
+would read with both outputs alike. The windows are counted only in the RDE
+part, and the count starts again at any window above the limit.
+
+While Y recovers, its errors are formed from the Y filter output as in
+section 9.11, in its own mode, and the gear in force applies. In ADAPT_RDE
+both errors come from the filter output, and Y takes cma_step with the CMA
+flag and then rde_step. In ADAPT_DD the X error comes from the phase
+estimator, and the Y error of the same beat is kept in an error line of 256
+rows, written by tag when it is formed and read with the DD error's tag, so
+both errors of a beat reach the gradient together. The DD error of Y is not
+used. Both errors then return with the DD loop delay, so Y takes dd_step
+without the CMA flag in both parts. Near the CMA level a CMA or RDE error is
+about as large as a DD error (both about 8 times the radius error), so this
+keeps the loop gain of DD. With the CMA step the rebuilt output of the
+rebuild test (section 9.17) diverged and was rebuilt 30 times. An error of Y
+formed in another mode than the one Y is now in is replaced by zero. The
+change from the CMA part to the RDE part, and the return, clear and hold the
+gradient accumulators for 8 cycles like a mode change, but restart neither
+the gear, the error power nor the coupling check.
+
+The rebuilt output carries the filter output of its adapting taps, which is
+not decodable until it has separated, and the stages after the filter see it
+as before. The sequencer sees the sing_event pulse and an error_power of
+65,535 at every update of the recovery, so neither the RDE nor the DD
+criterion can pass until Y is back in the mode of the adaptation. A change
+of the adaptation mode to ADAPT_CMA or ADAPT_OFF, a REINIT and a reset end
+the recovery. A change between ADAPT_RDE and ADAPT_DD does not, and a
+further rebuild starts it again from the CMA part.
+
+9.13.2 Start taps
+-----------------
+
 The adaptation starts hxx and hyy from a low-pass of 15 taps on taps 8 to 22,
 with hxy and hyx zero. The table gives the start taps, which
 gen_adapt_rom.py writes into gsv_adapt_rom_pkg as a Hann-windowed sinc with
 its cut-off at 0.33 cycles per sample and a DC gain of exactly 4096. Reset and
-reinit load this set with c = 0.
+reinit load this set into the accumulators (the tap value times 2^16) with
+c = 0.
 
 ==========  ======================================================
 Taps        Value
@@ -419,8 +611,8 @@ Taps        Value
 The signal ends at 0.3 cycles per sample (roll-off 0.2), and the noise at the
 filter input is white up to 0.5. The errors drive the taps above the signal
 band only through that noise, so those taps change about SNR times more
-slowly than the rest, and the filter has no tap leakage. A centre spike keeps
-its part above the band for the whole run and passes the noise there. On the
+slowly than the rest. Without leakage a centre spike keeps its part above
+the band for the whole run and passes the noise there. On the
 ``top_qpsk`` link the spike start decoded at a BER of 6.2e-4 and the low-pass
 start at 2.36e-4. The same part also held the centroid of a drifting tap set
 near the old centre (section 9.18).
@@ -436,22 +628,23 @@ Field         Width   Meaning
 ============  ======  ===========================================================
 mode          2       ADAPT_OFF, ADAPT_CMA, ADAPT_RDE or ADAPT_DD
 hold          1       taps frozen and gradient discarded
-cma_step      4       CMA step, 2^-(8 + B + cma_step - f)
-rde_step      4       RDE step, 2^-(8 + B + rde_step)
-dd_step       4       DD step, 2^-(8 + B + dd_step)
+cma_step      4       CMA step, 2^-(8 + B + cma_step - f) per error
+rde_step      4       RDE step, 2^-(8 + B + rde_step) per error
+dd_step       4       DD step, 2^-(8 + B + dd_step) per error
 gear          2       step 2^gear larger at a mode entry
 gear_updates  8       updates per gear
-acc_beats     8       error beats per update
+acc_beats     8       error beats per update, 0 taken as 1
 center_en     1       centering enabled
 sing_en       1       singularity test enabled
 sing_shift    4       singularity threshold 2^-sing_shift
 reinit        1       pulse, load the start set with c = 0
+leak_shift    5       tap leakage 2^-leak_shift per update, 0 off
 ============  ======  ===========================================================
 
 With mode ADAPT_OFF or hold high, no update is made and the gradient is
 cleared. A reinit pulse loads the start set and c = 0 in any mode, clears
-the gradient, restarts the gear and ends an update in progress. The table
-lists the status fields.
+the gradient, restarts the gear, ends a recovery and ends an update in
+progress. The table lists the status fields.
 
 ============  ======  ===========================================================
 Field         Width   Meaning
@@ -493,6 +686,9 @@ While the output check of section 9.15 finds the outputs coupled, error_power
 is taken as 65,535 at every update instead of the mean, so no threshold can
 pass a mixed pair. The sequencer also reads this value to run CMA past
 CMA_BLOCKS until the outputs are no longer coupled.
+
+While an output recovers from a rebuild (section 9.13.1), error_power is
+likewise 65,535 at every update.
 
 9.15 Output coupling check
 ==========================
@@ -561,10 +757,12 @@ Module                 Contents
 =====================  =============================================================
 gsv_mimo               slot window, tap capture, offset shift, tap count mask
 gsv_mimo_slice         products, adder trees, rounding and saturation of one slot
-gsv_adapt              error slots, windows, delay line, error choice, error power
-gsv_adapt_error        CMA and RDE errors
+gsv_adapt              error slots, windows, delay line, Y error line, error choice
+gsv_adapt_error        CMA and RDE errors, in the mode of each output
 gsv_adapt_grad         gradient products and block accumulators
-gsv_adapt_update       block control, tap update, centering and rebuild choice
+gsv_adapt_power        normalized error power
+gsv_adapt_recover      blind recovery of a rebuilt Y output
+gsv_adapt_update       block control, tap accumulators and leakage, centering and rebuild
 gsv_adapt_center       energy profile and centroid test
 gsv_adapt_sing         DC determinant test
 gsv_adapt_xcorr        output power covariance over the tap span
@@ -573,33 +771,34 @@ gsv_adapt_rom_pkg      ring levels and error power scales per ratio
 
 The table lists the concurrent assertions at the end of the modules.
 
-=======================  ================  ====================================================
-Assertion                Module            Check
-=======================  ================  ====================================================
-a_offset_range           gsv_mimo          a loaded offset lies in -4 to +4
-a_count_range            gsv_mimo          a valid beat has P - 1, P or P + 1 symbols
-a_num_taps               gsv_mimo          the tap count of a valid beat is odd and at least 7
-a_err_below_count        gsv_mimo          no error mark at or above count at the input
-a_sb_known               gsv_mimo          the output sideband is never unknown
-a_out_err_below_count    gsv_mimo          no error mark at or above count at the output
-a_sum_range              gsv_mimo_slice    the rounded sum stays within 21 bits
-a_row_tag                gsv_adapt         the delay-line row belongs to the error's beat
-a_dd_slot                gsv_adapt         a DD error sits on a stored error slot
-a_pow_sum                gsv_adapt         the running error-power sum equals its window
-a_err_count              gsv_adapt         at most ERR_SLOTS marks, all below count
-a_out_err_count          gsv_adapt         no returned error mark at or above count
-a_one_slot_each          gsv_adapt_error   at most ERR_SLOTS error marks per beat
-a_clear                  gsv_adapt_grad    a clear empties the accumulators
-a_beat_enabled           gsv_adapt_grad    a beat is counted only while enabled
-a_one_direction          gsv_adapt_center  never late and early at once, energy not negative
-a_energy_positive        gsv_adapt_sing    the energy input is not negative
-a_load_source            gsv_adapt_update  a load comes only from reinit or an update
-a_offset_range           gsv_adapt_update  the offset stays in -4 to +4
-a_block_after_update     gsv_adapt_update  a block ends only once the previous update has left
-a_fresh_after_mode       gsv_adapt_update  no update in the 8 cycles after a mode change
-a_scan_length            gsv_adapt_xcorr   the lag scan lasts nine cycles
-a_window_gap             gsv_adapt_xcorr   window ends are at least 13 cycles apart
-=======================  ================  ====================================================
+=======================  =================  ====================================================
+Assertion                Module             Check
+=======================  =================  ====================================================
+a_offset_range           gsv_mimo           a loaded offset lies in -4 to +4
+a_count_range            gsv_mimo           a valid beat has P - 1, P or P + 1 symbols
+a_num_taps               gsv_mimo           the tap count of a valid beat is odd and at least 7
+a_err_below_count        gsv_mimo           no error mark at or above count at the input
+a_sb_known               gsv_mimo           the output sideband is never unknown
+a_out_err_below_count    gsv_mimo           no error mark at or above count at the output
+a_sum_range              gsv_mimo_slice     the rounded sum stays within 21 bits
+a_row_tag                gsv_adapt          the delay-line row belongs to the error's beat
+a_dd_slot                gsv_adapt          a DD error sits on a stored error slot
+a_pow_sum                gsv_adapt_power    the running error-power sum equals its window
+a_err_count              gsv_adapt          at most ERR_SLOTS marks, all below count
+a_out_err_count          gsv_adapt          no returned error mark at or above count
+a_one_slot_each          gsv_adapt_error    at most ERR_SLOTS error marks per beat
+a_clear                  gsv_adapt_grad     a clear empties the accumulators
+a_beat_enabled           gsv_adapt_grad     a beat is counted only while enabled
+a_one_direction          gsv_adapt_center   never late and early at once, energy not negative
+a_energy_positive        gsv_adapt_sing     the energy input is not negative
+a_load_source            gsv_adapt_update   a load follows a change of the accumulators
+a_offset_range           gsv_adapt_update   the offset stays in -4 to +4
+a_fresh_after_mode       gsv_adapt_update   no update is added in the 8 cycles after a mode change
+a_recover_blind          gsv_adapt_recover  a recovering output adapts by CMA or RDE
+a_recover_start          gsv_adapt_recover  a recovery starts only with a rebuild
+a_scan_length            gsv_adapt_xcorr    the lag scan lasts nine cycles
+a_window_gap             gsv_adapt_xcorr    window ends are at least 13 cycles apart
+=======================  =================  ====================================================
 
 9.17 Verification
 =================
@@ -660,7 +859,42 @@ rde, P = 128   as rde at ratio 2, CMA for 256 cycles (32 blocks), over 800 cycle
 dd, P = 128    as dd over 600 cycles with DD latency 90 cycles
 dd chain       as dd with the DD latency of the whole chain, 140 cycles
 tag overrun    DD latency 253 cycles, a_row_tag must fire
+leak drift     QPSK at 20 dB, input RMS 181, CMA for 3,000 cycles and then DD at the programmed
+               radius 1024 with leak_shift 18, 125,000 cycles (2 million symbols). In windows of
+               65,536 symbols from symbol 16,000 the output RMS must end within 1 % of the
+               programmed level and its fitted slope stay under 0.5 % per million symbols
+rebuild cma    as dd with input RMS 256, decisions at 1024 and 137 ps/nm of residual dispersion,
+               the singularity test off and the Y errors from the X decisions until cycle 1,500,
+               then CMA with the test on. A collapsed window, at least one rebuild, separated
+               and dispersion below 0.03
+rebuild dd     as rebuild cma but DD throughout with the DD latency of 140 cycles. A collapsed
+               window, at least one rebuild, error_power at 65,535 for at least the 256
+               updates of the CMA part after it and below later, X below 0.06 in every block
+               of 1,024 symbols while Y recovers, separated and dispersion below 0.06 at the end
 =============  ==================================================================================
+
+In the rebuild dd case (seed 1) the rebuild comes at cycle 1,505, error_power
+reads 65,535 for 272 updates, the Y output returns to DD at cycle 3,774, and
+X stays at a dispersion of 0.015 or less meanwhile. With the recovery
+disabled in a copy of the design, DD alone also brought the rebuilt output
+back on this case (Y within 0.06 from block 94 of 187, against 79 with the
+recovery), so the unit case shows that the recovery works but not that DD
+fails without it. Its DD errors come from ideal QPSK decisions of the
+testbench at 25 dB, without the phase estimator of the receiver.
+
+The update case (mimo_adapt_update and mimo_adapt_update_p128) drives the
+update stage alone with random block gradients and controls in six phases,
+with a gear of 2 stepping down every 40 updates and a mode change between
+some of them. The phases are blocks of 8 beats in DD, blocks of one beat in
+successive cycles with leak_shift 18 and X in RDE while Y is in CMA with the
+CMA flag, strong leakage (3) with another CMA step, full-scale gradients at
+the smallest shift with a tap count of 21, leakage alone at leak_shift 6,
+and leak_shift 31 with Y in CMA in DD. Every accumulator change and every
+tap load must equal the fixed-point update of the reference model
+(taps_fixed in the model package), bit for bit, and the block schedule is
+derived from the rules of section 9.12, not taken from the design. The case
+dd, P = 128, also runs with acc_beats = 1 (mimo_adapt_dd_p128_acc1), one
+update per beat.
 
 The cma, reset, rde, dd, center and blind 1p5 cases also fail on any
 singularity event.
@@ -704,8 +938,12 @@ CMA k      SNR X, Y (dB)        Own and other source, X and Y    Rebuilds in CMA
 15         16.8, 16.0           0.98, 0.99 and 0.05, 0.05        5
 =========  ===================  ===============================  ================
 
-The case stays KNOWN because the Y output ends 2.2 dB below the model and CMA
-still rebuilds the Y taps. The doubled step is not safe at far rings. On the
+These figures were taken with 14-bit taps. With the tap accumulators of
+section 9.12.1 the same case ends at 16.9 and 17.3 dB on X and Y, after 5
+rebuilds, all in CMA (the run of the current design, not split by k). With
+the rounded taps loaded one cycle later it ended at 15.1 and 15.6 dB after 8
+rebuilds. The case stays KNOWN because X ends 1.35 dB below the model and
+CMA still rebuilds the Y taps. The doubled step is not safe at far rings. On the
 ratio 3 link above (run_adapt.py rde_3p0 with 18 dB and a DGD of 0.85 T,
 CMA for 2,048 cycles) cma_step 7 left both outputs below 0.4 on every source
 with 21 rebuilds, and with the rebuild disabled at 0.38 and 0.50 on their own
@@ -716,7 +954,7 @@ sources. cma_step 8 separated them there (0.998 and 0.993, ring dispersion
 ===========
 
 The table gives the top-level links that still miss their targets, at P = 16
-and seed 1 with the low-pass start of section 9.13. The ratio links carry a
+and seed 1 with the low-pass start of section 9.13.2. The ratio links carry a
 1 GHz offset and 300 kHz of linewidth, and the QPSK link is the one of
 ``top_qpsk``.
 
@@ -731,6 +969,37 @@ top_ratio_3p0     not LOCKED, FREQ timed out twice           not measured       
 On ``top_qpsk`` the CMA flag brought LOCKED forward from 97,024 to 88,576
 symbols, while the BER stayed near its former 2.36e-4 (73 errors against
 60.5 allowed, and 55 in a run before the gradient pipeline change).
+
+With the tap accumulators, the programmed DD levels and the recovery of
+section 9.13.1, ``top_qpsk`` locks after 100,928 symbols and decodes at
+1.55e-4 (50 errors, within its bound with the count allowance), and
+``top_clean`` locks after 100,992 symbols without a bit error in 483,840.
+``top_rotation`` locks after 100,992 symbols and decodes at 2.65e-4 against
+a bound of 5.3e-3, and ``top_clean_p128`` locks after 163,328 symbols without
+a bit error in 508,032. ``top_interrupts`` no longer locks. Its second attempt
+enters FRAME at cycle 14,984 and frame sync has not locked when the budget
+ends at cycle 16,388, where the design before these changes entered FRAME at
+14,920 and locked at 15,700 (251,200 symbols). The error power and the
+coupling check read alike in the two runs. The table gives the same case on
+copies of the design. The last three rows were run on the version that
+loaded the rounded taps one cycle later, which failed in the same way.
+
+===============================================  ==========================================
+Copy                                             top_interrupts
+===============================================  ==========================================
+as built                                         second attempt ends in FRAME, not LOCKED
+one cycle more before the load                   the same state sequence, not LOCKED
+that version with the recovery disabled          the same state sequence, not LOCKED
+that version with updates rounded to whole LSBs  LOCKED at the first attempt, 129,536 symbols
+===============================================  ==========================================
+
+The last copy rounds every update to D = round(G 2^-k) 2^16, as the 14-bit
+taps did, and keeps the rest of the design. The fraction bits alone
+therefore change the outcome. The link is the marginal one of the 16 dB
+acquisition, and the CMA and RDE trajectory decides whether FRAME locks, so
+the result says nothing yet about which arithmetic acquires it more
+reliably. Runs over more realizations of the link are needed before the
+test can pass again.
 
 At ratio 1.5 (16 dB) and without the CMA flag, RDE started on mixed outputs.
 At LOCKED the X output still held the Y source 7.6 dB below its own, with noise
