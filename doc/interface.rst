@@ -317,7 +317,7 @@ Offset  Register      Field           Bits     Access  Reset    Seq  Meaning
 0x328   ADAPT_STEP    DD_STEP         11:8     RW      10       no   DD tap step, as CMA_STEP
 0x328   ADAPT_STEP    GEAR            13:12    RW      0        no   step 2^GEAR larger after a mode entry
 0x328   ADAPT_STEP    GEAR_UPDATES    23:16    RW      16       no   updates before each gear shift
-0x328   ADAPT_STEP    LEAK_SHIFT      28:24    RW      0        no   tap leakage 2^-k per update, 0 off
+0x328   ADAPT_STEP    LEAK_SHIFT      28:24    RW      18       no   tap leakage 2^-k per update, 0 off
 ======  ============  ==============  =======  ======  =======  ===  ==========================================
 
 The register reads back what software wrote, not the value driven by the
