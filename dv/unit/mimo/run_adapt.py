@@ -5,6 +5,7 @@
 
 import argparse
 import json
+import re
 import subprocess
 import sys
 from pathlib import Path
@@ -238,6 +239,9 @@ def main():
     out = sim.build_dir(f"mimo/adapt_{args.case}_p{args.p}_s{args.seed}{args.tag}")
     write_stimulus(channel_options(link), args.p, args.seed, out)
 
+    if args.case == "tag_overrun":
+        # Verilator stops at the first failed assertion unless its error limit is raised
+        plusargs = plusargs + ["verilator+error+limit+1000000"]
     ok, output = sim.simulate([ROOT / "rtl/common/common.f", ROOT / "rtl/mimo/mimo.f",
                                HERE / "tb_adapt.f"], "tb_gsv_adapt", seed=args.seed,
                               plusargs=[f"dir={out}"] + plusargs, params={"P": args.p},
@@ -245,10 +249,14 @@ def main():
                               log=out / "sim.log")
     print(output[-3000:])
     if args.case == "tag_overrun":
-        # The errors come back after their rows were rewritten, which the tag check must catch.
-        caught = "a_row_tag" in output and "adapt run:" in output
-        print("tag check fired" if caught else "tag check did not fire")
-        sys.exit(0 if caught and not ok else 1)
+        # The errors come back after their rows were rewritten, which the tag check must
+        # catch. The testbench counts the failures itself, because one simulator exits
+        # with an error on a failed assertion and the other, with its limit raised, does not.
+        found = re.search(r"^row tag failures: (\d+)", output, flags=re.M)
+        failures = int(found.group(1)) if found else 0
+        caught = "a_row_tag" in output and "adapt run:" in output and failures > 0
+        print(f"tag check fired {failures} times" if caught else "tag check did not fire")
+        sys.exit(0 if caught else 1)
     if not ok:
         print("simulation failed")
         sys.exit(1)

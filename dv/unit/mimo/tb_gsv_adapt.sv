@@ -211,6 +211,7 @@ module tb_gsv_adapt
   // stored window of each error slot must equal the samples the filter multiplies.
   int row_checks = 0;
   int row_errors = 0;
+  int row_tag_failures = 0;
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_row_check
     always @(posedge clk) begin
@@ -423,11 +424,23 @@ module tb_gsv_adapt
              cycles, out_symbols, updates, sing_events);
     // Convergence and separation are judged from the dump by the NumPy checker.
     $display("delay-line rows checked against the filter: %0d", row_checks);
+    $display("row tag failures: %0d", row_tag_failures);
     if (updates == 0) $error("no tap update was made");
     else if (out_symbols == 0) $error("no output symbols");
     else if (row_checks == 0 || row_errors != 0) $error("%0d row mismatches", row_errors);
     else $display("TEST PASSED: %0d checks", updates + row_checks);
     $finish;
   end
+
+  // ---------------------------------------------------------------------------
+  // Row tag failures
+  // ---------------------------------------------------------------------------
+  // The property of a_row_tag in gsv_adapt, counted here through its action
+  // block, so the count reaches the summary in a simulator that stops at a
+  // failed assertion only when its error limit allows it to go on.
+  a_row_tag_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_adapt.err_valid_r && u_adapt.mode_active |-> u_adapt.row_seq == u_adapt.err_seq_r)
+  else row_tag_failures++;
 
 endmodule
