@@ -16,6 +16,7 @@ import sim  # noqa: E402
 HARNESSES = {
     "out": (["rtl/common/common.f", "rtl/back/back.f", "dv/formal/out/tb.f"], "tb_out_props"),
     "commit": (["rtl/common/common.f", "dv/formal/commit/tb.f"], "tb_commit_props"),
+    "elastic": (["rtl/common/common.f", "rtl/tr/tr.f", "dv/formal/elastic/tb.f"], "tb_elastic_props"),
 }
 
 

@@ -25,7 +25,6 @@ module gsv_tr_elastic_formal #(
   logic [2:0] o_fill;
   logic o_held;
   logic o_err;
-  logic past_valid_r;
 
   // ---------------------------------------------------------------------------
   // Input samples carry consecutive sequence numbers
@@ -43,9 +42,6 @@ module gsv_tr_elastic_formal #(
       if (o_valid) out_seq_r <= out_seq_r + W'(2 * o_count);
     end
   end
-
-  initial past_valid_r = 1'b0;
-  always_ff @(posedge i_clk) past_valid_r <= 1'b1;
 
   gsv_tr_elastic #(
       .P(P),
@@ -65,19 +61,22 @@ module gsv_tr_elastic_formal #(
   );
 
   // ---------------------------------------------------------------------------
-  // Environment
-  // ---------------------------------------------------------------------------
-  always @(*) begin
-    if (!past_valid_r) assume (!i_rst_n);
-    assume (i_count >= $bits(i_count)'(2 * P - 1) && i_count <= $bits(i_count)'(2 * P + 1));
-  end
-
-  // ---------------------------------------------------------------------------
   // Every sample leaves once, in order
   // ---------------------------------------------------------------------------
   logic [W-1:0] pending;
 
   assign pending = in_seq_r - out_seq_r;
+
+`ifdef FORMAL
+  logic past_valid_r;
+
+  initial past_valid_r = 1'b0;
+  always_ff @(posedge i_clk) past_valid_r <= 1'b1;
+
+  always @(*) begin
+    if (!past_valid_r) assume (!i_rst_n);
+    assume (i_count >= $bits(i_count)'(2 * P - 1) && i_count <= $bits(i_count)'(2 * P + 1));
+  end
 
   always @(posedge i_clk) begin
     if (past_valid_r && i_rst_n) begin
@@ -98,5 +97,58 @@ module gsv_tr_elastic_formal #(
       assert (o_held == pending[0]);
     end
   end
+`else
+  int failures = 0;
+
+  a_no_err :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_err)
+  else begin
+    failures++;
+    $error("a_no_err");
+  end
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_slot
+    for (genvar h = 0; h < 2; h++) begin : g_half
+      a_in_order :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          o_valid && 2 * s + h < 2 * int'(o_count) |-> o_data[s][h] == out_seq_r + W'(2 * s + h))
+      else begin
+        failures++;
+        $error("a_in_order slot %0d half %0d", s, h);
+      end
+    end
+  end
+
+  a_pending_out :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid |-> pending == W'(o_fill) + W'(2 * o_count))
+  else begin
+    failures++;
+    $error("a_pending_out");
+  end
+  a_pending_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_valid |-> pending == W'(o_fill))
+  else begin
+    failures++;
+    $error("a_pending_held");
+  end
+
+  for (genvar k = 0; k < 4; k++) begin : g_buffer
+    a_buffer_order :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        k < int'(o_fill) |-> u_dut.buf_r[k] == in_seq_r - W'(o_fill) + W'(k))
+    else begin
+      failures++;
+      $error("a_buffer_order row %0d", k);
+    end
+  end
+
+  a_held_parity :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_held == pending[0])
+  else begin
+    failures++;
+    $error("a_held_parity");
+  end
+`endif
 
 endmodule
