@@ -257,14 +257,9 @@ module gsv_tr_freq
   logic        [       DET_W-1:0] angle_mag;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  always_comb begin
-    logic [RSUM_W-1:0] spread;
-    spread = (rot_re_r ^ (rot_re_r << 1)) | (rot_im_r ^ (rot_im_r << 1));
-    rot_sh = '0;
-    for (int b = 0; b < RSUM_W; b++) begin
-      if (spread[b] && b > DET_W - 1) rot_sh = ROT_SH_W'(b - (DET_W - 1));
-    end
-  end
+  assign rot_sh = ROT_SH_W'(norm_shift(
+      norm_spread(NORM_IN_W'(rot_re_r)) | norm_spread(NORM_IN_W'(rot_im_r)), DET_W
+  ));
 
   // feed_r: 0 normalize the rotation, 1 rotation, 2 block, then the trace
   always_ff @(posedge i_clk) begin
@@ -428,5 +423,7 @@ module gsv_tr_freq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) idle_count_r == $countones(idle_hist_r));
   a_load_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_freq_load |=> !o_freq_load);
+  a_norm_width :
+  assert property (@(posedge i_clk) RSUM_W <= NORM_IN_W);
 
 endmodule

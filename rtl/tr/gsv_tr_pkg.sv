@@ -28,4 +28,25 @@ package gsv_tr_pkg;
     logic                      elastic_err;  // pulse, fill out of range
   } tr_status_t;
 
+  // ---------------------------------------------------------------------------
+  // Block-floating normalization
+  // ---------------------------------------------------------------------------
+  localparam int NORM_IN_W = 64;  // widest value a shift is taken of
+
+  typedef logic [NORM_IN_W-1:0] norm_spread_t;
+
+  // Bits where a value differs from the bit below it. The value is passed
+  // sign-extended, so no bit above its own width is set.
+  function automatic norm_spread_t norm_spread(logic signed [NORM_IN_W-1:0] value);
+    return value ^ (value << 1);
+  endfunction
+
+  // Right shift that brings every value of the OR-ed spreads into out_w bits
+  function automatic int norm_shift(norm_spread_t spread, int out_w);
+    int top;
+    top = 0;
+    for (int b = 0; b < NORM_IN_W; b++) if (spread[b]) top = b;
+    return (top > out_w - 1) ? top - (out_w - 1) : 0;
+  endfunction
+
 endpackage

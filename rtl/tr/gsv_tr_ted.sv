@@ -4,6 +4,7 @@
 
 module gsv_tr_ted
   import gsv_pkg::*;
+  import gsv_tr_pkg::*;
 #(
     parameter int P = 16,
     parameter int ANGLE_W = 12,
@@ -312,13 +313,10 @@ module gsv_tr_ted
   localparam int ACC_SH_W = $clog2(ACC_W);
 
   function automatic logic [ACC_SH_W-1:0] acc_shift(sums_t values);
-    logic [ACC_W-1:0] spread;
-    logic [ACC_SH_W-1:0] top;
+    norm_spread_t spread;
     spread = '0;
-    for (int k = 0; k < SUMS; k++) spread |= values[k] ^ (values[k] << 1);
-    top = '0;
-    for (int b = 0; b < ACC_W; b++) if (spread[b]) top = ACC_SH_W'(b);
-    return (int'(top) > NORM_W - 1) ? ACC_SH_W'(int'(top) - (NORM_W - 1)) : '0;
+    for (int k = 0; k < SUMS; k++) spread |= norm_spread(NORM_IN_W'(values[k]));
+    return ACC_SH_W'(norm_shift(spread, NORM_W));
   endfunction
 
   sums_t                acc_d_r;
@@ -492,6 +490,8 @@ module gsv_tr_ted
   // ---------------------------------------------------------------------------
   a_tree_latency :
   assert property (@(posedge i_clk) g_tree[0].u_tree.LATENCY == TREE_LAT);
+  a_norm_width :
+  assert property (@(posedge i_clk) ACC_W <= NORM_IN_W);
   a_parity_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !$isunknown(i_parity));
   a_count_range :
