@@ -4,7 +4,7 @@
 
 import numpy as np
 
-from . import tx
+from . import channel, tx
 
 CORDIC_GAIN = 1.6467602581210654
 CORDIC_GAIN_Q14 = 26980
@@ -18,17 +18,6 @@ WARM_BLOCKS = 8
 # -----------------------------------------------------------------------------
 # Symbol streams
 # -----------------------------------------------------------------------------
-def ring_symbols(rng, n, ratio, qpsk=False):
-    """Return (symbols, m) at unit mean power, m the angle index 0..7 (even m outer)."""
-    if qpsk:
-        q = rng.integers(0, 4, n)
-        return np.exp(1j * np.pi / 2 * q), 2 * q
-    m = rng.integers(0, 8, n)
-    inner, outer = tx.ring_radii(ratio)
-    radius = np.where(m % 2 == 0, outer, inner)
-    return radius * np.exp(1j * np.pi / 4 * m), m
-
-
 def beat_counts(rng, beats, p, odd_fraction=0.15):
     """Counts P-1, P or P+1 per beat."""
     choice = rng.random(beats)
@@ -45,7 +34,6 @@ def carrier_beats(rng, counts, valid, slots, amplitude, ratio, qpsk, phase, snr_
     phase(k, pol) gives the carrier phase in radians of stream symbol k, and
     one_ring(cycle) sends QPSK points in ring 8QAM mode where it is true.
     """
-    noise = 0.0 if snr_db is None else amplitude / np.sqrt(2) * 10 ** (-snr_db / 20)
     cycles = len(counts)
     x = np.zeros((cycles, slots), complex)
     y = np.zeros((cycles, slots), complex)
@@ -57,10 +45,8 @@ def carrier_beats(rng, counts, valid, slots, amplitude, ratio, qpsk, phase, snr_
         k = position + np.arange(n)
         single = qpsk or (one_ring is not None and one_ring(c))
         for pol, out in ((0, x), (1, y)):
-            s, _ = ring_symbols(rng, n, ratio, single)
-            out[c, :n] = amplitude * s * np.exp(1j * phase(k, pol))
-            if noise:
-                out[c, :n] += noise * (rng.standard_normal(n) + 1j * rng.standard_normal(n))
+            s, _ = tx.random_points(rng, n, ratio, single)
+            out[c, :n] = amplitude * channel.add_noise(s * np.exp(1j * phase(k, pol)), snr_db, rng)
         position += n
     return x, y
 

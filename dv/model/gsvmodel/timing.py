@@ -11,24 +11,8 @@ SPAN = 24
 
 
 # -----------------------------------------------------------------------------
-# Pulse and symbols
+# Symbols
 # -----------------------------------------------------------------------------
-def rrc(t, beta=tx.ROLL_OFF):
-    """Unit-energy root-raised-cosine pulse, t in symbols."""
-    t = np.asarray(t, dtype=float)
-    out = np.empty_like(t)
-    near0 = np.abs(t) < 1e-9
-    edge = np.abs(np.abs(4 * beta * t) - 1) < 1e-9
-    rest = ~(near0 | edge)
-    out[near0] = 1 - beta + 4 * beta / np.pi
-    out[edge] = beta / np.sqrt(2) * ((1 + 2 / np.pi) * np.sin(np.pi / (4 * beta))
-                                     + (1 - 2 / np.pi) * np.cos(np.pi / (4 * beta)))
-    tr = t[rest]
-    out[rest] = (np.sin(np.pi * tr * (1 - beta)) + 4 * beta * tr * np.cos(np.pi * tr * (1 + beta))) \
-        / (np.pi * tr * (1 - (4 * beta * tr) ** 2))
-    return out
-
-
 def symbols(rng, count, qpsk=False, ring_ratio=2.0):
     """Random points of the link constellation in label order, unit mean power."""
     points, _ = tx.constellation(qpsk, ring_ratio)
@@ -54,7 +38,7 @@ class Channel:
         for d in range(-SPAN, SPAN + 1):
             k = k0 + d
             ok = (k >= 0) & (k < comp.size)
-            acc[ok] += comp[k[ok]] * rrc(t[ok] - k[ok])
+            acc[ok] += comp[k[ok]] * tx.rrc_pulse(t[ok] - k[ok])
         return acc
 
     def sample(self, t):

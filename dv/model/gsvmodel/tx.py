@@ -197,6 +197,22 @@ def rrc_response(nfft, sps=2, beta=ROLL_OFF):
     return h
 
 
+def rrc_pulse(t, beta=ROLL_OFF):
+    """Unit-energy root-raised-cosine pulse, t in symbols."""
+    t = np.asarray(t, dtype=float)
+    out = np.empty_like(t)
+    near0 = np.abs(t) < 1e-9
+    edge = np.abs(np.abs(4 * beta * t) - 1) < 1e-9
+    rest = ~(near0 | edge)
+    out[near0] = 1 - beta + 4 * beta / np.pi
+    out[edge] = beta / np.sqrt(2) * ((1 + 2 / np.pi) * np.sin(np.pi / (4 * beta))
+                                     + (1 - 2 / np.pi) * np.cos(np.pi / (4 * beta)))
+    tr = t[rest]
+    out[rest] = (np.sin(np.pi * tr * (1 - beta)) + 4 * beta * tr * np.cos(np.pi * tr * (1 + beta))) \
+        / (np.pi * tr * (1 - (4 * beta * tr) ** 2))
+    return out
+
+
 def shape(symbols, sps=2):
     """Circular RRC shaping over the whole burst; unit energy per symbol."""
     n = symbols.shape[-1] * sps

@@ -59,14 +59,14 @@ def generate(path, p, seed, case):
 
     # Transmitted superframes, structure by position
     frame = tx.Frame(pilot_n, frame_k, qpsk, ratio)
-    points, outer = tx.ring_points(qpsk, ratio)
+    _, outer = tx.ring_points(qpsk, ratio)
     start = int(rng.integers(length))
     total = frames * length
     t = np.arange(total)
     pos = (t + start) % length
     kind = frame.kinds()[pos].astype(int)
     ref = frame.references()[:, pos]
-    sent = points[rng.integers(len(points), size=(2, total))]
+    sent, _ = tx.random_points(rng, (2, total), ratio, qpsk)
     known = kind != tx.KIND_DATA
     stop = None
     if case.endswith("loss"):
