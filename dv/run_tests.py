@@ -51,6 +51,7 @@ def collect(extra=()):
 # wins.
 CLASSES = [
     # pattern on the command                   seconds  cores   GB  time-out
+    (r"make -s coverage",                         1500,     4, 6.0,     5400),
     (r"registers .*--verilator",                   700,     2, 3.5,     None),
     (r"lint-verilator-128",                        560,     1, 7.5,     3600),
     (r"make -s mutants",                           300,     4, 2.5,     None),
@@ -77,7 +78,8 @@ def cost(test):
 
 def time_limit(test, default):
     """The P = 128 Verilator lint had no time-out as a make target, and takes
-    25 minutes on a loaded machine, so its class sets a longer one."""
+    25 minutes on a loaded machine, and the coverage job runs every unit test
+    again, so their classes set longer ones."""
     for pattern, _, _, _, limit in CLASSES:
         if pattern.search(test[2]):
             return limit or default
@@ -112,14 +114,14 @@ THREAD_LIMITS = {name: "1" for name in ("OMP_NUM_THREADS", "OPENBLAS_NUM_THREADS
 
 
 class Run:
-    def __init__(self, test, log):
+    def __init__(self, test, log, cores=1):
         self.test = test
         self.log = log
         self.start = time.time()
         self.handle = log.open("w")
+        env = {**os.environ, **THREAD_LIMITS, "GSV_CORES": str(cores)}
         self.proc = subprocess.Popen(test[2], shell=True, cwd=ROOT, stdout=self.handle,
-                                     stderr=subprocess.STDOUT, env={**os.environ, **THREAD_LIMITS},
-                                     start_new_session=True)
+                                     stderr=subprocess.STDOUT, env=env, start_new_session=True)
 
     def kill(self):
         try:
@@ -165,7 +167,7 @@ def fill(pending, running, jobs, memory_gb, timeout, report):
                 if time.time() - waiting.setdefault(test[0], time.time()) > BACKFILL_WAIT:
                     break
                 continue
-            running.append(Run(test, ROOT / "build" / "logs" / f"{test[0]}.log"))
+            running.append(Run(test, ROOT / "build" / "logs" / f"{test[0]}.log", cores))
             pending.remove(test)
             used_cores += cores
             used_memory += gigabytes

@@ -8,6 +8,7 @@ import os
 import shlex
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
@@ -118,8 +119,22 @@ def verilate(filelists, top, folder, seed, plusargs, params, timeout=1800):
 # Coverage run in Verilator, selected by GSV_COVERAGE=<folder>
 # -----------------------------------------------------------------------------
 # One build serves every run with the same sources, top and parameters, so a
-# lock keeps two runs from building the same model at once.
+# lock keeps two runs from building the same model at once. Two builds may run
+# together, so that the long top-level build does not hold up the unit builds.
 COVER_POINTS = ROOT / "dv" / "coverage" / "cover.f"
+BUILD_SLOTS = 2
+
+
+def build_slot(models):
+    while True:
+        for slot in range(BUILD_SLOTS):
+            handle = open(models / f"build{slot}.lock", "w")
+            try:
+                fcntl.flock(handle, fcntl.LOCK_EX | fcntl.LOCK_NB)
+                return handle
+            except BlockingIOError:
+                handle.close()
+        time.sleep(1)
 
 
 def coverage_run(filelists, top, seed, plusargs, params, randinit, cwd, log, timeout):
@@ -139,9 +154,8 @@ def coverage_run(filelists, top, seed, plusargs, params, randinit, cwd, log, tim
         if failed.exists():
             return False, "verilator build failed\n" + failed.read_text()[-4000:]
         if not binary.exists():
-            # One build at a time, whatever the number of runs, to bound memory
-            with open(folder / "models" / "build.lock", "w") as build_lock:
-                fcntl.flock(build_lock, fcntl.LOCK_EX)
+            # At most BUILD_SLOTS builds at a time, whatever the number of runs, to bound memory
+            with build_slot(folder / "models"):
                 ok, output = verilator_build(sources, top, model, params, COVERAGE_FLAGS, timeout)
             if not ok:
                 failed.write_text(output)

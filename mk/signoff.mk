@@ -17,5 +17,9 @@ formal:
 # -----------------------------------------------------------------------------
 # Line and branch coverage of the unit tests in Verilator
 # -----------------------------------------------------------------------------
+# In the regression queue the runner grants the job its cores in GSV_CORES
+COVERAGE_JOBS ?= $(or $(GSV_CORES),$(SIGNOFF_JOBS))
+COVERAGE_ARGS ?=
+
 coverage:
-	python3 dv/coverage/run.py -j $(SIGNOFF_JOBS)
+	python3 dv/coverage/run.py -j $(COVERAGE_JOBS) $(COVERAGE_ARGS)

@@ -11,6 +11,7 @@ import re
 import shutil
 import subprocess
 import sys
+import threading
 import time
 from collections import defaultdict
 from pathlib import Path
@@ -28,6 +29,19 @@ SKIPS = [
     (re.compile(r"--verilator"), "Verilator build of its own, without coverage"),
     (re.compile(r"run_top\.py (selftest|selfcheck)"), "testbench self-test, no RTL"),
 ]
+
+# The top-level testbench takes about eight minutes to build in Verilator, so
+# only these cases run it. They add the register map and a full acquisition
+# to what the unit tests reach.
+TOP_CASES = ["top_registers", "top_clean"]
+
+# Tests run in a copy of the tree, so that their build folders do not clash
+# with those of the same tests run in the simulator beside this job.
+COPY = ["rtl", "dv", "tools", "mk", "Makefile"]
+
+# One numeric thread per test, as in the regression runner
+THREAD_LIMITS = {name: "1" for name in ("OMP_NUM_THREADS", "OPENBLAS_NUM_THREADS", "MKL_NUM_THREADS",
+                                        "NUMEXPR_NUM_THREADS")}
 
 # Top-level runs start from zeroed state. From a random state, assertions of
 # the testbench and the units fire at the first clock edge, before the
@@ -68,14 +82,25 @@ def interleave(tests):
     return ordered
 
 
+def copy_tree(tree):
+    shutil.rmtree(tree, ignore_errors=True)
+    tree.mkdir(parents=True)
+    for item in COPY:
+        source = ROOT / item
+        if source.is_dir():
+            shutil.copytree(source, tree / item, ignore=shutil.ignore_patterns("__pycache__"))
+        else:
+            shutil.copy2(source, tree / item)
+
+
 def run_test(test, folder, timeout):
     name, command = test
-    env = dict(os.environ, GSV_COVERAGE=str(folder), GSV_COVERAGE_TEST=name)
+    env = dict(os.environ, GSV_COVERAGE=str(folder), GSV_COVERAGE_TEST=name, **THREAD_LIMITS)
     if "run_top.py" in command:
         env.update(TOP_START)
     start = time.time()
     try:
-        proc = subprocess.run(command, shell=True, cwd=ROOT, env=env, capture_output=True,
+        proc = subprocess.run(command, shell=True, cwd=folder / "tree", env=env, capture_output=True,
                               text=True, timeout=timeout)
         output, code = proc.stdout + proc.stderr, proc.returncode
     except subprocess.TimeoutExpired:
@@ -125,7 +150,7 @@ def span_lines(span, default):
     return lines
 
 
-def read_points(merged):
+def read_points(merged, tree):
     lines = defaultdict(int)
     branches = defaultdict(int)
     users = defaultdict(int)
@@ -138,10 +163,10 @@ def read_points(merged):
         path = Path(os.path.normpath(point.get("f", "")))
         kind = point.get("t", "")
         # Cover points of the test plan are bound in from dv/coverage
-        if not (path.is_relative_to(ROOT / "rtl")
-                or (kind == "user" and path.is_relative_to(HERE))):
+        if not (path.is_relative_to(tree / "rtl")
+                or (kind == "user" and path.is_relative_to(tree / "dv" / "coverage"))):
             continue
-        rel = str(path.relative_to(ROOT))
+        rel = str(path.relative_to(tree))
         hits = int(count)
         if kind == "line":
             blocks[(rel, int(point.get("l", 0)), point.get("o", ""))] += hits
@@ -234,6 +259,48 @@ def percent(hit, total):
 
 
 # -----------------------------------------------------------------------------
+# Memory of the job
+# -----------------------------------------------------------------------------
+class MemoryWatch(threading.Thread):
+    """Samples the resident memory of this process and all its descendants."""
+
+    def __init__(self, period=2.0):
+        super().__init__(daemon=True)
+        self.period = period
+        self.peak_gb = 0.0
+        self.done = threading.Event()
+
+    def total_gb(self):
+        parents = {}
+        resident = {}
+        page = os.sysconf("SC_PAGE_SIZE")
+        for entry in Path("/proc").iterdir():
+            if not entry.name.isdigit():
+                continue
+            try:
+                stat = (entry / "stat").read_text()
+                pages = int((entry / "statm").read_text().split()[1])
+            except (OSError, ValueError, IndexError):
+                continue
+            fields = stat[stat.rindex(")") + 2:].split()
+            parents[int(entry.name)] = int(fields[1])
+            resident[int(entry.name)] = pages * page
+        mine = {os.getpid()}
+        grown = True
+        while grown:
+            grown = False
+            for pid, parent in parents.items():
+                if parent in mine and pid not in mine:
+                    mine.add(pid)
+                    grown = True
+        return sum(resident.get(pid, 0) for pid in mine) / 2**30
+
+    def run(self):
+        while not self.done.wait(self.period):
+            self.peak_gb = max(self.peak_gb, self.total_gb())
+
+
+# -----------------------------------------------------------------------------
 # Report
 # -----------------------------------------------------------------------------
 def main():
@@ -248,15 +315,21 @@ def main():
     args = parser.parse_args()
 
     folder = Path(args.out).resolve()
+    tree = folder / "tree"
     (folder / "logs").mkdir(parents=True, exist_ok=True)
     (folder / "status").mkdir(parents=True, exist_ok=True)
     report = []
+    began = time.time()
+    watch = MemoryWatch()
+    watch.start()
 
     # Runs
     tests = collect(args.pattern)
     runnable = []
     for name, command in tests:
         reason = next((why for rule, why in SKIPS if rule.search(command)), None)
+        if not reason and "run_top.py" in command and name not in TOP_CASES:
+            reason = "top-level case outside the coverage set"
         if any(fnmatch.fnmatch(name, glob) for glob in args.skip):
             reason = "left out of this run"
         if reason:
@@ -275,6 +348,9 @@ def main():
             stale += list((folder / "status").iterdir())
         for path in stale:
             path.unlink()
+        # A run that adds to earlier data keeps their tree, as it keeps their models
+        if not (args.keep and tree.exists()):
+            copy_tree(tree)
         with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
             for line in pool.map(lambda t: run_test(t, folder, args.timeout), runnable):
                 print(line, flush=True)
@@ -290,7 +366,7 @@ def main():
     if merge.returncode != 0:
         sys.exit("verilator_coverage could not merge:\n" + merge.stderr)
 
-    lines, branches, users, inferred = read_points(merged)
+    lines, branches, users, inferred = read_points(merged, tree)
     rules = read_exclusions(HERE / "exclusions.txt")
 
     # Totals per unit and per file
@@ -362,6 +438,15 @@ def main():
     if unreached:
         below = True
         report.append("RTL files no passing test reached: " + ", ".join(unreached))
+    # A test that fails or does not build in Verilator fails the job, even
+    # where the rest of the data meets the target.
+    failed = [line.split()[2] if line.startswith("no build") else line.split()[1]
+              for line in report if line.startswith(("fail", "no build"))]
+    if failed:
+        below = True
+        report.append("tests failed or not built in Verilator: " + ", ".join(failed))
+    watch.done.set()
+    report.append(f"wall {time.time() - began:.0f} s, peak memory of the job {watch.peak_gb:.1f} GB")
 
     detail = [f"{rel:48s} line {percent(v[0], v[1]):5.1f} ({v[0]}/{v[1]})  "
               f"branch {percent(v[2], v[3]):5.1f} ({v[2]}/{v[3]})  "
