@@ -6,7 +6,10 @@ Three parts of the design are proved with SymbiYosys at small sizes, because
 simulation reaches their corner cases only by chance: the elastic stage of
 timing recovery, the output port and the parameter-set commit. Line and branch
 coverage of the unit tests is measured in Verilator, because the simulator
-counts neither. ``make formal`` and ``make coverage`` run the two.
+counts neither. Both run in the regression queue. The proofs and the
+simulator runs of their properties are lines of the test lists, and coverage
+is one line of the CI checks. ``make formal`` and ``make coverage`` run them
+on their own.
 
 15.8.1 Proof harnesses
 ======================
@@ -28,7 +31,9 @@ search for traces that reach the scenarios the properties are about, so a
 property that holds only because its trigger is unreachable shows up as an
 unreached cover.
 
-The table lists the proof lines with their run times on the build machine.
+The table lists the proof lines with their run times in one ``make formal``
+run on the shared build machine, one line at a time. A bounded line states
+the depth to which no failure exists, and says nothing of longer traces.
 
 .. list-table::
    :header-rows: 1
@@ -48,48 +53,59 @@ The table lists the proof lines with their run times on the build machine.
      - P = 2, FIFO of 16
      - PDR
      - unbounded
-     - 33 s, proved
+     - 15 s, proved
    * - formal_out_stream_p2
      - P = 2, FIFO of 16
      - bounded model check
-     - 21 cycles from reset
-     - 31 s, no failure
+     - bounded, 21 cycles from reset
+     - 16 s, no failure
    * - formal_out_cover_p2
      - P = 2
      - cover search
      - 21 cycles
-     - 9 s, all reached
+     - 5 s, all reached
    * - formal_commit_t2_l3
      - FFT_T = 2, line of 3 stages, compensator output after 2
      - PDR
      - unbounded
-     - 29 s, proved
+     - 5 s, proved
    * - formal_commit_t4_l6
      - FFT_T = 4, line of 6 stages, compensator output after 3
      - PDR
      - unbounded
-     - 15 s, proved
+     - 9 s, proved
    * - formal_commit_cover
      - FFT_T = 4, line of 6 stages, compensator output after 3
      - cover search
      - 40 cycles
-     - 8 s, all reached
+     - 1 s, all reached
    * - formal_commit_shift_stages
      - FFT_T = 4, line of 6 stages, compensator output after 3, shifting
        stages allowed
      - PDR
      - unbounded
-     - 41 s, proved
+     - 17 s, proved
    * - formal_commit_split
      - FFT_T = 2, line of 12 stages, compensator output after 6, shifting
        stages allowed
      - PDR
      - unbounded
-     - 48 s, proved
+     - 31 s, proved
 
 The simulator runs of the same properties are formal_out_sim_p16 and
-formal_out_sim_p2 (20,000 cycles each) and formal_commit_sim_p128_l12 and
-formal_commit_sim_p16_l80 (40,000 cycles each). All four pass.
+formal_out_sim_p2 (20,000 cycles each), formal_commit_sim_p128_l12 and
+formal_commit_sim_p16_l80 (40,000 cycles each), and formal_elastic_sim_p16
+and formal_elastic_sim_p2 (20,000 cycles each). All six pass in the same
+``make formal`` run, which took 107 s of wall time and at most 0.14 GB in
+one process.
+
+The elastic-stage harness checks that every sample leaves once and in order.
+Each input sample carries a sequence number, and the properties compare the
+output slots, the buffered samples, the fill and the half-symbol flag with
+the numbers taken in and given out. Its random traffic leans in turn towards
+short and long input beats, so that the fill reaches both ends, and resets
+the stage every 3,000 cycles. With the half-symbol flag tied low in a copy of
+the stage, the slot-order property failed in the P = 16 run.
 
 15.8.2 Output port
 ==================
@@ -200,17 +216,41 @@ parameter.
 15.8.5 Coverage
 ===============
 
-``make coverage`` runs every GATE line of the unit ``tests.txt`` files and of
-the top-level list with ``GSV_COVERAGE`` set to a build folder. The simulation
-wrapper then builds the testbench in Verilator with line, branch and user
-coverage and assertions on, runs it with the same plusargs and seed, and keeps
-one coverage file per run. A model is built once per testbench and parameter
-set, one build at a time, and every run that does not add to earlier data
-rebuilds its models. Only passing runs count. The files are merged and counted
-per source line and per branch arm over all instances, for the RTL under
-``rtl/`` only. Proof lines, P = 128 lines, lint lines, testbench self-tests
-and lines that make a Verilator build of their own are skipped, so the figures
-are for the regression size P = 16.
+``make coverage`` runs every GATE line of the unit ``tests.txt`` files and the
+top-level cases top_registers and top_clean with ``GSV_COVERAGE`` set to a
+build folder. The simulation wrapper then builds the testbench in Verilator
+with line, branch and user coverage and assertions on, runs it with the same
+plusargs and seed, and keeps one coverage file per run. A model is built once
+per testbench and parameter set, at most two builds at a time, so that the
+build of the top-level testbench (about eight minutes) does not hold up the
+unit builds. Every run that does not add to earlier data rebuilds its models.
+The files are merged and counted per source line and per branch arm over all
+instances, for the RTL under ``rtl/`` only. Proof lines, P = 128 lines, lint
+lines, testbench self-tests, lines that make a Verilator build of their own
+and the other top-level cases are skipped, so the figures are for the
+regression size P = 16.
+
+The tests run in a copy of ``rtl/``, ``dv/``, ``tools/``, ``mk/`` and the
+Makefile inside the coverage folder. The same tests run in the simulator in
+the same queue, and the copy keeps their stimulus and result folders apart.
+Each test gets one thread for the numeric libraries, as in the regression
+runner.
+
+The job fails on any of the following:
+
+- a unit under 90 % of lines or under 90 % of branches
+- an RTL file that no passing run reached
+- a cover point of the test plan that no passing run hit
+- a test that fails or does not build in Verilator, whatever the figures
+
+It ends with its wall time and the peak resident memory of the job and every
+process under it, sampled every 2 s.
+
+In the CI queue the job is the line ``coverage`` of the CI checks. The
+runner grants it 4 cores, or all of them on a smaller machine, and passes
+the number in ``GSV_CORES``, which sets how many tests ``make coverage`` runs
+at once. Its cost class plans 6 GB, starts it first and gives it a time-out
+of 90 minutes.
 
 The top-level runs start from a zeroed state instead of the random state they
 get in the simulator. From a random state, assertions fire at the first clock
