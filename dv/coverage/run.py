@@ -8,6 +8,7 @@ import concurrent.futures
 import fnmatch
 import os
 import re
+import resource
 import shutil
 import subprocess
 import sys
@@ -446,7 +447,9 @@ def main():
         below = True
         report.append("tests failed or not built in Verilator: " + ", ".join(failed))
     watch.done.set()
-    report.append(f"wall {time.time() - began:.0f} s, peak memory of the job {watch.peak_gb:.1f} GB")
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    report.append(f"wall {time.time() - began:.0f} s, processor {usage.ru_utime + usage.ru_stime:.0f} s, "
+                  f"peak memory of the job {watch.peak_gb:.1f} GB")
 
     detail = [f"{rel:48s} line {percent(v[0], v[1]):5.1f} ({v[0]}/{v[1]})  "
               f"branch {percent(v[2], v[3]):5.1f} ({v[2]}/{v[3]})  "
