@@ -264,8 +264,8 @@ module tb_gsv_adapt
       out_symbols <= out_symbols + int'(out_count);
     end
     if (rst_n && status.update) begin
-      $fwrite(log_fd, "update %0d %0d %0d %0d %0d\n", cycles, status.error_power, status.offset,
-              status.sing_event, status.center_limit);
+      $fwrite(log_fd, "update %0d %0d %0d %0d %0d\n", cycles, status.error_power,
+              int'(status.offset), status.sing_event, status.center_limit);
       updates <= updates + 1;
     end
     if (rst_n && tap_load) begin
