@@ -686,96 +686,136 @@ adaptation are written that way. The coverage script therefore credits such
 an arm with the executions of its ``if`` statement less those of its ``else``
 arm and prints how many arms it credited.
 
-The table gives the figures per unit. The front end, compensator, timing
-recovery, MIMO and adaptation, carrier, frame sync and demapper figures were
-taken in one pass of unit tests alone, ahead of the frame-sync split into
-``gsv_fs_front.sv``. Every P = 16 unit test of the front end, timing recovery
-and frame sync ran. The MIMO and adaptation figures come from a later pass of
-every P = 16 MIMO unit test on the merged tree. Of the other units, these tests ran: ``cdc_gen_p16``,
-``cdc_fft_p16_forward``, ``cdc_sqnr_pos_up``, ``cdc_commit``, ``cdc_reset``,
-``cdc_scan``, ``carrier_foe_pull_pos``, ``carrier_unwrap_w8_pos``, ``carrier_tags_unknown``,
-``carrier_tracker_collapse``, ``back_demap_p16``, ``back_demap_p16_randinit``,
-``back_out_random_p16``, ``back_out_full_p16``, ``ctrl_los`` and
-``ctrl_commit_seq``. The rest did not finish in time on the shared machine.
-The monitors, control and common cells figures come from the earlier full
-run, which also ran the top-level tests, on the tree before the
-timing-recovery lock detector was split off.
+The figures below come from one coverage folder filled by several
+``make coverage`` runs on this tree, each adding to the data of the ones
+before it (``--keep``), because the shared build machine was loaded at 20 to
+50 runnable processes on 8 cores. Together they ran 139 of the 143 runs that
+the job selects, and all 139 passed. cdc_sqnr_neg_up, cdc_sqnr_neg_down,
+cdc_ready_soft and cdc_gen_p16 had not finished when the figures were read.
+The top-level cases are top_registers and top_clean. mimo_adapt_center_early
+first failed in Verilator on a printing fault of its testbench (below) and
+passed after the fix.
 
-==========================  ============  ======  ============  ========  ===========  ========
-Unit                        Lines         Line %  Branches      Branch %  Run          Result
-==========================  ============  ======  ============  ========  ===========  ========
-Front end                   173 of 173     100.0  59 of 60          98.3  this pass    met
-Dispersion compensator      176 of 177      99.4  151 of 158        95.6  this pass    met
-Timing recovery             476 of 478      99.6  207 of 214        96.7  this pass    met
-MIMO and adaptation         327 of 330      99.1  117 of 124        94.4  merged       met
-Carrier                     440 of 443      99.3  203 of 210        96.7  this pass    met
-Frame sync                  414 of 415      99.8  150 of 158        94.9  this pass    met
-Demapper and output         191 of 191     100.0  79 of 80          98.8  this pass    met
-Monitors                    548 of 562      97.5  215 of 218        98.6  earlier      met
-Control                     421 of 425      99.1  143 of 148        96.6  earlier      met
-Common cells                33 of 33       100.0  24 of 24         100.0  earlier      met
-==========================  ============  ======  ============  ========  ===========  ========
+The table gives the figures per unit.
 
-The table lists what the passing unit tests still leave unreached, with the
-reason.
+==========================  ============  ======  ============  ========  ========
+Unit                        Lines         Line %  Branches      Branch %  Result
+==========================  ============  ======  ============  ========  ========
+Front end                   174 of 174     100.0  61 of 62          98.4  met
+Dispersion compensator      244 of 245      99.6  167 of 172        97.1  met
+Timing recovery             483 of 490      98.6  218 of 222        98.2  met
+MIMO and adaptation         381 of 386      98.7  142 of 148        95.9  met
+Carrier                     449 of 449     100.0  214 of 218        98.2  met
+Frame sync                  460 of 461      99.8  168 of 176        95.5  met
+Demapper and output         191 of 191     100.0  79 of 80          98.8  met
+Monitors                    548 of 562      97.5  215 of 218        98.6  met
+Control                     437 of 437     100.0  154 of 156        98.7  met
+Common cells                33 of 33       100.0  24 of 24         100.0  met
+==========================  ============  ======  ============  ========  ========
 
-==========================  =============  ==================================================
-File                        Lines          Not reached
-==========================  =============  ==================================================
-fe/gsv_fe_agc.sv            150            AGC gain clamp at zero. With the fastest shift
-                                           the step at P = 16 stays below the gain, so no
-                                           test reaches it. It is not proved unreachable.
-mimo/gsv_adapt_error.sv     53, 54         error saturation, which needs an equalizer input
-                                           far above the AGC level
-mimo/gsv_adapt_grad.sv      44             gradient sum overflow
-mimo/gsv_adapt_update.sv    161, 162       step saturation
-mimo/gsv_adapt_update.sv    329-331        centering toward newer taps, which no GATE case
-                                           asks for (cover point c_adapt_center_newer)
-mimo/gsv_adapt_update.sv    85             a block of zero beats, which no test programs
-mimo/gsv_mimo.sv            172            a tap read past the last tap
-==========================  =============  ==================================================
+The lowest figures are the branches of frame sync (95.5 %) and of the MIMO
+and adaptation (95.9 %). Both units, the coefficient generator of the
+compensator and the control unit are being changed, so their figures will
+move with those changes.
+
+Packages are measured like any other file. A package that holds only types,
+constants and tables has no line or branch points, and neither have the
+packages of control, monitor tap analysis and timing recovery, whose
+functions Verilator inlines into the calling expressions. These files are
+listed in the exclusions with that reason, so that the check of reached
+files passes. The normalization shift of the detector and of the frequency
+measurement is such a package function. Its search loop had its own line
+and branch points while it was an ``always_comb`` block of the frequency
+measurement, and has none now.
+
+The table lists the lines and branch arms that the passing tests leave
+unreached, for the files under 95 % in either figure. Only the reasons given
+were worked out.
+
+==============================  ===============  ==================================================
+File                            Lines            Not reached
+==============================  ===============  ==================================================
+back/gsv_fs_apply.sv            88               one arm of 6
+back/gsv_mon_recip.sv           171, 201         one arm of 16 and one line
+back/gsv_mon_taps_resp.sv       38-46            the case items of the eighth-turn cosine table,
+                                                 each of which only returns. Whether Verilator
+                                                 misses their hits as it does for an ``if`` arm
+                                                 of that form was not checked
+carrier/gsv_carrier_rotate.sv   114              one arm of 6
+carrier/gsv_cpe_window.sv       70               one arm of 16
+cdc/gsv_cdc_coef.sv             102, 103, 115,   four arms of 36 and one line
+                                128, 349
+cdc/gsv_cdc_deframer.sv         34               one arm of 18
+ctrl/gsv_ctrl_los.sv            44, 59           two arms of 8
+fe/gsv_fe_agc.sv                150              AGC gain clamp at zero, not proved unreachable
+mimo/gsv_adapt_error.sv         53, 54           error saturation, which needs an equalizer input
+                                                 far above the AGC level
+mimo/gsv_adapt_grad.sv          44               gradient sum overflow
+mimo/gsv_adapt_update.sv        161, 162         step saturation
+mimo/gsv_adapt_xcorr.sv         102-106          five lines of the adder tree
+tr/gsv_tr_jump.sv               47, 188, 194-    three arms of 34 and five lines
+                                196, 197, 252,
+                                253
+tr/gsv_tr_loop.sv               152, 153         two lines
+==============================  ===============  ==================================================
 
 The cover points of the test plan are bound into the units in coverage
-builds only. The table lists each point, what it shows, the test meant to hit
-it and whether a passing run of this pass hit it. A point marked not this pass
-is hit by a test that did not run again after the point was added. Twenty-one of
-the 26 points were hit, so the cover-point target is not yet met.
+builds only. The table lists each point, what it shows and the test meant
+to hit it. Every point was hit by a passing run of these runs.
 
-======================  ============================================  =========================  ==============
-Cover point             Shows                                         Test                       Hit
-======================  ============================================  =========================  ==============
-c_fe_rho_max            Gram-Schmidt correlation held at plus 2       fe_p16_limits              yes
-c_fe_rho_min            Gram-Schmidt correlation held at minus 2      fe_p16_limits              yes
-c_fe_gain_max           Gram-Schmidt gain held at 4                   fe_p16_limits              yes
-c_fe_gain_zero          Gram-Schmidt gain held at 0                   fe_p16_limits              yes
-c_fe_agc_max            AGC gain held at 16                           fe_p16_limits              yes
-c_fe_power_full         block power saturated                         fe_p16_limits              yes
-c_fe_power_acc_full     block power accumulator saturated             fe_p16_limits              yes
-c_tr_lock_gained        lock detector asserts o_locked                tr_lock_clears_on_loss     yes
-c_tr_lock_lost          lock detector drops o_locked                  tr_lock_clears_on_loss     yes
-c_tr_short_beat         elastic stage emits P - 1 symbols             tr_chain_back_to_back      yes
-c_tr_long_beat          elastic stage emits P + 1 symbols             tr_chain_back_to_back      yes
-c_adapt_center_older    taps moved one place older                    mimo_adapt_center          yes
-c_adapt_center_newer    taps moved one place newer                    none                       no
-c_adapt_rebuild         singular taps rebuilt                         mimo_adapt_sing            yes
-c_adapt_reinit          taps reinitialized                            mimo_adapt_reset           yes
-c_adapt_mode_change     adaptation mode changed                       mimo_adapt_rde             yes
-c_cdc_bank_done         coefficient bank generated                    cdc_gen_p16                yes
-c_cdc_scan_done         dispersion scan finished                      cdc_scan                   yes
-c_fs_lock               frame sync locks                              back_fs_r15_p16            yes
-c_fs_slip_repair        slip repaired from two pilots                 back_fs_slipat_p16         not this pass
-c_fs_step               phase step reported                           back_fs_slipat9_p16        not this pass
-c_cpe_collapse          ring tracker enters collapse                  carrier_tracker_collapse   yes
-c_cpe_recover           ring tracker leaves collapse                  carrier_tracker_collapse   yes
-c_seq_locked            sequencer reaches LOCKED                      ctrl_seq                   not this pass
-c_seq_los               sequencer enters LOS                          ctrl_los                   yes
-c_seq_los_exit          SCAN entered from LOS                         ctrl_los                   not this pass
-======================  ============================================  =========================  ==============
+======================  ============================================  =========================
+Cover point             Shows                                         Test
+======================  ============================================  =========================
+c_fe_rho_max            Gram-Schmidt correlation held at plus 2       fe_p16_limits
+c_fe_rho_min            Gram-Schmidt correlation held at minus 2      fe_p16_limits
+c_fe_gain_max           Gram-Schmidt gain held at 4                   fe_p16_limits
+c_fe_gain_zero          Gram-Schmidt gain held at 0                   fe_p16_limits
+c_fe_agc_max            AGC gain held at 16                           fe_p16_limits
+c_fe_power_full         block power saturated                         fe_p16_limits
+c_fe_power_acc_full     block power accumulator saturated             fe_p16_limits
+c_tr_lock_gained        lock detector asserts o_locked                tr_lock_clears_on_loss
+c_tr_lock_lost          lock detector drops o_locked                  tr_lock_clears_on_loss
+c_tr_short_beat         elastic stage emits P - 1 symbols             tr_chain_back_to_back
+c_tr_long_beat          elastic stage emits P + 1 symbols             tr_chain_back_to_back
+c_adapt_center_older    taps moved one place older                    mimo_adapt_center
+c_adapt_center_newer    taps moved one place newer                    mimo_adapt_center_early
+c_adapt_rebuild         singular taps rebuilt                         mimo_adapt_sing
+c_adapt_reinit          taps reinitialized                            mimo_adapt_reset
+c_adapt_mode_change     adaptation mode changed                       mimo_adapt_rde
+c_cdc_bank_done         coefficient bank generated                    cdc_gen_p16
+c_cdc_scan_done         dispersion scan finished                      cdc_scan
+c_fs_lock               frame sync locks                              back_fs_r15_p16
+c_fs_slip_repair        slip repaired from two pilots                 back_fs_slipat_p16
+c_fs_step               phase step reported                           back_fs_slipat9_p16
+c_cpe_collapse          ring tracker enters collapse                  carrier_tracker_collapse
+c_cpe_recover           ring tracker leaves collapse                  carrier_tracker_collapse
+c_seq_locked            sequencer reaches LOCKED                      ctrl_seq
+c_seq_los               sequencer enters LOS                          ctrl_los
+c_seq_los_exit          SCAN entered from LOS                         ctrl_los
+======================  ============================================  =========================
+
+The point c_adapt_center_newer is hit by mimo_adapt_center_early, whose
+training errors are 3.5 symbols early, the mirror of mimo_adapt_center, so
+the window offset ends at plus 2 or plus 3. A first case with errors 0.5
+symbol early (mimo_adapt_center_newer) stays KNOWN. Its errors lie inside
+the one-symbol threshold of the centroid test, so no move is due, and its
+expected offset of plus 1 or plus 2 was wrong.
+
+The time and memory of the job were measured on the same runs, with one or
+two runs at a time on the loaded machine. The durations of the 139 runs add
+up to 6,308 s, builds included. Where the processor time of a ``make
+coverage`` run was taken, it was 67 to 98 % of its wall time. The longest
+runs were cdc_commit (767 s), top_registers (628 s, most of it the build of
+the top-level testbench), cdc_reset (575 s) and mimo_adapt_cma (359 s with
+its build). 43 models were built. The peak resident memory of a run of one
+test at a time was 6.7 GB, reached while the top-level testbench was built.
 
 Before the fixes below, 37 unit tests failed in Verilator that pass in the
 simulator. Thirty-six failed on their testbench and one on a difference in
-how the two simulators stop at a failed assertion. Thirty-six of them now
-pass. None showed an RTL difference between the simulators. The table gives each group, its cause
+how the two simulators stop at a failed assertion. Thirty-six of them
+passed after the fixes, and mimo_adapt_tag_overrun passes in both
+simulators since its testbench counts the failures itself. None showed an
+RTL difference between the simulators. The table gives each group, its cause
 and its result now.
 
 =================================  ====================================  ==========================================
@@ -819,10 +859,13 @@ ctrl_los, ctrl_commit_seq          testbench: the APB model assertion    the con
                                    the first clock edge, because the     cycles in Verilator builds, both pass
                                    random start reaches the DUT
                                    registers and the ``$past`` values
-mimo_adapt_tag_overrun             expected assertion: Verilator stops   fails in Verilator only, left in the
-                                   at the first failed assertion, so     coverage list, not an RTL difference
-                                   the run summary that the test also
-                                   looks for is never printed
+mimo_adapt_tag_overrun             expected assertion: Verilator stops   the testbench counts the failures of
+                                   at the first failed assertion, so     the row-tag property through an
+                                   the run summary that the test also    action block and prints the count,
+                                   looks for is never printed            and the driver raises Verilator's
+                                                                         error limit for this case. Both
+                                                                         simulators count 1,708 failures and
+                                                                         the test passes in both
 =================================  ====================================  ==========================================
 
 15.7 Known issues
