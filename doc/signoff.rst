@@ -249,8 +249,9 @@ process under it, sampled every 2 s.
 In the CI queue the job is the line ``coverage`` of the CI checks. The
 runner grants it 4 cores, or all of them on a smaller machine, and passes
 the number in ``GSV_CORES``, which sets how many tests ``make coverage`` runs
-at once. Its cost class plans 6 GB, starts it first and gives it a time-out
-of 90 minutes.
+at once. Its cost class plans 9 GB, starts it first and gives it a time-out
+of 90 minutes. Run one test at a time, the job reached 6.7 GB while the
+top-level testbench was built (verification datasheet, section 15.6.1).
 
 The top-level runs start from a zeroed state instead of the random state they
 get in the simulator. From a random state, assertions fire at the first clock
