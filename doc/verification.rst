@@ -689,12 +689,11 @@ arm and prints how many arms it credited.
 The figures below come from one coverage folder filled by several
 ``make coverage`` runs on this tree, each adding to the data of the ones
 before it (``--keep``), because the shared build machine was loaded at 20 to
-50 runnable processes on 8 cores. Together they ran 139 of the 143 runs that
-the job selects, and all 139 passed. cdc_sqnr_neg_up, cdc_sqnr_neg_down,
-cdc_ready_soft and cdc_gen_p16 had not finished when the figures were read.
-The top-level cases are top_registers and top_clean. mimo_adapt_center_early
-first failed in Verilator on a printing fault of its testbench (below) and
-passed after the fix.
+50 runnable processes on 8 cores. Together they made all 143 runs that the
+job selects, and all passed. The top-level cases are top_registers and
+top_clean. mimo_adapt_center_early first failed in Verilator on a printing
+fault of its testbench (below) and passed after the fix. The report over the
+merged data meets every target and exits with success.
 
 The table gives the figures per unit.
 
@@ -802,12 +801,13 @@ the one-symbol threshold of the centroid test, so no move is due, and its
 expected offset of plus 1 or plus 2 was wrong.
 
 The time and memory of the job were measured on the same runs, with one or
-two runs at a time on the loaded machine. The durations of the 139 runs add
-up to 6,308 s, builds included. Where the processor time of a ``make
-coverage`` run was taken, it was 67 to 98 % of its wall time. The longest
+two runs at a time on the loaded machine. The durations of the 143 runs add
+up to 6,814 s, builds included. Where the processor time of a ``make
+coverage`` run was taken, it was 0.67 to 1.22 times its wall time, the
+higher figures where builds compiled on two threads. The longest
 runs were cdc_commit (767 s), top_registers (628 s, most of it the build of
 the top-level testbench), cdc_reset (575 s) and mimo_adapt_cma (359 s with
-its build). 43 models were built. The peak resident memory of a run of one
+its build). 47 models were built. The peak resident memory of a run of one
 test at a time was 6.7 GB, reached while the top-level testbench was built.
 
 Before the fixes below, 37 unit tests failed in Verilator that pass in the
