@@ -345,6 +345,15 @@ is the unrepaired slack. The ``fe_skew`` and ``carrier_rotate`` runs were
 repeated alone after their constant tables were split into two halves
 (section 15.10.3), and gave the same cells, area and slacks.
 
+``tr_ted`` and ``tr`` were repeated alone (``make synth SYNTH_ONLY=tr_ted``
+and ``SYNTH_ONLY=tr``) after the normalization shift of the detector and of
+the frequency measurement became one function of the timing package.
+``tr_ted`` gave the cells, area and slacks of the table. ``tr`` was run on
+the tree before and after the change. It gave 127,329 and 127,436 cells,
+19,094 and 19,107 um2, an estimate slack of 0 and +6 ps and an unrepaired
+slack of -1,048 and -867 ps. The worst path ends in the NCO in both runs,
+and no path of the frequency measurement is among the five worst of either.
+
 .. list-table::
    :header-rows: 1
    :widths: 10 12 12 8 10 10 6 32
