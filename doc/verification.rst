@@ -718,11 +718,11 @@ compensator and the control unit are being changed, so their figures will
 move with those changes.
 
 Packages are measured like any other file. A package that holds only types,
-constants and tables has no line or branch points, and neither have the
-packages of control, monitor tap analysis and timing recovery, whose
-functions Verilator inlines into the calling expressions. These files are
-listed in the exclusions with that reason, so that the check of reached
-files passes. The normalization shift of the detector and of the frequency
+constants and tables has no line or branch points. The packages of control,
+monitor tap analysis and timing recovery hold functions, but their functions
+are called inside expressions and Verilator records no point in these files
+either. These files are listed in the exclusions with that reason, so that
+the check of reached files passes. The normalization shift of the detector and of the frequency
 measurement is such a package function. Its search loop had its own line
 and branch points while it was an ``always_comb`` block of the frequency
 measurement, and has none now.
