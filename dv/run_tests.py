@@ -47,10 +47,13 @@ def collect(extra=()):
 # 8-core machine, but the P = 128 top-level tests rank below the P = 16 ones
 # because each grows to 6 GB and would otherwise wait beside the P = 128
 # lint with cores idle. The figures are fixed here from measured runs, so no
-# timing is carried from one run to the next. The first matching pattern
-# wins.
+# timing is carried from one run to the next. The coverage job reached
+# 6.7 GB one test at a time while the top-level testbench was built, and two
+# builds and two more runs may join that with four tests at once. The first
+# matching pattern wins.
 CLASSES = [
     # pattern on the command                   seconds  cores   GB  time-out
+    (r"make -s coverage",                         1500,     4, 9.0,     5400),
     (r"registers .*--verilator",                   700,     2, 3.5,     None),
     (r"lint-verilator-128",                        560,     1, 7.5,     3600),
     (r"make -s mutants",                           300,     4, 2.5,     None),
@@ -77,7 +80,8 @@ def cost(test):
 
 def time_limit(test, default):
     """The P = 128 Verilator lint had no time-out as a make target, and takes
-    25 minutes on a loaded machine, so its class sets a longer one."""
+    25 minutes on a loaded machine, and the coverage job runs every unit test
+    again, so their classes set longer ones."""
     for pattern, _, _, _, limit in CLASSES:
         if pattern.search(test[2]):
             return limit or default
@@ -112,14 +116,14 @@ THREAD_LIMITS = {name: "1" for name in ("OMP_NUM_THREADS", "OPENBLAS_NUM_THREADS
 
 
 class Run:
-    def __init__(self, test, log):
+    def __init__(self, test, log, cores=1):
         self.test = test
         self.log = log
         self.start = time.time()
         self.handle = log.open("w")
+        env = {**os.environ, **THREAD_LIMITS, "GSV_CORES": str(cores)}
         self.proc = subprocess.Popen(test[2], shell=True, cwd=ROOT, stdout=self.handle,
-                                     stderr=subprocess.STDOUT, env={**os.environ, **THREAD_LIMITS},
-                                     start_new_session=True)
+                                     stderr=subprocess.STDOUT, env=env, start_new_session=True)
 
     def kill(self):
         try:
@@ -165,7 +169,7 @@ def fill(pending, running, jobs, memory_gb, timeout, report):
                 if time.time() - waiting.setdefault(test[0], time.time()) > BACKFILL_WAIT:
                     break
                 continue
-            running.append(Run(test, ROOT / "build" / "logs" / f"{test[0]}.log"))
+            running.append(Run(test, ROOT / "build" / "logs" / f"{test[0]}.log", cores))
             pending.remove(test)
             used_cores += cores
             used_memory += gigabytes
