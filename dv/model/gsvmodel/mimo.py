@@ -177,40 +177,18 @@ def output_covariance(x, y, span=4):
 
 
 # -----------------------------------------------------------------------------
-# Blind reference: the floating-point equalizer of the receiver, CMA then RDE
+# Blind reference: the receiver's equalizer in double precision, CMA then RDE
 # -----------------------------------------------------------------------------
 def blind_reference(samples, fmt, ratio, settings=None):
-    """Outputs of the receiver's own equalizer on T/2 samples [2, 2n].
+    """Outputs of the receiver's equalizer on T/2 samples [2, 2n] at their own level.
 
-    The steps, block and CMA length are those of rx_float.Settings, so the
-    result is what the floating-point receiver reaches on the same input.
+    CMA runs for CMA_BLOCKS and on while the outputs are coupled, then RDE to
+    the end, with the register values of settings (reset values by default).
     """
-    from . import rx_float
+    from dataclasses import replace
 
-    settings = settings or rx_float.Settings()
-    qpsk = fmt == "qpsk"
-    sig = samples / np.sqrt(np.mean(np.abs(samples) ** 2) * 2)
-    eq = rx_float.Equalizer(settings.taps)
-    # one leading zero puts the centre tap on the symbol samples, which sit at even indices
-    win = eq.windows(np.concatenate([np.zeros((2, 1)), sig, np.zeros((2, settings.taps))], axis=1))
-    inner, outer, power = ring_levels(ratio, qpsk)
-    scale = 1.0 / np.sqrt(power)
-    r2 = 1.0 if qpsk else CMA_RADIUS ** 2 * scale ** 2
-    threshold = (inner + outer) / 2 * scale
+    from . import equalizer
 
-    def cma(y, k0, k1):
-        return y * (r2 - np.abs(y) ** 2)
-
-    def rde(y, k0, k1):
-        if qpsk:
-            return y * (1 - np.abs(y) ** 2)
-        mag = np.abs(y)
-        target = np.where(mag >= threshold, outer * scale, inner * scale)
-        return y * (target ** 2 - mag ** 2)
-
-    stop = min(settings.cma_symbols, win.shape[1])
-    eq.run(win, cma, settings.cma_step, settings.block, 0, stop)
-    if eq.fix_singular():
-        eq.run(win, cma, settings.cma_step, settings.block, 0, stop)
-    eq.run(win, rde, settings.rde_step, settings.block, 0, stop)
-    return eq.run(win, rde, settings.rde_step, settings.block)
+    settings = replace(settings or equalizer.AdaptSettings(), input_rms=None)
+    eq = equalizer.AdaptiveEqualizer(ratio, fmt == "qpsk", settings, blind=True)
+    return eq.run(np.asarray(samples, complex))

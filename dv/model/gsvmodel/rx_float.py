@@ -5,22 +5,17 @@
 from dataclasses import dataclass, field
 
 import numpy as np
-from numpy.lib.stride_tricks import sliding_window_view
 
-from . import channel, tx
+from . import channel, equalizer, tx
 
 
 @dataclass
 class Settings:
     dispersion: float = 0.0       # ps/nm, programmed
+    matched: bool = True          # receive filter folded into the compensator
     tone_block: int = 512         # samples per clock-tone estimate
     tone_smooth: int = 33         # blocks in the timing smoother
-    taps: int = 15
-    block: int = 16               # symbols per tap update
-    cma_step: float = 2e-3
-    rde_step: float = 1e-3
-    dd_step: float = 1e-3
-    cma_symbols: int = 16384
+    adapt: equalizer.AdaptSettings = field(default_factory=equalizer.AdaptSettings)
     foe_window: int = 4096
     cpe_window: int = 32
     cpe_window2: int = 32
@@ -105,59 +100,53 @@ def recover_timing(sig, settings):
 
 
 # -----------------------------------------------------------------------------
-# 2x2 equalizer, block updates
+# 2x2 equalizer, the receiver's adaptation and mode sequence
 # -----------------------------------------------------------------------------
-EQ_CHUNK_BLOCKS = 256
+ACQ_SYMBOLS = 1 << 19
+MIN_FRAMES_AFTER_LOCK = 4
 
 
-class Equalizer:
-    def __init__(self, taps):
-        self.taps = taps
-        self.h = np.zeros((2, 2, taps), complex)
-        self.h[0, 0, taps // 2] = 1
-        self.h[1, 1, taps // 2] = 1
+def equalize(sig, frame, settings, res):
+    """Equalizer output over one pass of the burst, and its first symbol after LOCKED.
 
-    def windows(self, sig):
-        return sliding_window_view(sig, self.taps, axis=-1)[:, ::2, :]
+    A burst too short to hold the acquisition and a few superframes after it
+    is run as its periodic extension, and the pass that follows LOCKED is
+    returned whole. Note that the timing and carrier phase jump at every wrap.
+    """
+    nsym = sig.shape[1] // 2
+    passes = int(np.ceil(ACQ_SYMBOLS / nsym)) + 2
+    stream = np.tile(sig[:, :2 * nsym], passes)
+    eq = equalizer.AdaptiveEqualizer(frame.ring_ratio, frame.qpsk, settings.adapt, frame_length=frame.length)
+    p = eq.p
+    need = MIN_FRAMES_AFTER_LOCK * frame.length
 
-    def filter(self, win):
-        return np.einsum("abj,bkj->ak", self.h, win)
+    def pass_after_lock(locked):
+        k = locked // nsym
+        return (k, locked - k * nsym) if (k + 1) * nsym - locked >= need else (k + 1, 0)
 
-    def fix_singular(self):
-        sums = self.h.sum(axis=-1)
-        det = sums[0, 0] * sums[1, 1] - sums[0, 1] * sums[1, 0]
-        energy = np.sum(np.abs(self.h) ** 2)
-        if np.abs(det) ** 2 < 0.05 * energy ** 2:
-            self.h[1, 1] = np.conj(self.h[0, 0, ::-1])
-            self.h[1, 0] = -np.conj(self.h[0, 1, ::-1])
-            return True
-        return False
+    def done(eq, t):
+        if eq.trace.locked_cycle is None:
+            return eq.trace.stages[-1][1] == equalizer.FAILED
+        k, _ = pass_after_lock(eq.trace.locked_cycle * p)
+        return (t + 1) * p >= (k + 1) * nsym
 
-    def run(self, win, error_fn, step, block, start=0, stop=None, adapt=True):
-        """Filter and adapt block by block.
-
-        The windows of a few hundred blocks are flattened at a time into rows
-        of both inputs' taps, so that each block costs two small products.
-        The taps are updated through a flat view of self.h.
-        """
-        stop = win.shape[1] if stop is None else stop
-        out = np.zeros((2, stop - start), complex)
-        self.h = np.ascontiguousarray(self.h)
-        flat = self.h.reshape(2, 2 * self.taps)
-        chunk = EQ_CHUNK_BLOCKS * block
-        for c0 in range(start, stop, chunk):
-            c1 = min(c0 + chunk, stop)
-            rows = np.ascontiguousarray(win[:, c0:c1, :].transpose(1, 0, 2)).reshape(c1 - c0, 2 * self.taps)
-            columns = rows.T
-            conj_rows = rows.conj()
-            for k0 in range(c0, c1, block):
-                k1 = min(k0 + block, c1)
-                y = np.dot(flat, columns[:, k0 - c0:k1 - c0])
-                out[:, k0 - start:k1 - start] = y
-                if adapt:
-                    e = error_fn(y, k0, k1)
-                    flat += step * np.dot(e, conj_rows[k0 - c0:k1 - c0])
-        return out
+    out = eq.run(stream, stop_after=done)
+    trace = eq.trace
+    locked = None if trace.locked_cycle is None else trace.locked_cycle * p
+    res.info["eq_stages"] = [(c * p, name) for c, name in trace.stages]
+    res.info["eq_locked_symbols"] = locked
+    res.info["eq_rebuilds"] = len(trace.rebuilds)
+    res.info["eq_moves"] = len(trace.moves)
+    res.info["eq_trace"] = trace
+    if locked is None:
+        k, first = max(0, out.shape[1] // nsym - 1), 0
+    else:
+        k, first = pass_after_lock(locked)
+    res.info["eq_pass"] = k
+    y = np.zeros((2, nsym), complex)
+    seg = out[:, k * nsym:(k + 1) * nsym]
+    y[:, :seg.shape[1]] = seg
+    return y, first
 
 
 # -----------------------------------------------------------------------------
@@ -314,6 +303,8 @@ def receive(lanes, frame, settings):
     res = Result()
     sig = lanes_to_complex(lanes)
     sig = compensate_dispersion(sig, settings.dispersion)
+    if settings.matched:
+        sig = matched_filter(sig)
     sig, res.clock_ppm, _ = recover_timing(sig, settings)
     return receive_timed(sig, frame, settings, res)
 
@@ -328,67 +319,25 @@ def receive_timed(sig, frame, settings, res=None):
     sig = sig / np.sqrt(np.mean(np.abs(sig) ** 2) * 2)
     res.stages["tr"] = sig
 
-    eq = Equalizer(settings.taps)
-    win = eq.windows(sig)
-    nsym = win.shape[1]
-
-    # blind convergence
-    r2 = np.mean(np.abs(points) ** 4) / np.mean(np.abs(points) ** 2)
-
-    target_inner, target_outer = np.square(radii)
-
-    def cma(y, k0, k1):
-        return y * (r2 - np.abs(y) ** 2)
-
-    def rde(y, k0, k1):
-        if frame.qpsk:
-            return y * (1 - np.abs(y) ** 2)
-        mag = np.abs(y)
-        return y * (np.where(mag >= threshold, target_outer, target_inner) - mag ** 2)
-
-    stop = min(settings.cma_symbols, nsym)
-    eq.run(win, cma, settings.cma_step, settings.block, 0, stop)
-    res.info["singular"] = eq.fix_singular()
-    if res.info["singular"]:
-        eq.run(win, cma, settings.cma_step, settings.block, 0, stop)
-    eq.run(win, rde, settings.rde_step, settings.block, 0, stop)
-    y = eq.run(win, rde, settings.rde_step, settings.block)
-
-    # frequency and phase
+    # the stages after the equalizer see only its output after LOCKED
+    full, first = equalize(sig, frame, settings, res)
+    res.info["eq_first"] = first
+    res.freq_offset = res.info["eq_trace"].freq / (2 * np.pi) * tx.SYMBOL_RATE
+    full = full / np.sqrt(np.mean(np.abs(full[:, first:]) ** 2))
+    res.stages["mimo"] = full
+    y = full[:, first:]
+    nsym = y.shape[1]
     inner, outer = ring_tracker(y, radii)
     thr = (inner + outer) / 2 if not frame.qpsk else 0.0
-    dphi = estimate_frequency(y, thr, frame.qpsk)
-    res.freq_offset = dphi / (2 * np.pi) * tx.SYMBOL_RATE
-    ramp = np.exp(-1j * dphi * np.arange(nsym))
-    z = y * ramp
-    theta, _ = carrier_phase(z, thr, frame.qpsk, points * outer / radii[1], settings.cpe_window,
-                             settings.cpe_window2)
-
-    # decision-directed pass with the phase of the blind pass
-    rot = ramp[None, :] * np.exp(-1j * theta)
-    back = np.conj(rot)
-    scale = radii[1] / outer
-
-    def dd(yk, k0, k1):
-        zk = yk * rot[:, k0:k1] * scale
-        d = points[(np.abs(zk[..., None] - points) ** 2).argmin(axis=-1)]
-        return (d - zk) * back[:, k0:k1] / scale
-
-    eq.run(win, dd, settings.dd_step, settings.block, 0, stop)
-    y = eq.run(win, dd, settings.dd_step, settings.block)
-    y = y / np.sqrt(np.mean(np.abs(y) ** 2))
-    res.stages["mimo"] = y
-    inner, outer = ring_tracker(y, radii)
-    thr = (inner + outer) / 2 if not frame.qpsk else 0.0
-    # The DD taps rotate to follow any residual offset, so only the blind
-    # estimate above is reported.
+    # The DD taps rotate to follow a residual offset, so the estimate of the
+    # equalizer's FREQ stage is the one reported.
     dphi = estimate_frequency(y, thr, frame.qpsk)
     z = y * np.exp(-1j * dphi * np.arange(nsym))
-    res.stages["foe"] = z
+    res.stages["foe"] = np.concatenate([np.zeros((2, first), complex), z], axis=1)
     theta, jumps = carrier_phase(z, thr, frame.qpsk, points * outer / radii[1], settings.cpe_window,
                                  settings.cpe_window2)
     z = z * np.exp(-1j * theta) * radii[1] / outer
-    res.stages["cpe"] = z
+    res.stages["cpe"] = np.concatenate([np.zeros((2, first), complex), z], axis=1)
     res.info["cpe_steps"] = int(np.count_nonzero(jumps))
 
     # frame sync
@@ -438,7 +387,7 @@ def receive_timed(sig, frame, settings, res=None):
     res.symbols = zs
     res.stages["fs"] = zs
     res.kinds = kinds
-    res.frame_start = start + np.arange(nframes) * frame.length
+    res.frame_start = first + start + np.arange(nframes) * frame.length
     res.llr = max_log_llr(zs, points, res.noise_var, frame.qpsk)
     return res
 
