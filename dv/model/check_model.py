@@ -15,7 +15,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 from gsvmodel import cdfilter, channel, demap, fe, genie, mimo, mon, outport, rx_float, taps, tx  # noqa: E402
 
 ROOT = Path(__file__).resolve().parents[2]
-FIGURES = ROOT / "build" / "dv" / "model_figures.json"
+FIGURES = ROOT / "build" / "dv" / "model_figures{}.json"
 
 
 class Checker:
@@ -264,18 +264,30 @@ def check_receiver(chk):
 # BER at 1e-2 against the genie detector
 # -----------------------------------------------------------------------------
 TARGET = 1e-2
+ACQ_BUDGET = 1 << 18
 
 
-def model_ber(snr, seed, frames, qpsk=False, base=None):
-    """Model BER of the impairment corner; base is a capture of the same link at another SNR."""
-    case = channel.Case("bisect", seed=seed, frames=frames, frame=tx.Frame(64, 16, qpsk, 2.0),
+def acquisition_frames(frame):
+    """Superframes that hold the acquisition budget, ahead of the measured ones."""
+    return int(np.ceil(ACQ_BUDGET / frame.length)) + 1
+
+
+def model_ber(snr, seed, frames, qpsk=False, base=None, p=16):
+    """Model BER of the impairment corner after LOCKED; base is a capture of the same link at another SNR."""
+    frame = tx.Frame(64, 16, qpsk, 2.0)
+    case = channel.Case("bisect", seed=seed, frames=frames + acquisition_frames(frame), frame=frame,
                         link=channel.Link(dispersion=60000.0, dgd=40.0, linewidth=300e3, freq_offset=3e9,
                                           snr=snr, clock_ppm=200.0))
     cap = channel.run(case) if base is None else channel.with_snr(base, case.link, snr)
-    res = rx_float.receive(cap.lanes, case.frame, rx_float.Settings(dispersion=60000.0))
-    if not res.info.get("frame_lock"):
+    settings = rx_float.Settings(dispersion=60000.0)
+    settings.adapt.p = p
+    res = rx_float.receive(cap.lanes, case.frame, settings)
+    print(f"  {snr:6.2f} dB  LOCKED after {res.info.get('eq_locked_symbols')} symbols", end="")
+    if res.info.get("eq_locked_symbols") is None or not res.info.get("frame_lock"):
+        print(", no frame lock" if res.info.get("eq_locked_symbols") is not None else ", not locked")
         return 0.5
     err, bits, _ = rx_float.count_errors(res, cap.burst)
+    print(f", BER {err / bits:.3e} in {bits} bits")
     return err / bits
 
 
@@ -289,28 +301,69 @@ def bisect(fn, lo, hi, steps):
             lo, f_lo = mid, f_mid
         else:
             hi, f_hi = mid, f_mid
+    if f_hi > TARGET:
+        return np.inf
     if f_lo <= 0 or f_hi <= 0:
         return (lo + hi) / 2
     t = (np.log10(f_lo) - np.log10(TARGET)) / (np.log10(f_lo) - np.log10(f_hi))
     return lo + t * (hi - lo)
 
 
-def check_ber(chk, seed, frames):
-    base = channel.run(channel.Case("bisect", seed=seed, frames=frames, frame=tx.Frame(64, 16, False, 2.0),
+def check_ber(chk, seed, frames, p=16):
+    frame = tx.Frame(64, 16, False, 2.0)
+    base = channel.run(channel.Case("bisect", seed=seed, frames=frames + acquisition_frames(frame), frame=frame,
                                     link=channel.Link(dispersion=60000.0, dgd=40.0, linewidth=300e3,
                                                       freq_offset=3e9, snr=12.0, clock_ppm=200.0)))
-    model_snr = bisect(lambda s: model_ber(s, seed, frames, base=base), 9.0, 15.0, 6)
+    model_snr = bisect(lambda s: model_ber(s, seed, frames, base=base, p=p), 9.0, 15.0, 6)
     symbols = frames * tx.Frame(64, 16).data_per_frame * 2
     genie_snr = bisect(lambda s: genie.ber(tx.Frame(64, 16), s, symbols, seed), 9.0, 15.0, 6)
     gap = model_snr - genie_snr
     print(f"model SNR at BER 1e-2  {model_snr:6.2f} dB")
     print(f"genie SNR at BER 1e-2  {genie_snr:6.2f} dB")
-    print(f"gap                    {gap:6.2f} dB (bound 1.0 dB)")
+    print(f"gap                    {gap:6.2f} dB (bound 1.0 dB), P = {p}")
     chk.expect(gap <= 1.0, f"model {gap:.2f} dB from genie detection")
     chk.expect(gap > -0.2, f"model better than genie by {-gap:.2f} dB")
-    FIGURES.parent.mkdir(parents=True, exist_ok=True)
-    FIGURES.write_text(json.dumps({"model_snr_db": model_snr, "genie_snr_db": genie_snr, "gap_db": gap,
-                                   "seed": seed, "frames": frames}, indent=2) + "\n")
+    figures = Path(str(FIGURES).format("" if p == 16 else f"_p{p}"))
+    figures.parent.mkdir(parents=True, exist_ok=True)
+    figures.write_text(json.dumps({"model_snr_db": model_snr, "genie_snr_db": genie_snr, "gap_db": gap,
+                                   "seed": seed, "frames": frames, "p": p}, indent=2) + "\n")
+
+
+# -----------------------------------------------------------------------------
+# Acquisition and BER of the receiver's equalizer at the impairment corner
+# -----------------------------------------------------------------------------
+# cycles of scan, dispersion commit, timing and stage handovers in the plan of
+# the acquisition budget, which the equalizer's stages must leave to the rest
+UPSTREAM_CYCLES = {16: 1116 + 612 + 1280 + 120, 128: 220 + 164 + 160 + 120}
+
+
+def check_corner(chk, seed, frames, p):
+    frame = tx.Frame(64, 16, False, 2.0)
+    budget = ACQ_BUDGET - UPSTREAM_CYCLES[p] * p
+    symbols = frames * frame.data_per_frame * 2
+    genie_snr = bisect(lambda s: genie.ber(frame, s, symbols, seed), 9.0, 15.0, 6)
+    snr = round(genie_snr + 1.0, 2)
+
+    # acquisition at the highest SNR the BER bound allows the model
+    cap = channel.run(channel.Case("corner", seed=seed, frames=frames + acquisition_frames(frame), frame=frame,
+                                   link=channel.Link(dispersion=60000.0, dgd=40.0, linewidth=300e3,
+                                                     freq_offset=3e9, snr=snr, clock_ppm=200.0)))
+    settings = rx_float.Settings(dispersion=60000.0)
+    settings.adapt.p = p
+    res = rx_float.receive(cap.lanes, frame, settings)
+    locked = res.info.get("eq_locked_symbols")
+    print(f"P = {p}, {snr:.2f} dB: stages {res.info['eq_stages']}, rebuilds {res.info['eq_rebuilds']}")
+    print(f"LOCKED after {locked} symbols from CMA entry (bound {budget})")
+    chk.expect(locked is not None and locked <= budget and res.info.get("eq_pass") == 0,
+               f"LOCKED after {locked} symbols, bound {budget}")
+    if locked is not None and res.info.get("frame_lock"):
+        err, bits, _ = rx_float.count_errors(res, cap.burst)
+        print(f"BER after LOCKED {err / bits:.3e} in {bits} bits")
+        chk.expect(err / bits <= TARGET, f"BER {err / bits:.3e} at {snr:.2f} dB after LOCKED")
+    else:
+        chk.expect(False, "no frame lock after LOCKED")
+
+    check_ber(chk, seed, frames, p)
 
 
 # -----------------------------------------------------------------------------
@@ -546,10 +599,11 @@ def check_blind(chk, seed):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("what", choices=["channel", "receiver", "ber", "demap", "mimo", "fe", "cd",
+    parser.add_argument("what", choices=["channel", "receiver", "ber", "corner", "demap", "mimo", "fe", "cd",
                                          "outport", "taps", "blind"])
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--frames", type=int, default=48)
+    parser.add_argument("-p", type=int, default=16, choices=[16, 128])
     args = parser.parse_args()
     chk = Checker()
     if args.what == "channel":
@@ -557,7 +611,9 @@ def main():
     elif args.what == "receiver":
         check_receiver(chk)
     elif args.what == "ber":
-        check_ber(chk, args.seed, args.frames)
+        check_ber(chk, args.seed, args.frames, args.p)
+    elif args.what == "corner":
+        check_corner(chk, args.seed, args.frames, args.p)
     elif args.what == "demap":
         check_demap(chk)
     elif args.what == "fe":
