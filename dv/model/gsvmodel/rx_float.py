@@ -319,26 +319,27 @@ def receive_timed(sig, frame, settings, res=None):
     sig = sig / np.sqrt(np.mean(np.abs(sig) ** 2) * 2)
     res.stages["tr"] = sig
 
-    # the stages after the equalizer see only its output after LOCKED
-    full, first = equalize(sig, frame, settings, res)
-    res.info["eq_first"] = first
+    # Frame sync sees only the equalizer output after LOCKED. The carrier
+    # stages run over the whole pass, so that each stage keeps its length.
+    full, eq_first = equalize(sig, frame, settings, res)
+    res.info["eq_first"] = eq_first
     res.freq_offset = res.info["eq_trace"].freq / (2 * np.pi) * tx.SYMBOL_RATE
-    full = full / np.sqrt(np.mean(np.abs(full[:, first:]) ** 2))
+    full = full / np.sqrt(np.mean(np.abs(full[:, eq_first:]) ** 2))
     res.stages["mimo"] = full
-    y = full[:, first:]
-    nsym = y.shape[1]
-    inner, outer = ring_tracker(y, radii)
+    inner, outer = ring_tracker(full[:, eq_first:], radii)
     thr = (inner + outer) / 2 if not frame.qpsk else 0.0
     # The DD taps rotate to follow a residual offset, so the estimate of the
     # equalizer's FREQ stage is the one reported.
-    dphi = estimate_frequency(y, thr, frame.qpsk)
-    z = y * np.exp(-1j * dphi * np.arange(nsym))
-    res.stages["foe"] = np.concatenate([np.zeros((2, first), complex), z], axis=1)
+    dphi = estimate_frequency(full[:, eq_first:], thr, frame.qpsk)
+    z = full * np.exp(-1j * dphi * np.arange(full.shape[1]))
+    res.stages["foe"] = z
     theta, jumps = carrier_phase(z, thr, frame.qpsk, points * outer / radii[1], settings.cpe_window,
                                  settings.cpe_window2)
     z = z * np.exp(-1j * theta) * radii[1] / outer
-    res.stages["cpe"] = np.concatenate([np.zeros((2, first), complex), z], axis=1)
-    res.info["cpe_steps"] = int(np.count_nonzero(jumps))
+    res.stages["cpe"] = z
+    res.info["cpe_steps"] = int(np.count_nonzero(jumps[:, eq_first:]))
+    z = z[:, eq_first:]
+    nsym = z.shape[1]
 
     # frame sync
     found = find_headers(z, frame, settings.header_thresh)
@@ -387,7 +388,7 @@ def receive_timed(sig, frame, settings, res=None):
     res.symbols = zs
     res.stages["fs"] = zs
     res.kinds = kinds
-    res.frame_start = first + start + np.arange(nframes) * frame.length
+    res.frame_start = eq_first + start + np.arange(nframes) * frame.length
     res.llr = max_log_llr(zs, points, res.noise_var, frame.qpsk)
     return res
 
