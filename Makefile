@@ -14,7 +14,7 @@ SIZES    := 16 128
 T        ?= *
 LISTS    ?=
 
-.PHONY: all lint lint-verilator lint-slang test elab ber ber-plus synth pnr gate gate-run mutants mutants-all clean \
+.PHONY: all lint lint-verilator lint-slang test elab ber ber-plus eqgap synth pnr gate gate-run mutants mutants-all clean \
         $(foreach p,$(SIZES),lint-verilator-$(p) lint-slang-$(p) elab-$(p))
 
 all: lint test elab
@@ -56,6 +56,22 @@ ber:
 
 ber-plus:
 	python3 dv/tb/run_top.py ber dv/tests/cases/top_ber_plus.json --seed 1
+
+# -----------------------------------------------------------------------------
+# MIMO output against the aligned model equalizer (outside test)
+# -----------------------------------------------------------------------------
+# Every top-level link case at P = 16, then the corner at P = 128 alone. The
+# P = 16 cases run two at a time, EQGAP_J sets another number, and an empty
+# list skips its size.
+EQGAP_CASES ?= $(sort $(wildcard dv/tests/cases/top_*.json))
+EQGAP_P128  ?= dv/tests/cases/top_edge_plus.json
+EQGAP_J     ?= 2
+
+eqgap:
+	@status=0; \
+	  $(if $(EQGAP_CASES),python3 dv/tb/stage_error.py -p 16 -j $(EQGAP_J) --eqgap $(EQGAP_CASES) || status=1;) \
+	  $(if $(EQGAP_P128),python3 dv/tb/stage_error.py -p 128 -j 1 --eqgap $(EQGAP_P128) || status=1;) \
+	  exit $$status
 
 # -----------------------------------------------------------------------------
 # Structural checks: latches, loops, undriven and multiply driven nets

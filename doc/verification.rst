@@ -69,15 +69,109 @@ of each polarization as a relative delay.
 =======================
 
 The double-precision receiver compensates the programmed dispersion in the
-frequency domain, recovers the clock from the block-to-block rotation of the
-2x2 clock-tone determinant, and runs a 15-tap T/2-spaced 2x2 equalizer with
-block updates of 16 symbols through CMA, RDE and DD. The frequency offset is
-taken from the ring-partitioned fourth-power differential estimate, and the
-phase from the two-stage hybrid estimator with windows of 32 symbols. Frame
-sync correlates hard QPSK decisions against both headers, resolves swap and
-quadrant, and repairs a slip from the first of two successive pilots with the
-same non-zero quadrant error. LLRs are max-log with the noise variance taken
-from the pilots.
+frequency domain together with the root-raised-cosine receive filter of
+roll-off 0.2, which the dispersion compensator folds into its coefficients.
+It recovers the clock from the block-to-block rotation of the 2x2 clock-tone
+determinant and runs the receiver's own equalizer and acquisition sequence
+(section 15.2.1). The stages after the equalizer see only its output from
+LOCKED on. The frequency offset is taken from the ring-partitioned
+fourth-power differential estimate, and the phase from the two-stage hybrid
+estimator with windows of 32 symbols. Frame sync correlates hard QPSK
+decisions against both headers, resolves swap and quadrant, and repairs a
+slip from the first of two successive pilots with the same non-zero quadrant
+error. LLRs are max-log with the noise variance taken from the pilots.
+
+15.2.1 Equalizer
+----------------
+
+The model equalizer runs the algorithm of the MIMO filter and adaptation
+section beat by beat, with P symbols in every beat, in double precision. The
+samples are scaled to an RMS of 181 LSB per polarization, the level at the
+reset AGC target, and taps, outputs and errors keep the scale of the
+hardware, so the register values apply unchanged. Nothing is rounded or
+saturated. The table lists what the model takes from the specification.
+
+=============================  ==========================================================
+Part                           Model
+=============================  ==========================================================
+Filter                         31 T/2 taps masked to NUM_TAPS (15 at reset), window
+                               offset c, low-pass start set of 15 taps
+Error slots                    slot 16 j + r of every beat, r stepping by one per beat,
+                               P / 16 slots per beat and polarization
+Errors                         CMA on R = 1024, RDE and DD on the programmed ring levels,
+                               DD error 8 (d - z) turned back into the filter frame
+Gradient and update            block sum over ACC_BEATS beats with errors, shift
+                               k = 8 + B + step - gear - f, leakage 2^-LEAK_SHIFT of the
+                               taps before the update
+Loop delay, beats              CMA and RDE 29 (P = 16) and 32 (P = 128), DD 157 and 169,
+                               from the filter, error, gradient and update latencies and
+                               the DD return through the carrier units
+Centering and singularity      centroid test with moves of two taps, DC determinant test,
+                               rebuild of Y from X, 16 updates of pause, 15 cycles of guard
+                               after a move or rebuild load
+Recovery after a rebuild       Y alone by CMA for 32,768 symbols, then RDE until 8 windows
+                               of 16 beats read a mean of at most 8,192
+Error power and coupling       mean of 16 beat values of error slot 0, output power
+                               covariance over lags -4 to 4 in windows of 512 samples
+Mode sequence                  CMA for CMA_BLOCKS and on while coupled, RDE until
+                               RDE_UPDATES updates at most RDE_THRESH, DD after frame lock
+                               until DD_UPDATES updates at most DD_THRESH, then LOCKED
+=============================  ==========================================================
+
+The carrier units and frame sync are not run inside the loop. The model
+takes two windows of FREQ_BLOCKS blocks for FREQ and estimates the offset
+once from the RDE output of that stage, PHASE_BLOCKS blocks for PHASE, and
+two superframes and a header for FRAME. The DD error uses the frequency of
+FREQ and a phase from a 64-symbol window of the output, formed in chunks of
+1,024 symbols from outputs that have left the filter when the error is due.
+The mode reaches the adaptation 2 cycles after the sequencer sets it. A stage
+that exceeds its timeout ends the run (no retry). A capture shorter than the
+acquisition and four superframes is run as its periodic extension, whose
+timing and carrier phase jump at every wrap, and the pass after LOCKED is
+used.
+
+The acquisition bound of the model is the budget of 2^18 symbols less the
+plan allowances of scan, dispersion commit, timing recovery and the stage
+handovers, 212,096 symbols at P = 16 and 177,152 at P = 128, counted from
+CMA entry. The table gives the results of the corner tests
+(``model_eq_corner_p16`` and ``model_eq_corner_p128``, seed 1) and of the
+existing gate.
+
+===================  =====  ==================================================================
+Test                 P      Result
+===================  =====  ==================================================================
+model_eq_corner_p16  16     at 12.48 dB the CMA stage times out (128 blocks, one rebuild);
+                            BER 1e-2 at 14.69 dB, 3.21 dB from genie detection (11.48 dB)
+model_eq_corner_p128 128    at 12.48 dB the CMA stage times out; no LOCKED at any of the
+                            eight SNRs of the bisection from 9 to 15 dB
+model_ber_bisection  16     3.21 dB from genie detection, against 1.0 dB
+===================  =====  ==================================================================
+
+The equalizer alone therefore misses both gates at the reset register
+values. Acquisition at the corner depends on the realization. In the bisection
+of seed 1 the model locked at 12, 14.72, 14.81 and 15 dB and not at 13.5 to
+14.62 dB, and at 9 dB it reported LOCKED on outputs that had not separated
+(BER 0.49). The table gives a study of the corner at 12 dB over seeds 1 to 4
+with 16 superframes measured after LOCKED (``eq_study.py``), in symbols from
+CMA entry. Good means LOCKED with a BER under 1.5e-2, mixed means LOCKED with
+a BER above 0.1.
+
+=======================================  =====  ====  =====  =======  ========
+Setting                                  P      Good  Mixed  Timeout  LOCKED
+=======================================  =====  ====  =====  =======  ========
+reset values                             16     1     2      1        107,984
+CMA_STEP 7                               16     3     0      1        75,216 to 124,368
+GEAR 2                                   16     3     1      0        83,408 to 124,432
+reset values                             128    0     0      4
+CMA_STEP 7                               128    0     0      4
+ACC_BEATS 1, B taken as 0                128    0     1      3        158,464
+=======================================  =====  ====  =====  =======  ========
+
+The CMA stage is the first limit at both sizes. At P = 128 the step per
+error is halved by B, so CMA needs about twice the symbols of P = 16, and
+the output coupling check at 12 dB lets RDE start on mixed outputs, which RDE
+does not separate. A stage that reaches FREQ at P = 128 then misses the DD
+criterion until the DD timeout.
 
 The genie detector sends the same kind of data symbols over AWGN at the same
 SNR and decides with the true phase.
@@ -157,9 +251,12 @@ applies and the tests that hold it.
      - 35 dB, and 25 dB with the reset CD_SCALE
      - model_cd_reference
    * - Reference receiver
-     - double precision, section 15.2
-     - at most 1.0 dB from genie-phase AWGN detection at BER 1e-2
-     - model_ber_bisection, model_receiver_edges
+     - double precision, section 15.2, the receiver's equalizer and mode
+       sequence of section 15.2.1
+     - at most 1.0 dB from genie-phase AWGN detection at BER 1e-2, LOCKED
+       within the acquisition bound of section 15.2.1
+     - model_ber_bisection, model_receiver_edges, model_eq_corner_p16,
+       model_eq_corner_p128
 
 The unit stimulus comes from the model as well. The front-end test takes a
 full channel with lane offsets, IQ imbalance, lane skew and a power transient
@@ -328,7 +425,7 @@ own-phase SNR          the same, removing only the quarter turn of each pilot
 rotated intervals      pilot intervals whose quarter turn differs from the first
 residual clock         slope of the 2x2 clock-tone determinant of the timing output
 timing wander          RMS of that phase about its slope, in symbols
-model on RTL timing    genie SNR of the model equalizer run on the RTL timing output
+model on RTL timing    genie SNR of the aligned model equalizer (below)
 =====================  ==========================================================
 
 A unit departs from the model when its genie SNR or own-phase SNR is more
@@ -348,14 +445,53 @@ the moves are listed. The model stages are kept in the run folder with a
 digest of the case file, the size and the model sources, and are computed
 again when any of them changes.
 
+The aligned model equalizer is the equalizer of section 15.2.1 run on the
+RTL timing output from its first probed beat, at the level of the RTL
+samples and with the reset register values, so that it acquires beside the
+RTL and is compared over the same symbols. It must have reached LOCKED
+before the compared span, or the case has no figure. Its beats all carry P
+symbols, while the RTL beats carry P - 1, P or P + 1, so the error slots fall
+on other symbols of the same statistics.
+
+The MIMO output may lie at most 0.1 dB below the aligned model in genie
+SNR. Both see the same 10-bit samples, so only the unit's own precision and
+the source of the DD error differ. The table gives the terms at ring ratio 2,
+where the mean symbol power at the programmed levels is 771,000 LSB^2 of the
+12-bit output, with 15 active taps and samples at 181 LSB RMS.
+
+===============================  ======================================================  ==========
+Term                             Derivation                                              Loss
+===============================  ======================================================  ==========
+Output rounding, 12 bits         1/6 LSB^2 against 771,000 LSB^2, 66.7 dB                under 0.01 dB
+Tap rounding, 14 bits            30 taps of error 1/6 of 2^-24 each, input power 32,761  under 0.01 dB
+                                 LSB^2 and gain 16 in power, 0.16 LSB^2, 67 dB
+DD error rounding, 12 bits       1/6 LSB^2 beside a decision error of at least           under 0.01 dB
+                                 771,000 / 100 LSB^2 at 20 dB
+Tap accumulators                 16 fraction bits hold the smallest gradient exactly     none
+DD error source                  excess error of the DD loop, 2 mu N Px with mu =        0.06 dB
+                                 8 2^-30, N = 30 and Px = 32,761, which the different
+                                 phase estimates can at most change entirely
+Total                                                                                    0.1 dB
+===============================  ======================================================  ==========
+
+``make eqgap`` (outside the test lists) simulates every top-level case with
+the probes at P = 16 and the plus-edge corner (``top_edge_plus``) at P = 128,
+and prints the gap of each polarization against this bound. A case that does
+not lock, has no probe files or leaves the aligned model unlocked fails.
+
 The analysis has a self-check (``tb_stage_error_selfcheck``) on probe files
-written from the model stages of a 14 dB link. Unchanged streams must agree
+written from the model stages of a 14 dB link of 144,000 symbols, from 1.5
+superframes after the model's LOCKED. Unchanged streams must agree
 with the model within 0.15 dB at every unit, with the same residual clock.
 Streams with the polarizations swapped, Q in the high half of the field,
 noise for a loss of 1 dB from the MIMO output on and one symbol dropped at
-the frame-sync output must read 1 dB within 0.15 dB (0.92 to 1.14 dB were
-read), must name the MIMO unit first and must list the alignment move within
-one superframe of the dropped symbol.
+the frame-sync output must read 1 dB within 0.15 dB, must name the MIMO unit
+first and must list the alignment move within one superframe of the dropped
+symbol. The symbol is dropped at the start of a superframe, because a
+symbol dropped inside one misaligns the rest of that superframe before the
+move is found, which read 0.76 dB more on the last run. On that run the MIMO,
+frequency and phase outputs read 0.91 to 1.14 dB, but frame sync read 1.19
+and 0.85 dB, so the self-check fails.
 
 The analysis does not measure the front end and the dispersion compensator
 on their own, because their outputs are not probed, so a loss there shows at

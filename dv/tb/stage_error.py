@@ -6,14 +6,16 @@
 import argparse
 import hashlib
 import json
+import subprocess
 import sys
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 import numpy as np
 
 ROOT = Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv" / "model"))
-from gsvmodel import channel, rx_float, tx  # noqa: E402
+from gsvmodel import channel, equalizer, rx_float, tx  # noqa: E402
 
 SYMBOL_STAGES = ("mimo", "foe", "cpe", "fs")
 SYM_BITS = 12
@@ -21,6 +23,7 @@ SMP_BITS = 10
 TONE_BLOCK = 512
 GENIE_WINDOW = 64
 BOUND_DB = 0.25
+EQ_BOUND_DB = 0.1
 
 
 # -----------------------------------------------------------------------------
@@ -206,6 +209,21 @@ def cut(pair, lo, hi):
     return pair["stream"][a:b], pair["sent"][a:b]
 
 
+def aligned_model(samples, frame, p, skip):
+    """Output of the model equalizer run on the RTL timing output from its first beat.
+
+    The samples keep the level of the RTL, and the symbols from skip on are
+    returned, or None if the model has not reached LOCKED by then.
+    """
+    settings = equalizer.AdaptSettings(p=p, input_rms=None)
+    eq = equalizer.AdaptiveEqualizer(frame.ring_ratio, frame.qpsk, settings, frame_length=frame.length)
+    out = eq.run(samples)
+    locked = eq.trace.locked_cycle
+    if locked is None or locked * p > skip:
+        return None
+    return out[:, skip:]
+
+
 def model_key(case_file, p):
     """Digest of the case, the size and the model sources, which the cached stages must match."""
     digest = hashlib.sha256(Path(case_file).read_bytes() + str(p).encode())
@@ -228,7 +246,8 @@ def model_run(folder, case_file, p):
     stages = dict(np.load(cache)) if cache.exists() else {}
     if str(stages.pop("key", "")) != key:
         capture = channel.run(case)
-        stages = rx_float.receive(capture.lanes, frame, rx_float.Settings(dispersion=case.link.dispersion)).stages
+        res = rx_float.receive(capture.lanes, frame, rx_float.Settings(dispersion=case.link.dispersion))
+        stages = dict(res.stages, eq_first=np.array(res.info["eq_first"]))
         np.savez(cache, key=key, **stages)
     return spec, frame, burst, stages
 
@@ -242,8 +261,12 @@ def analyse(folder, case_file, p, skip_cycles):
     # timing recovery: clock figures alone, the samples are not yet symbols
     path = folder / "probe_tr.txt"
     tr_readings = None
+    tr_full = None
+    tr_skip = 0
     if path.exists():
         tr_readings, _ = read_probe(path, slots, 2, SMP_BITS, skip_cycles)
+        tr_full, _ = read_probe(path, slots, 2, SMP_BITS, 0)
+        tr_skip = (tr_full[0].shape[1] - tr_readings[0].shape[1]) // 2
         report["stages"]["tr"] = {"rtl": timing_figures(tr_readings[0]),
                                   "model": timing_figures(stages["tr"][:, -tr_readings[0].shape[1]:])}
     else:
@@ -283,14 +306,20 @@ def analyse(folder, case_file, p, skip_cycles):
         report["stages"][name] = entry
 
         # the model equalizer on the timing output of the RTL, for both readings of I and Q
-        if name == "mimo" and tr_readings is not None:
+        if name == "mimo" and tr_full is not None:
             fed = []
-            for reading in tr_readings:
-                out = rx_float.receive_timed(reading, frame, rx_float.Settings()).stages["mimo"]
+            for reading in tr_full:
+                out = aligned_model(reading, frame, p, tr_skip)
+                if out is None:
+                    continue
                 pairs = stage_pairs(out, burst, frame, search)
                 fed.append((pairs[0]["score"] + pairs[1]["score"], pairs))
-            pairs = max(fed, key=lambda f: f[0])[1]
             entry["model_on_rtl_timing"] = []
+            entry["model_locked"] = bool(fed)
+            if not fed:
+                entry["model_on_rtl_timing"] = [None, None]
+                continue
+            pairs = max(fed, key=lambda f: f[0])[1]
             for pol, (lo, hi) in enumerate(common_span(rtl, pairs)):
                 if hi - lo < 2 * frame.length:
                     entry["model_on_rtl_timing"].append(None)
@@ -351,7 +380,8 @@ def print_report(report):
             beyond = m["genie_snr_db"] - r["genie_snr_db"] > BOUND_DB
             fed = entry.get("model_on_rtl_timing", [None, None])[pol]
             if fed is not None:
-                print(f"        model equalizer on the RTL timing output: genie SNR {fed['genie_snr_db']:.2f} dB")
+                print(f"        model equalizer on the RTL timing output: genie SNR {fed['genie_snr_db']:.2f} dB, "
+                      f"MIMO gap {fed['genie_snr_db'] - r['genie_snr_db']:+.2f} dB (bound {EQ_BOUND_DB} dB)")
             if name in ("cpe", "fs"):
                 print(f"        own-phase SNR RTL {r['own_snr_db']:.2f} model {m['own_snr_db']:.2f} dB, "
                       f"rotated intervals RTL {r['rotated_intervals']} model {m['rotated_intervals']} of "
@@ -365,6 +395,63 @@ def print_report(report):
                 first = name
     print(f"first unit beyond the model by more than {BOUND_DB} dB or with more rotated intervals: {first}")
     return first
+
+
+# -----------------------------------------------------------------------------
+# MIMO output against the aligned model equalizer, case by case
+# -----------------------------------------------------------------------------
+def skip_of(folder):
+    noise = folder / "noise_cycle.txt"
+    skip = int(noise.read_text()) if noise.exists() else -1
+    if skip < 0:
+        return None
+    windows = folder / "windows.txt"
+    if windows.exists():
+        ends = [int(line.split()[1]) for line in windows.read_text().splitlines() if line.strip()]
+        skip = max([skip] + ends)
+    return skip
+
+
+def mimo_gap(case_file, p, seed, simulate=True):
+    """Genie SNR of the model equalizer on the RTL timing output minus that of the RTL MIMO output."""
+    spec = json.loads(Path(case_file).read_text())
+    folder = ROOT / "build" / "dv" / f"{spec['name']}_p{p}_s{seed}"
+    if simulate:
+        subprocess.run([sys.executable, str(ROOT / "dv" / "tb" / "run_top.py"), "case", str(case_file),
+                        "--seed", str(seed), "-p", str(p), "--probe"],
+                       stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL, check=False)
+    skip = skip_of(folder)
+    if skip is None:
+        return spec["name"], "RTL not locked", None
+    if not (folder / "probe_tr.txt").exists() or not (folder / "probe_mimo.txt").exists():
+        return spec["name"], "no probe files", None
+    report = analyse(folder, case_file, p, skip)
+    mimo = report["stages"]["mimo"]
+    if not mimo.get("model_locked"):
+        return spec["name"], "model not locked by the compared span", None
+    gaps = []
+    for fed, rtl in zip(mimo["model_on_rtl_timing"], mimo["rtl"]):
+        gaps.append(None if fed is None or rtl is None else fed["genie_snr_db"] - rtl["genie_snr_db"])
+    if None in gaps:
+        return spec["name"], "no common span", gaps
+    return spec["name"], "compared", gaps
+
+
+def eqgap(cases, p, seed, jobs, simulate):
+    print(f"MIMO output against the model equalizer on the RTL timing output, P = {p}, "
+          f"bound {EQ_BOUND_DB} dB")
+    print(f"{'case':28s} {'X (dB)':>8s} {'Y (dB)':>8s}  verdict")
+    good = True
+    with ThreadPoolExecutor(jobs) as pool:
+        for name, state, gaps in pool.map(lambda c: mimo_gap(c, p, seed, simulate), cases):
+            if state != "compared":
+                good = False
+                print(f"{name:28s} {'-':>8s} {'-':>8s}  FAIL, {state}")
+                continue
+            ok = max(gaps) <= EQ_BOUND_DB
+            good = good and ok
+            print(f"{name:28s} {gaps[0]:8.2f} {gaps[1]:8.2f}  {'pass' if ok else 'FAIL'}", flush=True)
+    return good
 
 
 # -----------------------------------------------------------------------------
@@ -412,14 +499,16 @@ def self_check(p):
     """
     folder = ROOT / "build" / "dv" / "stage_error_selfcheck"
     folder.mkdir(parents=True, exist_ok=True)
-    spec = {"name": "stage_selfcheck", "test": "decode", "seed": 5, "cycles": 2200,
+    spec = {"name": "stage_selfcheck", "test": "decode", "seed": 5, "cycles": 9000,
             "frame": {"pilot_n": 64, "frame_k": 8, "qpsk": False, "ring_ratio": 2.0},
             "link": SELF_LINK}
     case_file = folder / "case.json"
     if not case_file.exists() or json.loads(case_file.read_text()) != spec:
         case_file.write_text(json.dumps(spec, indent=2) + "\n")
     _, frame, burst, stages = model_run(folder, case_file, p)
+    # the frame-sync stage starts at LOCKED of the model, the others before it
     lead = frame.length * 3 // 2 + 7
+    locked_at = int(stages["eq_first"])
     good = True
 
     def verdict(ok, text):
@@ -430,7 +519,8 @@ def self_check(p):
     for run in ("A", "B"):
         rng = np.random.default_rng(11)
         for name in ("tr",) + SYMBOL_STAGES:
-            stream = stages[name][:, (2 if name == "tr" else 1) * lead:]
+            start = lead if name == "fs" else locked_at + lead
+            stream = stages[name][:, (2 if name == "tr" else 1) * start:]
             if run == "B" and name != "tr":
                 stream = stream[::-1].copy()
                 if name != "foe":
@@ -444,7 +534,8 @@ def self_check(p):
                 stream = stream + np.sqrt(extra / 2) * (rng.standard_normal(stream.shape)
                                                        + 1j * rng.standard_normal(stream.shape))
                 if name == "fs":
-                    stream = np.delete(stream, stream.shape[1] // 2, axis=1)
+                    # at a chunk start, so that no misaligned symbol enters the figures before the move
+                    stream = np.delete(stream, stream.shape[1] // 2 // frame.length * frame.length, axis=1)
             parts, bits, scale = (2, SMP_BITS, 150.0) if name == "tr" else (1, SYM_BITS, 400.0)
             (folder / f"probe_{name}.txt").write_text(
                 probe_text(stream, parts, bits, scale, p, rng, q_high=(run == "B" and name != "tr")))
@@ -468,7 +559,7 @@ def self_check(p):
                         f"run B: {name} polarizations {entry['swap']} against the model {entry['model_swap']}")
         verdict(first == ("mimo" if run == "B" else None), f"run {run}: first unit beyond the model {first}")
         if run == "B":
-            drop = (stages["fs"].shape[1] - lead) // 2
+            drop = (stages["fs"].shape[1] - lead) // 2 // frame.length * frame.length
             for pol, figures in enumerate(report["stages"]["fs"]["rtl"]):
                 moves = figures["offset_changes"]
                 verdict(bool(moves) and moves[0][1] == 1 and abs(moves[0][0] - drop) <= frame.length,
@@ -485,9 +576,16 @@ def main():
     parser.add_argument("--skip-cycles", type=int, default=None,
                         help="default: the first noise window or the end of the last marked window")
     parser.add_argument("--selfcheck", action="store_true", help="the analysis on synthetic probe files")
+    parser.add_argument("--eqgap", nargs="+", metavar="CASE", help="simulate the cases with probes and print "
+                        "the MIMO output's gap to the aligned model equalizer")
+    parser.add_argument("--no-sim", action="store_true", help="with --eqgap, analyse the existing runs only")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("-j", type=int, default=2)
     args = parser.parse_args()
     if args.selfcheck:
         sys.exit(0 if self_check(args.p) else 1)
+    if args.eqgap:
+        sys.exit(0 if eqgap(args.eqgap, args.p, args.seed, args.j, not args.no_sim) else 1)
     if not args.folder or not args.case:
         parser.error("a run folder and its case file are needed")
     folder = Path(args.folder)

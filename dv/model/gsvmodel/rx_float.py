@@ -103,22 +103,22 @@ def recover_timing(sig, settings):
 # 2x2 equalizer, the receiver's adaptation and mode sequence
 # -----------------------------------------------------------------------------
 ACQ_SYMBOLS = 1 << 19
-MIN_FRAMES_AFTER_LOCK = 4
+MIN_FRAMES_AFTER_LOCK = 16
 
 
 def equalize(sig, frame, settings, res):
     """Equalizer output over one pass of the burst, and its first symbol after LOCKED.
 
     A burst too short to hold the acquisition and a few superframes after it
-    is run as its periodic extension, and the pass that follows LOCKED is
-    returned whole. Note that the timing and carrier phase jump at every wrap.
+    (sixteen superframes, or half the burst) is run as its periodic
+    extension, and the pass that follows LOCKED is returned whole. Note that the timing and carrier phase jump at every wrap.
     """
     nsym = sig.shape[1] // 2
     passes = int(np.ceil(ACQ_SYMBOLS / nsym)) + 2
     stream = np.tile(sig[:, :2 * nsym], passes)
     eq = equalizer.AdaptiveEqualizer(frame.ring_ratio, frame.qpsk, settings.adapt, frame_length=frame.length)
     p = eq.p
-    need = MIN_FRAMES_AFTER_LOCK * frame.length
+    need = min(MIN_FRAMES_AFTER_LOCK * frame.length, nsym // 2)
 
     def pass_after_lock(locked):
         k = locked // nsym
