@@ -167,6 +167,11 @@ CMA_STEP 7                               128    0     0      4
 ACC_BEATS 1, B taken as 0                128    0     1      3        158,464
 =======================================  =====  ====  =====  =======  ========
 
+The checks on short captures suffer as well. ``model_receiver_edges``, whose
+links of 12 superframes are run as periodic extensions, fails on the
+minus corner (no frame lock), on both DGD links and at ratio 1.5, where the
+offset of the FREQ stage is also 36 MHz off against 30 MHz allowed.
+
 The CMA stage is the first limit at both sizes. At P = 128 the step per
 error is halved by B, so CMA needs about twice the symbols of P = 16, and
 the output coupling check at 12 dB lets RDE start on mixed outputs, which RDE

@@ -433,7 +433,8 @@ class AdaptiveEqualizer:
                 current = tap_history[-1] if not loads else max(loads.items())[1][0]
                 h = current.copy()
                 shifts = []
-                for out_mode in (mode, mode if ymode is None else ymode):
+                # in DD a recovering Y returns with the DD loop delay and takes the DD step
+                for out_mode in (mode, mode if ymode is None or mode == MODE_DD else ymode):
                     step = {MODE_CMA: s.cma_step, MODE_RDE: s.rde_step, MODE_DD: s.dd_step}[out_mode]
                     f = self.flag if out_mode == MODE_CMA else 0
                     shifts.append(8 + self.base + step - gear - f + s.step_offset)
