@@ -81,6 +81,15 @@ decisions against both headers, resolves swap and quadrant, and repairs a
 slip from the first of two successive pilots with the same non-zero quadrant
 error. LLRs are max-log with the noise variance taken from the pilots.
 
+The genie detector sends the same kind of data symbols over AWGN at the same
+SNR and decides with the true phase.
+
+The BER bound of a top-level test is the model BER of the same seed at the
+test SNR minus 0.25 dB. The RTL may show at most E + 3 sqrt(E) + 1 errors,
+where E is that bound times the bits compared. An LLR of zero counts as an
+error. A model BER above 1e-1 at the lower SNR means that the model has not
+decoded the link, and the test then fails with no bound.
+
 15.2.1 Equalizer
 ----------------
 
@@ -125,10 +134,10 @@ two superframes and a header for FRAME. The DD error uses the frequency of
 FREQ and a phase from a 64-symbol window of the output, formed in chunks of
 1,024 symbols from outputs that have left the filter when the error is due.
 The mode reaches the adaptation 2 cycles after the sequencer sets it. A stage
-that exceeds its timeout ends the run (no retry). A capture shorter than the
-acquisition and four superframes is run as its periodic extension, whose
-timing and carrier phase jump at every wrap, and the pass after LOCKED is
-used.
+that exceeds its timeout ends the run (no retry). A capture too short to
+hold the acquisition and sixteen superframes after LOCKED (or half the
+capture) is run as its periodic extension, whose timing and carrier phase
+jump at every wrap, and the whole pass after LOCKED is used.
 
 The acquisition bound of the model is the budget of 2^18 symbols less the
 plan allowances of scan, dispersion commit, timing recovery and the stage
@@ -167,6 +176,23 @@ CMA_STEP 7                               128    0     0      4
 ACC_BEATS 1, B taken as 0                128    0     1      3        158,464
 =======================================  =====  ====  =====  =======  ========
 
+Two of those links (seeds 2 and 4) were also run at P = 128 with the DD
+options of the model. On seed 2 every setting reached FREQ (48,896 to 56,320
+symbols) but not LOCKED. The table gives seed 4.
+
+===================================================  ========  ========
+Setting                                              LOCKED    BER
+===================================================  ========  ========
+CMA_STEP 7, DD error compensated for the taps        none
+changed since its beat
+CMA_STEP 7, DD return of 40 cycles                   none
+CMA_STEP 7, ACC_BEATS 1, DD error compensated        166,656   2.4e-2
+CMA_STEP 7, ACC_BEATS 1, DD return of 40 cycles      166,656   1.7e-2
+===================================================  ========  ========
+
+The runs of this section were made before the rule that a recovering Y
+takes the DD step in DD, which changes only runs with a rebuild in DD.
+
 The checks on short captures suffer as well. ``model_receiver_edges``, whose
 links of 12 superframes are run as periodic extensions, fails on the
 minus corner (no frame lock), on both DGD links and at ratio 1.5, where the
@@ -177,15 +203,6 @@ error is halved by B, so CMA needs about twice the symbols of P = 16, and
 the output coupling check at 12 dB lets RDE start on mixed outputs, which RDE
 does not separate. A stage that reaches FREQ at P = 128 then misses the DD
 criterion until the DD timeout.
-
-The genie detector sends the same kind of data symbols over AWGN at the same
-SNR and decides with the true phase.
-
-The BER bound of a top-level test is the model BER of the same seed at the
-test SNR minus 0.25 dB. The RTL may show at most E + 3 sqrt(E) + 1 errors,
-where E is that bound times the bits compared. An LLR of zero counts as an
-error. A model BER above 1e-1 at the lower SNR means that the model has not
-decoded the link, and the test then fails with no bound.
 
 15.3 Model parts and bounds
 ===========================
