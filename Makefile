@@ -62,15 +62,17 @@ ber-plus:
 # -----------------------------------------------------------------------------
 # Every top-level link case at P = 16, then the corner at P = 128 alone. The
 # P = 16 cases run two at a time, EQGAP_J sets another number, and an empty
-# list skips its size.
+# list skips its size. EQGAP_SIM=0 analyses the runs already in build/.
 EQGAP_CASES ?= $(sort $(wildcard dv/tests/cases/top_*.json))
 EQGAP_P128  ?= dv/tests/cases/top_edge_plus.json
 EQGAP_J     ?= 2
+EQGAP_SIM   ?= 1
+EQGAP_OPTS  := $(if $(filter 0,$(EQGAP_SIM)),--no-sim)
 
 eqgap:
 	@status=0; \
-	  $(if $(EQGAP_CASES),python3 dv/tb/stage_error.py -p 16 -j $(EQGAP_J) --eqgap $(EQGAP_CASES) || status=1;) \
-	  $(if $(EQGAP_P128),python3 dv/tb/stage_error.py -p 128 -j 1 --eqgap $(EQGAP_P128) || status=1;) \
+	  $(if $(EQGAP_CASES),python3 dv/tb/stage_error.py -p 16 -j $(EQGAP_J) $(EQGAP_OPTS) --eqgap $(EQGAP_CASES) || status=1;) \
+	  $(if $(EQGAP_P128),python3 dv/tb/stage_error.py -p 128 -j 1 $(EQGAP_OPTS) --eqgap $(EQGAP_P128) || status=1;) \
 	  exit $$status
 
 # -----------------------------------------------------------------------------

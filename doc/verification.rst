@@ -470,8 +470,9 @@ again when any of them changes.
 The aligned model equalizer is the equalizer of section 15.2.1 run on the
 RTL timing output from its first probed beat, at the level of the RTL
 samples and with the reset register values, so that it acquires beside the
-RTL and is compared over the same symbols. It must have reached LOCKED
-before the compared span, or the case has no figure. Its beats all carry P
+RTL and is compared over the same symbols, from the later of the RTL's first
+noise window and the model's LOCKED. A case whose model does not reach
+LOCKED, or leaves less than four superframes after it, has no figure. Its beats all carry P
 symbols, while the RTL beats carry P - 1, P or P + 1, so the error slots fall
 on other symbols of the same statistics.
 

@@ -212,16 +212,20 @@ def cut(pair, lo, hi):
 def aligned_model(samples, frame, p, skip):
     """Output of the model equalizer run on the RTL timing output from its first beat.
 
-    The samples keep the level of the RTL, and the symbols from skip on are
-    returned, or None if the model has not reached LOCKED by then.
+    The samples keep the level of the RTL. The symbols from skip or from the
+    model's LOCKED on, whichever is later, are returned, or None if the model
+    does not reach LOCKED or leaves less than four superframes.
     """
     settings = equalizer.AdaptSettings(p=p, input_rms=None)
     eq = equalizer.AdaptiveEqualizer(frame.ring_ratio, frame.qpsk, settings, frame_length=frame.length)
     out = eq.run(samples)
     locked = eq.trace.locked_cycle
-    if locked is None or locked * p > skip:
+    if locked is None:
         return None
-    return out[:, skip:]
+    start = max(skip, locked * p)
+    if out.shape[1] - start < 4 * frame.length:
+        return None
+    return out[:, start:]
 
 
 def model_key(case_file, p):
@@ -428,7 +432,7 @@ def mimo_gap(case_file, p, seed, simulate=True):
     report = analyse(folder, case_file, p, skip)
     mimo = report["stages"]["mimo"]
     if not mimo.get("model_locked"):
-        return spec["name"], "model not locked by the compared span", None
+        return spec["name"], "model not locked", None
     gaps = []
     for fed, rtl in zip(mimo["model_on_rtl_timing"], mimo["rtl"]):
         gaps.append(None if fed is None or rtl is None else fed["genie_snr_db"] - rtl["genie_snr_db"])
