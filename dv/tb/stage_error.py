@@ -430,6 +430,7 @@ def mimo_gap(case_file, p, seed, simulate=True):
     if not (folder / "probe_tr.txt").exists() or not (folder / "probe_mimo.txt").exists():
         return spec["name"], "no probe files", None
     report = analyse(folder, case_file, p, skip)
+    (folder / "stage_error.json").write_text(json.dumps(report, indent=2, default=float) + "\n")
     mimo = report["stages"]["mimo"]
     if not mimo.get("model_locked"):
         return spec["name"], "model not locked", None
