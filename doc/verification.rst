@@ -500,7 +500,9 @@ Total                                                                           
 ``make eqgap`` (outside the test lists) simulates every top-level case with
 the probes at P = 16 and the plus-edge corner (``top_edge_plus``) at P = 128,
 and prints the gap of each polarization against this bound. A case that does
-not lock, has no probe files or leaves the aligned model unlocked fails.
+not lock, has no probe files or leaves the aligned model unlocked fails, and
+so does a case whose model lies more than 0.1 dB below the MIMO output,
+because a model that has not converged is no reference.
 
 The analysis has a self-check (``tb_stage_error_selfcheck``) on probe files
 written from the model stages of a 14 dB link of 144,000 symbols, from 1.5

@@ -453,9 +453,15 @@ def eqgap(cases, p, seed, jobs, simulate):
                 good = False
                 print(f"{name:28s} {'-':>8s} {'-':>8s}  FAIL, {state}")
                 continue
-            ok = max(gaps) <= EQ_BOUND_DB
-            good = good and ok
-            print(f"{name:28s} {gaps[0]:8.2f} {gaps[1]:8.2f}  {'pass' if ok else 'FAIL'}", flush=True)
+            # a model far behind the RTL has not converged and is no reference
+            if max(gaps) > EQ_BOUND_DB:
+                verdict = "FAIL"
+            elif min(gaps) < -EQ_BOUND_DB:
+                verdict = "FAIL, model behind the RTL"
+            else:
+                verdict = "pass"
+            good = good and verdict == "pass"
+            print(f"{name:28s} {gaps[0]:8.2f} {gaps[1]:8.2f}  {verdict}", flush=True)
     return good
 
 
