@@ -504,6 +504,46 @@ not lock, has no probe files or leaves the aligned model unlocked fails, and
 so does a case whose model lies more than 0.1 dB below the MIMO output,
 because a model that has not converged is no reference.
 
+The table gives the figures of ``make eqgap`` on this tree at P = 16 (seed
+1), in dB of genie SNR by which the MIMO output lies below the aligned model
+on X and Y. The MIMO unit of this tree still adapts without the fraction
+bits of its tap accumulators and decides DD on the tracked radii, while the
+model follows the revised adaptation, so the figures hold both algorithm and
+precision. The two BER cases run without noise, because their SNR is set by
+the bisection of ``make ber``.
+
+==============================  ===============  ==========================
+Case                            X, Y             Verdict
+==============================  ===============  ==========================
+top_acq_clean                   0.17, 0.19       beyond the bound
+top_ber (no noise)              -0.01, 2.84      beyond the bound
+top_ber_plus (no noise)         11.91, 6.50      beyond the bound
+top_clean                       0.25, 0.22       beyond the bound
+top_commit_b2b                  -5.92, 1.44      beyond, model behind on X
+top_commit_soft_reset           0.30, -17.87     beyond, model behind on Y
+top_commit_traffic              1.22, -2.70      beyond, model behind on Y
+top_edge_mixed_a                1.10, 1.12       beyond the bound
+top_edge_mixed_b                1.03, 1.03       beyond the bound
+top_edge_plus                   -8.86, -6.56     model behind
+top_estimates                   0.58, 0.52       beyond the bound
+top_estimates_clean             0.25, 0.22       beyond the bound
+top_fifo_full                   0.03, 0.21       beyond the bound on Y
+top_los_tready_low              -4.02, 0.04      model behind on X
+top_qpsk                        0.86, 0.82       beyond the bound
+top_ratio_1p5                   0.66, -6.60      beyond, model behind on Y
+top_rotation                    0.40, 0.53       beyond the bound
+top_short_long_step             3.14, 3.11       beyond the bound
+top_slip_at_pilot               3.04, 3.08       beyond the bound
+top_soft_reset_mid              0.35, 4.14       beyond the bound
+top_soft_reset_tready           -16.78, -17.03   model behind
+==============================  ===============  ==========================
+
+No case meets the bound. The RTL did not lock in top_acq_corner_minus,
+top_bringup, top_edge_minus, top_reset_access, top_reset_mid_traffic and
+top_short_long. The aligned model did not lock in top_acq_corner_plus,
+top_acq_dgd_11p7, top_acq_dgd_35p2, top_backpressure, top_interrupts,
+top_ratio_3p0 and top_singularity, and top_qpsk_switch left no common span.
+
 The analysis has a self-check (``tb_stage_error_selfcheck``) on probe files
 written from the model stages of a 14 dB link of 144,000 symbols, from 1.5
 superframes after the model's LOCKED. Unchanged streams must agree

@@ -52,6 +52,7 @@ STUDIES = {
     "acc1_b0": {"acc_beats": 1, "step_offset": -1.0},
     "cma7_acc1": {"cma_step": 7, "acc_beats": 1},
     "cma7_acc1_b0": {"cma_step": 7, "acc_beats": 1, "step_offset": -1.0},
+    "acc1_ddc": {"acc_beats": 1, "dd_compensate": True},
     "cma7_ddc": {"cma_step": 7, "dd_compensate": True},
     "cma7_acc1_ddc": {"cma_step": 7, "acc_beats": 1, "dd_compensate": True},
     "cma7_dd40": {"cma_step": 7, "dd_latency": 40},
