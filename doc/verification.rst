@@ -127,12 +127,15 @@ Mode sequence                  CMA for CMA_BLOCKS and on while coupled, RDE unti
                                until DD_UPDATES updates at most DD_THRESH, then LOCKED
 =============================  ==========================================================
 
-The carrier units and frame sync are not run inside the loop. The model
-takes two windows of FREQ_BLOCKS blocks for FREQ and estimates the offset
-once from the RDE output of that stage, PHASE_BLOCKS blocks for PHASE, and
-two superframes and a header for FRAME. The DD error uses the frequency of
-FREQ and a phase from a 64-symbol window of the output, formed in chunks of
-1,024 symbols from outputs that have left the filter when the error is due.
+The carrier units and frame sync are not run inside the loop. In FREQ the
+model estimates the residual offset of the RDE output over each window of
+FREQ_BLOCKS blocks (the fourth-power differential estimate at a lag of one
+symbol), corrects it at gain 1 and passes once a residual lies within
+FREQ_TOL (Rs / 1024). PHASE then takes PHASE_BLOCKS blocks, and FRAME two
+superframes and a header. The DD error uses a phase from a 64-symbol window
+of the output, formed in chunks of 1,024 symbols from outputs that have left
+the filter when the error is due, and before each chunk the offset is
+corrected by a quarter of the residual over the last 4,096 symbols.
 The mode reaches the adaptation 2 cycles after the sequencer sets it. A stage
 that exceeds its timeout ends the run (no retry). A capture too short to
 hold the acquisition and sixteen superframes after LOCKED (or half the
@@ -158,9 +161,8 @@ model_ber_bisection  16     3.21 dB from genie detection, against 1.0 dB
 
 The equalizer alone therefore misses both gates at the reset register
 values. Acquisition at the corner depends on the realization. In the bisection
-of seed 1 the model locked at 12, 14.72, 14.81 and 15 dB and not at 13.5 to
-14.62 dB, and at 9 dB it reported LOCKED on outputs that had not separated
-(BER 0.49). The table gives a study of the corner at 12 dB over seeds 1 to 4
+of seed 1 the model locked at 12, 14.72, 14.81 and 15 dB and not at 9 or at
+13.5 to 14.62 dB. The table gives a study of the corner at 12 dB over seeds 1 to 4
 with 16 superframes measured after LOCKED (``eq_study.py``), in symbols from
 CMA entry. Good means LOCKED with a BER under 1.5e-2, mixed means LOCKED with
 a BER above 0.1.
@@ -190,8 +192,10 @@ CMA_STEP 7, ACC_BEATS 1, DD error compensated        166,656   2.4e-2
 CMA_STEP 7, ACC_BEATS 1, DD return of 40 cycles      166,656   1.7e-2
 ===================================================  ========  ========
 
-The runs of this section were made before the rule that a recovering Y
-takes the DD step in DD, which changes only runs with a rebuild in DD.
+The study runs were made before the rule that a recovering Y takes the DD
+step in DD and before the residual criterion of FREQ, when the model took
+two windows for FREQ and one estimate. With that model the bisection had also
+reported LOCKED at 9 dB on outputs that had not separated (BER 0.49).
 
 The checks on short captures suffer as well. ``model_receiver_edges``, whose
 links of 12 superframes are run as periodic extensions, fails on the

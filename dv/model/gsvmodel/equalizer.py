@@ -43,6 +43,8 @@ DD_LATENCY = {16: 10 + 112 + 13, 128: 11 + 117 + 16}
 BLOCK_SYMBOLS = 1024
 INPUT_RMS = 181.0
 CPE_WINDOW = 64
+FREQ_TOL = 2 * np.pi / 1024       # rad per symbol, the reset FREQ_TOL of Rs / 1024
+FREQ_TRACK = 4096
 
 START_TAPS = {15: 2702, 14: 1100, 16: 1100, 13: -470, 17: -470, 12: -19, 18: -19,
               11: 148, 19: 148, 10: -65, 20: -65, 9: -4, 21: -4, 8: 7, 22: 7}
@@ -144,6 +146,7 @@ class Trace:
     recovered: list = field(default_factory=list)
     coupling: list = field(default_factory=list)      # (cycle, worst v, coupled)
     locked_cycle: int = None
+    residuals: list = field(default_factory=list)      # (cycle, FREQ residual in rad per symbol)
     freq: float = 0.0                                  # rad per symbol
 
 
@@ -284,6 +287,10 @@ class AdaptiveEqualizer:
             hi = max(lo + p, min(hi, (t + 1) * p - 2 * CPE_WINDOW))
             a = max(0, lo - 2 * CPE_WINDOW)
             b = min((t + 1) * p, hi + 2 * CPE_WINDOW)
+            # the frequency loop goes on tracking, here at a gain of 1/4 per chunk
+            recent = np.arange(max(0, b - FREQ_TRACK), b)
+            z = out[:, recent] * np.exp(-1j * self.trace.freq * recent)
+            self.trace.freq += rx_float.estimate_frequency(z, self.thresh, self.qpsk) / 4
             ramp = self.trace.freq * np.arange(a, b)
             z = out[:, a:b] * np.exp(-1j * ramp)
             est, _ = rx_float.carrier_phase(z, self.thresh, self.qpsk, self.points, CPE_WINDOW, CPE_WINDOW)
@@ -517,10 +524,16 @@ class AdaptiveEqualizer:
             if stage == CMA and rde_due and elapsed >= s.cma_blocks:
                 pending_mode.append((t + MODE_DELAY, MODE_RDE))
             elif stage == FREQ:
-                # one window to pull in at gain 1 and one to pass
-                if t - stage_start >= 2 * s.freq_blocks * self.block_beats:
-                    trace.freq = rx_float.estimate_frequency(out[:, freq_window * p:t * p], self.thresh, self.qpsk)
-                    set_stage(t, PHASE)
+                # the residual of each window, corrected at gain 1, must lie within FREQ_TOL
+                if t - freq_window >= max(1, s.freq_blocks) * self.block_beats:
+                    span = np.arange(freq_window * p, t * p)
+                    z = out[:, span] * np.exp(-1j * trace.freq * span)
+                    residual = rx_float.estimate_frequency(z, self.thresh, self.qpsk)
+                    trace.freq += residual
+                    trace.residuals.append((t, residual))
+                    freq_window = t
+                    if abs(residual) <= FREQ_TOL:
+                        set_stage(t, PHASE)
             elif stage == PHASE:
                 if t - stage_start >= s.phase_blocks * self.block_beats:
                     set_stage(t, FRAME)
