@@ -547,6 +547,9 @@ top_bringup, top_edge_minus, top_reset_access, top_reset_mid_traffic and
 top_short_long. The aligned model did not lock in top_acq_corner_plus,
 top_acq_dgd_11p7, top_acq_dgd_35p2, top_backpressure, top_interrupts,
 top_ratio_3p0 and top_singularity, and top_qpsk_switch left no common span.
+At P = 128 the corner case (top_edge_plus) read -0.84 and -8.15 dB, the
+model behind on both outputs. The figures of both sizes were taken before
+the residual criterion of FREQ was added to the model.
 
 The analysis has a self-check (``tb_stage_error_selfcheck``) on probe files
 written from the model stages of a 14 dB link of 144,000 symbols, from 1.5
