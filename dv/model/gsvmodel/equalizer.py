@@ -204,7 +204,7 @@ class AdaptiveEqualizer:
 
         stop_after(eq, cycle) may end the run early once it returns True.
         """
-        # the carrier helpers of the receiver chain, which imports this module
+        # carrier functions of the receiver chain, which imports this module
         from . import rx_float
 
         s = self.s
