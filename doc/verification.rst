@@ -149,15 +149,15 @@ CMA entry. The table gives the results of the corner tests
 (``model_eq_corner_p16`` and ``model_eq_corner_p128``, seed 1) and of the
 existing gate.
 
-===================  =====  ==================================================================
-Test                 P      Result
-===================  =====  ==================================================================
-model_eq_corner_p16  16     at 12.48 dB the CMA stage times out (128 blocks, one rebuild);
-                            BER 1e-2 at 14.69 dB, 3.21 dB from genie detection (11.48 dB)
-model_eq_corner_p128 128    at 12.48 dB the CMA stage times out; no LOCKED at any of the
-                            eight SNRs of the bisection from 9 to 15 dB
-model_ber_bisection  16     3.21 dB from genie detection, against 1.0 dB
-===================  =====  ==================================================================
+====================  =====  ==================================================================
+Test                  P      Result
+====================  =====  ==================================================================
+model_eq_corner_p16   16     at 12.48 dB the CMA stage times out (128 blocks, one rebuild);
+                             BER 1e-2 at 14.69 dB, 3.21 dB from genie detection (11.48 dB)
+model_eq_corner_p128  128    at 12.48 dB the CMA stage times out; no LOCKED at any of the
+                             eight SNRs of the bisection from 9 to 15 dB
+model_ber_bisection   16     3.21 dB from genie detection, against 1.0 dB
+====================  =====  ==================================================================
 
 The equalizer alone therefore misses both gates at the reset register
 values. Acquisition at the corner depends on the realization. In the bisection
