@@ -160,53 +160,49 @@ model_ber_bisection   16     3.21 dB from genie detection, against 1.0 dB
 ====================  =====  ==================================================================
 
 The equalizer alone therefore misses both gates at the reset register
-values. Acquisition at the corner depends on the realization. In the bisection
-of seed 1 the model locked at 12, 14.72, 14.81 and 15 dB and not at 9 or at
-13.5 to 14.62 dB. The table gives a study of the corner at 12 dB over seeds 1 to 4
-with 16 superframes measured after LOCKED (``eq_study.py``), in symbols from
-CMA entry. Good means LOCKED with a BER under 1.5e-2, mixed means LOCKED with
-a BER above 0.1.
+values. Acquisition at the corner depends on the realization. In the
+bisection of seed 1 the model locked at 12, 14.72, 14.81 and 15 dB and not
+at 9 or at 13.5 to 14.62 dB.
 
-=======================================  =====  ====  =====  =======  ========
-Setting                                  P      Good  Mixed  Timeout  LOCKED
-=======================================  =====  ====  =====  =======  ========
-reset values                             16     1     2      1        107,984
-CMA_STEP 7                               16     3     0      1        75,216 to 124,368
-GEAR 2                                   16     3     1      0        83,408 to 124,432
-reset values                             128    0     0      4
-CMA_STEP 7                               128    0     0      4
-ACC_BEATS 1, B taken as 0                128    0     1      3        158,464
-=======================================  =====  ====  =====  =======  ========
+The table gives a study of the corner at 12 dB over seeds 1 to 4 with 16
+superframes measured after LOCKED (``eq_study.py``), in symbols from CMA
+entry. Good means LOCKED with a BER under 1.5e-2, mixed means LOCKED with a
+BER above 0.1, FREQ means that FREQ was reached but not LOCKED, and CMA that
+the CMA stage timed out.
 
-Two of those links (seeds 2 and 4) were also run at P = 128 with the DD
-options of the model. On seed 2 every setting reached FREQ (48,896 to 56,320
-symbols) but not LOCKED. The table gives seed 4.
+=========================================  =====  ====  =====  ====  ===  ==================
+Setting                                    P      Good  Mixed  FREQ  CMA  LOCKED when good
+=========================================  =====  ====  =====  ====  ===  ==================
+reset values                               16     1     1      1     1    107,984
+CMA_STEP 7                                 16     2     0      1     1    83,408 to 124,368
+GEAR 2                                     16     3     1      0     0    87,504 to 124,432
+reset values                               128    0     0      2     2
+CMA_STEP 7                                 128    0     0      1     3
+ACC_BEATS 1, B taken as 0                  128    0     0      2     2
+ACC_BEATS 1, DD error compensated for the  128    0     0      2     2
+taps changed since its beat
+=========================================  =====  ====  =====  ====  ===  ==================
 
-===================================================  ========  ========
-Setting                                              LOCKED    BER
-===================================================  ========  ========
-CMA_STEP 7, DD error compensated for the taps        none
-changed since its beat
-CMA_STEP 7, DD return of 40 cycles                   none
-CMA_STEP 7, ACC_BEATS 1, DD error compensated        166,656   2.4e-2
-CMA_STEP 7, ACC_BEATS 1, DD return of 40 cycles      166,656   1.7e-2
-===================================================  ========  ========
-
-The study runs were made before the rule that a recovering Y takes the DD
-step in DD and before the residual criterion of FREQ, when the model took
-two windows for FREQ and one estimate. With that model the bisection had also
-reported LOCKED at 9 dB on outputs that had not separated (BER 0.49).
+These realizations differ from the bisection's, whose captures are 48
+superframes longer. An earlier model that took one frequency estimate after
+two FREQ windows reported LOCKED on outputs that had not separated at 9 dB
+(BER 0.49) and, at P = 128 with CMA_STEP 7 and ACC_BEATS 1, LOCKED on seed 4
+after 166,656 symbols with a DD return of 40 cycles (BER 1.7e-2) or with the
+compensated DD error (2.4e-2), where the design's DD return did not lock.
+Those runs are not repeated on the current model.
 
 The checks on short captures suffer as well. ``model_receiver_edges``, whose
-links of 12 superframes are run as periodic extensions, fails on the
-minus corner (no frame lock), on both DGD links and at ratio 1.5, where the
-offset of the FREQ stage is also 36 MHz off against 30 MHz allowed.
+links of 12 superframes at 18 dB are run as periodic extensions, passes the
+plus corner and QPSK but fails on the minus corner (no frame lock), on both
+DGD links (1,978 and 3,061 errors in 54,432 bits, and an offset 57 MHz off
+against 30 MHz allowed), at ratio 1.5 (38 errors in 18,144 bits), at ratio 3
+(FREQ not reached) and in the slip case (3,022 bits corrupted).
 
 The CMA stage is the first limit at both sizes. At P = 128 the step per
 error is halved by B, so CMA needs about twice the symbols of P = 16, and
-the output coupling check at 12 dB lets RDE start on mixed outputs, which RDE
-does not separate. A stage that reaches FREQ at P = 128 then misses the DD
-criterion until the DD timeout.
+the output coupling check at 12 dB lets RDE start on outputs that are not yet
+separated. A run that reaches FREQ at P = 128 then fails the residual
+criterion of FREQ or the DD criterion before its timeout.
 
 15.3 Model parts and bounds
 ===========================
