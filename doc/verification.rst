@@ -519,33 +519,30 @@ top_acq_clean                   0.17, 0.19       beyond the bound
 top_ber (no noise)              -0.01, 2.84      beyond the bound
 top_ber_plus (no noise)         11.91, 6.50      beyond the bound
 top_clean                       0.25, 0.22       beyond the bound
-top_commit_b2b                  -5.92, 1.44      beyond, model behind on X
-top_commit_soft_reset           0.30, -17.87     beyond, model behind on Y
-top_commit_traffic              1.22, -2.70      beyond, model behind on Y
-top_edge_mixed_a                1.10, 1.12       beyond the bound
-top_edge_mixed_b                1.03, 1.03       beyond the bound
-top_edge_plus                   -8.86, -6.56     model behind
+top_commit_b2b                  -4.76, 1.43      beyond, model behind on X
+top_commit_traffic              0.99, 0.50       beyond the bound
+top_edge_mixed_a                1.11, 1.13       beyond the bound
+top_edge_mixed_b                1.03, 1.02       beyond the bound
 top_estimates                   0.58, 0.52       beyond the bound
 top_estimates_clean             0.25, 0.22       beyond the bound
 top_fifo_full                   0.03, 0.21       beyond the bound on Y
-top_los_tready_low              -4.02, 0.04      model behind on X
+top_los_tready_low              -4.01, 0.04      model behind on X
 top_qpsk                        0.86, 0.82       beyond the bound
-top_ratio_1p5                   0.66, -6.60      beyond, model behind on Y
+top_ratio_1p5                   0.65, -7.55      beyond, model behind on Y
 top_rotation                    0.40, 0.53       beyond the bound
 top_short_long_step             3.14, 3.11       beyond the bound
 top_slip_at_pilot               3.04, 3.08       beyond the bound
-top_soft_reset_mid              0.35, 4.14       beyond the bound
-top_soft_reset_tready           -16.78, -17.03   model behind
+top_soft_reset_mid              0.35, 3.06       beyond the bound
+top_soft_reset_tready           -17.52, -16.22   model behind
 ==============================  ===============  ==========================
 
 No case meets the bound. The RTL did not lock in top_acq_corner_minus,
 top_bringup, top_edge_minus, top_reset_access, top_reset_mid_traffic and
 top_short_long. The aligned model did not lock in top_acq_corner_plus,
-top_acq_dgd_11p7, top_acq_dgd_35p2, top_backpressure, top_interrupts,
-top_ratio_3p0 and top_singularity, and top_qpsk_switch left no common span.
-At P = 128 the corner case (top_edge_plus) read -0.84 and -8.15 dB, the
-model behind on both outputs. The figures of both sizes were taken before
-the residual criterion of FREQ was added to the model.
+top_acq_dgd_11p7, top_acq_dgd_35p2, top_backpressure, top_commit_soft_reset,
+top_edge_plus, top_interrupts, top_ratio_3p0 and top_singularity, and
+top_qpsk_switch left no common span. At P = 128 the corner case
+(top_edge_plus) read -0.26 and -8.78 dB, the model behind on both outputs.
 
 The analysis has a self-check (``tb_stage_error_selfcheck``) on probe files
 written from the model stages of a 14 dB link of 144,000 symbols, from 1.5
