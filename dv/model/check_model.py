@@ -272,22 +272,33 @@ def acquisition_frames(frame):
     return int(np.ceil(ACQ_BUDGET / frame.length)) + 1
 
 
-def model_ber(snr, seed, frames, qpsk=False, base=None, p=16):
-    """Model BER of the impairment corner after LOCKED; base is a capture of the same link at another SNR."""
+def model_ber(snr, seed, frames, qpsk=False, base=None, p=16, aligned=False):
+    """Model BER of the impairment corner; base is a capture of the same link at another SNR.
+
+    With the receiver's own adaptation (aligned) the BER is taken after
+    LOCKED, on a capture that also holds the acquisition.
+    """
     frame = tx.Frame(64, 16, qpsk, 2.0)
-    case = channel.Case("bisect", seed=seed, frames=frames + acquisition_frames(frame), frame=frame,
+    lead = acquisition_frames(frame) if aligned else 0
+    case = channel.Case("bisect", seed=seed, frames=frames + lead, frame=frame,
                         link=channel.Link(dispersion=60000.0, dgd=40.0, linewidth=300e3, freq_offset=3e9,
                                           snr=snr, clock_ppm=200.0))
     cap = channel.run(case) if base is None else channel.with_snr(base, case.link, snr)
-    settings = rx_float.Settings(dispersion=60000.0)
+    settings = rx_float.Settings(dispersion=60000.0, matched=aligned, aligned=aligned)
     settings.adapt.p = p
     res = rx_float.receive(cap.lanes, case.frame, settings)
-    print(f"  {snr:6.2f} dB  LOCKED after {res.info.get('eq_locked_symbols')} symbols", end="")
-    if res.info.get("eq_locked_symbols") is None or not res.info.get("frame_lock"):
-        print(", no frame lock" if res.info.get("eq_locked_symbols") is not None else ", not locked")
+    if aligned:
+        print(f"  {snr:6.2f} dB  LOCKED after {res.info.get('eq_locked_symbols')} symbols", end="")
+        if res.info.get("eq_locked_symbols") is None:
+            print(", not locked")
+            return 0.5
+    if not res.info.get("frame_lock"):
+        if aligned:
+            print(", no frame lock")
         return 0.5
     err, bits, _ = rx_float.count_errors(res, cap.burst)
-    print(f", BER {err / bits:.3e} in {bits} bits")
+    if aligned:
+        print(f", BER {err / bits:.3e} in {bits} bits")
     return err / bits
 
 
@@ -309,24 +320,27 @@ def bisect(fn, lo, hi, steps):
     return lo + t * (hi - lo)
 
 
-def check_ber(chk, seed, frames, p=16):
+def check_ber(chk, seed, frames, p=16, aligned=False):
     frame = tx.Frame(64, 16, False, 2.0)
-    base = channel.run(channel.Case("bisect", seed=seed, frames=frames + acquisition_frames(frame), frame=frame,
+    lead = acquisition_frames(frame) if aligned else 0
+    base = channel.run(channel.Case("bisect", seed=seed, frames=frames + lead, frame=frame,
                                     link=channel.Link(dispersion=60000.0, dgd=40.0, linewidth=300e3,
                                                       freq_offset=3e9, snr=12.0, clock_ppm=200.0)))
-    model_snr = bisect(lambda s: model_ber(s, seed, frames, base=base, p=p), 9.0, 15.0, 6)
+    model_snr = bisect(lambda s: model_ber(s, seed, frames, base=base, p=p, aligned=aligned), 9.0, 15.0, 6)
     symbols = frames * tx.Frame(64, 16).data_per_frame * 2
     genie_snr = bisect(lambda s: genie.ber(tx.Frame(64, 16), s, symbols, seed), 9.0, 15.0, 6)
     gap = model_snr - genie_snr
+    what = f"receiver's adaptation, P = {p}" if aligned else "block equalizer"
     print(f"model SNR at BER 1e-2  {model_snr:6.2f} dB")
     print(f"genie SNR at BER 1e-2  {genie_snr:6.2f} dB")
-    print(f"gap                    {gap:6.2f} dB (bound 1.0 dB), P = {p}")
+    print(f"gap                    {gap:6.2f} dB (bound 1.0 dB), {what}")
     chk.expect(gap <= 1.0, f"model {gap:.2f} dB from genie detection")
     chk.expect(gap > -0.2, f"model better than genie by {-gap:.2f} dB")
-    figures = Path(str(FIGURES).format("" if p == 16 else f"_p{p}"))
+    figures = Path(str(FIGURES).format(f"_aligned_p{p}" if aligned else ""))
     figures.parent.mkdir(parents=True, exist_ok=True)
     figures.write_text(json.dumps({"model_snr_db": model_snr, "genie_snr_db": genie_snr, "gap_db": gap,
-                                   "seed": seed, "frames": frames, "p": p}, indent=2) + "\n")
+                                   "seed": seed, "frames": frames, "p": p, "aligned": aligned},
+                                  indent=2) + "\n")
 
 
 # -----------------------------------------------------------------------------
@@ -348,7 +362,7 @@ def check_corner(chk, seed, frames, p):
     cap = channel.run(channel.Case("corner", seed=seed, frames=frames + acquisition_frames(frame), frame=frame,
                                    link=channel.Link(dispersion=60000.0, dgd=40.0, linewidth=300e3,
                                                      freq_offset=3e9, snr=snr, clock_ppm=200.0)))
-    settings = rx_float.Settings(dispersion=60000.0)
+    settings = rx_float.Settings(dispersion=60000.0, matched=True, aligned=True)
     settings.adapt.p = p
     res = rx_float.receive(cap.lanes, frame, settings)
     locked = res.info.get("eq_locked_symbols")
@@ -363,7 +377,7 @@ def check_corner(chk, seed, frames, p):
     else:
         chk.expect(False, "no frame lock after LOCKED")
 
-    check_ber(chk, seed, frames, p)
+    check_ber(chk, seed, frames, p, aligned=True)
 
 
 # -----------------------------------------------------------------------------
@@ -611,7 +625,7 @@ def main():
     elif args.what == "receiver":
         check_receiver(chk)
     elif args.what == "ber":
-        check_ber(chk, args.seed, args.frames, args.p)
+        check_ber(chk, args.seed, args.frames)
     elif args.what == "corner":
         check_corner(chk, args.seed, args.frames, args.p)
     elif args.what == "demap":

@@ -5,6 +5,7 @@
 from dataclasses import dataclass, field
 
 import numpy as np
+from numpy.lib.stride_tricks import sliding_window_view
 
 from . import channel, equalizer, tx
 
@@ -12,9 +13,16 @@ from . import channel, equalizer, tx
 @dataclass
 class Settings:
     dispersion: float = 0.0       # ps/nm, programmed
-    matched: bool = True          # receive filter folded into the compensator
+    matched: bool = False         # receive filter after the compensation
+    aligned: bool = False         # the receiver's own adaptation instead of the block equalizer
     tone_block: int = 512         # samples per clock-tone estimate
     tone_smooth: int = 33         # blocks in the timing smoother
+    taps: int = 15
+    block: int = 16               # symbols per tap update
+    cma_step: float = 2e-3
+    rde_step: float = 1e-3
+    dd_step: float = 1e-3
+    cma_symbols: int = 16384
     adapt: equalizer.AdaptSettings = field(default_factory=equalizer.AdaptSettings)
     foe_window: int = 4096
     cpe_window: int = 32
@@ -97,6 +105,117 @@ def recover_timing(sig, settings):
     positions = np.arange(count) + offset[:count]
     ppm = -TIMING_SIGN * np.polyfit(centres, phase, 1)[0] / (2 * np.pi) * 1e6
     return channel.interpolate(sig, positions, 32), ppm, phase
+
+
+# -----------------------------------------------------------------------------
+# 2x2 equalizer, block updates
+# -----------------------------------------------------------------------------
+EQ_CHUNK_BLOCKS = 256
+
+
+class Equalizer:
+    def __init__(self, taps):
+        self.taps = taps
+        self.h = np.zeros((2, 2, taps), complex)
+        self.h[0, 0, taps // 2] = 1
+        self.h[1, 1, taps // 2] = 1
+
+    def windows(self, sig):
+        return sliding_window_view(sig, self.taps, axis=-1)[:, ::2, :]
+
+    def filter(self, win):
+        return np.einsum("abj,bkj->ak", self.h, win)
+
+    def fix_singular(self):
+        sums = self.h.sum(axis=-1)
+        det = sums[0, 0] * sums[1, 1] - sums[0, 1] * sums[1, 0]
+        energy = np.sum(np.abs(self.h) ** 2)
+        if np.abs(det) ** 2 < 0.05 * energy ** 2:
+            self.h[1, 1] = np.conj(self.h[0, 0, ::-1])
+            self.h[1, 0] = -np.conj(self.h[0, 1, ::-1])
+            return True
+        return False
+
+    def run(self, win, error_fn, step, block, start=0, stop=None, adapt=True):
+        """Filter and adapt block by block.
+
+        The windows of a few hundred blocks are flattened at a time into rows
+        of both inputs' taps, so that each block costs two small products.
+        The taps are updated through a flat view of self.h.
+        """
+        stop = win.shape[1] if stop is None else stop
+        out = np.zeros((2, stop - start), complex)
+        self.h = np.ascontiguousarray(self.h)
+        flat = self.h.reshape(2, 2 * self.taps)
+        chunk = EQ_CHUNK_BLOCKS * block
+        for c0 in range(start, stop, chunk):
+            c1 = min(c0 + chunk, stop)
+            rows = np.ascontiguousarray(win[:, c0:c1, :].transpose(1, 0, 2)).reshape(c1 - c0, 2 * self.taps)
+            columns = rows.T
+            conj_rows = rows.conj()
+            for k0 in range(c0, c1, block):
+                k1 = min(k0 + block, c1)
+                y = np.dot(flat, columns[:, k0 - c0:k1 - c0])
+                out[:, k0 - start:k1 - start] = y
+                if adapt:
+                    e = error_fn(y, k0, k1)
+                    flat += step * np.dot(e, conj_rows[k0 - c0:k1 - c0])
+        return out
+
+
+
+
+def block_equalize(sig, frame, settings, res, points, radii, threshold):
+    """Block equalizer output: blind passes, then a DD pass with the phase of the blind pass."""
+    eq = Equalizer(settings.taps)
+    win = eq.windows(sig)
+    nsym = win.shape[1]
+
+    # blind convergence
+    r2 = np.mean(np.abs(points) ** 4) / np.mean(np.abs(points) ** 2)
+
+    target_inner, target_outer = np.square(radii)
+
+    def cma(y, k0, k1):
+        return y * (r2 - np.abs(y) ** 2)
+
+    def rde(y, k0, k1):
+        if frame.qpsk:
+            return y * (1 - np.abs(y) ** 2)
+        mag = np.abs(y)
+        return y * (np.where(mag >= threshold, target_outer, target_inner) - mag ** 2)
+
+    stop = min(settings.cma_symbols, nsym)
+    eq.run(win, cma, settings.cma_step, settings.block, 0, stop)
+    res.info["singular"] = eq.fix_singular()
+    if res.info["singular"]:
+        eq.run(win, cma, settings.cma_step, settings.block, 0, stop)
+    eq.run(win, rde, settings.rde_step, settings.block, 0, stop)
+    y = eq.run(win, rde, settings.rde_step, settings.block)
+
+    # frequency and phase
+    inner, outer = ring_tracker(y, radii)
+    thr = (inner + outer) / 2 if not frame.qpsk else 0.0
+    dphi = estimate_frequency(y, thr, frame.qpsk)
+    res.freq_offset = dphi / (2 * np.pi) * tx.SYMBOL_RATE
+    ramp = np.exp(-1j * dphi * np.arange(nsym))
+    z = y * ramp
+    theta, _ = carrier_phase(z, thr, frame.qpsk, points * outer / radii[1], settings.cpe_window,
+                             settings.cpe_window2)
+
+    # decision-directed pass with the phase of the blind pass
+    rot = ramp[None, :] * np.exp(-1j * theta)
+    back = np.conj(rot)
+    scale = radii[1] / outer
+
+    def dd(yk, k0, k1):
+        zk = yk * rot[:, k0:k1] * scale
+        d = points[(np.abs(zk[..., None] - points) ** 2).argmin(axis=-1)]
+        return (d - zk) * back[:, k0:k1] / scale
+
+    eq.run(win, dd, settings.dd_step, settings.block, 0, stop)
+    y = eq.run(win, dd, settings.dd_step, settings.block)
+    return y
 
 
 # -----------------------------------------------------------------------------
@@ -319,11 +438,15 @@ def receive_timed(sig, frame, settings, res=None):
     sig = sig / np.sqrt(np.mean(np.abs(sig) ** 2) * 2)
     res.stages["tr"] = sig
 
-    # Frame sync sees only the equalizer output after LOCKED. The carrier
-    # stages run over the whole pass, so that each stage keeps its length.
-    full, eq_first = equalize(sig, frame, settings, res)
+    # With the receiver's adaptation, frame sync sees only the equalizer output
+    # after LOCKED. The carrier stages run over the whole pass, so that each
+    # stage keeps its length.
+    if settings.aligned:
+        full, eq_first = equalize(sig, frame, settings, res)
+        res.freq_offset = res.info["eq_trace"].freq / (2 * np.pi) * tx.SYMBOL_RATE
+    else:
+        full, eq_first = block_equalize(sig, frame, settings, res, points, radii, threshold), 0
     res.info["eq_first"] = eq_first
-    res.freq_offset = res.info["eq_trace"].freq / (2 * np.pi) * tx.SYMBOL_RATE
     full = full / np.sqrt(np.mean(np.abs(full[:, eq_first:]) ** 2))
     res.stages["mimo"] = full
     inner, outer = ring_tracker(full[:, eq_first:], radii)
