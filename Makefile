@@ -14,8 +14,8 @@ SIZES    := 16 128
 T        ?= *
 LISTS    ?=
 
-.PHONY: all lint lint-verilator lint-slang test elab ber ber-plus fs-sweep slip-run synth pnr gate gate-run mutants \
-        mutants-all clean \
+.PHONY: all lint lint-verilator lint-slang test elab ber ber-plus eqgap fs-sweep slip-run synth pnr gate gate-run \
+        mutants mutants-all clean \
         $(foreach p,$(SIZES),lint-verilator-$(p) lint-slang-$(p) elab-$(p))
 
 all: lint test elab
@@ -83,6 +83,24 @@ slip-run:
 	python3 dv/tb/run_top.py slip-run --seed $(SLIP_RUN_SEED) --snr $(SLIP_RUN_SNR) \
 	  --symbols $(SLIP_RUN_SYMBOLS) --parts $(SLIP_RUN_PARTS) -j $(SLIP_RUN_JOBS) $(if $(SLIP_RUN_COLLECT),--collect) \
 	  $(if $(SLIP_RUN_PROBE),--probe)
+
+# -----------------------------------------------------------------------------
+# MIMO output against the aligned model equalizer (outside test)
+# -----------------------------------------------------------------------------
+# Every top-level link case at P = 16, then the corner at P = 128 alone. The
+# P = 16 cases run two at a time, EQGAP_J sets another number, and an empty
+# list skips its size. EQGAP_SIM=0 analyses the runs already in build/.
+EQGAP_CASES ?= $(sort $(wildcard dv/tests/cases/top_*.json))
+EQGAP_P128  ?= dv/tests/cases/top_edge_plus.json
+EQGAP_J     ?= 2
+EQGAP_SIM   ?= 1
+EQGAP_OPTS  := $(if $(filter 0,$(EQGAP_SIM)),--no-sim)
+
+eqgap:
+	@status=0; \
+	  $(if $(EQGAP_CASES),python3 dv/tb/stage_error.py -p 16 -j $(EQGAP_J) $(EQGAP_OPTS) --eqgap $(EQGAP_CASES) || status=1;) \
+	  $(if $(EQGAP_P128),python3 dv/tb/stage_error.py -p 128 -j 1 $(EQGAP_OPTS) --eqgap $(EQGAP_P128) || status=1;) \
+	  exit $$status
 
 # -----------------------------------------------------------------------------
 # Structural checks: latches, loops, undriven and multiply driven nets

@@ -7,12 +7,14 @@ from dataclasses import dataclass, field
 import numpy as np
 from numpy.lib.stride_tricks import sliding_window_view
 
-from . import channel, tx
+from . import channel, equalizer, tx
 
 
 @dataclass
 class Settings:
     dispersion: float = 0.0       # ps/nm, programmed
+    matched: bool = False         # receive filter after the compensation
+    aligned: bool = False         # the receiver's own adaptation instead of the block equalizer
     tone_block: int = 512         # samples per clock-tone estimate
     tone_smooth: int = 33         # blocks in the timing smoother
     taps: int = 15
@@ -21,6 +23,7 @@ class Settings:
     rde_step: float = 1e-3
     dd_step: float = 1e-3
     cma_symbols: int = 16384
+    adapt: equalizer.AdaptSettings = field(default_factory=equalizer.AdaptSettings)
     foe_window: int = 4096
     cpe_window: int = 32
     cpe_window2: int = 32
@@ -158,6 +161,111 @@ class Equalizer:
                     e = error_fn(y, k0, k1)
                     flat += step * np.dot(e, conj_rows[k0 - c0:k1 - c0])
         return out
+
+
+
+
+def block_equalize(sig, frame, settings, res, points, radii, threshold):
+    """Block equalizer output: blind passes, then a DD pass with the phase of the blind pass."""
+    eq = Equalizer(settings.taps)
+    win = eq.windows(sig)
+    nsym = win.shape[1]
+
+    # blind convergence
+    r2 = np.mean(np.abs(points) ** 4) / np.mean(np.abs(points) ** 2)
+
+    target_inner, target_outer = np.square(radii)
+
+    def cma(y, k0, k1):
+        return y * (r2 - np.abs(y) ** 2)
+
+    def rde(y, k0, k1):
+        if frame.qpsk:
+            return y * (1 - np.abs(y) ** 2)
+        mag = np.abs(y)
+        return y * (np.where(mag >= threshold, target_outer, target_inner) - mag ** 2)
+
+    stop = min(settings.cma_symbols, nsym)
+    eq.run(win, cma, settings.cma_step, settings.block, 0, stop)
+    res.info["singular"] = eq.fix_singular()
+    if res.info["singular"]:
+        eq.run(win, cma, settings.cma_step, settings.block, 0, stop)
+    eq.run(win, rde, settings.rde_step, settings.block, 0, stop)
+    y = eq.run(win, rde, settings.rde_step, settings.block)
+
+    # frequency and phase
+    inner, outer = ring_tracker(y, radii)
+    thr = (inner + outer) / 2 if not frame.qpsk else 0.0
+    dphi = estimate_frequency(y, thr, frame.qpsk)
+    res.freq_offset = dphi / (2 * np.pi) * tx.SYMBOL_RATE
+    ramp = np.exp(-1j * dphi * np.arange(nsym))
+    z = y * ramp
+    theta, _ = carrier_phase(z, thr, frame.qpsk, points * outer / radii[1], settings.cpe_window,
+                             settings.cpe_window2)
+
+    # decision-directed pass with the phase of the blind pass
+    rot = ramp[None, :] * np.exp(-1j * theta)
+    back = np.conj(rot)
+    scale = radii[1] / outer
+
+    def dd(yk, k0, k1):
+        zk = yk * rot[:, k0:k1] * scale
+        d = points[(np.abs(zk[..., None] - points) ** 2).argmin(axis=-1)]
+        return (d - zk) * back[:, k0:k1] / scale
+
+    eq.run(win, dd, settings.dd_step, settings.block, 0, stop)
+    y = eq.run(win, dd, settings.dd_step, settings.block)
+    return y
+
+
+# -----------------------------------------------------------------------------
+# 2x2 equalizer, the receiver's adaptation and mode sequence
+# -----------------------------------------------------------------------------
+ACQ_SYMBOLS = 1 << 19
+MIN_FRAMES_AFTER_LOCK = 16
+
+
+def equalize(sig, frame, settings, res):
+    """Equalizer output over one pass of the burst, and its first symbol after LOCKED.
+
+    A burst too short to hold the acquisition and a few superframes after it
+    (sixteen superframes, or half the burst) is run as its periodic
+    extension, and the pass that follows LOCKED is returned whole. Note that the timing and carrier phase jump at every wrap.
+    """
+    nsym = sig.shape[1] // 2
+    passes = int(np.ceil(ACQ_SYMBOLS / nsym)) + 2
+    stream = np.tile(sig[:, :2 * nsym], passes)
+    eq = equalizer.AdaptiveEqualizer(frame.ring_ratio, frame.qpsk, settings.adapt, frame_length=frame.length)
+    p = eq.p
+    need = min(MIN_FRAMES_AFTER_LOCK * frame.length, nsym // 2)
+
+    def pass_after_lock(locked):
+        k = locked // nsym
+        return (k, locked - k * nsym) if (k + 1) * nsym - locked >= need else (k + 1, 0)
+
+    def done(eq, t):
+        if eq.trace.locked_cycle is None:
+            return eq.trace.stages[-1][1] == equalizer.FAILED
+        k, _ = pass_after_lock(eq.trace.locked_cycle * p)
+        return (t + 1) * p >= (k + 1) * nsym
+
+    out = eq.run(stream, stop_after=done)
+    trace = eq.trace
+    locked = None if trace.locked_cycle is None else trace.locked_cycle * p
+    res.info["eq_stages"] = [(c * p, name) for c, name in trace.stages]
+    res.info["eq_locked_symbols"] = locked
+    res.info["eq_rebuilds"] = len(trace.rebuilds)
+    res.info["eq_moves"] = len(trace.moves)
+    res.info["eq_trace"] = trace
+    if locked is None:
+        k, first = max(0, out.shape[1] // nsym - 1), 0
+    else:
+        k, first = pass_after_lock(locked)
+    res.info["eq_pass"] = k
+    y = np.zeros((2, nsym), complex)
+    seg = out[:, k * nsym:(k + 1) * nsym]
+    y[:, :seg.shape[1]] = seg
+    return y, first
 
 
 # -----------------------------------------------------------------------------
@@ -314,6 +422,8 @@ def receive(lanes, frame, settings):
     res = Result()
     sig = lanes_to_complex(lanes)
     sig = compensate_dispersion(sig, settings.dispersion)
+    if settings.matched:
+        sig = matched_filter(sig)
     sig, res.clock_ppm, _ = recover_timing(sig, settings)
     return receive_timed(sig, frame, settings, res)
 
@@ -328,68 +438,31 @@ def receive_timed(sig, frame, settings, res=None):
     sig = sig / np.sqrt(np.mean(np.abs(sig) ** 2) * 2)
     res.stages["tr"] = sig
 
-    eq = Equalizer(settings.taps)
-    win = eq.windows(sig)
-    nsym = win.shape[1]
-
-    # blind convergence
-    r2 = np.mean(np.abs(points) ** 4) / np.mean(np.abs(points) ** 2)
-
-    target_inner, target_outer = np.square(radii)
-
-    def cma(y, k0, k1):
-        return y * (r2 - np.abs(y) ** 2)
-
-    def rde(y, k0, k1):
-        if frame.qpsk:
-            return y * (1 - np.abs(y) ** 2)
-        mag = np.abs(y)
-        return y * (np.where(mag >= threshold, target_outer, target_inner) - mag ** 2)
-
-    stop = min(settings.cma_symbols, nsym)
-    eq.run(win, cma, settings.cma_step, settings.block, 0, stop)
-    res.info["singular"] = eq.fix_singular()
-    if res.info["singular"]:
-        eq.run(win, cma, settings.cma_step, settings.block, 0, stop)
-    eq.run(win, rde, settings.rde_step, settings.block, 0, stop)
-    y = eq.run(win, rde, settings.rde_step, settings.block)
-
-    # frequency and phase
-    inner, outer = ring_tracker(y, radii)
+    # With the receiver's adaptation, frame sync sees only the equalizer output
+    # after LOCKED. The carrier stages run over the whole pass, so that each
+    # stage keeps its length.
+    if settings.aligned:
+        full, eq_first = equalize(sig, frame, settings, res)
+        res.freq_offset = res.info["eq_trace"].freq / (2 * np.pi) * tx.SYMBOL_RATE
+    else:
+        full, eq_first = block_equalize(sig, frame, settings, res, points, radii, threshold), 0
+    res.info["eq_first"] = eq_first
+    full = full / np.sqrt(np.mean(np.abs(full[:, eq_first:]) ** 2))
+    res.stages["mimo"] = full
+    inner, outer = ring_tracker(full[:, eq_first:], radii)
     thr = (inner + outer) / 2 if not frame.qpsk else 0.0
-    dphi = estimate_frequency(y, thr, frame.qpsk)
-    res.freq_offset = dphi / (2 * np.pi) * tx.SYMBOL_RATE
-    ramp = np.exp(-1j * dphi * np.arange(nsym))
-    z = y * ramp
-    theta, _ = carrier_phase(z, thr, frame.qpsk, points * outer / radii[1], settings.cpe_window,
-                             settings.cpe_window2)
-
-    # decision-directed pass with the phase of the blind pass
-    rot = ramp[None, :] * np.exp(-1j * theta)
-    back = np.conj(rot)
-    scale = radii[1] / outer
-
-    def dd(yk, k0, k1):
-        zk = yk * rot[:, k0:k1] * scale
-        d = points[(np.abs(zk[..., None] - points) ** 2).argmin(axis=-1)]
-        return (d - zk) * back[:, k0:k1] / scale
-
-    eq.run(win, dd, settings.dd_step, settings.block, 0, stop)
-    y = eq.run(win, dd, settings.dd_step, settings.block)
-    y = y / np.sqrt(np.mean(np.abs(y) ** 2))
-    res.stages["mimo"] = y
-    inner, outer = ring_tracker(y, radii)
-    thr = (inner + outer) / 2 if not frame.qpsk else 0.0
-    # The DD taps rotate to follow any residual offset, so only the blind
-    # estimate above is reported.
-    dphi = estimate_frequency(y, thr, frame.qpsk)
-    z = y * np.exp(-1j * dphi * np.arange(nsym))
+    # The DD taps rotate to follow a residual offset, so the estimate of the
+    # equalizer's FREQ stage is the one reported.
+    dphi = estimate_frequency(full[:, eq_first:], thr, frame.qpsk)
+    z = full * np.exp(-1j * dphi * np.arange(full.shape[1]))
     res.stages["foe"] = z
     theta, jumps = carrier_phase(z, thr, frame.qpsk, points * outer / radii[1], settings.cpe_window,
                                  settings.cpe_window2)
     z = z * np.exp(-1j * theta) * radii[1] / outer
     res.stages["cpe"] = z
-    res.info["cpe_steps"] = int(np.count_nonzero(jumps))
+    res.info["cpe_steps"] = int(np.count_nonzero(jumps[:, eq_first:]))
+    z = z[:, eq_first:]
+    nsym = z.shape[1]
 
     # frame sync
     found = find_headers(z, frame, settings.header_thresh)
@@ -438,7 +511,7 @@ def receive_timed(sig, frame, settings, res=None):
     res.symbols = zs
     res.stages["fs"] = zs
     res.kinds = kinds
-    res.frame_start = start + np.arange(nframes) * frame.length
+    res.frame_start = eq_first + start + np.arange(nframes) * frame.length
     res.llr = max_log_llr(zs, points, res.noise_var, frame.qpsk)
     return res
 
