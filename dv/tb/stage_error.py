@@ -256,7 +256,7 @@ def model_run(folder, case_file, p):
     return spec, frame, burst, stages
 
 
-def analyse(folder, case_file, p, skip_cycles):
+def analyse(folder, case_file, p, skip_cycles, aligned=False):
     spec, frame, burst, stages = model_run(folder, case_file, p)
     slots = p + 1
     search = 2 * frame.length
@@ -310,10 +310,15 @@ def analyse(folder, case_file, p, skip_cycles):
         report["stages"][name] = entry
 
         # the model equalizer on the timing output of the RTL, for both readings of I and Q
+        # (the receiver's own adaptation when aligned, else the model's equalizer
+        # that made the model stages, so that the losses below add up)
         if name == "mimo" and tr_full is not None:
             fed = []
-            for reading in tr_full:
-                out = aligned_model(reading, frame, p, tr_skip)
+            for reading in (tr_full if aligned else tr_readings):
+                if aligned:
+                    out = aligned_model(reading, frame, p, tr_skip)
+                else:
+                    out = rx_float.receive_timed(reading, frame, rx_float.Settings()).stages["mimo"]
                 if out is None:
                     continue
                 pairs = stage_pairs(out, burst, frame, search)
@@ -429,7 +434,7 @@ def mimo_gap(case_file, p, seed, simulate=True):
         return spec["name"], "RTL not locked", None
     if not (folder / "probe_tr.txt").exists() or not (folder / "probe_mimo.txt").exists():
         return spec["name"], "no probe files", None
-    report = analyse(folder, case_file, p, skip)
+    report = analyse(folder, case_file, p, skip, aligned=True)
     (folder / "stage_error.json").write_text(json.dumps(report, indent=2, default=float) + "\n")
     mimo = report["stages"]["mimo"]
     if not mimo.get("model_locked"):
