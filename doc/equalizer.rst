@@ -535,7 +535,9 @@ X accumulators as they stood before it, and sing_event pulses:
 
 The test is then skipped for the next 16 updates. Without this pause a CMA
 transient whose X taps have a low DC gain would rebuild the Y taps at every
-block and keep them from converging. Centering takes priority over the
+block and keep them from converging. The test is also skipped while an
+output recovers from a rebuild (section 9.13.1) and for the 16 updates after
+the recovery ends. Centering takes priority over the
 singularity test at the same block end.
 
 9.13.1 Recovery after a rebuild
@@ -582,8 +584,18 @@ as before. The sequencer sees the sing_event pulse and an error_power of
 65,535 at every update of the recovery, so neither the RDE nor the DD
 criterion can pass until Y is back in the mode of the adaptation. A change
 of the adaptation mode to ADAPT_CMA or ADAPT_OFF, a REINIT and a reset end
-the recovery. A change between ADAPT_RDE and ADAPT_DD does not, and a
-further rebuild starts it again from the CMA part.
+the recovery. A change between ADAPT_RDE and ADAPT_DD does not.
+
+No rebuild is made while Y recovers, and none in the 16 updates after the
+recovery ends, so every recovery runs to its end and is followed by 16
+updates in which the RDE and DD criteria can be met. A rebuild during the
+recovery would start it again from the CMA part. At a sing_shift of 0 or 1
+the test finds even a separated pair singular (the start set has a ratio of
+0.68), so a rebuild follows every 17 updates, and with each rebuild
+restarting the recovery error_power stayed at 65,535 for good. This held the
+forced bring-up of ``top_bringup``, which runs with sing_shift 0, in the RDE
+part of CMA for its whole stage limit. With the pause the stage was met after
+8,744 cycles, and the test passes.
 
 9.13.2 Start taps
 -----------------
@@ -793,6 +805,7 @@ a_one_direction          gsv_adapt_center   never late and early at once, energy
 a_energy_positive        gsv_adapt_sing     the energy input is not negative
 a_load_source            gsv_adapt_update   a load follows a change of the accumulators
 a_offset_range           gsv_adapt_update   the offset stays in -4 to +4
+a_no_rebuild_recovering  gsv_adapt_update   no rebuild while an output recovers
 a_fresh_after_mode       gsv_adapt_update   no update is added in the 8 cycles after a mode change
 a_recover_blind          gsv_adapt_recover  a recovering output adapts by CMA or RDE
 a_recover_start          gsv_adapt_recover  a recovery starts only with a rebuild

@@ -450,6 +450,7 @@ module gsv_adapt
       .i_mode        (i_ctrl.mode),
       .i_mode_y      (mode_y),
       .i_flush       (recover_flush),
+      .i_recovering  (recovering),
       .i_ctrl        (i_ctrl),
       .i_half_taps   (i_bank[i_in_sb.set].num_taps[4:1]),
       .i_cma_fast    (level_r.cma_fast),

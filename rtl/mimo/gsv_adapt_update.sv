@@ -19,6 +19,7 @@ module gsv_adapt_update
     input adapt_mode_e       i_mode,
     input adapt_mode_e       i_mode_y,
     input logic              i_flush,
+    input logic              i_recovering,
     /* verilator lint_off UNUSEDSIGNAL */  // mode, hold and reinit arrive on their own ports
     input adapt_ctrl_t       i_ctrl,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -48,7 +49,7 @@ module gsv_adapt_update
   localparam int UPD_STAGES = 3;  // round, shift, leak, then the add at finish
   localparam int TEST_LAT = 16;  // tap tests settle after an accumulator change
   localparam int FLUSH = 8;  // gradient pipeline and accumulator
-  localparam int SING_HOLDOFF = 16;  // updates without a singularity test after a rebuild
+  localparam int SING_HOLDOFF = 16;  // updates untested after a rebuild or a recovery
   localparam int FRAC = TAP_FRAC;
   localparam int A_W = TAP_W + FRAC;
   localparam int DELTA_W = A_W + 1;
@@ -372,11 +373,14 @@ module gsv_adapt_update
   end
 
   // A rebuilt Y output needs a few blocks to settle before its DC response means anything.
+  // The test also waits out a recovery, because a rebuild would start the recovery again and
+  // hold error_power at full scale, for good where sing_shift flags even a separated pair.
   logic [$clog2(SING_HOLDOFF+1)-1:0] sing_holdoff_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_reinit) sing_holdoff_r <= '0;
-    else if (finish && rebuild) sing_holdoff_r <= ($clog2(SING_HOLDOFF + 1))'(SING_HOLDOFF);
+    else if (i_recovering || (finish && rebuild))
+      sing_holdoff_r <= ($clog2(SING_HOLDOFF + 1))'(SING_HOLDOFF);
     else if (finish && sing_holdoff_r != '0) sing_holdoff_r <= sing_holdoff_r - 1'b1;
   end
 
@@ -500,5 +504,8 @@ module gsv_adapt_update
   a_offset_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_offset >= -OFFSET_W'(S) && o_offset <= OFFSET_W'(S));
+
+  a_no_rebuild_recovering :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_recovering |-> !(finish && rebuild));
 
 endmodule

@@ -50,6 +50,7 @@ module tb_gsv_adapt_update
       .i_mode        (mode),
       .i_mode_y      (mode_y),
       .i_flush       (1'b0),
+      .i_recovering  (1'b0),
       .i_ctrl        (ctrl),
       .i_half_taps   (half_taps),
       .i_cma_fast    (cma_fast),
