@@ -89,9 +89,8 @@ module tb_top #(
   localparam logic [31:0] SEQ_SKIP_SCAN = 32'h4;
   localparam logic [31:0] SEQ_FORCE = 32'h8;
 
-  // ADAPT_CTRL with CENTER_EN, SING_EN, SING_SHIFT 4 and ACC_BEATS 8; STEP_SHIFT goes in 11:8
-  localparam logic [31:0] ADAPT_BASE = 32'h00080418;
-  localparam int TRACK_STEP_SHIFT = 10;
+  // ADAPT_CTRL with CENTER_EN, SING_EN, SING_SHIFT 4 and ACC_BEATS 8, its reset value
+  localparam logic [31:0] ADAPT_BASE = 32'h00084018;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and DUT
@@ -356,7 +355,6 @@ module tb_top #(
   bit    dump = 1'b0;
   bit    probe = 1'b0;
   int    cma_blocks = 0;  // 0 takes the value for the mode
-  int    step_shift = 0;
   longint noise_cycle = -1;
   int    limit_scale = 1;
   longint reset_cycle = 0;
@@ -537,7 +535,7 @@ module tb_top #(
     locked = 1'b0;
 
     // acquisition settings
-    wr(REG_ADAPT_CTRL, ADAPT_BASE | (32'(step_shift) << 8));
+    wr(REG_ADAPT_CTRL, ADAPT_BASE);
     wr(REG_SEQ_ACQ, (32'd4 << 8) | 32'(cma_blocks));
     wr(REG_IRQ_STATUS, 32'h1 << IRQ_STAGE_MET);
     wr(REG_SEQ_CTRL, SEQ_EN | SEQ_HOLD | SEQ_SKIP_SCAN);
@@ -553,7 +551,6 @@ module tb_top #(
         if (dump && state >= STATE_FRAME) snapshot(1, 1024);
         return;
       end
-      if (state == STATE_FRAME) wr(REG_ADAPT_CTRL, ADAPT_BASE | (32'(TRACK_STEP_SHIFT) << 8));
       force_stage(state + 1);
     end
 
@@ -2175,10 +2172,8 @@ module tb_top #(
     dump  = $test$plusargs("DUMP");
     probe = $test$plusargs("PROBE");
     void'($value$plusargs("CMA_BLOCKS=%d", cma_blocks));
-    void'($value$plusargs("STEP_SHIFT=%d", step_shift));
     void'($value$plusargs("LIMIT_SCALE=%d", limit_scale));
     if (cma_blocks == 0) cma_blocks = qpsk ? 64 : 100;
-    if (step_shift == 0) step_shift = qpsk ? 6 : 7;
     $display("test %s, case %s, P = %0d", test_name, case_dir, P);
 
     log_name = {case_dir, "/rx_beats.txt"};
