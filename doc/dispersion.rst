@@ -484,6 +484,50 @@ cdc_gen_zero_p128  P = 128, 0 and +45,000 ps/nm              44 cycles   64 cycl
 At zero dispersion the largest error is 3.99 LSB in both sizes, the rounding
 of the gain, so the bank carries the matched filter alone.
 
+7.9.1 Matched filter at the top level
+-------------------------------------
+
+With the matched filter, top_fifo_full (16 dB, ring ratio 2.0, 20,000 ps/nm,
+20 ps DGD, 1 GHz, 100 ppm, seed 42) decodes at 4.7e-4 (34 of 72,576 bits)
+against a bound of 1.1e-4 (17.4 errors allowed). The stream probes of the
+top-level testbench place the loss in the MIMO unit. Its genie SNR is 14.82
+and 14.89 dB, where the model equalizer run on the RTL timing output reaches
+15.66 and 15.69 dB, and the timing output is within 0.12 dB of the model with
+the model's wander (0.042 against 0.041 UI RMS). Both outputs converge alike,
+and the monitors count no singularity rebuild. A least-squares fit of the
+probed MIMO output to the sent symbols of both polarizations, made outside
+the test suite, shows intersymbol
+interference spread over 2 to 6 symbols, 23 to 27 dB below the signal in
+windows of 1,024 symbols after lock and still falling, against 28 to 34 dB
+with the gain table at 1.0.
+
+The table lists copies of the design run on this case, which are
+experiments and not tests. The gain copies ran with the coefficient range
+assertion disabled, because their coefficients leave the unit square.
+
+=========================================  ===========  =========================
+Copy                                       Bit errors   Interference, dB
+=========================================  ===========  =========================
+Matched filter as specified                34           -23 to -27
+Gain table at 1.0, no matched filter       14 (passes)  -28 to -34
+MIMO start at a centre spike               37           within 0.3 dB of row 1
+Tap leakage off                            37           within 0.3 dB of row 1
+Timing loop geared after every preload     31           within 0.3 dB of row 1
+Gain x 1.04 (+0.34 dB)                     29           1 dB below row 1
+DD step doubled (DD_STEP 9)                27           1.5 to 2 dB below row 1
+Gain x 1.122 (+1 dB)                       18           2 dB below row 1
+=========================================  ===========  =========================
+
+The interference falls only with a faster adaptation, from a higher input
+level or a larger DD step, so the figures point to the adaptation speed of
+the MIMO unit. The filter turns the transition band of the signal from a
+root-raised-cosine into a raised-cosine spectrum, which lowers the input
+power there, and the MIMO filter has not converged at the band edges when
+decoding starts. This was not measured mode by mode. At +1 dB the timing
+output clips (1.7e-5 of the samples at full scale) and the case still
+misses its bound, so no gain of this unit within its output headroom fixes
+it, and the unit is unchanged.
+
 7.10 Limitations
 ================
 
@@ -508,6 +552,8 @@ of the gain, so the bank carries the matched filter alone.
   stops after a block (a gap or the end of traffic), that block is filtered
   with the half block of invalid input that follows it and still leaves with
   valid high.
+* With the matched filter, top_fifo_full misses its BER bound (section
+  7.9.1).
 * The structural check of synthesis passes at P = 16 and P = 128. Of the
   synthesis runs of the unit, only that of the generator has been repeated
   since the gain stage was added.
