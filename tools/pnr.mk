@@ -3,10 +3,29 @@
 # =============================================================================
 
 # make pnr PNR_UNIT=ctrl PNR_TOP=gsv_ctrl PNR_P=16
+# make pnr PNR_UNIT=cdc_fft_sdf64 (a run of the layout-size unit list, at P = 8)
 PNR_UNIT   ?= ctrl
+PNR_LIST   ?= syn/layout_units.txt
+
+# A unit named on the command line without a top takes top and parameters
+# from its line of the unit list, and P from its parameters.
+ifeq ($(origin PNR_UNIT)$(PNR_TOP),command line)
+  PNR_ENTRY := $(shell awk '$$1 == "$(PNR_UNIT)" { print $$2, $$3 }' $(PNR_LIST))
+  ifeq ($(PNR_ENTRY),)
+    $(error no line $(PNR_UNIT) in $(PNR_LIST))
+  endif
+  pnr_comma  := ,
+  pnr_assign := $(subst $(pnr_comma), ,$(filter-out -,$(word 2,$(PNR_ENTRY))))
+  PNR_TOP    := $(word 1,$(PNR_ENTRY))
+  PNR_PARAMS := $(subst =, ,$(pnr_assign))
+  PNR_SIZED  := 0
+  PNR_P      := $(or $(patsubst P=%,%,$(filter P=%,$(pnr_assign))),8)
+endif
+
 PNR_TOP    ?= gsv_ctrl
 PNR_P      ?= 16
 PNR_PARAMS ?=
+PNR_SIZED  ?= 1
 PNR_CORES  ?= 2
 LAYPNR     ?= $(shell command -v laypnr)
 
@@ -21,7 +40,8 @@ PNR_EQ      = $(PNR_WORK)/eqcheck/$(PNR_NICK)
 PNR_FLOW    = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
               DESIGN_CONFIG=$(abspath pnr/config.mk) WORK_HOME=$(PNR_WORK) \
               OPENROAD_EXE=$(LAYPNR) PNR_TOOL=laypnr NUM_CORES=$(PNR_CORES) \
-              PNR_UNIT=$(PNR_UNIT) PNR_TOP=$(PNR_TOP) PNR_P=$(PNR_P) PNR_PARAMS='$(PNR_PARAMS)'
+              PNR_UNIT=$(PNR_UNIT) PNR_TOP=$(PNR_TOP) PNR_P=$(PNR_P) PNR_PARAMS='$(PNR_PARAMS)' \
+              PNR_SIZED=$(PNR_SIZED)
 
 .PHONY: pnr-netlist pnr-layout pnr-report pnr-equiv pnr-clean
 
