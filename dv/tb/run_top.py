@@ -8,6 +8,7 @@ import json
 import math
 import multiprocessing
 import os
+import re
 import shlex
 import subprocess
 import sys
@@ -425,52 +426,102 @@ def verilate(filelists, top, folder, seed, plusargs, params):
 
 
 # -----------------------------------------------------------------------------
-# Control netlist in place of the control RTL
+# Unit netlist in place of the unit RTL
 # -----------------------------------------------------------------------------
-# The units around the control unit start from a random two-state value, as in
-# the RTL runs, and the netlist starts from X.
-GATE_RANDOM = ["gsv_fe", "gsv_cdc", "gsv_tr", "gsv_adapt", "gsv_mimo", "gsv_foe", "gsv_cpe",
-               "gsv_fs", "gsv_demap", "gsv_out", "gsv_mon"]
+# The netlist starts from X and every other unit from a random two-state value,
+# as in the RTL runs. A two-state module takes its whole subtree along, so a
+# unit inside another is started through its siblings, and the registers of the
+# parent itself start from X.
+TOP_UNITS = ["gsv_ctrl", "gsv_fe", "gsv_cdc", "gsv_tr", "gsv_adapt", "gsv_mimo", "gsv_foe", "gsv_cpe",
+             "gsv_fs", "gsv_demap", "gsv_out", "gsv_mon"]
 
 
-def gate_filelist(folder, netlist, p):
-    """File list with the control netlist and the cell models; return (list, extra words)."""
+def _beside(unit, parent=None, siblings=()):
+    outside = [name for name in TOP_UNITS if name not in (unit, parent)]
+    return outside + list(siblings)
+
+
+# unit: module, parameters that its instance passes, two-state modules, outputs
+# checked (None for all, from the netlist), checker file of its own
+GATE_UNITS = {
+    "ctrl": dict(module="gsv_ctrl", params=["P"], random=_beside("gsv_ctrl"), checker="tb_ctrl_known.sv"),
+    "tr_loop": dict(module="gsv_tr_loop", params=["P", "ANGLE_W", "DET_W", "WIN", "DET_AGE", "CORR_LAT"],
+                    random=_beside("gsv_tr_loop", "gsv_tr", ["gsv_tr_nco", "gsv_tr_farrow", "gsv_tr_ted",
+                                                             "gsv_tr_elastic"])),
+    "out": dict(module="gsv_out", params=["P"], random=_beside("gsv_out"),
+                outputs=["o_drop", "o_tvalid", "o_tuser", "o_tlast"]),
+}
+
+PORT = re.compile(r"^\s*output\s+(?:wire\s+)?(\[[^\]]*\]\s*)?(\\?\S+?)\s*[;,]?\s*$", re.M)
+
+
+def gate_checker(folder, unit, text, module):
+    """Bind the known-value checker to the checked outputs of the netlist."""
+    outputs = PORT.findall(text[text.find(f"module {module}("):text.find("endmodule")])
+    names = [name for _, name in outputs]
+    wanted = unit.get("outputs") or names
+    missing = [name for name in wanted if name not in names]
+    if missing or not names:
+        raise SystemExit(f"netlist of {module} lacks the outputs {missing or wanted}")
+    binds = []
+    for name in wanted:
+        binds.append(f"bind {module} tb_known #(\n    .NAME (\"{name}\"),\n    .WIDTH($bits({name}))\n)"
+                     f" u_known_{name} (\n    .i_clk  (i_clk),\n    .i_rst_n(i_rst_n),\n"
+                     f"    .i_value({name})\n);\n")
+    path = folder / f"tb_{module}_known.sv"
+    path.write_text("\n".join(binds))
+    return path
+
+
+def gate_filelist(folder, netlist, p, name):
+    """File list with the unit netlist and the cell models; return (list, extra words, two-state modules)."""
     cells = shlex.split(os.environ.get("GSV_GATE_CELLS", ""))
     if not cells:
         raise SystemExit("GSV_GATE_CELLS is not set; run through make gate")
+    if name not in GATE_UNITS:
+        raise SystemExit(f"no gate-level unit {name}; known: {', '.join(GATE_UNITS)}")
+    unit = GATE_UNITS[name]
+    module = unit["module"]
 
-    # The netlist has lost its parameters, so the copy declares the P that the
-    # top level passes and that the netlist was synthesized at.
+    # The netlist has lost its parameters, so the copy declares those that the
+    # instance passes. Their values are those it was synthesized at.
     text = Path(netlist).read_text()
-    header = text.find(");", text.find("module gsv_ctrl("))
+    header = text.find(");", text.find(f"module {module}("))
     if header < 0:
-        raise SystemExit(f"{netlist} holds no module gsv_ctrl")
-    netlist = folder / "gsv_ctrl_netlist.v"
-    netlist.write_text(text[:header + 2] + f"\n  parameter int P = {p};" + text[header + 2:])
+        raise SystemExit(f"{netlist} holds no module {module}")
+    declared = "".join(f"\n  parameter int {param} = 0;" for param in unit["params"])
+    netlist = folder / f"{module}_netlist.v"
+    netlist.write_text(text[:header + 2] + declared + text[header + 2:])
     rtl = ROOT / "rtl"
     lines = []
     for entry in (rtl / "gsv.f").read_text().split("\n"):
         if not entry.startswith("-F "):
             continue
         listed = rtl / entry[3:].strip()
-        if listed.name == "ctrl.f":
+        if module == "gsv_ctrl" and listed.name == "ctrl.f":
             # keep the package, drop the modules that the netlist replaces
             lines.append(str(listed.parent / "gsv_ctrl_pkg.sv"))
+        elif (listed.parent / f"{module}.sv") in [listed.parent / f for f in listed.read_text().split()]:
+            lines += [str(listed.parent / f) for f in listed.read_text().split() if f != f"{module}.sv"]
         else:
             lines.append(f"-F {listed}")
     lines.append(str(Path(netlist).resolve()))
     lines.append(f"-F {ROOT / 'dv' / 'tb' / 'tb.f'}")
-    lines += [str(ROOT / "dv" / "tb" / "tb_known.sv"), str(ROOT / "dv" / "tb" / "tb_ctrl_known.sv")]
+    lines.append(str(ROOT / "dv" / "tb" / "tb_known.sv"))
+    if unit.get("checker"):
+        lines.append(str(ROOT / "dv" / "tb" / unit["checker"]))
+    else:
+        lines.append(str(gate_checker(folder, unit, text, module)))
     # cell models last, because their timescale would carry into the files after them
     lines += [f"-v {cell}" for cell in cells]
     path = folder / "gate.f"
     path.write_text("\n".join(lines) + "\n")
-    return path, shlex.split(os.environ.get("GSV_SIM_GATE", ""))
+    return path, shlex.split(os.environ.get("GSV_SIM_GATE", "")), unit["random"]
 
 
 def run_case(args):
     spec = json.loads(Path(args.case).read_text())
-    gate = "_gate" if args.gate else ""
+    gate = f"_gate_{args.gate_unit}" if args.gate else ""
     folder = sim.build_dir(f"dv/{spec['name']}_p{args.p}_s{args.seed}{gate}")
     case, capture = make_case(spec, args.p, folder)
     for stale in ["noise_cycle.txt", "windows.txt", "figures.txt", "ber.json", "dispersion.txt",
@@ -499,8 +550,8 @@ def run_case(args):
     if args.verilator:
         run = lambda: verilate(FILELISTS, "tb_top", folder / "verilator", args.seed, plusargs, {"P": args.p})
     elif args.gate:
-        filelist, extra = gate_filelist(folder, args.gate, args.p)
-        run = lambda: sim.simulate([filelist], "tb_top", args.seed, plusargs, {"P": args.p}, randinit=GATE_RANDOM,
+        filelist, extra, randinit = gate_filelist(folder, args.gate, args.p, args.gate_unit)
+        run = lambda: sim.simulate([filelist], "tb_top", args.seed, plusargs, {"P": args.p}, randinit=randinit,
                                    log=folder / "sim.log", extra=extra)
     else:
         run = lambda: sim.simulate(FILELISTS, "tb_top", args.seed, plusargs, {"P": args.p}, randinit="gsv_top",
@@ -734,7 +785,9 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("-p", type=int, default=16)
     parser.add_argument("--verilator", action="store_true")
-    parser.add_argument("--gate", metavar="NETLIST", help="control netlist in place of the control RTL (case only)")
+    parser.add_argument("--gate", metavar="NETLIST", help="unit netlist in place of the unit RTL (case only)")
+    parser.add_argument("--gate-unit", default=os.environ.get("GSV_GATE_UNIT", "ctrl"),
+                        help="unit of the netlist, as in GATE_UNITS")
     parser.add_argument("--dump", action="store_true", help="snapshots when frame lock fails")
     parser.add_argument("--probe", action="store_true", help="unit output streams for stage_error.py")
     parser.add_argument("--plusarg", action="append", default=[], help="extra NAME=VALUE for the testbench")
