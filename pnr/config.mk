@@ -32,7 +32,19 @@ export SDC_FILE           = $(GSV_ROOT)/pnr/gsv.sdc
 GSV_MACROS                := fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_64x256 \
                              fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
 export SYNTH_BLACKBOXES    = $(GSV_MACROS)
-export ADDITIONAL_LEFS     = $(foreach macro,$(GSV_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LEFS     = $(foreach macro,$(filter-out fakeregfile_128x64,$(GSV_MACROS)),$(PLATFORM_DIR)/lef/$(macro).lef) \
+                             $(GSV_REGFILE_LEF)
+
+# The 128-row register file is read from a copy whose M4 supply straps end as
+# far from the pin column as those of the 64-row register file, because the
+# platform's own ends them closer than the M4 end-of-line spacing. The macro
+# has no layout of its own, so its abstract is all of its shape.
+GSV_REGFILE_LEF           := $(WORK_HOME)/abstracts/fakeregfile_128x64.lef
+GSV_REGFILE_STRAPS        := $(shell python3 $(GSV_ROOT)/pnr/regfile_abstract.py \
+                               $(FLOW_HOME)/platforms/asap7/lef/fakeregfile_128x64.lef $(GSV_REGFILE_LEF))
+ifneq ($(GSV_REGFILE_STRAPS),88)
+  $(error register-file abstract not written: $(GSV_REGFILE_STRAPS))
+endif
 export ADDITIONAL_LIBS     = $(foreach macro,$(GSV_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 
 # -----------------------------------------------------------------------------
