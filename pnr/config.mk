@@ -64,5 +64,13 @@ export CORE_UTILIZATION  ?= 30
 export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 2
 export PLACE_DENSITY     ?= 0.55
+
+# The deframer writes 1,280 bits into 20 register files, whose write pins have
+# a hold time of 50 ps at the fast corner. Hold is repaired with 10 ps in hand
+# there, because the routed wires took up to 4.4 ps more than the estimate that
+# the repair works from.
+ifeq ($(PNR_UNIT),cdc_deframer)
+  export HOLD_SLACK_MARGIN = 10
+endif
 export MACRO_PLACE_HALO   = 2 2
 export GDS_ALLOW_EMPTY    = fake.*
