@@ -442,14 +442,17 @@ def _beside(unit, parent=None, siblings=()):
 
 
 # unit: module, parameters that its instance passes, two-state modules, outputs
-# checked (None for all, from the netlist), checker file of its own
+# checked at every edge (None for all, from the netlist), outputs checked only
+# while another is high, checker file of its own
 GATE_UNITS = {
     "ctrl": dict(module="gsv_ctrl", params=["P"], random=_beside("gsv_ctrl"), checker="tb_ctrl_known.sv"),
     "tr_loop": dict(module="gsv_tr_loop", params=["P", "ANGLE_W", "DET_W", "WIN", "DET_AGE", "CORR_LAT"],
                     random=_beside("gsv_tr_loop", "gsv_tr", ["gsv_tr_nco", "gsv_tr_farrow", "gsv_tr_ted",
                                                              "gsv_tr_elastic"])),
+    # TUSER and TLAST come from FIFO rows that have no reset, and carry meaning
+    # only with TVALID, so they are checked while TVALID is high.
     "out": dict(module="gsv_out", params=["P"], random=_beside("gsv_out"),
-                outputs=["o_drop", "o_tvalid", "o_tuser", "o_tlast"]),
+                outputs=["o_drop", "o_tvalid"], qualified={"o_tuser": "o_tvalid", "o_tlast": "o_tvalid"}),
 }
 
 PORT = re.compile(r"^\s*output\s+(?:wire\s+)?(\[[^\]]*\]\s*)?(\\?\S+?)\s*[;,]?\s*$", re.M)
@@ -459,15 +462,18 @@ def gate_checker(folder, unit, text, module):
     """Bind the known-value checker to the checked outputs of the netlist."""
     outputs = PORT.findall(text[text.find(f"module {module}("):text.find("endmodule")])
     names = [name for _, name in outputs]
+    qualified = unit.get("qualified", {})
     wanted = unit.get("outputs") or names
-    missing = [name for name in wanted if name not in names]
+    missing = [name for name in [*wanted, *qualified, *qualified.values()] if name not in names]
     if missing or not names:
         raise SystemExit(f"netlist of {module} lacks the outputs {missing or wanted}")
+    checks = [(name, name, name) for name in wanted]
+    checks += [(f"{name} while {valid}", name, f"{valid} ? {name} : '0") for name, valid in qualified.items()]
     binds = []
-    for name in wanted:
-        binds.append(f"bind {module} tb_known #(\n    .NAME (\"{name}\"),\n    .WIDTH($bits({name}))\n)"
+    for label, name, value in checks:
+        binds.append(f"bind {module} tb_known #(\n    .NAME (\"{label}\"),\n    .WIDTH($bits({name}))\n)"
                      f" u_known_{name} (\n    .i_clk  (i_clk),\n    .i_rst_n(i_rst_n),\n"
-                     f"    .i_value({name})\n);\n")
+                     f"    .i_value({value})\n);\n")
     path = folder / f"tb_{module}_known.sv"
     path.write_text("\n".join(binds))
     return path
@@ -551,8 +557,9 @@ def run_case(args):
         run = lambda: verilate(FILELISTS, "tb_top", folder / "verilator", args.seed, plusargs, {"P": args.p})
     elif args.gate:
         filelist, extra, randinit = gate_filelist(folder, args.gate, args.p, args.gate_unit)
+        # the output port's netlist ran past the 30 minutes of an RTL run
         run = lambda: sim.simulate([filelist], "tb_top", args.seed, plusargs, {"P": args.p}, randinit=randinit,
-                                   log=folder / "sim.log", extra=extra)
+                                   log=folder / "sim.log", extra=extra, timeout=7200)
     else:
         run = lambda: sim.simulate(FILELISTS, "tb_top", args.seed, plusargs, {"P": args.p}, randinit="gsv_top",
                                    log=folder / "sim.log")
