@@ -72,5 +72,11 @@ export PLACE_DENSITY     ?= 0.55
 ifeq ($(PNR_UNIT),cdc_deframer)
   export HOLD_SLACK_MARGIN = 10
 endif
+
+# The span-2 spatial stage of the transform has 2,049 ports on 650 um2 of
+# cells, more than the edge of a core at 30 % has pin positions for.
+ifeq ($(PNR_UNIT),cdc_fft_spatial2)
+  export CORE_UTILIZATION = 25
+endif
 export MACRO_PLACE_HALO   = 2 2
 export GDS_ALLOW_EMPTY    = fake.*
