@@ -3,14 +3,14 @@
 # =============================================================================
 
 # make pnr PNR_UNIT=ctrl PNR_TOP=gsv_ctrl PNR_P=16
-# make pnr PNR_UNIT=cdc_fft_sdf64 (a run of the layout-size unit list, at P = 8)
+# make pnr PNR_UNIT=cdc_fft_sdf64 (a run of the layout-size lists, at P = 8)
 PNR_UNIT   ?= ctrl
-PNR_LIST   ?= syn/layout_units.txt
+PNR_LIST   ?= syn/layout_units.txt syn/layout_stages.txt
 
 # A unit named on the command line without a top takes top and parameters
-# from its line of the unit list, and P from its parameters.
+# from its line of the lists, and P from its parameters.
 ifeq ($(origin PNR_UNIT)$(PNR_TOP),command line)
-  PNR_ENTRY := $(shell awk '$$1 == "$(PNR_UNIT)" { print $$2, $$3 }' $(PNR_LIST))
+  PNR_ENTRY := $(shell awk '$$1 == "$(PNR_UNIT)" { print $$2, $$3; exit }' $(PNR_LIST))
   ifeq ($(PNR_ENTRY),)
     $(error no line $(PNR_UNIT) in $(PNR_LIST))
   endif
