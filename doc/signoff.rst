@@ -1095,13 +1095,13 @@ netlist that the layout starts from.
      - proved
      - 1.2 min, 420 MB
    * - Monitors (``mon``)
-     - 46,810 (9,492), 8 macros
-     - 341.1, 31 %
-     - +587.1 / +1,574.1
-     - +41.0 / +12.8
-     - 0, 0 of 64,771
+     - 45,552 (9,492), 8 macros
+     - 340.7, 31 %
+     - +432.8 / +1,405.7
+     - +39.2 / +12.8
+     - 0, 0 of 65,677
      - proved
-     - 29.1 min, 1863 MB
+     - 6.3 min, 1,897 MB
    * - Front-end DC (``fe_dc``)
      - 1,608 (440)
      - 34.2, 35 %
@@ -1366,12 +1366,14 @@ netlist proved equal to its RTL.
 The worst setup path at the slow corner is in most units an input port or a
 register that feeds a product or an adder chain. Setup is closest in the
 complex multiplier (+415.8 ps from an input port to a product, 64 ps less than
-against the clock port), the frequency NCO (+525.0 ps from the beat count to
+against the clock port), the monitors (+432.8 ps from the tap read data to
+the tap-analysis product), the frequency NCO (+525.0 ps from the beat count to
 the base phase), the AGC (+535.6 ps from an input port to a product), the
 control unit (+615.3 ps in the sequencer's window sum) and the demapper slot
 (+640.4 ps). Hold is closest at the fast corner, in the deframer (+8.1 ps from
 the write-data registers to the register files), the spatial stage of span 16
-(+11.7 ps) and the Gram-Schmidt stage (+13.2 ps), each from a register.
+(+11.7 ps), the monitors (+12.8 ps) and the Gram-Schmidt stage (+13.2 ps),
+each from a register.
 
 The table lists the units that were laid out without passing, with the
 reason.
