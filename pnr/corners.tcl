@@ -38,6 +38,14 @@ puts "signal nets: $signal_nets"
 puts "nets without wire: $open_nets"
 
 # -----------------------------------------------------------------------------
+# Clock arrival at the registers at each corner
+# -----------------------------------------------------------------------------
+foreach corner $::env(CORNERS) {
+  puts "-- clock latency $corner"
+  report_clock_latency -clock i_clk -corner $corner
+}
+
+# -----------------------------------------------------------------------------
 # Worst setup and hold path at each corner
 # -----------------------------------------------------------------------------
 foreach corner $::env(CORNERS) {
