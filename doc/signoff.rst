@@ -932,12 +932,19 @@ Launch clock latency       80 ps      171 ps
 Output delay               0 ps       600 ps
 =========================  =========  =========
 
-The latency figures were measured on the output registers of the 64-deep SDF
-stage of the transform (``make pnr PNR_UNIT=cdc_fft_sdf64``), whose outputs
-feed the next stage's inputs: the earliest clock arrival at the fast corner
-was 81.8 ps, rounded down to 80 ps, and the latest at the slow corner
-171.1 ps. Both corners take both figures, so at the slow corner, where that
-stage's registers see 134 ps or more, hold is checked against an early launch.
+The latency figures were measured on the 64-deep SDF stage of the transform
+(``make pnr PNR_UNIT=cdc_fft_sdf64``), whose output registers feed the next
+stage's inputs, when it was laid out against the clock port: the earliest
+clock arrival at a register at the fast corner was 81.8 ps, rounded down to
+80 ps, and the latest at the slow corner 171.1 ps, at an output register.
+Both corners take both figures, so at the slow corner, where that stage's
+registers saw 134 ps or more, hold is checked against an early launch. The
+corner report of ``make pnr`` lists the clock arrival at each corner. Laid out
+again against the launch clock, the same stage shows 95.9 ps at the earliest
+(fast corner) and 200.8 ps at the latest (slow corner, at a register-file
+clock pin), so the minimum stays on the safe side for hold, while a launch as
+late as 200.8 ps would take up to 30 ps more from setup at the inputs, against
+a smallest setup slack of +415.8 ps in section 15.10.3.
 Every unit of section 15.10.3 was laid out against the launch clock. The
 first 14 units of its table had passed before with input delays counted from
 the clock port, and were laid out again.
