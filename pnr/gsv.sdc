@@ -21,8 +21,9 @@ create_clock -name i_clk -period $clock_period [get_ports i_clk]
 # this unit's registers does. The input delays therefore refer to a virtual
 # clock with that delay as source latency (-source, which the clock tree keeps).
 # The figures are the earliest clock arrival at the fast corner and the latest
-# at the slow corner on the output registers of a transform stage
-# (cdc_fft_sdf64: 81.8 ps and 171.1 ps), the earliest rounded down.
+# at the slow corner on the output registers of a transform stage laid out
+# against the clock port (cdc_fft_sdf64: 81.8 ps and 171.1 ps), the earliest
+# rounded down.
 create_clock -name i_clk_launch -period $clock_period
 set_clock_latency -source -min $launch_latency_min [get_clocks i_clk_launch]
 set_clock_latency -source -max $launch_latency_max [get_clocks i_clk_launch]
