@@ -1503,28 +1503,28 @@ the second edge after reset, while ``o_tvalid`` and ``o_drop`` were known at
 every edge, until the driver's limit of 30 minutes ended it. Gate-level runs
 now have a limit of two hours.
 
-The table gives the result of the timing-loop run. Run time is the wall time
-of ``make gate-run`` on the shared build machine, after the netlist was
-written.
+The table gives the result of the last run of each unit. Run time is the
+wall time of ``make gate-run`` on the shared build machine, after the netlist
+was written, and memory the simulator's resident size as sampled during the
+run.
 
-=======================  =====================================================
-Item                     Result (``tr_loop``)
-=======================  =====================================================
-Netlist                  9,321 cells, 2,048 registers
-Outputs known            all 5 outputs at each of 11,774 edges, from the
-                         second edge after reset
-Acquisition              LOCKED after 100,992 symbols per polarization, as in
-                         the RTL run of ``top_clean``
-Decode                   no bit error in 483,840 bits (model: none)
-Run time                 2.2 min
-=======================  =====================================================
+=======================  ===============================  ===============================
+Item                     ``tr_loop``                      ``out``
+=======================  ===============================  ===============================
+Netlist                  9,321 cells, 2,048 registers     31,594 cells, 13,984 registers
+Outputs known            all 5 at each of 11,774 edges    all 4 checks at each of 11,774
+                                                          edges
+Acquisition              LOCKED after 100,992 symbols     LOCKED after 100,992 symbols
+                         per polarization, as in the      per polarization
+                         RTL run
+Decode                   no bit error in 483,840 bits     no bit error in 483,840 bits
+                         (model: none)                    (model: none)
+Run time, memory         2.2 min, not recorded            61.1 min, 4.4 GB at most seen
+=======================  ===============================  ===============================
 
-The output port's netlist (31,594 cells, 13,984 registers) has no result yet.
-Its first run is described above. A second, with the checks of the table,
-was ended by the machine's out-of-memory handler after 6 minutes, at 4.3 GB,
-while other work filled the machine. The third was still running after an
-hour, at 3.3 GB, when this section was written. It had begun to write output
-beats, so it was past acquisition, but its checks report only at the end.
+Before the run in the table, a second run of the output port, with the checks
+of the table, was ended by the machine's out-of-memory handler after
+6 minutes, at 4.3 GB, while other work filled the machine.
 
 The control unit was last run on an earlier tree (7,539 cells, 1,607
 registers), with all 20 outputs known at each of 11,779 edges, LOCKED after
@@ -1533,5 +1533,5 @@ for ``make gate``. It was not run again on this tree, because the control
 unit is being changed. Frame-sync control, the dispersion coefficient
 generator and the equalizer adaptation are being changed too and have no
 gate-level run yet. The monitors, whose counters sit in ``gsv_mon`` itself,
-were not run: the output port's netlist of 31,594 cells took 4.5 GB in the
-simulator, and the monitors are larger at P = 16.
+were not run: the output port's netlist of 31,594 cells took an hour and
+4.4 GB in the simulator, and the monitors are larger at P = 16.
