@@ -1010,32 +1010,32 @@ Several runs stay well above 40,000 cells at P = 8. These are laid out as
 their stage modules, each a module of the design laid out whole from the same
 settings and SDC at the parameters that its parent gives it at P = 8. Each
 has a line of its own in ``syn/layout_stages.txt``, apart from the
-layout-size list, whose sums count it through its parent. A module that holds other
-modules is laid out flat, with its RAM macros as the only blocks, because the
-flow builds no abstracts of laid-out modules yet. The parent's own logic
-around its stage modules is therefore not laid out. The table lists the stage
-modules of each such block and which of them were laid out. Their results are
-in section 15.10.3.
+layout-size list, whose sums count it through its parent. A module that holds
+other modules is laid out flat, with its RAM macros as the only blocks,
+because the flow builds no abstracts of laid-out modules yet. The parent's
+own logic around its stage modules is therefore not laid out. The table lists
+the stage modules of each such block and which of them were laid out. Their
+results are in section 15.10.3.
 
 ==================  ===============================================================
 Block               Stage modules at P = 8 and their layout
 ==================  ===============================================================
 FFT core            SDF stages (``gsv_cdc_sdf``, 32 lanes, delays of 64 down to 1,
-                    register files from delay 8 up), laid out: delays 64, 32, 16, 8, 2 and 1, and delay 4 without a proof of
-                    equivalence.
+                    register files from delay 8 up), laid out: delays 64, 32, 16,
+                    8, 2 and 1, and delay 4 without a proof of equivalence.
                     Spatial stages (``gsv_cdc_spatial_stage``, 32 lanes, spans of
                     16 down to 1, a twiddle multiplier per lane above span 2),
-                    laid out: spans 16, 8, 4, 2 and 1. Temporal and cross twiddles
-                    (``gsv_cdc_twiddle``, 32 complex multipliers each, 79,489
-                    cells for the cross twiddle), not laid out. The inverse
+                    laid out: spans 16, 8, 4, 2 and 1. Temporal and cross
+                    twiddles (``gsv_cdc_twiddle``, 32 complex multipliers each,
+                    79,489 cells for the cross twiddle), not laid out. The inverse
                     transform has the same stages in the other order, with the
                     scaling on the other stages, and is not laid out.
 Frequency           NCO (``foe_nco``), rotator of two symbols (``foe_rotate``),
 estimator           loop CORDIC (``foe_cordic``), beat-sum tree (``foe_tree``)
-                    and the sine table (``carrier_sincos``), laid out. The
-                    estimator (``gsv_foe_est``) holds 18 CORDICs and 18 sine
-                    tables of those above besides its own logic, and is not laid
-                    out.
+                    and sine table (``carrier_sincos``), laid out. The estimator
+                    (``gsv_foe_est``) holds 18 CORDICs (as ``carrier_cordic``),
+                    18 sine tables and the two beat-sum trees besides its own logic,
+                    and is not laid out.
 Phase stage         CORDIC (``carrier_cordic``), sine table (``carrier_sincos``),
                     window (``cpe_window``) and unwrap (``cpe_unwrap``), laid
                     out. The second stage (``gsv_cpe_refine``) is 85,522 cells
@@ -1048,10 +1048,11 @@ The Farrow interpolator (121,442 cells) holds no module below it, the timing
 detector (90,262 without its adder trees) only its adder trees and one
 CORDIC, the MIMO slice (167,027) only its adder trees, and the twiddles of the
 FFT core only their complex multipliers. Most of their logic is therefore in
-no module of 40,000 cells or fewer. They need a split in the RTL, or abstracts of the modules they
-hold, before layout. The MIMO slice does not depend on P, and a smaller tap
-count needs the tap count as a parameter in place of the package constant.
-The coefficient generator and the adaptation must be split further too.
+no module of 40,000 cells or fewer. They need a split in the RTL, or
+abstracts of the modules they hold, before layout. The MIMO slice does not
+depend on P, and a smaller tap count needs the tap count as a parameter in
+place of the package constant. The coefficient generator and the adaptation
+must be split further too.
 
 15.10.3 Results
 ===============
