@@ -73,9 +73,10 @@ ifeq ($(PNR_UNIT),cdc_deframer)
   export HOLD_SLACK_MARGIN = 10
 endif
 
-# The span-2 spatial stage of the transform has 2,049 ports on 650 um2 of
-# cells, more than the edge of a core at 30 % has pin positions for.
-ifeq ($(PNR_UNIT),cdc_fft_spatial2)
+# The forward span-2 and inverse span-1 spatial stages of the transform have
+# 2,049 ports on 650 um2 of cells or less, more than the edge of a core at 30 %
+# has pin positions for.
+ifneq ($(filter $(PNR_UNIT),cdc_fft_spatial2 cdc_ifft_spatial1),)
   export CORE_UTILIZATION = 25
 endif
 export MACRO_PLACE_HALO   = 2 2
