@@ -1029,7 +1029,8 @@ FFT core            SDF stages (``gsv_cdc_sdf``, 32 lanes, delays of 64 down to 
                     twiddles (``gsv_cdc_twiddle``, 32 complex multipliers each,
                     79,489 cells for the cross twiddle), not laid out. The inverse
                     transform has the same stages in the other order, with the
-                    scaling on the other stages, and is not laid out.
+                    scaling on the other stages. Its spatial stages of span 16,
+                    8, 4 and 1 are laid out, and its others are not.
 Frequency           NCO (``foe_nco``), rotator of two symbols (``foe_rotate``),
 estimator           loop CORDIC (``foe_cordic``), beat-sum tree (``foe_tree``)
                     and sine table (``carrier_sincos``), laid out. The estimator
@@ -1294,6 +1295,38 @@ netlist that the layout starts from.
      - 0, 0 of 9,432
      - proved
      - 1.5 min, 409 MB
+   * - Inverse spatial stage, span 16 (``cdc_ifft_spatial16``)
+     - 14,688 (4,119)
+     - 96.2, 34 %
+     - +1,084.1 / +1,770.7
+     - +20.1 / +10.7
+     - 0, 0 of 23,350
+     - proved
+     - 2.1 min, 1,474 MB
+   * - Inverse spatial stage, span 8 (``cdc_ifft_spatial8``)
+     - 14,180 (3,920)
+     - 93.9, 34 %
+     - +1,148.4 / +1,720.4
+     - +21.1 / +11.2
+     - 0, 0 of 21,975
+     - proved
+     - 1.8 min, 1,328 MB
+   * - Inverse spatial stage, span 4 (``cdc_ifft_spatial4``)
+     - 11,163 (3,528)
+     - 84.6, 34 %
+     - +1,257.0 / +1,772.1
+     - +31.5 / +15.9
+     - 0, 0 of 17,644
+     - proved
+     - 1.6 min, 1,275 MB
+   * - Inverse spatial stage, span 1 (``cdc_ifft_spatial1``)
+     - 4,031 (1,024)
+     - 55.0, 32 %
+     - +1,236.8 / +1,761.3
+     - +65.0 / +84.3
+     - 0, 0 of 8,140
+     - proved
+     - 0.9 min, 405 MB
    * - Frequency NCO (``foe_nco``)
      - 1,488 (548)
      - 34.3, 33 %
@@ -1425,9 +1458,10 @@ the same kinds before that change. It has not been laid out again, because it
 is being changed and its 85,000 cells are over the guide, so whether the
 abstract also clears its violations is not known.
 
-The spatial stage of span 2 has 2,049 ports on 650 um2 of cells. At a core
-utilization of 30 % its edge had 2,044 pin positions, and pin placement
-stopped, so this unit alone is laid out at 25 %.
+The forward spatial stage of span 2 and the inverse one of span 1 have 2,049
+ports on 650 um2 of cells. At a core utilization of 30 % their edge had 2,044
+pin positions, and pin placement stopped, so these two units are laid out at
+25 %.
 
 The second phase stage (``gsv_cpe_refine``) was started whole and stopped
 during placement, because its netlist holds 85,522 cells. Its window and
