@@ -1412,9 +1412,10 @@ the tap-analysis product), the frequency NCO (+525.0 ps from the beat count to
 the base phase), the AGC (+535.6 ps from an input port to a product), the
 control unit (+615.3 ps in the sequencer's window sum) and the demapper slot
 (+640.4 ps). Hold is closest at the fast corner, in the deframer (+8.1 ps from
-the write-data registers to the register files), the spatial stages of span 16
-(+10.7 ps inverse, +11.7 ps forward), the monitors (+12.8 ps) and the
-Gram-Schmidt stage (+13.2 ps), each from a register.
+the write-data registers to the register files), the inverse spatial stages
+of span 16 and 8 (+10.7 ps and +11.2 ps), the forward one of span 16
+(+11.7 ps), the monitors (+12.8 ps) and the Gram-Schmidt stage (+13.2 ps),
+each from a register.
 
 The table lists the units that were laid out without passing, with the
 reason.
