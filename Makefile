@@ -131,7 +131,7 @@ synth:
 pnr: pnr-netlist pnr-layout pnr-report pnr-equiv
 
 # -----------------------------------------------------------------------------
-# Control netlist at P = 16 in top_clean, outside CI
+# Netlist of one unit (GATE_UNIT, control by default) at P = 16 in top_clean, outside CI
 # -----------------------------------------------------------------------------
 gate: gate-netlist
 	$(MAKE) --no-print-directory gate-run

@@ -27,7 +27,8 @@ control, from one 333.3 MHz clock.
   removal, adaptive Gram-Schmidt orthogonalization, per-polarization AGC.
 - Dispersion compensator: 4,096-point overlap-save with 2,048 new samples per
   block, four-step streaming FFTs at 4P points per clock, quadratic-phase
-  coefficients generated from one dispersion value (a row per cycle),
+  coefficients generated from one dispersion value (a row per cycle) with the
+  receive matched filter (root-raised cosine, roll-off 0.2) folded in,
   double-buffered and swapped on a block boundary, and a blind scan of 512
   candidates at once.
 - Timing recovery: cubic Farrow interpolator, polarization-diverse Gardner
@@ -36,12 +37,13 @@ control, from one 333.3 MHz clock.
   with lower gains once locked on a noisy detector, block lock detector,
   elastic stage emitting P - 1, P or P + 1 symbols.
 - MIMO filter: 2x2 butterfly, 7 to 31 T/2-spaced taps, 10-bit data, 14-bit
-  taps. Adaptation from a low-pass start by CMA, RDE on radii fixed by the
-  programmed ring ratio and DD LMS, each with its own step and an optional
-  gear, latency-compensated error alignment, tap centering, singularity
-  rebuild, a check of the two output powers for coupling that holds CMA
-  until the outputs are separated, and a normalised error power for the
-  sequencer.
+  taps. Adaptation from a low-pass start by CMA, RDE and DD LMS on the
+  programmed ring levels, each with its own step and an optional gear, taps
+  held in 30-bit accumulators with a programmable leakage, latency-compensated
+  error alignment, tap centering, singularity rebuild after which the rebuilt
+  output alone adapts blind again, a check of the two output powers for
+  coupling that holds CMA until the outputs are separated, and a normalised
+  error power for the sequencer.
 - Frequency estimator: ring-partitioned fourth-power differential estimate
   over a lag of 1, 4 or 8 symbols chosen from the last residual, loop gain
   geared down from 1 after the first update and restarted when the lag
@@ -53,7 +55,8 @@ control, from one 333.3 MHz clock.
   inter-polarization offset.
 - Frame sync: header search at every slot, swap and quadrant removal, lock on
   two headers, pilot-aided slip repair on windows of three pilots against
-  half the tracked pilot amplitude, slip and step events for the monitors.
+  half the tracked pilot amplitude, the slip placed by the pilot pair or by a
+  step flag, slip and step events for the monitors.
 - Soft demapper: ring-aware max-log LLRs scaled by the noise variance, which a
   blind estimate seeds before frame lock; output port packing data symbols
   into full beats ahead of a skid FIFO.
@@ -62,7 +65,8 @@ control, from one 333.3 MHz clock.
   header-loss, singularity and drop counters latched together, 64 KiB
   snapshot readable over APB.
 - Control: APB4 register file, shadowed parameter sets committed on block
-  boundaries, acquisition sequencer with a criterion on the signal of each
+  boundaries, a dispersion change committed in DD ramped in steps,
+  acquisition sequencer with a criterion on the signal of each
   stage, software hold and force, LOS, interrupts. The C register header is
   `sw/gsv_regs.h`.
 
@@ -79,8 +83,8 @@ make test LISTS=.ci/checks.txt
 ```
 
 It runs lint (Verilator and slang at P = 16 and P = 128), the structural
-check of both sizes, the mutants and every unit, formal and top-level test as
-one queue: each line of `.ci/checks.txt` is one more job beside the test
+check of both sizes, the mutants, line and branch coverage (`make coverage`)
+and every unit, formal and top-level test as one queue: each line of `.ci/checks.txt` is one more job beside the test
 lists. `make lint elab mutants test` runs the same checks one target after
 another. The runner (`dv/run_tests.py`)
 starts the longest jobs first, runs as many at once as the machine has cores
@@ -90,8 +94,9 @@ under 90 % of the machine. It ends with its wall time and longest jobs.
 `make test T='cdc_*'` runs the tests whose names match a pattern. Tests
 marked KNOWN in the `tests.txt` lists are listed known issues: they run in
 every regression and are reported without failing it. The formal proofs run
-with the tests and again with `make formal`. `make coverage`, `make ber`,
-`make synth`, `make pnr` and `make gate` run outside CI. The commands of the simulator and of synthesis
+with the tests and again with `make formal`. `make ber`, `make slip-run`,
+`make fs-sweep`, `make eqgap`, `make synth`, `make pnr` and `make gate` run
+outside CI. The commands of the simulator and of synthesis
 are kept in `tools/` (see `tools/README.rst`).
 
 ## Measured results
