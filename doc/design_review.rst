@@ -5,8 +5,10 @@
 Before design work the plan was reviewed by reviewers who had no part in it
 and who had only the requirements and the plan. They worked concrete cases
 through it and reported only faults that they could show with a failing case.
-A second reading of the plan later added cases R-15 to R-19. The plan was
-fixed for every finding below.
+A second reading of the plan later added cases R-15 to R-19, and a review of
+the change that folds the matched filter into the dispersion coefficients and
+widens the equalizer taps added ER-01 to ER-04. The plan was fixed for every
+finding below.
 
 The table lists each finding with its severity, the fix now in the design,
 and the test or run that covers it. A test marked KNOWN runs in every
@@ -190,3 +192,51 @@ yet pass. Tests are named as in the ``tests.txt`` lists under ``dv/``.
      - TUSER carries split, the first slot of the next superframe, valid
        with TLAST.
      - back_out_tlast_p128
+   * - ER-01
+     - At P = 128 an update every 8 beats spans 1,024 symbols and the DD
+       error returns about 9 updates after its window, so delayed LMS
+       converges at best one e-fold per about 10 updates, and more error
+       slots per beat change none of this.
+     - high
+     - The adaptation takes an update down to every beat (ACC_BEATS = 1)
+       with the step scaled to the errors per update, and the datasheet
+       gives the loop delay of each mode in beats at both sizes. The model
+       runs the receiver's own adaptation at P = 16 and P = 128 to size the
+       rate. At the reset settings it does not yet acquire the impairment
+       corner at either size, so the rate and a compensation of the DD
+       error are still open.
+     - mimo_adapt_dd_p128_acc1; model_eq_corner_p16, model_eq_corner_p128
+       (KNOWN)
+   * - ER-02
+     - With leakage on, RDE radii and DD decisions taken from the ring
+       tracker scale with the output, so nothing holds the common gain and
+       leakage of 2^-16 per update shrinks it by one e-fold in about 67
+       million symbols.
+     - medium
+     - RDE radii and DD decision points are the programmed levels. The ring
+       tracker serves only the ring threshold. Leakage resets to 2^-18 per
+       update.
+     - mimo_adapt_leak_drift (2 million symbols of DD, output level against
+       the programmed radius), carrier_dd_error, carrier_dd_error_128
+   * - ER-03
+     - In DD a committed dispersion change of 137 ps/nm leaves the equalizer
+       about 5 dB of SINR for far longer than a pilot interval, and a model
+       of the same algorithm loses the same.
+     - high
+     - A change committed in DD moves in steps of at most CD_RAMP.STEP
+       (20 ps/nm), one per CD_RAMP.BLOCKS blocks, each a commit of its own.
+       The other fields go with the first step and the commit completes with
+       the last.
+     - ctrl_commit_ramp, ctrl_commit_ramp_short, ctrl_commit_ramp_p128,
+       ctrl_commit_ramp_break, ctrl_commit_ramp_break_p128,
+       formal_commit_*, top_commit_ramp_soft_reset; top_commit_ramp_137,
+       top_commit_ramp_2000, top_commit_ramp_recommit_link137 (KNOWN)
+   * - ER-04
+     - With a scan residual in the taps, a singularity rebuild in DD
+       conjugates the common dispersion phase, so output Y carries twice the
+       residual and DD on Y cannot recover.
+     - high
+     - A rebuild in RDE or DD sends the rebuilt output alone back through
+       CMA and then RDE until its own criterion is met, while the other
+       output keeps its mode. No new rebuild is taken during that recovery.
+     - mimo_adapt_rebuild_cma, mimo_adapt_rebuild_dd (137 ps/nm residual)
