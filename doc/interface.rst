@@ -158,7 +158,7 @@ Offset  Register      Field         Bits     Access  Reset        Sh   Meaning
 ======  ============  ============  =======  ======  ===========  ===  ==========================================
 0x000   ID            ID            31:0     RO      0x47535644   no   block identifier
 0x004   VERSION       MAJOR         15:8     RO      0x01         no   register map version
-0x004   VERSION       MINOR         7:0      RO      0x00         no
+0x004   VERSION       MINOR         7:0      RO      0x01         no
 0x008   CONFIG        P             15:0     RO      P            no   symbols per polarization per cycle
 0x008   CONFIG        FFT_T         23:16    RO      4096/(4P)    no   cycles per block
 0x010   CTRL          SOFT_RST      0        RW      0            no   1 holds the datapath in reset

@@ -117,7 +117,7 @@ package gsv_ctrl_pkg;
   // Constant values
   // ---------------------------------------------------------------------------
   localparam word_t ID_VALUE = 32'h4753_5644;  // "GSVD"
-  localparam word_t VERSION_VALUE = 32'h0000_0100;  // 1.0
+  localparam word_t VERSION_VALUE = 32'h0000_0101;  // 1.1
 
   // ---------------------------------------------------------------------------
   // Field positions
