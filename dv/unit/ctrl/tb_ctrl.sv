@@ -84,7 +84,7 @@ module tb_ctrl
 
   function automatic void build_map();
     regs.push_back('{ID, K_RO, 32'h4753_5644, 32'h0});
-    regs.push_back('{VERSION, K_RO, 32'h0000_0100, 32'h0});
+    regs.push_back('{VERSION, K_RO, 32'h0000_0101, 32'h0});
     regs.push_back('{CONFIG, K_RO, (32'(FFT_T) << 16) | 32'(P), 32'h0});
     regs.push_back('{CTRL, K_RW, 32'h0, 32'h0000_0003});
     regs.push_back('{PSET_STATUS, K_RO, 32'h0, 32'h0});

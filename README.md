@@ -166,27 +166,61 @@ table keeps the sums of the earlier full pass.
 | Frequency and phase estimators | 8.67 M | 1.30 M | 784 | +2 ps | -13,362 ps |
 
 Layout runs at P = 8, unit by unit, because the blocks exceed 40,000 cells
-(`make synth SYNTH_UNITS=syn/layout_units.txt` gives their counts). The
-table lists the units laid out with every check passed, with the setup and
-hold slack at the slow (WC) and fast (BC) corners. Regressions run at
-P = 16, and the lint and structural checks cover both P = 16 and P = 128.
+(`make synth SYNTH_UNITS=syn/layout_units.txt` gives their counts). A unit
+whose flat netlist is over 40,000 cells is laid out as its stage modules,
+listed in `syn/layout_stages.txt`, from the same configuration and SDC. The
+table lists the units and stages laid out by `make pnr PNR_UNIT=name` with
+every net routed, no router DRC violation, no negative slack and the routed
+netlist proved equal to its RTL, with the setup and hold slack at the slow
+(WC) and fast (BC) corners. The input delays count from a launch clock that
+carries the clock insertion delay of a neighbouring unit, and the 128-row
+register file of the framer is read from an abstract whose M4 supply straps
+end as far from its pins as those of the 64-row one (sign-off datasheet,
+layout section). Regressions run at P = 16, and the lint and structural
+checks cover both P = 16 and P = 128.
 
-| Unit | Cells | Setup WC / BC (ps) | Hold WC / BC (ps) |
+| Unit (`PNR_UNIT`) | Cells | Setup WC / BC (ps) | Hold WC / BC (ps) |
 |---|---|---|---|
-| Control | 7,527 | +870 / +1,835 | +29 / +20 |
-| Output port (8 macros) | 14,458 | +1,874 / +2,167 | +38 / +12 |
-| Demapper slice | 7,495 | +743 / +1,609 | +36 / +16 |
-| Monitors (8 macros) | 46,810 | +587 / +1,574 | +41 / +13 |
-| Front-end DC removal | 1,607 | +1,076 / +1,982 | +22 / +26 |
-| Front-end power | 3,956 | +1,473 / +2,064 | +25 / +19 |
-| Front-end AGC | 17,480 | +521 / +1,512 | +56 / +23 |
-| Front-end Gram-Schmidt | 24,461 | +723 / +1,609 | +37 / +11 |
-| Front-end skew | 27,620 | +1,044 / +1,764 | +45 / +20 |
-| Elastic stage | 3,507 | +2,055 / +2,217 | +21 / +21 |
-| Timing-detector tree | 1,052 | +1,323 / +1,883 | +10 / +18 |
-| Compensator complex multiply | 1,865 | +480 / +1,474 | +43 / +43 |
-| Carrier CORDIC | 2,951 | +1,658 / +2,191 | +32 / +18 |
-| Carrier rotator | 2,278 | +1,081 / +2,080 | +35 / +20 |
+| Control (`ctrl`) | 7,606 | +615.3 / +1,451.4 | +44.4 / +26.7 |
+| Output port (8 macros) (`out`) | 14,461 | +1,850.4 / +2,054.3 | +40.8 / +14.2 |
+| Demapper slice (`demap_slice`) | 7,497 | +640.4 / +1,473.3 | +45.8 / +18.0 |
+| Monitors (8 macros) (`mon`) | 45,552 | +432.8 / +1,405.7 | +39.2 / +12.8 |
+| Front-end DC removal (`fe_dc`) | 1,608 | +1,074.9 / +1,837.7 | +52.1 / +33.6 |
+| Front-end power (`fe_power`) | 4,075 | +1,424.7 / +1,922.0 | +51.6 / +21.2 |
+| Front-end AGC (`fe_agc`) | 17,794 | +535.6 / +1,425.0 | +55.0 / +22.9 |
+| Front-end Gram-Schmidt (`fe_gsop`) | 24,470 | +803.9 / +1,554.2 | +37.1 / +13.2 |
+| Front-end skew (`fe_skew`) | 27,552 | +1,364.0 / +1,825.4 | +48.8 / +19.8 |
+| Elastic stage (`tr_elastic`) | 3,507 | +2,003.8 / +2,131.5 | +40.0 / +40.8 |
+| Timing-detector tree (`tr_tree`) | 1,052 | +1,260.1 / +1,759.3 | +30.9 / +18.4 |
+| Compensator complex multiply (`cdc_cmul`) | 1,884 | +415.8 / +1,356.9 | +81.0 / +49.4 |
+| Compensator framer (`cdc_framer`) | 906 | +1,007.6 / +1,340.5 | +62.8 / +48.6 |
+| Compensator deframer (`cdc_deframer`) | 9,838 | +1,813.6 / +2,040.0 | +36.7 / +8.1 |
+| Forward SDF stage, 64 (`cdc_fft_sdf64`) | 8,371 | +1,070.0 / +1,658.6 | +28.2 / +31.2 |
+| Forward SDF stage, 32 (`cdc_fft_sdf32`) | 11,817 | +1,073.5 / +1,660.2 | +48.2 / +14.8 |
+| Forward SDF stage, 16 (`cdc_fft_sdf16`) | 8,270 | +1,082.4 / +1,666.7 | +43.7 / +30.7 |
+| Forward SDF stage, 8 (`cdc_fft_sdf8`) | 11,763 | +1,045.4 / +1,643.5 | +28.6 / +28.7 |
+| Forward SDF stage, 2 (`cdc_fft_sdf2`) | 14,232 | +1,197.1 / +1,730.6 | +25.4 / +16.2 |
+| Forward SDF stage, 1 (`cdc_fft_sdf1`) | 9,092 | +1,245.3 / +1,760.2 | +26.4 / +42.8 |
+| Forward spatial stage, span 16 (`cdc_fft_spatial16`) | 15,913 | +1,055.7 / +1,690.6 | +40.6 / +11.7 |
+| Forward spatial stage, span 8 (`cdc_fft_spatial8`) | 13,431 | +1,215.7 / +1,754.1 | +39.6 / +16.0 |
+| Forward spatial stage, span 4 (`cdc_fft_spatial4`) | 12,622 | +1,155.9 / +1,718.9 | +39.8 / +13.3 |
+| Forward spatial stage, span 2 (`cdc_fft_spatial2`) | 4,031 | +1,230.2 / +1,761.4 | +70.7 / +83.0 |
+| Forward spatial stage, span 1 (`cdc_fft_spatial1`) | 5,316 | +1,067.2 / +1,672.7 | +82.5 / +87.2 |
+| Inverse spatial stage, span 16 (`cdc_ifft_spatial16`) | 14,688 | +1,084.1 / +1,770.7 | +20.1 / +10.7 |
+| Inverse spatial stage, span 8 (`cdc_ifft_spatial8`) | 14,180 | +1,148.4 / +1,720.4 | +21.1 / +11.2 |
+| Inverse spatial stage, span 4 (`cdc_ifft_spatial4`) | 11,163 | +1,257.0 / +1,772.1 | +31.5 / +15.9 |
+| Inverse spatial stage, span 1 (`cdc_ifft_spatial1`) | 4,031 | +1,236.8 / +1,761.3 | +65.0 / +84.3 |
+| Frequency NCO (`foe_nco`) | 1,488 | +525.0 / +1,389.9 | +45.1 / +17.2 |
+| Frequency rotator (`foe_rotate`) | 3,734 | +1,210.8 / +2,128.5 | +34.6 / +18.0 |
+| Frequency CORDIC (`foe_cordic`) | 3,536 | +1,388.2 / +1,942.1 | +50.0 / +21.5 |
+| Frequency adder tree (`foe_tree`) | 818 | +1,547.9 / +1,900.0 | +39.0 / +18.8 |
+| Carrier CORDIC (`carrier_cordic`) | 2,951 | +1,665.8 / +2,048.4 | +45.9 / +18.8 |
+| Carrier rotator (`carrier_rotate`) | 2,278 | +1,083.1 / +2,084.9 | +47.4 / +19.4 |
+| Carrier sine-cosine table (`carrier_sincos`) | 729 | +1,040.6 / +2,019.9 | +53.1 / +22.0 |
+| Phase window (`cpe_window`) | 31,047 | +1,390.0 / +1,964.3 | +41.2 / +15.8 |
+| Phase unwrapping (`cpe_unwrap`) | 1,751 | +1,603.7 / +1,941.5 | +33.2 / +14.1 |
+| Refinement window (`cpe_refine_window`) | 26,873 | +1,573.9 / +1,970.2 | +45.0 / +16.3 |
+| Refinement CORDIC (`cpe_refine_cordic`) | 3,308 | +1,484.9 / +1,908.8 | +48.8 / +19.8 |
 
 ## Known issues
 
