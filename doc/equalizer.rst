@@ -983,36 +983,20 @@ On ``top_qpsk`` the CMA flag brought LOCKED forward from 97,024 to 88,576
 symbols, while the BER stayed near its former 2.36e-4 (73 errors against
 60.5 allowed, and 55 in a run before the gradient pipeline change).
 
-With the tap accumulators, the programmed DD levels and the recovery of
-section 9.13.1, ``top_qpsk`` locks after 100,928 symbols and decodes at
-1.55e-4 (50 errors, within its bound with the count allowance), and
-``top_clean`` locks after 100,992 symbols without a bit error in 483,840.
-``top_rotation`` locks after 100,992 symbols and decodes at 2.65e-4 against
-a bound of 5.3e-3, and ``top_clean_p128`` locks after 163,328 symbols without
-a bit error in 508,032. ``top_interrupts`` no longer locks. Its second attempt
-enters FRAME at cycle 14,984 and frame sync has not locked when the budget
-ends at cycle 16,388, where the design before these changes entered FRAME at
-14,920 and locked at 15,700 (251,200 symbols). The error power and the
-coupling check read alike in the two runs. The table gives the same case on
-copies of the design. The last three rows were run on the version that
-loaded the rounded taps one cycle later, which failed in the same way.
-
-===============================================  ==========================================
-Copy                                             top_interrupts
-===============================================  ==========================================
-as built                                         second attempt ends in FRAME, not LOCKED
-one cycle more before the load                   the same state sequence, not LOCKED
-that version with the recovery disabled          the same state sequence, not LOCKED
-that version with updates rounded to whole LSBs  LOCKED at the first attempt, 129,536 symbols
-===============================================  ==========================================
-
-The last copy rounds every update to D = round(G 2^-k) 2^16, as the 14-bit
-taps did, and keeps the rest of the design. The fraction bits alone
-therefore change the outcome. The link is the marginal one of the 16 dB
-acquisition, and the CMA and RDE trajectory decides whether FRAME locks, so
-the result says nothing yet about which arithmetic acquires it more
-reliably. Runs over more realizations of the link are needed before the
-test can pass again.
+With the tap accumulators, the leakage of 2^-18, the programmed DD levels,
+the recovery of section 9.13.1 and the matched filter in the dispersion
+coefficients, ``top_qpsk`` locks after 100,928 symbols and decodes at
+1.80e-4 (58 errors, within its allowance of 60.5), ``top_clean`` locks after
+100,992 symbols without a bit error in 483,840, ``top_rotation`` locks after
+100,992 symbols and decodes at 4.0e-4 against a bound of 5.3e-3, and
+``top_clean_p128`` locks after 163,328 symbols without a bit error in
+508,032. ``top_interrupts`` locks at its first attempt after 139,264
+symbols. With the leakage off it did not lock: its second attempt ended in
+FRAME at the budget, and a copy of the design that rounded every update to a
+whole tap LSB locked it at the first attempt (129,536 symbols), so on this
+marginal 16 dB link the CMA and RDE trajectory decides the outcome and one
+realization says nothing about which arithmetic acquires it more reliably.
+These figures are from the last ``.ci/run``.
 
 At ratio 1.5 (16 dB) and without the CMA flag, RDE started on mixed outputs.
 At LOCKED the X output still held the Y source 7.6 dB below its own, with noise

@@ -107,38 +107,43 @@ The table lists the figures measured so far, each with the test (run by
 | Figure | Measured | Requirement | Measured by |
 |---|---|---|---|
 | Automatic acquisition from reset, clean link (ring 8QAM, ratio 2.0, 20 dB), symbols per polarization to LOCKED | 100,992 at P = 16, 163,328 at P = 128 | at most 262,144 | `top_clean`, `top_clean_p128` |
-| Acquisition at P = 128 from the end of LOS, clean link | 158,720 symbols (passes in the last run, KNOWN) | at most 262,144 | `top_acq_clean_p128` |
-| Automatic acquisition and decode with a polarization rotation of 0.5 rad/us, 10,000 ps/nm, 10 ps, 500 MHz, 300 kHz, 50 ppm, 16 dB | LOCKED after 100,992 symbols, BER 3.4e-4 (model 5.2e-3) | within the model bound | `top_rotation` |
+| Acquisition at P = 128 from the end of LOS, clean link | 158,720 symbols (passes in the last two runs, KNOWN) | at most 262,144 | `top_acq_clean_p128` |
+| Automatic acquisition and decode with a polarization rotation of 0.5 rad/us, 10,000 ps/nm, 10 ps, 500 MHz, 300 kHz, 50 ppm, 16 dB | LOCKED after 100,992 symbols, BER 4.0e-4 (model 5.2e-3) | within the model bound | `top_rotation` |
 | Decode after automatic acquisition, clean link | no bit error in 483,840 bits at P = 16 and 508,032 at P = 128 (model: none) | within the model bound | `top_clean`, `top_clean_p128` |
-| Decode of QPSK at 12 dB after automatic acquisition | BER 1.7e-4 (model 8.8e-5, bound 1.25e-4 with its count allowance) | within the model bound | `top_qpsk` |
-| Switch to QPSK at 9 dB, then acquisition and decode | LOCKED 98,816 symbols after the switch, BER 3.53e-3 (model 3.09e-3, bound 3.92e-3 with its count allowance), no slip | within the model bound, no slip | `top_qpsk_switch` |
-| RTL BER at the impairment corner against the model at BER 1e-2 | not measured, the corner link does not acquire (known issue 1); on the plus corner (the `top_edge_plus` link) the RTL is 0.83 dB from the model | within 0.25 dB | `make ber`, `make ber-plus` |
-| Model against genie-phase AWGN detection at BER 1e-2 (60,000 ps/nm, 40 ps, 3 GHz, 300 kHz, 200 ppm) | 0.51 dB (model at 12.00 dB) | within 1.0 dB | `model_ber_bisection` |
+| Decode of QPSK at 12 dB after automatic acquisition | BER 1.8e-4, 58 errors (model 8.8e-5, bound 1.25e-4 with an allowance of 60.5 errors) | within the model bound | `top_qpsk` |
+| Switch to QPSK at 9 dB, then acquisition and decode | LOCKED 103,680 symbols after the switch, BER 3.71e-3 (model 3.09e-3, bound 3.92e-3 with its count allowance), no slip | within the model bound, no slip | `top_qpsk_switch` |
+| QPSK link while the receiver is still in ring 8QAM, 16 dB: ring threshold collapse, then the switch | collapse flagged with its interrupt and cover point; LOCKED 101,440 symbols after the switch, no bit error in 241,920 | collapse path reached, decode within the model bound | `top_qpsk_collapse_16db` |
+| RTL BER at the impairment corner against the model at BER 1e-2 | not measured, the corner link does not acquire (known issue 1); on the plus-edge link `top_edge_plus` the RTL decodes at 2.19e-2 against the model's 1.00e-2 at 12 dB | within 0.25 dB | `make ber`, `make ber-plus`, `top_edge_plus` |
+| Model against genie-phase AWGN detection at BER 1e-2 (60,000 ps/nm, 40 ps, 3 GHz, 300 kHz, 200 ppm) | 0.51 dB with the model's block equalizer (model at 12.00 dB); 3.21 dB with the receiver's own adaptation in double precision at P = 16, which does not lock at P = 128 (known issue 22) | within 1.0 dB | `model_ber_bisection`, `model_eq_corner_p16`, `model_eq_corner_p128` |
+| MIMO output against the receiver's adaptation in double precision on the RTL's own timing output | bound 0.1 dB; not met on any case measured, all before the tap accumulators: 0.22 to 0.25 dB on `top_clean`, 0.82 to 0.86 dB on `top_qpsk`, 1.11 to 1.13 dB on `top_edge_mixed_a` (known issue 3) | within the bound | `make eqgap` |
 | Dispersion filter SQNR against a double-precision overlap-save, matched filter included, plus and minus 60,000 ps/nm with plus and minus 3 GHz | 51.4 to 51.5 dB, worst block 50.9 dB | at least 35 dB | `cdc_sqnr_pos_up`, `cdc_sqnr_pos_down`, `cdc_sqnr_neg_up`, `cdc_sqnr_neg_down` |
 | Same, P = 128, and commits under traffic | worst block 47.1 dB | at least 35 dB | `cdc_sqnr_p128`, `cdc_commit`, `cdc_commit_p128` |
 | Coefficient generation of a full bank, matched-filter gain included | 86 cycles at P = 16, 44 at P = 128 | within 8 blocks | `cdc_gen_p16`, `cdc_gen_p128` |
 | Scan and dispersion commit, cycles from SCAN to TIMING | 1,744 at P = 16, 400 at P = 128 | 1,728 and 384 (stage allowance) | `top_clean`, `top_clean_p128` |
 | Frequency and phase stages, cycles | 488 at P = 16, 64 at P = 128 | 768 and 96 (stage allowance) | `top_clean`, `top_clean_p128` |
 | Timing lock from the clock-frequency measurement at 12 dB, plus and minus 200 ppm, DGD 11.7 and 35.2 ps at 45 degrees, with 137 ps/nm of residual dispersion at P = 128, and with 10 % idle input cycles | 9,648 to 9,744 symbols at P = 16, 19,712 to 20,096 at P = 128 | 20,480 (stage budget) | `tr_lock_*`, `tr_lock_residual_cd_p128`, `tr_gaps`, `tr_gaps_p128` |
-| Timing output on the links of the top-level cases through the model channel, and after LOS and a soft reset, against the model's timing loop on the same input | samples matched-filtered as the compensator does; edge-minus link: wander 0.061 T/2 (model 0.055), model receiver 11.32 and 11.36 dB on it (11.38 and 11.42 dB on the model timing); after LOS and reset within 0.15 dB of the model at P = 16 and 0.07 dB at P = 128, but at P = 128 the wander after LOS is 0.027 T/2 against the model's 0.018 and fails its bound (timing datasheet, section 8.11) | within the unit bounds | `tr_link_edge_minus`, `tr_link_los`, `tr_link_soft_reset`, `tr_link_los_p128` |
+| Timing output on the links of the top-level cases through the model channel, and after LOS and a soft reset, against the model's timing loop on the same input | samples matched-filtered as the compensator does; edge-minus link: wander 0.061 T/2 (model 0.055); after LOS and reset within 0.15 dB of the model at P = 16 and 0.07 dB at P = 128, but at P = 128 the wander after LOS is 0.027 T/2 against the model's 0.018, over its bound (known issue 5) | within the unit bounds | `tr_link_edge_minus`, `tr_link_los`, `tr_link_soft_reset`, `tr_link_los_p128` |
 | Short and long beats back to back through timing recovery, nothing lost or duplicated | 2 pairs of 15- and 17-symbol beats in 4,000 beats at P = 16, parity assertion on | occur and pass | `tr_chain_back_to_back` |
+| P - 1 and P + 1 beats back to back through the whole chain, 0 ppm clean link with the loop phase at the elastic stage's wrap | 182 beats of P - 1 and 181 of P + 1, 38 of them back to back, LOCKED in every read, no bit error in 1,935,360 | occur, decode and frame lock hold | `top_short_long_wrap` |
 | Equalizer separation at 35.2 ps of DGD with principal states at 45 degrees | outputs 0.99 and 0.98 on their own sources; the coupling check clears after 49 blocks | separated within the CMA stage | `mimo_adapt_cma_dgd_45` |
 | Frequency estimator, NCO error after pull-in from plus and minus 3 GHz; at P = 128 within the stage | 7.8 MHz worst; within 8.1 MHz from 96 cycles after FIRST at P = 128; residual spread at 9 dB within half of FREQ_TOL | (unit bound 20 MHz) | `carrier_foe_*`, `carrier_foe_stage_128_pos`, `carrier_foe_stage_128_neg` |
 | Phase estimator at its reset settings, ring ratio 1.5 at 9 dB with a 5 MHz residual, cycle slips | none in 188,000 symbols at P = 16 and 1.5 million at P = 128 | no uncorrected slip in 4 million symbols | `carrier_slip_ratio15_9db`, `carrier_slip_ratio15_128` |
 | Frame sync at 9 dB QPSK without slips, false repairs | none in 600,000 symbols at P = 16 and 4 million at P = 128 | no uncorrected slip in 4 million symbols | `back_fs_quiet_p16`, `back_fs_quiet_p128` |
-| Frame sync at 9 dB QPSK, slips with and without a step flag, repaired from the first pilot after the slip | every slip of the tests | no corrupted span over one pilot interval | `back_fs_slipmid9_p128`, `back_fs_slipnf9_p16`, `back_fs_slipnf9_p128` |
+| Frame sync at 9 dB QPSK, slips with and without a step flag, placed by the pilot pair or the flag | every slip of the tests within its span; 400 unflagged slips over 200 seeds: 199 repaired at the first pilot after the slip, 201 one pilot early, none late; computed per unflagged slip: late 6e-5, two pilots early 3e-5 (known issue 19) | no corrupted span over one pilot interval | `back_fs_slipmid9_p128`, `back_fs_slipnf9_p16`, `back_fs_slipnf9_p128`, `make fs-sweep` |
+| Slip run at the impairment corner, 40 parts that each acquire from reset | 4 parts did not lock and 13 stopped on RAM address assertions before reset (since held off for the first reset cycles, not run again); 3.67 million symbols decoded at BER 1.5e-2 to 8.6e-2 with one span over one pilot interval (known issue 19) | no uncorrected slip in 4 million symbols, no span over one pilot interval | `make slip-run` |
 | Monitor estimates against the model | frequency 1.2e-5 of the offset plus 0.5 kHz, SNR 5/256 dB, DGD 0.3 ps, residual dispersion 3 ps/nm; taps turning at 0.5 rad/us 0.16 ps and 3 ps/nm against the taps at the middle of the read | stated in the monitors datasheet | `mon_est`, `mon_taps`, `mon_taps_moving` |
-| Estimates read over APB after automatic acquisition, against the applied link (rotation link and clean link) | frequency 499,705 kHz for 499,975 and -32 kHz for 0; DGD 10.09 ps for 10 and 0.26 ps for 0; total dispersion 10,011 ps/nm for 10,000 and -16 for 0; SNR 0.62 dB below the channel on the clean link and 2.24 dB below on the rotation link (known issue 19) | monitors datasheet accuracy | `top_estimates_clean`, `top_estimates` |
+| Estimates read over APB after automatic acquisition, against the applied link (rotation link and clean link) | frequency 499,705 kHz for 499,975 and -32 kHz for 0; DGD 10.09 ps for 10 and 0.26 ps for 0; total dispersion 10,011 ps/nm for 10,000 and -16 for 0; SNR 0.62 dB below the channel on the clean link and 1.86 dB below on the rotation link (known issue 18) | monitors datasheet accuracy | `top_estimates_clean`, `top_estimates` |
 | Tap analysis against the link it inverts, up to 600 ps/nm and 44 ps | 3.1 ps, 49 ps/nm | stated in the monitors datasheet | `model_taps_truth` |
 | Elastic stage loses or duplicates no sample | proved, unbounded, P = 2 and P = 4 | proved formally | `tr_elastic_proof` |
 | Parameter-set commit never mixes two sets in a block, stages that shift tags through a soft reset and the drain at the compensator output included | proved, unbounded, small sizes | proved formally | `formal_commit_t2_l3`, `formal_commit_t4_l6`, `formal_commit_shift_stages`, `formal_commit_split` |
+| Dispersion change of 137 ps/nm committed in DD under traffic, ramped in steps of 20 ps/nm every 32 blocks | 7 steps, one set change per step at every stream, longest corrupted span 5 symbols, no slip, BER 1.76e-4 against a bound of 1.19e-4 (known issue 3) | one set per block, no span over one pilot interval, within the model bound | `top_commit_ramp_137`, `ctrl_commit_ramp*` |
 | Output port: handshake rules and FIFO drain | proved, unbounded, P = 2 | (sign-off) | `formal_out_handshake_p2` |
-| Output port: order, no loss or duplication | no failure to depth 21 cycles, P = 2 | (sign-off) | `formal_out_stream_p2` |
-| Line and branch coverage, unit and top-level tests | front end 100 % and 98.3 %, compensator 99.4 and 95.6, timing recovery 99.6 and 96.7, MIMO and adaptation 99.1 and 94.4, carrier 99.3 and 96.7, frame sync 99.8 and 94.9, demapper and output 100 and 98.8; monitors, control and common cells met on an earlier tree (known issue 12) | 90 % | `make coverage` |
-| Mutants | 31 rows in CI: 28 caught by their tests, M08 and M18 waived with reasons, M25 proved equivalent (known issue 8) | every one caught, proved equivalent or among at most two waived | `make mutants`, table in `dv/mutants/mutants.tsv` |
-| Every interrupt source with its enable, write-one-to-clear and o_irq, at the top | passes; LOCKED at the second attempt after 251,200 symbols (known issue 21) | specified behaviour | `top_interrupts` |
-| Control netlist from synthesis in place of the control RTL in `top_clean`, started from X | every control output known from the second clock edge after reset, LOCKED after 101,056 symbols, no bit error in 483,840 | every control output known after reset | `make gate` |
-| Layout at P = 8, ASAP7, 3.0 ns, unit by unit | 14 units: every net routed, no router DRC violation, no negative setup or hold slack at either corner, routed netlist proved equal to the RTL (table below); 4 units fail (known issue 10) | no violation, no negative slack | `make pnr` |
+| Output port: order, no loss or duplication | no failure to depth 21 cycles, P = 2; the elastic-stage properties also run as assertions under random traffic at P = 16 and P = 2 | (sign-off) | `formal_out_stream_p2`, `formal_elastic_sim_p16`, `formal_elastic_sim_p2` |
+| Line and branch coverage in Verilator, unit tests with `top_registers` and `top_clean` | lines and branches: front end 100 and 98.4 %, compensator 99.6 and 97.1, timing recovery 98.6 and 98.2, MIMO and adaptation 98.6 and 95.7, carrier 100 and 98.2, frame sync 99.2 and 95.5, demapper and output 100 and 98.8, monitors 97.5 and 98.6, control 100 and 98.8, common cells 100 and 100; 26 of 26 cover points | 90 % | `make coverage` (in CI) |
+| Mutants | 31 rows in CI: 28 caught by their tests, M08 and M18 waived with reasons, M25 proved equivalent (known issue 7) | every one caught, proved equivalent or among at most two waived | `make mutants`, table in `dv/mutants/mutants.tsv` |
+| Every interrupt source with its enable, write-one-to-clear and o_irq, at the top | passes; LOCKED at the first attempt after 139,264 symbols | specified behaviour | `top_interrupts` |
+| Netlist from synthesis in place of a unit's RTL in `top_clean`, started from X | control, timing loop and output port: every control output known after reset, LOCKED after 100,992 symbols, no bit error in 483,840; other units not run (known issue 9) | every control output known after reset | `make gate GATE_UNIT=ctrl`, `tr_loop`, `out` |
+| Layout at P = 8, ASAP7, 3.0 ns, unit by unit | 40 units and stage modules: every net routed, no router DRC violation, no negative setup or hold slack at either corner, routed netlist proved equal to the RTL (table below); the rest are listed in known issue 9 | no violation, no negative slack | `make pnr` |
 | Synthesis, P = 128, ASAP7 slow corner, 3.0 ns, by unit | see below | no negative slack | `make synth` |
 
 Synthesis runs unit by unit, with each replicated slice synthesized once at
@@ -149,11 +154,14 @@ estimate. The estimate slack is the synthesis tool's layout-aware figure, and
 the unrepaired slack is before any buffering. Synthesis spends spare time on
 area, so a run that meets shows only a few picoseconds of estimate slack
 whatever its real margin. The worst paths are in the sign-off section of the
-datasheet. After the last changes to those units, the runs of frame sync, the
-transform core, the deframer, the adaptation (with its new output coupling
-check), the frequency estimator and timing recovery were repeated alone and
-meet the clock by the estimate (+50, +595, +363, +6, +0.1 and 0.0 ps); the
-table keeps the sums of the earlier full pass.
+datasheet. After the last changes to those units, these runs were repeated
+alone and meet the clock by the estimate: the coefficient generator with its
+matched-filter stage (+1 ps, 3 % more cells), the adaptation with its tap
+accumulators and recovery (+2 ps) and its update stage (+7 ps), frame sync
+(+20 ps), control with the dispersion ramp (+12.8 ps), the timing detector
+(+6 ps) and timing recovery with the shared normalization shift (+6 ps). The
+adaptation's gradient run was stopped at a memory cap on a shared machine
+and is not repeated. The table keeps the sums of the earlier full pass.
 
 | Unit | Cells | Area (um2) | RAM macros | Estimate slack | Unrepaired slack |
 |---|---|---|---|---|---|
@@ -226,214 +234,194 @@ checks cover both P = 16 and P = 128.
 
 Each line is a missing feature, a missed or unmeasured target, or a weakness
 found by a test or by reading, with its reason. Tests marked KNOWN in the
-`tests.txt` lists run in every regression without failing it.
+`tests.txt` lists run in every regression without failing it. Figures of
+KNOWN tests are from the last `.ci/run`.
 
 1. Acquisition at the edges of the range is incomplete, and the corner links
    that lock decode above the model bound. `make ber` fails because the
    impairment corner (60,000 ps/nm, 40 ps, 3 GHz, 300 kHz, 200 ppm, at the
-   model's 1e-2 point of 11.92 dB) does not lock. Its plus-corner sub-case
-   (`make ber-plus`, the `top_edge_plus` link) locked after 185,664 symbols
-   and decoded at 1.71e-2, a gap of 0.83 dB against the 0.25 dB limit.
-   On the plus edge `top_edge_plus` locks at its first attempt after
-   101,120 symbols but repairs 6 slips in a slip-free run (with the timing
-   loop's gear off it locked after 183,680 symbols without slips, at
-   1.75e-2 against 1.19e-2). `top_acq_corner_plus` did not lock on the
-   stimulus of the current case length (it reached PHASE, then restarted
-   from SCAN), and `top_acq_dgd_11p7` locks after 185,792 symbols from
-   reset and 183,936 from LOS, at BER 5.1e-4 against 1.5e-4. The minus edge
-   (`top_edge_minus`, `top_acq_corner_minus`) times out in FREQ at every
-   attempt: the timing wander now matches the model within the unit test
-   of that link (`tr_link_edge_minus`, 0.063 T/2 against 0.056), and the
-   model equalizer on the RTL timing output reaches 11.5 dB, but the RTL
-   equalizer output stays below 1 dB. At P = 128 the corner stops in FREQ
-   with the equalizer outputs at -19 and -3 dB (model 11.6 dB), and on the
-   minus-edge link the clock-frequency measurement scatters by about 10 ppm
-   with the laser phase noise once 60,000 ps/nm is removed, so timing lock
-   takes 24,320 symbols against 20,480 (`tr_link_edge_minus_p128`). At
-   35.2 ps of DGD with principal states at 45 degrees the unit test now
-   separates the outputs, but `top_acq_dgd_35p2` locked in one run of this
-   landing and not in the last. The slip-free run of 4 million symbols at
-   the corner is not measured.
-2. Ring ratios 1.5 and 3.0. With the CMA step doubled for ratios up to 1.56
-   and QPSK, `top_ratio_1p5` locks after 86,144 symbols and decodes at
-   6.6e-4 against 2.2e-4 (5.3e-2 before); in the unit case
-   (`mimo_adapt_blind_1p5`, KNOWN) output Y ends at 16.0 dB against the
-   model equalizer's 18.2 dB and CMA rebuilds the Y taps five times.
-   `top_ratio_3p0` decodes at 3.9e-3 against 4.1e-4, with the MIMO unit
-   2.5 and 4.5 dB below the model. A doubled CMA step leaves ratio-3 links
-   mixed, which is why the step depends on the ratio. False alarms of the
-   output coupling check at ratio 3 are not measured; the 1/16 threshold is
-   estimated at only 2.2 standard deviations above its noise there.
+   model's 1e-2 point of 11.92 dB) does not lock. `top_edge_plus` locks after
+   122,240 symbols and decodes at 2.19e-2 against the model's 1.00e-2
+   (1.71e-2 before the matched filter and the tap accumulators), and
+   `top_edge_mixed_a` and `_b` decode at 1.96e-2 and 1.70e-2 against 1.0e-2.
+   The minus edge (`top_edge_minus`, `top_acq_corner_minus`) and
+   `top_acq_corner_plus` do not lock within the budget, and at P = 128 neither
+   corner nor `top_edge_plus_p128` locks. `top_acq_dgd_11p7` and
+   `top_acq_dgd_35p2` lock from reset and from LOS but decode at 1.05e-3 and
+   2.97e-3 against 1.5e-4. At P = 128 the clock-frequency measurement on the
+   minus-edge link scatters by about 10 ppm with the laser phase noise, so
+   timing lock takes 20,992 symbols against 20,480
+   (`tr_link_edge_minus_p128`).
+2. Ring ratios 1.5 and 3.0. `top_ratio_1p5` locks after 98,432 symbols and
+   decodes at 4.9e-4 against 2.2e-4, and `top_ratio_3p0` no longer locks
+   within the budget (it stops in CMA; before the tap accumulators it decoded at
+   3.9e-3). In the unit case (`mimo_adapt_blind_1p5`) the outputs end below the
+   receiver's adaptation in double precision. False alarms of the output
+   coupling check at ratio 3 are not measured.
 3. Decoding at 12 to 16 dB falls short of the model, and the loss sits in
-   the MIMO filter and its adaptation. Against the model equalizer run on
-   the RTL's own timing output (probes and `dv/tb/stage_error.py`) the MIMO
-   unit loses 1.3 dB on `top_qpsk` (1.7e-4, inside its count allowance),
-   1.3 to 1.6 dB on `top_edge_plus`, 3.7 to 5.8 dB on `top_commit_b2b`, and 7.2 dB on one
-   polarization after LOS (`top_los_tready_low`, 3.1e-2 against 1.1e-4);
-   0.5 dB on the clean link. The timing output itself is 0.3 to 1.0 dB below
-   the model on the plus edge, after commits, after LOS and after a soft
-   reset (`top_soft_reset_tready`, 7.7e-4 against 1.1e-4), with wander 1.4
-   to 1.6 times the model's. In `top_commit_traffic` the equalizer output
-   is at 15.1 to 15.4 dB until the commit moves the dispersion 120 ps/nm
-   off the link, then falls to 6.3 dB and needs about 2,800 cycles of DD to
-   recover. The commit tests now take their bound from a model run that
-   applies the same commits from the same input beats, and the RTL decodes
-   at 1.8e-2 against 4.4e-4 (`top_commit_traffic`), 3.4e-2 against 6.5e-4
-   (`top_commit_b2b`) and 9.3e-4 against 1.3e-4 (`top_commit_soft_reset`),
-   so the model equalizer absorbs the step and the RTL's does not. Their
-   checks of one set per block, completion and slips pass. The
-   specification does not say what a dispersion change under traffic may
-   cost. `top_backpressure`, `top_reset_mid_traffic` and
-   `top_soft_reset_mid` did not lock in the last runs. `top_rotation`
-   passes its bound only because the model loses about 3.5 dB under
-   rotation.
+   the MIMO filter and its adaptation. The receive matched filter now folded
+   into the dispersion coefficients did not close it: the model equalizer
+   measured no gain from it, and on `top_fifo_full` (16 dB, 1 GHz, 100 ppm) it
+   made the MIMO output converge more slowly, so the six superframes after
+   LOCKED decode at 4.7e-4 against 1.1e-4, where the test passed without the
+   filter (KNOWN). Against the receiver's adaptation in double precision on the
+   RTL's own timing output (`make eqgap`, bound 0.1 dB) the MIMO unit lost 0.22
+   to 1.13 dB on every case measured, all before the tap accumulators; `make
+   eqgap` has not run on this tree. With the dispersion ramp the commit tests
+   improved from 9 to 60 times the bound to about 1.3 to 1.7 times it
+   (`top_commit_traffic` 1.81e-4 against 1.08e-4, `top_commit_ramp_137` 1.76e-4
+   against 1.19e-4, `top_commit_ramp_recommit_link137`), but `top_commit_b2b`
+   decodes at 9.9e-4 against 1.3e-4 and `top_commit_soft_reset` at 1.67e-2
+   (9.3e-4 before). `top_backpressure` locks after 232,448 symbols and decodes
+   at 2.7e-2, `top_soft_reset_mid`, `top_los_tready_low` and
+   `top_soft_reset_tready` lock but decode at 9.5e-4, 1.4e-3 and 6.9e-4 against
+   about 1.1e-4 (`top_soft_reset_tready` passed in the run before), and
+   `top_reset_mid_traffic` does not lock. `top_rotation` passes its bound only
+   because the model loses about 3.5 dB under rotation.
 4. Scan and dispersion commit take 1,744 cycles at P = 16 and 400 at
-   P = 128 against allowances of 1,728 and 384. The scan flag enters with
-   the block at the compensator input, so the first scanned block reaches
-   the scan 188 cycles after SCAN entry at P = 16; coefficient generation,
-   one block boundary and the compensator latency make up the rest. Taking
-   the scanned blocks where their spectrum starts met the P = 16 allowance
-   (1,680 cycles, and 392 at P = 128), but it changed the state from which CMA
-   starts, and on the 16 dB link of `top_interrupts` the first attempt then
-   held CMA to its timeout and the second missed the budget, so that change
-   was taken out again. At P = 128 scan_done comes about 95 cycles after the
-   last scanned block against 92 in the budget. The peak search compares
-   six pairs side by side in one stage, each path through one 32-bit
-   compare. The totals stay within the budget.
-5. The P = 128 timing stage has 3 to 6 beats of margin (19,712 to 20,096 of
-   20,480 symbols in the unit tests). With input gaps the trim constants
-   still assume one beat per cycle, and the idle count misses gaps in the
-   last few cycles before the frequency load (`tr_gaps_p128` locks after
-   19,968 symbols with 10 % idle cycles). The loop's lower gains after lock
-   are chosen from the one block that sets LOCKED, so a link whose detector
-   noise is near the 1/16 T/2 threshold can go either way, and the gear is
-   off at P = 128.
-6. Back-to-back P - 1 and P + 1 beats are not produced at the top level
-   (`top_short_long`, `top_short_long_step`). In timing recovery alone they
-   occur only with the loop phase held at the wrap near 0 ppm
-   (`tr_chain_back_to_back`); no clock offset from 0 to 30 ppm, jitter of
-   0.02 to 0.25 symbol or clock step tried at the top produced them.
-7. In `top_qpsk_switch` the ring tracker does not enter collapse at 9 dB. No
-   requirement needs the collapse, so the test reports it and checks the
-   decode after the switch.
-8. Mutant M33 (timing block sum) is caught by `tr_jump_landing_p128` only
+   P = 128 against allowances of 1,728 and 384. The scan flag enters with the
+   block at the compensator input, so the first scanned block reaches the scan
+   188 cycles after SCAN entry at P = 16. Taking the scanned blocks where their
+   spectrum starts met the P = 16 allowance, but it changed the state from
+   which CMA starts and `top_interrupts` then missed the budget, so that change
+   was taken out again. The totals stay within the budget.
+5. Timing recovery. The P = 128 stage has 3 to 6 beats of margin (19,712 to
+   20,096 of 20,480 symbols in the unit tests), and with input gaps the trim
+   constants still assume one beat per cycle. With the samples matched-filtered
+   as the compensator now does, the model's timing loop gains more than the
+   unit: after LOS at P = 128 the unit's wander is 0.027 T/2 against 1.25 times
+   the model's 0.018 (`tr_link_los_p128`, now KNOWN, passed before the filter),
+   and `tr_link_soft_reset_p128` and `tr_link_16db` miss their wander bounds
+   too. Neither a TED_GAIN from 48 to 80 nor halved loop gains brought the unit
+   within the bound, and a lock-gear threshold of 1/32 fixed `tr_link_16db` but
+   broke `tr_chain_back_to_back`.
+6. P - 1 and P + 1 beats back to back occur at the top on the 0 ppm clean
+   link, whose loop phase rests at the elastic stage's wrap
+   (`top_short_long_wrap`), and on the 16 dB rotation link without its
+   rotation with the lanes delayed to put the phase there
+   (`top_short_long_wrap_16db`, passed in its last run, KNOWN until it passes
+   again). At 4 ppm the phase crosses the wrap in one direction only
+   (`top_short_long_drift`), and `top_short_long` (30 ppm) does not lock, while
+   `top_short_long_step` decodes at 2.6e-4 against 1.1e-4 with no pair.
+7. Mutant M33 (timing block sum) is caught by `tr_jump_landing_p128` only
    with its stimulus: across other realizations the mutant moves the jump's
-   landing by -0.025 to +0.04 T/2, and the design itself lands 0.005 to
-   0.017 T/2 late, an offset the model does not reproduce.
-9. The Verilator build of the whole testbench (`top_registers_verilator`)
-   holds its assertions off for the first four reset cycles, because
-   Verilator starts the `$past` values at random too.
-10. Implementation. Frame sync's block tick (-4,965 ps unrepaired) and the
-    phase estimator's delay-line address (-13.4 ns unrepaired, 52 macros)
-    must be buffered in layout. The frequency estimator and timing recovery
-    meet the clock by only 0.1 and 0.0 ps in the estimate (synthesis spends
-    spare time on area, so this is no measure of their margin). Layout
-    passes for 14
-    units at P = 8 (table above). `cdc_deframer` routes with setup met but
-    misses hold from its input ports by 57.4 ps (slow corner) and 25.8 ps
-    (fast corner), because the clock reaches the write-data registers 110
-    to 169 ps after the clock port against a 50 ps minimum input delay and
-    hold repair runs out of buffers. `cdc_framer` does not route (3,672 DRC
-    violations at 30 % utilization, mostly on M4): the M4 power straps of
-    the 128-row register-file abstract end 24 nm from its pin column against
-    a 40 nm end-to-end spacing (analysis only). Frame sync (85,000 cells at
-    P = 8) routes with 556 DRC violations, and timing and equivalence were
-    not reached. The frequency estimator (128,618 cells) and the phase stage
-    (214,360) are not laid out, the tops that keep slot modules as black
-    boxes are not built, and the MIMO slice, FFT core, coefficient
-    generator, adaptation, Farrow interpolator and timing detector exceed
-    40,000 cells at P = 8. P = 4 does not elaborate because the skew history
-    exceeds a beat. The gate-level check (`make gate`) covers only the
-    synthesized control netlist at zero delay, not a routed one. The
-    fast-corner library lacks the A-to-Y arcs of XOR2x2 and XNOR2x2, so
-    those arcs are not timed there.
-11. At P = 128 the clean link once decoded 3 bits wrong in 508,032, always
-    at the same two symbols, when a control change made it lock earlier, and
-    once 2 bits wrong when the front-end latency grew by two cycles. The
-    P = 16 run decodes the same superframes correctly, and the cause is not
-    found. The final tree decodes the link without error.
-12. Coverage: the figures of the front end, compensator, timing recovery,
-    carrier, frame sync and demapper were taken before the last merge, and
-    those of the monitors, control and common cells on an older tree; a full
-    `make coverage` has not run on this tree. 21 of the 26 cover points were
-    hit: `c_adapt_center_newer` has no GATE test, and four frame-sync and
-    sequencer points were hit by tests not run again after the points were
-    added. The front-end AGC clamp at zero is not reached (it looks
-    unreachable at P = 16, not proved). In the MIMO the error, gradient and
-    step saturation, centering toward newer taps, zero-beat blocks and a
-    tap read past the last tap are not reached. `mimo_adapt_tag_overrun`
-    cannot pass in Verilator, which stops at the first failed assertion
-    before the summary that the test also reads.
-13. The adaptation has no tap leakage. Centering under blind errors with a
-    5 ppm drift ends one tap short (`mimo_adapt_center_blind`, KNOWN).
-    Tap analysis under rotation faster than 0.5 rad/us is untested. With an
-    input at 3.2 times the nominal level (outside what the AGC delivers) CMA
-    does not separate the outputs and the error power sticks at 65,535.
-14. Monitor limits: the blind noise estimate reads 10 % low at 10 dB, so the
+   landing by -0.025 to +0.04 T/2, and the design itself lands 0.005 to 0.017
+   T/2 late, an offset the model does not reproduce.
+8. The top-level testbench holds the assertions off for the first four
+   reset cycles in both simulators, because every register starts at random
+   and the RAM wrappers, which have no reset, see random enables and addresses
+   until the reset reaches their drivers.
+9. Implementation. Frame sync's block tick (-4,965 ps unrepaired) and the
+   phase estimator's delay-line address (-13.4 ns unrepaired, 52 macros) must be
+   buffered in layout. Layout passes for the 40 units and stage modules of the
+   table. Not laid out: the FFT core's twiddle stage (79,489 cells flat), the
+   Farrow interpolator (121,000), the timing detector (90,000) and the MIMO
+   slice (167,000), which have no sub-module under 40,000 cells and need an RTL
+   split; the inverse SDF stages and the inverse spatial stage of span 2; the
+   logic of the frequency estimator and phase stage around their laid-out stage
+   modules; the coefficient generator and the adaptation, changed in this
+   release. `cdc_fft_sdf4` routes with no DRC violation and positive slack, but
+   the equivalence proof ends undecided. Frame sync (85,000 cells) routed with
+   556 DRC violations before and was not run again. The input delays count
+   from a launch clock carrying 80 to 171 ps of insertion delay, measured on a
+   laid-out stage, and the framer's 128-row register file is read from an
+   abstract whose M4 supply straps end 72 nm from its pins, as those of the
+   64-row one do, since the platform's end 24 nm from them against a 40 nm
+   spacing. The gate-level check covers the control unit, the timing loop and
+   the output port (the last took 61 minutes); frame-sync control, the
+   coefficient generator, the adaptation and the monitors are not run. P = 4
+   does not elaborate because the skew history exceeds a beat. The fast-corner
+   library lacks the A-to-Y arcs of XOR2x2 and XNOR2x2.
+10. At P = 128 the clean link once decoded 3 bits wrong in 508,032, always at
+    the same two symbols, when a control change made it lock earlier, and once
+    2 bits wrong when the front-end latency grew by two cycles. The P = 16 run
+    decodes the same superframes correctly, and the cause is not found. It was
+    not reproduced or investigated in this release; the final tree decodes the
+    link without error.
+11. Coverage misses no target, but the data come from the unit tests and two
+    top-level cases only (`top_registers`, `top_clean`). The front-end AGC clamp
+    at zero looks unreachable at P = 16 (not proved). `mimo_adapt_center_newer`
+    (KNOWN) expects a move that its stimulus, errors 0.5 symbol early, cannot
+    cause, so the test's expectation is wrong rather than the design;
+    `mimo_adapt_center_early` hits the cover point.
+12. Adaptation. Centering under blind errors with a 5 ppm drift ends one tap
+    short (`mimo_adapt_center_blind`). `mimo_adapt_sing`, which forces a
+    collapse by feeding Y the errors of the X decisions, fails since a rebuild
+    sends Y to blind recovery, which ignores those errors; the new behaviour is
+    checked by `mimo_adapt_rebuild_cma` and `mimo_adapt_rebuild_dd`, but the
+    unit rebuild case in DD does not show that DD alone would fail at 137
+    ps/nm. The recovery length and threshold are constants, not registers. With
+    an input at 3.2 times the nominal level CMA does not separate the outputs.
+    Tap analysis under rotation faster than 0.5 rad/us is untested.
+13. Monitor limits: the blind noise estimate reads 10 % low at 10 dB, so the
     LLRs are about 10 % too large until the first pilot window after frame
-    lock; the frequency conversion has an error of 1.2e-5 of the offset
-    plus 0.5 kHz; the DGD estimate folds above 46.9 ps and the residual
-    dispersion saturates at plus and minus 1,097 ps/nm.
-15. The frequency estimator drops the estimate in progress at each change
-    of lag, so at P = 128 the lag-8 estimate arrives about 160 cycles after
-    FIRST, although the word is within 20 MHz after 59.
-16. A commit stays in flight while the stream is stopped after data has
+    lock; the frequency conversion has an error of 1.2e-5 of the offset plus
+    0.5 kHz; the DGD estimate folds above 46.9 ps and the residual dispersion
+    saturates at plus and minus 1,097 ps/nm.
+14. The frequency estimator drops the estimate in progress at each change of
+    lag, so at P = 128 the lag-8 estimate arrives about 160 cycles after FIRST,
+    although the word is within 20 MHz after 59.
+15. A commit stays in flight while the stream is stopped after data has
     flowed, and completes once data flows again; SOFT_RST ends it, as the
     interface datasheet specifies.
-17. The symbol, rotation and pulse code of the timing model and the symbol,
-    noise and fixed-point code of the carrier model repeat functions of the
-    transmitter and channel modules of the reference package.
-18. CI misses its 10-minute aim. The last `.ci/run` on a clean clone, with no
-    other work on the machine, took 16 min 42 s on 8 cores (7,066
-    test-seconds with 7 jobs running on average). Its longest jobs are the
-    P = 128 Verilator lint (534 s, about 7.5 GB) and the Verilator build of
-    the whole testbench (478 s), which start first and overlap the rest.
-    This Verilator runs its whole scheduling pipeline for `--lint-only` and
-    emits code for every instance, so its lint and build time grow with P.
-    The model now takes about a third of its former time in each top-level
-    test. On 2 cores the same work would take about an hour. The runner
-    plans memory as if CI had the machine alone: in two runs beside other
-    work, the P = 128 lint and the Verilator build were killed for memory.
-19. MON_SNR reads the SNR at the demapper input. On the rotation link it is
-    1.84 dB below the channel (`top_estimates`, KNOWN against a 1 dB
-    allowance), on the clean link 0.62 dB (`top_estimates_clean`). The noise
-    is real: the MIMO taps pass noise above 0.6 Rs, which the low-pass start
-    reduced but did not remove. The estimates are not tested at the corners
-    of the range, which do not acquire.
-20. Frame sync repairs a slip from the first pilot after it, found on a
-    window of three pilots. At 9 dB QPSK a slip that no step flag places is
-    repaired one pilot late with a probability of 2e-4 (a corrupted span of
-    up to two intervals) and one pilot early with 2e-2 (shorter than one
-    interval, which the requirement allows but the unit check does not: 2
-    of 60 slips in a 30-seed sweep of `back_fs_slipnf9_p16`, outside the
-    suite). The false-repair rate (6e-9 per window and direction) is
-    computed, not measured past 4 million symbols. The margin starts from a
-    fixed 704 codes after reset and settles after about 16 beats with
-    pilots. `top_slip_at_pilot` repairs its first step with one corrupted
-    symbol and decodes at 8e-4, a loss of the link rather than of frame
-    sync, and its second step falls outside the compared superframes.
-21. Acquisition at 16 dB with 1 GHz and 100 ppm is marginal. FREQ now passes
-    at the first attempt, but the equalizer's Y output is still unseparated
-    in FRAME (-2.2 dB genie SNR where the model equalizer on the same timing
-    output reaches 15.5 dB), and since the RDE and DD criteria wait for one
-    window of the coupling check after each mode change, `top_interrupts`
-    locks at its second attempt after 251,328 symbols, 10,816 inside the
-    budget. At 9 dB QPSK a settled equalizer reads about 8,250 against
-    RDE_THRESH 8,192, so the RDE criterion has no margin at the bottom of
-    the SNR range. The sequencer reads coupled outputs from ERROR_POWER at
-    full scale, so a saturated error power also holds CMA.
-22. `top_singularity` has no valid BER bound: the reference model does not
-    decode its link without the fade (model BER 0.50), so the test now fails
-    with "no bound". After the fade the RTL relocks (62,464 symbols) but
-    repairs 248 slips, loses a header once and decodes at 1.6e-1.
-23. `top_short_long` did not lock in its last run (FRAME, then FREQ, then a
-    restart from SCAN), and in `top_short_long_step` the 12 P - 1 and 12
-    P + 1 beats are never back to back, so its stimulus misses the case it is
-    for.
-24. `top_acq_clean_p128` (acquisition at P = 128 from reset, 163,328 symbols,
-    and from the end of LOS, 158,720) passed in the last run but stays KNOWN
-    until it has passed on more than one tree; the corner links do not
-    reach LOS at P = 128.
-25. `top_soft_reset_tready` passed in the last run but stays KNOWN until it
-    has passed on more than one tree. `top_qpsk` passes within its bound by
-    6 errors (55 against 60.5 allowed).
+16. The timing model keeps its own symbol draw (its order differs from the
+    transmitter's, and the stimulus of the timing tests depends on it), and the
+    frame-sync rate model keeps its own noise.
+17. CI misses its aim of half an hour. The last `.ci/run` on a clean clone
+    took about 37 minutes on 8 cores (8,298 test-seconds), set by the coverage
+    job (2,209 s on 4 cores beside the rest, 9.6 GB), with the P = 128 Verilator
+    lint (475 s) next. On 2 cores the same work is estimated at well over an
+    hour and a half, close to the 120-minute limit. The runner plans memory as
+    if CI had the machine alone.
+18. MON_SNR reads the SNR at the demapper input. On the rotation link it
+    reads 14.1 dB against 16 dB (`top_estimates`, against a 1 dB allowance), on
+    the clean link within it (`top_estimates_clean`). The noise is real
+    equalizer noise. The estimates are not tested at the corners of the range,
+    which do not acquire.
+19. Frame sync repairs a slip at the pilot before it or the first pilot after
+    it, placed by the pair of pilots around it or by a step flag. At 9 dB QPSK
+    an unflagged slip is still repaired late (6e-5) or two pilots early (3e-5)
+    often enough, as computed, to leave a corrupted span over one pilot interval
+    at about 9e-5 per slip, so the span requirement is not met in every case;
+    no pilot-only rule is expected to do much better at that SNR. The
+    200-seed sweep (`make fs-sweep`) saw none in 400 slips, which cannot confirm
+    rates that small. The false-repair rate (6e-9 per window and direction) is
+    computed, not measured past 4 million symbols. In the slip run one span over
+    the limit was a false repair while the equalizer was still converging after
+    LOCKED (about a quarter of one output's symbols off their quadrant). The
+    slip run has not been repeated with the assertion hold-off, and the corner
+    does not acquire reliably. `top_slip_at_pilot` and `top_slip_at_pilot_minus`
+    keep their spans within one interval but decode at 7.3e-4 and 1.2e-3
+    against 2.7e-4 and 3.0e-4, a loss of the link rather than of frame sync.
+20. At 16 dB with 1 GHz and 100 ppm, `top_interrupts` now locks at its first
+    attempt after 139,264 symbols, but `top_fifo_full` on the same link class
+    fails with the matched filter (known issue 3). At 9 dB QPSK a settled
+    equalizer reads about 8,250 against RDE_THRESH 8,192, so the RDE criterion
+    has no margin at the bottom of the SNR range.
+21. Equalizer singularity under fast rotation is not shown on a link that both
+    the model and the RTL decode. `top_singularity` does not lock within the
+    budget, the model does not decode its link (no bound), and none of the 17
+    cases around it passes: at 0.2 and 0.4 rad/us on seed 21, which the model
+    decodes, CMA times out; at 0.55 rad/us frame sync repairs 234 slips after
+    LOCKED before the first singularity; a fade of the second input after lock
+    raises no singularity while the error power sits at 65,535 (the datasheet
+    does not say whether the determinant test must fire there); and the model
+    itself decodes the rotation link on only 11 of 30 seeds.
+22. The model's equalizer is not yet the receiver's algorithm in the bounds.
+    The receiver's adaptation runs in the model in double precision (error
+    slots, update blocks, steps, gears, leakage, loop delays, centering,
+    rebuild and recovery, mode sequence and criteria), but at the reset register
+    values it misses the 1.0 dB gate (3.21 dB at P = 16, no lock at P = 128)
+    and does not acquire the impairment corner within the budget
+    (`model_eq_corner_p16`, `model_eq_corner_p128`): CMA is the first limit, and
+    at P = 128 neither one update per beat nor a compensation of the DD error
+    for the taps changed since its window made it acquire. The top-level bounds
+    and `model_ber_bisection` therefore still come from the model's block
+    equalizer, which takes the error of every symbol.
+23. The dispersion ramp cannot carry a change of 2,000 ps/nm on a fixed link:
+    the test moves the compensator 2,000 ps/nm off the link, beyond the span of
+    15 taps, and the channel model has no dispersion that changes with the
+    commit (`top_commit_ramp_2000`, which also no longer locks from reset).
+    `top_commit_ramp_recommit` does not lock from reset, so its mid-ramp
+    COMMIT is exercised only on the link of `top_commit_ramp_137`. No P = 128
+    top-level ramp run was made.
