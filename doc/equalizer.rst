@@ -991,8 +991,8 @@ coefficients, ``top_qpsk`` locks after 100,928 symbols and decodes at
 100,992 symbols and decodes at 4.0e-4 against a bound of 5.3e-3, and
 ``top_clean_p128`` locks after 163,328 symbols without a bit error in
 508,032. ``top_interrupts`` locks at its first attempt after 139,264
-symbols. With the leakage off it did not lock: its second attempt ended in
-FRAME at the budget, and a copy of the design that rounded every update to a
+symbols. Before the leakage reset and the matched filter were added it did
+not lock: its second attempt ended in FRAME at the budget, and a copy of the design that rounded every update to a
 whole tap LSB locked it at the first attempt (129,536 symbols), so on this
 marginal 16 dB link the CMA and RDE trajectory decides the outcome and one
 realization says nothing about which arithmetic acquires it more reliably.
