@@ -67,7 +67,7 @@ class AdaptSettings:
     dd_step: int = 10
     gear: int = 0
     gear_updates: int = 16
-    leak_shift: int = 0
+    leak_shift: int = 18           # ADAPT_STEP.LEAK_SHIFT reset
     center_en: bool = True
     sing_en: bool = True
     sing_shift: int = 4
