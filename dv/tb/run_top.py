@@ -327,17 +327,14 @@ def longest_span(error_map):
     Runs are formed as in corrupted_spans, with gaps of at most three symbols
     inside them, and they may cross superframes that follow each other.
     """
-    longest = 0
-    begin = last = None
-    for index in sorted(error_map):
-        per = error_map[index].size
-        for k in np.nonzero(error_map[index])[0]:
-            symbol = index * per + int(k)
-            if last is None or symbol - last > 4:
-                begin = symbol
-            last = symbol
-            longest = max(longest, last - begin + 1)
-    return longest
+    if not error_map:
+        return 0
+    first, last = min(error_map), max(error_map)
+    per = next(iter(error_map.values())).size
+    flags = np.zeros((last - first + 1) * per, dtype=bool)
+    for index, row in error_map.items():
+        flags[(index - first) * per:(index - first + 1) * per] = row
+    return max((b - a + 1 for a, b in error_runs(flags)), default=0)
 
 
 def check_spans(case, error_map):
