@@ -368,9 +368,9 @@ KNOWN tests are from the last `.ci/run`.
     transmitter's, and the stimulus of the timing tests depends on it), and the
     frame-sync rate model keeps its own noise.
 17. CI misses its aim of half an hour. The last `.ci/run` on a clean clone
-    took about 37 minutes on 8 cores (8,298 test-seconds), set by the coverage
-    job (2,209 s on 4 cores beside the rest, 9.6 GB), with the P = 128 Verilator
-    lint (475 s) next. On 2 cores the same work is estimated at well over an
+    took about 36 minutes on 8 cores (7,942 test-seconds), set by the coverage
+    job (2,146 s on 4 cores beside the rest, 9.6 GB), with the P = 128 Verilator
+    lint (about 475 s) next. On 2 cores the same work is estimated at well over an
     hour and a half, close to the 120-minute limit. The runner plans memory as
     if CI had the machine alone.
 18. MON_SNR reads the SNR at the demapper input. On the rotation link it
