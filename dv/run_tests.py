@@ -48,12 +48,12 @@ def collect(extra=()):
 # because each grows to 6 GB and would otherwise wait beside the P = 128
 # lint with cores idle. The figures are fixed here from measured runs, so no
 # timing is carried from one run to the next. The coverage job reached
-# 6.7 GB one test at a time while the top-level testbench was built, and two
-# builds and two more runs may join that with four tests at once. The first
-# matching pattern wins.
+# 9.4 GB with four tests at once, and it is given six cores because its
+# processor time (about 5,600 s) sets the wall time of the queue; two more
+# runs add about 1 GB each. The first matching pattern wins.
 CLASSES = [
     # pattern on the command                   seconds  cores   GB  time-out
-    (r"make -s coverage",                         1500,     4, 9.0,     5400),
+    (r"make -s coverage",                         1500,     6, 12.0,    5400),
     (r"registers .*--verilator",                   700,     2, 3.5,     None),
     (r"lint-verilator-128",                        560,     1, 7.5,     3600),
     (r"make -s mutants",                           300,     4, 2.5,     None),
