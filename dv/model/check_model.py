@@ -381,6 +381,66 @@ def check_corner(chk, seed, frames, p):
 
 
 # -----------------------------------------------------------------------------
+# Polarization rotation rate that the receiver's adaptation tracks
+# -----------------------------------------------------------------------------
+ROTATION_CASE = ROOT / "dv" / "tests" / "cases" / "top_rotation.json"
+ROTATION_PENALTY = 0.5            # dB of output SNR against the same link unrotated
+ROTATION_MEASURED = 12            # superframes at the end of the capture
+
+
+def output_snr(res, frame, superframes):
+    """Output SNR of the data symbols of the last superframes, from their nearest points."""
+    if res.symbols is None or res.info.get("eq_locked_symbols") is None:
+        return -np.inf
+    points, _ = tx.constellation(frame.qpsk, frame.ring_ratio)
+    points = points / np.sqrt(np.mean(np.abs(points) ** 2))
+    count = res.symbols.shape[1]
+    keep = (res.kinds == tx.KIND_DATA) & (np.arange(count) >= count - superframes * frame.length)
+    noise = 0.0
+    for pol in range(2):
+        z = res.symbols[pol, keep]
+        z = z / np.sqrt(np.mean(np.abs(z) ** 2))
+        nearest = points[np.argmin(np.abs(z[:, None] - points[None, :]), axis=1)]
+        noise += np.mean(np.abs(z - nearest) ** 2) / 2
+    return -10 * np.log10(noise)
+
+
+def rotation_snr(rate, case, p):
+    spec = case["frame"]
+    frame = tx.Frame(spec["pilot_n"], spec["frame_k"], spec["qpsk"], spec["ring_ratio"])
+    link = channel.Link(**{**case["link"], "rotation_rate": rate})
+    cap = channel.run(channel.Case("rotation", seed=case["seed"],
+                                   frames=acquisition_frames(frame) + ROTATION_MEASURED, frame=frame, link=link))
+    settings = rx_float.Settings(dispersion=link.dispersion, matched=True, aligned=True)
+    settings.adapt.p = p
+    res = rx_float.receive(cap.lanes, frame, settings)
+    snr = output_snr(res, frame, ROTATION_MEASURED)
+    print(f"  {rate:6.3f} rad/us  LOCKED after {res.info.get('eq_locked_symbols')} symbols, "
+          f"rebuilds {res.info.get('eq_rebuilds')}, output SNR {snr:6.2f} dB")
+    return snr
+
+
+def check_rotation(chk, p):
+    """The rotation link of the top-level tests runs at the rate the receiver's adaptation tracks.
+
+    The case's rate must cost at most ROTATION_PENALTY of output SNR against the
+    same link unrotated, and twice that rate must cost more, so the case sits
+    at the tracked rate within a factor of two.
+    """
+    case = json.loads(ROTATION_CASE.read_text())
+    rate = case["link"]["rotation_rate"]
+    still = rotation_snr(0.0, case, p)
+    at_rate = rotation_snr(rate, case, p)
+    doubled = rotation_snr(2 * rate, case, p)
+    print(f"P = {p}: penalty {still - at_rate:.2f} dB at {rate} rad/us, {still - doubled:.2f} dB at "
+          f"{2 * rate} rad/us (bound {ROTATION_PENALTY} dB, {case['link']['snr']} dB link)")
+    chk.expect(np.isfinite(still), "no lock on the unrotated link")
+    chk.expect(still - at_rate <= ROTATION_PENALTY, f"{still - at_rate:.2f} dB lost at {rate} rad/us")
+    chk.expect(still - doubled > ROTATION_PENALTY, f"only {still - doubled:.2f} dB lost at {2 * rate} rad/us, "
+               "so the case runs below the tracked rate")
+
+
+# -----------------------------------------------------------------------------
 # Bit-exact blocks against double precision
 # -----------------------------------------------------------------------------
 def check_demap(chk):
@@ -616,7 +676,7 @@ def check_blind(chk, seed):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("what", choices=["channel", "receiver", "ber", "corner", "demap", "mimo", "fe", "cd",
-                                         "outport", "taps", "blind"])
+                                         "outport", "taps", "blind", "rotation"])
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--frames", type=int, default=48)
     parser.add_argument("-p", type=int, default=16, choices=[16, 128])
@@ -642,6 +702,8 @@ def main():
         check_taps(chk, args.seed)
     elif args.what == "blind":
         check_blind(chk, args.seed)
+    elif args.what == "rotation":
+        check_rotation(chk, args.p)
     else:
         check_mimo(chk)
     sys.exit(chk.finish())
