@@ -87,6 +87,26 @@ or minus 2^-(4 + log2 P) (3,906 ppm at P = 16, 488 ppm at P = 128), so
 mu_base stays in [-1/4, 1.4) and every basepoint offset
 floor(mu_base + m x delta) is -1, 0 or 1. The running parity advances by N.
 
+From P = 64 up, mu_m is warped before it reaches the interpolator. The cubic
+interpolator of section 8.4 delays a tone at a quarter of the sample rate,
+where the two band edges that form the clock tone lie, by up to 0.018 sample
+less than mu for mu below 1/2 and more for mu above it. The error repeats
+with every sample of phase, so a clock offset turns it into a timing wander
+that the P = 128 loop is too slow to follow. The warp adds a correction from
+a table of 32 entries, indexed by the top 5 bits of mu_m, that makes the
+phase delay at a quarter of the sample rate equal mu at the centre of each
+bin. The table (gsv_tr_warp_pkg) is written by gen_tr_warp_pkg.py. Its
+entries are 0 to 18 LSB of mu, zero in the first and last bins. The index
+is the sum of the top 5 bits of mu_base and m x delta without the carry
+from the bits below, so it is the bin of mu_m or the one before, and the
+zero end entries keep the warped mu in [0, 1) in both cases. The warp costs
+0.4 dB of interpolation error against an ideal interpolator (-31.3 dB
+against -31.7 dB on the link of top_los_tready_low). The P = 16 build has no
+warp, because its loop updates eight times as often and follows most of the
+error itself. With the reset of tr_link_soft_reset moved to five beats from
+1,000 to 1,400, the P = 16 wander was 1.06 to 1.40 times that of the model
+timing with the warp and 1.11 to 1.32 times without it.
+
 8.4 Interpolator
 ================
 
@@ -196,9 +216,9 @@ settling, and after a loss of lock the gains stay up until the next preload,
 so that a clock step cannot make LOCKED toggle between the two settings.
 With the gear held in after lock, the mean error magnitude per lock block
 was about 0.08 T/2 on the minus-edge link at P = 16 (tr_link_edge_minus) and
-about 0.03 T/2 at 14 dB with 11.7 ps of DGD (tr_chain_back_to_back). The
-decision is taken on the block that sets LOCKED, which is noisier than the
-blocks after it.
+about 0.03 T/2 at 14 dB with 11.7 ps of DGD (tr_chain_back_to_back). Every
+lock block is judged while LOCKED is set, and the first noisy one gears the
+loop down until LOCKED next clears.
 
 The table gives the loop latency in cycles, counted from the beat whose phase
 is measured to the first beat whose phase includes the correction. With input
@@ -548,8 +568,8 @@ tr_link_edge_minus             link of top_edge_minus through the model channel,
                                times that of the model timing on the same input, model
                                receiver SNR on the unit output within 0.25 dB of the
                                same receiver on the model timing
-tr_link_edge_minus_p128        the same at P = 128 (known issue, section 8.11)             20,992 symbols, wander 0.063 T/2
-                                                                                           (model 0.062), 11.40 and 11.38 dB
+tr_link_edge_minus_p128        the same at P = 128 (known issue, section 8.11)             19,968 symbols, wander 0.060 T/2
+                                                                                           (model 0.062), 11.41 and 11.39 dB
                                                                                            (model timing 11.44 and 11.42 dB)
 tr_link_16db                   link of top_los_tready_low through the model channel (20    9,744 symbols, wander 0.034 T/2
                                ps, 1 GHz, 300 kHz, 100 ppm, 16 dB), same checks (known     (model 0.022), 15.66 and 15.65 dB
@@ -562,13 +582,12 @@ tr_link_soft_reset             the same link with a reset after beat 1,200 and a
                                acquisition, judged from the second lock on                 0.029 T/2 (model 0.026), 15.62 and
                                                                                            15.62 dB (model timing 15.77 and
                                                                                            15.72 dB)
-tr_link_los_p128               the loss of tr_link_los at P = 128, HOLD for 40 beats       wander 0.027 T/2 over 1.25 times
-                                                                                           the model's 0.018, so the test
-                                                                                           fails (section 8.11), 19,712 and
-                                                                                           19,712 symbols, 15.69 and 15.71 dB
-                                                                                           (model timing 15.76 and 15.76 dB)
-tr_link_soft_reset_p128        the reset of tr_link_soft_reset at P = 128, after beat      19,712 and 21,120 symbols, wander
-                               340 (known issue, section 8.11)                             0.028 T/2 (model 0.016), 15.68 and
+tr_link_los_p128               the loss of tr_link_los at P = 128, HOLD for 40 beats       19,712 and 19,712 symbols, wander
+                                                                                           0.021 T/2 (model 0.018), 15.69 and
+                                                                                           15.72 dB (model timing 15.76 and
+                                                                                           15.76 dB)
+tr_link_soft_reset_p128        the reset of tr_link_soft_reset at P = 128, after beat      19,712 and 20,096 symbols, wander
+                               340 (known issue, section 8.11)                             0.025 T/2 (model 0.016), 15.68 and
                                                                                            15.70 dB (model timing 15.75 and
                                                                                            15.75 dB)
 tr_gaps                        12 dB, -200 ppm, 35.2 ps at 45 degrees, a random 10 % of    9,648 symbols, -13.0 dB, offset
@@ -591,9 +610,10 @@ mu = 0 every output equals its basepoint sample exactly.
 ==============
 
 At P = 128 the link of the minus edge (40 ps of DGD at a random state,
--200 ppm, 300 kHz, 12 dB, through the model channel) locks after 20,992
-symbols against the 20,480 of the timing stage (tr_link_edge_minus_p128).
-It took 24,320 symbols before the compensator applied the matched filter.
+-200 ppm, 300 kHz, 12 dB, through the model channel) locked after 20,992
+symbols against the 20,480 of the timing stage (tr_link_edge_minus_p128),
+and after 19,968 symbols once mu was warped (section 8.3). It took 24,320
+symbols before the compensator applied the matched filter.
 The same link locks in 9,696 symbols at P = 16. The frequency measurement
 left delta 14 ppm off (3,116 against 3,356 after settling) without the
 matched filter and 4 ppm off (3,286) with it. The error is
@@ -619,18 +639,24 @@ been built into the reset values, because each block costs 1,024 symbols of
 the budget.
 
 On the 16 dB link of top_los_tready_low at P = 128 the preload after a reset
-was 4.6 ppm off, and the second lock took 21,120 symbols
-(tr_link_soft_reset_p128).
+was 4.6 ppm off, and the second lock took 21,120 symbols, and 20,096 symbols
+with the warp (tr_link_soft_reset_p128).
 
 The matched filter lowers the wander of the model timing on the link of
 top_los_tready_low far more than that of the unit. The model's wander fell
 from 0.024 to 0.018 T/2 in tr_link_los_p128, while the unit's fell only from
-0.029 to 0.027 T/2, so that test now fails its bound of 1.25 times the model.
-tr_link_soft_reset_p128 (0.028 against 0.016 T/2) and tr_link_16db (0.034
-against 0.022 T/2) miss it by more. In runs outside the suite on the link of
-tr_link_los_p128, TED_GAIN of 48 to 80 left the unit at 0.026 to 0.027 T/2,
-and halving both loop gains (KP_SHIFT 7, KI_SHIFT 14) gave 0.0245 T/2. At
-P = 16, a gear threshold of 1/32 T/2 in place of 1/16 T/2 brought
+0.029 to 0.027 T/2. Neither TED_GAIN of 48 to 80 (0.026 to 0.027 T/2) nor
+halved loop gains (KP_SHIFT 7, KI_SHIFT 14, 0.0245 T/2) brought the unit
+within 1.25 times the model. The excess is the delay error of the cubic
+interpolator at the band edges (section 8.3), which the filter does not
+reduce. On the samples of tr_link_16db at P = 16, the model timing through a
+cubic interpolator in place of its own gave a wander of 0.0277 T/2 against
+0.0216 T/2, and 0.0221 T/2 with the warped mu. With the warp the P = 128
+unit reads 0.021 T/2 in tr_link_los_p128, which passes, and 0.025 T/2
+against the model's 0.016 in tr_link_soft_reset_p128, which still fails.
+These figures outside the suite were computed once.
+
+At P = 16, a gear threshold of 1/32 T/2 in place of 1/16 T/2 brought
 tr_link_16db to 0.027 T/2 (1.24 times the model) and tr_link_los to 0.026 T/2,
 but tr_chain_back_to_back then saw no back-to-back P - 1 and P + 1 beats, so
 the threshold was kept. The P = 128 build has no gear.
@@ -642,8 +668,8 @@ needs two samples of lookahead. The idle count of the jump (section 8.6.1)
 misses gaps in the last few cycles before the load and in the CORR_LAT
 cycles after it, and the trim constants assume a beat on every cycle.
 
-The gear of section 8.6 is decided once per preload from one lock block, so
-a link whose detector noise sits near 1/16 T/2 can take either setting. On
+The gear of section 8.6 is set by a single noisy lock block, so a link whose
+detector noise sits near 1/16 T/2 can take either setting. On
 the link of top_los_tready_low (16 dB) the gear stays off and the wander is
 1.26 times that of the model timing (tr_link_16db). Gearing down on every
 preloaded lock gave 1.15 times on that link, but then tr_chain_back_to_back

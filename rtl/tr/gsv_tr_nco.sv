@@ -4,6 +4,7 @@
 
 module gsv_tr_nco
   import gsv_tr_pkg::*;
+  import gsv_tr_warp_pkg::*;
 #(
     parameter int P = 16,
     parameter int MU_W = 10
@@ -32,6 +33,8 @@ module gsv_tr_nco
   localparam int LOG_2P = $clog2(2 * P);
   localparam int PROD_W = DELTA_W + LOG_2P + 1;
   localparam int LATENCY = 3;
+  localparam int BIN_W = $clog2(WARP_ENTRIES);
+  localparam bit WARP_EN = P >= 64;
 
   typedef logic signed [POS_W-1:0] pos_t;
 
@@ -156,15 +159,13 @@ module gsv_tr_nco
   end
 
   // ---------------------------------------------------------------------------
-  // Per-sample offsets, mu_m = frac(pos + m x delta)
+  // Per-sample offsets, mu_m = frac(pos + m x delta), then the warp
   // ---------------------------------------------------------------------------
   logic  [LATENCY-1:0]            valid_r;
   logic  [        1:0][CNT_W-1:0] count_r;
   logic  [        1:0]            parity_pipe_r;
   logic  [        1:0]            late_r;
   pos_t                           beat_pos_r;
-  pos_t                           beat_pos_d_r;
-  pos_t                           beat_delta_r;
   prod_t [  OUT_N-1:0]            prod_r;
 
   always_ff @(posedge i_clk) begin
@@ -183,28 +184,59 @@ module gsv_tr_nco
     late_r[0]        <= pos_r[POS_W-1];
     late_r[1]        <= late_r[0];
     beat_pos_r       <= pos_r;
-    beat_pos_d_r     <= beat_pos_r;
-    beat_delta_r     <= delta_r;
   end
 
   always_ff @(posedge i_clk) begin
     for (int m = 0; m < OUT_N; m++) begin
-      prod_r[m] <= PROD_W'(beat_delta_r) * PROD_W'(m);
+      prod_r[m] <= PROD_W'(delta_r) * PROD_W'(m);
     end
   end
 
   /* verilator lint_off UNUSEDSIGNAL */  // bits below mu and above the basepoint
   pos_t [OUT_N-1:0] offset;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [OUT_N-1:0][BIN_W-1:0] bin;
+
+  // The bin adds the top mu bits alone and drops the carry from below, so it
+  // is the true bin or the one before. The table is zero at both ends, which
+  // keeps the warped mu inside [0, 1) for either.
+  always_comb begin
+    for (int m = 0; m < OUT_N; m++) begin
+      offset[m] = beat_pos_r + pos_t'(prod_r[m]);
+      bin[m]    = beat_pos_r[FRAC_W-1-:BIN_W] + prod_r[m][FRAC_W-1-:BIN_W];
+    end
+  end
+
+  logic [OUT_N-1:0][       1:0] base_r;
+  logic [OUT_N-1:0][  MU_W-1:0] mu_r;
+  logic [OUT_N-1:0][WARP_W-1:0] warp_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int m = 0; m < OUT_N; m++) begin
+      base_r[m] <= offset[m][FRAC_W+1:FRAC_W];
+      mu_r[m]   <= offset[m][FRAC_W-1-:MU_W];
+      warp_r[m] <= WARP_EN ? MU_WARP[bin[m]] : '0;
+    end
+  end
+
+  // Cubic interpolation misplaces the band edges, where the clock tone sits,
+  // by up to 0.018 sample against mu. The warp moves mu so that the delay at a
+  // quarter of the sample rate is exact. Builds below P = 64 take no warp,
+  // because their loop is fast enough to follow that error itself.
+  logic [OUT_N-1:0][MU_W:0] warped;
+  logic [OUT_N-1:0]         outside;
 
   always_comb begin
-    for (int m = 0; m < OUT_N; m++) offset[m] = beat_pos_d_r + pos_t'(prod_r[m]);
+    for (int m = 0; m < OUT_N; m++) begin
+      warped[m]  = (MU_W + 1)'(mu_r[m]) + (MU_W + 1)'($signed(warp_r[m]));
+      outside[m] = warped[m][MU_W];
+    end
   end
 
   always_ff @(posedge i_clk) begin
     for (int m = 0; m < OUT_N; m++) begin
-      o_base[m] <= offset[m][FRAC_W+1:FRAC_W];
-      o_mu[m]   <= offset[m][FRAC_W-1-:MU_W];
+      o_base[m] <= base_r[m];
+      o_mu[m]   <= warped[m][MU_W-1:0];
     end
   end
 
@@ -235,6 +267,8 @@ module gsv_tr_nco
     o_valid |-> (int'(o_count) - 1 + int'($signed(
       o_base[o_count-1]
   )) <= 2 * P - 1));
+  a_warp_inside :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[LATENCY-2] |-> outside == '0);
   a_next_outside :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_valid && o_count <= CNT_W'(2 * P)) |-> (int'(o_count) + int'($signed(

@@ -1,4 +1,5 @@
 gsv_tr_pkg.sv
+gsv_tr_warp_pkg.sv
 gsv_tr_nco.sv
 gsv_tr_farrow.sv
 gsv_tr_ted.sv
