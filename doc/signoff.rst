@@ -353,6 +353,10 @@ the tree before and after the change. It gave 127,329 and 127,436 cells,
 19,094 and 19,107 um2, an estimate slack of 0 and +6 ps and an unrepaired
 slack of -1,048 and -867 ps. The worst path ends in the NCO in both runs,
 and no path of the frequency measurement is among the five worst of either.
+``tr`` was run alone once more after the NCO took the mu warp (section
+8.3), which gave the figures of the table. The warp stage of the 257 output
+samples adds 24,817 cells. The worst path now runs from delta to the
+per-sample products of the NCO, with an estimate slack of +8 ps.
 
 .. list-table::
    :header-rows: 1
@@ -399,11 +403,11 @@ and no path of the frequency measurement is among the five worst of either.
      - 14
      - variant runs share their instances
    * - tr
-     - 3,234,680
-     - 471,774
+     - 3,259,497
+     - 474,868
      - 0
      - 5
-     - -948
+     - -1,321
      - 5
      - 
    * - mimo
@@ -729,12 +733,12 @@ The table lists every run with its instance count in the design.
    * - tr
      - gsv_tr
      - 1
-     - 127,348
-     - 19,061
+     - 152,165
+     - 22,155
      - 0
-     - 26
-     - -624
-     - 34 s, 620 MB
+     - 8
+     - -1,321
+     - 21 s, 651 MB
    * - mimo_slice
      - gsv_mimo_slice
      - 129
