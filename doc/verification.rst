@@ -908,8 +908,11 @@ a failing GATE line fails the regression.
    * - top_backpressure
      - random TREADY at 92 percent, every drop followed by a disc beat
      - model bound
-     - KNOWN, not LOCKED in the last run, FREQ and then FRAME ended in a
-       restart from SCAN (15.7)
+     - KNOWN, LOCKED after 232,448 symbols at the second try (FREQ ended
+       the first in a restart from SCAN), 44 drops with 44 disc beats, BER
+       2.7e-2 against a bound of 1.1e-4, symbols in error falling from 960 to
+       1 per superframe over the 40 compared; the same run with TREADY high locks
+       at the same cycle and decodes at 4.1e-2 (15.7)
    * - top_fifo_full
      - TREADY low for 400 cycles: drops, DROP status and interrupt, disc beat,
        TVALID held (DR-11)
@@ -919,23 +922,32 @@ a failing GATE line fails the regression.
      - LOS from an ADC gap with TREADY low, LOS_ENTER and LOS_EXIT, presented
        beat held, re-acquisition, disc beat (DR-11)
      - 2^18 symbols
-     - KNOWN, LOCKED after 92,864 symbols from reset and 245,248 from the
-       end of LOS, its own checks pass, BER 3.1e-2 against a bound of
-       1.1e-4 (15.7)
+     - KNOWN, LOCKED after 100,992 symbols from reset and 101,056 from the
+       end of LOS, its own checks pass, BER 1.4e-3 against a bound of
+       1.1e-4 (103 errors, 17.9 allowed), with 72 symbols in error in the
+       two superframes after the first LOCKED and 3 in the four after LOS
+       (15.7)
    * - top_soft_reset_tready
      - soft reset with TREADY low: beat held, registers kept, scan and
        snapshot reads refused, first-cycle scan read after the release,
        re-acquisition (DR-11)
      - 2^18 symbols, exact
-     - KNOWN, LOCKED after 92,864 symbols from reset and 92,928 after the
-       soft reset, its own checks pass, BER 7.7e-4 against a bound of
-       1.1e-4 (15.7)
+     - KNOWN, LOCKED after 100,992 symbols from reset and 100,864 after the
+       soft reset, its own checks pass, BER 6.9e-4 against a bound of
+       1.1e-4 (50 errors, 17.5 allowed), with 33 symbols in error in the two
+       superframes after the first LOCKED and 5 in the four after the soft
+       reset (15.7)
    * - top_reset_mid_traffic, top_soft_reset_mid
      - i_rst_n alone and soft reset alone in traffic, an APB access in the
        first cycle after each release, registers reset or kept,
        re-acquisition and decode
      - 2^18 symbols, exact
-     - KNOWN, not LOCKED from reset (15.7)
+     - KNOWN, top_reset_mid_traffic not LOCKED from reset (CMA timed out
+       twice with ERROR_POWER at 65,535, the outputs coupled);
+       top_soft_reset_mid LOCKED after 126,336 and 125,376 symbols, BER
+       9.5e-4 against a bound of 1.1e-4 (69 errors), with 12 symbols in error
+       in the two superframes before the soft reset and 38 in the four after
+       (15.7)
    * - top_slip_at_pilot
      - pi/2 transmit phase steps exactly at pilots at plus 3 GHz and
        60,000 ps/nm; slip counted and raised, corrupted span from the LLR
@@ -1013,16 +1025,20 @@ a failing GATE line fails the regression.
      - a second commit requested while the first is in flight (DR-09): it
        stays pending, both complete, two set changes at every stream
      - exact, model bound with the same commits
-     - KNOWN, LOCKED after 88,640 symbols, every check of its own passes
-       with no slip, BER 3.4e-2 against a bound of 6.5e-4 (15.7)
+     - KNOWN, LOCKED after 100,992 symbols, every check of its own passes
+       with no slip, BER 9.9e-4 against a bound of 1.3e-4 (2,424 errors in
+       203 superframes, 377 allowed), with 269 symbols in error in the first
+       superframe after LOCKED falling to 2 by the twentieth (15.7)
    * - top_commit_soft_reset
      - soft reset during coefficient generation and during an in-flight
        commit, each followed by a commit that must complete (DR-10), then
        acquisition and decode
      - exact, 2^18 symbols, model bound
-     - KNOWN, LOCKED after 109,760 symbols from the sequencer start, every
-       check of its own passes, BER 9.3e-4 against a bound of 1.3e-4, with
-       the MIMO unit the first beyond the model (15.7)
+     - KNOWN, LOCKED after 99,136 symbols from the sequencer start, every
+       check of its own passes, BER 1.7e-2 against a bound of 1.3e-4, with
+       542 symbols in error in the first superframe falling to 2 by the
+       twenty-fifth,
+       and the MIMO unit the first beyond the model (15.7)
    * - top_qpsk_switch
      - a QPSK link at 9 dB received in ring 8QAM mode until the ring tracker
        collapses or for 160 blocks, then switched to QPSK by a commit and
@@ -1305,6 +1321,22 @@ decode after LOCKED             the BER is far above the model bound: top_commit
                                 slips in earlier runs without a phase step (41 in
                                 top_commit_b2b, 5 in top_short_long), and none in the last
                                 runs of the commit tests.
+LOS, resets and TREADY          the loss sits in the superframes after a LOCKED at which the
+                                MIMO unit has not converged. Against the model equalizer on
+                                the same timing output, one MIMO output was 6.5 dB below in
+                                top_backpressure, 2.9 dB below from DD entry to the soft
+                                reset in top_soft_reset_tready, 5.0 dB below in
+                                top_commit_soft_reset and 0.8 and 1.5 dB below after the soft
+                                reset in top_soft_reset_mid, while the timing output was
+                                within 0.21 dB in all of them. After LOS and after the soft
+                                reset of top_soft_reset_tready the new lock decodes within
+                                the bound's rate (3 and 5 bit errors in four superframes).
+                                Backpressure changes nothing before the output FIFO: with
+                                TREADY high top_backpressure locks at the same cycle. A
+                                DD_THRESH of 0x0C00 written ahead of EN (an experiment, not a
+                                test) delayed LOCKED by 200 to 288 cycles and still left 20
+                                and 21 errors in the first two superframes of
+                                top_los_tready_low and 11 and 12 in top_soft_reset_tready.
 commit under traffic            with the model given the same commits at the same blocks,
                                 top_commit_traffic decodes at 1.8e-2 against a bound of
                                 4.4e-4 and top_commit_b2b at 3.4e-2 against 6.5e-4. The
