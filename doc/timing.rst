@@ -96,7 +96,8 @@ that the P = 128 loop is too slow to follow. The warp adds a correction from
 a table of 32 entries, indexed by the top 5 bits of mu_m, that makes the
 phase delay at a quarter of the sample rate equal mu at the centre of each
 bin. The table (gsv_tr_warp_pkg) is written by gen_tr_warp_pkg.py. Its
-entries are 0 to 18 LSB of mu, zero in the first and last bins. The index
+entries are up to 18 LSB of mu, positive below mu = 1/2 and negative above,
+and zero in the first and last bins. The index
 is the sum of the top 5 bits of mu_base and m x delta without the carry
 from the bits below, so it is the bin of mu_m or the one before, and the
 zero end entries keep the warped mu in [0, 1) in both cases. The warp costs
