@@ -138,8 +138,17 @@ lose 60 % at 20 dB. Averaging is what narrows the estimate, so the estimate
 length and the gear of the loop gain below carry the noise budget.
 
 Each residual leaves on ``o_residual``, valid with the ``update`` pulse and
-held until the next one. The word is then updated as f = f + r 2^-g. The
-gear g is 0 for the first update after reset or ``ctrl.first`` and rises by
+held until the next one. The word is then updated as f = f + r 2^-g and
+kept within plus or minus Rs / 8 (2^29), the range of an estimate at L = 1,
+by dropping the two top bits of the sum and extending its sign. Words that
+differ by a multiple of Rs / 4 turn successive symbols by multiples of pi/2.
+Neither the estimator nor the phase estimator can tell them apart, but the
+data is scrambled. Before the wrap was built, the estimates on an
+equalizer output that had not converged walked the word to such an alias
+on the edge links (+7.68 GHz on a -3 GHz link in ``top_edge_minus`` and
++13.67 GHz on a +3 GHz link in ``top_acq_corner_plus``), from which frame
+sync could not lock. The link offset of at most 3 GHz lies well inside the
+range. The gear g is 0 for the first update after reset or ``ctrl.first`` and rises by
 one after 2^g updates at gear g (one update at gear 0, two at gear 1, four at
 gear 2) until it reaches ``ctrl.shift``, where it stays. The word therefore
 follows the running mean of the estimates during pull-in and tracks at
@@ -374,7 +383,8 @@ Rotator output and slot phases     bit-exact                              exact
 Angle of each frequency estimate   2^-11 turn of NumPy, plus class ties   1.69e-3 turn
 Estimate group                     length rule of section 10.2.2          as the rule
 Residual against the word          bit-exact                              exact
-Word change per update             residual shifted by the gear exactly   exact
+Word change per update             residual shifted by the gear exactly,  exact
+                                   wrapped within plus or minus 2^29
 Frequency word after pull-in       20 MHz (2,013,108 LSB)                 8.1 MHz
 Residual spread at 9 dB            half of FREQ_TOL at reset (2,097,152)  1,656,235 LSB
 Phase                              0.002 turn of NumPy                    0.00121 turn
@@ -398,6 +408,10 @@ the length rule. It also recovers the angle from the residual and the word
 before the update, whose low bits must then be zero. The frequency word is
 checked on every cycle from 200 cycles after ``ctrl.first`` on, for offsets
 of plus and minus 3 GHz at 18 dB SNR with a length of 32 and a shift of 3.
+The wrap case (``carrier_foe_wrap``) runs an offset of exactly Rs / 8 at
+12 dB, compares the word with its expected value modulo 2^30 and requires
+at least one update to wrap (16 did). The word outside its range fails an
+assertion of the unit.
 The stage cases (``carrier_foe_stage_128_pos`` and ``_neg``) run plus and
 minus 3 GHz at 16 dB with 300 kHz linewidth at P = 128, at the reset length
 and shift, and check the word from 96 cycles after ``ctrl.first`` on, which

@@ -400,6 +400,14 @@ module gsv_foe
   // An estimate summed before ctrl.first or ctrl.en low never reaches the word.
   assign apply = delta_valid_r && !restart;
 
+  // The word is kept within plus or minus Rs / 8 by dropping its two top bits.
+  // Words a quarter turn per symbol apart turn each symbol by a multiple of
+  // pi/2, which neither estimator sees, so noisy estimates before the
+  // equalizer has converged could otherwise leave the word on an alias.
+  logic [RANGE_1_W-1:0] freq_sum;
+
+  assign freq_sum = RANGE_1_W'(freq_r + delta_r);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       accept_r      <= 1'b0;
@@ -416,7 +424,7 @@ module gsv_foe
         residual_r <= residual;
         delta_r    <= residual >>> gain_shift;
       end
-      if (apply) freq_r <= freq_r + delta_r;
+      if (apply) freq_r <= NCO_W'($signed(freq_sum));
     end
   end
 
@@ -483,6 +491,9 @@ module gsv_foe
   assert property (@(posedge i_clk) disable iff (!i_rst_n) gain_shift <= i_ctrl.shift);
   a_residual_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) update_r |-> $stable(residual_r));
+  a_word_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      freq_r[NCO_W-1:RANGE_1_W-1] == '0 || freq_r[NCO_W-1:RANGE_1_W-1] == '1);
   a_accept_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept_r |-> !delta_valid_r && !apply);
 

@@ -153,6 +153,11 @@ def foe_angle(residual, freq, lag):
     return word >> (bits - 16), low == 0
 
 
+def foe_word(word):
+    """Frequency word as the loop stores it, within plus or minus Rs / 8."""
+    return signed(word, foe_range_bits(1))
+
+
 def residual_word(angle_turns, lag=1):
     """Residual of an estimate in NCO units, from the angle of its sum."""
     return angle_turns / (4 * lag) * WORD_SCALE

@@ -49,10 +49,14 @@ CASES = {
     "qpsk12": (3e9, 12.0, 2.0, True, 300e3, 64, 6, 12000, SETTLE),
     "edge9p": (3e9, 9.0, 2.0, False, 300e3, 64, 6, 12000, SETTLE),
     "edge9n": (-3e9, 9.0, 2.0, False, 300e3, 64, 6, 12000, SETTLE),
+    "wrap": (tx.SYMBOL_RATE / 8, 12.0, 2.0, False, 300e3, 64, 6, 12000, SETTLE),
 }
 # Cases at the SNR seen at the equalizer output on the edge links, whose
 # residual spread must let the sequencer's FREQ window pass
 SPREAD_CASES = {"edge9p", "edge9n"}
+# Cases at Rs / 8, the end of the word's range, where the word must wrap to
+# the other end at least once
+WRAP_CASES = {"wrap"}
 
 
 def to_hex(value, width):
@@ -116,7 +120,7 @@ def generate(path, p, seed, case):
         lines.append(text + " " + " ".join(symbols))
     (path / "stim.txt").write_text("\n".join(lines) + "\n")
 
-    freq_expect = int(round(delta * cm.WORD_SCALE))
+    freq_expect = cm.foe_word(int(round(delta * cm.WORD_SCALE)))
     freq_tol = int(round(FREQ_TOL_HZ / tx.SYMBOL_RATE * cm.WORD_SCALE))
     starts = np.nonzero(first)[0] + pull_in
     ends = list(starts[1:] - pull_in - 10) + [cycles]
@@ -124,7 +128,7 @@ def generate(path, p, seed, case):
     (path / "param.txt").write_text(f"{cycles} {freq_expect} {freq_tol} {len(starts)} {windows}\n")
     meta = dict(p=p, thresh=thresh, first=np.nonzero(first)[0].tolist(), qpsk=qpsk,
                 rst=rst.tolist(), shift=shift, length=length, delta=delta,
-                spread_check=case in SPREAD_CASES)
+                spread_check=case in SPREAD_CASES, wrap_check=case in WRAP_CASES)
     return cycles, meta
 
 
@@ -232,6 +236,7 @@ def check(path, meta):
     gain_bad = 0
     group_bad = 0
     word_bad = 0
+    wraps = 0
     spread = []
     prev_freq = 0
     since_first = 0
@@ -256,12 +261,14 @@ def check(path, meta):
             prev_freq = row["freq"]
             continue
         word = rows[u - 1]["freq"] % cm.WORD_SCALE
-        change = cm.signed(row["freq"] - prev_freq, 32)
-        prev_freq = row["freq"]
         shift = cm.gain_shifts(since_first + 1, meta["shift"])[-1]
+        unwrapped = cm.signed(prev_freq, 32) + (row["residual"] >> shift)
+        prev_freq = row["freq"]
         checks += 1
-        if change != row["residual"] >> shift:
+        if cm.signed(row["freq"], 32) != cm.foe_word(unwrapped):
             gain_bad += 1
+        if cm.foe_word(unwrapped) != unwrapped:
+            wraps += 1
         if settled >= SPREAD_SKIP:
             spread.append(row["residual"])
         since_first += 1
@@ -341,6 +348,12 @@ def check(path, meta):
         if not spread or np.std(spread) > SPREAD_BOUND:
             errors += 1
             report.append(f"residual spread above {SPREAD_BOUND:.0f} LSB, half of FREQ_TOL at reset")
+    report.append(f"{wraps} word updates wrapped to the other end of the range")
+    if meta["wrap_check"]:
+        checks += 1
+        if wraps == 0:
+            errors += 1
+            report.append("the word never wrapped")
     if estimates == 0:
         errors += 1
         report.append("no estimate was checked")
