@@ -217,8 +217,18 @@ The default timeouts are about twice the stage budgets of section 5.7, except
 SCAN and FREQ. The scan and its commit take 52 blocks at P = 128 (412
 cycles in top_clean_p128), and the SCAN timeout of 128 blocks leaves room for
 the longest scan. The frequency estimator delivers about one estimate per
-block, so the FREQ timeout of 24 blocks spans six windows. The table lists
-them.
+block, so the FREQ timeout of 48 blocks spans twelve windows.
+
+The FREQ timeout is long because the equalizer goes on adapting in RDE
+during FREQ, and on the edge links its output is often still too noisy for
+the estimator when FREQ is entered. A restart then costs the scan, the
+commit and the timing stage again (about 2,700 cycles at P = 16) before the
+kept taps are back at work. In top_acq_corner_plus (P = 16, seed 1) FREQ
+timed out after 24 blocks on estimates spread over plus and minus 5 GHz,
+the second attempt reached FRAME 14,920 cycles after reset and the budget
+ran out there. With a timeout of 48 blocks the first attempt passed FREQ
+after 32 blocks and the link locked after 242,240 symbols from reset and
+123,520 from the end of LOS. The table lists the timeouts.
 
 =======  ===============  ==========================
 Stage    Timeout, blocks  Register field
@@ -226,7 +236,7 @@ Stage    Timeout, blocks  Register field
 SCAN     128              SEQ_TIMEOUT0.SCAN
 TIMING   40               SEQ_TIMEOUT0.TIMING
 CMA      128              SEQ_TIMEOUT0.CMA
-FREQ     24               SEQ_TIMEOUT0.FREQ
+FREQ     48               SEQ_TIMEOUT0.FREQ
 PHASE    16               SEQ_TIMEOUT1.PHASE
 FRAME    64               SEQ_TIMEOUT1.FRAME
 DD       80               SEQ_TIMEOUT1.DD

@@ -203,7 +203,7 @@ Offset  Register      Field         Bits     Access  Reset        Sh   Meaning
 0x038   SEQ_TIMEOUT0  SCAN          7:0      RW      128          no   SCAN timeout
 0x038   SEQ_TIMEOUT0  TIMING        15:8     RW      40           no   TIMING timeout
 0x038   SEQ_TIMEOUT0  CMA           23:16    RW      128          no   CMA timeout
-0x038   SEQ_TIMEOUT0  FREQ          31:24    RW      24           no   FREQ timeout
+0x038   SEQ_TIMEOUT0  FREQ          31:24    RW      48           no   FREQ timeout
 0x03C   SEQ_TIMEOUT1  PHASE         7:0      RW      16           no   PHASE timeout
 0x03C   SEQ_TIMEOUT1  FRAME         15:8     RW      64           no   FRAME timeout
 0x03C   SEQ_TIMEOUT1  DD            23:16    RW      80           no   DD timeout

@@ -310,7 +310,7 @@ package gsv_ctrl_pkg;
   localparam word_t CTRL_RESET = 32'h0000_0000;
   localparam word_t IRQ_ENABLE_RESET = 32'h0000_0000;
   localparam word_t SEQ_CTRL_RESET = 32'h0000_0000;
-  localparam word_t SEQ_TIMEOUT0_RESET = 32'h1880_2880;  // FREQ 24, CMA 128, TIMING 40, SCAN 128
+  localparam word_t SEQ_TIMEOUT0_RESET = 32'h3080_2880;  // FREQ 48, CMA 128, TIMING 40, SCAN 128
   localparam word_t SEQ_TIMEOUT1_RESET = 32'h0050_4010;  // DD 80, FRAME 64, PHASE 16
   localparam word_t SEQ_ACQ_RESET = 32'h0000_0420;  // PHASE_BLOCKS 4, CMA_BLOCKS 32
   localparam word_t SEQ_THRESH_RESET = 32'h2000_2000;  // DD 0x2000, RDE 0x2000

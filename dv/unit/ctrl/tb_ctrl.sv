@@ -92,7 +92,7 @@ module tb_ctrl
     regs.push_back('{IRQ_ENABLE, K_RW, 32'h0, 32'h0000_7FFF});
     regs.push_back('{SEQ_CTRL, K_RW, 32'h0, 32'h0000_00F7});
     regs.push_back('{SEQ_STATUS, K_RO, 32'h0, 32'h0});
-    regs.push_back('{SEQ_TIMEOUT0, K_RW, 32'h1880_2880, 32'hFFFF_FFFF});
+    regs.push_back('{SEQ_TIMEOUT0, K_RW, 32'h3080_2880, 32'hFFFF_FFFF});
     regs.push_back('{SEQ_TIMEOUT1, K_RW, 32'h0050_4010, 32'h00FF_FFFF});
     regs.push_back('{SEQ_ACQ, K_RW, 32'h0000_0420, 32'h0000_FFFF});
     regs.push_back('{SEQ_THRESH, K_RW, 32'h2000_2000, 32'hFFFF_FFFF});
