@@ -136,17 +136,47 @@ Residual after pull-in       up to 91 MHz            top_clean, single estimates
 Residual, no carrier lock    plus and minus 5.2 GHz  top_acq_dgd_35p2
 ===========================  ======================  ===================================================
 
-The RDE criterion at the reset threshold is met in top_acq_dgd_35p2, whose
-frequency loop never pulled in, so FREQ is the stage that stops that link.
-At 12 dB the edge links now pass FREQ on the second attempt, after the
-first timed out with the equalizer output not yet settled. top_edge_plus
-reaches LOCKED after 196,352 symbols and top_acq_corner_plus after 222,208
-from reset and 99,136 from the end of LOS. top_edge_minus passes FREQ and
-PHASE and times out in FRAME, and top_acq_corner_minus times out in FREQ on
-both attempts. In the runs looked at closely, the Y output of the equalizer
-had not converged on the minus links. These 12 dB figures were measured
-before the ring tracker was started at CMA entry and are not measured since.
-The margin of the other thresholds at the lowest SNR of the range is not
+The two rows of top_acq_dgd_35p2 come from an earlier design, on which that
+link did not lock. It now locks (section 5.7).
+
+On the edge links the equalizer leaves CMA late or not at all, with
+ERROR_POWER at 65,535 while its outputs stay coupled, and the frequency
+criterion then waits for an equalizer output good enough for the
+estimator. The table gives the stage where each edge link stops, or its
+result when it locks, at seed 1 with the reset values. The links that stop
+in CMA were run with the former FREQ timeout of 24 blocks (section 5.4),
+which none of them reached before the end of the budget. Section 5.7 gives
+the stage times of the links that lock.
+
+=========================  ======  ==========================================================
+Test                       P       Result
+=========================  ======  ==========================================================
+top_acq_corner_plus        16      LOCKED after 242,240 symbols from reset and 123,520 from
+                                   the end of LOS, BER 2.28e-2 against the model's 1.04e-2
+top_acq_corner_minus       16      CMA timed out twice with the outputs coupled
+top_edge_minus             16      CMA timed out with the outputs coupled, the second
+                                   attempt reached FREQ at the end of the budget
+top_ratio_3p0              16      CMA timed out twice with the outputs coupled
+top_acq_corner_plus_p128   128     CMA timed out, the second attempt was in TIMING at the
+                                   end of the budget
+top_acq_corner_minus_p128  128     TIMING took 236 cycles, CMA timed out with the outputs
+                                   coupled
+top_edge_plus_p128         128     TIMING took 216 cycles, FREQ timed out, the second
+                                   attempt was in TIMING at the end of the budget
+=========================  ======  ==========================================================
+
+At P = 16 and in top_acq_corner_plus_p128 the MIMO output is the first to
+depart from the model on the same input. The model equalizer on the timing
+output of the same run converges where the MIMO unit does not. For example,
+over the second CMA stage of top_acq_corner_minus the MIMO output reads 9.7
+and 10.5 dB (genie SNR) against 11.8 dB for the model equalizer, over that
+of top_edge_minus 6.5 and 5.0 dB against 11.5 dB, and over the first CMA
+stage of top_acq_corner_plus_p128 2.9 dB and below against 11.4 dB. In
+top_acq_corner_minus_p128 and top_edge_plus_p128 the timing stage ends
+with the loop about 50 ppm off the clock (49.6 ppm over the CMA stage of
+the minus corner, against 0.0 ppm for the model's timing on the same
+input), so the output slips and no equalizer can converge on it. The
+margin of the other thresholds at the lowest SNR of the range is not
 measured.
 
 On the 16 dB links with 1 GHz and 100 ppm (top_interrupts, top_backpressure,
@@ -166,7 +196,8 @@ same timing recovery output reaches 15.5 dB on both. top_backpressure shows
 the same in the FRAME stage of its second attempt (15.1 and -0.3 dB against
 15.7 and 15.6 dB), after its first attempt timed out in FREQ on estimates of
 several GHz from that equalizer output. A retry keeps the taps, which is why
-a second attempt can lock.
+a second attempt can lock. On the present design top_interrupts locks at its
+first attempt, after 139,264 symbols.
 
 A met criterion sets SEQ_STATUS.STAGE_MET and the STAGE_MET interrupt status.
 Without HOLD the sequencer moves to the next stage in the cycle after. In
@@ -309,26 +340,81 @@ Total                                                                           
 
 At P = 16 the total is 201,728 symbols.
 
-The next table sets the measured time of each stage beside its allowance,
-from the sequencer state changes in top_clean and top_clean_p128 (seed 1).
-The scan row covers the scan and the dispersion commit, which share the SCAN
-state, and every row includes the handover into the next stage. The total
-also counts the 24 cycles from reset to SCAN. Both runs used the reset values
-and passed their BER checks.
+The tables below set the measured time of each stage beside its allowance,
+from the sequencer state changes of the top-level tests that lock under
+automatic acquisition (seed 1, reset values, BER checks as listed after the
+tables). The scan row covers the scan and the dispersion commit, which share
+the SCAN state, and every row includes the handover into the next stage.
+The first row is the time from reset, or from the end of the ADC gap that
+caused LOS, to SCAN entry. Apart from top_acq_corner_plus and
+top_acq_clean_p128, the runs were made with the former FREQ timeout of 24
+blocks, which none of them came near, since their FREQ stages ended within
+4 blocks. The first table gives P = 16 from reset.
 
-==========================  =========  ========  =========  ========
-Stage                       Allowance  Measured  Allowance  Measured
-                            P = 16     P = 16    P = 128    P = 128
-==========================  =========  ========  =========  ========
-Scan and dispersion commit  1,728      1,744     384        400
-Timing                      1,280      608       160        156
-CMA then RDE                4,096      2,648     512        444
-Frequency and phase         768        488       96         64
-Frame lock                  2,056      196       257        32
-DD                          2,560      604       320        156
-Total from reset, cycles    12,608     6,312     1,849      1,276
-Total, symbols              201,728    100,992   236,672    163,328
-==========================  =========  ========  =========  ========
+==========================  =========  =========  =============  =============  ================  ================  ===================
+Stage                       Allowance  top_clean  top_edge_plus  top_ratio_1p5  top_acq_dgd_11p7  top_acq_dgd_35p2  top_acq_corner_plus
+==========================  =========  =========  =============  =============  ================  ================  ===================
+Reset to SCAN                          24         24             24             24                24                24
+Scan and dispersion commit  1,728      1,744      1,744          1,744          1,744             1,744             1,744
+Timing                      1,280      608        608            608            608               608               608
+CMA then RDE                4,096      2,648      3,700          2,648          2,676             5,748             5,208
+Frequency and phase         768        488        460            488            460               460               2,280
+Frame lock                  2,056      196        232            36             200               164               3,932
+DD                          2,560      604        872            604            600               1,116             1,344
+Total, cycles               12,608     6,312      7,640          6,152          6,312             9,864             15,140
+Total, symbols              201,728    100,992    122,240        98,432         100,992           157,824           242,240
+==========================  =========  =========  =============  =============  ================  ================  ===================
+
+The next table gives P = 16 from the end of LOS, in the second part of the
+same acquisition tests.
+
+==========================  =========  ================  ================  ===================
+Stage                       Allowance  top_acq_dgd_11p7  top_acq_dgd_35p2  top_acq_corner_plus
+==========================  =========  ================  ================  ===================
+End of LOS to SCAN                     28                44                16
+Scan and dispersion commit  1,728      1,684             1,688             1,688
+Timing                      1,280      612               608               736
+CMA then RDE                4,096      4,276             2,648             2,652
+Frequency and phase         768        456               488               484
+Frame lock                  2,056      260               256               1,544
+DD                          2,560      600               604               600
+Total, cycles               12,608     7,916             6,336             7,720
+Total, symbols              201,728    126,656           101,376           123,520
+==========================  =========  ================  ================  ===================
+
+The last table gives P = 128, with top_acq_clean_p128 from reset and from
+the end of LOS.
+
+==========================  =========  ==============  ==================  ==================
+Stage                       Allowance  top_clean_p128  top_acq_clean_p128  top_acq_clean_p128
+                                                       from reset          from LOS
+==========================  =========  ==============  ==================  ==================
+Reset or LOS end to SCAN               24              24                  24
+Scan and dispersion commit  384        400             400                 404
+Timing                      160        156             156                 156
+CMA then RDE                512        444             444                 412
+Frequency and phase         96         64              64                  56
+Frame lock                  257        32              32                  36
+DD                          320        156             156                 152
+Total, cycles               1,849      1,276           1,276               1,240
+Total, symbols              236,672    163,328         163,328             158,720
+==========================  =========  ==============  ==================  ==================
+
+Every total is within the budget of 2^18 symbols. The longest is
+top_acq_corner_plus from reset with 242,240 symbols, 19,904 under the
+budget, whose first attempt spends 32 blocks in FREQ and 3,932 cycles in
+FRAME (K = 64, N = 256, the longest superframe). CMA overruns its
+allowance in top_acq_dgd_35p2 and top_acq_corner_plus from reset (by
+1,652 and 1,112 cycles) and in top_acq_dgd_11p7 after LOS (by 180 cycles),
+where the equalizer took longer to leave CMA. Only top_clean,
+top_clean_p128 and top_acq_clean_p128 passed their BER checks.
+top_edge_plus decodes at 2.19e-2 against the model's 1.0e-2,
+top_acq_corner_plus at 2.28e-2 against 1.04e-2, top_ratio_1p5 at 4.9e-4
+against a bound of 2.2e-4, and top_acq_dgd_11p7 and _35p2 at 1.05e-3 and
+2.97e-3 against about 1.5e-4. The stage error against the model places the
+first loss in the MIMO unit in each of them. In top_acq_dgd_35p2 most
+errors fall in the two superframes after the first LOCKED, while the X
+output of the equalizer is still converging.
 
 The scan and commit exceed their allowance by 16 cycles at both sizes. The
 table gives the parts at P = 16 from an earlier trace of the sequencer, the
