@@ -259,7 +259,11 @@ timed out after 24 blocks on estimates spread over plus and minus 5 GHz,
 the second attempt reached FRAME 14,920 cycles after reset and the budget
 ran out there. With a timeout of 48 blocks the first attempt passed FREQ
 after 32 blocks and the link locked after 242,240 symbols from reset and
-123,520 from the end of LOS. The table lists the timeouts.
+123,520 from the end of LOS. A first attempt that never passes FREQ now
+restarts 24 blocks later. In top_backpressure (16 dB, 1 GHz, 100 ppm) the
+first attempt still times out in FREQ, and the link locks after 251,392
+symbols from reset, against 232,448 in the last regression run with the
+former timeout. The table lists the timeouts.
 
 =======  ===============  ==========================
 Stage    Timeout, blocks  Register field
