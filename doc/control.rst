@@ -175,9 +175,12 @@ stage of top_acq_corner_plus_p128 2.9 dB and below against 11.4 dB. In
 top_acq_corner_minus_p128 and top_edge_plus_p128 the timing stage ends
 with the loop about 50 ppm off the clock (49.6 ppm over the CMA stage of
 the minus corner, against 0.0 ppm for the model's timing on the same
-input), so the output slips and no equalizer can converge on it. The
-margin of the other thresholds at the lowest SNR of the range is not
-measured.
+input), so the output slips and no equalizer can converge on it. On the
+same two links through the model channel, with the scanned residual of 131
+ps/nm, the timing unit alone preloaded 3 to 22 ppm off, pulled in and
+locked after 22,016 to 26,496 symbols. The cause of the larger error at the
+top level is not found. The margin of the other thresholds at the lowest
+SNR of the range is not measured.
 
 On the 16 dB links with 1 GHz and 100 ppm (top_interrupts, top_backpressure,
 seed 1) the first attempt used to time out in FREQ for three reasons. The
