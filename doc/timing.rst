@@ -116,6 +116,10 @@ polynomial itself leaves an error of -36 dB at mu = 0.1 and -27 dB at mu =
 0.5 against the ideal band-limited sample. The error is a slowly varying
 linear distortion, which the MIMO filter equalizes.
 
+Each real component is interpolated by a module of its own
+(``gsv_tr_farrow_component``), and mu and mu / 6 are formed and delayed once
+for all four (``gsv_tr_farrow_mu``).
+
 8.5 Detector
 ============
 
@@ -171,6 +175,14 @@ is normalized to 16 bits, and the CORDIC gives its angle in 12 bits of a turn.
 The angle is the error, positive when the samples are late. The trace
 Mxx + Myy leaves the detector beside the determinant for the frequency
 measurement (section 8.6.1).
+
+The detector is divided into modules along its pipeline. ``gsv_tr_ted_front``
+holds the sample run and registers the factors. The diagonal terms Ixx, Iyy,
+Qxx and Qyy come from four instances of ``gsv_tr_ted_diag`` and the
+off-diagonal terms Ixy and Qxy from ``gsv_tr_ted_cross``, with the masked
+factor first in every product. The window, the normalization, the matrix and
+the determinant are in ``gsv_tr_ted_det``, between the adder trees and the
+CORDIC.
 
 8.6 Loop
 ========
