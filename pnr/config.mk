@@ -74,9 +74,9 @@ ifeq ($(PNR_UNIT),cdc_deframer)
 endif
 
 # The forward span-2 and inverse span-1 spatial stages of the transform have
-# 2,049 ports on 650 um2 of cells or less, more than the edge of a core at 30 %
-# has pin positions for.
-ifneq ($(filter $(PNR_UNIT),cdc_fft_spatial2 cdc_ifft_spatial1),)
+# 2,049 ports on 650 um2 of cells or less, and the detector front 2,525 ports
+# on 946 um2, more than the edge of a core at 30 % has pin positions for.
+ifneq ($(filter $(PNR_UNIT),cdc_fft_spatial2 cdc_ifft_spatial1 tr_ted_front),)
   export CORE_UTILIZATION = 25
 endif
 export MACRO_PLACE_HALO   = 2 2
