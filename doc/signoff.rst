@@ -305,11 +305,15 @@ boxes of the runs above it. The three spatial FFT stage runs (span 256, 16 and
 third of them. A module with runs in two units (the adder tree of frame sync
 and of the timing detector) counts the instances of its own unit in each.
 
-The timing detector keeps its eight beat-sum adder trees of 257 terms as
-black boxes, which are synthesized once as ``tr_tree``. The Farrow
-interpolator has no slot module, so it is synthesized whole at P = 128. Its
-run holds 1,028 coefficient sets and 3,084 Horner products and peaks at
-6.0 GB, inside the 10 GB address-space limit of a run.
+The timing detector keeps its modules as black boxes: the sample front, the
+diagonal and off-diagonal matrix terms, the eight beat-sum adder trees of 257
+terms (synthesized once as ``tr_tree``) and the window and determinant. The
+off-diagonal module has two variants (one and two products per term), each
+with one instance. The Farrow interpolator is synthesized as its fractional
+delay pipeline and one real component, which has four instances. Its parent
+holds only wiring, so timing recovery keeps the two modules below it as black
+boxes directly. The largest run, the component, holds 257 coefficient sets
+and 771 Horner products and peaks at 1.4 GB.
 
 Every array over 4,096 bits goes through the RAM wrappers and maps to ASAP7
 fakeram or fakeregfile macros. Synthesis refuses an array over 4,096 bits that
@@ -345,14 +349,14 @@ is the unrepaired slack. The ``fe_skew`` and ``carrier_rotate`` runs were
 repeated alone after their constant tables were split into two halves
 (section 15.10.3), and gave the same cells, area and slacks.
 
-``tr_ted`` and ``tr`` were repeated alone (``make synth SYNTH_ONLY=tr_ted``
-and ``SYNTH_ONLY=tr``) after the normalization shift of the detector and of
-the frequency measurement became one function of the timing package.
-``tr_ted`` gave the cells, area and slacks of the table. ``tr`` was run on
-the tree before and after the change. It gave 127,329 and 127,436 cells,
-19,094 and 19,107 um2, an estimate slack of 0 and +6 ps and an unrepaired
-slack of -1,048 and -867 ps. The worst path ends in the NCO in both runs,
-and no path of the frequency measurement is among the five worst of either.
+After the interpolator and the detector were split into modules, the
+timing-recovery runs were repeated alone (``make synth SYNTH_ONLY='tr_*'`` and
+``SYNTH_ONLY=tr``) and read together with ``SYNTH_COLLECT=1``, which passed.
+The table gives their figures. Every run meets the clock by the estimate, the
+closest being the window and determinant (+2 ps). The unit sums to 3,450,463
+cells against 3,234,680 for the unsplit interpolator and detector. The split
+modules are synthesized apart, so nothing is shared or removed across their
+boundaries, but where the 6.7 % come from was not examined.
 
 .. list-table::
    :header-rows: 1
@@ -399,13 +403,13 @@ and no path of the frequency measurement is among the five worst of either.
      - 14
      - variant runs share their instances
    * - tr
-     - 3,234,680
-     - 471,774
+     - 3,450,463
+     - 488,731
      - 0
-     - 5
-     - -948
-     - 5
-     - 
+     - 2
+     - -1,024
+     - 11
+     - variant runs share their instances
    * - mimo
      - 23,659,551
      - 3,429,631
@@ -690,15 +694,60 @@ The table lists every run with its instance count in the design.
      - 21
      - 2,206
      - 32 s, 1,119 MB
-   * - tr_farrow
-     - gsv_tr_farrow
+   * - tr_farrow_mu
+     - gsv_tr_farrow_mu
      - 1
-     - 1,832,238
-     - 278,036
+     - 63,627
+     - 9,687
      - 0
-     - 5
-     - -696
-     - 440 s, 5,960 MB
+     - 948
+     - 513
+     - 4 s, 320 MB
+   * - tr_farrow_comp
+     - gsv_tr_farrow_component
+     - 4
+     - 463,309
+     - 68,264
+     - 0
+     - 4
+     - -953
+     - 63 s, 1,431 MB
+   * - tr_ted_front
+     - gsv_tr_ted_front
+     - 1
+     - 110,945
+     - 13,961
+     - 0
+     - 128
+     - 109
+     - 8 s, 460 MB
+   * - tr_ted_diag
+     - gsv_tr_ted_diag
+     - 4
+     - 117,429
+     - 14,590
+     - 0
+     - 291
+     - -453
+     - 13 s, 468 MB
+   * - tr_ted_cross_i
+     - gsv_tr_ted_cross
+     - 1
+     - 213,046
+     - 27,928
+     - 0
+     - 6
+     - -924
+     - 28 s, 808 MB
+   * - tr_ted_cross_q
+     - gsv_tr_ted_cross
+     - 1
+     - 418,276
+     - 54,715
+     - 0
+     - 9
+     - -1,024
+     - 59 s, 1,435 MB
    * - tr_tree
      - gsv_adder_tree
      - 8
@@ -707,16 +756,25 @@ The table lists every run with its instance count in the design.
      - 0
      - 622
      - 501
-     - 3 s, 164 MB
+     - 2 s, 157 MB
+   * - tr_ted_det
+     - gsv_tr_ted_det
+     - 1
+     - 10,732
+     - 1,488
+     - 0
+     - 2
+     - -303
+     - 1 s, 118 MB
    * - tr_ted
      - gsv_tr_ted
      - 1
-     - 1,093,855
-     - 144,562
+     - 2,164
+     - 316
      - 0
-     - 6
-     - -948
-     - 252 s, 3,429 MB
+     - 348
+     - 860
+     - 4 s, 436 MB
    * - tr_elastic
      - gsv_tr_elastic
      - 1
@@ -725,16 +783,16 @@ The table lists every run with its instance count in the design.
      - 0
      - 226
      - 1,674
-     - 6 s, 247 MB
+     - 5 s, 238 MB
    * - tr
      - gsv_tr
      - 1
-     - 127,348
-     - 19,061
+     - 127,494
+     - 19,103
      - 0
-     - 26
-     - -624
-     - 34 s, 620 MB
+     - 35
+     - -942
+     - 21 s, 650 MB
    * - mimo_slice
      - gsv_mimo_slice
      - 129
@@ -1020,7 +1078,9 @@ unit at P = 8 with the slot modules kept as black boxes, and gives the cell
 counts below. All 23 runs of the last full pass met the clock by the
 estimate, and so do the 11 front-end and timing-recovery runs that were
 added since and run alone (``make synth SYNTH_UNITS=syn/layout_units.txt
-SYNTH_ONLY='fe*,tr*'``).
+SYNTH_ONLY='fe*,tr*'``). The 11 timing-recovery runs were repeated after the
+interpolator and the detector were split (``SYNTH_ONLY='tr*'``), and every
+one meets the clock by the estimate.
 
 A block of about 40,000 cells or fewer at P = 8 is laid out whole. A larger
 block is laid out unit by unit, one layout for each run of its unit list,
@@ -1042,9 +1102,14 @@ Compensator         3,081,985   by unit: FFT core 140,226 (4 instances),
                                 coefficient generator 95,101, scan 49,956,
                                 framer 907, deframer 7,906, top 9,039,
                                 complex multiplier 1,986 (1,188 instances)
-Timing recovery     243,444     by unit: interpolator 121,442, detector
-                                90,262 with its adder tree 1,203 (8
-                                instances), elastic stage 3,797, top 18,330
+Timing recovery     257,384     by unit: interpolator component 30,859 (4
+                                instances), its fractional delay 4,241,
+                                detector front 7,595, diagonal terms 7,485
+                                (4 instances), cross terms 13,753 and
+                                27,595, window and determinant 16,283,
+                                detector top with its CORDIC 2,175, adder
+                                tree 1,203 (8 instances), elastic stage
+                                3,797, top 18,968
 MIMO, adaptation    2,020,418   by unit: MIMO slice 167,027 (9 instances),
                                 filter 47,822, adaptation 469,362
 Carrier recovery    702,961     by unit: frequency estimator 41,883, phase
@@ -1095,12 +1160,16 @@ Phase stage         CORDIC (``carrier_cordic``), sine table (``carrier_sincos``)
                     those of ``carrier_rotate``. The second stage itself is not.
 ==================  ===============================================================
 
-The Farrow interpolator (121,442 cells) holds no module below it, the timing
-detector (90,262 without its adder trees) only its adder trees and one
-CORDIC, the MIMO slice (167,027) only its adder trees, and the twiddles of the
-FFT core only their complex multipliers. Most of their logic is therefore in
-no module of 40,000 cells or fewer. They need a split in the RTL, or
-abstracts of the modules they hold, before layout. The MIMO slice does not
+The Farrow interpolator and the timing detector are divided in the RTL into
+modules of fewer than 40,000 cells at P = 8, along the real components, the
+pipeline sections and the matrix terms (sections 8.4 and 8.5). Each module is
+a line of ``syn/layout_units.txt`` and is laid out whole. The interpolator's
+parent holds only wiring, and the detector's parent holds only its CORDIC,
+which is laid out as ``tr_ted_cordic``. The MIMO slice (167,027 cells) holds
+only its adder trees, and the twiddles of the FFT core only their complex
+multipliers, so most of their logic is in no module of 40,000 cells or fewer.
+They need a split in the RTL, or abstracts of the modules they hold, before
+layout. The MIMO slice does not
 depend on P, and a smaller tap count needs the tap count as a parameter in
 place of the package constant. The coefficient generator and the adaptation
 must be split further too.
@@ -1209,6 +1278,70 @@ netlist that the layout starts from.
      - 0, 0 of 2,062
      - proved
      - 1.1 min, 384 MB
+   * - Interpolator fractional delay (``tr_farrow_mu``)
+     - 3,043 (1,445)
+     - 48.8, 34 %
+     - +1,146.4 / +1,716.7
+     - +36.9 / +12.4
+     - 0, 0 of 4,540
+     - proved
+     - 1.8 min, 249 MB
+   * - Interpolator component (``tr_farrow_comp``)
+     - 27,959 (6,224)
+     - 128.5, 32 %
+     - +611.0 / +1,444.6
+     - +35.1 / +9.8
+     - 0, 0 of 38,388
+     - proved
+     - 3.3 min, 658 MB
+   * - Detector front (``tr_ted_front``)
+     - 5,844 (1,832)
+     - 65.5, 31 %
+     - +1,601.8 / +1,933.4
+     - +31.8 / +26.0
+     - 0, 0 of 9,522
+     - proved
+     - 1.9 min, 326 MB
+   * - Detector diagonal terms (``tr_ted_diag``)
+     - 7,341 (884)
+     - 62.5, 33 %
+     - +1,080.2 / +1,685.2
+     - +73.1 / +31.7
+     - 0, 0 of 10,482
+     - proved
+     - 2.3 min, 305 MB
+   * - Detector in-phase cross terms (``tr_ted_cross_i``)
+     - 13,015 (1,768)
+     - 84.4, 33 %
+     - +981.4 / +1,636.4
+     - +59.0 / +31.4
+     - 0, 0 of 18,626
+     - proved
+     - 2.9 min, 403 MB
+   * - Detector quadrature cross terms (``tr_ted_cross_q``)
+     - 26,555 (2,958)
+     - 117.4, 32 %
+     - +900.9 / +1,606.8
+     - +53.0 / +41.3
+     - 0, 0 of 37,549
+     - proved
+     - 3.4 min, 615 MB
+   * - Detector window and determinant (``tr_ted_det``)
+     - 18,751 (4,820)
+     - 101.4, 32 %
+     - +921.8 / +1,616.7
+     - +42.7 / +17.0
+     - 0, 0 of 22,338
+     - proved
+     - 3.0 min, 455 MB
+   * - Detector CORDIC (``tr_ted_cordic``)
+     - 2,031 (590)
+     - 38.6, 32 %
+     - +1,732.7 / +2,039.5
+     - +47.8 / +19.3
+     - 0, 0 of 2,622
+     - proved
+     - 2.0 min, 249 MB
    * - Complex multiplier (``cdc_cmul``)
      - 1,884 (160)
      - 34.6, 33 %
@@ -1460,9 +1593,11 @@ complex multiplier (+415.8 ps from an input port to a product, 64 ps less than
 against the clock port), the monitors (+432.8 ps from the tap read data to
 the tap-analysis product), the frequency NCO (+525.0 ps from the beat count to
 the base phase), the AGC (+535.6 ps from an input port to a product), the
-control unit (+615.3 ps in the sequencer's window sum) and the demapper slot
-(+640.4 ps). Hold is closest at the fast corner, in the deframer (+8.1 ps from
-the write-data registers to the register files), the inverse spatial stages
+interpolator component (+611.0 ps from the delayed mu to a Horner product),
+the control unit (+615.3 ps in the sequencer's window sum) and the demapper
+slot (+640.4 ps). Hold is closest at the fast corner, in the deframer (+8.1 ps
+from the write-data registers to the register files), the interpolator
+component (+9.8 ps in its coefficient pipeline), the inverse spatial stages
 of span 16 and 8 (+10.7 ps and +11.2 ps), the forward one of span 16
 (+11.7 ps), the monitors (+12.8 ps) and the Gram-Schmidt stage (+13.2 ps),
 each from a register.
@@ -1512,7 +1647,8 @@ abstract also clears its violations is not known.
 The forward spatial stage of span 2 and the inverse one of span 1 have 2,049
 ports on 650 um2 of cells. At a core utilization of 30 % their edge had 2,044
 pin positions, and pin placement stopped, so these two units are laid out at
-25 %.
+25 %. The detector front has 2,525 ports on 946 um2. At 30 % its edge had
+2,444 positions, and it is laid out at 25 % as well.
 
 The second phase stage (``gsv_cpe_refine``) was started whole and stopped
 during placement, because its netlist holds 85,522 cells. Its window and
