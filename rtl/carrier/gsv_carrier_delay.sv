@@ -53,12 +53,14 @@ module gsv_carrier_delay #(
     assert property (@(posedge i_clk) disable iff (!i_rst_n) waddr_r - raddr == ADDR_W'(N - 1));
 
   end else begin : g_pipe
-    logic [W-1:0] pipe_r[N];
+    // Packed, because layout synthesis counts an unpacked line as an array
+    // against its limit of 4,096 bits.
+    logic [N-1:0][W-1:0] pipe_r;
 
     if (RESET) begin : g_reset
       always_ff @(posedge i_clk) begin
         if (!i_rst_n) begin
-          for (int k = 0; k < N; k++) pipe_r[k] <= '0;
+          pipe_r <= '0;
         end else begin
           pipe_r[0] <= i_data;
           for (int k = 1; k < N; k++) pipe_r[k] <= pipe_r[k-1];

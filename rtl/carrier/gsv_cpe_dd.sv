@@ -144,9 +144,17 @@ module gsv_cpe_dd
   logic [ RADIUS_W-1:0] radius_in_r;
   logic [ RADIUS_W-1:0] radius_out_r;
 
+  // The radius table is read as two constant halves, because layout synthesis
+  // refuses a constant array over 4,096 bits. The top ratio bit picks the half.
+  localparam int RADIUS_HALF = LEVEL_ENTRIES / 2;
+  localparam logic [23:0] RADIUS_LOW[RADIUS_HALF] = DD_RADIUS[0:RADIUS_HALF-1];
+  localparam logic [23:0] RADIUS_HIGH[RADIUS_HALF] = DD_RADIUS[RADIUS_HALF:LEVEL_ENTRIES-1];
+
   always_ff @(posedge i_clk) begin
     if (i_qpsk) {radius_in_r, radius_out_r} <= DD_RADIUS[QPSK_LEVEL];
-    else {radius_in_r, radius_out_r} <= DD_RADIUS[i_ring_ratio];
+    else if (i_ring_ratio[RATIO_W-1])
+      {radius_in_r, radius_out_r} <= RADIUS_HIGH[i_ring_ratio[RATIO_W-2:0]];
+    else {radius_in_r, radius_out_r} <= RADIUS_LOW[i_ring_ratio[RATIO_W-2:0]];
   end
 
   assign diagonal_product = radius_in_r * INV_SQRT2;
