@@ -1158,6 +1158,11 @@ Phase stage         CORDIC (``carrier_cordic``), sine table (``carrier_sincos``)
                     flat. Its window (``cpe_refine_window``) and CORDIC
                     (``cpe_refine_cordic``) are laid out, and its 9 rotators are
                     those of ``carrier_rotate``. The second stage itself is not.
+Phase estimator     Joint sums (``cpe_joint``), ring tracker (``cpe_tracker``),
+                    realignment (``cpe_align``) and decision-directed error
+                    (``cpe_dd``), laid out, each whole with the rotators, CORDIC,
+                    adder trees and delay lines it holds. The estimator's own
+                    logic around them and its two phase stages is not.
 ==================  ===============================================================
 
 The Farrow interpolator and the timing detector are divided in the RTL into
@@ -1582,6 +1587,38 @@ netlist that the layout starts from.
      - 0, 0 of 4,282
      - proved
      - 0.9 min, 394 MB
+   * - Joint sums (``cpe_joint``)
+     - 31,353 (10,227)
+     - 142.3, 34 %
+     - +843.3 / +1,953.0
+     - +33.4 / +11.7
+     - 0, 0 of 45,907
+     - proved
+     - 4.5 min, 772 MB
+   * - Ring tracker (``cpe_tracker``)
+     - 12,057 (2,696)
+     - 84.7, 32 %
+     - +765.6 / +1,532.5
+     - +41.5 / +15.7
+     - 0, 0 of 15,654
+     - proved
+     - 2.2 min, 380 MB
+   * - Realignment (``cpe_align``)
+     - 26,168 (8,104)
+     - 119.4, 35 %
+     - +1,818.3 / +2,035.0
+     - +46.5 / +18.1
+     - 0, 0 of 33,003
+     - proved
+     - 3.1 min, 581 MB
+   * - Decision-directed error (``cpe_dd``)
+     - 9,292 (3,674)
+     - 79.8, 35 %
+     - +1,321.5 / +1,800.2
+     - +31.6 / +14.9
+     - 0, 0 of 13,525
+     - proved
+     - 2.1 min, 361 MB
 
 Every unit in the table has all of its signal nets routed, no route DRC
 violation, no negative setup or hold slack at either corner and its routed
@@ -1599,7 +1636,7 @@ slot (+640.4 ps). Hold is closest at the fast corner, in the deframer (+8.1 ps
 from the write-data registers to the register files), the interpolator
 component (+9.8 ps in its coefficient pipeline), the inverse spatial stages
 of span 16 and 8 (+10.7 ps and +11.2 ps), the forward one of span 16
-(+11.7 ps), the monitors (+12.8 ps) and the Gram-Schmidt stage (+13.2 ps),
+(+11.7 ps), the joint sums (+11.7 ps in a delay line), the monitors (+12.8 ps) and the Gram-Schmidt stage (+13.2 ps),
 each from a register.
 
 The table lists the units that were laid out without passing, with the
@@ -1660,7 +1697,12 @@ table of ``gsv_carrier_sincos`` (6,656 bits) and the tap table of
 ``gsv_fe_skew`` (64 phases of eight 12-bit taps) are therefore read as two
 constant halves, selected by the top address bit in front of the register
 that already took the read. Outputs and latency are unchanged, and the
-carrier and front-end unit tests at P = 16 pass on the split tables.
+carrier and front-end unit tests at P = 16 pass on the split tables. The
+decision radius table of ``gsv_cpe_dd`` (256 entries) is read in the same
+way. A short delay line of ``gsv_carrier_delay`` was also counted as an array
+(6,048 bits in the joint sums), so its registers are declared as one packed
+vector. Every carrier unit test and ``top_clean`` give the same log figures
+with both changes as before them.
 
 Laid out whole, the frequency estimator and the phase stage are far over the
 guide of 40,000 cells, so they are laid out as their stage modules (section
