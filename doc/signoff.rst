@@ -1150,14 +1150,17 @@ Frequency           NCO (``foe_nco``), rotator of two symbols (``foe_rotate``),
 estimator           loop CORDIC (``foe_cordic``), beat-sum tree (``foe_tree``)
                     and sine table (``carrier_sincos``), laid out. The estimator
                     (``gsv_foe_est``) holds 18 CORDICs (as ``carrier_cordic``),
-                    18 sine tables and the two beat-sum trees besides its own logic,
-                    and is not laid out.
+                    18 sine tables, the two beat-sum trees and two slot windows
+                    (``foe_window``, laid out) besides its own logic, and is not
+                    laid out.
 Phase stage         CORDIC (``carrier_cordic``), sine table (``carrier_sincos``),
                     window (``cpe_window``) and unwrap (``cpe_unwrap``), laid
                     out. The second stage (``gsv_cpe_refine``) is 85,522 cells
-                    flat. Its window (``cpe_refine_window``) and CORDIC
-                    (``cpe_refine_cordic``) are laid out, and its 9 rotators are
-                    those of ``carrier_rotate``. The second stage itself is not.
+                    flat. Its window (``cpe_refine_window``), CORDIC
+                    (``cpe_refine_cordic``) and the slot windows of its lagged
+                    symbols (``cpe_refine_sym``) and phases (``cpe_refine_phase``)
+                    are laid out, and its 9 rotators are those of
+                    ``carrier_rotate``. The second stage itself is not.
 Phase estimator     Joint sums (``cpe_joint``), ring tracker (``cpe_tracker``),
                     realignment (``cpe_align``) and decision-directed error
                     (``cpe_dd``), laid out, each whole with the rotators, CORDIC,
@@ -1587,6 +1590,30 @@ netlist that the layout starts from.
      - 0, 0 of 4,282
      - proved
      - 0.9 min, 394 MB
+   * - Frequency slot window (``foe_window``)
+     - 1,202 (232)
+     - 26.8, 40 %
+     - +1,568.5 / +1,600.6
+     - +45.1 / +44.5
+     - 0, 0 of 2,020
+     - proved
+     - 1.6 min, 233 MB
+   * - Second-stage symbol window (``cpe_refine_sym``)
+     - 3,443 (800)
+     - 44.4, 37 %
+     - +1,569.0 / +1,601.0
+     - +44.5 / +48.7
+     - 0, 0 of 4,826
+     - proved
+     - 1.9 min, 259 MB
+   * - Second-stage phase window (``cpe_refine_phase``)
+     - 2,481 (576)
+     - 38.2, 37 %
+     - +1,569.3 / +1,601.1
+     - +63.7 / +46.5
+     - 0, 0 of 3,476
+     - proved
+     - 1.5 min, 247 MB
    * - Joint sums (``cpe_joint``)
      - 31,353 (10,227)
      - 142.3, 34 %
