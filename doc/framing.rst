@@ -189,7 +189,24 @@ turned, to stay above zero or the window at s to miss its call. Each pair
 sum sits twice the pilot amplitude from zero with the noise of two pilots.
 For an unflagged slip these pilots are all that tells an allowed placement
 from a wrong one, so the rates below are set by the pilot SNR, and at 9 dB
-QPSK they are small but not zero. The decision is taken at the check of
+QPSK they are small but not zero.
+
+No other rule can remove these rates. A quarter turn maps QPSK and ring 8QAM
+onto themselves, so the data symbols between the pilots look the same in
+either rotation and carry nothing about where the turn happened, and an
+unflagged slip has no flag to place it. Because a repair at pilot s - 1 or s
+is allowed, a wrong placement must take the slip for one in the interval
+before or after its own. Those two cases differ from the true one in two
+pilots, which is what a pair sum weighs. The best placement from the
+pilots alone, the pair of neighbouring boundaries with the largest posterior
+over eight pilots, is still two early or late for 7e-5 to 8e-5 of unflagged
+slips at 9 dB QPSK, against 9e-5 for this rule. A span over one interval after
+an unflagged slip at that SNR is therefore set by the pilot spacing and power
+of the frame, not by frame sync. A longer hold or a delayed rewrite of the
+held symbols does not help, since the pilots after s + 1 are turned under
+every placement.
+
+The decision is taken at the check of
 pilot j + 2, no more than three pilot intervals after the slip, and the held
 stream lets the repair still apply from pilot j. Windows across a header are
 checked like any other. A flagged step never calls for a change by itself,
@@ -203,24 +220,29 @@ two slip pulses. A lone flag is a flagged step without a slip, and its rate
 is the share of such flags that move A. Late and two-early repairs are the
 ones that make a corrupted span longer than one pilot interval, and the
 one-early share (a repair at pilot s - 1) is given for reference only,
-because its span is within the interval. Slips of the estimator are
+because its span is within the interval. The last column is the share of
+unflagged slips that the best placement from the pilots alone puts two early
+or late. Slips of the estimator are
 flagged at the slot where they occur. A phase step in the link is not
 flagged, and for it the placement rests on the pilot pairs alone. Pilots
 are outer-ring points, so in ring 8QAM their SNR is the link SNR plus
 1.4 dB (ring ratio 1.5) to 2.6 dB (ring ratio 3.0).
 
-================  ============  =========  ==========  =========  ==========  ==========  ==========
-Link              False repair  Per 4M     Lone flag   Late,      Late,       Two early,  One early,
-                                symbols                flagged    unflagged   unflagged   unflagged
-================  ============  =========  ==========  =========  ==========  ==========  ==========
-QPSK, 9 dB        6e-9          0.003      3e-6        2e-6       6e-5        3e-5        0.48
-8QAM 1.5, 12 dB   2e-21         < 1e-15    none        none       none        none        0.47
-8QAM 3.0, 12 dB   2e-27         < 1e-21    none        none       none        none        0.46
-================  ============  =========  ==========  =========  ==========  ==========  ==========
+================  ============  =========  ==========  =========  ==========  ==========  ==========  ==========
+Link              False repair  Per 4M     Lone flag   Late,      Late,       Two early,  One early,  Best from
+                                symbols                flagged    unflagged   unflagged   unflagged   pilots
+================  ============  =========  ==========  =========  ==========  ==========  ==========  ==========
+QPSK, 9 dB        6e-9          0.003      3e-6        2e-6       6e-5        3e-5        0.48        8e-5
+8QAM 1.5, 12 dB   2e-21         < 1e-15    none        none       none        none        0.47        none
+8QAM 3.0, 12 dB   2e-27         < 1e-21    none        none       none        none        0.46        none
+================  ============  =========  ==========  =========  ==========  ==========  ==========  ==========
 
 The table is printed by the rate count of the frame-sync model
 (gsvmodel.unit.fsrates with --slips 2000000 and seed 1), which applies the
 rule to quantized pilots as the boundary distances and the queue form them.
+The best placement is counted after the table on a generator of its own,
+over the same quantized pilots, with the slip between the fourth and fifth
+of eight pilots and a uniform prior on its position.
 The false repair rate is the Gaussian tail of the window sum, scaled by the
 ratio of a count of quantized pilots to that tail at 5 and 6 dB QPSK, where
 both can be counted (0.78 at most). It leaves out the condition on the pair

@@ -116,6 +116,30 @@ def slip_rates(rng, n, amplitude, snr_db, margin, flagged):
     return np.mean(at <= -2), np.mean(at == -1), np.mean(at >= 1)
 
 
+def placement_floor(rng, n, amplitude, snr_db):
+    """Share of n unflagged slips that the best placement from the pilots alone
+    puts two or more pilots early or late.
+
+    Each slip lies between pilots s - 1 and s, and every placement between them
+    keeps its span within one interval. The placement takes the pair of
+    neighbouring boundaries with the largest posterior, from the x projections of
+    eight pilots around the slip and a uniform prior on its position.
+    """
+    before, after = 4, 4
+    xb, _, _ = pilots(rng, before * n, amplitude, snr_db, 0)
+    xa, _, _ = pilots(rng, after * n, amplitude, snr_db, 1)
+    x = np.concatenate([xb.reshape(before, n), xa.reshape(after, n)]).astype(float)
+
+    # Log-likelihood of the first turned pilot at k, from the x statistics at A
+    mean, spread = xb.mean(), xb.std()
+    scale = 2.0 * mean / spread ** 2
+    cumulative = np.concatenate([np.zeros((1, n)), np.cumsum(x, axis=0)])
+    loglike = scale * (2.0 * cumulative - cumulative[-1])
+    weight = np.exp(loglike - loglike.max(axis=0))
+    placed = np.argmax(weight[:-1] + weight[1:], axis=0)
+    return np.mean((placed <= before - 2) | (placed >= before + 1))
+
+
 def gaussian_false(amplitude, snr_db, margin):
     """Tail of the window sum of three pilots at quadrant 0 past the margin, in steps."""
     spread = amplitude / math.sqrt(10 ** (snr_db / 10.0)) / 2 ** STEP_SHIFT
@@ -156,6 +180,15 @@ def main():
             two, one, late = slip_rates(rng, args.slips, amplitude, pilot_snr, margin, False)
             print(f"{name:18s}{amplitude:6d}{margin:8d}{false:10.1e}{false * windows:10.1e}"
                   f"{lone:10.1e}{late_flagged:10.1e}{two:10.1e}{late:10.1e}{one:10.1e}")
+
+    # Best placement from the pilots alone, on a generator of its own so that
+    # the table above keeps its draws
+    rng = np.random.default_rng(args.seed + 1)
+    print(f"{'link':18s}{'a':>6s}{'best placement, two early or late':>36s}")
+    for name, snr_db, pilot_gain, amplitudes in LINKS:
+        for amplitude in amplitudes:
+            floor = placement_floor(rng, args.slips, amplitude, snr_db + pilot_gain)
+            print(f"{name:18s}{amplitude:6d}{floor:36.1e}")
 
 if __name__ == "__main__":
     main()
