@@ -124,6 +124,17 @@ def moving_sum(v, window):
     return rx_float.moving_sum(v[None, :], window)[0]
 
 
+def genie_symbols(stream, sent):
+    """The stream with the genie frequency, phase and gain removed, and the frequency."""
+    prod = stream * np.conj(sent)
+    turn = np.angle(np.sum(differential(prod)))
+    ramp = np.exp(-1j * turn * np.arange(stream.size))
+    phase = np.angle(moving_sum(prod * ramp, GENIE_WINDOW))
+    derot = stream * ramp * np.exp(-1j * phase)
+    gain = np.vdot(sent, derot) / np.vdot(sent, sent)
+    return derot / gain, turn
+
+
 def symbol_figures(stream, sent, frame):
     """Genie SNR, and the penalty of the stream's own phase against it.
 
@@ -135,12 +146,8 @@ def symbol_figures(stream, sent, frame):
     turn differs from the first are counted as rotated.
     """
     prod = stream * np.conj(sent)
-    turn = np.angle(np.sum(differential(prod)))
-    ramp = np.exp(-1j * turn * np.arange(stream.size))
-    phase = np.angle(moving_sum(prod * ramp, GENIE_WINDOW))
-    derot = stream * ramp * np.exp(-1j * phase)
-    gain = np.vdot(sent, derot) / np.vdot(sent, sent)
-    genie_err = derot / gain - sent
+    genie, turn = genie_symbols(stream, sent)
+    genie_err = genie - sent
     power = np.mean(np.abs(sent) ** 2)
     genie_snr = 10 * np.log10(power / np.mean(np.abs(genie_err) ** 2))
 
@@ -407,6 +414,48 @@ def print_report(report):
 
 
 # -----------------------------------------------------------------------------
+# Wrong decisions of the RTL against the noise of the link
+# -----------------------------------------------------------------------------
+def wrong_decisions(folder, case_file, p, skip_cycles, stages_listed=("mimo", "fs")):
+    """Data symbols decided wrongly in an RTL stream, each beside the model.
+
+    A symbol that the RTL decides wrongly while the model's error there is
+    among the largest of the compared span, in the same direction, is one
+    where the link's own noise is large. A wrong symbol with a small model
+    error points at the RTL.
+    """
+    spec, frame, burst, stages = model_run(folder, case_file, p)
+    points, _ = tx.constellation(frame.qpsk, frame.ring_ratio)
+    search = 2 * frame.length
+    per = frame.data_per_frame
+    for name in stages_listed:
+        readings, _ = read_probe(folder / f"probe_{name}.txt", p + 1, 1, SYM_BITS, skip_cycles)
+        rtl = max((stage_pairs(r, burst, frame, search) for r in readings),
+                  key=lambda pr: pr[0]["score"] + pr[1]["score"])
+        mod = stage_pairs(stages[name], burst, frame, search)
+        for pol, (lo, hi) in enumerate(common_span(rtl, mod)):
+            match = [m for m in mod if m["sent_pol"] == rtl[pol]["sent_pol"]][0]
+            span = max(lo, match["first_sent"]), min(hi, match["first_sent"] + match["stream"].size)
+            rs, sent = cut(rtl[pol], *span)
+            ms, _ = cut(match, *span)
+            rtl_genie, _ = genie_symbols(rs, sent)
+            model_genie, _ = genie_symbols(ms, sent)
+            model_error = np.abs(model_genie - sent)
+            data = burst.kinds[span[0]:span[1]] == tx.KIND_DATA
+            wrong = np.nonzero(data & (rx_float.decide(rtl_genie, points) != rx_float.decide(sent, points)))[0]
+            print(f"{name} output, sent polarization {rtl[pol]['sent_pol']}: {wrong.size} wrong decisions "
+                  f"in {np.count_nonzero(data)} data symbols from symbol {span[0]}")
+            for k in wrong:
+                symbol = span[0] + k
+                data_index = tx.data_index(frame, symbol)
+                rank = int(np.count_nonzero(model_error[data] > model_error[k])) + 1
+                turn = np.angle((model_genie[k] - sent[k]) * np.conj(rtl_genie[k] - sent[k]))
+                print(f"  symbol {symbol} (superframe {data_index // per}, data {data_index % per}): "
+                      f"RTL error {abs(rtl_genie[k] - sent[k]):.3f}, model error {model_error[k]:.3f}, "
+                      f"rank {rank} of the model errors, {np.degrees(turn):+.0f} degrees between the errors")
+
+
+# -----------------------------------------------------------------------------
 # MIMO output against the aligned model equalizer, case by case
 # -----------------------------------------------------------------------------
 def skip_of(folder):
@@ -597,6 +646,8 @@ def main():
     parser.add_argument("--no-sim", action="store_true", help="with --eqgap, analyse the existing runs only")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("-j", type=int, default=2)
+    parser.add_argument("--decisions", action="store_true", help="list the wrong decisions of the MIMO and "
+                        "frame-sync outputs beside the model's error on the same symbols")
     args = parser.parse_args()
     if args.selfcheck:
         sys.exit(0 if self_check(args.p) else 1)
@@ -616,6 +667,9 @@ def main():
         if windows.exists():
             ends = [int(line.split()[1]) for line in windows.read_text().splitlines() if line.strip()]
             skip = max([skip] + ends)
+    if args.decisions:
+        wrong_decisions(folder, args.case, args.p, skip)
+        sys.exit(0)
     report = analyse(folder, args.case, args.p, skip)
     first = print_report(report)
     (folder / "stage_error.json").write_text(json.dumps(report, indent=2, default=float) + "\n")
