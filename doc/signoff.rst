@@ -908,7 +908,10 @@ stages, which took their products off the unit's input ports and made the
 front end two cycles longer (15 cycles). The front-end unit tests still
 matched the reference model bit for bit, but the clean-link test at the
 shipped size (``top_clean_p128``) then decoded 2 errors in 508,032 bits
-against its bound of 1, so the input registers were removed. The AGC products
+against its bound of 1, so the input registers were removed. A repeat of
+that build with the stream probes found no corrupted symbol: the wrong one is
+a noise peak of the link that the MIMO output, then 2.5 dB below the model,
+carried across a decision boundary (section 15.4.4). The AGC products
 are therefore still timed from the input ports with the 600 ps input delay of
 the SDC (2 ps), although in the flat design their inputs are the output
 registers of the Gram-Schmidt stage.

@@ -576,6 +576,47 @@ no symbol decision. The demapper and the output port are checked by the
 stream comparison of section 15.4.2, not here, and the acquisition before the
 first noise window is not measured.
 
+With ``--decisions`` the analysis lists every data symbol of the MIMO and
+frame-sync outputs that the RTL decides wrongly, with the model's error on
+the same symbol, the rank of that error among the model's errors on that
+polarization and the angle between the two errors. A wrong symbol whose model
+error is among the largest and points the same way is one where the link's
+own noise is large. A wrong symbol with a small model error points at the
+RTL.
+
+The clean link at the shipped size is checked unit by unit by
+``top_clean_stage_p128``, which runs ``top_clean`` at P = 128 with the probes
+and fails when a unit departs from the model. Two earlier builds decoded this
+link with bit errors (3 and 2 in 508,032) and were run again with the probes
+on the same capture. The table gives the runs, with the loss of the MIMO unit
+against the model equalizer on the same timing output.
+
+=======================================  ============  ==========  ============
+Build                                    LOCKED after  Bits wrong  MIMO loss,
+                                         (symbols)                 X and Y (dB)
+=======================================  ============  ==========  ============
+Commit drain at the compensator output   146,944       3           2.39, 2.39
+Front end of 15 cycles                   204,288       2           2.53, 2.55
+This tree                                163,328       0           0.91, 1.03
+This tree at P = 16 (``top_clean``)      100,992       0           0.32, 0.32
+=======================================  ============  ==========  ============
+
+In both earlier builds the timing output was within 0.12 dB of the model and
+the MIMO unit was the first to depart. No unit corrupted a symbol. The wrong
+decisions of the first build are symbols 112,773 and 147,331 of the burst
+(superframe 53, data 760, and superframe 69, data 1514, on the Y
+polarization), where the model's own errors rank 99th and 57th of 89,838 and
+point within 7 and 27 degrees of the RTL's. The wrong symbol of the second
+build (superframe 80, data 1907) has a model error of 0.28 in the same
+direction. The lower SNR of the MIMO output carried these noise peaks across a
+decision boundary, which is why the same symbols were wrong at every lock time
+that compared them. On this tree symbol 147,331 is compared and decodes
+correctly, and the listing finds no wrong decision. The MIMO output at
+P = 128 is still about 1 dB below the model over the compared span, against
+0.3 dB at P = 16, so ``top_clean_p128`` passes with little margin and
+``top_clean_stage_p128`` stays a known issue until the MIMO unit meets the
+bound.
+
 15.4.5 Corner cases
 -------------------
 
