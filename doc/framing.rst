@@ -194,10 +194,11 @@ QPSK they are small but not zero.
 No other rule can remove these rates. A quarter turn maps QPSK and ring 8QAM
 onto themselves, so the data symbols between the pilots look the same in
 either rotation and carry nothing about where the turn happened, and an
-unflagged slip has no flag to place it. Because a repair at pilot s - 1 or s
-is allowed, a wrong placement must take the slip for one in the interval
-before or after its own. Those two cases differ from the true one in two
-pilots, which is what a pair sum weighs. The best placement from the
+unflagged slip has no flag to place it. A repair at one pilot keeps the span
+within one interval for a slip in either interval next to that pilot, so a
+placement goes wrong only when the pilots favour a slip two intervals before
+or after the true one. Those cases differ from the true one in two pilots,
+which is what a pair sum weighs. The best placement from the
 pilots alone, the pair of neighbouring boundaries with the largest posterior
 over eight pilots, is still two early or late for 7e-5 to 8e-5 of unflagged
 slips at 9 dB QPSK, against 9e-5 for this rule. A span over one interval after
