@@ -296,19 +296,38 @@ sequencer at its own seed, and counts the symbol periods decoded on both
 polarizations. A slip is found where more than half of 32 data symbols of
 one polarization are turned by the same quarter against the sent symbols,
 and a span longer than one pilot interval is an uncorrected slip. A part
-that does not lock or whose simulation fails fails the run. In the last
-full run (seeds 101 to 140) 36 parts locked and 4 did not. 13 of the locked
-parts failed on the address range assertions of the dispersion
-compensator's delay buffers, which fire before reset under the random
-start of the simulation. The locked parts decoded 3,665,088 symbol periods
-at BER 1.5e-2 to 8.6e-2 and showed two slip spans, of 74 and 17 data
-symbols, both in the part of seed 135 (BER 7.4e-2, one singularity event),
-so the requirement is not met. The unit output streams of that part
-(SLIP_RUN_PROBE=1) show no step at the carrier-phase output of the
-polarization concerned, but 24 % of its symbols off their quadrant over
-the ten superframes around the span, while the equalizer output was still
-converging (3 % by the end of the part). At that error rate frame sync changed A at one pilot and back
-two pilots later, a false repair that turned two whole pilot intervals. The
+that does not lock or whose simulation fails fails the run. The table gives
+the last two full runs, both on seeds 101 to 140. The earlier run stopped 13
+locked parts on the address range assertions of the dispersion compensator's
+delay buffers, which fired before reset under the random start of the
+simulation and are now held off for the first reset cycles.
+
+=========================  ================  ================
+Figure                     Earlier run       Last run
+=========================  ================  ================
+Parts locked               36 of 40          36 of 40
+Parts passed               23                35
+Symbol periods decoded     3,665,088         3,665,088
+BER of the locked parts    1.5e-2 to 8.6e-2  1.6e-2 to 4.7e-2
+Corrupted spans            74 and 17         none
+Uncorrected slips          1                 0
+=========================  ================  ================
+
+In the last run the parts of seeds 128, 132, 135 and 136 timed out once (in
+FREQ, CMA or FRAME), restarted from SCAN and were in CMA or PHASE when the
+acquisition budget ran out. The part of seed 127 locked but failed on a
+header loss after a singularity event, with five slip pulses and no
+corrupted span in its decoded data. No slip went uncorrected in the 3.67
+million symbol periods decoded, but the run fails because five parts failed
+and less than 4 million were decoded.
+
+Both spans of the earlier run were in the part of seed 135 (BER 7.4e-2, one
+singularity event). The unit output streams of that part (SLIP_RUN_PROBE=1)
+show no step at the carrier-phase output of the polarization concerned, but
+24 % of its symbols off their quadrant over the ten superframes around the
+span, while the equalizer output was still converging (3 % by the end of
+the part). At that error rate frame sync changed A at one pilot and back two
+pilots later, a false repair that turned two whole pilot intervals. The
 errors inside that span split it into the two spans that the run counted.
 
 While locked, a header found at its expected end reloads A of each output
