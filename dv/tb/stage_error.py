@@ -422,7 +422,8 @@ def wrong_decisions(folder, case_file, p, skip_cycles, stages_listed=("mimo", "f
     A symbol that the RTL decides wrongly while the model's error there is
     among the largest of the compared span, in the same direction, is one
     where the link's own noise is large. A wrong symbol with a small model
-    error points at the RTL.
+    error points at the RTL, and the rank of the RTL's departure from the
+    model tells a corrupted symbol from the tail of the RTL's own excess noise.
     """
     spec, frame, burst, stages = model_run(folder, case_file, p)
     points, _ = tx.constellation(frame.qpsk, frame.ring_ratio)
@@ -441,6 +442,7 @@ def wrong_decisions(folder, case_file, p, skip_cycles, stages_listed=("mimo", "f
             rtl_genie, _ = genie_symbols(rs, sent)
             model_genie, _ = genie_symbols(ms, sent)
             model_error = np.abs(model_genie - sent)
+            departure = np.abs(rtl_genie - model_genie)
             data = burst.kinds[span[0]:span[1]] == tx.KIND_DATA
             wrong = np.nonzero(data & (rx_float.decide(rtl_genie, points) != rx_float.decide(sent, points)))[0]
             print(f"{name} output, sent polarization {rtl[pol]['sent_pol']}: {wrong.size} wrong decisions "
@@ -449,10 +451,13 @@ def wrong_decisions(folder, case_file, p, skip_cycles, stages_listed=("mimo", "f
                 symbol = span[0] + k
                 data_index = tx.data_index(frame, symbol)
                 rank = int(np.count_nonzero(model_error[data] > model_error[k])) + 1
+                departure_rank = int(np.count_nonzero(departure[data] > departure[k])) + 1
                 turn = np.angle((model_genie[k] - sent[k]) * np.conj(rtl_genie[k] - sent[k]))
                 print(f"  symbol {symbol} (superframe {data_index // per}, data {data_index % per}): "
                       f"RTL error {abs(rtl_genie[k] - sent[k]):.3f}, model error {model_error[k]:.3f}, "
-                      f"rank {rank} of the model errors, {np.degrees(turn):+.0f} degrees between the errors")
+                      f"rank {rank} of the model errors, {np.degrees(turn):+.0f} degrees between the errors; "
+                      f"departure from the model {departure[k]:.3f}, rank {departure_rank}, "
+                      f"RMS {np.sqrt(np.mean(departure[data] ** 2)):.3f}")
 
 
 # -----------------------------------------------------------------------------
