@@ -582,7 +582,9 @@ the same symbol, the rank of that error among the model's errors on that
 polarization and the angle between the two errors. A wrong symbol whose model
 error is among the largest and points the same way is one where the link's
 own noise is large. A wrong symbol with a small model error points at the
-RTL.
+RTL. The listing also gives the RTL's departure from the model on that
+symbol, with its rank and the RMS departure of the span, which tells a
+corrupted symbol from the tail of the RTL's own excess noise.
 
 The clean link at the shipped size is checked unit by unit by
 ``top_clean_stage_p128``, which runs ``top_clean`` at P = 128 with the probes
@@ -606,11 +608,15 @@ the MIMO unit was the first to depart. No unit corrupted a symbol. The wrong
 decisions of the first build are symbols 112,773 and 147,331 of the burst
 (superframe 53, data 760, and superframe 69, data 1514, on the Y
 polarization), where the model's own errors rank 99th and 57th of 89,838 and
-point within 7 and 27 degrees of the RTL's. The wrong symbol of the second
-build (superframe 80, data 1907) has a model error of 0.28 in the same
-direction. The lower SNR of the MIMO output carried these noise peaks across a
-decision boundary, which is why the same symbols were wrong at every lock time
-that compared them. On this tree symbol 147,331 is compared and decodes
+point within 7 and 27 degrees of the RTL's. The decoded error of the second
+build (superframe 80, data 1907) has the 32nd model error of 89,712, within
+3 degrees. Its listing also holds one symbol on X (superframe 95, data 1976)
+that the demapper decoded correctly, with a model error ranked 5,040th and
+an RTL departure of 0.32, the 8th largest of the span against an RMS of
+0.10, so that symbol sits in the tail of the RTL's own excess noise rather
+than apart from it. The lower SNR of the MIMO output carried these noise
+peaks across a decision boundary, which is why the same symbols were wrong at
+every lock time that compared them. On this tree symbol 147,331 is compared and decodes
 correctly, and the listing finds no wrong decision. The MIMO output at
 P = 128 is still about 1 dB below the model over the compared span, against
 0.3 dB at P = 16, so ``top_clean_p128`` passes with little margin and
