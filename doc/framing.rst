@@ -189,7 +189,25 @@ turned, to stay above zero or the window at s to miss its call. Each pair
 sum sits twice the pilot amplitude from zero with the noise of two pilots.
 For an unflagged slip these pilots are all that tells an allowed placement
 from a wrong one, so the rates below are set by the pilot SNR, and at 9 dB
-QPSK they are small but not zero. The decision is taken at the check of
+QPSK they are small but not zero.
+
+No other rule can remove these rates. A quarter turn maps QPSK and ring 8QAM
+onto themselves, so the data symbols between the pilots look the same in
+either rotation and carry nothing about where the turn happened, and an
+unflagged slip has no flag to place it. A repair at one pilot keeps the span
+within one interval for a slip in either interval next to that pilot, so a
+placement goes wrong only when the pilots favour a slip two intervals before
+or after the true one. Those cases differ from the true one in two pilots,
+which is what a pair sum weighs. The best placement from the
+pilots alone, the pair of neighbouring boundaries with the largest posterior
+over eight pilots, is still two early or late for 7e-5 to 8e-5 of unflagged
+slips at 9 dB QPSK, against 9e-5 for this rule. A span over one interval after
+an unflagged slip at that SNR is therefore set by the pilot spacing and power
+of the frame, not by frame sync. A longer hold or a delayed rewrite of the
+held symbols does not help, since the pilots after s + 1 are turned under
+every placement.
+
+The decision is taken at the check of
 pilot j + 2, no more than three pilot intervals after the slip, and the held
 stream lets the repair still apply from pilot j. Windows across a header are
 checked like any other. A flagged step never calls for a change by itself,
@@ -203,24 +221,29 @@ two slip pulses. A lone flag is a flagged step without a slip, and its rate
 is the share of such flags that move A. Late and two-early repairs are the
 ones that make a corrupted span longer than one pilot interval, and the
 one-early share (a repair at pilot s - 1) is given for reference only,
-because its span is within the interval. Slips of the estimator are
+because its span is within the interval. The last column is the share of
+unflagged slips that the best placement from the pilots alone puts two early
+or late. Slips of the estimator are
 flagged at the slot where they occur. A phase step in the link is not
 flagged, and for it the placement rests on the pilot pairs alone. Pilots
 are outer-ring points, so in ring 8QAM their SNR is the link SNR plus
 1.4 dB (ring ratio 1.5) to 2.6 dB (ring ratio 3.0).
 
-================  ============  =========  ==========  =========  ==========  ==========  ==========
-Link              False repair  Per 4M     Lone flag   Late,      Late,       Two early,  One early,
-                                symbols                flagged    unflagged   unflagged   unflagged
-================  ============  =========  ==========  =========  ==========  ==========  ==========
-QPSK, 9 dB        6e-9          0.003      3e-6        2e-6       6e-5        3e-5        0.48
-8QAM 1.5, 12 dB   2e-21         < 1e-15    none        none       none        none        0.47
-8QAM 3.0, 12 dB   2e-27         < 1e-21    none        none       none        none        0.46
-================  ============  =========  ==========  =========  ==========  ==========  ==========
+================  ============  =========  ==========  =========  ==========  ==========  ==========  ==========
+Link              False repair  Per 4M     Lone flag   Late,      Late,       Two early,  One early,  Best from
+                                symbols                flagged    unflagged   unflagged   unflagged   pilots
+================  ============  =========  ==========  =========  ==========  ==========  ==========  ==========
+QPSK, 9 dB        6e-9          0.003      3e-6        2e-6       6e-5        3e-5        0.48        8e-5
+8QAM 1.5, 12 dB   2e-21         < 1e-15    none        none       none        none        0.47        none
+8QAM 3.0, 12 dB   2e-27         < 1e-21    none        none       none        none        0.46        none
+================  ============  =========  ==========  =========  ==========  ==========  ==========  ==========
 
 The table is printed by the rate count of the frame-sync model
 (gsvmodel.unit.fsrates with --slips 2000000 and seed 1), which applies the
 rule to quantized pilots as the boundary distances and the queue form them.
+The best placement is counted after the table on a generator of its own,
+over the same quantized pilots, with the slip between the fourth and fifth
+of eight pilots and a uniform prior on its position.
 The false repair rate is the Gaussian tail of the window sum, scaled by the
 ratio of a count of quantized pilots to that tail at 5 and 6 dB QPSK, where
 both can be counted (0.78 at most). It leaves out the condition on the pair
@@ -273,19 +296,38 @@ sequencer at its own seed, and counts the symbol periods decoded on both
 polarizations. A slip is found where more than half of 32 data symbols of
 one polarization are turned by the same quarter against the sent symbols,
 and a span longer than one pilot interval is an uncorrected slip. A part
-that does not lock or whose simulation fails fails the run. In the last
-full run (seeds 101 to 140) 36 parts locked and 4 did not. 13 of the locked
-parts failed on the address range assertions of the dispersion
-compensator's delay buffers, which fire before reset under the random
-start of the simulation. The locked parts decoded 3,665,088 symbol periods
-at BER 1.5e-2 to 8.6e-2 and showed two slip spans, of 74 and 17 data
-symbols, both in the part of seed 135 (BER 7.4e-2, one singularity event),
-so the requirement is not met. The unit output streams of that part
-(SLIP_RUN_PROBE=1) show no step at the carrier-phase output of the
-polarization concerned, but 24 % of its symbols off their quadrant over
-the ten superframes around the span, while the equalizer output was still
-converging (3 % by the end of the part). At that error rate frame sync changed A at one pilot and back
-two pilots later, a false repair that turned two whole pilot intervals. The
+that does not lock or whose simulation fails fails the run. The table gives
+the last two full runs, both on seeds 101 to 140. The earlier run stopped 13
+locked parts on the address range assertions of the dispersion compensator's
+delay buffers, which fired before reset under the random start of the
+simulation and are now held off for the first reset cycles.
+
+=========================  ================  ================
+Figure                     Earlier run       Last run
+=========================  ================  ================
+Parts locked               36 of 40          36 of 40
+Parts passed               23                35
+Symbol periods decoded     3,665,088         3,665,088
+BER of the locked parts    1.5e-2 to 8.6e-2  1.6e-2 to 4.7e-2
+Corrupted spans            74 and 17         none
+Uncorrected slips          1                 0
+=========================  ================  ================
+
+In the last run the parts of seeds 128, 132, 135 and 136 timed out once (in
+FREQ, CMA or FRAME), restarted from SCAN and were in CMA or PHASE when the
+acquisition budget ran out. The part of seed 127 locked but failed on a
+header loss after a singularity event, with five slip pulses and no
+corrupted span in its decoded data. No slip went uncorrected in the 3.67
+million symbol periods decoded, but the run fails because five parts failed
+and less than 4 million were decoded.
+
+Both spans of the earlier run were in the part of seed 135 (BER 7.4e-2, one
+singularity event). The unit output streams of that part (SLIP_RUN_PROBE=1)
+show no step at the carrier-phase output of the polarization concerned, but
+24 % of its symbols off their quadrant over the ten superframes around the
+span, while the equalizer output was still converging (3 % by the end of
+the part). At that error rate frame sync changed A at one pilot and back two
+pilots later, a false repair that turned two whole pilot intervals. The
 errors inside that span split it into the two spans that the run counted.
 
 While locked, a header found at its expected end reloads A of each output
