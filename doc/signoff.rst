@@ -357,19 +357,19 @@ the tree before and after the change. It gave 127,329 and 127,436 cells,
 19,094 and 19,107 um2, an estimate slack of 0 and +6 ps and an unrepaired
 slack of -1,048 and -867 ps. The worst path ends in the NCO in both runs,
 and no path of the frequency measurement is among the five worst of either.
-``tr`` was run alone once more after the NCO took the mu warp (section
-8.3), which gave the figures of the table. The warp stage of the 257 output
-samples adds 24,817 cells. The worst path now runs from delta to the
-per-sample products of the NCO, with an estimate slack of +8 ps.
-
 After the interpolator and the detector were split into modules, the
-timing-recovery runs were repeated alone (``make synth SYNTH_ONLY='tr_*'`` and
-``SYNTH_ONLY=tr``) and read together with ``SYNTH_COLLECT=1``, which passed.
-The table gives their figures. Every run meets the clock by the estimate, the
-closest being the window and determinant (+2 ps). The unit sums to 3,450,463
-cells against 3,234,680 for the unsplit interpolator and detector. The split
-modules are synthesized apart, so nothing is shared or removed across their
-boundaries, but where the 6.7 % come from was not examined.
+timing-recovery runs were repeated alone (``make synth SYNTH_ONLY='tr_*'``).
+Every run met the clock by the estimate, the closest being the window and
+determinant (+2 ps), and the unit summed to 3,450,463 cells against 3,234,680
+for the unsplit interpolator and detector. The split modules are synthesized
+apart, so nothing is shared or removed across their boundaries, but where
+the 6.7 % come from was not examined. ``tr`` was then run alone once more
+with the mu warp in the NCO (section 8.3) and the reports of all runs were
+read together with ``SYNTH_COLLECT=1``, which passed and gave the figures of
+the table. The warp stage of the 257 output samples added 24,817 cells when
+it was first synthesized on the unsplit design. The worst path of ``tr``
+runs from delta to the per-sample products of the NCO, with an estimate
+slack of +34 ps.
 
 .. list-table::
    :header-rows: 1
@@ -416,11 +416,11 @@ boundaries, but where the 6.7 % come from was not examined.
      - 14
      - variant runs share their instances
    * - tr
-     - 3,450,463
-     - 488,731
+     - 3,474,219
+     - 491,716
      - 0
      - 2
-     - -1,024
+     - -1,205
      - 11
      - variant runs share their instances
    * - mimo
@@ -800,11 +800,11 @@ The table lists every run with its instance count in the design.
    * - tr
      - gsv_tr
      - 1
-     - 127,494
-     - 19,103
+     - 151,250
+     - 22,088
      - 0
-     - 35
-     - -942
+     - 34
+     - -1,205
      - 21 s, 650 MB
    * - mimo_slice
      - gsv_mimo_slice
