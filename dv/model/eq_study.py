@@ -27,7 +27,7 @@ def one_run(job):
     frame = tx.Frame(64, 16, False, 2.0)
     frames = int(np.ceil(ACQ_BUDGET / frame.length)) + 1 + MEASURED_FRAMES
     cap = channel.run(channel.Case("study", seed=seed, frames=frames, frame=frame, link=corner_link(snr)))
-    settings = rx_float.Settings(dispersion=60000.0)
+    settings = rx_float.Settings(dispersion=60000.0, matched=True, aligned=True)
     settings.adapt.p = p
     for key, value in fields.items():
         setattr(settings.adapt, key, value)
@@ -57,6 +57,7 @@ STUDIES = {
     "cma7_acc1_ddc": {"cma_step": 7, "acc_beats": 1, "dd_compensate": True},
     "cma7_dd40": {"cma_step": 7, "dd_latency": 40},
     "cma7_acc1_dd40": {"cma_step": 7, "acc_beats": 1, "dd_latency": 40},
+    "slots4": {"error_slots": 4, "cma_step": 8, "rde_step": 9, "dd_step": 11},
 }
 
 

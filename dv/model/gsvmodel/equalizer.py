@@ -83,6 +83,7 @@ class AdaptSettings:
     dd_latency: int = None        # cycles, None for the chain of the build
     step_offset: float = 0.0      # added to k, a fraction scales the step finely
     dd_compensate: bool = False   # DD error corrected for the taps changed since its beat
+    error_slots: int = None       # error slots per beat, None for P / 16
 
 
 def err_slots(p):
@@ -165,7 +166,8 @@ class AdaptiveEqualizer:
         self.blind = blind
         p = self.s.p
         self.p = p
-        self.slots = err_slots(p)
+        self.slots = self.s.error_slots or err_slots(p)
+        self.stride = p // self.slots if p >= 16 else p
         self.base = step_base(p)
         self.glat = gradient_latency(p)
         self.dd_latency = self.s.dd_latency if self.s.dd_latency is not None else DD_LATENCY[p]
@@ -257,7 +259,7 @@ class AdaptiveEqualizer:
         window_beats = 0
         window_run = 0
 
-        slot_r = np.arange(self.slots) * 16
+        slot_r = np.arange(self.slots) * self.stride
 
         def start_coupling():
             return {"n": 0, "a": 0.0, "b": np.zeros(2 * COUPLING_LAGS + 1),
@@ -343,7 +345,7 @@ class AdaptiveEqualizer:
             out[:, t * p:(t + 1) * p] = y
 
             # output coupling check on the beat leaving the filter
-            for g in range(self.slots):
+            for g in range(err_slots(p)):
                 a = np.abs(y[0, 16 * g + 4]) ** 2
                 b = np.abs(y[1, 16 * g:16 * g + 2 * COUPLING_LAGS + 1]) ** 2
                 cpl["n"] += 1
@@ -372,7 +374,7 @@ class AdaptiveEqualizer:
             else:
                 use = False
             if use and t > hold_until and beat_offset[beat] == (max(loads.items())[1][1] if loads else offset):
-                r = beat % 16
+                r = beat % self.stride
                 slots = slot_r + r
                 slots = slots[slots < p]
                 win = windows(beat, slots)
@@ -541,7 +543,9 @@ class AdaptiveEqualizer:
                 if (t - stage_start) * p >= self.frame_symbols:
                     set_stage(t, DD)
                     pending_mode.append((t + MODE_DELAY, MODE_DD))
-            if not self.blind and stage in TIMEOUT_BLOCKS and elapsed >= TIMEOUT_BLOCKS[stage]:
+            # a stage entered on this beat starts its own block count
+            if (not self.blind and stage in TIMEOUT_BLOCKS and stage_start != t
+                    and elapsed >= TIMEOUT_BLOCKS[stage]):
                 set_stage(t, FAILED)
             if stop_after is not None and stop_after(self, t):
                 out = out[:, :(t + 1) * p]
