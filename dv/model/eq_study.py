@@ -11,7 +11,7 @@ from pathlib import Path
 import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
-from gsvmodel import channel, rx_float, tx  # noqa: E402
+from gsvmodel import channel, equalizer, rx_float, tx  # noqa: E402
 
 ACQ_BUDGET = 1 << 18
 MEASURED_FRAMES = 16
@@ -29,9 +29,15 @@ def one_run(job):
     cap = channel.run(channel.Case("study", seed=seed, frames=frames, frame=frame, link=corner_link(snr)))
     settings = rx_float.Settings(dispersion=60000.0, matched=True, aligned=True)
     settings.adapt.p = p
+    # upper-case names are constants of the model equalizer, restored after the run
+    saved = {key: getattr(equalizer, key) for key in fields if key.isupper()}
     for key, value in fields.items():
-        setattr(settings.adapt, key, value)
-    res = rx_float.receive(cap.lanes, frame, settings)
+        setattr(equalizer if key.isupper() else settings.adapt, key, value)
+    try:
+        res = rx_float.receive(cap.lanes, frame, settings)
+    finally:
+        for key, value in saved.items():
+            setattr(equalizer, key, value)
     locked = res.info.get("eq_locked_symbols")
     stages = dict((stage, symbol) for symbol, stage in res.info["eq_stages"])
     ber = None
@@ -57,6 +63,14 @@ STUDIES = {
     "cma7_acc1_ddc": {"cma_step": 7, "acc_beats": 1, "dd_compensate": True},
     "cma7_dd40": {"cma_step": 7, "dd_latency": 40},
     "cma7_acc1_dd40": {"cma_step": 7, "acc_beats": 1, "dd_latency": 40},
+    "cma7_dd9": {"cma_step": 7, "dd_step": 9},
+    "cma7_dd11": {"cma_step": 7, "dd_step": 11},
+    "gear1": {"gear": 1},
+    "gear1_255": {"gear": 1, "gear_updates": 255},
+    "cma_blocks64": {"cma_blocks": 64},
+    "cma_blocks96": {"cma_blocks": 96},
+    "coupling2048": {"COUPLING_SAMPLES": 2048},
+    "cma7_short_loop": {"cma_step": 7, "FILTER_LATENCY": 2, "ERROR_READY": 1, "GRADIENT_CYCLES": 1},
     "slots4": {"error_slots": 4, "cma_step": 8, "rde_step": 9, "dd_step": 11},
 }
 
@@ -65,8 +79,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("studies", nargs="+", choices=sorted(STUDIES))
     parser.add_argument("-p", type=int, nargs="+", default=[16])
-    parser.add_argument("--seeds", type=int, nargs="+", default=[1, 2, 3, 4])
-    parser.add_argument("--snr", type=float, nargs="+", default=[12.0])
+    parser.add_argument("--seeds", type=int, nargs="+", default=[1, 2, 3, 4, 5, 6])
+    parser.add_argument("--snr", type=float, nargs="+", default=[12.48])
     parser.add_argument("-j", type=int, default=2)
     args = parser.parse_args()
     jobs = [(name, STUDIES[name], p, seed, snr) for name in args.studies for p in args.p
