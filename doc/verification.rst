@@ -143,7 +143,8 @@ of the output, formed in chunks of 1,024 symbols from outputs that have left
 the filter when the error is due, and before each chunk the offset is
 corrected by a quarter of the residual over the last 4,096 symbols.
 The mode reaches the adaptation 2 cycles after the sequencer sets it. A stage
-that exceeds its timeout ends the run (no retry). A capture too short to
+that exceeds its timeout ends the run (no retry), and every stage counts its
+blocks from its own entry, as the sequencer does. A capture too short to
 hold the acquisition and sixteen superframes after LOCKED (or half the
 capture) is run as its periodic extension, whose timing and carrier phase
 jump at every wrap, and the whole pass after LOCKED is used.
@@ -167,36 +168,68 @@ model_eq_corner_p128  128    at 12.48 dB the CMA stage times out; no LOCKED at a
 
 The receiver's adaptation therefore misses both gates at the reset register
 values, while the block equalizer of the bounds stays 0.51 dB from genie
-detection (``model_ber_bisection``). Acquisition at the corner depends on the realization. In the
-bisection of seed 1 the model locked at 12, 14.72, 14.81 and 15 dB and not
-at 9 or at 13.5 to 14.62 dB.
+detection (``model_ber_bisection``).
 
-The table gives a study of the corner at 12 dB over seeds 1 to 4 with 16
-superframes measured after LOCKED (``eq_study.py``), in symbols from CMA
-entry. Good means LOCKED with a BER under 1.5e-2, mixed means LOCKED with a
-BER above 0.1, FREQ means that FREQ was reached but not LOCKED, and CMA that
-the CMA stage timed out.
+At P = 16 and the reset steps, CMA (k = 16 at ratio 2) has not separated the
+outputs at 12.48 dB when the coupling check first reads a covariance under
+1/16. The check reads 0.02 to 0.07 even on outputs that have converged in
+DD, so a mixed pair passes now and then, RDE meets its criterion on it, and
+in DD one output sinks to about 0.56 of the programmed level (BER 0.33 on
+that output). On other realizations the check never clears and CMA times
+out. The doubled CMA step (k = 15) separates the outputs before RDE at this
+corner. After LOCKED the BER then sits at about 1e-2 with the DD step
+limiting in both directions (DD_STEP 9 and 11 are both worse than 10). Without laser linewidth, seeds 3 and 5 reach 7.9e-3
+and 6.7e-3 against 1.05e-2 and 0.98e-2 with it (seed 1 did not lock there).
+A DD return of 10 cycles, the compensated DD error and ACC_BEATS 1 each
+change the BER by less than 5 %. More error slots per beat at a smaller step
+per error lower it.
 
-=========================================  =====  ====  =====  ====  ===  ==================
-Setting                                    P      Good  Mixed  FREQ  CMA  LOCKED when good
-=========================================  =====  ====  =====  ====  ===  ==================
-reset values                               16     1     1      1     1    107,984
-CMA_STEP 7                                 16     2     0      1     1    83,408 to 124,368
-GEAR 2                                     16     3     1      0     0    87,504 to 124,432
-reset values                               128    0     0      2     2
-CMA_STEP 7                                 128    0     0      1     3
-ACC_BEATS 1, B taken as 0                  128    0     0      2     2
-ACC_BEATS 1, DD error compensated for the  128    0     0      2     2
-taps changed since its beat
-=========================================  =====  ====  =====  ====  ===  ==================
+At P = 128 the CMA loop of 32 cycles is 4,096 symbols. At the reset step
+(k = 17) the check reads mostly 0.07 to 0.27 until the CMA timeout, and the
+one pair that passes it fails FREQ. A step of k = 16 leads to rebuilds in CMA
+and to outputs whose level drifts. With the model's CMA loop cut to 13
+cycles (filter, error and gradient latencies of 2, 1 and 4), which no
+design setting gives, k = 16 reaches LOCKED on 3 of 4 realizations, with a
+BER of 1.2e-2 where it was measured.
 
-These realizations differ from the bisection's, whose captures are 48
-superframes longer. An earlier model that took one frequency estimate after
-two FREQ windows reported LOCKED on outputs that had not separated at 9 dB
-(BER 0.49) and, at P = 128 with CMA_STEP 7 and ACC_BEATS 1, LOCKED on seed 4
-after 166,656 symbols with a DD return of 40 cycles (BER 1.7e-2) or with the
-compensated DD error (2.4e-2), where the design's DD return did not lock.
-Those runs are not repeated on the current model.
+The table gives a study of the corner at 12.48 dB with 16 superframes
+measured after LOCKED (``eq_study.py`` settings, realizations of seeds 1 to
+6 at P = 16 and 1 to 4 at P = 128). Good means LOCKED with a BER under
+1.5e-2, mixed means LOCKED with a BER above 0.1, and none that no LOCKED was
+reached before a timeout. All other fields keep their reset values.
+
+=========================================  =====  ====  =====  ====  ==================  =================
+Setting                                    P      Good  Mixed  None  BER when good       LOCKED when good
+=========================================  =====  ====  =====  ====  ==================  =================
+reset values                               16     2     3      1     1.05e-2             83,472, 107,984
+CMA_STEP 7                                 16     6     0      0     0.98e-2 to 1.05e-2  75,280 to 132,560
+CMA_STEP 7, DD_STEP 9                      16     6     0      0     1.06e-2 to 1.11e-2  75,280 to 132,560
+CMA_STEP 7, DD_STEP 11                     16     6     0      0     1.02e-2 to 1.07e-2  75,280 to 132,560
+CMA_STEP 7, ACC_BEATS 1                    16     6     0      0     0.99e-2 to 1.08e-2  65,280 to 139,008
+GEAR 1                                     16     4     1      1     1.00e-2 to 1.09e-2  75,280 to 83,472
+GEAR 1, GEAR_UPDATES 255                   16     4     1      1     0.97e-2 to 1.04e-2  75,280 to 95,696
+CMA_BLOCKS 64                              16     3     2      1     0.97e-2 to 1.06e-2  99,360 to 107,984
+CMA_BLOCKS 96                              16     5     0      1     0.96e-2 to 1.13e-2  132,128 to 140,752
+coupling window of 2,048 samples           16     2     0      4     0.96e-2, 1.05e-2    153,104, 161,296
+reset values                               128    0     0      4
+CMA_STEP 7                                 128    0     0      4
+CMA_STEP 9                                 128    0     0      4
+CMA_STEP 7, ACC_BEATS 1                    128    0     0      4
+CMA_STEP 8, ACC_BEATS 1                    128    0     0      4
+=========================================  =====  ====  =====  ====  ==================  =================
+
+Run on seeds 1, 3 and 5 only, CMA_STEP 7 with the DD error compensated for
+the taps changed since its beat gave 0.98e-2 to 1.04e-2, and four error
+slots per beat (every fourth symbol) with CMA_STEP 8, RDE_STEP 9 and
+DD_STEP 11 gave 0.89e-2 to 0.96e-2 with LOCKED after 66,592 to 70,688
+symbols. The design has one error slot in 16 symbols.
+
+In the corner test itself (seed 1, the bisection's longer capture),
+CMA_STEP 7 locks after 116,176 symbols with a BER of 1.013e-2 at 12.48 dB,
+and the bisection puts BER 1e-2 at 12.47 dB, 0.99 dB from genie detection.
+The doubled step at ratio 2 was not adopted, because with it
+``mimo_adapt_cma_dgd_45`` rebuilds Y in RDE and ends with the error power
+held, and ``mimo_adapt_mixed`` no longer leaves its pair mixed.
 
 The short captures of ``model_receiver_edges`` (12 superframes at 18 dB,
 run as periodic extensions) were also run once with the receiver's
@@ -206,12 +239,6 @@ errors in 54,432 bits, and an offset 57 MHz off against 30 MHz allowed), at
 ratio 1.5 (38 errors in 18,144 bits), at ratio 3 (FREQ not reached) and in
 the slip case (3,022 bits corrupted). The test itself runs the block
 equalizer.
-
-The CMA stage is the first limit at both sizes. At P = 128 the step per
-error is halved by B, so CMA needs about twice the symbols of P = 16, and
-the output coupling check at 12 dB lets RDE start on outputs that are not yet
-separated. A run that reaches FREQ at P = 128 then fails the residual
-criterion of FREQ or the DD criterion before its timeout.
 
 15.3 Model parts and bounds
 ===========================
