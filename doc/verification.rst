@@ -227,9 +227,12 @@ symbols. The design has one error slot in 16 symbols.
 In the corner test itself (seed 1, the bisection's longer capture),
 CMA_STEP 7 locks after 116,176 symbols with a BER of 1.013e-2 at 12.48 dB,
 and the bisection puts BER 1e-2 at 12.47 dB, 0.99 dB from genie detection.
-The doubled step at ratio 2 was not adopted, because with it
+The doubled step at ratio 2 was not adopted. With it
 ``mimo_adapt_cma_dgd_45`` rebuilds Y in RDE and ends with the error power
-held, and ``mimo_adapt_mixed`` no longer leaves its pair mixed.
+held, and in ``mimo_adapt_mixed`` output Y ends with a crosstalk of 0.23
+(the case needs 0.3 to count as mixed) and 0.56 of its own source, a pair
+that the coupling check passes (covariance 0.034). Doubling the step only
+while the check reads coupled gave the same two results.
 
 The short captures of ``model_receiver_edges`` (12 superframes at 18 dB,
 run as periodic extensions) were also run once with the receiver's
