@@ -29,8 +29,8 @@ def expected(code):
 
 def main():
     out = sim.build_dir("mimo/levels")
-    ok, output = sim.simulate([ROOT / "rtl/mimo/levels.f", HERE / "tb_levels.f"], "tb_gsv_adapt_levels",
-                              plusargs=[f"dir={out}"], log=out / "sim.log")
+    ok, output = sim.simulate([ROOT / "rtl/common/common.f", ROOT / "rtl/mimo/levels.f", HERE / "tb_levels.f"],
+                              "tb_gsv_adapt_levels", plusargs=[f"dir={out}"], log=out / "sim.log")
     print(output[-1000:])
     if not ok:
         print("simulation failed")
