@@ -219,10 +219,20 @@ CMA_STEP 8, ACC_BEATS 1                    128    0     0      4
 =========================================  =====  ====  =====  ====  ==================  =================
 
 Run on seeds 1, 3 and 5 only, CMA_STEP 7 with the DD error compensated for
-the taps changed since its beat gave 0.98e-2 to 1.04e-2, and four error
-slots per beat (every fourth symbol) with CMA_STEP 8, RDE_STEP 9 and
-DD_STEP 11 gave 0.89e-2 to 0.96e-2 with LOCKED after 66,592 to 70,688
-symbols. The design has one error slot in 16 symbols.
+the taps changed since its beat gave 0.98e-2 to 1.04e-2.
+
+Four error slots per beat at P = 16 (one in every four symbols, against one
+in 16 in the design), with CMA_STEP 8, RDE_STEP 9 and DD_STEP 11 and B
+kept at 0, is the only setting found that meets the P = 16 gate. On seeds 1
+to 6 it gave 0.88e-2 to 0.96e-2 with LOCKED after 66,592 to 70,688 symbols,
+and the corner test with it passed: LOCKED after 83,408 symbols (bound
+212,096), BER 9.08e-3 at 12.48 dB, and BER 1e-2 at 12.34 dB in the
+bisection, 0.86 dB from genie detection, with LOCKED at all eight SNRs from
+9 to 15 dB. The design does not have it, because the error-slot count sets
+the width of the delay line, the gradient sums and the DD error path of the
+carrier units. At P = 128 the same change (32 slots per beat, with those
+steps or one larger each) left all four realizations in CMA until its
+timeout.
 
 In the corner test itself (seed 1, the bisection's longer capture),
 CMA_STEP 7 locks after 116,176 symbols with a BER of 1.013e-2 at 12.48 dB,
