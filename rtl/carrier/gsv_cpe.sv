@@ -6,31 +6,32 @@ module gsv_cpe
   import gsv_pkg::*;
   import gsv_carrier_pkg::*;
 #(
-    parameter int P = 128
+    parameter  int P         = 128,
+    localparam int ERR_SLOTS = gsv_mimo_pkg::err_slots(P)
 ) (
-    input  logic                                                          i_clk,
-    input  logic                                                          i_rst_n,
-    input  sb_t                                                           i_sb,
-    input  logic        [           $clog2(P + 2)-1:0]                    i_count,
-    input  sym_t        [                         P:0]                    i_x,
-    input  sym_t        [                         P:0]                    i_y,
-    input  logic        [                   SEQ_W-1:0]                    i_seq,
-    input  logic        [                         P:0]                    i_err,
-    input  logic        [                         P:0][      PHASE_W-1:0] i_phase,
-    input  param_bank_t                                                   i_bank,
-    input  cpe_ctrl_t                                                     i_ctrl,
-    output cpe_status_t                                                   o_status,
-    output sb_t                                                           o_sb,
-    output logic        [           $clog2(P + 2)-1:0]                    o_count,
-    output sym_t        [                         P:0]                    o_x,
-    output sym_t        [                         P:0]                    o_y,
-    output logic        [                         P:0][              1:0] o_step_x,
-    output logic        [                         P:0][              1:0] o_step_y,
-    output logic        [((P >= 16) ? P / 16 : 1)-1:0]                    o_dd_valid,
-    output logic        [                   SEQ_W-1:0]                    o_dd_seq,
-    output logic        [((P >= 16) ? P / 16 : 1)-1:0][$clog2(P + 2)-1:0] o_dd_slot,
-    output sym_t        [((P >= 16) ? P / 16 : 1)-1:0]                    o_dd_err_x,
-    output sym_t        [((P >= 16) ? P / 16 : 1)-1:0]                    o_dd_err_y
+    input  logic                                               i_clk,
+    input  logic                                               i_rst_n,
+    input  sb_t                                                i_sb,
+    input  logic        [$clog2(P + 2)-1:0]                    i_count,
+    input  sym_t        [              P:0]                    i_x,
+    input  sym_t        [              P:0]                    i_y,
+    input  logic        [        SEQ_W-1:0]                    i_seq,
+    input  logic        [              P:0]                    i_err,
+    input  logic        [              P:0][      PHASE_W-1:0] i_phase,
+    input  param_bank_t                                        i_bank,
+    input  cpe_ctrl_t                                          i_ctrl,
+    output cpe_status_t                                        o_status,
+    output sb_t                                                o_sb,
+    output logic        [$clog2(P + 2)-1:0]                    o_count,
+    output sym_t        [              P:0]                    o_x,
+    output sym_t        [              P:0]                    o_y,
+    output logic        [              P:0][              1:0] o_step_x,
+    output logic        [              P:0][              1:0] o_step_y,
+    output logic        [    ERR_SLOTS-1:0]                    o_dd_valid,
+    output logic        [        SEQ_W-1:0]                    o_dd_seq,
+    output logic        [    ERR_SLOTS-1:0][$clog2(P + 2)-1:0] o_dd_slot,
+    output sym_t        [    ERR_SLOTS-1:0]                    o_dd_err_x,
+    output sym_t        [    ERR_SLOTS-1:0]                    o_dd_err_y
 );
 
   // ---------------------------------------------------------------------------

@@ -7,31 +7,31 @@ module gsv_cpe_dd
   import gsv_carrier_pkg::*;
   import gsv_adapt_rom_pkg::*;
 #(
-    parameter int P = 16
+    parameter  int P         = 16,
+    localparam int ERR_SLOTS = gsv_mimo_pkg::err_slots(P)
 ) (
-    input  logic                                                   i_clk,
-    input  logic                                                   i_rst_n,
-    input  logic                                                   i_valid,
-    input  logic [                   SEQ_W-1:0]                    i_seq,
-    input  logic [                         P:0]                    i_err,
-    input  sym_t [                         P:0]                    i_x,
-    input  sym_t [                         P:0]                    i_y,
-    input  logic [                         P:0]                    i_outer_x,
-    input  logic [                         P:0]                    i_outer_y,
-    input  logic [                         P:0][             15:0] i_phase_x,
-    input  logic [                         P:0][             15:0] i_phase_y,
-    input  logic [                 RATIO_W-1:0]                    i_ring_ratio,
-    input  logic                                                   i_qpsk,
-    output logic [((P >= 16) ? P / 16 : 1)-1:0]                    o_valid,
-    output logic [                   SEQ_W-1:0]                    o_seq,
-    output logic [((P >= 16) ? P / 16 : 1)-1:0][$clog2(P + 2)-1:0] o_slot,
-    output sym_t [((P >= 16) ? P / 16 : 1)-1:0]                    o_err_x,
-    output sym_t [((P >= 16) ? P / 16 : 1)-1:0]                    o_err_y
+    input  logic                                    i_clk,
+    input  logic                                    i_rst_n,
+    input  logic                                    i_valid,
+    input  logic [    SEQ_W-1:0]                    i_seq,
+    input  logic [          P:0]                    i_err,
+    input  sym_t [          P:0]                    i_x,
+    input  sym_t [          P:0]                    i_y,
+    input  logic [          P:0]                    i_outer_x,
+    input  logic [          P:0]                    i_outer_y,
+    input  logic [          P:0][             15:0] i_phase_x,
+    input  logic [          P:0][             15:0] i_phase_y,
+    input  logic [  RATIO_W-1:0]                    i_ring_ratio,
+    input  logic                                    i_qpsk,
+    output logic [ERR_SLOTS-1:0]                    o_valid,
+    output logic [    SEQ_W-1:0]                    o_seq,
+    output logic [ERR_SLOTS-1:0][$clog2(P + 2)-1:0] o_slot,
+    output sym_t [ERR_SLOTS-1:0]                    o_err_x,
+    output sym_t [ERR_SLOTS-1:0]                    o_err_y
 );
 
   localparam int SLOTS = P + 1;
   localparam int COUNT_W = $clog2(P + 2);
-  localparam int ERR_SLOTS = (P >= 16) ? P / 16 : 1;
   localparam int PREFIX_LAT = $clog2(SLOTS);
   localparam int ROT_LAT = ROTATE_LAT;
   localparam int DIFF_W = SYM_W + 1;

@@ -8,7 +8,7 @@ module gsv_adapt
   import gsv_adapt_rom_pkg::*;
 #(
     parameter  int P         = 128,
-    localparam int ERR_SLOTS = (P >= 16) ? P / 16 : 1
+    localparam int ERR_SLOTS = err_slots(P)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -55,7 +55,7 @@ module gsv_adapt
   // ---------------------------------------------------------------------------
   localparam int SLOTS = P + 1;
   localparam int COUNT_W = $clog2(P + 2);
-  localparam int STRIDE = (P >= 16) ? 16 : P;
+  localparam int STRIDE = err_stride(P);
   localparam int ROT_W = (STRIDE > 1) ? $clog2(STRIDE) : 1;
   localparam int S = SLACK_SYM;
   localparam int CENTRE = (MAX_TAPS - 1) / 2;

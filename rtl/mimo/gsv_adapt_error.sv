@@ -8,7 +8,7 @@ module gsv_adapt_error
   import gsv_adapt_rom_pkg::*;
 #(
     parameter  int P         = 128,
-    localparam int ERR_SLOTS = (P >= 16) ? P / 16 : 1,
+    localparam int ERR_SLOTS = err_slots(P),
     localparam int ERR_W     = 16
 ) (
     input logic i_clk,
@@ -37,7 +37,7 @@ module gsv_adapt_error
   // ---------------------------------------------------------------------------
   // Sizes
   // ---------------------------------------------------------------------------
-  localparam int STRIDE = (P >= 16) ? 16 : P;
+  localparam int STRIDE = err_stride(P);
   localparam int STAGES = 7;
   localparam int CMA_RADIUS = 1024;
   localparam int POW_W = 2 * SYM_W;  // |y|^2, unsigned

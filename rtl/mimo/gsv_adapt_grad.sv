@@ -7,7 +7,7 @@ module gsv_adapt_grad
   import gsv_mimo_pkg::*;
 #(
     parameter  int P         = 128,
-    localparam int ERR_SLOTS = (P >= 16) ? P / 16 : 1,
+    localparam int ERR_SLOTS = err_slots(P),
     localparam int WIN_SYM   = (MAX_TAPS + 1) / 2,
     localparam int ERR_W     = 16,
     localparam int ACC_W     = 32

@@ -8,7 +8,7 @@ module gsv_adapt_update
   import gsv_adapt_rom_pkg::*;
 #(
     parameter  int P         = 128,
-    localparam int ERR_SLOTS = (P >= 16) ? P / 16 : 1,
+    localparam int ERR_SLOTS = err_slots(P),
     localparam int ACC_W     = 32
 ) (
     input logic i_clk,

@@ -9,6 +9,15 @@ package gsv_mimo_pkg;
   localparam int OFFSET_W = 4;  // window offset c, symbols, signed
   localparam int TAP_FRAC = 16;  // tap accumulator bits below the tap LSB
 
+  // Error slots, one in every 16 symbols or one per smaller beat
+  function automatic int err_stride(int p);
+    return (p < 16) ? p : 16;
+  endfunction
+
+  function automatic int err_slots(int p);
+    return p / err_stride(p);
+  endfunction
+
   // Output power cross-covariance over lags of plus or minus XCORR_SPAN
   // symbols and 2^XCORR_SAMPLES_LOG samples, high above 2^-XCORR_SHIFT
   localparam int XCORR_SPAN = 4;

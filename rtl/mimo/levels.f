@@ -1,1 +1,2 @@
+gsv_mimo_pkg.sv
 gsv_adapt_rom_pkg.sv

@@ -50,7 +50,7 @@ module gsv_top
   // ---------------------------------------------------------------------------
   localparam int SLOTS = P + 1;
   localparam int COUNT_W = $clog2(P + 2);
-  localparam int ERR_SLOTS = (P >= 16) ? P / 16 : 1;
+  localparam int ERR_SLOTS = err_slots(P);
 
   // ---------------------------------------------------------------------------
   // Control

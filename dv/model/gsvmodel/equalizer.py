@@ -83,11 +83,16 @@ class AdaptSettings:
     dd_latency: int = None        # cycles, None for the chain of the build
     step_offset: float = 0.0      # added to k, a fraction scales the step finely
     dd_compensate: bool = False   # DD error corrected for the taps changed since its beat
-    error_slots: int = None       # error slots per beat, None for P / 16
+    error_slots: int = None       # error slots per beat, None for the build's
+
+
+def err_stride(p):
+    """Symbols per error slot, 16 or P in a smaller beat."""
+    return min(p, 16)
 
 
 def err_slots(p):
-    return max(1, p // 16)
+    return p // err_stride(p)
 
 
 def step_base(p):
@@ -167,7 +172,7 @@ class AdaptiveEqualizer:
         p = self.s.p
         self.p = p
         self.slots = self.s.error_slots or err_slots(p)
-        self.stride = p // self.slots if p >= 16 else p
+        self.stride = p // self.slots
         self.base = step_base(p)
         self.glat = gradient_latency(p)
         self.dd_latency = self.s.dd_latency if self.s.dd_latency is not None else DD_LATENCY[p]
@@ -345,7 +350,7 @@ class AdaptiveEqualizer:
             out[:, t * p:(t + 1) * p] = y
 
             # output coupling check on the beat leaving the filter
-            for g in range(err_slots(p)):
+            for g in range(max(1, p // 16)):
                 a = np.abs(y[0, 16 * g + 4]) ** 2
                 b = np.abs(y[1, 16 * g:16 * g + 2 * COUPLING_LAGS + 1]) ** 2
                 cpl["n"] += 1

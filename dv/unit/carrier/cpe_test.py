@@ -8,6 +8,7 @@ from pathlib import Path
 import numpy as np
 
 from gsvmodel import carrier as cm
+from gsvmodel import equalizer
 from gsvmodel import mimo
 from gsvmodel import tx
 
@@ -93,7 +94,7 @@ def generate(path, p, seed, case):
     rng = np.random.default_rng(seed)
     slots = p + 1
     ratio, qpsk, window, window2, ramp, cycles, snr_db = CASES[case]
-    err_slots = max(p // 16, 1)
+    err_slots = equalizer.err_slots(p)
     counts = cm.beat_counts(rng, cycles, p)
     valid = rng.random(cycles) > 0.05
     rst = np.ones(cycles, int)
@@ -248,7 +249,7 @@ def symbols(rows, key):
 def check(path, meta):
     p = meta["p"]
     slots = p + 1
-    err_slots = max(p // 16, 1)
+    err_slots = equalizer.err_slots(p)
     stim = read_stimulus(path, slots)
     out = read_output(path, slots, err_slots)
     in_segments = segments(stim)

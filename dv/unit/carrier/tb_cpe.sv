@@ -11,7 +11,7 @@ module tb_cpe
 
   localparam int SLOTS = P + 1;
   localparam int COUNT_W = $clog2(P + 2);
-  localparam int ERR_SLOTS = (P >= 16) ? P / 16 : 1;
+  localparam int ERR_SLOTS = gsv_mimo_pkg::err_slots(P);
   localparam int MAX_CYCLES = 400000;
   localparam int MODE_DELAY = 24;
 

@@ -14,7 +14,7 @@ module tb_tags
   // ---------------------------------------------------------------------------
   localparam int SLOTS = P + 1;
   localparam int COUNT_W = $clog2(P + 2);
-  localparam int ERR_SLOTS = (P >= 16) ? P / 16 : 1;
+  localparam int ERR_SLOTS = gsv_mimo_pkg::err_slots(P);
   localparam int PREFIX_LAT = $clog2(SLOTS);
   localparam int SUM_LAT = 1 + PREFIX_LAT + 3;
   localparam int POL_LAT = 17 + 3 + SINCOS_LAT + (SUM_LAT + JOINT_LAT + 18) + (PREFIX_LAT + 3)

@@ -15,6 +15,7 @@ sys.path.insert(0, str(ROOT / "dv"))
 sys.path.insert(0, str(ROOT / "dv" / "model"))
 
 import sim  # noqa: E402
+from gsvmodel import equalizer  # noqa: E402
 from gsvmodel import taps_fixed as tf  # noqa: E402
 
 ADAPT_CMA, ADAPT_RDE, ADAPT_DD = 1, 2, 3
@@ -71,7 +72,7 @@ def write_stimulus(p, seed, out):
 # Model of the block schedule and the accumulators, from the datasheet
 # -----------------------------------------------------------------------------
 def model(ctrl_rows, grads, p, gear0, gear_updates):
-    err_slots = max(1, p // 16)
+    err_slots = equalizer.err_slots(p)
     start = np.zeros((4, 31), dtype=np.int64)
     start[0, 8:23] = START_TAPS
     start[3, 8:23] = START_TAPS

@@ -11,7 +11,8 @@ module tb_gsv_adapt
 
   localparam int SLOTS = P + 1;
   localparam int COUNT_W = $clog2(P + 2);
-  localparam int ERR_SLOTS = (P >= 16) ? P / 16 : 1;
+  localparam int ERR_SLOTS = gsv_mimo_pkg::err_slots(P);
+  localparam int STRIDE = gsv_mimo_pkg::err_stride(P);
   localparam int DD_DEPTH = 256;
   localparam int MAX_SYMBOLS = 400000;
 
@@ -169,22 +170,26 @@ module tb_gsv_adapt
       if (out_sb.valid) out_index <= out_index + int'(out_count);
       for (int j = 0; j < ERR_SLOTS; j++) begin
         dd_line_slot_valid[dd_wr][j] <= 1'b0;
-        for (int k = 0; k < 16 && j * 16 + k < SLOTS; k++) begin
-          if (out_err[j*16+k]) begin
+        for (int k = 0; k < STRIDE && j * STRIDE + k < SLOTS; k++) begin
+          if (out_err[j*STRIDE+k]) begin
             int n;
-            n = out_index + j * 16 + k - train_lag;
+            n = out_index + j * STRIDE + k - train_lag;
             dd_line_slot_valid[dd_wr][j] <= out_sb.valid;
-            dd_line_slot[dd_wr][j]       <= COUNT_W'(j * 16 + k);
+            dd_line_slot[dd_wr][j]       <= COUNT_W'(j * STRIDE + k);
             if (train_lag >= 0) begin
-              dd_line_x[dd_wr][j] <= difference(point(n >= 0 ? tx_q[0][n] : 2'd0), out_x[j*16+k]);
-              dd_line_y[dd_wr][j] <= difference(point(n >= 0 ? tx_q[1][n] : 2'd0), out_y[j*16+k]);
+              dd_line_x[dd_wr][j] <= difference(
+                  point(n >= 0 ? tx_q[0][n] : 2'd0), out_x[j*STRIDE+k]
+              );
+              dd_line_y[dd_wr][j] <= difference(
+                  point(n >= 0 ? tx_q[1][n] : 2'd0), out_y[j*STRIDE+k]
+              );
             end else if (cycles < swap_until) begin
               // Y is trained on the decisions of X, so both outputs lock to one source.
-              dd_line_x[dd_wr][j] <= difference(decide(out_x[j*16+k]), out_x[j*16+k]);
-              dd_line_y[dd_wr][j] <= difference(decide(out_x[j*16+k]), out_y[j*16+k]);
+              dd_line_x[dd_wr][j] <= difference(decide(out_x[j*STRIDE+k]), out_x[j*STRIDE+k]);
+              dd_line_y[dd_wr][j] <= difference(decide(out_x[j*STRIDE+k]), out_y[j*STRIDE+k]);
             end else begin
-              dd_line_x[dd_wr][j] <= difference(decide(out_x[j*16+k]), out_x[j*16+k]);
-              dd_line_y[dd_wr][j] <= difference(decide(out_y[j*16+k]), out_y[j*16+k]);
+              dd_line_x[dd_wr][j] <= difference(decide(out_x[j*STRIDE+k]), out_x[j*STRIDE+k]);
+              dd_line_y[dd_wr][j] <= difference(decide(out_y[j*STRIDE+k]), out_y[j*STRIDE+k]);
             end
           end
         end
