@@ -214,6 +214,15 @@ error slot, so the last error slot is dropped in a beat of P - 1 symbols when
 r = 15. Invalid beats have no error slots. The sequence tag o_in_seq counts
 valid beats modulo 256. Both counters start at zero after reset.
 
+The stride of 16 and ERR_SLOTS are set in one place, by err_stride and
+err_slots of the MIMO package, so every width that depends on them follows.
+A stride of 4 at P = 16 meets the model's corner gate but fails four MIMO
+unit cases, with singularity events at ratio 1.5 and at input levels above
+the AGC target, so it is not used (Verification, section 15.2). P = 128 keeps a stride of 16 at
+any setting of P = 16, because 32 error slots per beat did not reach FREQ
+in the model at the corner and would make the delay line and the gradient
+four times as large.
+
 9.10 Delay line and error alignment
 ===================================
 

@@ -228,11 +228,7 @@ to 6 it gave 0.88e-2 to 0.96e-2 with LOCKED after 66,592 to 70,688 symbols,
 and the corner test with it passed: LOCKED after 83,408 symbols (bound
 212,096), BER 9.08e-3 at 12.48 dB, and BER 1e-2 at 12.34 dB in the
 bisection, 0.86 dB from genie detection, with LOCKED at all eight SNRs from
-9 to 15 dB. The design does not have it, because the error-slot count sets
-the width of the delay line, the gradient sums and the DD error path of the
-carrier units. At P = 128 the same change (32 slots per beat, with those
-steps or one larger each) left all four realizations in CMA until its
-timeout.
+9 to 15 dB.
 
 In the corner test itself (seed 1, the bisection's longer capture),
 CMA_STEP 7 locks after 116,176 symbols with a BER of 1.013e-2 at 12.48 dB,
@@ -243,6 +239,71 @@ held, and in ``mimo_adapt_mixed`` output Y ends with a crosstalk of 0.23
 (the case needs 0.3 to count as mixed) and 0.56 of its own source, a pair
 that the coupling check passes (covariance 0.034). Doubling the step only
 while the check reads coupled gave the same two results.
+
+Four error slots per beat at P = 16 were then built into the RTL and the
+model together, with the error-slot stride of the MIMO package set to 4 at
+P = 16. B becomes 1 with four slots, so the study's steps are the register
+values CMA_STEP 7, RDE_STEP 8 and DD_STEP 10, which were made the reset
+values for this run.
+The model equalizer then takes a gradient latency of 6 cycles. The corner
+test passed with LOCKED after 83,536 symbols, a BER of 9.13e-3 at 12.48 dB
+and BER 1e-2 at 12.35 dB, 0.87 dB from genie detection, with LOCKED at all
+eight SNRs. The carrier unit tests, lint at P = 16, top_clean, top_qpsk,
+top_rotation, top_interrupts, top_qpsk_switch, top_short_long_wrap,
+top_qpsk_collapse_16db, top_estimates_clean and top_registers passed. The
+table gives the known cases that were run, beside the figures recorded for
+them with one slot in 16 symbols.
+
+==================  ====================================  ====================================
+Test                One slot in 16 symbols                One slot in 4 symbols
+==================  ====================================  ====================================
+top_edge_plus       BER 1.53e-2 to 2.0e-2 (edge cases)    BER 1.42e-2, bound 1.19e-2
+top_ratio_1p5       BER 4.7e-4                            BER 3.23e-4, bound 2.16e-4
+top_fifo_full       BER 4.7e-4, bound 1.1e-4              BER 5.5e-5 (4 errors), passed
+top_acq_dgd_11p7    BER 5.1e-4, bound 1.5e-4              BER 1.97e-4, passed, LOCKED after
+                                                          100,992 and 99,200 symbols
+mimo_adapt_sing     failed                                passed
+==================  ====================================  ====================================
+
+At P = 128, where the run changed only the CMA step (k of 16 against 17),
+top_clean_p128 LOCKED after 163,328 symbols and decoded 2 errors in 508,032
+bits against 1 allowed, so it failed.
+
+Synthesis of the two units whose width follows the slot count, run alone at
+P = 16 with the settings of ``make synth``, gave the figures in the table.
+The estimated slack is the figure after sizing.
+
+================  =====  ===================  ===================  ========
+Run               Slots  Cells                Area, um2            Slack
+================  =====  ===================  ===================  ========
+gsv_adapt_grad    1      212,025              29,146               2 ps
+gsv_adapt_grad    4      773,551              110,156              0 ps
+gsv_adapt_error   1      4,058                548                  416 ps
+gsv_adapt_error   4      14,045               1,911                446 ps
+================  =====  ===================  ===================  ========
+
+Four MIMO unit cases that pass with one slot in 16 symbols failed, so the
+design keeps that spacing. In ``mimo_adapt_rde_1p5`` the outputs converged
+but one singularity event was raised. In ``mimo_adapt_rebuild_cma`` (input
+RMS 256) the ring dispersion ended at 0.050 and 0.108 against 0.03, with 19
+singularity events. In ``mimo_adapt_cma_hot`` (input RMS 300) the error
+power stayed at 65,391, both outputs carried one source and 51 singularity
+events were raised. In ``mimo_adapt_mixed`` CMA separated the outputs
+before RDE (crosstalk 0.057), so the case no longer forms the mixed pair
+that it needs. With CMA_STEP 8 (k = 17) the first two cases passed, the hot
+case raised one singularity event and the mixed case stayed separated, but
+the corner test failed (BER 0.17 after LOCKED at 12.48 dB, 2.56 dB from
+genie detection). With CMA_STEP 9 the study left seed 4 on a mixed pair
+(BER 0.169).
+
+At P = 128, 32 slots per beat with the steps of the four-slot run and the
+step base of 32 slots (k of 17, 18 and 20, study ``slots32``) reached FREQ
+on none of seeds 1 to 4, and the taps grew until the arithmetic of the
+model overflowed. The present eight slots with the same register values (k
+of 16, 17 and 19, study ``slots8_steps``) reached FREQ on seeds 1 and 2 and
+LOCKED on none. P = 128 therefore keeps one error slot in 16 symbols in
+either case, because a denser spacing quadruples the delay line and the
+gradient and does not help a loop that its delay bounds.
 
 The short captures of ``model_receiver_edges`` (12 superframes at 18 dB,
 run as periodic extensions) were also run once with the receiver's

@@ -72,6 +72,9 @@ STUDIES = {
     "coupling2048": {"COUPLING_SAMPLES": 2048},
     "cma7_short_loop": {"cma_step": 7, "FILTER_LATENCY": 2, "ERROR_READY": 1, "GRADIENT_CYCLES": 1},
     "slots4": {"error_slots": 4, "cma_step": 8, "rde_step": 9, "dd_step": 11},
+    # P = 128 with 32 slots, the steps of slots4 and the step base of 32 slots
+    "slots32": {"error_slots": 32, "cma_step": 7, "rde_step": 8, "dd_step": 10, "step_offset": 1.0},
+    "slots8_steps": {"cma_step": 7, "rde_step": 8, "dd_step": 10},
 }
 
 
