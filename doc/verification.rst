@@ -293,8 +293,11 @@ before RDE (crosstalk 0.057), so the case no longer forms the mixed pair
 that it needs. With CMA_STEP 8 (k = 17) the first two cases passed, the hot
 case raised one singularity event and the mixed case stayed separated, but
 the corner test failed (BER 0.17 after LOCKED at 12.48 dB, 2.56 dB from
-genie detection). With CMA_STEP 9 the study left seed 4 on a mixed pair
-(BER 0.169).
+genie detection). With CMA_STEP 8 and GEAR 1 the corner test passed
+(LOCKED after 91,728 symbols, BER 9.11e-3 at 12.48 dB, 0.86 dB from genie
+detection), and so did the ratio 1.5 and rebuild cases, but the hot case
+raised two singularity events and the mixed case stayed separated. With
+CMA_STEP 9 the study left seed 4 on a mixed pair (BER 0.169).
 
 At P = 128, 32 slots per beat with the steps of the four-slot run and the
 step base of 32 slots (k of 17, 18 and 20, study ``slots32``) reached FREQ
