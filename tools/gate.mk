@@ -17,6 +17,34 @@ GATE_PARAMS_tr_loop = ANGLE_W 12 DET_W 16 WIN 8 DET_AGE 30 CORR_LAT 3
 GATE_TOP_out       = gsv_out
 GATE_PARAMS_out    =
 
+# Control modules that stand for the units too large to run whole
+GATE_TOP_fs_search      = gsv_fs_search
+GATE_PARAMS_fs_search   =
+GATE_TOP_cdc_coef       = gsv_cdc_coef
+GATE_PARAMS_cdc_coef    =
+GATE_TOP_cdc_framer     = gsv_cdc_framer
+GATE_PARAMS_cdc_framer  =
+GATE_TOP_cdc_deframer   = gsv_cdc_deframer
+GATE_PARAMS_cdc_deframer =
+GATE_TOP_cdc_scan       = gsv_cdc_scan
+GATE_PARAMS_cdc_scan    =
+GATE_TOP_adapt_recover  = gsv_adapt_recover
+GATE_PARAMS_adapt_recover =
+GATE_TOP_adapt_update   = gsv_adapt_update
+GATE_PARAMS_adapt_update =
+GATE_TOP_mon_snap       = gsv_mon_snap
+GATE_PARAMS_mon_snap    =
+GATE_TOP_tr_elastic     = gsv_tr_elastic
+GATE_PARAMS_tr_elastic  = W 42
+GATE_TOP_foe_est        = gsv_foe_est
+GATE_PARAMS_foe_est     =
+GATE_TOP_cpe_tracker    = gsv_cpe_tracker
+GATE_PARAMS_cpe_tracker =
+GATE_TOP_fe_agc         = gsv_fe_agc
+GATE_PARAMS_fe_agc      =
+GATE_TOP_demap          = gsv_demap
+GATE_PARAMS_demap       =
+
 # Cell models of the kit, with the empty fill and tap cells
 GATE_CELL_DIR         = $(ASAP7_DIR)/verilog/stdcell
 export GSV_GATE_CELLS ?= $(sort $(wildcard $(GATE_CELL_DIR)/asap7sc7p5t_*_RVT_TT_*.v)) $(GATE_CELL_DIR)/empty.v
