@@ -541,6 +541,11 @@ def _beside(unit, parent=None, siblings=()):
     return outside + list(siblings)
 
 
+ADAPT_SIBLINGS = ["gsv_slot_window", "gsv_ram_1r1w", "gsv_adapt_error", "gsv_adapt_grad", "gsv_adapt_power",
+                  "gsv_adapt_xcorr"]
+
+CDC_SIBLINGS = ["gsv_cdc_fft", "gsv_cdc_coef"]
+
 # unit: module, parameters that its instance passes, two-state modules, outputs
 # checked at every edge (None for all, from the netlist), outputs checked only
 # while another is high, checker file of its own
@@ -553,6 +558,73 @@ GATE_UNITS = {
     # only with TVALID, so they are checked while TVALID is high.
     "out": dict(module="gsv_out", params=["P"], random=_beside("gsv_out"),
                 outputs=["o_drop", "o_tvalid"], qualified={"o_tuser": "o_tvalid", "o_tlast": "o_tvalid"}),
+    # Frame sync: search, lock and header tracking. The beat size and first
+    # slot are taken from the beat without reset, so they count only with the
+    # beat or the lock pulse they go with.
+    "fs_search": dict(module="gsv_fs_search", params=["P"],
+                      random=_beside("gsv_fs_search", "gsv_fs", ["gsv_fs_front", "gsv_fs_align", "gsv_fs_pilot",
+                                                                 "gsv_fs_repair", "gsv_fs_apply", "gsv_ram_1r1w"]),
+                      outputs=["o_sb", "o_active", "o_lock", "o_pos", "o_phase", "o_pilot_index", "o_swap",
+                               "o_anchor", "o_delay", "o_quadrant", "o_reload", "o_locked", "o_found", "o_lost"],
+                      qualified={"o_count": "o_active", "o_first": "o_lock"}),
+    # Coefficient generator: the coefficients are data read from the banks
+    "cdc_coef": dict(module="gsv_cdc_coef", params=["P"],
+                     random=_beside("gsv_cdc_coef", "gsv_cdc", ["gsv_cdc_framer", "gsv_cdc_fft", "gsv_cdc_scan",
+                                                               "gsv_cdc_deframer"]),
+                     outputs=["o_gen_busy", "o_gen_done", "o_bank_ready"]),
+    # Adaptation: blind recovery of Y, and the update sequencing
+    "adapt_recover": dict(module="gsv_adapt_recover", params=["P"],
+                          random=_beside("gsv_adapt_recover", "gsv_adapt", ADAPT_SIBLINGS + ["gsv_adapt_update"])),
+    "adapt_update": dict(module="gsv_adapt_update", params=["P"],
+                         random=_beside("gsv_adapt_update", "gsv_adapt", ADAPT_SIBLINGS + ["gsv_adapt_recover"]),
+                         outputs=["o_grad_enable", "o_grad_clear", "o_grad_restart", "o_tap_load", "o_offset",
+                                  "o_update", "o_mode_change", "o_sing_event"],
+                         qualified={"o_taps": "o_tap_load"}),
+    # Compensator: block framing, scan and the frame of the output blocks. The
+    # deframer's outputs are rows of its register files, so only the test
+    # itself checks it.
+    "cdc_framer": dict(module="gsv_cdc_framer", params=["P"],
+                       random=_beside("gsv_cdc_framer", "gsv_cdc", CDC_SIBLINGS + ["gsv_cdc_scan", "gsv_cdc_deframer"]),
+                       outputs=["o_in_primed", "o_in_scan", "o_in_ready", "o_start", "o_set", "o_primed", "o_scan",
+                                "o_ready"]),
+    "cdc_scan": dict(module="gsv_cdc_scan", params=["P"],
+                     random=_beside("gsv_cdc_scan", "gsv_cdc", CDC_SIBLINGS + ["gsv_cdc_framer", "gsv_cdc_deframer"]),
+                     outputs=["o_select", "o_tag", "o_done", "o_peak", "o_peak_metric"]),
+    "cdc_deframer": dict(module="gsv_cdc_deframer", params=["P"],
+                         random=_beside("gsv_cdc_deframer", "gsv_cdc",
+                                        CDC_SIBLINGS + ["gsv_cdc_framer", "gsv_cdc_scan"]),
+                         outputs=[]),
+    # Timing recovery: elastic stage between the interpolator and the slots
+    "tr_elastic": dict(module="gsv_tr_elastic", params=["P", "W"],
+                       random=_beside("gsv_tr_elastic", "gsv_tr", ["gsv_tr_nco", "gsv_tr_farrow", "gsv_tr_ted",
+                                                                   "gsv_tr_loop"]),
+                       outputs=["o_valid", "o_fill", "o_held", "o_err"],
+                       qualified={"o_count": "o_valid", "o_data": "o_valid"}),
+    # Frequency estimator: the estimate and its beat counter
+    "foe_est": dict(module="gsv_foe_est", params=["P"],
+                    random=_beside("gsv_foe_est", "gsv_foe", ["gsv_foe_nco", "gsv_carrier_delay", "gsv_carrier_rotate",
+                                                             "gsv_cordic"]),
+                    outputs=["o_valid"], qualified={"o_count": "o_valid", "o_re": "o_valid", "o_im": "o_valid"}),
+    # Phase stage: ring tracker and its collapse state
+    "cpe_tracker": dict(module="gsv_cpe_tracker", params=["P"],
+                        random=_beside("gsv_cpe_tracker", "gsv_cpe", ["gsv_cpe_pol", "gsv_carrier_delay",
+                                                                      "gsv_cpe_joint", "gsv_cpe_align",
+                                                                      "gsv_carrier_rotate", "gsv_cpe_dd"])),
+    # Front end: gain loop
+    "fe_agc": dict(module="gsv_fe_agc", params=["P"],
+                   random=_beside("gsv_fe_agc", "gsv_fe", ["gsv_fe_skew", "gsv_fe_dc", "gsv_fe_gsop", "gsv_fe_power"]),
+                   outputs=["o_gain"]),
+    # Demapper: the LLRs and flags count only with a valid beat (top bit of
+    # the sideband)
+    "demap": dict(module="gsv_demap", params=["P"], random=_beside("gsv_demap"), outputs=["o_sb"],
+                  qualified={"o_count": "o_sb[2]", "o_llr": "o_sb[2]", "o_data": "o_sb[2]",
+                             "o_sf_last": "o_sb[2]"}),
+    # Monitors: snapshot reads of the register interface
+    "mon_snap": dict(module="gsv_mon_snap", params=["P"],
+                     random=_beside("gsv_mon_snap", "gsv_mon", ["gsv_mon_pilot", "gsv_mon_blind", "gsv_mon_recip",
+                                                               "gsv_mon_taps", "gsv_mon_est"]),
+                     outputs=["o_snap_ack", "o_snap_err", "o_busy", "o_done"],
+                     qualified={"o_snap_rdata": "o_snap_ack"}),
 }
 
 PORT = re.compile(r"^\s*output\s+(?:wire\s+)?(\[[^\]]*\]\s*)?(\\?\S+?)\s*[;,]?\s*$", re.M)
@@ -563,8 +635,9 @@ def gate_checker(folder, unit, text, module):
     outputs = PORT.findall(text[text.find(f"module {module}("):text.find("endmodule")])
     names = [name for _, name in outputs]
     qualified = unit.get("qualified", {})
-    wanted = unit.get("outputs") or names
-    missing = [name for name in [*wanted, *qualified, *qualified.values()] if name not in names]
+    wanted = names if unit.get("outputs") is None else unit["outputs"]
+    ports = [*wanted, *qualified, *[valid.split("[")[0] for valid in qualified.values()]]
+    missing = [name for name in ports if name not in names]
     if missing or not names:
         raise SystemExit(f"netlist of {module} lacks the outputs {missing or wanted}")
     checks = [(name, name, name) for name in wanted]
