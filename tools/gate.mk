@@ -45,6 +45,11 @@ GATE_PARAMS_fe_agc      =
 GATE_TOP_demap          = gsv_demap
 GATE_PARAMS_demap       =
 
+# The coefficient generator reads the sine table at run time, over the table
+# size that gatesyn --orfs takes, so its netlist comes from the synthesis run
+GATE_SYNTH_cdc_coef     = 1
+GATE_SYNTH_OUT          = $(abspath build/gate_synth)/$(GATE_UNIT)_p$(GATE_P)
+
 # Cell models of the kit, with the empty fill and tap cells
 GATE_CELL_DIR         = $(ASAP7_DIR)/verilog/stdcell
 export GSV_GATE_CELLS ?= $(sort $(wildcard $(GATE_CELL_DIR)/asap7sc7p5t_*_RVT_TT_*.v)) $(GATE_CELL_DIR)/empty.v
@@ -58,5 +63,14 @@ export GSV_SIM_GATE   ?= -nospecify
 # -----------------------------------------------------------------------------
 gate-netlist:
 	@test -n "$(GATE_TOP_$(GATE_UNIT))" || { echo "no gate-level unit $(GATE_UNIT)"; exit 1; }
+ifeq ($(GATE_SYNTH_$(GATE_UNIT)),1)
+	@mkdir -p $(GATE_SYNTH_OUT) $(dir $(GATE_NETLIST))
+	@echo "$(GATE_PARAMS_$(GATE_UNIT))" | awk '{ printf "$(GATE_UNIT) $(GATE_TOP_$(GATE_UNIT)) P=$(GATE_P)"; \
+	  for (i = 1; i < NF; i += 2) printf ",%s=%s", $$i, $$(i + 1); print " - gate" }' > $(GATE_SYNTH_OUT)/units.txt
+	$(SYNTH_CMD) $(GATE_SYNTH_OUT)/units.txt --out $(GATE_SYNTH_OUT) --sdc syn/gsv.sdc --filelist rtl/gsv.f \
+	  $(SYNTH_LIBS)
+	cp $(GATE_SYNTH_OUT)/$(GATE_UNIT)/netlist.v $(GATE_NETLIST)
+else
 	$(MAKE) --no-print-directory pnr-netlist PNR_UNIT=$(GATE_UNIT) PNR_TOP=$(GATE_TOP_$(GATE_UNIT)) \
 	  PNR_P=$(GATE_P) PNR_PARAMS='$(GATE_PARAMS_$(GATE_UNIT))' PNR_SIZED=1
+endif
