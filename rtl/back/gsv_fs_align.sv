@@ -38,14 +38,20 @@ module gsv_fs_align #(
     );
   end
 
-  // The later output is taken from the window as it stood delay slots ago
+  // The later output is taken from the window as it stood delay slots ago.
+  // The delay is held to the window's slack, so that a delay over the range
+  // of the assertion still reads a defined slot.
+  logic [2:0] delay;
+
+  assign delay = (i_delay > 3'(SLACK)) ? 3'(SLACK) : i_delay;
+
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < SLOTS; s++) begin
       for (int o = 0; o < 2; o++) begin
         int source;
         int lag;
         source = o ^ int'(i_swap);
-        lag = (source == int'(i_anchor)) ? 0 : int'(i_delay);
+        lag = (source == int'(i_anchor)) ? 0 : int'(delay);
         data_r[o][s] <= window[source][SLACK+s-lag];
       end
     end
