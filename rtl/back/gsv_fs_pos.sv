@@ -96,7 +96,12 @@ module gsv_fs_pos
   logic   [    N_W-1:0] phase_nxt;
   logic   [PILOT_W-1:0] index_nxt;
 
-  assign select      = 2'(i_count - COUNT_W'(P - 1));
+  // A count outside P - 1 .. P + 1 comes only without an advance, and takes the
+  // constants of P + 1 rather than a read past the end of the rows
+  logic   [        1:0] offset;
+
+  assign offset      = 2'(i_count - COUNT_W'(P - 1));
+  assign select      = (offset == 2'd3) ? 2'd2 : offset;
   assign pos_value   = value_t'(pos);
   assign phase_value = value_t'(phase);
   assign wrap        = pos_value >= wrap_thr_r[select];

@@ -127,13 +127,19 @@ module gsv_fs_search
   logic      [        1:0]              expect_hit;
   logic      [        1:0][        1:0] expect_quadrant;
 
+  // A slot past the last one reads nothing, whatever the beat count says, so
+  // that no read passes the end of the peak rows
+  logic      [        1:0]              expect_inside;
+
   always_comb begin
     for (int o = 0; o < 2; o++) begin
       expect_index[o] = cand_index_r[o] + INDEX_W'(sf_len_r);
       expect_slot[o] = expect_index[o] - index_r;
-      expect_hit[o]      = (expect_slot[o] < INDEX_W'(beat_count)) &&
+      expect_inside[o] = expect_slot[o] < INDEX_W'(SLOTS);
+      expect_hit[o]      = (expect_slot[o] < INDEX_W'(beat_count)) && expect_inside[o] &&
                            peak[o][cand_header_r[o]][COUNT_W'(expect_slot[o])];
-      expect_quadrant[o] = peak_quadrant[o][cand_header_r[o]][COUNT_W'(expect_slot[o])];
+      expect_quadrant[o] = expect_inside[o] ?
+                           peak_quadrant[o][cand_header_r[o]][COUNT_W'(expect_slot[o])] : '0;
     end
   end
 
@@ -318,7 +324,8 @@ module gsv_fs_search
                        header_end - LEN_W'(align_r.delay);
       locked_in_beat[o] = (locked_slot[o] < LEN_W'(lock_count_r)) &&
                           !((o != int'(align_r.anchor)) && (header_end < LEN_W'(align_r.delay)));
-      locked_hit[o] = locked_in_beat[o] && peak_r[o][o[0]^align_r.swap][COUNT_W'(locked_slot[o])];
+      locked_hit[o] = locked_in_beat[o] && (locked_slot[o] < LEN_W'(SLOTS)) &&
+                      peak_r[o][o[0]^align_r.swap][COUNT_W'(locked_slot[o])];
     end
   end
 
