@@ -83,6 +83,7 @@ class AdaptSettings:
     dd_latency: int = None        # cycles, None for the chain of the build
     step_offset: float = 0.0      # added to k, a fraction scales the step finely
     dd_compensate: bool = False   # DD error corrected for the taps changed since its beat
+    modes: list = None            # (beat, mode) in place of the sequencer's mode choices
 
 
 def err_slots(p):
@@ -229,7 +230,7 @@ class AdaptiveEqualizer:
 
         mode = MODE_OFF
         mode_at = np.zeros(total + 1, np.int8)
-        pending_mode = [(0, MODE_CMA)]
+        pending_mode = [(0, MODE_CMA)] if s.modes is None else list(s.modes)
         stage = CMA
         stage_start = 0
         trace.stages.append((0, CMA))
@@ -520,7 +521,7 @@ class AdaptiveEqualizer:
 
             # sequencer
             elapsed = (t - stage_start) // self.block_beats
-            rde_due = mode == MODE_CMA and not pending_mode and error_power < 65535
+            rde_due = mode == MODE_CMA and not pending_mode and error_power < 65535 and s.modes is None
             if stage == CMA and rde_due and elapsed >= s.cma_blocks:
                 pending_mode.append((t + MODE_DELAY, MODE_RDE))
             elif stage == FREQ:
@@ -540,7 +541,8 @@ class AdaptiveEqualizer:
             elif stage == FRAME:
                 if (t - stage_start) * p >= self.frame_symbols:
                     set_stage(t, DD)
-                    pending_mode.append((t + MODE_DELAY, MODE_DD))
+                    if s.modes is None:
+                        pending_mode.append((t + MODE_DELAY, MODE_DD))
             if not self.blind and stage in TIMEOUT_BLOCKS and elapsed >= TIMEOUT_BLOCKS[stage]:
                 set_stage(t, FAILED)
             if stop_after is not None and stop_after(self, t):
