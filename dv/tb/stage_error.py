@@ -209,20 +209,50 @@ def cut(pair, lo, hi):
     return pair["stream"][a:b], pair["sent"][a:b]
 
 
-def aligned_model(samples, frame, p, skip):
+def mode_schedule(folder, p):
+    """Adaptation modes of the RTL as (beat, mode) on the beats of the timing probe.
+
+    A mode change in cycle c takes effect from the first sample that the
+    timing probe wrote in cycle c or later. None if the mode probe is missing
+    or the run holds a reinit, which the model equalizer does not repeat.
+    """
+    path = folder / "probe_mode.txt"
+    if not path.exists():
+        return None
+    changes = [[int(v) for v in line.split()] for line in path.read_text().splitlines() if line.strip()]
+    if any(reinit for _, _, reinit in changes):
+        return None
+    schedule = []
+    symbols = 0
+    lines = iter((folder / "probe_tr.txt").read_text().splitlines())
+    line = next(lines, None)
+    for cycle, mode, _ in changes:
+        while line is not None and int(line.split()[0]) < cycle:
+            symbols += int(line.split()[1])
+            line = next(lines, None)
+        schedule.append((symbols // p, mode))
+    return schedule
+
+
+def aligned_model(samples, frame, p, skip, modes=None):
     """Output of the model equalizer run on the RTL timing output from its first beat.
 
-    The samples keep the level of the RTL. The symbols from skip or from the
-    model's LOCKED on, whichever is later, are returned, or None if the model
-    does not reach LOCKED or leaves less than four superframes.
+    The samples keep the level of the RTL. Without modes the model runs its
+    own mode sequence, and the symbols from skip or from the model's LOCKED on,
+    whichever is later, are returned. With the RTL's modes the symbols from
+    skip on are returned. None if the model does not reach LOCKED on its own
+    or leaves less than four superframes.
     """
-    settings = equalizer.AdaptSettings(p=p, input_rms=None)
+    settings = equalizer.AdaptSettings(p=p, input_rms=None, modes=modes)
     eq = equalizer.AdaptiveEqualizer(frame.ring_ratio, frame.qpsk, settings, frame_length=frame.length)
     out = eq.run(samples)
     locked = eq.trace.locked_cycle
-    if locked is None:
+    if modes is not None:
+        start = skip
+    elif locked is None:
         return None
-    start = max(skip, locked * p)
+    else:
+        start = max(skip, locked * p)
     if out.shape[1] - start < 4 * frame.length:
         return None
     return out[:, start:]
@@ -256,7 +286,7 @@ def model_run(folder, case_file, p):
     return spec, frame, burst, stages
 
 
-def analyse(folder, case_file, p, skip_cycles, aligned=False):
+def analyse(folder, case_file, p, skip_cycles, aligned=False, modes=None):
     spec, frame, burst, stages = model_run(folder, case_file, p)
     slots = p + 1
     search = 2 * frame.length
@@ -316,7 +346,7 @@ def analyse(folder, case_file, p, skip_cycles, aligned=False):
             fed = []
             for reading in (tr_full if aligned else tr_readings):
                 if aligned:
-                    out = aligned_model(reading, frame, p, tr_skip)
+                    out = aligned_model(reading, frame, p, tr_skip, modes)
                 else:
                     out = rx_float.receive_timed(reading, frame, rx_float.Settings()).stages["mimo"]
                 if out is None:
@@ -432,9 +462,12 @@ def mimo_gap(case_file, p, seed, simulate=True):
     skip = skip_of(folder)
     if skip is None:
         return spec["name"], "RTL not locked", None
-    if not (folder / "probe_tr.txt").exists() or not (folder / "probe_mimo.txt").exists():
+    if not all((folder / f"probe_{name}.txt").exists() for name in ("tr", "mimo", "mode")):
         return spec["name"], "no probe files", None
-    report = analyse(folder, case_file, p, skip, aligned=True)
+    modes = mode_schedule(folder, p)
+    if modes is None:
+        return spec["name"], "reinit in the run", None
+    report = analyse(folder, case_file, p, skip, aligned=True, modes=modes)
     (folder / "stage_error.json").write_text(json.dumps(report, indent=2, default=float) + "\n")
     mimo = report["stages"]["mimo"]
     if not mimo.get("model_locked"):

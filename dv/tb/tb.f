@@ -4,5 +4,6 @@ tb_adc_bfm.sv
 tb_axis_sink.sv
 tb_set_check.sv
 tb_stream_probe.sv
+tb_mode_probe.sv
 tb_probe_bind.sv
 tb_top.sv

@@ -61,3 +61,9 @@ bind gsv_top tb_stream_probe #(
     .i_x    (fs_x),
     .i_y    (fs_y)
 );
+
+bind gsv_top tb_mode_probe u_probe_mode (
+    .i_clk   (i_clk),
+    .i_mode  (adapt_ctrl.mode),
+    .i_reinit(adapt_ctrl.reinit)
+);
