@@ -12,7 +12,8 @@ from pathlib import Path
 import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
-from gsvmodel import cdfilter, channel, demap, fe, genie, mimo, mon, outport, rx_float, taps, tx  # noqa: E402
+from gsvmodel import (carrier, cdfilter, channel, demap, equalizer, fe, genie, mimo, mon, outport,  # noqa: E402
+                      rx_float, taps, tx)
 
 ROOT = Path(__file__).resolve().parents[2]
 FIGURES = ROOT / "build" / "dv" / "model_figures{}.json"
@@ -613,10 +614,31 @@ def check_blind(chk, seed):
         chk.expect(low <= ratio <= high, f"blind N0 ratio {ratio:.3f} at {snr} dB")
 
 
+def check_dd(chk, seed):
+    """DD decisions of the model equalizer against those of the phase estimator model."""
+    rng = np.random.default_rng(seed)
+    for ratio, qpsk in ((2.0, False), (1.5, False), (1.0, True)):
+        eq = equalizer.AdaptiveEqualizer(ratio, qpsk)
+        energy = np.mean(np.abs(eq.points) ** 2)
+        noise = energy / 10 ** (12 / 10)
+        z = rng.choice(eq.points, 20000) + np.array([1, 1j]) @ rng.normal(0, np.sqrt(noise / 2), (2, 20000))
+        # a tracked threshold sits a little below the programmed one in noise
+        thresh = 0.97 * eq.thresh
+        got = eq.dd_decision(z, thresh)
+        ref = np.array([carrier.dd_error(v, qpsk or abs(v) >= thresh, eq.inner, eq.outer, 0.0, 0.0)[1] for v in z])
+        nearest = eq.points[np.argmin(np.abs(z[:, None] - eq.points) ** 2, axis=-1)]
+        wrong = np.count_nonzero(np.abs(got - ref) > 1e-6)
+        apart = np.count_nonzero(np.abs(nearest - ref) > 1e-6)
+        print(f"ratio {ratio}{' QPSK' if qpsk else ''}: {wrong} of {z.size} decisions differ from the phase "
+              f"estimator's, and its ring rule departs from the nearest point on {apart}")
+        chk.expect(wrong == 0, f"{wrong} DD decisions differ at ratio {ratio}")
+        chk.expect(qpsk or apart > 0, f"no symbol tells the ring rule from the nearest point at ratio {ratio}")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("what", choices=["channel", "receiver", "ber", "corner", "demap", "mimo", "fe", "cd",
-                                         "outport", "taps", "blind"])
+                                         "outport", "taps", "blind", "dd"])
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--frames", type=int, default=48)
     parser.add_argument("-p", type=int, default=16, choices=[16, 128])
@@ -642,6 +664,8 @@ def main():
         check_taps(chk, args.seed)
     elif args.what == "blind":
         check_blind(chk, args.seed)
+    elif args.what == "dd":
+        check_dd(chk, args.seed)
     else:
         check_mimo(chk)
     sys.exit(chk.finish())

@@ -8,7 +8,7 @@ from dataclasses import dataclass, field
 import numpy as np
 from numpy.lib.stride_tricks import sliding_window_view
 
-from . import mimo
+from . import carrier, mimo
 
 # -----------------------------------------------------------------------------
 # Filter and adaptation pipeline
@@ -190,6 +190,13 @@ class AdaptiveEqualizer:
         diff = target - mag2
         return y * diff / 2.0 ** 18, diff
 
+    def dd_decision(self, z, thresh):
+        """DD decision: the ring from the tracker's threshold, the point on the nearer axis or diagonal."""
+        outer = self.qpsk or np.abs(z) >= thresh
+        axis = self.points[:4][np.argmin(np.abs(z[..., None] - self.points[:4]) ** 2, axis=-1)]
+        diagonal = self.points[-4:][np.argmin(np.abs(z[..., None] - self.points[-4:]) ** 2, axis=-1)]
+        return np.where(outer, axis, diagonal)
+
     def power_value(self, mode, diff=None, dd=None):
         if mode == MODE_DD:
             value = np.mean(np.abs(dd) ** 2) / self.power
@@ -281,6 +288,20 @@ class AdaptiveEqualizer:
         phase_done = np.zeros(total, bool)
         chunk_beats = max(1, BLOCK_SYMBOLS // p)
 
+        # ring tracker of the phase estimator, on the output magnitudes from the first adaptive mode
+        tracker = {"at": None, "mean": 0.0, "inner": 0.0, "outer": 0.0}
+        tracker_gain = 2.0 ** -carrier.TRACKER_SHIFT
+
+        def ring_threshold(upto):
+            while tracker["at"] + BLOCK_SYMBOLS <= upto:
+                mag = np.abs(out[:, tracker["at"]:tracker["at"] + BLOCK_SYMBOLS]).ravel()
+                outer = mag >= tracker["mean"]
+                tracker["mean"] += (mag.sum() - mag.size * tracker["mean"]) * tracker_gain
+                tracker["inner"] += (mag[~outer].sum() - np.count_nonzero(~outer) * tracker["inner"]) * tracker_gain
+                tracker["outer"] += (mag[outer].sum() - np.count_nonzero(outer) * tracker["outer"]) * tracker_gain
+                tracker["at"] += BLOCK_SYMBOLS
+            return (tracker["inner"] + tracker["outer"]) / 2
+
         def ensure_phase(beat, t):
             """Carrier phase of a chunk of beats from the outputs up to beat t."""
             lo = beat * p
@@ -329,6 +350,8 @@ class AdaptiveEqualizer:
                         ymode = None
             mode_at[t] = mode
             ymode_at[t] = mode if ymode is None else ymode
+            if tracker["at"] is None and mode != MODE_OFF:
+                tracker["at"] = t * p
 
             # tap load
             if t in loads:
@@ -384,7 +407,7 @@ class AdaptiveEqualizer:
                         ensure_phase(beat, t)
                     rot = np.exp(1j * theta[:, n])
                     zc = yk / rot
-                    d = self.points[np.argmin(np.abs(zc[..., None] - self.points) ** 2, axis=-1)]
+                    d = self.dd_decision(zc, ring_threshold(beat * p))
                     dd = (d - zc) * rot
                     if s.dd_compensate:
                         change = tap_history[-1] - tap_history[beat_taps[beat]]
