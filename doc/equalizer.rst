@@ -848,6 +848,7 @@ sing           as dd with dd_step 9 and gear 1, the Y error taken from the X dec
                so both outputs lock to X, then normal DD. At least one rebuild, separated,
                no update before cycle 90
 center         data-aided errors 3.5 symbols late, final offset -2 or -3, converged
+center newer   as center with the errors 1.5 symbols early, final offset 1 or 2
 center limit   data-aided errors 5.5 symbols late, c walks to -4 and stops there with
                center_limit set, converged
 center blind   as cma with DGD 0.15 T and the samples taken with a clock 5 ppm slow over
