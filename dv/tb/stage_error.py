@@ -33,7 +33,7 @@ def signed(values, bits):
     return np.where(values >= 1 << (bits - 1), values - (1 << bits), values)
 
 
-def read_probe(path, slots, parts, bits, skip_cycles):
+def read_probe(path, slots, parts, bits, skip_cycles, end_cycles=None):
     """Valid symbols of a stream in order, [2, n * parts], both I/Q orders.
 
     Slot 0 sits in the low bits of a beat. The order of I and Q inside a
@@ -48,6 +48,8 @@ def read_probe(path, slots, parts, bits, skip_cycles):
         cycle, count, *words = line.split()
         if int(cycle) < skip_cycles:
             continue
+        if end_cycles is not None and int(cycle) >= end_cycles:
+            break
         count = int(count)
         cycles.append(int(cycle))
         for pol, word in enumerate(words):
@@ -209,29 +211,34 @@ def cut(pair, lo, hi):
     return pair["stream"][a:b], pair["sent"][a:b]
 
 
+MODE_PROBE_HEAD = "cycle mode reinit settings"
+
+
 def mode_schedule(folder, p):
     """Adaptation modes of the RTL as (beat, mode) on the beats of the timing probe.
 
     A mode change in cycle c takes effect from the first sample that the
-    timing probe wrote in cycle c or later. None if the mode probe is missing
-    or the run holds a reinit, which the model equalizer does not repeat.
+    timing probe wrote in cycle c or later, and hold counts as ADAPT_OFF.
+    Returns the schedule, the cycles of reinit pulses and the cycles at which
+    the other adaptation settings changed, or None for a probe file of
+    another form.
     """
-    path = folder / "probe_mode.txt"
-    if not path.exists():
+    lines = (folder / "probe_mode.txt").read_text().splitlines()
+    if not lines or lines[0] != MODE_PROBE_HEAD:
         return None
-    changes = [[int(v) for v in line.split()] for line in path.read_text().splitlines() if line.strip()]
-    if any(reinit for _, _, reinit in changes):
-        return None
+    changes = [[int(v) for v in line.split()] for line in lines[1:] if line.strip()]
     schedule = []
     symbols = 0
-    lines = iter((folder / "probe_tr.txt").read_text().splitlines())
-    line = next(lines, None)
-    for cycle, mode, _ in changes:
+    tr_lines = iter((folder / "probe_tr.txt").read_text().splitlines())
+    line = next(tr_lines, None)
+    for cycle, mode, _, _ in changes:
         while line is not None and int(line.split()[0]) < cycle:
             symbols += int(line.split()[1])
-            line = next(lines, None)
+            line = next(tr_lines, None)
         schedule.append((symbols // p, mode))
-    return schedule
+    reinits = [cycle for cycle, _, reinit, _ in changes if reinit]
+    settings = [cycle for cycle, _, _, changed in changes if changed]
+    return schedule, reinits, settings
 
 
 def aligned_model(samples, frame, p, skip, modes=None):
@@ -286,7 +293,7 @@ def model_run(folder, case_file, p):
     return spec, frame, burst, stages
 
 
-def analyse(folder, case_file, p, skip_cycles, aligned=False, modes=None):
+def analyse(folder, case_file, p, skip_cycles, aligned=False, modes=None, end_cycles=None):
     spec, frame, burst, stages = model_run(folder, case_file, p)
     slots = p + 1
     search = 2 * frame.length
@@ -311,7 +318,7 @@ def analyse(folder, case_file, p, skip_cycles, aligned=False, modes=None):
         if not path.exists() or name not in stages:
             report["stages"][name] = {"missing": True}
             continue
-        readings, _ = read_probe(path, slots, 1, SYM_BITS, skip_cycles)
+        readings, _ = read_probe(path, slots, 1, SYM_BITS, skip_cycles, end_cycles)
         if readings[0].shape[1] < 4 * frame.length:
             report["stages"][name] = {"missing": True, "symbols": int(readings[0].shape[1])}
             continue
@@ -464,10 +471,17 @@ def mimo_gap(case_file, p, seed, simulate=True):
         return spec["name"], "RTL not locked", None
     if not all((folder / f"probe_{name}.txt").exists() for name in ("tr", "mimo", "mode")):
         return spec["name"], "no probe files", None
-    modes = mode_schedule(folder, p)
-    if modes is None:
+    probe = mode_schedule(folder, p)
+    if probe is None:
+        return spec["name"], "mode probe of another form", None
+    modes, reinits, settings = probe
+    if reinits:
         return spec["name"], "reinit in the run", None
-    report = analyse(folder, case_file, p, skip, aligned=True, modes=modes)
+    # the model keeps the reset settings, so the comparison ends where the RTL's change
+    end = min(settings, default=None)
+    if end is not None and end <= skip:
+        return spec["name"], "adaptation settings changed before the noise window", None
+    report = analyse(folder, case_file, p, skip, aligned=True, modes=modes, end_cycles=end)
     (folder / "stage_error.json").write_text(json.dumps(report, indent=2, default=float) + "\n")
     mimo = report["stages"]["mimo"]
     if not mimo.get("model_locked"):

@@ -63,7 +63,6 @@ bind gsv_top tb_stream_probe #(
 );
 
 bind gsv_top tb_mode_probe u_probe_mode (
-    .i_clk   (i_clk),
-    .i_mode  (adapt_ctrl.mode),
-    .i_reinit(adapt_ctrl.reinit)
+    .i_clk (i_clk),
+    .i_ctrl(adapt_ctrl)
 );
