@@ -211,7 +211,7 @@ def cut(pair, lo, hi):
     return pair["stream"][a:b], pair["sent"][a:b]
 
 
-MODE_PROBE_HEAD = "cycle mode reinit settings"
+MODE_PROBE_HEAD = "cycle mode reinit settings_changed"
 
 
 def mode_schedule(folder, p):

@@ -63,6 +63,7 @@ bind gsv_top tb_stream_probe #(
 );
 
 bind gsv_top tb_mode_probe u_probe_mode (
-    .i_clk (i_clk),
-    .i_ctrl(adapt_ctrl)
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_ctrl (adapt_ctrl)
 );
