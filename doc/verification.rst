@@ -114,7 +114,9 @@ Filter                         31 T/2 taps masked to NUM_TAPS (15 at reset), win
 Error slots                    slot 16 j + r of every beat, r stepping by one per beat,
                                P / 16 slots per beat and polarization
 Errors                         CMA on R = 1024, RDE and DD on the programmed ring levels,
-                               DD error 8 (d - z) turned back into the filter frame
+                               the DD ring chosen at the mean of the class radii that a
+                               ring tracker measures on the outputs, DD error 8 (d - z)
+                               turned back into the filter frame
 Gradient and update            block sum over ACC_BEATS beats with errors, shift
                                k = 8 + B + step - gear - f, leakage 2^-LEAK_SHIFT of the
                                taps before the update
@@ -479,12 +481,17 @@ again when any of them changes.
 
 The aligned model equalizer is the equalizer of section 15.2.1 run on the
 RTL timing output from its first probed beat, at the level of the RTL
-samples and with the reset register values, so that it acquires beside the
-RTL and is compared over the same symbols, from the later of the RTL's first
-noise window and the model's LOCKED. A case whose model does not reach
-LOCKED, or leaves less than four superframes after it, has no figure. Its beats all carry P
-symbols, while the RTL beats carry P - 1, P or P + 1, so the error slots fall
-on other symbols of the same statistics.
+samples and with the reset register values. It takes the adaptation modes of
+the RTL instead of its own mode sequence: a mode probe records every change
+of the adaptation mode with its cycle, and the model enters each mode at the
+first beat that the timing probe wrote in that cycle or later, OFF included,
+and hold counts as ADAPT_OFF. Both are compared over the same symbols, from
+the RTL's first noise window or the end of its last marked window, up to the
+first change of the other adaptation controls, which the model keeps at
+their reset values. A run with a reinit, or with such a change before its
+noise window, has no figure, because the model does not repeat it. Its beats all carry P symbols, while
+the RTL beats carry P - 1, P or P + 1, so the error slots fall on other
+symbols of the same statistics.
 
 The MIMO output may lie at most 0.1 dB below the aligned model in genie
 SNR. Both see the same 10-bit samples, so only the unit's own precision and
@@ -510,49 +517,10 @@ Total                                                                           
 ``make eqgap`` (outside the test lists) simulates every top-level case with
 the probes at P = 16 and the plus-edge corner (``top_edge_plus``) at P = 128,
 and prints the gap of each polarization against this bound. A case that does
-not lock, has no probe files or leaves the aligned model unlocked fails, and
-so does a case whose model lies more than 0.1 dB below the MIMO output,
-because a model that has not converged is no reference.
-
-The table gives the figures of ``make eqgap`` on this tree at P = 16 (seed
-1), in dB of genie SNR by which the MIMO output lies below the aligned model
-on X and Y. The MIMO unit of this tree still adapts without the fraction
-bits of its tap accumulators and decides DD on the tracked radii, while the
-model follows the revised adaptation, so the figures hold both algorithm and
-precision. The two BER cases run without noise, because their SNR is set by
-the bisection of ``make ber``.
-
-==============================  ===============  ==========================
-Case                            X, Y             Verdict
-==============================  ===============  ==========================
-top_acq_clean                   0.17, 0.19       beyond the bound
-top_ber (no noise)              -0.01, 2.84      beyond the bound
-top_ber_plus (no noise)         11.91, 6.50      beyond the bound
-top_clean                       0.25, 0.22       beyond the bound
-top_commit_b2b                  -4.76, 1.43      beyond, model behind on X
-top_commit_traffic              0.99, 0.50       beyond the bound
-top_edge_mixed_a                1.11, 1.13       beyond the bound
-top_edge_mixed_b                1.03, 1.02       beyond the bound
-top_estimates                   0.58, 0.52       beyond the bound
-top_estimates_clean             0.25, 0.22       beyond the bound
-top_fifo_full                   0.03, 0.21       beyond the bound on Y
-top_los_tready_low              -4.01, 0.04      model behind on X
-top_qpsk                        0.86, 0.82       beyond the bound
-top_ratio_1p5                   0.65, -7.55      beyond, model behind on Y
-top_rotation                    0.40, 0.53       beyond the bound
-top_short_long_step             3.14, 3.11       beyond the bound
-top_slip_at_pilot               3.04, 3.08       beyond the bound
-top_soft_reset_mid              0.35, 3.06       beyond the bound
-top_soft_reset_tready           -17.52, -16.22   model behind
-==============================  ===============  ==========================
-
-No case meets the bound. The RTL did not lock in top_acq_corner_minus,
-top_bringup, top_edge_minus, top_reset_access, top_reset_mid_traffic and
-top_short_long. The aligned model did not lock in top_acq_corner_plus,
-top_acq_dgd_11p7, top_acq_dgd_35p2, top_backpressure, top_commit_soft_reset,
-top_edge_plus, top_interrupts, top_ratio_3p0 and top_singularity, and
-top_qpsk_switch left no common span. At P = 128 the corner case
-(top_edge_plus) read -0.26 and -8.78 dB, the model behind on both outputs.
+not lock, has no probe files or has no figure for the reasons above fails,
+and so does a case whose model lies more than 0.1 dB below the MIMO output,
+because a model that has not converged is no reference. The figures of this
+tree are given in section 9.17.1.
 
 The analysis has a self-check (``tb_stage_error_selfcheck``) on probe files
 written from the model stages of a 14 dB link of 144,000 symbols, from 1.5
@@ -1204,10 +1172,11 @@ c_seq_los_exit          SCAN entered from LOS                         ctrl_los
 
 The point c_adapt_center_newer is hit by mimo_adapt_center_early, whose
 training errors are 3.5 symbols early, the mirror of mimo_adapt_center, so
-the window offset ends at plus 2 or plus 3. A first case with errors 0.5
-symbol early (mimo_adapt_center_newer) stays KNOWN. Its errors lie inside
-the one-symbol threshold of the centroid test, so no move is due, and its
-expected offset of plus 1 or plus 2 was wrong.
+the window offset ends at plus 2 or plus 3, and by mimo_adapt_center_newer,
+whose errors are 1.5 symbols early. That case first trained 0.5 symbol early,
+inside the one-symbol threshold of the centroid test, where no move is due.
+At 1.5 symbols the centroid of the taps lies three taps early at c = 0, so
+one move is due, and the offset ends at plus 1.
 
 The time and memory of the job were measured on the same runs, with one or
 two runs at a time on the loaded machine. The durations of the 143 runs add
