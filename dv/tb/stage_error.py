@@ -33,7 +33,7 @@ def signed(values, bits):
     return np.where(values >= 1 << (bits - 1), values - (1 << bits), values)
 
 
-def read_probe(path, slots, parts, bits, skip_cycles):
+def read_probe(path, slots, parts, bits, skip_cycles, end_cycles=None):
     """Valid symbols of a stream in order, [2, n * parts], both I/Q orders.
 
     Slot 0 sits in the low bits of a beat. The order of I and Q inside a
@@ -48,6 +48,8 @@ def read_probe(path, slots, parts, bits, skip_cycles):
         cycle, count, *words = line.split()
         if int(cycle) < skip_cycles:
             continue
+        if end_cycles is not None and int(cycle) >= end_cycles:
+            break
         count = int(count)
         cycles.append(int(cycle))
         for pol, word in enumerate(words):
@@ -216,20 +218,55 @@ def cut(pair, lo, hi):
     return pair["stream"][a:b], pair["sent"][a:b]
 
 
-def aligned_model(samples, frame, p, skip):
+MODE_PROBE_HEAD = "cycle mode reinit settings_changed"
+
+
+def mode_schedule(folder, p):
+    """Adaptation modes of the RTL as (beat, mode) on the beats of the timing probe.
+
+    A mode change in cycle c takes effect from the first sample that the
+    timing probe wrote in cycle c or later, and hold counts as ADAPT_OFF.
+    Returns the schedule, the cycles of reinit pulses and the cycles at which
+    the other adaptation settings changed, or None for a probe file of
+    another form.
+    """
+    lines = (folder / "probe_mode.txt").read_text().splitlines()
+    if not lines or lines[0] != MODE_PROBE_HEAD:
+        return None
+    changes = [[int(v) for v in line.split()] for line in lines[1:] if line.strip()]
+    schedule = []
+    symbols = 0
+    tr_lines = iter((folder / "probe_tr.txt").read_text().splitlines())
+    line = next(tr_lines, None)
+    for cycle, mode, _, _ in changes:
+        while line is not None and int(line.split()[0]) < cycle:
+            symbols += int(line.split()[1])
+            line = next(tr_lines, None)
+        schedule.append((symbols // p, mode))
+    reinits = [cycle for cycle, _, reinit, _ in changes if reinit]
+    settings = [cycle for cycle, _, _, changed in changes if changed]
+    return schedule, reinits, settings
+
+
+def aligned_model(samples, frame, p, skip, modes=None):
     """Output of the model equalizer run on the RTL timing output from its first beat.
 
-    The samples keep the level of the RTL. The symbols from skip or from the
-    model's LOCKED on, whichever is later, are returned, or None if the model
-    does not reach LOCKED or leaves less than four superframes.
+    The samples keep the level of the RTL. Without modes the model runs its
+    own mode sequence, and the symbols from skip or from the model's LOCKED on,
+    whichever is later, are returned. With the RTL's modes the symbols from
+    skip on are returned. None if the model does not reach LOCKED on its own
+    or leaves less than four superframes.
     """
-    settings = equalizer.AdaptSettings(p=p, input_rms=None)
+    settings = equalizer.AdaptSettings(p=p, input_rms=None, modes=modes)
     eq = equalizer.AdaptiveEqualizer(frame.ring_ratio, frame.qpsk, settings, frame_length=frame.length)
     out = eq.run(samples)
     locked = eq.trace.locked_cycle
-    if locked is None:
+    if modes is not None:
+        start = skip
+    elif locked is None:
         return None
-    start = max(skip, locked * p)
+    else:
+        start = max(skip, locked * p)
     if out.shape[1] - start < 4 * frame.length:
         return None
     return out[:, start:]
@@ -263,7 +300,7 @@ def model_run(folder, case_file, p):
     return spec, frame, burst, stages
 
 
-def analyse(folder, case_file, p, skip_cycles, aligned=False):
+def analyse(folder, case_file, p, skip_cycles, aligned=False, modes=None, end_cycles=None):
     spec, frame, burst, stages = model_run(folder, case_file, p)
     slots = p + 1
     search = 2 * frame.length
@@ -288,7 +325,7 @@ def analyse(folder, case_file, p, skip_cycles, aligned=False):
         if not path.exists() or name not in stages:
             report["stages"][name] = {"missing": True}
             continue
-        readings, _ = read_probe(path, slots, 1, SYM_BITS, skip_cycles)
+        readings, _ = read_probe(path, slots, 1, SYM_BITS, skip_cycles, end_cycles)
         if readings[0].shape[1] < 4 * frame.length:
             report["stages"][name] = {"missing": True, "symbols": int(readings[0].shape[1])}
             continue
@@ -323,7 +360,7 @@ def analyse(folder, case_file, p, skip_cycles, aligned=False):
             fed = []
             for reading in (tr_full if aligned else tr_readings):
                 if aligned:
-                    out = aligned_model(reading, frame, p, tr_skip)
+                    out = aligned_model(reading, frame, p, tr_skip, modes)
                 else:
                     out = rx_float.receive_timed(reading, frame, rx_float.Settings()).stages["mimo"]
                 if out is None:
@@ -486,9 +523,19 @@ def mimo_gap(case_file, p, seed, simulate=True):
     skip = skip_of(folder)
     if skip is None:
         return spec["name"], "RTL not locked", None
-    if not (folder / "probe_tr.txt").exists() or not (folder / "probe_mimo.txt").exists():
+    if not all((folder / f"probe_{name}.txt").exists() for name in ("tr", "mimo", "mode")):
         return spec["name"], "no probe files", None
-    report = analyse(folder, case_file, p, skip, aligned=True)
+    probe = mode_schedule(folder, p)
+    if probe is None:
+        return spec["name"], "mode probe of another form", None
+    modes, reinits, settings = probe
+    if reinits:
+        return spec["name"], "reinit in the run", None
+    # the model keeps the reset settings, so the comparison ends where the RTL's change
+    end = min(settings, default=None)
+    if end is not None and end <= skip:
+        return spec["name"], "adaptation settings changed before the noise window", None
+    report = analyse(folder, case_file, p, skip, aligned=True, modes=modes, end_cycles=end)
     (folder / "stage_error.json").write_text(json.dumps(report, indent=2, default=float) + "\n")
     mimo = report["stages"]["mimo"]
     if not mimo.get("model_locked"):

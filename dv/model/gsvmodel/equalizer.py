@@ -8,7 +8,7 @@ from dataclasses import dataclass, field
 import numpy as np
 from numpy.lib.stride_tricks import sliding_window_view
 
-from . import mimo
+from . import carrier, mimo
 
 # -----------------------------------------------------------------------------
 # Filter and adaptation pipeline
@@ -84,6 +84,7 @@ class AdaptSettings:
     step_offset: float = 0.0      # added to k, a fraction scales the step finely
     dd_compensate: bool = False   # DD error corrected for the taps changed since its beat
     error_slots: int = None       # error slots per beat, None for the build's
+    modes: list = None            # (beat, mode) in place of the sequencer's mode choices
 
 
 def err_stride(p):
@@ -196,6 +197,13 @@ class AdaptiveEqualizer:
         diff = target - mag2
         return y * diff / 2.0 ** 18, diff
 
+    def dd_decision(self, z, thresh):
+        """DD decision: the ring from the tracker's threshold, the point on the nearer axis or diagonal."""
+        outer = self.qpsk or np.abs(z) >= thresh
+        axis = self.points[:4][np.argmin(np.abs(z[..., None] - self.points[:4]) ** 2, axis=-1)]
+        diagonal = self.points[-4:][np.argmin(np.abs(z[..., None] - self.points[-4:]) ** 2, axis=-1)]
+        return np.where(outer, axis, diagonal)
+
     def power_value(self, mode, diff=None, dd=None):
         if mode == MODE_DD:
             value = np.mean(np.abs(dd) ** 2) / self.power
@@ -236,7 +244,7 @@ class AdaptiveEqualizer:
 
         mode = MODE_OFF
         mode_at = np.zeros(total + 1, np.int8)
-        pending_mode = [(0, MODE_CMA)]
+        pending_mode = [(0, MODE_CMA)] if s.modes is None else list(s.modes)
         stage = CMA
         stage_start = 0
         trace.stages.append((0, CMA))
@@ -287,6 +295,20 @@ class AdaptiveEqualizer:
         phase_done = np.zeros(total, bool)
         chunk_beats = max(1, BLOCK_SYMBOLS // p)
 
+        # ring tracker of the phase estimator, on the output magnitudes from the first adaptive mode
+        tracker = {"at": None, "mean": 0.0, "inner": 0.0, "outer": 0.0}
+        tracker_gain = 2.0 ** -carrier.TRACKER_SHIFT
+
+        def ring_threshold(upto):
+            while tracker["at"] + BLOCK_SYMBOLS <= upto:
+                mag = np.abs(out[:, tracker["at"]:tracker["at"] + BLOCK_SYMBOLS]).ravel()
+                outer = mag >= tracker["mean"]
+                tracker["mean"] += (mag.sum() - mag.size * tracker["mean"]) * tracker_gain
+                tracker["inner"] += (mag[~outer].sum() - np.count_nonzero(~outer) * tracker["inner"]) * tracker_gain
+                tracker["outer"] += (mag[outer].sum() - np.count_nonzero(outer) * tracker["outer"]) * tracker_gain
+                tracker["at"] += BLOCK_SYMBOLS
+            return (tracker["inner"] + tracker["outer"]) / 2
+
         def ensure_phase(beat, t):
             """Carrier phase of a chunk of beats from the outputs up to beat t."""
             lo = beat * p
@@ -335,6 +357,8 @@ class AdaptiveEqualizer:
                         ymode = None
             mode_at[t] = mode
             ymode_at[t] = mode if ymode is None else ymode
+            if tracker["at"] is None and mode != MODE_OFF:
+                tracker["at"] = t * p
 
             # tap load
             if t in loads:
@@ -390,7 +414,7 @@ class AdaptiveEqualizer:
                         ensure_phase(beat, t)
                     rot = np.exp(1j * theta[:, n])
                     zc = yk / rot
-                    d = self.points[np.argmin(np.abs(zc[..., None] - self.points) ** 2, axis=-1)]
+                    d = self.dd_decision(zc, ring_threshold(beat * p))
                     dd = (d - zc) * rot
                     if s.dd_compensate:
                         change = tap_history[-1] - tap_history[beat_taps[beat]]
@@ -527,7 +551,7 @@ class AdaptiveEqualizer:
 
             # sequencer
             elapsed = (t - stage_start) // self.block_beats
-            rde_due = mode == MODE_CMA and not pending_mode and error_power < 65535
+            rde_due = mode == MODE_CMA and not pending_mode and error_power < 65535 and s.modes is None
             if stage == CMA and rde_due and elapsed >= s.cma_blocks:
                 pending_mode.append((t + MODE_DELAY, MODE_RDE))
             elif stage == FREQ:
@@ -547,7 +571,8 @@ class AdaptiveEqualizer:
             elif stage == FRAME:
                 if (t - stage_start) * p >= self.frame_symbols:
                     set_stage(t, DD)
-                    pending_mode.append((t + MODE_DELAY, MODE_DD))
+                    if s.modes is None:
+                        pending_mode.append((t + MODE_DELAY, MODE_DD))
             # a stage entered on this beat starts its own block count
             if (not self.blind and stage in TIMEOUT_BLOCKS and stage_start != t
                     and elapsed >= TIMEOUT_BLOCKS[stage]):
