@@ -87,6 +87,11 @@ class AdaptSettings:
     modes: list = None            # (beat, mode) in place of the sequencer's mode choices
 
 
+def freq_word(freq):
+    """Frequency in rad per symbol as the NCO word holds it, within plus or minus Rs / 8."""
+    return (freq + np.pi / 4) % (np.pi / 2) - np.pi / 4
+
+
 def err_stride(p):
     """Symbols per error slot, 16 or P in a smaller beat."""
     return min(p, 16)
@@ -319,7 +324,7 @@ class AdaptiveEqualizer:
             # the frequency loop goes on tracking, here at a gain of 1/4 per chunk
             recent = np.arange(max(0, b - FREQ_TRACK), b)
             z = out[:, recent] * np.exp(-1j * self.trace.freq * recent)
-            self.trace.freq += rx_float.estimate_frequency(z, self.thresh, self.qpsk) / 4
+            self.trace.freq = freq_word(self.trace.freq + rx_float.estimate_frequency(z, self.thresh, self.qpsk) / 4)
             ramp = self.trace.freq * np.arange(a, b)
             z = out[:, a:b] * np.exp(-1j * ramp)
             est, _ = rx_float.carrier_phase(z, self.thresh, self.qpsk, self.points, CPE_WINDOW, CPE_WINDOW)
@@ -560,7 +565,7 @@ class AdaptiveEqualizer:
                     span = np.arange(freq_window * p, t * p)
                     z = out[:, span] * np.exp(-1j * trace.freq * span)
                     residual = rx_float.estimate_frequency(z, self.thresh, self.qpsk)
-                    trace.freq += residual
+                    trace.freq = freq_word(trace.freq + residual)
                     trace.residuals.append((t, residual))
                     freq_window = t
                     if abs(residual) <= FREQ_TOL:
