@@ -768,7 +768,9 @@ The table lists the modules behind the two units.
 Module                 Contents
 =====================  =============================================================
 gsv_mimo               slot window, tap capture, offset shift, tap count mask
-gsv_mimo_slice         products, adder trees, rounding and saturation of one slot
+gsv_mimo_slice         the four filters and two outputs of one slot
+gsv_mimo_fir           products and adder tree of one filter, real or imaginary part
+gsv_mimo_out           sum of two filters, rounding and saturation of one output
 gsv_adapt              error slots, windows, delay line, Y error line, error choice
 gsv_adapt_error        CMA and RDE errors, in the mode of each output
 gsv_adapt_grad         gradient products and block accumulators
@@ -792,7 +794,10 @@ a_num_taps               gsv_mimo           the tap count of a valid beat is odd
 a_err_below_count        gsv_mimo           no error mark at or above count at the input
 a_sb_known               gsv_mimo           the output sideband is never unknown
 a_out_err_below_count    gsv_mimo           no error mark at or above count at the output
-a_sum_range              gsv_mimo_slice     the rounded sum stays within 21 bits
+a_known_in_known_out     gsv_mimo_slice     known inputs give known outputs 10 cycles later
+a_sum_width              gsv_mimo_fir       the tree sum is wide enough not to wrap
+a_sum_range              gsv_mimo_out       the rounded sum stays within 21 bits
+a_fill_width             gsv_mimo_out       the reset fill count fits its counter
 a_row_tag                gsv_adapt          the delay-line row belongs to the error's beat
 a_dd_slot                gsv_adapt          a DD error sits on a stored error slot
 a_pow_sum                gsv_adapt_power    the running error-power sum equals its window

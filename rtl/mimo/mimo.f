@@ -1,5 +1,7 @@
 gsv_mimo_pkg.sv
 gsv_adapt_rom_pkg.sv
+gsv_mimo_fir.sv
+gsv_mimo_out.sv
 gsv_mimo_slice.sv
 gsv_mimo.sv
 gsv_adapt_error.sv
