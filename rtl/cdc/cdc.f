@@ -6,6 +6,7 @@ gsv_cdc_buffer.sv
 gsv_cdc_delay.sv
 gsv_cdc_cmul.sv
 gsv_cdc_sdf.sv
+gsv_cdc_twiddle_group.sv
 gsv_cdc_twiddle.sv
 gsv_cdc_temporal.sv
 gsv_cdc_spatial_stage.sv

@@ -19,29 +19,12 @@ module gsv_cdc_twiddle
     output cplx_t [LANES-1:0] o_data
 );
 
-  // A temporal stage of span 4 turns by 1 or -j (+j inverse) alone. It takes
-  // that turn with a mux and a negation in one cycle, in place of a multiply.
+  // A span-4 stage turns without a multiply, in one cycle
   localparam bit QUARTER = !CROSS && (SPAN == 4);
   localparam int LATENCY = QUARTER ? 1 : MUL_LATENCY;
   localparam int COUNT_W = $clog2(POINTS);
-  localparam int POINT_BITS = $clog2(POINTS);
-  localparam int LANE_TABLES = CROSS ? LANES : 1;
-
-  typedef cplx_t [POINTS-1:0] table_t;
-
-  // ---------------------------------------------------------------------------
-  // Twiddle exponents, one table per lane for the cross twiddle, else one shared
-  // ---------------------------------------------------------------------------
-  function automatic int table_index(input int lane, input int u);
-    int exponent;
-    if (CROSS) begin
-      exponent = lane * bit_reverse(u, POINT_BITS);
-    end else begin
-      exponent = ((u % SPAN) >= SPAN / 2) ? (u % (SPAN / 2)) * (gsv_pkg::NFFT / SPAN) : 0;
-    end
-    if (INVERSE) exponent = -exponent;
-    return ((exponent % gsv_pkg::NFFT) + gsv_pkg::NFFT) % gsv_pkg::NFFT;
-  endfunction
+  localparam int GROUP = (LANES < 8) ? LANES : 8;
+  localparam int GROUPS = LANES / GROUP;
 
   // ---------------------------------------------------------------------------
   // Cycle within the block
@@ -58,67 +41,23 @@ module gsv_cdc_twiddle
   assign position = i_start ? '0 : count_r;
 
   // ---------------------------------------------------------------------------
-  // Multipliers
+  // Lane groups
   // ---------------------------------------------------------------------------
-  for (genvar t = 0; t < LANE_TABLES; t++) begin : g_table
-    table_t table_w;
-    cplx_t  factor;
-
-    for (genvar u = 0; u < POINTS; u++) begin : g_point
-      localparam int INDEX = table_index(t, u);
-      assign table_w[u] = twiddle_of(
-          quadrant_of(
-              INDEX
-          ),
-          gsv_cdc_sine_pkg::SINE[near_offset(
-              INDEX
-          )],
-          gsv_cdc_sine_pkg::SINE[far_offset(
-              INDEX)]
-      );
-    end
-
-    assign factor = table_w[position];
-  end
-
-  for (genvar l = 0; l < LANES; l++) begin : g_lane
-    cplx_t factor;
-    if (CROSS) begin : g_own
-      assign factor = g_table[l].factor;
-    end else begin : g_shared
-      assign factor = g_table[0].factor;
-    end
-
-    if (QUARTER) begin : g_turn
-      /* verilator lint_off UNUSEDSIGNAL */  // the turn needs no table value
-      cplx_t factor_unused;
-      /* verilator lint_on UNUSEDSIGNAL */
-      cplx_t data_r;
-
-      assign factor_unused = factor;
-
-      always_ff @(posedge i_clk) begin
-        if (position[1:0] != 2'd3) begin
-          data_r <= i_data[l];
-        end else if (INVERSE) begin
-          data_r.re <= saturate(-(DATA_W + 2)'(i_data[l].im));
-          data_r.im <= i_data[l].re;
-        end else begin
-          data_r.re <= i_data[l].im;
-          data_r.im <= saturate(-(DATA_W + 2)'(i_data[l].re));
-        end
-      end
-
-      assign o_data[l] = data_r;
-    end else begin : g_multiply
-      gsv_cdc_cmul u_cmul (
-          .i_clk    (i_clk),
-          .i_data   (i_data[l]),
-          .i_coef_re(factor.re),
-          .i_coef_im(factor.im),
-          .o_data   (o_data[l])
-      );
-    end
+  for (genvar g = 0; g < GROUPS; g++) begin : g_group
+    gsv_cdc_twiddle_group #(
+        .LANES     (GROUP),
+        .FIRST_LANE(g * GROUP),
+        .POINTS    (POINTS),
+        .SPAN      (SPAN),
+        .CROSS     (CROSS),
+        .INVERSE   (INVERSE)
+    ) u_group (
+        .i_clk     (i_clk),
+        .i_rst_n   (i_rst_n),
+        .i_position(position),
+        .i_data    (i_data[g*GROUP+:GROUP]),
+        .o_data    (o_data[g*GROUP+:GROUP])
+    );
   end
 
   // ---------------------------------------------------------------------------
@@ -138,5 +77,8 @@ module gsv_cdc_twiddle
   // ---------------------------------------------------------------------------
   a_start_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_start));
+
+  a_whole_groups :
+  assert property (@(posedge i_clk) LANES % GROUP == 0);
 
 endmodule
