@@ -24,12 +24,17 @@ module gsv_cdc_delay #(
     localparam int ADDR_W = $clog2(ROWS);
 
     logic [ADDR_W-1:0] pointer_r;
+    logic [ADDR_W-1:0] read_pointer;
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) pointer_r <= '0;
       else if (32'(pointer_r) == ROWS - 1) pointer_r <= '0;
       else pointer_r <= pointer_r + 1'b1;
     end
+
+    // Clamp the read address, so that a pointer left outside the rows by the
+    // power-up state reads a row and not an unknown value.
+    assign read_pointer = (32'(pointer_r) < ROWS) ? pointer_r : ADDR_W'(ROWS - 1);
 
     gsv_cdc_buffer #(
         .DEPTH  (ROWS),
@@ -41,7 +46,7 @@ module gsv_cdc_delay #(
         .i_waddr(pointer_r),
         .i_wdata(i_data),
         .i_ren  (i_rst_n),
-        .i_raddr(pointer_r),
+        .i_raddr(read_pointer),
         .o_rdata(o_data)
     );
 
