@@ -354,6 +354,25 @@ the tree before and after the change. It gave 127,329 and 127,436 cells,
 slack of -1,048 and -867 ps. The worst path ends in the NCO in both runs,
 and no path of the frequency measurement is among the five worst of either.
 
+The MIMO slice and the twiddles of the FFT core were split into modules after
+that pass, and the runs of the new modules were made alone, with a unit list
+that holds only their six lines. The MIMO run and the twiddle run keep the new
+modules as black boxes, and the lane group is the one that starts at lane 256.
+The table gives their figures, and every run meets the clock by the estimate.
+The rows ``mimo_slice`` and ``cdc_twiddle`` of the larger table further down
+are those of the modules before the split.
+
+=================  ==========  =========  ===============  ================
+Run                Cells       Registers  Estimate slack   Unrepaired slack
+=================  ==========  =========  ===============  ================
+cdc_twiddle_group  15,627      1,266      +6 ps            -282 ps
+cdc_twiddle        90          5          +125 ps          +2,184 ps
+mimo_fir_re        23,092      3,094      +3 ps            -580 ps
+mimo_fir_im        22,677      3,094      +6 ps            -589 ps
+mimo_out           426         114        +950 ps          +886 ps
+mimo               130,047     34,168     +335 ps          +341 ps
+=================  ==========  =========  ===============  ================
+
 .. list-table::
    :header-rows: 1
    :widths: 10 12 12 8 10 10 6 32
@@ -994,7 +1013,7 @@ again against the launch clock, the same stage shows 95.9 ps at the earliest
 (fast corner) and 200.8 ps at the latest (slow corner, at a register-file
 clock pin), so the minimum stays on the safe side for hold, while a launch as
 late as 200.8 ps would take up to 30 ps more from setup at the inputs, against
-a smallest setup slack of +415.8 ps in section 15.10.3.
+a smallest setup slack of +338.7 ps in section 15.10.3.
 Every unit of section 15.10.3 was laid out against the launch clock. The
 first 14 units of its table had passed before with input delays counted from
 the clock port, and were laid out again.
@@ -1071,22 +1090,27 @@ results are in section 15.10.3.
 Block               Stage modules at P = 8 and their layout
 ==================  ===============================================================
 FFT core            SDF stages (``gsv_cdc_sdf``, 32 lanes, delays of 64 down to 1,
-                    register files from delay 8 up), laid out: delays 64, 32, 16,
-                    8, 2 and 1, and delay 4 without a proof of equivalence.
+                    register files from delay 8 up), laid out: all seven.
                     Spatial stages (``gsv_cdc_spatial_stage``, 32 lanes, spans of
                     16 down to 1, a twiddle multiplier per lane above span 2),
-                    laid out: spans 16, 8, 4, 2 and 1. Temporal and cross
-                    twiddles (``gsv_cdc_twiddle``, 32 complex multipliers each,
-                    79,489 cells for the cross twiddle), not laid out. The inverse
-                    transform has the same stages in the other order, with the
-                    scaling on the other stages. Its spatial stages of span 16,
-                    8, 4 and 1 are laid out, and its others are not.
+                    laid out: all five. Twiddles (``gsv_cdc_twiddle``, 32 complex
+                    multipliers each) hold four lane groups of eight lanes
+                    (``gsv_cdc_twiddle_group``) with their tables and
+                    multipliers. The four groups of the cross twiddle (79,489
+                    cells flat) are laid out, and the groups of the temporal
+                    twiddles are not. The inverse transform has the same stages
+                    in the other order, with the scaling on the other stages.
+                    Its SDF stages, spatial stages and cross-twiddle groups are
+                    laid out.
 Frequency           NCO (``foe_nco``), rotator of two symbols (``foe_rotate``),
 estimator           loop CORDIC (``foe_cordic``), beat-sum tree (``foe_tree``)
                     and sine table (``carrier_sincos``), laid out. The estimator
                     (``gsv_foe_est``) holds 18 CORDICs (as ``carrier_cordic``),
                     18 sine tables and the two beat-sum trees besides its own logic,
                     and is not laid out.
+MIMO slice          Real and imaginary parts of the four filters (``gsv_mimo_fir``,
+                    31 taps each) and the two outputs (``gsv_mimo_out``), laid
+                    out. The slice holds nothing besides them.
 Phase stage         CORDIC (``carrier_cordic``), sine table (``carrier_sincos``),
                     window (``cpe_window``) and unwrap (``cpe_unwrap``), laid
                     out. The second stage (``gsv_cpe_refine``) is 85,522 cells
@@ -1095,15 +1119,12 @@ Phase stage         CORDIC (``carrier_cordic``), sine table (``carrier_sincos``)
                     those of ``carrier_rotate``. The second stage itself is not.
 ==================  ===============================================================
 
-The Farrow interpolator (121,442 cells) holds no module below it, the timing
-detector (90,262 without its adder trees) only its adder trees and one
-CORDIC, the MIMO slice (167,027) only its adder trees, and the twiddles of the
-FFT core only their complex multipliers. Most of their logic is therefore in
-no module of 40,000 cells or fewer. They need a split in the RTL, or
-abstracts of the modules they hold, before layout. The MIMO slice does not
-depend on P, and a smaller tap count needs the tap count as a parameter in
-place of the package constant. The coefficient generator and the adaptation
-must be split further too.
+The Farrow interpolator (121,442 cells) holds no module below it, and the
+timing detector (90,262 without its adder trees) only its adder trees and one
+CORDIC. Most of their logic is therefore in no module of 40,000 cells or
+fewer. They need a split in the RTL, or abstracts of the modules they hold,
+before layout. The coefficient generator and the adaptation must be split
+further too.
 
 15.10.3 Results
 ===============
@@ -1289,6 +1310,14 @@ netlist that the layout starts from.
      - 0, 0 of 22,804
      - proved
      - 2.5 min, 480 MB
+   * - SDF stage, delay 4 (``cdc_fft_sdf4``)
+     - 20,433 (5,130)
+     - 105.8, 33 %
+     - +1,248.1 / +1,773.0
+     - +30.2 / +36.5
+     - 0, 0 of 26,335
+     - proved
+     - 3.0 min, 506 MB
    * - SDF stage, delay 2 (``cdc_fft_sdf2``)
      - 14,232 (3,077)
      - 86.8, 34 %
@@ -1369,6 +1398,14 @@ netlist that the layout starts from.
      - 0, 0 of 17,644
      - proved
      - 1.6 min, 1,275 MB
+   * - Inverse spatial stage, span 2 (``cdc_ifft_spatial2``)
+     - 5,307 (1,024)
+     - 54.7, 37 %
+     - +1,077.4 / +1,675.2
+     - +84.3 / +90.7
+     - 0, 0 of 9,420
+     - proved
+     - 2.6 min, 277 MB
    * - Inverse spatial stage, span 1 (``cdc_ifft_spatial1``)
      - 4,031 (1,024)
      - 55.0, 32 %
@@ -1377,6 +1414,150 @@ netlist that the layout starts from.
      - 0, 0 of 8,140
      - proved
      - 0.9 min, 405 MB
+   * - Inverse SDF stage, delay 64 (``cdc_ifft_sdf64``)
+     - 11,919 (1,102), 16 macros
+     - 136.1, 35 %
+     - +976.2 / +1,618.2
+     - +53.8 / +27.1
+     - 0, 0 of 24,623
+     - proved
+     - 1.9 min, 496 MB
+   * - Inverse SDF stage, delay 32 (``cdc_ifft_sdf32``)
+     - 8,332 (1,068), 23 macros
+     - 112.3, 35 %
+     - +1,079.4 / +1,669.9
+     - +46.0 / +11.2
+     - 0, 0 of 17,996
+     - proved
+     - 1.6 min, 443 MB
+   * - Inverse SDF stage, delay 16 (``cdc_ifft_sdf16``)
+     - 11,790 (1,050), 23 macros
+     - 116.8, 35 %
+     - +1,021.2 / +1,630.8
+     - +44.5 / +34.0
+     - 0, 0 of 22,889
+     - proved
+     - 2.3 min, 484 MB
+   * - Inverse SDF stage, delay 8 (``cdc_ifft_sdf8``)
+     - 8,234 (1,040), 23 macros
+     - 112.1, 35 %
+     - +1,125.5 / +1,678.0
+     - +40.9 / +30.6
+     - 0, 0 of 18,112
+     - proved
+     - 2.2 min, 465 MB
+   * - Inverse SDF stage, delay 4 (``cdc_ifft_sdf4``)
+     - 24,000 (5,130)
+     - 110.8, 33 %
+     - +1,216.5 / +1,744.0
+     - +22.2 / +36.2
+     - 0, 0 of 29,966
+     - proved
+     - 1.7 min, 542 MB
+   * - Inverse SDF stage, delay 2 (``cdc_ifft_sdf2``)
+     - 11,030 (3,077)
+     - 81.1, 34 %
+     - +1,225.8 / +1,756.9
+     - +18.9 / +15.7
+     - 0, 0 of 16,335
+     - proved
+     - 1.3 min, 363 MB
+   * - Inverse SDF stage, delay 1 (``cdc_ifft_sdf1``)
+     - 12,636 (2,051)
+     - 80.4, 35 %
+     - +1,159.2 / +1,717.5
+     - +28.4 / +31.4
+     - 0, 0 of 18,527
+     - proved
+     - 2.5 min, 377 MB
+   * - Cross-twiddle group, lanes 0 to 7 (``cdc_fft_cross0``)
+     - 15,030 (1,143)
+     - 87.7, 32 %
+     - +390.5 / +1,338.8
+     - +48.9 / +20.1
+     - 0, 0 of 19,967
+     - proved
+     - 8.3 min, 453 MB
+   * - Cross-twiddle group, lanes 8 to 15 (``cdc_fft_cross1``)
+     - 18,146 (1,271)
+     - 95.7, 32 %
+     - +362.1 / +1,329.5
+     - +86.1 / +48.1
+     - 0, 0 of 23,671
+     - proved
+     - 5.2 min, 513 MB
+   * - Cross-twiddle group, lanes 16 to 23 (``cdc_fft_cross2``)
+     - 18,325 (1,272)
+     - 96.1, 32 %
+     - +361.0 / +1,326.2
+     - +85.3 / +47.5
+     - 0, 0 of 23,853
+     - proved
+     - 5.3 min, 513 MB
+   * - Cross-twiddle group, lanes 24 to 31 (``cdc_fft_cross3``)
+     - 18,575 (1,276)
+     - 96.6, 32 %
+     - +352.2 / +1,330.6
+     - +48.3 / +44.8
+     - 0, 0 of 24,084
+     - proved
+     - 4.4 min, 519 MB
+   * - Inverse cross-twiddle group, lanes 0 to 7 (``cdc_ifft_cross0``)
+     - 14,899 (1,143)
+     - 87.2, 32 %
+     - +382.6 / +1,337.3
+     - +46.1 / +18.7
+     - 0, 0 of 19,671
+     - proved
+     - 4.1 min, 451 MB
+   * - Inverse cross-twiddle group, lanes 8 to 15 (``cdc_ifft_cross1``)
+     - 18,167 (1,269)
+     - 95.8, 32 %
+     - +395.2 / +1,338.2
+     - +81.9 / +43.6
+     - 0, 0 of 23,745
+     - proved
+     - 5.8 min, 521 MB
+   * - Inverse cross-twiddle group, lanes 16 to 23 (``cdc_ifft_cross2``)
+     - 18,390 (1,277)
+     - 96.3, 32 %
+     - +370.2 / +1,335.9
+     - +79.0 / +43.0
+     - 0, 0 of 24,034
+     - proved
+     - 6.2 min, 528 MB
+   * - Inverse cross-twiddle group, lanes 24 to 31 (``cdc_ifft_cross3``)
+     - 18,725 (1,276)
+     - 96.7, 32 %
+     - +338.7 / +1,318.9
+     - +78.1 / +47.2
+     - 0, 0 of 24,076
+     - proved
+     - 5.2 min, 524 MB
+   * - MIMO filter, real part (``mimo_fir_re``)
+     - 21,658 (3,094)
+     - 107.9, 32 %
+     - +817.3 / +1,555.8
+     - +37.8 / +16.5
+     - 0, 0 of 30,727
+     - proved
+     - 2.6 min, 532 MB
+   * - MIMO filter, imaginary part (``mimo_fir_im``)
+     - 21,567 (3,094)
+     - 107.8, 32 %
+     - +838.7 / +1,563.7
+     - +39.5 / +17.1
+     - 0, 0 of 30,631
+     - proved
+     - 2.8 min, 530 MB
+   * - MIMO output (``mimo_out``)
+     - 394 (114)
+     - 18.2, 38 %
+     - +764.1 / +1,518.6
+     - +31.4 / +28.2
+     - 0, 0 of 729
+     - proved
+     - 1.2 min, 191 MB
    * - Frequency NCO (``foe_nco``)
      - 1,488 (548)
      - 34.3, 33 %
@@ -1456,8 +1637,10 @@ netlist proved equal to its RTL.
 
 The worst setup path at the slow corner is in most units an input port or a
 register that feeds a product or an adder chain. Setup is closest in the
-complex multiplier (+415.8 ps from an input port to a product, 64 ps less than
-against the clock port), the monitors (+432.8 ps from the tap read data to
+lane groups of the cross twiddle (+338.7 ps to +395.2 ps from the position
+input through the twiddle table to a product), the complex multiplier
+(+415.8 ps from an input port to a product, 64 ps less than against the
+clock port), the monitors (+432.8 ps from the tap read data to
 the tap-analysis product), the frequency NCO (+525.0 ps from the beat count to
 the base phase), the AGC (+535.6 ps from an input port to a product), the
 control unit (+615.3 ps in the sequencer's window sum) and the demapper slot
@@ -1466,6 +1649,15 @@ the write-data registers to the register files), the inverse spatial stages
 of span 16 and 8 (+10.7 ps and +11.2 ps), the forward one of span 16
 (+11.7 ps), the monitors (+12.8 ps) and the Gram-Schmidt stage (+13.2 ps),
 each from a register.
+
+The SDF stage of delay 4 holds its three rows in flops at P = 8, read and
+written at a pointer that counts from 0 to 2 after reset. From a power-up
+with the pointer at 3 the RTL read an unknown value, and the equivalence check
+found no relation between the registers of the two netlists, so it ended
+undecided. The read address of the delay line is now held to the last row
+from such a state, which costs one cell, and the check proves the stage. The
+stages of delay 8 and more read register files, which have rows at every
+pointer value.
 
 The table lists the units that were laid out without passing, with the
 reason.
@@ -1479,14 +1671,6 @@ Frame sync              85,000      556 route DRC violations at a core
                                     extraction refused 10 nets that touch
                                     another, so neither timing nor equivalence
                                     was reached
-SDF stage, delay 4      20,432      routed with no DRC violation, setup +1,227.4 /
-(``cdc_fft_sdf4``)                  +1,760.0 ps, hold +24.5 / +35.5 ps, but the
-                                    equivalence check ended undecided (exit 2):
-                                    it found no relation between the registers of
-                                    the two netlists from an arbitrary start. A
-                                    job that starts both from one cycle of
-                                    ``i_rst_n`` low proved them equal, which the
-                                    check of ``make pnr`` does not count
 ======================  ==========  ===============================================
 
 The deframer registers its rounded input bus and writes it into 20 register

@@ -143,7 +143,7 @@ The table lists the figures measured so far, each with the test (run by
 | Mutants | 31 rows in CI: 28 caught by their tests, M08 and M18 waived with reasons, M25 proved equivalent (known issue 7) | every one caught, proved equivalent or among at most two waived | `make mutants`, table in `dv/mutants/mutants.tsv` |
 | Every interrupt source with its enable, write-one-to-clear and o_irq, at the top | passes; LOCKED at the first attempt after 139,264 symbols | specified behaviour | `top_interrupts` |
 | Netlist from synthesis in place of a unit's RTL in `top_clean`, started from X | control, timing loop and output port: every control output known after reset, LOCKED after 100,992 symbols, no bit error in 483,840; other units not run (known issue 9) | every control output known after reset | `make gate GATE_UNIT=ctrl`, `tr_loop`, `out` |
-| Layout at P = 8, ASAP7, 3.0 ns, unit by unit | 40 units and stage modules: every net routed, no router DRC violation, no negative setup or hold slack at either corner, routed netlist proved equal to the RTL (table below); the rest are listed in known issue 9 | no violation, no negative slack | `make pnr` |
+| Layout at P = 8, ASAP7, 3.0 ns, unit by unit | 60 units and stage modules: every net routed, no router DRC violation, no negative setup or hold slack at either corner, routed netlist proved equal to the RTL (table below); the rest are listed in known issue 9 | no violation, no negative slack | `make pnr` |
 | Synthesis, P = 128, ASAP7 slow corner, 3.0 ns, by unit | see below | no negative slack | `make synth` |
 
 Synthesis runs unit by unit, with each replicated slice synthesized once at
@@ -207,6 +207,7 @@ checks cover both P = 16 and P = 128.
 | Forward SDF stage, 32 (`cdc_fft_sdf32`) | 11,817 | +1,073.5 / +1,660.2 | +48.2 / +14.8 |
 | Forward SDF stage, 16 (`cdc_fft_sdf16`) | 8,270 | +1,082.4 / +1,666.7 | +43.7 / +30.7 |
 | Forward SDF stage, 8 (`cdc_fft_sdf8`) | 11,763 | +1,045.4 / +1,643.5 | +28.6 / +28.7 |
+| Forward SDF stage, 4 (`cdc_fft_sdf4`) | 20,433 | +1,248.1 / +1,773.0 | +30.2 / +36.5 |
 | Forward SDF stage, 2 (`cdc_fft_sdf2`) | 14,232 | +1,197.1 / +1,730.6 | +25.4 / +16.2 |
 | Forward SDF stage, 1 (`cdc_fft_sdf1`) | 9,092 | +1,245.3 / +1,760.2 | +26.4 / +42.8 |
 | Forward spatial stage, span 16 (`cdc_fft_spatial16`) | 15,913 | +1,055.7 / +1,690.6 | +40.6 / +11.7 |
@@ -217,7 +218,26 @@ checks cover both P = 16 and P = 128.
 | Inverse spatial stage, span 16 (`cdc_ifft_spatial16`) | 14,688 | +1,084.1 / +1,770.7 | +20.1 / +10.7 |
 | Inverse spatial stage, span 8 (`cdc_ifft_spatial8`) | 14,180 | +1,148.4 / +1,720.4 | +21.1 / +11.2 |
 | Inverse spatial stage, span 4 (`cdc_ifft_spatial4`) | 11,163 | +1,257.0 / +1,772.1 | +31.5 / +15.9 |
+| Inverse spatial stage, span 2 (`cdc_ifft_spatial2`) | 5,307 | +1,077.4 / +1,675.2 | +84.3 / +90.7 |
 | Inverse spatial stage, span 1 (`cdc_ifft_spatial1`) | 4,031 | +1,236.8 / +1,761.3 | +65.0 / +84.3 |
+| Inverse SDF stage, 64 (`cdc_ifft_sdf64`) | 11,919 | +976.2 / +1,618.2 | +53.8 / +27.1 |
+| Inverse SDF stage, 32 (`cdc_ifft_sdf32`) | 8,332 | +1,079.4 / +1,669.9 | +46.0 / +11.2 |
+| Inverse SDF stage, 16 (`cdc_ifft_sdf16`) | 11,790 | +1,021.2 / +1,630.8 | +44.5 / +34.0 |
+| Inverse SDF stage, 8 (`cdc_ifft_sdf8`) | 8,234 | +1,125.5 / +1,678.0 | +40.9 / +30.6 |
+| Inverse SDF stage, 4 (`cdc_ifft_sdf4`) | 24,000 | +1,216.5 / +1,744.0 | +22.2 / +36.2 |
+| Inverse SDF stage, 2 (`cdc_ifft_sdf2`) | 11,030 | +1,225.8 / +1,756.9 | +18.9 / +15.7 |
+| Inverse SDF stage, 1 (`cdc_ifft_sdf1`) | 12,636 | +1,159.2 / +1,717.5 | +28.4 / +31.4 |
+| Cross-twiddle group, lanes 0 to 7 (`cdc_fft_cross0`) | 15,030 | +390.5 / +1,338.8 | +48.9 / +20.1 |
+| Cross-twiddle group, lanes 8 to 15 (`cdc_fft_cross1`) | 18,146 | +362.1 / +1,329.5 | +86.1 / +48.1 |
+| Cross-twiddle group, lanes 16 to 23 (`cdc_fft_cross2`) | 18,325 | +361.0 / +1,326.2 | +85.3 / +47.5 |
+| Cross-twiddle group, lanes 24 to 31 (`cdc_fft_cross3`) | 18,575 | +352.2 / +1,330.6 | +48.3 / +44.8 |
+| Inverse cross-twiddle group, lanes 0 to 7 (`cdc_ifft_cross0`) | 14,899 | +382.6 / +1,337.3 | +46.1 / +18.7 |
+| Inverse cross-twiddle group, lanes 8 to 15 (`cdc_ifft_cross1`) | 18,167 | +395.2 / +1,338.2 | +81.9 / +43.6 |
+| Inverse cross-twiddle group, lanes 16 to 23 (`cdc_ifft_cross2`) | 18,390 | +370.2 / +1,335.9 | +79.0 / +43.0 |
+| Inverse cross-twiddle group, lanes 24 to 31 (`cdc_ifft_cross3`) | 18,725 | +338.7 / +1,318.9 | +78.1 / +47.2 |
+| MIMO filter, real part (`mimo_fir_re`) | 21,658 | +817.3 / +1,555.8 | +37.8 / +16.5 |
+| MIMO filter, imaginary part (`mimo_fir_im`) | 21,567 | +838.7 / +1,563.7 | +39.5 / +17.1 |
+| MIMO output (`mimo_out`) | 394 | +764.1 / +1,518.6 | +31.4 / +28.2 |
 | Frequency NCO (`foe_nco`) | 1,488 | +525.0 / +1,389.9 | +45.1 / +17.2 |
 | Frequency rotator (`foe_rotate`) | 3,734 | +1,210.8 / +2,128.5 | +34.6 / +18.0 |
 | Frequency CORDIC (`foe_cordic`) | 3,536 | +1,388.2 / +1,942.1 | +50.0 / +21.5 |
@@ -313,16 +333,14 @@ KNOWN tests are from the last `.ci/run`.
    until the reset reaches their drivers.
 9. Implementation. Frame sync's block tick (-4,965 ps unrepaired) and the
    phase estimator's delay-line address (-13.4 ns unrepaired, 52 macros) must be
-   buffered in layout. Layout passes for the 40 units and stage modules of the
-   table. Not laid out: the FFT core's twiddle stage (79,489 cells flat), the
-   Farrow interpolator (121,000), the timing detector (90,000) and the MIMO
-   slice (167,000), which have no sub-module under 40,000 cells and need an RTL
-   split; the inverse SDF stages and the inverse spatial stage of span 2; the
-   logic of the frequency estimator and phase stage around their laid-out stage
-   modules; the coefficient generator and the adaptation, changed in this
-   release. `cdc_fft_sdf4` routes with no DRC violation and positive slack, but
-   the equivalence proof ends undecided. Frame sync (85,000 cells) routed with
-   556 DRC violations before and was not run again. The input delays count
+   buffered in layout. Layout passes for the 60 units and stage modules of the
+   table. Not laid out: the Farrow interpolator (121,000 cells) and the timing
+   detector (90,000), which have no sub-module under 40,000 cells and need an
+   RTL split; the lane groups of the FFT core's temporal twiddles; the logic of
+   the frequency estimator and phase stage around their laid-out stage modules;
+   the coefficient generator and the adaptation, changed in this release.
+   Frame sync (85,000 cells) routed with 556 DRC violations before and was
+   not run again. The input delays count
    from a launch clock carrying 80 to 171 ps of insertion delay, measured on a
    laid-out stage, and the framer's 128-row register file is read from an
    abstract whose M4 supply straps end 72 nm from its pins, as those of the
