@@ -1279,37 +1279,37 @@ netlist that the layout starts from.
      - proved
      - 3.9 min, 440 MB
    * - SDF stage, delay 64 (``cdc_fft_sdf64``)
-     - 8,371 (1,102), 16 macros
-     - 132.1, 35 %
-     - +1,070.0 / +1,658.6
-     - +28.2 / +31.2
-     - 0, 0 of 20,330
+     - 8,358 (1,102), 16 macros
+     - 132.1, 34 %
+     - +1,036.3 / +1,653.7
+     - +49.2 / +11.9
+     - 0, 0 of 19,214
      - proved
-     - 3.2 min, 485 MB
+     - 1.2 min, 459 MB
    * - SDF stage, delay 32 (``cdc_fft_sdf32``)
-     - 11,817 (1,068), 23 macros
-     - 116.9, 35 %
-     - +1,073.5 / +1,660.2
-     - +48.2 / +14.8
-     - 0, 0 of 22,408
+     - 11,843 (1,068), 23 macros
+     - 116.9, 36 %
+     - +1,016.6 / +1,634.9
+     - +44.2 / +8.3
+     - 0, 0 of 23,774
      - proved
-     - 2.6 min, 472 MB
+     - 1.5 min, 474 MB
    * - SDF stage, delay 16 (``cdc_fft_sdf16``)
-     - 8,270 (1,050), 23 macros
-     - 112.2, 34 %
-     - +1,082.4 / +1,666.7
-     - +43.7 / +30.7
-     - 0, 0 of 17,706
+     - 8,285 (1,050), 23 macros
+     - 112.2, 35 %
+     - +1,099.4 / +1,665.8
+     - +39.1 / +18.5
+     - 0, 0 of 18,217
      - proved
-     - 1.0 min, 458 MB
+     - 1.5 min, 463 MB
    * - SDF stage, delay 8 (``cdc_fft_sdf8``)
-     - 11,763 (1,040), 23 macros
+     - 11,751 (1,040), 23 macros
      - 116.7, 35 %
-     - +1,045.4 / +1,643.5
-     - +28.6 / +28.7
-     - 0, 0 of 22,804
+     - +1,043.2 / +1,650.8
+     - +44.1 / +21.7
+     - 0, 0 of 22,357
      - proved
-     - 2.5 min, 480 MB
+     - 1.6 min, 490 MB
    * - SDF stage, delay 4 (``cdc_fft_sdf4``)
      - 20,433 (5,130)
      - 105.8, 33 %
@@ -1645,8 +1645,10 @@ the tap-analysis product), the frequency NCO (+525.0 ps from the beat count to
 the base phase), the AGC (+535.6 ps from an input port to a product), the
 control unit (+615.3 ps in the sequencer's window sum) and the demapper slot
 (+640.4 ps). Hold is closest at the fast corner, in the deframer (+8.1 ps from
-the write-data registers to the register files), the inverse spatial stages
-of span 16 and 8 (+10.7 ps and +11.2 ps), the forward one of span 16
+the write-data registers to the register files), the forward SDF stage of
+delay 32 (+8.3 ps from the delay-line pointer to a register file), the
+inverse spatial stages of span 16 and 8 (+10.7 ps and +11.2 ps), the inverse
+SDF stage of delay 32 (+11.2 ps), the forward spatial stage of span 16
 (+11.7 ps), the monitors (+12.8 ps) and the Gram-Schmidt stage (+13.2 ps),
 each from a register.
 
@@ -1657,7 +1659,8 @@ found no relation between the registers of the two netlists, so it ended
 undecided. The read address of the delay line is now held to the last row
 from such a state, which costs one cell, and the check proves the stage. The
 stages of delay 8 and more read register files, which have rows at every
-pointer value.
+pointer value. The forward stages of delay 8 to 64 were laid out again after
+this change, and their rows of the table are from that run.
 
 The table lists the units that were laid out without passing, with the
 reason.

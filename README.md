@@ -203,10 +203,10 @@ checks cover both P = 16 and P = 128.
 | Compensator complex multiply (`cdc_cmul`) | 1,884 | +415.8 / +1,356.9 | +81.0 / +49.4 |
 | Compensator framer (`cdc_framer`) | 906 | +1,007.6 / +1,340.5 | +62.8 / +48.6 |
 | Compensator deframer (`cdc_deframer`) | 9,838 | +1,813.6 / +2,040.0 | +36.7 / +8.1 |
-| Forward SDF stage, 64 (`cdc_fft_sdf64`) | 8,371 | +1,070.0 / +1,658.6 | +28.2 / +31.2 |
-| Forward SDF stage, 32 (`cdc_fft_sdf32`) | 11,817 | +1,073.5 / +1,660.2 | +48.2 / +14.8 |
-| Forward SDF stage, 16 (`cdc_fft_sdf16`) | 8,270 | +1,082.4 / +1,666.7 | +43.7 / +30.7 |
-| Forward SDF stage, 8 (`cdc_fft_sdf8`) | 11,763 | +1,045.4 / +1,643.5 | +28.6 / +28.7 |
+| Forward SDF stage, 64 (`cdc_fft_sdf64`) | 8,358 | +1,036.3 / +1,653.7 | +49.2 / +11.9 |
+| Forward SDF stage, 32 (`cdc_fft_sdf32`) | 11,843 | +1,016.6 / +1,634.9 | +44.2 / +8.3 |
+| Forward SDF stage, 16 (`cdc_fft_sdf16`) | 8,285 | +1,099.4 / +1,665.8 | +39.1 / +18.5 |
+| Forward SDF stage, 8 (`cdc_fft_sdf8`) | 11,751 | +1,043.2 / +1,650.8 | +44.1 / +21.7 |
 | Forward SDF stage, 4 (`cdc_fft_sdf4`) | 20,433 | +1,248.1 / +1,773.0 | +30.2 / +36.5 |
 | Forward SDF stage, 2 (`cdc_fft_sdf2`) | 14,232 | +1,197.1 / +1,730.6 | +25.4 / +16.2 |
 | Forward SDF stage, 1 (`cdc_fft_sdf1`) | 9,092 | +1,245.3 / +1,760.2 | +26.4 / +42.8 |
