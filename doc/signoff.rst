@@ -1097,11 +1097,11 @@ FFT core            SDF stages (``gsv_cdc_sdf``, 32 lanes, delays of 64 down to 
                     multipliers each) hold four lane groups of eight lanes
                     (``gsv_cdc_twiddle_group``) with their tables and
                     multipliers. The four groups of the cross twiddle (79,489
-                    cells flat) are laid out, and the groups of the temporal
-                    twiddles are not. The inverse transform has the same stages
-                    in the other order, with the scaling on the other stages.
-                    Its SDF stages, spatial stages and cross-twiddle groups are
-                    laid out.
+                    cells flat) are laid out. The groups of a temporal twiddle
+                    share one table and are alike, so one group of each is
+                    laid out. The inverse transform has the same stages in the
+                    other order, with the scaling on the other stages. All its
+                    stages and twiddle groups are laid out.
 Frequency           NCO (``foe_nco``), rotator of two symbols (``foe_rotate``),
 estimator           loop CORDIC (``foe_cordic``), beat-sum tree (``foe_tree``)
                     and sine table (``carrier_sincos``), laid out. The estimator
@@ -1534,6 +1534,102 @@ netlist that the layout starts from.
      - 0, 0 of 24,076
      - proved
      - 5.2 min, 524 MB
+   * - Temporal twiddle group, span 128 (``cdc_fft_twiddle128``)
+     - 15,594 (1,272)
+     - 91.4, 32 %
+     - +368.2 / +1,329.8
+     - +79.2 / +46.6
+     - 0, 0 of 21,391
+     - proved
+     - 2.0 min, 491 MB
+   * - Temporal twiddle group, span 64 (``cdc_fft_twiddle64``)
+     - 14,352 (1,272)
+     - 89.2, 33 %
+     - +380.9 / +1,333.1
+     - +79.8 / +44.9
+     - 0, 0 of 20,192
+     - proved
+     - 1.4 min, 481 MB
+   * - Temporal twiddle group, span 32 (``cdc_fft_twiddle32``)
+     - 13,899 (1,269)
+     - 87.8, 33 %
+     - +364.2 / +1,333.6
+     - +90.8 / +44.0
+     - 0, 0 of 19,776
+     - proved
+     - 1.9 min, 465 MB
+   * - Temporal twiddle group, span 16 (``cdc_fft_twiddle16``)
+     - 13,382 (1,269)
+     - 83.8, 32 %
+     - +410.0 / +1,362.7
+     - +75.4 / +46.5
+     - 0, 0 of 18,469
+     - proved
+     - 1.6 min, 411 MB
+   * - Temporal twiddle group, span 8 (``cdc_fft_twiddle8``)
+     - 8,673 (1,218)
+     - 69.8, 32 %
+     - +538.0 / +1,414.9
+     - +72.5 / +48.8
+     - 0, 0 of 12,471
+     - proved
+     - 3.3 min, 328 MB
+   * - Temporal twiddle group, span 4 (``cdc_fft_twiddle4``)
+     - 961 (256)
+     - 25.2, 41 %
+     - +1,657.5 / +1,954.9
+     - +55.2 / +90.0
+     - 0, 0 of 1,770
+     - proved
+     - 1.5 min, 216 MB
+   * - Inverse temporal twiddle group, span 128 (``cdc_ifft_twiddle128``)
+     - 15,556 (1,272)
+     - 91.4, 32 %
+     - +382.8 / +1,337.1
+     - +80.5 / +47.3
+     - 0, 0 of 21,341
+     - proved
+     - 2.2 min, 484 MB
+   * - Inverse temporal twiddle group, span 64 (``cdc_ifft_twiddle64``)
+     - 14,299 (1,272)
+     - 89.1, 33 %
+     - +382.0 / +1,341.1
+     - +82.3 / +41.7
+     - 0, 0 of 20,151
+     - proved
+     - 1.2 min, 482 MB
+   * - Inverse temporal twiddle group, span 32 (``cdc_ifft_twiddle32``)
+     - 14,020 (1,272)
+     - 88.2, 33 %
+     - +444.7 / +1,363.9
+     - +76.3 / +44.5
+     - 0, 0 of 19,754
+     - proved
+     - 2.2 min, 469 MB
+   * - Inverse temporal twiddle group, span 16 (``cdc_ifft_twiddle16``)
+     - 12,732 (1,268)
+     - 82.3, 32 %
+     - +504.1 / +1,396.3
+     - +74.9 / +46.3
+     - 0, 0 of 17,578
+     - proved
+     - 1.4 min, 411 MB
+   * - Inverse temporal twiddle group, span 8 (``cdc_ifft_twiddle8``)
+     - 9,071 (1,226)
+     - 71.2, 32 %
+     - +614.0 / +1,445.7
+     - +71.7 / +37.7
+     - 0, 0 of 13,050
+     - proved
+     - 2.7 min, 326 MB
+   * - Inverse temporal twiddle group, span 4 (``cdc_ifft_twiddle4``)
+     - 962 (256)
+     - 25.2, 41 %
+     - +1,661.7 / +1,960.2
+     - +42.8 / +81.5
+     - 0, 0 of 1,769
+     - proved
+     - 1.1 min, 216 MB
    * - MIMO filter, real part (``mimo_fir_re``)
      - 21,658 (3,094)
      - 107.9, 32 %
@@ -1637,7 +1733,7 @@ netlist proved equal to its RTL.
 
 The worst setup path at the slow corner is in most units an input port or a
 register that feeds a product or an adder chain. Setup is closest in the
-lane groups of the cross twiddle (+338.7 ps to +395.2 ps from the position
+twiddle lane groups (+338.7 ps to +614.0 ps above span 4, from the position
 input through the twiddle table to a product), the complex multiplier
 (+415.8 ps from an input port to a product, 64 ps less than against the
 clock port), the monitors (+432.8 ps from the tap read data to

@@ -143,7 +143,7 @@ The table lists the figures measured so far, each with the test (run by
 | Mutants | 31 rows in CI: 28 caught by their tests, M08 and M18 waived with reasons, M25 proved equivalent (known issue 7) | every one caught, proved equivalent or among at most two waived | `make mutants`, table in `dv/mutants/mutants.tsv` |
 | Every interrupt source with its enable, write-one-to-clear and o_irq, at the top | passes; LOCKED at the first attempt after 139,264 symbols | specified behaviour | `top_interrupts` |
 | Netlist from synthesis in place of a unit's RTL in `top_clean`, started from X | control, timing loop and output port: every control output known after reset, LOCKED after 100,992 symbols, no bit error in 483,840; other units not run (known issue 9) | every control output known after reset | `make gate GATE_UNIT=ctrl`, `tr_loop`, `out` |
-| Layout at P = 8, ASAP7, 3.0 ns, unit by unit | 60 units and stage modules: every net routed, no router DRC violation, no negative setup or hold slack at either corner, routed netlist proved equal to the RTL (table below); the rest are listed in known issue 9 | no violation, no negative slack | `make pnr` |
+| Layout at P = 8, ASAP7, 3.0 ns, unit by unit | 72 units and stage modules: every net routed, no router DRC violation, no negative setup or hold slack at either corner, routed netlist proved equal to the RTL (table below); the rest are listed in known issue 9 | no violation, no negative slack | `make pnr` |
 | Synthesis, P = 128, ASAP7 slow corner, 3.0 ns, by unit | see below | no negative slack | `make synth` |
 
 Synthesis runs unit by unit, with each replicated slice synthesized once at
@@ -235,6 +235,18 @@ checks cover both P = 16 and P = 128.
 | Inverse cross-twiddle group, lanes 8 to 15 (`cdc_ifft_cross1`) | 18,167 | +395.2 / +1,338.2 | +81.9 / +43.6 |
 | Inverse cross-twiddle group, lanes 16 to 23 (`cdc_ifft_cross2`) | 18,390 | +370.2 / +1,335.9 | +79.0 / +43.0 |
 | Inverse cross-twiddle group, lanes 24 to 31 (`cdc_ifft_cross3`) | 18,725 | +338.7 / +1,318.9 | +78.1 / +47.2 |
+| Temporal twiddle group, span 128 (`cdc_fft_twiddle128`) | 15,594 | +368.2 / +1,329.8 | +79.2 / +46.6 |
+| Temporal twiddle group, span 64 (`cdc_fft_twiddle64`) | 14,352 | +380.9 / +1,333.1 | +79.8 / +44.9 |
+| Temporal twiddle group, span 32 (`cdc_fft_twiddle32`) | 13,899 | +364.2 / +1,333.6 | +90.8 / +44.0 |
+| Temporal twiddle group, span 16 (`cdc_fft_twiddle16`) | 13,382 | +410.0 / +1,362.7 | +75.4 / +46.5 |
+| Temporal twiddle group, span 8 (`cdc_fft_twiddle8`) | 8,673 | +538.0 / +1,414.9 | +72.5 / +48.8 |
+| Temporal twiddle group, span 4 (`cdc_fft_twiddle4`) | 961 | +1,657.5 / +1,954.9 | +55.2 / +90.0 |
+| Inverse temporal twiddle group, span 128 (`cdc_ifft_twiddle128`) | 15,556 | +382.8 / +1,337.1 | +80.5 / +47.3 |
+| Inverse temporal twiddle group, span 64 (`cdc_ifft_twiddle64`) | 14,299 | +382.0 / +1,341.1 | +82.3 / +41.7 |
+| Inverse temporal twiddle group, span 32 (`cdc_ifft_twiddle32`) | 14,020 | +444.7 / +1,363.9 | +76.3 / +44.5 |
+| Inverse temporal twiddle group, span 16 (`cdc_ifft_twiddle16`) | 12,732 | +504.1 / +1,396.3 | +74.9 / +46.3 |
+| Inverse temporal twiddle group, span 8 (`cdc_ifft_twiddle8`) | 9,071 | +614.0 / +1,445.7 | +71.7 / +37.7 |
+| Inverse temporal twiddle group, span 4 (`cdc_ifft_twiddle4`) | 962 | +1,661.7 / +1,960.2 | +42.8 / +81.5 |
 | MIMO filter, real part (`mimo_fir_re`) | 21,658 | +817.3 / +1,555.8 | +37.8 / +16.5 |
 | MIMO filter, imaginary part (`mimo_fir_im`) | 21,567 | +838.7 / +1,563.7 | +39.5 / +17.1 |
 | MIMO output (`mimo_out`) | 394 | +764.1 / +1,518.6 | +31.4 / +28.2 |
@@ -333,12 +345,12 @@ KNOWN tests are from the last `.ci/run`.
    until the reset reaches their drivers.
 9. Implementation. Frame sync's block tick (-4,965 ps unrepaired) and the
    phase estimator's delay-line address (-13.4 ns unrepaired, 52 macros) must be
-   buffered in layout. Layout passes for the 60 units and stage modules of the
+   buffered in layout. Layout passes for the 72 units and stage modules of the
    table. Not laid out: the Farrow interpolator (121,000 cells) and the timing
    detector (90,000), which have no sub-module under 40,000 cells and need an
-   RTL split; the lane groups of the FFT core's temporal twiddles; the logic of
-   the frequency estimator and phase stage around their laid-out stage modules;
-   the coefficient generator and the adaptation, changed in this release.
+   RTL split; the logic of the frequency estimator and phase stage around
+   their laid-out stage modules; the coefficient generator and the adaptation,
+   changed in this release.
    Frame sync (85,000 cells) routed with 556 DRC violations before and was
    not run again. The input delays count
    from a launch clock carrying 80 to 171 ps of insertion delay, measured on a
