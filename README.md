@@ -143,7 +143,7 @@ The table lists the figures measured so far, each with the test (run by
 | Mutants | 31 rows in CI: 28 caught by their tests, M08 and M18 waived with reasons, M25 proved equivalent (known issue 7) | every one caught, proved equivalent or among at most two waived | `make mutants`, table in `dv/mutants/mutants.tsv` |
 | Every interrupt source with its enable, write-one-to-clear and o_irq, at the top | passes; LOCKED at the first attempt after 139,264 symbols | specified behaviour | `top_interrupts` |
 | Netlist from synthesis in place of a unit's RTL in `top_clean`, started from X | control, timing loop and output port: every control output known after reset, LOCKED after 100,992 symbols, no bit error in 483,840; other units not run (known issue 9) | every control output known after reset | `make gate GATE_UNIT=ctrl`, `tr_loop`, `out` |
-| Layout at P = 8, ASAP7, 3.0 ns, unit by unit | 72 units and stage modules: every net routed, no router DRC violation, no negative setup or hold slack at either corner, routed netlist proved equal to the RTL (table below); the rest are listed in known issue 9 | no violation, no negative slack | `make pnr` |
+| Layout at P = 8, ASAP7, 3.0 ns, unit by unit | 99 units and stage modules: every net routed, no router DRC violation, no negative setup or hold slack at either corner, routed netlist proved equal to the RTL (table below); the rest are listed in known issue 9 | no violation, no negative slack | `make pnr` |
 | Synthesis, P = 128, ASAP7 slow corner, 3.0 ns, by unit | see below | no negative slack | `make synth` |
 
 Synthesis runs unit by unit, with each replicated slice synthesized once at
@@ -261,6 +261,33 @@ checks cover both P = 16 and P = 128.
 | Phase unwrapping (`cpe_unwrap`) | 1,751 | +1,603.7 / +1,941.5 | +33.2 / +14.1 |
 | Refinement window (`cpe_refine_window`) | 26,873 | +1,573.9 / +1,970.2 | +45.0 / +16.3 |
 | Refinement CORDIC (`cpe_refine_cordic`) | 3,308 | +1,484.9 / +1,908.8 | +48.8 / +19.8 |
+| Farrow interpolator component (`tr_farrow_comp`) | 27,959 | +611.0 / +1,444.6 | +35.1 / +9.8 |
+| Farrow mu stage (`tr_farrow_mu`) | 3,043 | +1,146.4 / +1,716.7 | +36.9 / +12.4 |
+| Timing-detector front (`tr_ted_front`) | 5,844 | +1,601.8 / +1,933.4 | +31.8 / +26.0 |
+| Timing-detector diagonal terms (`tr_ted_diag`) | 7,341 | +1,080.2 / +1,685.2 | +73.1 / +31.7 |
+| Timing-detector cross terms, in phase (`tr_ted_cross_i`) | 13,015 | +981.4 / +1,636.4 | +59.0 / +31.4 |
+| Timing-detector cross terms, quadrature (`tr_ted_cross_q`) | 26,555 | +900.9 / +1,606.8 | +53.0 / +41.3 |
+| Timing-detector window and determinant (`tr_ted_det`) | 18,751 | +921.8 / +1,616.7 | +42.7 / +17.0 |
+| Timing-detector CORDIC (`tr_ted_cordic`) | 2,031 | +1,732.7 / +2,039.5 | +47.8 / +19.3 |
+| Frequency slot window (`foe_window`) | 1,202 | +1,568.5 / +1,600.6 | +45.1 / +44.5 |
+| Phase joint sums (`cpe_joint`) | 31,353 | +843.3 / +1,953.0 | +33.4 / +11.7 |
+| Ring tracker (`cpe_tracker`) | 12,057 | +765.6 / +1,532.5 | +41.5 / +15.7 |
+| Phase realignment (`cpe_align`) | 26,168 | +1,818.3 / +2,035.0 | +46.5 / +18.1 |
+| Decision-directed error (`cpe_dd`) | 9,292 | +1,321.5 / +1,800.2 | +31.6 / +14.9 |
+| Refinement symbol window (`cpe_refine_sym`) | 3,443 | +1,569.0 / +1,601.0 | +44.5 / +48.7 |
+| Refinement phase window (`cpe_refine_phase`) | 2,481 | +1,569.3 / +1,601.1 | +63.7 / +46.5 |
+| Frame-sync front (`fs_front`) | 34,524 | +833.6 / +1,241.9 | +43.3 / +18.2 |
+| Frame-sync repair (`fs_repair`) | 30,413 | +412.2 / +1,181.3 | +57.5 / +36.2 |
+| Frame-sync apply (`fs_apply`) | 5,961 | +1,839.3 / +2,046.1 | +35.7 / +21.7 |
+| Frame-sync search (`fs_search`) | 3,983 | +194.9 / +931.6 | +11.3 / +35.3 |
+| Frame-sync alignment (`fs_align`) | 2,269 | +1,880.0 / +2,062.6 | +55.2 / +39.2 |
+| Frame-sync pilots (`fs_pilot`) | 423 | +1,711.5 / +1,982.6 | +59.6 / +60.2 |
+| Adaptation error (`adapt_error`) | 3,246 | +1,388.0 / +2,143.8 | +11.8 / +18.6 |
+| Adaptation recovery (`adapt_recover`) | 1,010 | +445.7 / +1,382.9 | +43.1 / +34.4 |
+| Adaptation centering, 72,677 cells with no sub-module (`adapt_center`) | 72,677 | +841.0 / +1,578.7 | +36.9 / +12.4 |
+| Adaptation singularity check (`adapt_sing`) | 16,482 | +759.3 / +1,539.4 | +42.1 / +22.7 |
+| Adaptation coupling check (`adapt_xcorr`) | 12,561 | +777.1 / +1,643.2 | +45.0 / +15.8 |
+| Adaptation error power (`adapt_power`) | 4,141 | +501.9 / +1,396.1 | +50.8 / +21.5 |
 
 ## Known issues
 
