@@ -136,7 +136,10 @@ class Run:
 def schedule(tests, jobs, memory_gb, timeout, report):
     """Start the longest tests first within the cores and memory; report each as it ends.
 
-    A test waits while the cores are taken. A test that waits for memory
+    A test that needs more cores than are free lets tests that fit pass it,
+    because a job of several cores (coverage, mutants) would otherwise hold
+    every core idle behind it; it starts as soon as enough cores are free,
+    since the list is always read from the longest test. A test that waits for memory
     lets smaller ones pass it for at most BACKFILL_WAIT seconds, then the
     queue stops behind it until it starts. A test also waits while the
     machine has less memory free than it needs, which matters where other
@@ -164,7 +167,7 @@ def fill(pending, running, jobs, memory_gb, timeout, report):
             _, cores, gigabytes = cost(test)
             cores = min(cores, jobs)
             if running and used_cores + cores > jobs:
-                break
+                continue
             if running and (used_memory + gigabytes > memory_gb or free_memory < gigabytes):
                 if time.time() - waiting.setdefault(test[0], time.time()) > BACKFILL_WAIT:
                     break
