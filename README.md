@@ -35,7 +35,8 @@ control, from one 333.3 MHz clock.
   detector on the determinant of the 2x2 clock-tone matrix, clock-frequency
   preload with a phase jump that puts sample 0 on the symbol centre, PI loop
   with lower gains once locked on a noisy detector, block lock detector,
-  elastic stage emitting P - 1, P or P + 1 symbols.
+  elastic stage emitting P - 1, P or P + 1 symbols, and from P = 64 up a mu
+  warp that corrects the cubic interpolator's delay at the band edges.
 - MIMO filter: 2x2 butterfly, 7 to 31 T/2-spaced taps, 10-bit data, 14-bit
   taps. Adaptation from a low-pass start by CMA, RDE and DD LMS on the
   programmed ring levels, each with its own step and an optional gear, taps
@@ -47,8 +48,8 @@ control, from one 333.3 MHz clock.
 - Frequency estimator: ring-partitioned fourth-power differential estimate
   over a lag of 1, 4 or 8 symbols chosen from the last residual, loop gain
   geared down from 1 after the first update and restarted when the lag
-  widens, 32-bit NCO, rotator on every slot, residual of each estimate
-  reported to the sequencer.
+  widens, 32-bit NCO whose word is kept within plus or minus Rs / 8, rotator
+  on every slot, residual of each estimate reported to the sequencer.
 - Carrier-phase estimator: ring tracker with collapse recovery, weighted
   fourth-power window of 8 to 64 symbols, parallel prefix unwrapping, second
   stage with ring-aware decisions, joint-polarization option with a tracked
@@ -109,28 +110,30 @@ The table lists the figures measured so far, each with the test (run by
 | Automatic acquisition from reset, clean link (ring 8QAM, ratio 2.0, 20 dB), symbols per polarization to LOCKED | 100,992 at P = 16, 163,328 at P = 128 | at most 262,144 | `top_clean`, `top_clean_p128` |
 | Acquisition at P = 128 from the end of LOS, clean link | 158,720 symbols (passes in the last two runs, KNOWN) | at most 262,144 | `top_acq_clean_p128` |
 | Automatic acquisition and decode with a polarization rotation of 0.5 rad/us, 10,000 ps/nm, 10 ps, 500 MHz, 300 kHz, 50 ppm, 16 dB | LOCKED after 100,992 symbols, BER 4.0e-4 (model 5.2e-3) | within the model bound | `top_rotation` |
+| Polarization rotation that the receiver's adaptation in double precision tracks within 0.5 dB on that link at 16 dB | 0.25 rad/us at P = 16 (0.17 dB), not 0.5 rad/us (5.85 dB); no lock at P = 128; the RTL at 0.25 rad/us decodes at 1.55e-4 against a bound of 9.1e-5 (known issue 22) | stated in the equalizer datasheet, a top-level case at that rate | `model_rotation_p16`, `model_rotation_p128`, `top_rotation_tracked` |
 | Decode after automatic acquisition, clean link | no bit error in 483,840 bits at P = 16 and 508,032 at P = 128 (model: none) | within the model bound | `top_clean`, `top_clean_p128` |
 | Decode of QPSK at 12 dB after automatic acquisition | BER 1.8e-4, 58 errors (model 8.8e-5, bound 1.25e-4 with an allowance of 60.5 errors) | within the model bound | `top_qpsk` |
 | Switch to QPSK at 9 dB, then acquisition and decode | LOCKED 103,680 symbols after the switch, BER 3.71e-3 (model 3.09e-3, bound 3.92e-3 with its count allowance), no slip | within the model bound, no slip | `top_qpsk_switch` |
 | QPSK link while the receiver is still in ring 8QAM, 16 dB: ring threshold collapse, then the switch | collapse flagged with its interrupt and cover point; LOCKED 101,440 symbols after the switch, no bit error in 241,920 | collapse path reached, decode within the model bound | `top_qpsk_collapse_16db` |
-| RTL BER at the impairment corner against the model at BER 1e-2 | not measured, the corner link does not acquire (known issue 1); on the plus-edge link `top_edge_plus` the RTL decodes at 2.19e-2 against the model's 1.00e-2 at 12 dB | within 0.25 dB | `make ber`, `make ber-plus`, `top_edge_plus` |
-| Model against genie-phase AWGN detection at BER 1e-2 (60,000 ps/nm, 40 ps, 3 GHz, 300 kHz, 200 ppm) | 0.51 dB with the model's block equalizer (model at 12.00 dB); 3.21 dB with the receiver's own adaptation in double precision at P = 16, which does not lock at P = 128 (known issue 22) | within 1.0 dB | `model_ber_bisection`, `model_eq_corner_p16`, `model_eq_corner_p128` |
-| MIMO output against the receiver's adaptation in double precision on the RTL's own timing output | bound 0.1 dB; not met on any case measured, all before the tap accumulators: 0.22 to 0.25 dB on `top_clean`, 0.82 to 0.86 dB on `top_qpsk`, 1.11 to 1.13 dB on `top_edge_mixed_a` (known issue 3) | within the bound | `make eqgap` |
+| RTL BER at the impairment corner against the model at BER 1e-2 | the corner locks after 174,528 symbols and decodes at 3.27e-2 at the model's 1e-2 point of 11.92 dB, 1.74 dB from the model by extrapolation, and 1.53 dB at the plus corner (known issue 1) | within 0.25 dB | `make ber`, `make ber-plus` |
+| Model against genie-phase AWGN detection at BER 1e-2 (60,000 ps/nm, 40 ps, 3 GHz, 300 kHz, 200 ppm) | 0.51 dB with the model's block equalizer (model at 12.00 dB); 3.21 dB with the receiver's own adaptation in double precision at P = 16, which does not lock at P = 128; 0.87 dB with one error slot in 4 symbols at P = 16, a change not taken into the design (known issue 22) | within 1.0 dB | `model_ber_bisection`, `model_eq_corner_p16`, `model_eq_corner_p128` |
+| MIMO output against the receiver's adaptation in double precision on the RTL's own timing output, the model following the RTL's mode changes | within 0.1 dB on 20 of 64 runs (63 top-level cases at P = 16 and the plus-edge corner at P = 128), among them `top_clean` 0.03 and 0.07 dB, `top_qpsk` and `top_rotation`; per case in the equalizer datasheet (known issue 24) | within 0.1 dB | `make eqgap` |
 | Dispersion filter SQNR against a double-precision overlap-save, matched filter included, plus and minus 60,000 ps/nm with plus and minus 3 GHz | 51.4 to 51.5 dB, worst block 50.9 dB | at least 35 dB | `cdc_sqnr_pos_up`, `cdc_sqnr_pos_down`, `cdc_sqnr_neg_up`, `cdc_sqnr_neg_down` |
 | Same, P = 128, and commits under traffic | worst block 47.1 dB | at least 35 dB | `cdc_sqnr_p128`, `cdc_commit`, `cdc_commit_p128` |
 | Coefficient generation of a full bank, matched-filter gain included | 86 cycles at P = 16, 44 at P = 128 | within 8 blocks | `cdc_gen_p16`, `cdc_gen_p128` |
 | Scan and dispersion commit, cycles from SCAN to TIMING | 1,744 at P = 16, 400 at P = 128 | 1,728 and 384 (stage allowance) | `top_clean`, `top_clean_p128` |
 | Frequency and phase stages, cycles | 488 at P = 16, 64 at P = 128 | 768 and 96 (stage allowance) | `top_clean`, `top_clean_p128` |
+| Acquisition time of every stage against its allowance, from reset and from the end of LOS, at P = 16 and P = 128 | on the links that lock: 98,432 to 157,824 symbols at P = 16 from reset (242,240 on `top_acq_corner_plus`), 101,376 to 126,656 from LOS, 163,328 at P = 128 from reset and 158,720 from LOS; per stage in the control datasheet | at most 262,144 in total | `top_clean`, `top_clean_p128`, `top_acq_clean_p128`, `top_acq_dgd_*`, `top_acq_corner_plus`, `top_edge_plus`, `top_ratio_1p5` |
 | Timing lock from the clock-frequency measurement at 12 dB, plus and minus 200 ppm, DGD 11.7 and 35.2 ps at 45 degrees, with 137 ps/nm of residual dispersion at P = 128, and with 10 % idle input cycles | 9,648 to 9,744 symbols at P = 16, 19,712 to 20,096 at P = 128 | 20,480 (stage budget) | `tr_lock_*`, `tr_lock_residual_cd_p128`, `tr_gaps`, `tr_gaps_p128` |
-| Timing output on the links of the top-level cases through the model channel, and after LOS and a soft reset, against the model's timing loop on the same input | samples matched-filtered as the compensator does; edge-minus link: wander 0.061 T/2 (model 0.055); after LOS and reset within 0.15 dB of the model at P = 16 and 0.07 dB at P = 128, but at P = 128 the wander after LOS is 0.027 T/2 against the model's 0.018, over its bound (known issue 5) | within the unit bounds | `tr_link_edge_minus`, `tr_link_los`, `tr_link_soft_reset`, `tr_link_los_p128` |
+| Timing output on the links of the top-level cases through the model channel, and after LOS and a soft reset, against the model's timing loop on the same input | samples matched-filtered as the compensator does; edge-minus link: wander 0.061 T/2 (model 0.055); after LOS and reset within 0.15 dB of the model at P = 16 and 0.07 dB at P = 128, at P = 128, with the mu warp of the NCO, the wander after LOS is 0.021 T/2 against 1.25 times the model's 0.018, while after a soft reset it is 0.025 against 1.25 times 0.016, over its bound (known issue 5) | within the unit bounds | `tr_link_edge_minus`, `tr_link_los`, `tr_link_soft_reset`, `tr_link_los_p128`, `tr_link_soft_reset_p128` |
 | Short and long beats back to back through timing recovery, nothing lost or duplicated | 2 pairs of 15- and 17-symbol beats in 4,000 beats at P = 16, parity assertion on | occur and pass | `tr_chain_back_to_back` |
 | P - 1 and P + 1 beats back to back through the whole chain, 0 ppm clean link with the loop phase at the elastic stage's wrap | 182 beats of P - 1 and 181 of P + 1, 38 of them back to back, LOCKED in every read, no bit error in 1,935,360 | occur, decode and frame lock hold | `top_short_long_wrap` |
 | Equalizer separation at 35.2 ps of DGD with principal states at 45 degrees | outputs 0.99 and 0.98 on their own sources; the coupling check clears after 49 blocks | separated within the CMA stage | `mimo_adapt_cma_dgd_45` |
 | Frequency estimator, NCO error after pull-in from plus and minus 3 GHz; at P = 128 within the stage | 7.8 MHz worst; within 8.1 MHz from 96 cycles after FIRST at P = 128; residual spread at 9 dB within half of FREQ_TOL | (unit bound 20 MHz) | `carrier_foe_*`, `carrier_foe_stage_128_pos`, `carrier_foe_stage_128_neg` |
 | Phase estimator at its reset settings, ring ratio 1.5 at 9 dB with a 5 MHz residual, cycle slips | none in 188,000 symbols at P = 16 and 1.5 million at P = 128 | no uncorrected slip in 4 million symbols | `carrier_slip_ratio15_9db`, `carrier_slip_ratio15_128` |
 | Frame sync at 9 dB QPSK without slips, false repairs | none in 600,000 symbols at P = 16 and 4 million at P = 128 | no uncorrected slip in 4 million symbols | `back_fs_quiet_p16`, `back_fs_quiet_p128` |
-| Frame sync at 9 dB QPSK, slips with and without a step flag, placed by the pilot pair or the flag | every slip of the tests within its span; 400 unflagged slips over 200 seeds: 199 repaired at the first pilot after the slip, 201 one pilot early, none late; computed per unflagged slip: late 6e-5, two pilots early 3e-5 (known issue 19) | no corrupted span over one pilot interval | `back_fs_slipmid9_p128`, `back_fs_slipnf9_p16`, `back_fs_slipnf9_p128`, `make fs-sweep` |
-| Slip run at the impairment corner, 40 parts that each acquire from reset | 4 parts did not lock and 13 stopped on RAM address assertions before reset (since held off for the first reset cycles, not run again); 3.67 million symbols decoded at BER 1.5e-2 to 8.6e-2 with one span over one pilot interval (known issue 19) | no uncorrected slip in 4 million symbols, no span over one pilot interval | `make slip-run` |
+| Frame sync at 9 dB QPSK, slips with and without a step flag, placed by the pilot pair or the flag | every slip of the tests within its span; 400 unflagged slips over 200 seeds: 199 repaired at the first pilot after the slip, 201 one pilot early, none late, longest span 0.99 interval; computed per unflagged slip: two pilots early or late 9e-5, against 7.0e-5 to 7.5e-5 for the best placement from the pilots alone (known issue 19) | no corrupted span over one pilot interval | `back_fs_slipmid9_p128`, `back_fs_slipnf9_p16`, `back_fs_slipnf9_p128`, `make fs-sweep` |
+| Slip run at the impairment corner, 40 parts that each acquire from reset | 36 parts locked and 3,665,088 symbol periods decoded at BER 1.6e-2 to 4.7e-2 with no uncorrected slip and no corrupted span; 4 parts did not lock within the budget and one lost its header after a singularity (known issue 19) | no uncorrected slip in 4 million symbols, no span over one pilot interval | `make slip-run` |
 | Monitor estimates against the model | frequency 1.2e-5 of the offset plus 0.5 kHz, SNR 5/256 dB, DGD 0.3 ps, residual dispersion 3 ps/nm; taps turning at 0.5 rad/us 0.16 ps and 3 ps/nm against the taps at the middle of the read | stated in the monitors datasheet | `mon_est`, `mon_taps`, `mon_taps_moving` |
 | Estimates read over APB after automatic acquisition, against the applied link (rotation link and clean link) | frequency 499,705 kHz for 499,975 and -32 kHz for 0; DGD 10.09 ps for 10 and 0.26 ps for 0; total dispersion 10,011 ps/nm for 10,000 and -16 for 0; SNR 0.62 dB below the channel on the clean link and 1.86 dB below on the rotation link (known issue 18) | monitors datasheet accuracy | `top_estimates_clean`, `top_estimates` |
 | Tap analysis against the link it inverts, up to 600 ps/nm and 44 ps | 3.1 ps, 49 ps/nm | stated in the monitors datasheet | `model_taps_truth` |
@@ -142,7 +145,7 @@ The table lists the figures measured so far, each with the test (run by
 | Line and branch coverage in Verilator, unit tests with `top_registers` and `top_clean` | lines and branches: front end 100 and 98.4 %, compensator 99.6 and 97.1, timing recovery 98.6 and 98.2, MIMO and adaptation 98.6 and 95.7, carrier 100 and 98.2, frame sync 99.2 and 95.5, demapper and output 100 and 98.8, monitors 97.5 and 98.6, control 100 and 98.8, common cells 100 and 100; 26 of 26 cover points | 90 % | `make coverage` (in CI) |
 | Mutants | 31 rows in CI: 28 caught by their tests, M08 and M18 waived with reasons, M25 proved equivalent (known issue 7) | every one caught, proved equivalent or among at most two waived | `make mutants`, table in `dv/mutants/mutants.tsv` |
 | Every interrupt source with its enable, write-one-to-clear and o_irq, at the top | passes; LOCKED at the first attempt after 139,264 symbols | specified behaviour | `top_interrupts` |
-| Netlist from synthesis in place of a unit's RTL in `top_clean`, started from X | control, timing loop and output port: every control output known after reset, LOCKED after 100,992 symbols, no bit error in 483,840; other units not run (known issue 9) | every control output known after reset | `make gate GATE_UNIT=ctrl`, `tr_loop`, `out` |
+| Netlist from synthesis in place of a module's RTL in `top_clean`, started from X | control, timing loop, output port, frame-sync search, adaptation recovery, compensator framer and deframer, elastic stage, ring tracker, snapshot and front-end AGC: every control output known after reset, LOCKED after 100,992 symbols, no bit error in 483,840; coefficient generator out of memory, scan, frequency estimator, demapper and adaptation update not run (known issue 9) | passes | `make gate GATE_UNIT=name` |
 | Layout at P = 8, ASAP7, 3.0 ns, unit by unit | 99 units and stage modules: every net routed, no router DRC violation, no negative setup or hold slack at either corner, routed netlist proved equal to the RTL (table below); the rest are listed in known issue 9 | no violation, no negative slack | `make pnr` |
 | Synthesis, P = 128, ASAP7 slow corner, 3.0 ns, by unit | see below | no negative slack | `make synth` |
 
@@ -157,11 +160,11 @@ whatever its real margin. The worst paths are in the sign-off section of the
 datasheet. After the last changes to those units, these runs were repeated
 alone and meet the clock by the estimate: the coefficient generator with its
 matched-filter stage (+1 ps, 3 % more cells), the adaptation with its tap
-accumulators and recovery (+2 ps) and its update stage (+7 ps), frame sync
-(+20 ps), control with the dispersion ramp (+12.8 ps), the timing detector
-(+6 ps) and timing recovery with the shared normalization shift (+6 ps). The
+accumulators and recovery (+2 ps) and its update stage (+7 ps), control with
+the dispersion ramp (+12.8 ps), timing recovery with its interpolator and detector split into modules and the mu warp in the NCO (every run +2 ps or more, the row below), frame sync with its bounded reads (+63 ps) and the MIMO filter split into its parts (+3 ps or more). The
 adaptation's gradient run was stopped at a memory cap on a shared machine
-and is not repeated. The table keeps the sums of the earlier full pass.
+and is not repeated. The table keeps the sums of the earlier full pass,
+except for timing recovery, whose row gives the runs after the split.
 
 | Unit | Cells | Area (um2) | RAM macros | Estimate slack | Unrepaired slack |
 |---|---|---|---|---|---|
@@ -169,7 +172,7 @@ and is not repeated. The table keeps the sums of the earlier full pass.
 | Back end (frame sync, demapper, output, monitors) | 3.55 M | 564 k | 299 | +10 ps | -4,965 ps |
 | Front end | 3.19 M | 445 k | 0 | +2 ps | -972 ps |
 | Dispersion compensator | 30.8 M | 4.23 M | 0 | +7 ps | -927 ps |
-| Timing recovery | 3.23 M | 472 k | 0 | +5 ps | -948 ps |
+| Timing recovery | 3.47 M | 492 k | 0 | +2 ps | -1,205 ps |
 | MIMO and adaptation | 23.7 M | 3.43 M | 322 | +6 ps | -918 ps |
 | Frequency and phase estimators | 8.67 M | 1.30 M | 784 | +2 ps | -13,362 ps |
 
@@ -297,46 +300,42 @@ found by a test or by reading, with its reason. Tests marked KNOWN in the
 KNOWN tests are from the last `.ci/run`.
 
 1. Acquisition at the edges of the range is incomplete, and the corner links
-   that lock decode above the model bound. `make ber` fails because the
-   impairment corner (60,000 ps/nm, 40 ps, 3 GHz, 300 kHz, 200 ppm, at the
-   model's 1e-2 point of 11.92 dB) does not lock. `top_edge_plus` locks after
-   122,240 symbols and decodes at 2.19e-2 against the model's 1.00e-2
-   (1.71e-2 before the matched filter and the tap accumulators), and
-   `top_edge_mixed_a` and `_b` decode at 1.96e-2 and 1.70e-2 against 1.0e-2.
-   The minus edge (`top_edge_minus`, `top_acq_corner_minus`) and
-   `top_acq_corner_plus` do not lock within the budget, and at P = 128 neither
-   corner nor `top_edge_plus_p128` locks. `top_acq_dgd_11p7` and
-   `top_acq_dgd_35p2` lock from reset and from LOS but decode at 1.05e-3 and
-   2.97e-3 against 1.5e-4. At P = 128 the clock-frequency measurement on the
-   minus-edge link scatters by about 10 ppm with the laser phase noise, so
-   timing lock takes 20,992 symbols against 20,480
-   (`tr_link_edge_minus_p128`).
+   that lock decode above the model bound. In every P = 16 edge case the MIMO
+   output is the first unit to depart from the model (control datasheet, stop
+   table). `make ber` now measures the corner, which locks after 174,528
+   symbols, but the RTL decodes at 3.27e-2 at the model's 1e-2 point of
+   11.92 dB, 1.74 dB from the model by extrapolation (1.53 dB at the plus
+   corner) against 0.25 dB. `top_acq_corner_plus` locks after 242,240 symbols
+   from reset and 123,520 from LOS and decodes at 2.28e-2 against 1.04e-2,
+   and `top_edge_plus` locks after 122,240 and decodes at 2.19e-2 against
+   1.00e-2. `top_acq_corner_minus` and `top_edge_minus` stop in CMA with the
+   outputs coupled. `top_acq_dgd_11p7` and `top_acq_dgd_35p2` lock from reset
+   and from LOS but decode at 1.05e-3 and 2.97e-3 against 1.5e-4, with the
+   errors just after LOCKED while one output still converges. At P = 128
+   `top_acq_corner_plus_p128` stops in CMA, and on `top_acq_corner_minus_p128`
+   and `top_edge_plus_p128` timing recovery ends about 50 ppm off the clock,
+   where the timing unit alone on the same links preloads within 3 to 22 ppm;
+   the cause is not found.
 2. Ring ratios 1.5 and 3.0. `top_ratio_1p5` locks after 98,432 symbols and
-   decodes at 4.9e-4 against 2.2e-4, and `top_ratio_3p0` no longer locks
-   within the budget (it stops in CMA; before the tap accumulators it decoded at
-   3.9e-3). In the unit case (`mimo_adapt_blind_1p5`) the outputs end below the
-   receiver's adaptation in double precision. False alarms of the output
-   coupling check at ratio 3 are not measured.
-3. Decoding at 12 to 16 dB falls short of the model, and the loss sits in
-   the MIMO filter and its adaptation. The receive matched filter now folded
-   into the dispersion coefficients did not close it: the model equalizer
-   measured no gain from it, and on `top_fifo_full` (16 dB, 1 GHz, 100 ppm) it
-   made the MIMO output converge more slowly, so the six superframes after
-   LOCKED decode at 4.7e-4 against 1.1e-4, where the test passed without the
-   filter (KNOWN). Against the receiver's adaptation in double precision on the
-   RTL's own timing output (`make eqgap`, bound 0.1 dB) the MIMO unit lost 0.22
-   to 1.13 dB on every case measured, all before the tap accumulators; `make
-   eqgap` has not run on this tree. With the dispersion ramp the commit tests
-   improved from 9 to 60 times the bound to about 1.3 to 1.7 times it
-   (`top_commit_traffic` 1.81e-4 against 1.08e-4, `top_commit_ramp_137` 1.76e-4
-   against 1.19e-4, `top_commit_ramp_recommit_link137`), but `top_commit_b2b`
-   decodes at 9.9e-4 against 1.3e-4 and `top_commit_soft_reset` at 1.67e-2
-   (9.3e-4 before). `top_backpressure` locks after 232,448 symbols and decodes
-   at 2.7e-2, `top_soft_reset_mid`, `top_los_tready_low` and
-   `top_soft_reset_tready` lock but decode at 9.5e-4, 1.4e-3 and 6.9e-4 against
-   about 1.1e-4 (`top_soft_reset_tready` passed in the run before), and
-   `top_reset_mid_traffic` does not lock. `top_rotation` passes its bound only
-   because the model loses about 3.5 dB under rotation.
+   decodes at 4.9e-4 against 2.2e-4, and `top_ratio_3p0` stops in CMA with the
+   outputs coupled. In the unit case (`mimo_adapt_blind_1p5`) the outputs end
+   below the receiver's adaptation in double precision. False alarms of the
+   output coupling check at ratio 3 are not measured.
+3. Decoding at 12 to 16 dB falls short of the model after re-acquisition, and
+   in every case the loss is in the MIMO output while the timing output is
+   within 0.21 dB of the model. `top_fifo_full` decodes at 4.7e-4 against
+   1.1e-4 (it passed before the matched filter); the RTL and the model
+   equalizer on the RTL's timing output converge together after LOCKED (14 to
+   15 dB over about 1,500 cycles), so the loss is a LOCKED declared before the
+   equalizer has converged. `top_backpressure` decodes at 2.7e-2 (X output
+   6.5 dB below the model equalizer, the same with TREADY held high), and
+   `top_los_tready_low` 1.4e-3, `top_soft_reset_tready` 6.9e-4 (Y 2.9 dB
+   below from DD entry), `top_soft_reset_mid` 9.5e-4, `top_commit_soft_reset`
+   1.7e-2 (Y 5.0 dB below), `top_commit_b2b` 9.9e-4 (269 symbol errors in the
+   first superframe, falling to 2), `top_commit_traffic` and
+   `top_commit_ramp_137` about 1.5 times their bounds, all against about
+   1.1e-4. `top_reset_mid_traffic` does not lock (CMA times out twice with the
+   error power at 65,535). A tighter DD_THRESH halved only the early errors.
 4. Scan and dispersion commit take 1,744 cycles at P = 16 and 400 at
    P = 128 against allowances of 1,728 and 384. The scan flag enters with the
    block at the compensator input, so the first scanned block reaches the scan
@@ -346,22 +345,23 @@ KNOWN tests are from the last `.ci/run`.
    was taken out again. The totals stay within the budget.
 5. Timing recovery. The P = 128 stage has 3 to 6 beats of margin (19,712 to
    20,096 of 20,480 symbols in the unit tests), and with input gaps the trim
-   constants still assume one beat per cycle. With the samples matched-filtered
-   as the compensator now does, the model's timing loop gains more than the
-   unit: after LOS at P = 128 the unit's wander is 0.027 T/2 against 1.25 times
-   the model's 0.018 (`tr_link_los_p128`, now KNOWN, passed before the filter),
-   and `tr_link_soft_reset_p128` and `tr_link_16db` miss their wander bounds
-   too. Neither a TED_GAIN from 48 to 80 nor halved loop gains brought the unit
-   within the bound, and a lock-gear threshold of 1/32 fixed `tr_link_16db` but
-   broke `tr_chain_back_to_back`.
+   constants still assume one beat per cycle. The cubic interpolator misplaces
+   the band edges, where the clock tone is formed, by up to 0.018 sample, which
+   the mu warp of the NCO corrects from P = 64 up; `tr_link_los_p128` passes
+   again with it (0.021 T/2 against 1.25 times the model's 0.018). P = 16 takes
+   no warp, because there it made no measurable difference and took
+   `tr_link_soft_reset` over its bound. `tr_link_soft_reset_p128` (0.025 T/2
+   against 1.25 times 0.016) and `tr_link_16db` (0.034 against 0.022) still
+   miss their wander bounds, and gains, TED_GAIN and the lock gear are not the
+   cause.
 6. P - 1 and P + 1 beats back to back occur at the top on the 0 ppm clean
    link, whose loop phase rests at the elastic stage's wrap
    (`top_short_long_wrap`), and on the 16 dB rotation link without its
    rotation with the lanes delayed to put the phase there
-   (`top_short_long_wrap_16db`, passed in its last run, KNOWN until it passes
-   again). At 4 ppm the phase crosses the wrap in one direction only
-   (`top_short_long_drift`), and `top_short_long` (30 ppm) does not lock, while
-   `top_short_long_step` decodes at 2.6e-4 against 1.1e-4 with no pair.
+   (`top_short_long_wrap_16db`, KNOWN). At 4 ppm the phase crosses the wrap in
+   one direction only (`top_short_long_drift`), and `top_short_long` (30 ppm)
+   does not lock, while `top_short_long_step` decodes at 2.6e-4 against 1.1e-4
+   with no pair.
 7. Mutant M33 (timing block sum) is caught by `tr_jump_landing_p128` only
    with its stimulus: across other realizations the mutant moves the jump's
    landing by -0.025 to +0.04 T/2, and the design itself lands 0.005 to 0.017
@@ -370,37 +370,45 @@ KNOWN tests are from the last `.ci/run`.
    reset cycles in both simulators, because every register starts at random
    and the RAM wrappers, which have no reset, see random enables and addresses
    until the reset reaches their drivers.
-9. Implementation. Frame sync's block tick (-4,965 ps unrepaired) and the
-   phase estimator's delay-line address (-13.4 ns unrepaired, 52 macros) must be
-   buffered in layout. Layout passes for the 72 units and stage modules of the
-   table. Not laid out: the Farrow interpolator (121,000 cells) and the timing
-   detector (90,000), which have no sub-module under 40,000 cells and need an
-   RTL split; the logic of the frequency estimator and phase stage around
-   their laid-out stage modules; the coefficient generator and the adaptation,
-   changed in this release.
-   Frame sync (85,000 cells) routed with 556 DRC violations before and was
-   not run again. The input delays count
-   from a launch clock carrying 80 to 171 ps of insertion delay, measured on a
-   laid-out stage, and the framer's 128-row register file is read from an
-   abstract whose M4 supply straps end 72 nm from its pins, as those of the
-   64-row one do, since the platform's end 24 nm from them against a 40 nm
-   spacing. The gate-level check covers the control unit, the timing loop and
-   the output port (the last took 61 minutes); frame-sync control, the
-   coefficient generator, the adaptation and the monitors are not run. P = 4
-   does not elaborate because the skew history exceeds a beat. The fast-corner
-   library lacks the A-to-Y arcs of XOR2x2 and XNOR2x2.
-10. At P = 128 the clean link once decoded 3 bits wrong in 508,032, always at
-    the same two symbols, when a control change made it lock earlier, and once
-    2 bits wrong when the front-end latency grew by two cycles. The P = 16 run
-    decodes the same superframes correctly, and the cause is not found. It was
-    not reproduced or investigated in this release; the final tree decodes the
-    link without error.
+9. Implementation. Frame sync's block tick (-2,169 ps unrepaired at P = 128)
+   and the phase estimator's delay-line address (-13.4 ns unrepaired, 52
+   macros) must be buffered in layout. Layout passes for the 99 units and
+   stage modules of the table. Not laid out: the coefficient generator, whose
+   run-time sine table (15,360 bits) the layout netlist step refuses as an
+   array over 4,096 bits (it needs a ROM macro or another table layout); the
+   adaptation's gradient (203,946 cells at P = 8) and the own logic of its
+   update; the own logic of the frequency estimator, the phase estimator and
+   its second stage around their laid-out modules (the flow cannot take
+   laid-out modules as blocks, and `gsv_foe_est` and `gsv_cpe_refine` are far
+   over 40,000 cells flat); the timing-recovery top (about 19,000 cells) and
+   frame sync's top with its block tick and line RAMs. The centering module
+   (72,677 cells) has no sub-module and is laid out whole. The input delays
+   count from a launch clock carrying 80 to 171 ps of insertion delay,
+   measured on a laid-out stage, and the framer's 128-row register file is
+   read from an abstract whose M4 supply straps end 72 nm from its pins, as
+   those of the 64-row one do, since the platform's end 24 nm from them
+   against a 40 nm spacing. The gate-level check passes for the control unit,
+   the timing loop, the output port, frame-sync search, adaptation recovery,
+   compensator framer and deframer (no control output of its own), elastic
+   stage, ring tracker, snapshot and front-end AGC. The coefficient
+   generator's run ran out of memory at 5 GB after 746 s, and the scan
+   (220,000 cells), the frequency estimator (159,000), the demapper (250,000)
+   and the adaptation update (366,000) were not run. P = 4 does not elaborate
+   because the skew history exceeds a beat. The fast-corner library lacks the
+   A-to-Y arcs of XOR2x2 and XNOR2x2. The timing-recovery unit grew by 6.7 %
+   in synthesis when its interpolator and detector were split, and the cause
+   was not examined.
+10. At P = 128 the MIMO output on the clean link is 0.9 to 1.0 dB below the
+    model equalizer on the same timing output (`top_clean_stage_p128`, KNOWN;
+    0.32 dB at P = 16), so `top_clean_p128` passes with little margin. Two
+    earlier builds decoded 3 and 2 bits wrong on that link; both were
+    reproduced, and the wrong symbols are link noise carried across a decision
+    by a MIMO output then 2.4 to 2.6 dB below the model (the model's own error
+    on those symbols ranks 32nd to 99th of about 90,000), with no unit
+    corrupting data (verification datasheet).
 11. Coverage misses no target, but the data come from the unit tests and two
     top-level cases only (`top_registers`, `top_clean`). The front-end AGC clamp
-    at zero looks unreachable at P = 16 (not proved). `mimo_adapt_center_newer`
-    (KNOWN) expects a move that its stimulus, errors 0.5 symbol early, cannot
-    cause, so the test's expectation is wrong rather than the design;
-    `mimo_adapt_center_early` hits the cover point.
+    at zero looks unreachable at P = 16 (not proved).
 12. Adaptation. Centering under blind errors with a 5 ppm drift ends one tap
     short (`mimo_adapt_center_blind`). `mimo_adapt_sing`, which forces a
     collapse by feeding Y the errors of the X decisions, fails since a rebuild
@@ -424,37 +432,33 @@ KNOWN tests are from the last `.ci/run`.
 16. The timing model keeps its own symbol draw (its order differs from the
     transmitter's, and the stimulus of the timing tests depends on it), and the
     frame-sync rate model keeps its own noise.
-17. CI misses its aim of half an hour. The last `.ci/run` on a clean clone
-    took about 36 minutes on 8 cores (7,942 test-seconds), set by the coverage
-    job (2,146 s on 4 cores beside the rest, 9.6 GB), with the P = 128 Verilator
-    lint (about 475 s) next. On 2 cores the same work is estimated at well over an
-    hour and a half, close to the 120-minute limit. The runner plans memory as
-    if CI had the machine alone.
+17. CI_TIME_PLACEHOLDER
 18. MON_SNR reads the SNR at the demapper input. On the rotation link it
     reads 14.1 dB against 16 dB (`top_estimates`, against a 1 dB allowance), on
     the clean link within it (`top_estimates_clean`). The noise is real
     equalizer noise. The estimates are not tested at the corners of the range,
-    which do not acquire.
+    which do not decode within the bound.
 19. Frame sync repairs a slip at the pilot before it or the first pilot after
     it, placed by the pair of pilots around it or by a step flag. At 9 dB QPSK
-    an unflagged slip is still repaired late (6e-5) or two pilots early (3e-5)
-    often enough, as computed, to leave a corrupted span over one pilot interval
-    at about 9e-5 per slip, so the span requirement is not met in every case;
-    no pilot-only rule is expected to do much better at that SNR. The
-    200-seed sweep (`make fs-sweep`) saw none in 400 slips, which cannot confirm
-    rates that small. The false-repair rate (6e-9 per window and direction) is
-    computed, not measured past 4 million symbols. In the slip run one span over
-    the limit was a false repair while the equalizer was still converging after
-    LOCKED (about a quarter of one output's symbols off their quadrant). The
-    slip run has not been repeated with the assertion hold-off, and the corner
-    does not acquire reliably. `top_slip_at_pilot` and `top_slip_at_pilot_minus`
-    keep their spans within one interval but decode at 7.3e-4 and 1.2e-3
-    against 2.7e-4 and 3.0e-4, a loss of the link rather than of frame sync.
-20. At 16 dB with 1 GHz and 100 ppm, `top_interrupts` now locks at its first
-    attempt after 139,264 symbols, but `top_fifo_full` on the same link class
-    fails with the matched filter (known issue 3). At 9 dB QPSK a settled
-    equalizer reads about 8,250 against RDE_THRESH 8,192, so the RDE criterion
-    has no margin at the bottom of the SNR range.
+    an unflagged slip is still placed two pilots early or late often enough, as
+    computed, to leave a corrupted span over one pilot interval at about 9e-5
+    per slip. This is a limit of the frame format rather than of the rule: a
+    quarter turn maps QPSK and ring 8QAM onto themselves, so the data between
+    pilots cannot place the slip, and the best placement from the pilots alone
+    still misses for 7.0e-5 to 7.5e-5 of unflagged slips (2 million counted).
+    At the corner's 12 dB ring 8QAM both count no wrong placement. The
+    200-seed sweep (`make fs-sweep`) saw none in 400 slips (longest span 0.99
+    interval). The false-repair rate (6e-9 per window and direction) is
+    computed, not measured past 4 million symbols. The slip run
+    (`make slip-run`) fails because 4 of its 40 parts (seeds 128, 132, 135 and
+    136) did not lock within the budget and one (127) lost its header after a
+    singularity; the 3,665,088 symbol periods decoded, at BER 1.6e-2 to
+    4.7e-2, hold no corrupted span and no uncorrected slip.
+    `top_slip_at_pilot` and `top_slip_at_pilot_minus` keep their spans within
+    one interval but decode at 7.3e-4 and 1.2e-3 against 2.7e-4 and 3.0e-4, a
+    loss of the link rather than of frame sync.
+20. At 9 dB QPSK a settled equalizer reads about 8,250 against RDE_THRESH
+    8,192, so the RDE criterion has no margin at the bottom of the SNR range.
 21. Equalizer singularity under fast rotation is not shown on a link that both
     the model and the RTL decode. `top_singularity` does not lock within the
     budget, the model does not decode its link (no bound), and none of the 17
@@ -465,16 +469,28 @@ KNOWN tests are from the last `.ci/run`.
     does not say whether the determinant test must fire there); and the model
     itself decodes the rotation link on only 11 of 30 seeds.
 22. The model's equalizer is not yet the receiver's algorithm in the bounds.
-    The receiver's adaptation runs in the model in double precision (error
-    slots, update blocks, steps, gears, leakage, loop delays, centering,
-    rebuild and recovery, mode sequence and criteria), but at the reset register
-    values it misses the 1.0 dB gate (3.21 dB at P = 16, no lock at P = 128)
-    and does not acquire the impairment corner within the budget
-    (`model_eq_corner_p16`, `model_eq_corner_p128`): CMA is the first limit, and
-    at P = 128 neither one update per beat nor a compensation of the DD error
-    for the taps changed since its window made it acquire. The top-level bounds
-    and `model_ber_bisection` therefore still come from the model's block
-    equalizer, which takes the error of every symbol.
+    The receiver's adaptation runs in the model in double precision, but at
+    the reset register values it misses the 1.0 dB gate (3.21 dB at P = 16, no
+    LOCKED at any SNR at P = 128) and the acquisition bound
+    (`model_eq_corner_p16`, `model_eq_corner_p128`). At P = 16 CMA separates
+    the outputs too slowly: the coupling check sometimes passes a mixed pair,
+    which RDE and DD then keep with one output at about 0.56 of the programmed
+    level. One error slot in 4 symbols with CMA_STEP 7 meets the gate in the
+    model (0.87 dB, LOCKED at all eight SNRs) and in the RTL makes
+    `top_fifo_full` and `top_acq_dgd_11p7` pass, but it fails four adaptation
+    unit cases (singularity events above the AGC target and at ratio 1.5), so
+    the design keeps one slot in 16 symbols (verification datasheet, adaptation
+    study). At P = 128 the CMA loop of 32 cycles is 4,096 symbols, and no step,
+    update rate, DD compensation or slot count found acquires; only a loop of
+    13 cycles, which the pipeline does not have, locked in the model. The
+    top-level bounds and `model_ber_bisection` therefore still come from the
+    model's block equalizer, which takes the error of every symbol. The
+    receiver's adaptation in the model tracks a polarization rotation of
+    0.25 rad/us within 0.5 dB at P = 16 on the rotation link
+    (`model_rotation_p16`). `top_rotation_tracked` runs there and decodes at
+    1.55e-4 against a bound of 9.1e-5 from the block equalizer (KNOWN), while
+    `top_rotation` at 0.5 rad/us passes its bound from the block equalizer,
+    where the adaptation in double precision loses Y.
 23. The dispersion ramp cannot carry a change of 2,000 ps/nm on a fixed link:
     the test moves the compensator 2,000 ps/nm off the link, beyond the span of
     15 taps, and the channel model has no dispersion that changes with the
@@ -482,3 +498,17 @@ KNOWN tests are from the last `.ci/run`.
     `top_commit_ramp_recommit` does not lock from reset, so its mid-ramp
     COMMIT is exercised only on the link of `top_commit_ramp_137`. No P = 128
     top-level ramp run was made.
+24. The MIMO output against the model equalizer on the RTL's own timing
+    output, with the model following the RTL's mode changes (`make eqgap`,
+    bound 0.1 dB): within the bound on 20 of 64 runs, among them `top_clean`
+    (0.03 and 0.07 dB for X and Y), `top_qpsk` and `top_rotation`. Over it:
+    `top_interrupts` Y 1.59 dB (not located), `top_fifo_full`,
+    `top_acq_dgd_11p7` and the three soft-reset cases, whose reset restarts
+    the RTL's taps where the model's do not. On `top_edge_mixed_a`,
+    `top_edge_plus`, `top_ratio_1p5`, `top_backpressure` and several
+    singularity cases the model equalizer is below the RTL, and 20 cases do
+    not lock (equalizer datasheet, gap table). No RTL defect was found in the
+    MIMO filter or its adaptation, and the gaps that were located came from
+    the comparison (a model started before the RTL's adaptation and a DD
+    decision at the nearest point where the specification uses the ring
+    threshold).
