@@ -48,12 +48,12 @@ def collect(extra=()):
 # because each grows to 6 GB and would otherwise wait beside the P = 128
 # lint with cores idle. The figures are fixed here from measured runs, so no
 # timing is carried from one run to the next. The coverage job reached
-# 9.4 GB with four tests at once, and it is given six cores because its
-# processor time (about 5,600 s) sets the wall time of the queue; two more
-# runs add about 1 GB each. The first matching pattern wins.
+# 9.4 GB with four tests at once, and its four cores match its share of the
+# queue's processor time (about 5,600 of 11,400 s). The first matching
+# pattern wins.
 CLASSES = [
     # pattern on the command                   seconds  cores   GB  time-out
-    (r"make -s coverage",                         1500,     6, 12.0,    5400),
+    (r"make -s coverage",                         1500,     4, 9.5,     5400),
     (r"registers .*--verilator",                   700,     2, 3.5,     None),
     (r"lint-verilator-128",                        560,     1, 7.5,     3600),
     (r"make -s mutants",                           300,     4, 2.5,     None),
@@ -136,12 +136,10 @@ class Run:
 def schedule(tests, jobs, memory_gb, timeout, report):
     """Start the longest tests first within the cores and memory; report each as it ends.
 
-    A test that needs more cores than are free lets tests that fit pass it,
-    because a job of several cores (coverage, mutants) would otherwise hold
-    every core idle behind it; it starts as soon as enough cores are free,
-    since the list is always read from the longest test. A test that waits for memory
-    lets smaller ones pass it for at most BACKFILL_WAIT seconds, then the
-    queue stops behind it until it starts. A test also waits while the
+    A test that waits for cores or for memory lets smaller ones pass it for
+    at most BACKFILL_WAIT seconds, then the queue stops behind it until it
+    starts, so that a job of several cores (mutants) neither holds every core
+    idle behind it nor waits for the end of the queue. A test also waits while the
     machine has less memory free than it needs, which matters where other
     work shares the machine. A test larger than the whole budget runs alone.
     """
@@ -167,6 +165,8 @@ def fill(pending, running, jobs, memory_gb, timeout, report):
             _, cores, gigabytes = cost(test)
             cores = min(cores, jobs)
             if running and used_cores + cores > jobs:
+                if time.time() - waiting.setdefault(test[0], time.time()) > BACKFILL_WAIT:
+                    break
                 continue
             if running and (used_memory + gigabytes > memory_gb or free_memory < gigabytes):
                 if time.time() - waiting.setdefault(test[0], time.time()) > BACKFILL_WAIT:
