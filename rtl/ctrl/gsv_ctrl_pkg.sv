@@ -335,7 +335,9 @@ package gsv_ctrl_pkg;
   localparam word_t CDC_CTRL_RESET = 32'h0000_1000;
   localparam word_t TR_CTRL_RESET = 32'h4004_0C60;
   localparam word_t ADAPT_CTRL_RESET = 32'h0008_4018;
-  localparam word_t ADAPT_STEP_RESET = 32'h1210_0A88;  // leak 2^-18, 16 updates per gear, gear 0, DD 10, RDE 8, CMA 8
+  // leak 2^-18, 16 updates per gear, gear 0, DD 10, RDE 8, CMA 7 (P = 16) or 8 (P = 128)
+  localparam word_t ADAPT_STEP_RESET_P16 = 32'h1210_0A87;
+  localparam word_t ADAPT_STEP_RESET_P128 = 32'h1210_0A88;
   localparam word_t FOE_CTRL_RESET = 32'h0000_4060;
   localparam word_t CPE_CTRL_RESET = 32'h0000_0800;
   localparam word_t FS_CTRL_RESET = 32'h0000_3032;

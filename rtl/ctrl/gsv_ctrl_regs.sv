@@ -98,6 +98,9 @@ module gsv_ctrl_regs
     output logic             o_irq
 );
 
+  // The P = 16 build has four error slots in 16 symbols and a CMA step twice the size.
+  localparam word_t ADAPT_STEP_RESET = (P > 16) ? ADAPT_STEP_RESET_P128 : ADAPT_STEP_RESET_P16;
+
   // ---------------------------------------------------------------------------
   // Storage
   // ---------------------------------------------------------------------------

@@ -72,6 +72,9 @@ module gsv_adapt
   localparam int DD_SHIFT = 3;
   localparam int QPSK_LEVEL = 64;  // ring ratio 1
   localparam int LINE_W = ERR_SLOTS * (2 * ERR_W + 1) + SEQ_W + $bits(adapt_mode_e);
+  // The doubled CMA step of close rings is kept for one error slot in 16 symbols only. With
+  // four slots it took QPSK past the stability bound at the level of the reset AGC target.
+  localparam logic CMA_FAST_ON = (STRIDE >= 16);
 
   typedef logic [SYM_BITS-1:0] sym_bits_t;
 
@@ -440,6 +443,32 @@ module gsv_adapt
       .o_flush     (recover_flush)
   );
 
+  // ---------------------------------------------------------------------------
+  // Blind steps, halved for every doubling of the input power
+  // ---------------------------------------------------------------------------
+  logic        [1:0] level;
+  adapt_ctrl_t       update_ctrl;
+
+  gsv_adapt_level u_level (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_valid (i_in_sb.valid),
+      .i_sample({i_in_y[0][0], i_in_x[0][0]}),
+      .o_level (level)
+  );
+
+  function automatic logic [3:0] step_down(input logic [3:0] step, input logic [1:0] halvings);
+    logic [4:0] sum;
+    sum = 5'(step) + 5'(halvings);
+    return sum[4] ? 4'hF : sum[3:0];
+  endfunction
+
+  always_comb begin
+    update_ctrl          = i_ctrl;
+    update_ctrl.cma_step = step_down(i_ctrl.cma_step, level);
+    update_ctrl.rde_step = step_down(i_ctrl.rde_step, level);
+  end
+
   gsv_adapt_update #(
       .P(P)
   ) u_update (
@@ -451,9 +480,9 @@ module gsv_adapt
       .i_mode_y      (mode_y),
       .i_flush       (recover_flush),
       .i_recovering  (recovering),
-      .i_ctrl        (i_ctrl),
+      .i_ctrl        (update_ctrl),
       .i_half_taps   (i_bank[i_in_sb.set].num_taps[4:1]),
-      .i_cma_fast    (level_r.cma_fast),
+      .i_cma_fast    (level_r.cma_fast && CMA_FAST_ON),
       .i_grad_beat   (grad_beat),
       .i_acc_re      (acc_re),
       .i_acc_im      (acc_im),

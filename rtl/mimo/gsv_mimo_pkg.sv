@@ -9,9 +9,12 @@ package gsv_mimo_pkg;
   localparam int OFFSET_W = 4;  // window offset c, symbols, signed
   localparam int TAP_FRAC = 16;  // tap accumulator bits below the tap LSB
 
-  // Error slots, one in every 16 symbols or one per smaller beat
+  // Error slots, one in every four symbols up to P = 16 and one in 16 above. More
+  // slots per beat at P = 128 would widen the delay line and gradient fourfold and the
+  // adaptation there is bound by its loop delay, not by the error count.
   function automatic int err_stride(int p);
-    return (p < 16) ? p : 16;
+    if (p > 16) return 16;
+    return (p < 4) ? p : 4;
   endfunction
 
   function automatic int err_slots(int p);

@@ -9,5 +9,6 @@ gsv_adapt_sing.sv
 gsv_adapt_xcorr.sv
 gsv_adapt_power.sv
 gsv_adapt_recover.sv
+gsv_adapt_level.sv
 gsv_adapt_update.sv
 gsv_adapt.sv

@@ -36,6 +36,9 @@ COUPLING_LAGS = 4
 COUPLING_LIMIT = 1.0 / 16
 COUPLING_DECIDE = 13
 MODE_DELAY = 2
+LEVEL_BEATS = 32
+LEVEL_RMS = 200.0
+LEVEL_STEPS = 3
 
 # filter output to DD error: frequency estimator, phase estimator, DD stage
 DD_LATENCY = {16: 10 + 112 + 13, 128: 11 + 117 + 16}
@@ -62,7 +65,7 @@ class AdaptSettings:
     p: int = 16
     num_taps: int = 15
     acc_beats: int = 8
-    cma_step: int = 8
+    cma_step: int = None           # None for the reset value of the build
     rde_step: int = 8
     dd_step: int = 10
     gear: int = 0
@@ -85,10 +88,21 @@ class AdaptSettings:
     dd_compensate: bool = False   # DD error corrected for the taps changed since its beat
     error_slots: int = None       # error slots per beat, None for the build's
 
+    def __post_init__(self):
+        if self.cma_step is None:
+            self.cma_step = cma_step_reset(self.p)
+
 
 def err_stride(p):
-    """Symbols per error slot, 16 or P in a smaller beat."""
-    return min(p, 16)
+    """Symbols per error slot, 4 up to P = 16 and 16 above."""
+    if p > 16:
+        return 16
+    return min(p, 4)
+
+
+def cma_step_reset(p):
+    """ADAPT_STEP.CMA_STEP reset, 7 with four slots per 16 symbols and 8 with one."""
+    return 7 if err_stride(p) < 16 else 8
 
 
 def err_slots(p):
@@ -177,7 +191,7 @@ class AdaptiveEqualizer:
         self.glat = gradient_latency(p)
         self.dd_latency = self.s.dd_latency if self.s.dd_latency is not None else DD_LATENCY[p]
         self.inner, self.outer, self.thresh, self.power = levels(ratio, qpsk)
-        self.flag = cma_flag(ratio, qpsk)
+        self.flag = cma_flag(ratio, qpsk) if self.stride >= 16 else 0
         self.points = decision_points(ratio, qpsk)
         self.mask = tap_mask(self.s.num_taps)
         self.block_beats = BLOCK_SYMBOLS // p
@@ -266,6 +280,12 @@ class AdaptiveEqualizer:
 
         slot_r = np.arange(self.slots) * self.stride
 
+        # input level of the first sample of every beat, one block of LEVEL_BEATS at a time
+        first = x[:, PAD + 2 * p * np.arange(total)]
+        beat_power = np.sum(np.abs(first) ** 2, axis=0)
+        level_limits = 2 * LEVEL_RMS ** 2 * LEVEL_BEATS * 2.0 ** np.arange(LEVEL_STEPS)
+        level = 0
+
         def start_coupling():
             return {"n": 0, "a": 0.0, "b": np.zeros(2 * COUPLING_LAGS + 1),
                     "ab": np.zeros(2 * COUPLING_LAGS + 1)}
@@ -344,6 +364,10 @@ class AdaptiveEqualizer:
                 tap_history.append(h_new.copy())
             beat_offset[t] = offset
             beat_taps[t] = len(tap_history) - 1
+
+            # blind steps halve for every doubling of the input power above the first limit
+            if t % LEVEL_BEATS == 0 and t > 0:
+                level = int(np.sum(np.sum(beat_power[t - LEVEL_BEATS:t]) >= level_limits))
 
             # filter
             y = filter_beat(t)
@@ -451,6 +475,8 @@ class AdaptiveEqualizer:
                 for out_mode in (mode, mode if ymode is None or mode == MODE_DD else ymode):
                     step = {MODE_CMA: s.cma_step, MODE_RDE: s.rde_step, MODE_DD: s.dd_step}[out_mode]
                     f = self.flag if out_mode == MODE_CMA else 0
+                    if out_mode in (MODE_CMA, MODE_RDE):
+                        step = min(step + level, 15)
                     shifts.append(8 + self.base + step - gear - f + s.step_offset)
                 energy = np.sum(np.abs(h) ** 2, axis=(0, 1)) / UNITY
                 total_e = energy.sum()

@@ -163,9 +163,9 @@ CASES = {
     "mixed": (
         ["--cycles", "8000", "--fmt", "8qam", "--rms", "181", "--dgd", "3.0", "--angle", "45",
          "--snr", "12"],
-        ["acc=8", "center=1", "sing=1", "rde_at=reset"],
+        ["acc=8", "center=1", "sing=1", "rde_at=0"],
         ["--rings", "--max-dispersion", "1", "--min-match", "0", "--max-cross", "1",
-         "--power-drop", "0", "--mixed-refused", "thresh=RDE", "--from-cycle", "rde_at"],
+         "--power-drop", "0", "--mixed-refused", "thresh=RDE"],
     ),
     "blind_1p5": (
         ["--cycles", "3600", "--fmt", "8qam", "--ratio", "1.5", "--rms", "177", "--dgd", "1.7",

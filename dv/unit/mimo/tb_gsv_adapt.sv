@@ -333,7 +333,7 @@ module tb_gsv_adapt
     ctrl.mode = ADAPT_CMA;
     if ($value$plusargs("mode=%d", value)) ctrl.mode = adapt_mode_e'(value);
     // reset values of ADAPT_STEP
-    ctrl.cma_step = 4'd8;
+    ctrl.cma_step = (P > 16) ? 4'd8 : 4'd7;
     ctrl.rde_step = 4'd8;
     ctrl.dd_step = 4'd10;
     ctrl.gear = 2'd0;
