@@ -167,7 +167,7 @@ entered in cycles r - 11 to r. The data registers are not reset.
 9.8 Adaptation ports
 ====================
 
-The table lists the adaptation ports. ERR_SLOTS = P / 16, and at least 1.
+The table lists the adaptation ports. ERR_SLOTS is 4 at P = 16 and 8 at P = 128.
 
 ================  ===  ===================  ==================================================
 Port              Dir  Width                Meaning
@@ -207,21 +207,21 @@ the beat on i_in_*.
 9.9 Error slots
 ===============
 
-Slot j x 16 + r is error slot j (j = 0 to ERR_SLOTS - 1) of a valid beat,
-where r counts 0 to 15 and steps by one after every valid beat. Both
-polarizations use the same error slots. A slot at or above count is not an
-error slot, so the last error slot is dropped in a beat of P - 1 symbols when
-r = 15. Invalid beats have no error slots. The sequence tag o_in_seq counts
+Slot j x S + r is error slot j (j = 0 to ERR_SLOTS - 1) of a valid beat,
+where the stride S is 4 at P = 16 and 16 at P = 128, and r counts 0 to S - 1
+and steps by one after every valid beat. Both polarizations use the same
+error slots. A slot at or above count is not an error slot, so the last error
+slot is dropped in a beat of P - 1 symbols when r = S - 1. Invalid beats have
+no error slots. The sequence tag o_in_seq counts
 valid beats modulo 256. Both counters start at zero after reset.
 
-The stride of 16 and ERR_SLOTS are set in one place, by err_stride and
-err_slots of the MIMO package, so every width that depends on them follows.
-A stride of 4 at P = 16 meets the model's corner gate but fails four MIMO
-unit cases, with singularity events at ratio 1.5 and at input levels above
-the AGC target, so it is not used (Verification, section 15.2). P = 128 keeps a stride of 16 at
-any setting of P = 16, because 32 error slots per beat did not reach FREQ
-in the model at the corner and would make the delay line and the gradient
-four times as large.
+The stride and ERR_SLOTS are set in one place, by err_stride and err_slots
+of the MIMO package, so every width that depends on them follows. The model
+acquires the impairment corner within 1.0 dB of genie detection at P = 16
+only with four slots per beat (Verification, section 15.2). P = 128 keeps a
+stride of 16, because 32 error slots per beat did not reach FREQ in the model
+at the corner and would make the delay line and the gradient four times as
+large.
 
 9.10 Delay line and error alignment
 ===================================
@@ -232,7 +232,7 @@ writes it two cycles later to row seq mod 256 of a 1R1W RAM of 256 rows. The
 window of the symbol n holds the 16 symbols n - 19 + c to n - 4 + c of both
 polarizations, which contain the 31 samples that its taps used. The row also
 holds the sequence tag, the offset, and the slot and a valid bit for each
-error slot. The row is 1,298 bits wide at P = 16 and 10,324 bits at P = 128.
+error slot. The row is 5,156 bits wide at P = 16 and 10,324 bits at P = 128.
 
 A CMA or RDE error is formed from the filter output at the error slot and is
 ready 7 cycles after the beat leaves the filter. A DD error comes from the
@@ -317,7 +317,7 @@ on entry to the gradient, because each error word drives 124 multipliers.
 Products are exact (27 bits), the error slots of one beat are added, and the
 sum is accumulated in 32-bit accumulators that saturate. The accumulators
 hold the gradient of a beat 4 + log2(ERR_SLOTS) cycles after its error and
-row meet (4 at P = 16, 7 at P = 128). A block ends with the acc_beats-th
+row meet (6 at P = 16, 7 at P = 128). A block ends with the acc_beats-th
 accumulated beat, and an acc_beats value of zero is taken as one. The
 accumulators are read and restarted in the same cycle, so accumulation
 never pauses and every error is used. A block can end in every cycle, so
@@ -354,7 +354,7 @@ the accumulators as
 
 .. code-block:: text
 
-   k = 8 + B + step_a - gear - f_a
+   k = 8 + B + step_a + n_a - gear - f_a
    s = k - 16
    D = (G + 2^(s-1)) >> s                   if s > 0
    D = G << -s                              if s <= 0
@@ -365,9 +365,10 @@ G is the block sum of the tap, and the shifts are arithmetic. step_a is the
 step of the mode that output a adapts in (cma_step, rde_step or dd_step).
 That is the mode of the adaptation, except for an output rebuilt in RDE or DD
 (section 9.13.1), and in ADAPT_DD both outputs take dd_step. gear is the gear
-in force, B = floor(log2(ERR_SLOTS) / 2) (0 at P = 16, 1 at P = 128) and f_a
-is the CMA flag of the ring-level table (below) while output a adapts in CMA
-outside ADAPT_DD, 0 otherwise. k lies in 4 to 24. L is
+in force, B = floor(log2(ERR_SLOTS) / 2) (1 at both sizes), n_a is the input
+level (below) while output a adapts in CMA or RDE, 0 in DD, and f_a is the CMA
+flag of the ring-level table (below) while output a adapts in CMA outside
+ADAPT_DD at P = 128, 0 otherwise. k lies in 4 to 24. L is
 leak_shift, and the leak term A' >> L is zero when L is 0. A' and L are
 taken in the cycle before the add. A' equals A unless the previous
 update was added in that cycle, which happens only with updates in
@@ -377,9 +378,10 @@ update. Accumulators of taps outside the tap count
 of section 9.5 (bank[set] of the beat on i_in_* at the block end) are set to
 zero after the add.
 
-A beat at P = 128 sums eight error slots, and the loop delay is eight times as
-many symbols as at P = 16, so B scales the step per error by about
-1/sqrt(ERR_SLOTS) to let one setting serve both builds. G is a sum over the
+A beat at P = 128 sums eight error slots and one at P = 16 four, so B is 1 at
+both sizes. The reset CMA_STEP is 7 at P = 16 and 8 at P = 128, because the
+loop delay at P = 128 is eight times as many symbols and bounds the step
+there. The other reset steps are the same at both sizes. G is a sum over the
 errors of the block, so the step per error is 2^-k whatever acc_beats is.
 Fewer beats per update therefore leave the adaptation per symbol as it was
 and shorten the loop by the beats the block no longer waits for. The gear and
@@ -407,7 +409,21 @@ QPSK, 1    infinite    64      1
 At ratio 1.5 the reset steps left the outputs mixed after the 32 CMA blocks,
 and at ratio 3 a doubled step does so (section 9.17), which is why the step
 depends on the ratio rather than on the register alone. The flag comes from
-the set of the output beat, like the RDE levels.
+the set of the output beat, like the RDE levels. It is applied at P = 128
+only. At P = 16 four error slots give CMA that speed already, and with the
+flag QPSK at the level of the reset AGC target went past the stability
+bound below.
+
+The loop gain of a blind update grows with the input power, so the CMA and
+RDE steps follow the input level. With the reset steps of P = 16 the model
+equalizer stayed stable in QPSK at input RMS 181 and diverged at 256 and 300.
+The adaptation squares the first sample of X and Y of every valid beat and
+sums them over blocks of 32 valid beats. The input level n (0 to 3) is the
+number of the limits 2 x 200^2 x 32 x 2^m (m = 0, 1, 2) that the sum
+reaches, so every doubling of the input power from RMS 200 halves the blind
+steps. n is 0 after reset and at the reset AGC target, and it changes one cycle
+after the end of a block. The step with n added saturates at 15, so k stays
+within 4 to 24.
 
 9.12.3 Leakage
 --------------
@@ -486,9 +502,9 @@ datasheet, latency section) to the 12 cycles of the filter.
 ======  ===========  ===========  ==============================================
 Mode    P = 16       P = 128      Path
 ======  ===========  ===========  ==============================================
-CMA     28           31           filter 12, error 7, row 1, gradient 4 + log2(ERR_SLOTS), update 4
-RDE     28           31           as CMA
-DD      156          168          filter 12, DD return 135 or 144, row 1, gradient, update 4
+CMA     30           31           filter 12, error 7, row 1, gradient 4 + log2(ERR_SLOTS), update 4
+RDE     30           31           as CMA
+DD      158          168          filter 12, DD return 135 or 144, row 1, gradient, update 4
 ======  ===========  ===========  ==============================================
 
 At P = 128 a block of 8 beats spans 1,024 symbols, so DD at acc_beats = 8 is
@@ -649,8 +665,8 @@ Field         Width   Meaning
 ============  ======  ===========================================================
 mode          2       ADAPT_OFF, ADAPT_CMA, ADAPT_RDE or ADAPT_DD
 hold          1       taps frozen and gradient discarded
-cma_step      4       CMA step, 2^-(8 + B + cma_step - f) per error
-rde_step      4       RDE step, 2^-(8 + B + rde_step) per error
+cma_step      4       CMA step, 2^-(8 + B + cma_step + n - f) per error
+rde_step      4       RDE step, 2^-(8 + B + rde_step + n) per error
 dd_step       4       DD step, 2^-(8 + B + dd_step) per error
 gear          2       step 2^gear larger at a mode entry
 gear_updates  8       updates per gear
@@ -739,7 +755,7 @@ through a tree of registered adds. At the end of a window the sums are
 copied and the nine lags are judged one per cycle. The check starts coupled
 after reset, a mode change or a reinit, so a criterion is met no earlier
 than one window after the mode is entered. The table gives the statistic on
-two unit runs at P = 16, in windows of 512 samples taken from the output dump
+two unit runs at P = 16 with one error slot in 16 symbols, in windows of 512 samples taken from the output dump
 after RDE started.
 
 ========================  ====================  ==================
@@ -783,6 +799,7 @@ gsv_adapt_error        CMA and RDE errors, in the mode of each output
 gsv_adapt_grad         gradient products and block accumulators
 gsv_adapt_power        normalized error power
 gsv_adapt_recover      blind recovery of a rebuilt Y output
+gsv_adapt_level        input level of the blind steps
 gsv_adapt_update       block control, tap accumulators and leakage, centering and rebuild
 gsv_adapt_center       energy profile and centroid test
 gsv_adapt_sing         DC determinant test
@@ -818,6 +835,7 @@ a_no_rebuild_recovering  gsv_adapt_update   no rebuild while an output recovers
 a_fresh_after_mode       gsv_adapt_update   no update is added in the 8 cycles after a mode change
 a_recover_blind          gsv_adapt_recover  a recovering output adapts by CMA or RDE
 a_recover_start          gsv_adapt_recover  a recovery starts only with a rebuild
+a_level_block            gsv_adapt_level    the input level changes only after a block end
 a_scan_length            gsv_adapt_xcorr    the lag scan lasts nine cycles
 a_window_gap             gsv_adapt_xcorr    window ends are at least 13 cycles apart
 =======================  =================  ====================================================
@@ -865,12 +883,13 @@ cma dgd 45     ring 8QAM at ratio 2, 12 dB, DGD 1.5 T with the principal states 
                CMA for as many cycles as the reset CMA_BLOCKS gives at P = 16 and then on
                while error_power reads 65,535, as the sequencer does, then RDE, over
                8,000 cycles, ring dispersion below 0.12 and separated
-mixed          the link of cma dgd 45 with RDE from the end of the reset CMA_BLOCKS, which
-               leaves the outputs mixed. The outputs must end with
+mixed          the link of cma dgd 45 with RDE from cycle 0, which leaves the outputs
+               mixed. The outputs must end with
                crosstalk of at least 0.3 and a model power covariance (section 9.15) of at
                least 1/16, the mean of the two model error powers must lie at or under
                RDE_THRESH, and the reported error_power must never stay at or under it for
-               8 updates in a row after CMA
+               8 updates in a row
+mixed late     as mixed with RDE from cycle 128 and the updates judged from there
 blind 1p5      ring 8QAM at ratio 1.5, 16 dB, DGD 0.85 T, input RMS 177 and the ADAPT_STEP
                reset steps, CMA for the reset CMA_BLOCKS and RDE up to 3,600 cycles. Ring
                dispersion below 0.06, separated, and each output's SNR no more than 1 dB
@@ -933,25 +952,29 @@ that acquisition gives CMA and RDE together.
 ==========  =====  =================================  =====================
 Ratio       P      Blocks to settle, X and Y          RDE error power, end
 ==========  =====  =================================  =====================
-2           16     34, 35                             146
-1.5         16     14, 11                             141
-3           16     39, 39                             151
-2           128    79, 78                             212
+2           16     33, 33                             127
+1.5         16     30, 32                             123
+3           16     35, 35                             133
+2           128    80, 81                             233
 ==========  =====  =================================  =====================
 
 At P = 128 the loop delay of about 30 cycles is 3,840 symbols, and it bounds
 the step. At input RMS 150 cma_step 5 diverged there and cma_step 6 left the
 outputs mixed after RDE. At RMS 181, the level the front end delivers at its
-reset AGC target, rde_step 7 became unstable at P = 128, and at P = 16 cma_step
-7 left ring 8QAM at ratio 3 mixed with 18 dB and a DGD of 0.85 T. The reset
-steps (8 for CMA and RDE) are stable in all of these cases, and at P = 128 the
-pair settles after about 80 blocks, beyond the 64 of the budget.
+reset AGC target, rde_step 7 became unstable at P = 128, and at P = 16 with
+one error slot in 16 symbols cma_step 7 left ring 8QAM at ratio 3 mixed with
+18 dB and a DGD of 0.85 T. The steps of 8 for CMA and RDE were stable in all
+of these cases, and at P = 128 the pair settles after about 80 blocks, beyond
+the 64 of the budget.
 
-The blind 1p5 case (mimo_adapt_blind_1p5, KNOWN) is the link on which the
-reset steps fell short. The table gives its figures at the end of the run
-(seed 1) as built (f = 1) and with the former CMA step (cma_step 9, which
-with f = 1 gives the k of cma_step 8 without the flag). The model equalizer
-reaches 18.2 dB on both outputs.
+With four error slots at P = 16 the blind 1p5 case (mimo_adapt_blind_1p5,
+seed 1) ends at 18.16 and 18.10 dB on X and Y, against 17.99 and 18.06 dB for
+the model equalizer, with 0.985 and 0.992 on the own sources and no rebuild.
+With one error slot in 16 symbols it was the link on which the reset steps
+fell short. The table gives its figures from then at the end of the run as
+built (f = 1) and with the former CMA step (cma_step 9, which with f = 1
+gives the k of cma_step 8 without the flag). The model equalizer reached
+18.2 dB on both outputs.
 
 =========  ===================  ===============================  ================
 CMA k      SNR X, Y (dB)        Own and other source, X and Y    Rebuilds in CMA
@@ -964,8 +987,8 @@ These figures were taken with 14-bit taps. With the tap accumulators of
 section 9.12.1 the same case ends at 16.9 and 17.3 dB on X and Y, after 5
 rebuilds, all in CMA (the run of the current design, not split by k). With
 the rounded taps loaded one cycle later it ended at 15.1 and 15.6 dB after 8
-rebuilds. The case stays KNOWN because X ends 1.35 dB below the model and
-CMA still rebuilds the Y taps. The doubled step is not safe at far rings. On the
+rebuilds. X ended 1.35 dB below the model and CMA still rebuilt the Y taps,
+so the case failed with one slot. The doubled step is not safe at far rings. On the
 ratio 3 link above (run_adapt.py rde_3p0 with 18 dB and a DGD of 0.85 T,
 CMA for 2,048 cycles) cma_step 7 left both outputs below 0.4 on every source
 with 21 rebuilds, and with the rebuild disabled at 0.38 and 0.50 on their own
@@ -1055,15 +1078,26 @@ DGD      X output     Y output
 1.7 T    3,584        4,096
 =======  ===========  ===========
 
-With RDE from the end of the reset CMA_BLOCKS of 32 (2,048 cycles) the outputs
-stay mixed, because RDE never separates them. In mimo_adapt_mixed they end at
-0.84 and 0.79 on their own sources and 0.37 and 0.40 on the other, while the
-mean RDE error power falls to about 3,300. The coupling check of section 9.15
-holds error_power at 65,535 there, and the sequencer keeps CMA running while
-it does. In mimo_adapt_cma_dgd_45, which switches to RDE by that rule, the
-check clears at cycle 3,134 (49 blocks of CMA), RDE reads under full scale
-from cycle 4,160, and the outputs end at 0.99
-and 0.98 on their own sources with ring dispersions of 0.073 and 0.079. A CMA step of 6 or 7, or a gear of 1
+With one error slot in 16 symbols and RDE from the end of the reset
+CMA_BLOCKS of 32 (2,048 cycles) the outputs stayed mixed, because RDE never
+separates them. They ended at 0.84 and 0.79 on their own sources and 0.37 and
+0.40 on the other, while the mean RDE error power fell to about 3,300. The
+coupling check of section 9.15 held error_power at 65,535 there, and the
+sequencer keeps CMA running while it does. In mimo_adapt_cma_dgd_45, which
+switches to RDE by that rule, the check cleared at cycle 3,134 (49 blocks of
+CMA), RDE read under full scale from cycle 4,160, and the outputs ended at
+0.99 and 0.98 on their own sources with ring dispersions of 0.073 and 0.079.
+
+With four error slots CMA separates this link within the reset CMA_BLOCKS
+(crosstalk 0.057 at the end), so mimo_adapt_mixed starts RDE at cycle 0. Its
+outputs end at 0.74 and 0.80 on their own sources and 0.65 and 0.42 on the
+other, with a model power covariance of 0.109 and a mean RDE error power of
+3,124, and error_power is never at or under RDE_THRESH for two updates in a
+row. RDE from cycle 128 (mimo_adapt_mixed_late) leaves a mixed pair too, with
+a crosstalk of 0.69 and a covariance of 0.18, but one window of the check
+reads below 1/16, so error_power stays at or under RDE_THRESH for 64 updates
+in a row (one window) and the case fails. mimo_adapt_cma_dgd_45 ends at 0.99
+and 0.98 on the own sources with ring dispersions of 0.068 and 0.070. A CMA step of 6 or 7, or a gear of 1
 to 3 at the CMA entry, also left the outputs mixed after 32 blocks at 12 dB. In CMA the error power of mixed outputs reads
 24,000 to 28,000 at 12 dB and that of separated outputs about 18,000.
 

@@ -84,7 +84,7 @@ FFT_W          512      64          FFT points per cycle, 4P
 FFT_T          8        64          cycles per block, NFFT / FFT_W
 MAX_TAPS       31       31          MIMO taps per filter, T/2 spaced
 MAX_WIN        64       64          longest carrier-phase window
-ERR_SLOTS      8        1           error symbols per polarization per cycle, P / 16
+ERR_SLOTS      8        4           error symbols per polarization per cycle
 =============  =======  ==========  ================================================
 
 A block is NNEW samples per polarization (1,024 symbols), or FFT_T cycles at

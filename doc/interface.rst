@@ -312,7 +312,7 @@ Offset  Register      Field           Bits     Access  Reset    Seq  Meaning
 0x320   MON_CTRL      SNAP_ARM        1        W1P     0        no   arm a snapshot capture
 0x320   MON_CTRL      SNAP_POINT      2        RW      0        no   0 MIMO output, 1 CPE output
 0x320   MON_CTRL      SNAP_DECIM      15:8     RW      0        no   beats skipped between captures
-0x328   ADAPT_STEP    CMA_STEP        3:0      RW      8        no   CMA tap step 2^-(k + 8 + B - f)
+0x328   ADAPT_STEP    CMA_STEP        3:0      RW      7 or 8   no   CMA tap step 2^-(k + 8 + B + n - f)
 0x328   ADAPT_STEP    RDE_STEP        7:4      RW      8        no   RDE tap step, as CMA_STEP
 0x328   ADAPT_STEP    DD_STEP         11:8     RW      10       no   DD tap step, as CMA_STEP
 0x328   ADAPT_STEP    GEAR            13:12    RW      0        no   step 2^GEAR larger after a mode entry
@@ -323,10 +323,15 @@ Offset  Register      Field           Bits     Access  Reset    Seq  Meaning
 The register reads back what software wrote, not the value driven by the
 sequencer.
 
-In the ADAPT_STEP steps, B is 0 at P = 16 and 1 at P = 128 (floor of half of
-log2(P / 16)), so one set of values serves both builds. The CMA step is
-doubled (f = 1) in QPSK and at RING_RATIO codes up to 100, where the rings lie
-close enough together for CMA to take it (f = 0 at other ratios).
+CMA_STEP resets to 7 at P = 16 and to 8 at P = 128, and the register table
+of the testbench holds the P = 16 value. In the ADAPT_STEP steps, B is 1 at
+both sizes (floor of half of log2 of the error slots per beat, 4 at P = 16
+and 8 at P = 128). The CMA and RDE steps are halved once for every doubling
+of the input power from RMS 200 (n of 0 to 3, Equalizer, section 9.12.2), so
+n is 0 at the reset AGC target. At P = 128 the CMA step is doubled (f = 1) in
+QPSK and at RING_RATIO codes up to 100, where the rings lie close enough
+together for CMA to take it. f is 0 at other ratios and at P = 16, where the
+four error slots of a beat give CMA that speed already.
 
 4.5.5 Unit status
 -----------------

@@ -153,22 +153,27 @@ The acquisition bound of the model is the budget of 2^18 symbols less the
 plan allowances of scan, dispersion commit, timing recovery and the stage
 handovers, 212,096 symbols at P = 16 and 177,152 at P = 128, counted from
 CMA entry. The table gives the results of the corner tests
-(``model_eq_corner_p16`` and ``model_eq_corner_p128``, seed 1, both KNOWN),
+(``model_eq_corner_p16`` and ``model_eq_corner_p128``, seed 1, the second KNOWN),
 each of which also runs the BER bisection of ``model_ber_bisection`` with the
 receiver's adaptation.
 
 ====================  =====  ==================================================================
 Test                  P      Result
 ====================  =====  ==================================================================
-model_eq_corner_p16   16     at 12.48 dB the CMA stage times out (128 blocks, one rebuild);
-                             BER 1e-2 at 14.69 dB, 3.21 dB from genie detection (11.48 dB)
+model_eq_corner_p16   16     at 12.48 dB LOCKED after 83,536 symbols, BER 9.12e-3;
+                             BER 1e-2 at 12.35 dB, 0.87 dB from genie detection (11.48 dB),
+                             LOCKED at all eight SNRs of the bisection
 model_eq_corner_p128  128    at 12.48 dB the CMA stage times out; no LOCKED at any of the
                              eight SNRs of the bisection from 9 to 15 dB
 ====================  =====  ==================================================================
 
-The receiver's adaptation therefore misses both gates at the reset register
-values, while the block equalizer of the bounds stays 0.51 dB from genie
-detection (``model_ber_bisection``).
+The receiver's adaptation therefore meets the gate at P = 16 and misses it
+at P = 128, while the block equalizer of the bounds stays 0.51 dB from genie
+detection (``model_ber_bisection``). The study that follows was made with one
+error slot in 16 symbols at P = 16, where the corner test failed (the CMA
+stage timed out after 128 blocks with one rebuild, and BER 1e-2 lay at
+14.69 dB, 3.21 dB from genie detection), up to the four-slot runs at its
+end.
 
 At P = 16 and the reset steps, CMA (k = 16 at ratio 2) has not separated the
 outputs at 12.48 dB when the coupling check first reads a covariance under
@@ -282,8 +287,8 @@ gsv_adapt_error   1      4,058                548                  416 ps
 gsv_adapt_error   4      14,045               1,911                446 ps
 ================  =====  ===================  ===================  ========
 
-Four MIMO unit cases that pass with one slot in 16 symbols failed, so the
-design keeps that spacing. In ``mimo_adapt_rde_1p5`` the outputs converged
+Four MIMO unit cases that pass with one slot in 16 symbols failed with
+these steps. In ``mimo_adapt_rde_1p5`` the outputs converged
 but one singularity event was raised. In ``mimo_adapt_rebuild_cma`` (input
 RMS 256) the ring dispersion ended at 0.050 and 0.108 against 0.03, with 19
 singularity events. In ``mimo_adapt_cma_hot`` (input RMS 300) the error
@@ -298,6 +303,40 @@ genie detection). With CMA_STEP 8 and GEAR 1 the corner test passed
 detection), and so did the ratio 1.5 and rebuild cases, but the hot case
 raised two singularity events and the mixed case stayed separated. With
 CMA_STEP 9 the study left seed 4 on a mixed pair (BER 0.169).
+
+The failures follow from the loop gain of the blind updates, which grows
+with the input power. In the model equalizer on the input of
+``mimo_adapt_cma_hot`` (QPSK, so f = 1), k = 15 was stable at input RMS 150
+and diverged at 181, k = 16 was stable at 181 and diverged at 256, and k = 17
+was stable at 300. The doubled CMA step of QPSK therefore put the reset steps
+past the bound at the level of the reset AGC target, and the hot cases lie
+past it for k = 16 too. Limiting the CMA pull in the RTL to that of
+``|y|^2`` = 2R^2 at these steps did not help, because the hot case then ended
+at a dispersion of 1.1. The design adopts four slots
+at P = 16 with the CMA flag applied at P = 128 only, and with the CMA and
+RDE steps halved for every doubling of the input power from RMS 200
+(Equalizer, section 9.12.2). CMA_STEP resets to 7 at P = 16 and stays 8 at
+P = 128, so the steps of P = 128 are those of the one-slot design.
+
+The table gives the results of the cases above with this design. All MIMO
+unit cases pass except the KNOWN ones (center blind, center newer and the
+new mixed late), the sing and blind 1p5 cases pass and were made gates, and
+``model_eq_corner_p16`` passes (table above) and was made a gate.
+
+=========================  ==============================================================
+Test                       Result
+=========================  ==============================================================
+mimo_adapt_cma_hot         dispersion 0.006 on both outputs, no singularity event
+mimo_adapt_rebuild_cma     passes, one rebuild as the case requires
+mimo_adapt_rde_1p5         ring dispersion within 0.03 from blocks 30 and 32, no event
+mimo_adapt_mixed           RDE from cycle 0, crosstalk 0.65, covariance 0.109, passes
+mimo_adapt_mixed_late      RDE from cycle 128, 64 updates in a row under RDE_THRESH
+mimo_adapt_blind_1p5       18.16 and 18.10 dB against 17.99 and 18.06 dB for the model
+=========================  ==============================================================
+
+CMA separates the link of ``mimo_adapt_mixed`` within the reset CMA_BLOCKS
+with four slots, so the case now starts RDE at cycle 0 to form the mixed pair
+that it checks (Equalizer, section 9.17).
 
 At P = 128, 32 slots per beat with the steps of the four-slot run and the
 step base of 32 slots (k of 17, 18 and 20, study ``slots32``) reached FREQ
@@ -391,7 +430,7 @@ applies and the tests that hold it.
      - at most 1.0 dB from genie-phase AWGN detection at BER 1e-2; with the
        receiver's equalizer also LOCKED within the acquisition bound of
        section 15.2.1
-     - model_ber_bisection, model_receiver_edges; model_eq_corner_p16,
+     - model_ber_bisection, model_receiver_edges, model_eq_corner_p16;
        model_eq_corner_p128 (KNOWN)
 
 The unit stimulus comes from the model as well. The front-end test takes a
