@@ -914,13 +914,14 @@ rebuild dd     as rebuild cma but DD throughout with the DD latency of 140 cycle
                of 1,024 symbols while Y recovers, separated and dispersion below 0.06 at the end
 =============  ==================================================================================
 
-In the rebuild dd case (seed 1) the rebuild comes at cycle 1,505, error_power
-reads 65,535 for 272 updates, the Y output returns to DD at cycle 3,774, and
-X stays at a dispersion of 0.015 or less meanwhile. With the recovery
-disabled in a copy of the design, DD alone also brought the rebuilt output
-back on this case (Y within 0.06 from block 94 of 187, against 79 with the
-recovery), so the unit case shows that the recovery works but not that DD
-fails without it. Its DD errors come from ideal QPSK decisions of the
+In the rebuild dd case (seed 1) the rebuild comes at cycle 1,503, error_power
+reads 65,535 for 280 updates and first reads under it at cycle 3,792, X stays
+at a dispersion of 0.041 or less in blocks of 1,024 symbols meanwhile, and Y
+is within 0.06 from block 111 of 187. With one error slot in 16 symbols the
+rebuild came at cycle 1,505, and with the recovery disabled in a copy of that
+design DD alone also brought the rebuilt output back on this case (Y within
+0.06 from block 94 of 187, against 79 with the recovery), so the unit case
+shows that the recovery works but not that DD fails without it. Its DD errors come from ideal QPSK decisions of the
 testbench at 25 dB, without the phase estimator of the receiver.
 
 The update case (mimo_adapt_update and mimo_adapt_update_p128) drives the
