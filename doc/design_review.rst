@@ -202,10 +202,10 @@ yet pass. Tests are named as in the ``tests.txt`` lists under ``dv/``.
        with the step scaled to the errors per update, and the datasheet
        gives the loop delay of each mode in beats at both sizes. The model
        runs the receiver's own adaptation at P = 16 and P = 128 to size the
-       rate. At the reset settings it does not yet acquire the impairment
-       corner at either size, so the rate and a compensation of the DD
-       error are still open.
-     - mimo_adapt_dd_p128_acc1; model_eq_corner_p16, model_eq_corner_p128
+       rate. At the reset settings it acquires the impairment corner at
+       P = 16 with four error slots per beat but not yet at P = 128, so the
+       rate and a compensation of the DD error are still open there.
+     - mimo_adapt_dd_p128_acc1, model_eq_corner_p16; model_eq_corner_p128
        (KNOWN)
    * - ER-02
      - With leakage on, RDE radii and DD decisions taken from the ring
