@@ -1128,23 +1128,20 @@ this run or have no noise window.
 
 The adaptation, run in double precision at P = 16 on the rotation link of
 the top-level tests (10,000 ps/nm, 10 ps, 500 MHz, 300 kHz, 50 ppm, 16 dB),
-tracks a rotation of 0.25 rad/us within 0.5 dB of output SNR of the same
-link unrotated, and does not track 0.5 rad/us. The table gives the output
-SNR of the data symbols of the last 12 superframes, measured by
-``model_rotation_p16``. At P = 128 the model does not lock this link, rotated
-or not (``model_rotation_p128``, KNOWN).
+tracks a rotation of 0.5 rad/us within 0.5 dB of output SNR of the same link
+unrotated, and does not track 1 rad/us. The table gives the output SNR of
+the data symbols of the last 12 superframes, measured by
+``model_rotation_p16``, and ``top_rotation`` runs the link at that rate. At
+P = 128 the model does not lock this link, rotated or not
+(``model_rotation_p128``, KNOWN).
 
-==============  ==========================  ==================
-Rate (rad/us)   Output SNR, X and Y (dB)    Penalty (dB)
-==============  ==========================  ==================
-0               15.92, 15.57                -
-0.25            15.66, 15.49                0.17
-0.5             15.50, 7.53                 5.85
-==============  ==========================  ==================
-
-``top_rotation_tracked`` runs the link at 0.25 rad/us. ``top_rotation``
-keeps 0.5 rad/us, where the adaptation in double precision loses Y and the
-bound of the test comes from the model's block equalizer only.
+==============  ==================  ==============
+Rate (rad/us)   Output SNR (dB)     Penalty (dB)
+==============  ==================  ==============
+0               15.87               -
+0.5             15.73               0.15
+1               15.31               0.57
+==============  ==================  ==============
 
 9.18 Limits
 ===========

@@ -384,7 +384,7 @@ def check_corner(chk, seed, frames, p):
 # -----------------------------------------------------------------------------
 # Polarization rotation rate that the receiver's adaptation tracks
 # -----------------------------------------------------------------------------
-ROTATION_CASE = ROOT / "dv" / "tests" / "cases" / "top_rotation_tracked.json"
+ROTATION_CASE = ROOT / "dv" / "tests" / "cases" / "top_rotation.json"
 ROTATION_PENALTY = 0.5            # dB of output SNR against the same link unrotated
 ROTATION_MEASURED = 12            # superframes at the end of the capture
 

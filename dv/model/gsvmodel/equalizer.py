@@ -90,13 +90,11 @@ class AdaptSettings:
     modes: list = None            # (beat, mode) in place of the sequencer's mode choices
 
 
+
+
 def freq_word(freq):
     """Frequency in rad per symbol as the NCO word holds it, within plus or minus Rs / 8."""
     return (freq + np.pi / 4) % (np.pi / 2) - np.pi / 4
-
-    def __post_init__(self):
-        if self.cma_step is None:
-            self.cma_step = cma_step_reset(self.p)
 
 
 def err_stride(p):
@@ -243,6 +241,7 @@ class AdaptiveEqualizer:
 
         s = self.s
         p = self.p
+        cma_step = s.cma_step if s.cma_step is not None else cma_step_reset(p)
         gain = 1.0 if s.input_rms is None else s.input_rms / np.sqrt(np.mean(np.abs(samples) ** 2))
         x = np.concatenate([np.zeros((2, PAD)), samples * gain, np.zeros((2, PAD))], axis=1)
         view = sliding_window_view(x, MAX_TAPS, axis=-1)
@@ -502,7 +501,7 @@ class AdaptiveEqualizer:
                 shifts = []
                 # in DD a recovering Y returns with the DD loop delay and takes the DD step
                 for out_mode in (mode, mode if ymode is None or mode == MODE_DD else ymode):
-                    step = {MODE_CMA: s.cma_step, MODE_RDE: s.rde_step, MODE_DD: s.dd_step}[out_mode]
+                    step = {MODE_CMA: cma_step, MODE_RDE: s.rde_step, MODE_DD: s.dd_step}[out_mode]
                     f = self.flag if out_mode == MODE_CMA else 0
                     if out_mode in (MODE_CMA, MODE_RDE):
                         step = min(step + level, 15)

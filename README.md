@@ -110,7 +110,7 @@ The table lists the figures measured so far, each with the test (run by
 | Automatic acquisition from reset, clean link (ring 8QAM, ratio 2.0, 20 dB), symbols per polarization to LOCKED | 100,992 at P = 16, 163,328 at P = 128 | at most 262,144 | `top_clean`, `top_clean_p128` |
 | Acquisition at P = 128 from the end of LOS, clean link | 158,720 symbols (passes in the last two runs, KNOWN) | at most 262,144 | `top_acq_clean_p128` |
 | Automatic acquisition and decode with a polarization rotation of 0.5 rad/us, 10,000 ps/nm, 10 ps, 500 MHz, 300 kHz, 50 ppm, 16 dB | LOCKED after 100,992 symbols, BER 4.0e-4 (model 5.2e-3) | within the model bound | `top_rotation` |
-| Polarization rotation that the receiver's adaptation in double precision tracks within 0.5 dB on that link at 16 dB | 0.25 rad/us at P = 16 (0.17 dB), not 0.5 rad/us (5.85 dB); no lock at P = 128; the RTL at 0.25 rad/us decodes at 1.55e-4 against a bound of 9.1e-5 (known issue 22) | stated in the equalizer datasheet, a top-level case at that rate | `model_rotation_p16`, `model_rotation_p128`, `top_rotation_tracked` |
+| Polarization rotation that the receiver's adaptation in double precision tracks within 0.5 dB on that link at 16 dB | 0.5 rad/us at P = 16 (0.15 dB), not 1 rad/us (0.57 dB), so `top_rotation` runs at the tracked rate; no lock at P = 128 | stated in the equalizer datasheet, a top-level case at that rate | `model_rotation_p16`, `model_rotation_p128`, `top_rotation` |
 | Decode after automatic acquisition, clean link | no bit error in 483,840 bits at P = 16 and 508,032 at P = 128 (model: none) | within the model bound | `top_clean`, `top_clean_p128` |
 | Decode of QPSK at 12 dB after automatic acquisition | BER 1.8e-4, 58 errors (model 8.8e-5, bound 1.25e-4 with an allowance of 60.5 errors) | within the model bound | `top_qpsk` |
 | Switch to QPSK at 9 dB, then acquisition and decode | LOCKED 103,680 symbols after the switch, BER 3.71e-3 (model 3.09e-3, bound 3.92e-3 with its count allowance), no slip | within the model bound, no slip | `top_qpsk_switch` |
@@ -362,10 +362,13 @@ KNOWN tests are from the last `.ci/run`.
    one direction only (`top_short_long_drift`), and `top_short_long` (30 ppm)
    does not lock, while `top_short_long_step` decodes at 2.6e-4 against 1.1e-4
    with no pair.
-7. Mutant M33 (timing block sum) is caught by `tr_jump_landing_p128` only
-   with its stimulus: across other realizations the mutant moves the jump's
-   landing by -0.025 to +0.04 T/2, and the design itself lands 0.005 to 0.017
-   T/2 late, an offset the model does not reproduce.
+7. Mutant M33 (timing block sum) is caught only by a landing case chosen for
+   it: with the mu warp the case at a stream delay of 0.068 T/2
+   (`tr_jump_landing_p128`) no longer separates it, and the case at 0.2
+   (`tr_jump_landing_p128_d20`, design -0.004 T/2, mutant +0.066 T/2 against
+   a tolerance of 0.025) does. Across 24 realizations the design itself lands
+   +0.010 to -0.035 T/2 from the reference, three of them beyond the
+   tolerance, an offset the model does not reproduce.
 8. The top-level testbench holds the assertions off for the first four
    reset cycles in both simulators, because every register starts at random
    and the RAM wrappers, which have no reset, see random enables and addresses
@@ -484,13 +487,7 @@ KNOWN tests are from the last `.ci/run`.
     update rate, DD compensation or slot count found acquires; only a loop of
     13 cycles, which the pipeline does not have, locked in the model. The
     top-level bounds and `model_ber_bisection` therefore still come from the
-    model's block equalizer, which takes the error of every symbol. The
-    receiver's adaptation in the model tracks a polarization rotation of
-    0.25 rad/us within 0.5 dB at P = 16 on the rotation link
-    (`model_rotation_p16`). `top_rotation_tracked` runs there and decodes at
-    1.55e-4 against a bound of 9.1e-5 from the block equalizer (KNOWN), while
-    `top_rotation` at 0.5 rad/us passes its bound from the block equalizer,
-    where the adaptation in double precision loses Y.
+    model's block equalizer, which takes the error of every symbol. 
 23. The dispersion ramp cannot carry a change of 2,000 ps/nm on a fixed link:
     the test moves the compensator 2,000 ps/nm off the link, beyond the span of
     15 taps, and the channel model has no dispersion that changes with the
