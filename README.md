@@ -38,7 +38,9 @@ control, from one 333.3 MHz clock.
   elastic stage emitting P - 1, P or P + 1 symbols, and from P = 64 up a mu
   warp that corrects the cubic interpolator's delay at the band edges.
 - MIMO filter: 2x2 butterfly, 7 to 31 T/2-spaced taps, 10-bit data, 14-bit
-  taps. Adaptation from a low-pass start by CMA, RDE and DD LMS on the
+  taps. Error slots one in 4 symbols at P = 16 and one in 16 at P = 128,
+  blind steps halved per doubling of the input power from an RMS of 200.
+  Adaptation from a low-pass start by CMA, RDE and DD LMS on the
   programmed ring levels, each with its own step and an optional gear, taps
   held in 30-bit accumulators with a programmable leakage, latency-compensated
   error alignment, tap centering, singularity rebuild after which the rebuilt
@@ -116,7 +118,7 @@ The table lists the figures measured so far, each with the test (run by
 | Switch to QPSK at 9 dB, then acquisition and decode | LOCKED 103,680 symbols after the switch, BER 3.71e-3 (model 3.09e-3, bound 3.92e-3 with its count allowance), no slip | within the model bound, no slip | `top_qpsk_switch` |
 | QPSK link while the receiver is still in ring 8QAM, 16 dB: ring threshold collapse, then the switch | collapse flagged with its interrupt and cover point; LOCKED 101,440 symbols after the switch, no bit error in 241,920 | collapse path reached, decode within the model bound | `top_qpsk_collapse_16db` |
 | RTL BER at the impairment corner against the model at BER 1e-2 | the corner locks after 174,528 symbols and decodes at 3.27e-2 at the model's 1e-2 point of 11.92 dB, 1.74 dB from the model by extrapolation, and 1.53 dB at the plus corner (known issue 1) | within 0.25 dB | `make ber`, `make ber-plus` |
-| Model against genie-phase AWGN detection at BER 1e-2 (60,000 ps/nm, 40 ps, 3 GHz, 300 kHz, 200 ppm) | 0.51 dB with the model's block equalizer (model at 12.00 dB); 3.21 dB with the receiver's own adaptation in double precision at P = 16, which does not lock at P = 128; 0.87 dB with one error slot in 4 symbols at P = 16, a change not taken into the design (known issue 22) | within 1.0 dB | `model_ber_bisection`, `model_eq_corner_p16`, `model_eq_corner_p128` |
+| Model against genie-phase AWGN detection at BER 1e-2 (60,000 ps/nm, 40 ps, 3 GHz, 300 kHz, 200 ppm) | 0.51 dB with the model's block equalizer (model at 12.00 dB); 0.89 dB with the receiver's own adaptation in double precision at P = 16, LOCKED after 83,536 symbols; no lock at P = 128 (known issue 22) | within 1.0 dB | `model_ber_bisection`, `model_eq_corner_p16`, `model_eq_corner_p128` |
 | MIMO output against the receiver's adaptation in double precision on the RTL's own timing output, the model following the RTL's mode changes | within 0.1 dB on 20 of 64 runs (63 top-level cases at P = 16 and the plus-edge corner at P = 128), among them `top_clean` 0.03 and 0.07 dB, `top_qpsk` and `top_rotation`; per case in the equalizer datasheet (known issue 24) | within 0.1 dB | `make eqgap` |
 | Dispersion filter SQNR against a double-precision overlap-save, matched filter included, plus and minus 60,000 ps/nm with plus and minus 3 GHz | 51.4 to 51.5 dB, worst block 50.9 dB | at least 35 dB | `cdc_sqnr_pos_up`, `cdc_sqnr_pos_down`, `cdc_sqnr_neg_up`, `cdc_sqnr_neg_down` |
 | Same, P = 128, and commits under traffic | worst block 47.1 dB | at least 35 dB | `cdc_sqnr_p128`, `cdc_commit`, `cdc_commit_p128` |
@@ -472,22 +474,19 @@ KNOWN tests are from the last `.ci/run`.
     does not say whether the determinant test must fire there); and the model
     itself decodes the rotation link on only 11 of 30 seeds.
 22. The model's equalizer is not yet the receiver's algorithm in the bounds.
-    The receiver's adaptation runs in the model in double precision, but at
-    the reset register values it misses the 1.0 dB gate (3.21 dB at P = 16, no
-    LOCKED at any SNR at P = 128) and the acquisition bound
-    (`model_eq_corner_p16`, `model_eq_corner_p128`). At P = 16 CMA separates
-    the outputs too slowly: the coupling check sometimes passes a mixed pair,
-    which RDE and DD then keep with one output at about 0.56 of the programmed
-    level. One error slot in 4 symbols with CMA_STEP 7 meets the gate in the
-    model (0.87 dB, LOCKED at all eight SNRs) and in the RTL makes
-    `top_fifo_full` and `top_acq_dgd_11p7` pass, but it fails four adaptation
-    unit cases (singularity events above the AGC target and at ratio 1.5), so
-    the design keeps one slot in 16 symbols (verification datasheet, adaptation
-    study). At P = 128 the CMA loop of 32 cycles is 4,096 symbols, and no step,
-    update rate, DD compensation or slot count found acquires; only a loop of
-    13 cycles, which the pipeline does not have, locked in the model. The
-    top-level bounds and `model_ber_bisection` therefore still come from the
-    model's block equalizer, which takes the error of every symbol. 
+    The receiver's adaptation runs in the model in double precision. With one
+    error slot in 4 symbols at P = 16 it meets the 1.0 dB gate and the
+    acquisition bound there (`model_eq_corner_p16`: 0.89 dB, LOCKED after
+    83,536 symbols), but at P = 128, which keeps one slot in 16 symbols, it
+    reaches LOCKED at no SNR (`model_eq_corner_p128`, KNOWN): the CMA loop of
+    32 cycles is 4,096 symbols, and no step, update rate, DD compensation or
+    slot count found acquires (32 slots per beat did not reach FREQ); only a
+    loop of 13 cycles, which the pipeline does not have, locked in the model.
+    The top-level bounds and `model_ber_bisection` therefore still come from
+    the model's block equalizer, which takes the error of every symbol. With
+    RDE started at cycle 128 of `mimo_adapt_mixed_late` (KNOWN) one window of
+    the coupling check misses a mixed pair (crosstalk 0.69), so the error
+    power stays under RDE_THRESH for 64 updates in a row.
 23. The dispersion ramp cannot carry a change of 2,000 ps/nm on a fixed link:
     the test moves the compensator 2,000 ps/nm off the link, beyond the span of
     15 taps, and the channel model has no dispersion that changes with the
