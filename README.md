@@ -119,7 +119,7 @@ The table lists the figures measured so far, each with the test (run by
 | QPSK link while the receiver is still in ring 8QAM, 16 dB: ring threshold collapse, then the switch | collapse flagged with its interrupt and cover point; LOCKED 101,440 symbols after the switch, no bit error in 241,920 | collapse path reached, decode within the model bound | `top_qpsk_collapse_16db` |
 | RTL BER at the impairment corner against the model at BER 1e-2 | the corner locks after 174,528 symbols and decodes at 3.27e-2 at the model's 1e-2 point of 11.92 dB, 1.74 dB from the model by extrapolation, and 1.53 dB at the plus corner (known issue 1) | within 0.25 dB | `make ber`, `make ber-plus` |
 | Model against genie-phase AWGN detection at BER 1e-2 (60,000 ps/nm, 40 ps, 3 GHz, 300 kHz, 200 ppm) | 0.51 dB with the model's block equalizer (model at 12.00 dB); 0.89 dB with the receiver's own adaptation in double precision at P = 16, LOCKED after 83,536 symbols; no lock at P = 128 (known issue 22) | within 1.0 dB | `model_ber_bisection`, `model_eq_corner_p16`, `model_eq_corner_p128` |
-| MIMO output against the receiver's adaptation in double precision on the RTL's own timing output, the model following the RTL's mode changes | within 0.1 dB on 20 of 64 runs (63 top-level cases at P = 16 and the plus-edge corner at P = 128), among them `top_clean` 0.03 and 0.07 dB, `top_qpsk` and `top_rotation`; per case in the equalizer datasheet (known issue 24) | within 0.1 dB | `make eqgap` |
+| MIMO output against the receiver's adaptation in double precision on the RTL's own timing output, the model following the RTL's mode changes | before the change to four error slots, within 0.1 dB on 20 of 64 runs (63 top-level cases at P = 16 and the plus-edge corner at P = 128), among them `top_clean` 0.03 and 0.07 dB, `top_qpsk` and `top_rotation`; per case in the equalizer datasheet (known issue 24) | within 0.1 dB | `make eqgap` |
 | Dispersion filter SQNR against a double-precision overlap-save, matched filter included, plus and minus 60,000 ps/nm with plus and minus 3 GHz | 51.4 to 51.5 dB, worst block 50.9 dB | at least 35 dB | `cdc_sqnr_pos_up`, `cdc_sqnr_pos_down`, `cdc_sqnr_neg_up`, `cdc_sqnr_neg_down` |
 | Same, P = 128, and commits under traffic | worst block 47.1 dB | at least 35 dB | `cdc_sqnr_p128`, `cdc_commit`, `cdc_commit_p128` |
 | Coefficient generation of a full bank, matched-filter gain included | 86 cycles at P = 16, 44 at P = 128 | within 8 blocks | `cdc_gen_p16`, `cdc_gen_p128` |
@@ -301,43 +301,36 @@ found by a test or by reading, with its reason. Tests marked KNOWN in the
 `tests.txt` lists run in every regression without failing it. Figures of
 KNOWN tests are from the last `.ci/run`.
 
-1. Acquisition at the edges of the range is incomplete, and the corner links
-   that lock decode above the model bound. In every P = 16 edge case the MIMO
-   output is the first unit to depart from the model (control datasheet, stop
-   table). `make ber` now measures the corner, which locks after 174,528
-   symbols, but the RTL decodes at 3.27e-2 at the model's 1e-2 point of
-   11.92 dB, 1.74 dB from the model by extrapolation (1.53 dB at the plus
-   corner) against 0.25 dB. `top_acq_corner_plus` locks after 242,240 symbols
-   from reset and 123,520 from LOS and decodes at 2.28e-2 against 1.04e-2,
-   and `top_edge_plus` locks after 122,240 and decodes at 2.19e-2 against
-   1.00e-2. `top_acq_corner_minus` and `top_edge_minus` stop in CMA with the
-   outputs coupled. `top_acq_dgd_11p7` and `top_acq_dgd_35p2` lock from reset
-   and from LOS but decode at 1.05e-3 and 2.97e-3 against 1.5e-4, with the
-   errors just after LOCKED while one output still converges. At P = 128
-   `top_acq_corner_plus_p128` stops in CMA, and on `top_acq_corner_minus_p128`
-   and `top_edge_plus_p128` timing recovery ends about 50 ppm off the clock,
-   where the timing unit alone on the same links preloads within 3 to 22 ppm;
-   the cause is not found.
-2. Ring ratios 1.5 and 3.0. `top_ratio_1p5` locks after 98,432 symbols and
-   decodes at 4.9e-4 against 2.2e-4, and `top_ratio_3p0` stops in CMA with the
-   outputs coupled. In the unit case (`mimo_adapt_blind_1p5`) the outputs end
-   below the receiver's adaptation in double precision. False alarms of the
-   output coupling check at ratio 3 are not measured.
-3. Decoding at 12 to 16 dB falls short of the model after re-acquisition, and
-   in every case the loss is in the MIMO output while the timing output is
-   within 0.21 dB of the model. `top_fifo_full` decodes at 4.7e-4 against
-   1.1e-4 (it passed before the matched filter); the RTL and the model
-   equalizer on the RTL's timing output converge together after LOCKED (14 to
-   15 dB over about 1,500 cycles), so the loss is a LOCKED declared before the
-   equalizer has converged. `top_backpressure` decodes at 2.7e-2 (X output
-   6.5 dB below the model equalizer, the same with TREADY held high), and
-   `top_los_tready_low` 1.4e-3, `top_soft_reset_tready` 6.9e-4 (Y 2.9 dB
-   below from DD entry), `top_soft_reset_mid` 9.5e-4, `top_commit_soft_reset`
-   1.7e-2 (Y 5.0 dB below), `top_commit_b2b` 9.9e-4 (269 symbol errors in the
-   first superframe, falling to 2), `top_commit_traffic` and
-   `top_commit_ramp_137` about 1.5 times their bounds, all against about
-   1.1e-4. `top_reset_mid_traffic` does not lock (CMA times out twice with the
-   error power at 65,535). A tighter DD_THRESH halved only the early errors.
+1. Acquisition at the edges of the range is incomplete, and some corner links
+   that lock decode above the model bound. With four error slots per beat,
+   `top_acq_corner_minus` (139,136 symbols from reset, 107,520 from LOS),
+   `top_acq_dgd_11p7` and `top_acq_dgd_35p2` pass at P = 16. Still KNOWN:
+   `top_acq_corner_plus`, `top_edge_plus`, `top_edge_minus` and
+   `top_edge_mixed_a` and `_b`, with the MIMO output the first unit to depart
+   from the model (control datasheet, stop table, measured before the
+   error-slot change). `make ber` was run before that change: the corner
+   locked after 174,528 symbols and decoded at 3.27e-2 at the model's 1e-2
+   point of 11.92 dB, 1.74 dB from the model by extrapolation (1.53 dB at the
+   plus corner) against 0.25 dB; it was not repeated. At P = 128, which keeps
+   one error slot in 16 symbols, `top_acq_corner_plus_p128` stops in CMA, and
+   on `top_acq_corner_minus_p128` and `top_edge_plus_p128` timing recovery
+   ends about 50 ppm off the clock, where the timing unit alone on the same
+   links preloads within 3 to 22 ppm; the cause is not found.
+2. Ring ratios. `top_ratio_3p0` passes (3.97e-4 against a bound of 4.05e-4),
+   and `top_ratio_1p5` locks but decodes above its bound (4.9e-4 against 2.2e-4
+   before the error-slot change). False alarms of the output coupling check at
+   ratio 3 are not measured.
+3. With four error slots per beat, the cases of resets, LOS and backpressure
+   under traffic pass (`top_backpressure`, `top_fifo_full`,
+   `top_los_tready_low`, `top_soft_reset_tready`, `top_soft_reset_mid`), and so
+   do the commits under traffic (`top_commit_traffic`,
+   `top_commit_soft_reset`, `top_commit_ramp_137`,
+   `top_commit_ramp_recommit`, `top_commit_ramp_recommit_link137`). Still
+   KNOWN: `top_reset_mid_traffic` does not lock after its reset in traffic
+   (before the change CMA timed out twice with the error power at 65,535), and
+   `top_commit_b2b` decodes above its bound (9.9e-4 against 1.3e-4 before the
+   change, the errors in the superframes after LOCKED while the equalizer
+   settles from the residual that the scan left).
 4. Scan and dispersion commit take 1,744 cycles at P = 16 and 400 at
    P = 128 against allowances of 1,728 and 384. The scan flag enters with the
    block at the compensator input, so the first scanned block reaches the scan
@@ -360,10 +353,10 @@ KNOWN tests are from the last `.ci/run`.
    link, whose loop phase rests at the elastic stage's wrap
    (`top_short_long_wrap`), and on the 16 dB rotation link without its
    rotation with the lanes delayed to put the phase there
-   (`top_short_long_wrap_16db`, KNOWN). At 4 ppm the phase crosses the wrap in
+   (`top_short_long_wrap_16db`). At 4 ppm the phase crosses the wrap in
    one direction only (`top_short_long_drift`), and `top_short_long` (30 ppm)
-   does not lock, while `top_short_long_step` decodes at 2.6e-4 against 1.1e-4
-   with no pair.
+   does not lock, while `top_short_long_step` decodes above its bound with no
+   pair.
 7. Mutant M33 (timing block sum) is caught only by a landing case chosen for
    it: with the mu warp the case at a stream delay of 0.068 T/2
    (`tr_jump_landing_p128`) no longer separates it, and the case at 0.2
@@ -465,14 +458,16 @@ KNOWN tests are from the last `.ci/run`.
 20. At 9 dB QPSK a settled equalizer reads about 8,250 against RDE_THRESH
     8,192, so the RDE criterion has no margin at the bottom of the SNR range.
 21. Equalizer singularity under fast rotation is not shown on a link that both
-    the model and the RTL decode. `top_singularity` does not lock within the
-    budget, the model does not decode its link (no bound), and none of the 17
-    cases around it passes: at 0.2 and 0.4 rad/us on seed 21, which the model
-    decodes, CMA times out; at 0.55 rad/us frame sync repairs 234 slips after
-    LOCKED before the first singularity; a fade of the second input after lock
-    raises no singularity while the error power sits at 65,535 (the datasheet
-    does not say whether the determinant test must fire there); and the model
-    itself decodes the rotation link on only 11 of 30 seeds.
+    the model and the RTL decode. `top_singularity` and 15 of the 17 cases
+    around it do not pass (figures of the runs before the error-slot change in
+    the test list). With the second input faded out over the CMA stage,
+    `top_singularity_cma_fade_s22` now counts a singularity during
+    acquisition, raises SING ahead of LOCKED and locks within the budget, but
+    that stimulus is a fade, not a rotation. A fade of the second input after
+    lock raises no singularity while the error power sits at 65,535 (the
+    datasheet does not say whether the determinant test must fire there), and
+    the block equalizer of the model decodes the rotation link on only 11 of 30
+    seeds.
 22. The model's equalizer is not yet the receiver's algorithm in the bounds.
     The receiver's adaptation runs in the model in double precision. With one
     error slot in 4 symbols at P = 16 it meets the 1.0 dB gate and the
@@ -490,13 +485,12 @@ KNOWN tests are from the last `.ci/run`.
 23. The dispersion ramp cannot carry a change of 2,000 ps/nm on a fixed link:
     the test moves the compensator 2,000 ps/nm off the link, beyond the span of
     15 taps, and the channel model has no dispersion that changes with the
-    commit (`top_commit_ramp_2000`, which also no longer locks from reset).
-    `top_commit_ramp_recommit` does not lock from reset, so its mid-ramp
-    COMMIT is exercised only on the link of `top_commit_ramp_137`. No P = 128
-    top-level ramp run was made.
+    commit (`top_commit_ramp_2000`, which also no longer locks from reset). No
+    P = 128 top-level ramp run was made.
 24. The MIMO output against the model equalizer on the RTL's own timing
     output, with the model following the RTL's mode changes (`make eqgap`,
-    bound 0.1 dB): within the bound on 20 of 64 runs, among them `top_clean`
+    bound 0.1 dB), measured before the change to four error slots and not
+    repeated since: within the bound on 20 of 64 runs, among them `top_clean`
     (0.03 and 0.07 dB for X and Y), `top_qpsk` and `top_rotation`. Over it:
     `top_interrupts` Y 1.59 dB (not located), `top_fifo_full`,
     `top_acq_dgd_11p7` and the three soft-reset cases, whose reset restarts
