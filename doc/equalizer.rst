@@ -1005,6 +1005,8 @@ sources. cma_step 8 separated them there (0.998 and 0.993, ring dispersion
 9.17.1 MIMO output against the model equalizer
 ----------------------------------------------
 
+The figures of this section were measured before the error slots became one
+in 4 symbols at P = 16 (section 9.9) and were not repeated after that change.
 The MIMO unit is compared with the model equalizer of the verification
 datasheet (section 15.2.1), which runs this adaptation in double precision
 on the RTL's own timing output and enters the RTL's adaptation modes at the
