@@ -145,7 +145,7 @@ The table lists the figures measured so far, each with the test (run by
 | Dispersion change of 137 ps/nm committed in DD under traffic, ramped in steps of 20 ps/nm every 32 blocks | 7 steps, one set change per step at every stream, longest corrupted span 5 symbols, no slip, BER 1.76e-4 against a bound of 1.19e-4 (known issue 3) | one set per block, no span over one pilot interval, within the model bound | `top_commit_ramp_137`, `ctrl_commit_ramp*` |
 | Output port: handshake rules and FIFO drain | proved, unbounded, P = 2 | (sign-off) | `formal_out_handshake_p2` |
 | Output port: order, no loss or duplication | no failure to depth 21 cycles, P = 2; the elastic-stage properties also run as assertions under random traffic at P = 16 and P = 2 | (sign-off) | `formal_out_stream_p2`, `formal_elastic_sim_p16`, `formal_elastic_sim_p2` |
-| Line and branch coverage in Verilator, unit tests with `top_registers` and `top_clean` | lines and branches: front end 100 and 98.4 %, compensator 99.6 and 97.1, timing recovery 98.6 and 98.2, MIMO and adaptation 98.6 and 95.7, carrier 100 and 98.2, frame sync 99.2 and 95.5, demapper and output 100 and 98.8, monitors 97.5 and 98.6, control 100 and 98.8, common cells 100 and 100; 26 of 26 cover points | 90 % | `make coverage` (in CI) |
+| Line and branch coverage in Verilator, unit tests with `top_registers` and `top_clean` | lines and branches: front end 100 and 98.4 %, compensator 99.6 and 97.2, timing recovery 98.5 and 97.8, MIMO and adaptation 99.0 and 95.5, carrier 100 and 98.2, frame sync 99.2 and 95.1, demapper and output 100 and 98.8, monitors 97.5 and 98.6, control 100 and 98.8, common cells 100 and 100; 26 of 26 cover points | 90 % | `make coverage` (in CI) |
 | Mutants | 31 rows in CI: 28 caught by their tests, M08 and M18 waived with reasons, M25 proved equivalent (known issue 7) | every one caught, proved equivalent or among at most two waived | `make mutants`, table in `dv/mutants/mutants.tsv` |
 | Every interrupt source with its enable, write-one-to-clear and o_irq, at the top | passes; LOCKED at the first attempt after 139,264 symbols | specified behaviour | `top_interrupts` |
 | Netlist from synthesis in place of a module's RTL in `top_clean`, started from X | control, timing loop, output port, frame-sync search, adaptation recovery, compensator framer and deframer, elastic stage, ring tracker, snapshot and front-end AGC: every control output known after reset, LOCKED after 100,992 symbols, no bit error in 483,840; coefficient generator out of memory, scan, frequency estimator, demapper and adaptation update not run (known issue 9) | passes | `make gate GATE_UNIT=name` |
@@ -431,7 +431,15 @@ KNOWN tests are from the last `.ci/run`.
 16. The timing model keeps its own symbol draw (its order differs from the
     transmitter's, and the stimulus of the timing tests depends on it), and the
     frame-sync rate model keeps its own noise.
-17. CI_TIME_PLACEHOLDER
+17. CI misses its aim of half an hour by a little. The last `.ci/run` on a
+    clean clone took 1,890 s (31.5 minutes) on 8 cores with 7,037
+    test-seconds, set by the coverage job (1,890 s on 4 cores). In that run the
+    coverage job failed only because three files without line or branch
+    points (the split MIMO slice and timing detector and the mu warp table)
+    were missing from the exclusion list; they were added and the report was
+    read again from that run's data, with every unit met, but the full run was
+    not repeated. On 2 cores the same work is estimated at over an hour. The
+    runner plans memory as if CI had the machine alone.
 18. MON_SNR reads the SNR at the demapper input. On the rotation link it
     reads 14.1 dB against 16 dB (`top_estimates`, against a 1 dB allowance), on
     the clean link within it (`top_estimates_clean`). The noise is real
