@@ -108,6 +108,27 @@ def check_channel(chk):
     chk.expect(abs(dgd - 40.0) < 0.1, f"DGD measured {dgd:.2f} ps")
     chk.expect(np.allclose(jones[0] @ jones[0].conj().T, np.eye(2)), "Jones matrix not unitary")
 
+    # dispersion that changes with time: each block as the whole burst at its own value
+    burst = tx.transmit(frame, 40, 7)
+    points = [[3000, 0.0], [15000, 2000.0]]
+    moved = channel.drifting_dispersion(burst.samples, points)
+    values = channel.drift_values(-(-burst.samples.shape[1] // channel.DRIFT_BLOCK), points)
+    n = burst.samples.shape[1]
+    for block in (0, 3, 8, 14, len(values) - 1):
+        whole = np.fft.ifft(np.fft.fft(burst.samples, axis=-1)
+                            * np.exp(1j * channel.dispersion_phase(values[block], n))[None], axis=-1)
+        span = slice(block * channel.DRIFT_BLOCK, min((block + 1) * channel.DRIFT_BLOCK, n))
+        chk.expect(evm_db(moved[:, span], whole[:, span]) < -60, f"drifting dispersion block {block}")
+    chk.expect(values[0] == 0.0 and values[-1] == 2000.0 and np.all(np.diff(values) >= 0), "drift values")
+
+    # rotation rate steps keep the angle continuous
+    link = channel.Link(rotation_rate=0.5, rotation_steps=[[1000, 3.0], [5000, 0.5]])
+    angle = channel.rotation_angle(20000, link)
+    t = np.arange(20000) / tx.SAMPLE_RATE * 1e6
+    edges = (2000 / tx.SAMPLE_RATE * 1e6, 10000 / tx.SAMPLE_RATE * 1e6)
+    want = 0.5 * t + 2.5 * (np.clip(t, *edges) - edges[0])
+    chk.expect(np.max(np.abs(angle - want)) < 1e-6, "rotation angle across rate steps")
+
     # noise level, carrier and clock
     snr = 12.0
     quiet = np.zeros((2, 400000), complex)

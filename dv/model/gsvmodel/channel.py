@@ -22,6 +22,8 @@ class Link:
     psp_angle: float | None = None  # degrees, random if None
     mixing: bool = True            # random output rotation
     rotation_rate: float = 0.0     # rad per microsecond, time-varying rotation
+    rotation_steps: list = field(default_factory=list)  # [symbol, rad per microsecond from there on]
+    dispersion_drift: list = field(default_factory=list)  # [symbol, ps/nm added], linear between points
     linewidth: float = 0.0         # Hz, combined
     freq_offset: float = 0.0       # Hz
     snr: float | None = None       # dB, Es/N0 per polarization, noiseless if None
@@ -116,13 +118,60 @@ def fibre(samples, link, rng, fs=tx.SAMPLE_RATE):
     spec = np.einsum("ij,jn->in", out, spec)
     result = np.fft.ifft(spec, axis=-1)
 
-    if link.rotation_rate:
-        t = np.arange(n) / fs
-        angle = link.rotation_rate * 1e6 * t
+    if link.rotation_rate or link.rotation_steps:
+        angle = rotation_angle(n, link, fs)
         c, s = np.cos(angle), np.sin(angle)
         x, y = result
         result = np.stack([c * x - s * y, s * x + c * y])
     return result
+
+
+def rotation_angle(n, link, fs=tx.SAMPLE_RATE):
+    """Rotation angle at every line sample, continuous across the rate steps."""
+    rate = np.full(n, link.rotation_rate * 1e6 / fs)
+    for symbol, value in sorted(link.rotation_steps):
+        rate[2 * int(symbol):] = value * 1e6 / fs
+    return np.concatenate([[0.0], np.cumsum(rate[:-1])])
+
+
+# -----------------------------------------------------------------------------
+# Dispersion that changes with time
+# -----------------------------------------------------------------------------
+DRIFT_BLOCK = 2048
+
+
+def drift_values(count, points, block=DRIFT_BLOCK):
+    """Added dispersion of each block, taken at its middle symbol."""
+    symbols = (np.arange(count) * block + block // 2) / 2
+    first, values = zip(*sorted((float(a), float(b)) for a, b in points))
+    return np.interp(symbols, first, values)
+
+
+def drifting_dispersion(samples, points, block=DRIFT_BLOCK, fs=tx.SAMPLE_RATE):
+    """Overlap-save with one dispersion value per block of line samples.
+
+    The guard on each side covers half the delay spread of the largest value
+    over the whole sampled band, so every kept sample sees its block's
+    response alone. The input wraps, as the fixed dispersion's FFT does.
+    """
+    n = samples.shape[-1]
+    count = -(-n // block)
+    values = drift_values(count, points, block)
+    largest = np.max(np.abs(values))
+    spread = WAVELENGTH ** 2 * largest * 1e-3 * fs * fs / LIGHT_SPEED
+    guard = 1 << int(np.ceil(np.log2(spread / 2 + 64)))
+    size = block + 2 * guard
+    unit = dispersion_phase(1.0, size, fs)
+    index = np.arange(-guard, count * block + guard) % n
+    out = np.empty((2, count * block), complex)
+    chunk = max(1, (1 << 22) // size)
+    for first in range(0, count, chunk):
+        last = min(first + chunk, count)
+        starts = np.arange(first, last) * block
+        rows = samples[:, index[starts[:, None] + np.arange(size)]]
+        spectrum = np.fft.fft(rows, axis=-1) * np.exp(1j * values[first:last, None] * unit)[None]
+        out[:, first * block:last * block] = np.fft.ifft(spectrum, axis=-1)[..., guard:guard + block].reshape(2, -1)
+    return out[:, :n]
 
 
 def polarization_fade(samples, first, last, ramp=256):
@@ -332,6 +381,8 @@ def run(case):
     for symbol in link.phase_steps:
         signal[:, 2 * symbol:] *= 1j
     signal = fibre(signal, link, rng)
+    if link.dispersion_drift:
+        signal = drifting_dispersion(signal, link.dispersion_drift)
     if link.fade:
         signal = polarization_fade(signal, *link.fade)
     if link.clock_steps or link.jitter_ui:
