@@ -118,6 +118,20 @@ def receive_committed(lanes, frame, settings, schedule, p):
     return rx_float.receive_timed(sig, frame, settings, res)
 
 
+def drift_residual(link, schedule, p, cycles):
+    """Range of the link dispersion minus the compensator's, from the first set change on.
+
+    The link value is the one the channel applied to each block of line
+    samples, and ADC beat b is taken at symbol b P, the clock offset aside.
+    """
+    beats = np.arange(schedule[1][0] if len(schedule) > 1 else 0, cycles)
+    blocks = beats * 2 * p // channel.DRIFT_BLOCK
+    added = channel.drift_values(int(blocks[-1]) + 1, link.dispersion_drift)[blocks]
+    active = np.array([v for _, v in schedule])[np.searchsorted([b for b, _ in schedule], beats, side="right") - 1]
+    residual = link.dispersion + added - active
+    return float(residual.min()), float(residual.max())
+
+
 def model_bound(case, capture, overrides=None, schedule=None, p=16):
     """Model BER at the case SNR and at 0.25 dB less, on the same seed.
 
@@ -144,9 +158,31 @@ def model_bound(case, capture, overrides=None, schedule=None, p=16):
         if not res.info.get("frame_lock"):
             figures[label] = None
             continue
-        errors, bits, _ = rx_float.count_errors(res, cap.burst)
+        errors, bits, shift = rx_float.count_errors(res, cap.burst)
         figures[label] = errors / bits
+        figures[f"{label}_frames"] = frame_errors(res, cap.burst, shift)
     return figures
+
+
+def frame_errors(res, burst, shift):
+    """Bit errors of the model in each transmitted superframe, aligned as count_errors aligns them."""
+    frame = burst.frame
+    per = frame.data_per_frame
+    received = res.symbols.shape[1] // frame.length
+    data = res.kinds == tx.KIND_DATA
+    rx_bits = (res.llr[:, data, :] < 0).reshape(2, received, per, -1)
+    labels = burst.data_labels().reshape(2, -1, per)
+    tx_bits = tx.labels_to_bits(labels.ravel(), frame.qpsk).reshape(2, labels.shape[1], per, -1)
+    return {r + shift: int(np.count_nonzero(rx_bits[:, r] != tx_bits[:, r + shift]))
+            for r in range(1, received - 1) if 0 <= r + shift < tx_bits.shape[1]}
+
+
+def same_frames(figures, label, error_map, frame):
+    """Model BER over the superframes that the design's stream was compared on, and their count."""
+    model = figures.get(f"{label}_frames") or {}
+    shared = [f for f in error_map if f in model]
+    bits = len(shared) * 2 * frame.data_per_frame * tx.bits_per_symbol(frame.qpsk)
+    return (sum(model[f] for f in shared) / bits if bits else None), len(shared)
 
 
 class BoundJob:
@@ -237,12 +273,12 @@ def segments(beats):
     current = None
     for beat in beats:
         if beat["disc"] or current is None:
-            current = {"llr": [], "starts": []}
+            current = {"llr": [], "starts": [], "length": 0}
             runs.append(current)
-        base = sum(len(x) for x in current["llr"])
         if beat["last"]:
-            current["starts"].append(base + beat["split"])
+            current["starts"].append(current["length"] + beat["split"])
         current["llr"].append(beat["llr"])
+        current["length"] += len(beat["llr"])
     for run in runs:
         run["llr"] = np.concatenate(run["llr"]) if run["llr"] else np.zeros((0, 6), np.int64)
     return runs
@@ -718,12 +754,15 @@ def run_case(args):
         plusargs += [f"LINK_SNR_Q8={int(round(case.link.snr * 256))}"]
     if case.link.fade:
         plusargs += [f"FADE_FROM={case.link.fade[0] // args.p}", f"FADE_TO={case.link.fade[1] // args.p}"]
+    if case.link.rotation_steps:
+        firsts = sorted(symbol for symbol, _ in case.link.rotation_steps)
+        plusargs += [f"ROTATION_FROM={firsts[0] // args.p}", f"ROTATION_TO={firsts[-1] // args.p}"]
     if args.dump:
         plusargs += ["DUMP", "PROBE"]
     if args.probe:
         plusargs += ["PROBE_STREAMS"]
     # cycle counts of a case are given at P = 16
-    scaled = {"RUN_UNTIL"}
+    scaled = {"RUN_UNTIL", "COMMIT_AT"}
     plusargs += [f"{k}={v * 16 // args.p if k in scaled else v}" for k, v in spec.get("plusargs", {}).items()]
     plusargs += args.plusarg
     if args.verilator:
@@ -808,7 +847,22 @@ def check_stream(spec, case, capture, folder, p, bound=None):
             shown = schedule if len(schedule) <= 12 else schedule[:6] + schedule[-6:]
             print(f"model dispersion from ADC beat, {len(schedule)} sets: " +
                   ", ".join(f"{v} ps/nm from {b}" for b, v in shown))
+            if case.link.dispersion_drift:
+                low, high = drift_residual(case.link, schedule, p, case_cycles(spec, p))
+                print(f"link minus compensator from the first step on: {low:.1f} to {high:.1f} ps/nm")
         figures = bound.result() if bound else model_bound(case, capture, spec.get("model_link"), schedule, p)
+        if spec.get("bound_frames") == "compared":
+            # The design's stream leaves out a marked window, so the model is
+            # counted on the same superframes of the same stimulus.
+            for label in ("model", "bound"):
+                if figures[label] is None:
+                    continue
+                whole = figures[label]
+                figures[label], shared = same_frames(figures, label, error_map, case.frame)
+                print(f"{label} BER {whole:.3e} over the whole burst, {figures[label]} over the {shared} "
+                      f"superframes of {len(error_map)} that the design was compared on")
+                if shared < len(error_map):
+                    figures[label] = None
         ber = result["errors"] / max(result["bits"], 1)
         print(f"RTL BER {ber:.3e} ({result['errors']} of {result['bits']} bits, {result['zeros']} zero LLRs, "
               f"{result['frames']} superframes)")
@@ -825,7 +879,8 @@ def check_stream(spec, case, capture, folder, p, bound=None):
             allowed = expected + 3 * math.sqrt(expected) + 1
             verdict = result["bits"] > 0 and result["errors"] <= allowed
             print(f"allowed errors {allowed:.1f}")
-        (folder / "ber.json").write_text(json.dumps({**result, **figures}, indent=2) + "\n")
+        kept = {k: v for k, v in figures.items() if not k.endswith("_frames")}
+        (folder / "ber.json").write_text(json.dumps({**result, **kept}, indent=2) + "\n")
     if spec.get("ramp_span_check"):
         span = longest_span(error_map)
         limit = case.frame.pilot_n - 1

@@ -364,6 +364,9 @@ module tb_top #(
   longint fade_to = 0;
   int    switch_blocks = 160;
   longint run_until = 0;
+  longint commit_at = 0;
+  longint rotation_from = 0;
+  longint rotation_to = 0;
 
   task automatic check(input bit ok, input string what);
     checks++;
@@ -1422,6 +1425,107 @@ module tb_top #(
     run_traffic(run_frames);
   endtask
 
+  // A burst of fast rotation after LOCKED, then the tracked rate again. The
+  // burst must bring both outputs onto one source, so the singularity is
+  // counted and raised, the rebuilt output recovers (error power at 65,535
+  // until it ends) and frame sync and the sequencer lock again by RUN_UNTIL.
+  // The link then decodes with no slip, header loss or further singularity.
+  // The beats from the burst start to 16 blocks after the new lock are left
+  // out of the comparison.
+  task automatic test_singularity_burst();
+    bit locked;
+    logic [31:0] status, adapt, fs, events, hdr, drops, base_events, base_hdr, base_drops;
+    longint sing_cycle = -1;
+    longint recovery_cycle = -1;
+    longint recovered_cycle = -1;
+    int state = -1;
+    int sing_state = -1;
+    int frame_locked = 1;
+    string history = "";
+    start_link(locked);
+    if (!locked) return;
+    check(sink.cycle < rotation_from - 2 * FFT_T, $sformatf(
+          "locked at cycle %0d, too late for the burst at %0d", sink.cycle, rotation_from));
+    if (sink.cycle >= rotation_from - 2 * FFT_T) return;
+    while (sink.cycle < rotation_from - 2 * FFT_T) @(posedge clk);
+    read_monitors(base_events, base_hdr, base_drops);
+    wr(REG_IRQ_STATUS, 32'h7FFF);
+
+    // burst, rebuild and recovery
+    while (sink.cycle < run_until) begin
+      rd(REG_SEQ_STATUS, status);
+      if (int'(status[3:0]) != state) begin
+        state   = int'(status[3:0]);
+        history = {history, $sformatf(" %0d@%0d", state, sink.cycle - rotation_from)};
+      end
+      rd(REG_FS_STATUS, fs);
+      if (int'(fs[0]) != frame_locked) begin
+        frame_locked = int'(fs[0]);
+        history = {history, $sformatf(" fs%0d@%0d", frame_locked, sink.cycle - rotation_from)};
+      end
+      rd(REG_ADAPT_STATUS, adapt);
+      if (sing_cycle < 0) begin
+        rd(REG_IRQ_STATUS, status);
+        if (status[IRQ_SING]) begin
+          sing_cycle = sink.cycle;
+          sing_state = state;
+          history = {history, $sformatf(" SING@%0d", sink.cycle - rotation_from)};
+          // a rebuild in CMA goes on in CMA with no recovery of its own
+          if (state <= STATE_CMA) recovered_cycle = sink.cycle;
+        end
+      end else if (recovery_cycle < 0 && recovered_cycle < 0) begin
+        if (adapt[31:16] == 16'hFFFF) recovery_cycle = sink.cycle;
+      end else if (recovered_cycle < 0) begin
+        if (adapt[31:16] != 16'hFFFF) recovered_cycle = sink.cycle;
+      end
+      if (recovered_cycle >= 0 && state == STATE_LOCKED && frame_locked == 1 && sink.cycle >= rotation_to)
+        break;
+      repeat (FFT_T / 4) @(posedge clk);
+    end
+    $display("sequencer states and frame lock from the burst start (state@cycle):%s", history);
+    read_monitors(events, hdr, drops);
+    figure($sformatf(
+           "singularities from the burst start %0d, SING first seen %0d cycles after it (-1 for never)",
+           events[31:16] - base_events[31:16],
+           sing_cycle < 0 ? -1 : sing_cycle - rotation_from
+           ));
+    figure($sformatf(
+           "recovery of the rebuilt output from cycle %0d to %0d after the burst start, state %0d and frame lock %0d at %0d",
+           recovery_cycle < 0 ? -1 : recovery_cycle - rotation_from,
+           recovered_cycle < 0 ? -1 : recovered_cycle - rotation_from,
+           state,
+           frame_locked,
+           sink.cycle - rotation_from
+           ));
+    figure($sformatf(
+           "slips %0d and header losses %0d from the burst start",
+           events[15:0] - base_events[15:0],
+           hdr[15:0] - base_hdr[15:0]
+           ));
+    check(events[31:16] != base_events[31:16], "no singularity counted from the burst start");
+    check(sing_cycle >= 0, $sformatf("SING not raised by cycle %0d", run_until));
+    if (sing_cycle >= 0 && sing_state > STATE_CMA)
+      check(recovery_cycle >= 0, $sformatf(
+            "error power never at 65,535 after the singularity in state %0d", sing_state));
+    check(recovered_cycle >= 0, $sformatf("recovery of the rebuilt output not ended by cycle %0d", run_until));
+    check(state == STATE_LOCKED && frame_locked == 1, $sformatf(
+          "state %0d, frame lock %0d at cycle %0d", state, frame_locked, run_until));
+    if (sing_cycle >= 0) check_irq(IRQ_SING, "SING");
+    if (state != STATE_LOCKED || frame_locked != 1 || recovered_cycle < 0) return;
+
+    // decode at the tracked rate
+    wait_blocks(16);
+    skip_window(rotation_from, sink.cycle);
+    read_monitors(base_events, base_hdr, base_drops);
+    run_traffic(run_frames);
+    read_monitors(events, hdr, drops);
+    check(events[31:16] == base_events[31:16], $sformatf(
+          "%0d singularities during the decode", events[31:16] - base_events[31:16]));
+    expect_clean_run(base_events, base_hdr, base_drops);
+    rd(REG_SEQ_STATUS, status);
+    check(status[3:0] == STATE_LOCKED, $sformatf("state %0d after the decode", status[3:0]));
+  endtask
+
   // P - 1 and P + 1 beats back to back must reach the output with no symbol
   // lost or repeated; the driver checks the symbol count of every superframe.
   task automatic test_short_long();
@@ -1624,6 +1728,15 @@ module tb_top #(
     start_link(locked);
     if (!locked) return;
     run_traffic(4);
+
+    // A link that starts to move at a set cycle takes the commit at that cycle
+    if (commit_at > 0) begin
+      check(sink.cycle < commit_at, $sformatf(
+            "traffic after LOCKED reached cycle %0d, past the commit cycle %0d", sink.cycle, commit_at));
+      while (sink.cycle < commit_at) @(posedge clk);
+      figure($sformatf("commit at cycle %0d, %0d cycles after LOCKED", sink.cycle, sink.cycle - lock_cycle));
+    end
+
     rd(REG_SCAN_DISP, scan);
     check(scan[31], "SCAN_DISP not valid after LOCKED");
     rd(REG_ACTIVE + 18'h04, locked_disp);
@@ -2169,6 +2282,9 @@ module tb_top #(
     void'($value$plusargs("FADE_TO=%d", fade_to));
     void'($value$plusargs("SWITCH_BLOCKS=%d", switch_blocks));
     void'($value$plusargs("RUN_UNTIL=%d", run_until));
+    void'($value$plusargs("COMMIT_AT=%d", commit_at));
+    void'($value$plusargs("ROTATION_FROM=%d", rotation_from));
+    void'($value$plusargs("ROTATION_TO=%d", rotation_to));
     dump  = $test$plusargs("DUMP");
     probe = $test$plusargs("PROBE");
     void'($value$plusargs("CMA_BLOCKS=%d", cma_blocks));
@@ -2210,6 +2326,7 @@ module tb_top #(
       "singularity":       test_singularity();
       "singularity_acq":   test_singularity_acquisition();
       "singularity_track": test_singularity_tracking();
+      "singularity_burst": test_singularity_burst();
       "short_long":        test_short_long();
       "short_long_wrap":   test_short_long_wrap();
       "commit_traffic":    test_commit_traffic();
