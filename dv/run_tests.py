@@ -59,8 +59,8 @@ CLASSES = [
     (r"make -s mutants",                           300,     4, 2.5,     None),
     (r"verilator --lint-only .*tb\.f",             280,     1, 2.0,     None),
     (r"run_top\.py case .*-p 128",                 145,     1, 6.0,     None),
-    # 234,000 cycles, then the model over 3.7 million symbols
-    (r"top_commit_ramp_2000_link",               1500,     1, 4.5,     5400),
+    # 234,000 cycles, and the model over 3.7 million symbols after them
+    (r"top_commit_ramp_2000_link",                300,     1, 4.5,     None),
     (r"run_top\.py case .*--verilator",            600,     2, 3.5,     None),
     (r"lint-verilator-",                           130,     1, 2.0,     None),
     (r"run_top\.py case",                          150,     1, 1.8,     None),

@@ -97,25 +97,37 @@ def ramp_schedule(lines):
 
 
 def receive_committed(lanes, frame, settings, schedule, p):
-    """The model chain with each dispersion from the first sample of its ADC beat on.
-
-    The spectrum of the input is taken once, and each dispersion of the
-    schedule fills only the samples up to the next change.
-    """
+    """The model chain with each dispersion from the first sample of its ADC beat on."""
     res = rx_float.Result()
     sig = rx_float.lanes_to_complex(lanes)
+    sig, res.clock_ppm, _ = rx_float.recover_timing(compensate_schedule(sig, schedule, p), settings)
+    return rx_float.receive_timed(sig, frame, settings, res)
+
+
+def compensate_schedule(sig, schedule, p):
+    """Each dispersion of the schedule over the samples up to the next change.
+
+    Each span is filtered by overlap-save over a window with a guard of half
+    the delay spread on either side, so every kept sample has the value of
+    the whole burst filtered at once (the burst wraps, as there) without a
+    full-length transform per set change.
+    """
     n = sig.shape[-1]
-    spectrum = np.fft.fft(sig, axis=-1)
     compensated = np.empty(sig.shape, dtype=complex)
     firsts = [0] + [beat * 2 * p for beat, _ in schedule[1:]] + [n]
+    largest = max(abs(value) for _, value in schedule)
+    spread = channel.WAVELENGTH ** 2 * largest * 1e-3 * tx.SAMPLE_RATE ** 2 / channel.LIGHT_SPEED
+    guard = 1 << int(np.ceil(np.log2(spread / 2 + 64)))
     for (_, value), first, last in zip(schedule, firsts[:-1], firsts[1:]):
         first, last = min(first, n), min(last, n)
         if last <= first:
             continue
-        h = np.exp(-1j * channel.dispersion_phase(value, n))
-        compensated[:, first:last] = np.fft.ifft(spectrum * h[None, :], axis=-1)[:, first:last]
-    sig, res.clock_ppm, _ = rx_float.recover_timing(compensated, settings)
-    return rx_float.receive_timed(sig, frame, settings, res)
+        size = 1 << int(np.ceil(np.log2(last - first + 2 * guard)))
+        window = sig[:, np.arange(first - guard, first - guard + size) % n]
+        h = np.exp(-1j * channel.dispersion_phase(value, size))
+        compensated[:, first:last] = np.fft.ifft(np.fft.fft(window, axis=-1) * h[None, :],
+                                                 axis=-1)[:, guard:guard + last - first]
+    return compensated
 
 
 def drift_residual(link, schedule, p, cycles):
