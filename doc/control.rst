@@ -575,9 +575,17 @@ symbols, against the 7 symbols that 15 taps at T/2 cover, so the MIMO filter
 cannot follow the ramp to its end. In the run frame sync repaired 68 slips
 and lost the header 3 times during the ramp, the units saw 21 set changes
 where 100 were expected, and at the end the active dispersion was the
-scanned value of a new acquisition. A decodable test of that size needs a
-link whose dispersion changes with the commit, which the channel model does
-not provide.
+scanned value of a new acquisition.
+
+A change of that size is decoded when the link moves with it.
+``top_commit_ramp_2000_link`` adds 2,000 ps/nm to the same link at the rate of
+the ramp (20 ps/nm per step period of 33 blocks), and software commits the
+change as the link starts to move. The 100 steps then complete in 3,269
+blocks with one set change per step at every stream, the compensator stays
+125 to 145 ps/nm from the link (the offset that the scan left, plus half a
+step), and the stream decodes within the model bound with no slip and a
+longest corrupted span of 5 data symbols (verification datasheet, corner
+cases).
 
 At P = 128 a block is 8 cycles, so the drain of a step spans more blocks
 and the same BLOCKS gives a slower ramp. The ramp at P = 128 has been run in

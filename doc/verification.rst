@@ -34,7 +34,12 @@ Polarization            random unitary input rotation (or principal states at a 
                         DGD as a delay of plus and minus half the DGD on the principal
                         states, random unitary output rotation, or without mixing the
                         inverse of the input rotation, so the receiver sees the launch axes
-Rotation in time        optional rotation of the Jones vector at a set rate in rad/us
+Rotation in time        optional rotation of the Jones vector at a set rate in rad/us,
+                        with optional steps of the rate at set symbols that keep the
+                        angle continuous
+Dispersion in time      optional dispersion added to the link, linear in time between
+                        set points (symbol, ps/nm), applied by overlap-save with one value
+                        per block of 2,048 line samples taken at the block centre
 Polarization fade       optional extinction of the second receiver input between two
                         symbols, with raised-cosine edges of 256 samples
 Clock offset            the ADC samples at t_k = k (1 + ppm 1e-6) line samples, 64-tap
@@ -532,7 +537,10 @@ and for every commit under traffic it records the ADC beat that opened the
 first block with the new set tag at the front-end input. The model compensates
 the whole burst with the value read at LOCKED, and from the first sample of
 each recorded beat on with the committed value, so both receivers take the
-same step at the same block. In top_commit_soft_reset every commit comes
+same step at the same block. Each span is filtered by overlap-save over a
+window with a guard of half the delay spread on either side, which agrees
+with filtering the whole burst at that value to 82 dB and keeps the model of
+a ramp of 100 steps within minutes. In top_commit_soft_reset every commit comes
 before the acquisition, and the model uses the value at LOCKED alone. The
 specification gives no cost for a commit under traffic, so the design is held
 to this bound.
@@ -737,7 +745,7 @@ bound.
 15.4.5 Corner cases
 -------------------
 
-Three corner cases of the requirements are reached at the top level at P = 16,
+Four corner cases of the requirements are taken to the top level at P = 16,
 each under automatic acquisition from the reset values.
 
 15.4.5.1 Short and long beats back to back
@@ -804,7 +812,7 @@ decode 19 of the seeds 1 to 30 (BER 0.15 to 0.50, or no frame lock). These
 model figures were computed once, outside the suite. The cases vary the rate,
 the seed, the length of the fade (120,000 symbols in _long_fade) and its place
 (symbols 40,000 to 88,000, over the CMA stage, in _cma_fade), as the table in
-section 15.4.5.4 lists.
+section 15.4.5.5 lists.
 
 The singularity is reached on links that the model decodes in four runs, and
 in each the receiver then fails. At 0.55 rad/us it comes after LOCKED with the
@@ -819,6 +827,56 @@ any run. In the fade the output coupling check of section 9.15 holds
 ERROR_POWER at 65,535 and the DGD analysis of the monitors reads the taps as
 non-singular, so the two outputs take one input while the determinant of their
 DC response stays above the threshold.
+
+top_singularity_burst runs the link of top_rotation (seed 51), which both the
+model and the receiver decode at 0.5 rad/us, and changes only the rotation
+rate after LOCKED. The testbench takes the counts 2 blocks ahead of the burst
+as its base and then requires a singularity, SING with its enable,
+write-one-to-clear and o_irq, ERROR_POWER at 65,535 after a rebuild in RDE or
+DD and below it again (the recovery of section 9.13.1), and LOCKED with frame
+sync locked by cycle 26,400, which leaves 2^18 symbols from the end of the
+burst. After 16 more blocks it compares 20 superframes with no slip, header
+loss or further singularity. The beats from the burst start to that point are
+left out of the comparison. The bound counts the model on the same stimulus
+over the superframes that the design was compared on (case field
+bound_frames), because over the whole burst the model reads 2.2e-2 with the
+spin and about 5e-3 outside it.
+
+A singularity needs both outputs on one source, and the decision-directed
+loop of LOCKED does not go there under rotation. The table lists the rotation
+profiles that were run on this link with the BER check off, each starting at
+symbol 144,000 (cycle 9,000, LOCKED at 6,312) and returning to 0.5 rad/us,
+with cycles counted from the burst start. None raised a singularity. Only the spins of 1,000 rad/us took frame lock
+away and sent the equalizer back to RDE through FRAME, and in every run the
+outputs separated again. The case keeps the 16,000-symbol spin, which is far
+beyond any fibre and is there only to bring back blind adaptation under
+rotation after lock.
+
+=============================================  ==============================================
+Burst                                          Receiver
+=============================================  ==============================================
+3 rad/us for 42,667 symbols                    no slip, LOCKED held
+20 rad/us for 10,667 symbols                   30 slips, LOCKED held
+50 rad/us for 42,667 symbols                   4 slips, LOCKED held
+100 rad/us for 4,267 symbols                   9 slips, LOCKED held
+300 rad/us for 85,333 symbols                  593 slips, LOCKED held
+0.797 rad in 34 symbols, or 0.77 or 0.785      one slip, LOCKED held
+rad in one symbol
+0.797 rad in 34 symbols, then no rotation for  one slip, LOCKED held
+32,000 symbols
+1,000 rad/us for 16,000 symbols (the case)     frame lock lost 824 cycles into the spin,
+                                               regained in FRAME at 1,624, LOCKED at 2,744
+The same at 13 dB                              frame lock lost at 824, regained at 1,624,
+                                               LOCKED at 3,256
+1,000 rad/us for 32,000 symbols                frame lock lost at 824, regained at 3,992,
+                                               LOCKED at 4,600
+1,000 rad/us for 85,333 symbols                FRAME timed out, restart from SCAN, LOCKED
+                                               at 11,192
+1,000 rad/us for 80,000 symbols, then 5        restart from SCAN with CMA at 5 rad/us,
+rad/us for 96,000                              LOCKED at 11,256
+1 rad/us for 42,667 symbols on the link of     no slip, LOCKED held
+top_commit_ramp_137 (20 ps, seed 26)
+=============================================  ==============================================
 
 15.4.5.3 Switch to QPSK at low SNR
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -841,7 +899,34 @@ c_top_collapse, which counts the rises of o_irq while COLLAPSE is the only
 enabled source. The switch must then clear the flag and the threshold as at 9
 dB.
 
-15.4.5.4 Results
+15.4.5.4 Dispersion change under traffic
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A commit made in DD moves the compensator in steps of CD_RAMP.STEP (section
+5.9). top_commit_ramp_137 and the other ramp tests move it away from a fixed
+link, so the MIMO taps must absorb the whole change, which 15 taps cannot do
+for 2,000 ps/nm (top_commit_ramp_2000). On a line the dispersion changes
+because the link changes, and software follows it. top_commit_ramp_2000_link
+runs the link of top_commit_ramp_137 (20,000 ps/nm, 20 ps, 1 GHz, 300 kHz,
+100 ppm, 16 dB, seed 26) with 2,000 ps/nm added over time in the channel
+(section 15.1). The added value rises linearly at 20 ps/nm per 2,112 cycles,
+the step period of the ramp at the reset values of CD_RAMP (33 blocks), from
+symbol 209,600 to symbol 3,588,800. The rise starts half a step period ahead
+of the first step, so the compensator stays within half a step of the link
+apart from the offset that the scan leaves.
+
+The sequencer acquires from reset, and at cycle 14,000 the testbench commits
+the scanned value plus 2,000 ps/nm. The checks are those of
+top_commit_ramp_137: RAMP set and no COMMIT_DONE after the first step,
+COMMIT_DONE and the active value at the end, one set change per step at
+every stream (100), no set mixed in a block (the set assertions), no slip or
+header loss, no corrupted span over one pilot interval anywhere in the
+compared stream, and the BER of the whole stream within the bound of the
+model that compensates with the same values from the same ADC beats. The
+driver prints the range of the link dispersion minus the compensator's from
+the first step on.
+
+15.4.5.5 Results
 ~~~~~~~~~~~~~~~~
 
 The table gives the last run of each test at P = 16. A name that begins with
@@ -885,6 +970,10 @@ _cma_fade_s22, _s51        KNOWN   not LOCKED from reset, no singularity
 _track_rot055              KNOWN   LOCKED after 109,440 symbols, 234 slips, first singularity
                                    9,108 cycles after LOCKED, SING checks pass, LOCKED held,
                                    no superframe delivered in the next 8,336 cycles
+top_singularity_burst      KNOWN   LOCKED after 100,992 symbols, spin of 1,000 rad/us from
+                                   cycle 9,000, frame lock lost 824 cycles into it, 55 slips
+                                   and one header loss, LOCKED again after 2,744 cycles, no
+                                   singularity
 top_qpsk_switch            GATE    no collapse in 160 blocks (threshold 722), threshold zero and
                                    collapse low after the switch, LOCKED 102,720 symbols after
                                    it, BER 3.45e-3 against a bound of 3.92e-3, no slip
@@ -892,6 +981,13 @@ top_qpsk_collapse_16db     GATE    collapse 4,448 cycles after EN (CPE_STATUS 0x
                                    threshold 931), cover point hit once, threshold zero and
                                    collapse low after the switch, LOCKED 99,968 symbols after
                                    it, no bit error in 241,920 (model none)
+top_commit_ramp_2000_link  GATE    LOCKED after 103,104 symbols with the scan at 19,865 ps/nm,
+                                   100 steps of 20 ps/nm every 2,112 cycles, 3,269 blocks from
+                                   COMMIT to done, the link 125 to 145 ps/nm above the
+                                   compensator, 100 set changes at every stream, no slip or
+                                   header loss, longest corrupted span 5 data symbols, BER
+                                   1.17e-4 against a bound of 1.33e-4 (2,361 errors in 1,675
+                                   superframes, 2,852.6 allowed)
 =========================  ======  ==============================================================
 
 15.5 Tests and status
@@ -911,7 +1007,9 @@ a failing GATE line fails the regression.
      - Status
    * - model_channel
      - header and pilot sequences, labels, back-to-back EVM, dispersion round
-       trip and spread, DGD from the Jones matrix, noise level, phase-noise
+       trip and spread, dispersion in time against a full-length filter at each
+       block's value, rotation angle across rate steps, DGD from the Jones
+       matrix, noise level, phase-noise
        variance, resampler, lane offsets, IQ gain and angle, transient gain,
        lane skew, the unmixed channel, the symbol-rate channel, ADC range and
        RMS, lane file order
@@ -1138,6 +1236,15 @@ a failing GATE line fails the regression.
      - 2^18 symbols, model bound
      - KNOWN, singularity and SING pass, LOCKED held, no superframe
        delivered afterwards (15.4.5)
+   * - top_singularity_burst
+     - a spin of the rotation after lock on the link of top_rotation: a
+       singularity counted and raised, the recovery of the rebuilt output,
+       frame lock and LOCKED again, then decode with no slip, header loss or
+       further singularity (15.4.5)
+     - 2^18 symbols from the end of the spin, model bound on the compared
+       superframes
+     - KNOWN, frame lock lost and regained, LOCKED again 2,744 cycles after
+       the spin start, no singularity (15.4.5)
    * - top_short_long
      - 30 ppm at 14 dB, P - 1 and P + 1 beats back to back out of timing
        recovery while locked; no symbol lost or repeated at the output
@@ -1197,6 +1304,14 @@ a failing GATE line fails the regression.
        542 symbols in error in the first superframe falling to 2 by the
        twenty-fifth,
        and the MIMO unit the first beyond the model (15.7)
+   * - top_commit_ramp_2000_link
+     - a change of 2,000 ps/nm committed in DD on a link whose dispersion
+       moves with the ramp: RAMP, COMMIT_DONE at the end only, the active
+       value, 100 set changes at every stream, no set mixed in a block, no
+       slip or header loss, no corrupted span over one pilot interval
+       (15.4.5)
+     - exact, one pilot interval, model bound with the same steps
+     - GATE, pass
    * - top_qpsk_switch
      - a QPSK link at 9 dB received in ring 8QAM mode until the ring tracker
        collapses or for 160 blocks, then switched to QPSK by a commit and
