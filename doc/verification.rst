@@ -868,6 +868,8 @@ rad in one symbol
                                                regained in FRAME at 1,624, LOCKED at 2,744
 The same at 13 dB                              frame lock lost at 824, regained at 1,624,
                                                LOCKED at 3,256
+1,000 rad/us for 6,000, 10,000, 12,000 or      frame lock lost at 824, LOCKED again at
+24,000 symbols                                 1,688 to 2,744
 1,000 rad/us for 32,000 symbols                frame lock lost at 824, regained at 3,992,
                                                LOCKED at 4,600
 1,000 rad/us for 85,333 symbols                FRAME timed out, restart from SCAN, LOCKED
