@@ -846,9 +846,9 @@ A singularity needs both outputs on one source, and the decision-directed
 loop of LOCKED does not go there under rotation. The table lists the rotation
 profiles that were run on this link with the BER check off, each starting at
 symbol 144,000 (cycle 9,000, LOCKED at 6,312) and returning to 0.5 rad/us,
-with cycles counted from the burst start. None raised a singularity. Only the spins of 1,000 rad/us took frame lock
-away and sent the equalizer back to RDE through FRAME, and in every run the
-outputs separated again. The case keeps the 16,000-symbol spin, which is far
+with cycles counted from the burst start. None raised a singularity. Only the
+spins of 1,000 rad/us took frame lock away and sent the equalizer back to RDE
+through FRAME, and in every run the outputs separated again. The case keeps the 16,000-symbol spin, which is far
 beyond any fibre and is there only to bring back blind adaptation under
 rotation after lock.
 
@@ -870,6 +870,9 @@ The same at 13 dB                              frame lock lost at 824, regained 
                                                LOCKED at 3,256
 1,000 rad/us for 6,000, 10,000, 12,000 or      frame lock lost at 824, LOCKED again at
 24,000 symbols                                 1,688 to 2,744
+The case on seeds 1 to 5 and 22 of the same    frame lock lost at 824, LOCKED again at
+link (model decode not computed)               2,712 on seed 3, FRAME timed out and LOCKED
+                                               at 11,192 on the others
 1,000 rad/us for 32,000 symbols                frame lock lost at 824, regained at 3,992,
                                                LOCKED at 4,600
 1,000 rad/us for 85,333 symbols                FRAME timed out, restart from SCAN, LOCKED
