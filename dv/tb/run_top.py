@@ -858,11 +858,48 @@ def model_ber(case, base, snr):
 
 
 def snr_at(points, ber):
-    """SNR at which log BER, fitted as a line through the model points, reaches ber."""
+    """SNR at which log BER, fitted as a line through the points, reaches ber."""
     snrs = np.array([s for s, b in points])
     logs = np.log10([b for s, b in points])
     slope, offset = np.polyfit(snrs, logs, 1)
     return (np.log10(ber) - offset) / slope
+
+
+def rtl_point(spec, p, seed, snr, folder, label, corner):
+    """RTL BER at one SNR under automatic acquisition, with the simulation status and its figures.
+
+    A run that does not lock or compares too few superframes ends the target.
+    """
+    frame = tx.Frame(**spec["frame"])
+    spec = {**spec, "link": {**spec["link"], "snr": snr}}
+    (folder / "case.json").write_text(json.dumps(spec, indent=2) + "\n")
+    case, capture = make_case(spec, p, folder)
+    for stale in ["noise_cycle.txt", "windows.txt", "figures.txt", "ber_gap.json"]:
+        (folder / stale).unlink(missing_ok=True)
+    register_table(folder)
+    plusargs = [f"TEST={spec['test']}", f"CASE={folder}", f"PILOT_N={frame.pilot_n}", f"FRAME_K={frame.frame_k}",
+                f"QPSK={int(frame.qpsk)}", f"RATIO={int(round(frame.ring_ratio * 64))}",
+                f"LLR_SHIFT={spec['llr_shift']}", f"FRAMES={spec['run_frames']}",
+                f"WATCHDOG={case_cycles(spec, p) + 20000}"]
+    ok, output = sim.simulate(FILELISTS, "tb_top", seed, plusargs, {"P": p}, randinit="gsv_top",
+                              log=folder / "sim.log")
+    sys.stdout.write(output[-3000:])
+    noise_file = folder / "noise_cycle.txt"
+    noise_cycle = int(noise_file.read_text()) if noise_file.exists() else -1
+    if noise_cycle < 0:
+        print(f"{label} FAILED: the RTL did not lock at the {corner} at {snr:.2f} dB, no gap measured")
+        sys.exit(1)
+    beats, _ = settled(read_beats(folder / "rx_beats.txt", p), noise_cycle)
+    result = compare(beats, capture.burst)
+    result.pop("error_map")
+    if result["frames"] < spec["min_frames"] or not result["bits"]:
+        print(f"{label} FAILED: only {result['frames']} superframes compared at {snr:.2f} dB")
+        sys.exit(1)
+    result["ber"] = max(result["errors"], 1) / result["bits"]
+    figures = (folder / "figures.txt").read_text().strip() if (folder / "figures.txt").exists() else ""
+    print(f"RTL BER {result['ber']:.3e} at {snr:.2f} dB ({result['errors']} of {result['bits']} bits, "
+          f"{result['frames']} superframes)")
+    return ok, result, figures
 
 
 def run_ber(args):
@@ -908,52 +945,59 @@ def run_ber(args):
     print(f"model SNR at BER {target:g}: {snr:.2f} dB")
 
     # RTL at that SNR under automatic acquisition
-    spec["link"]["snr"] = snr
-    (folder / "case.json").write_text(json.dumps(spec, indent=2) + "\n")
-    case, capture = make_case(spec, args.p, folder)
-    for stale in ["noise_cycle.txt", "windows.txt", "figures.txt", "ber_gap.json"]:
-        (folder / stale).unlink(missing_ok=True)
-    register_table(folder)
-    plusargs = [f"TEST={spec['test']}", f"CASE={folder}", f"PILOT_N={frame.pilot_n}", f"FRAME_K={frame.frame_k}",
-                f"QPSK={int(frame.qpsk)}", f"RATIO={int(round(frame.ring_ratio * 64))}",
-                f"LLR_SHIFT={spec['llr_shift']}", f"FRAMES={spec['run_frames']}",
-                f"WATCHDOG={case_cycles(spec, args.p) + 20000}"]
-    ok, output = sim.simulate(FILELISTS, "tb_top", args.seed, plusargs, {"P": args.p}, randinit="gsv_top",
-                              log=folder / "sim.log")
-    sys.stdout.write(output[-3000:])
-    noise_file = folder / "noise_cycle.txt"
-    noise_cycle = int(noise_file.read_text()) if noise_file.exists() else -1
-    if noise_cycle < 0:
-        print(f"{label} FAILED: the RTL did not lock at the {corner}, no gap measured")
-        sys.exit(1)
-    beats, _ = settled(read_beats(folder / "rx_beats.txt", args.p), noise_cycle)
-    result = compare(beats, capture.burst)
-    result.pop("error_map")
-    if result["frames"] < spec["min_frames"] or not result["bits"]:
-        print(f"{label} FAILED: only {result['frames']} superframes compared")
-        sys.exit(1)
-    rtl_ber = max(result["errors"], 1) / result["bits"]
-    print(f"RTL BER {rtl_ber:.3e} at {snr:.2f} dB ({result['errors']} of {result['bits']} bits, "
-          f"{result['frames']} superframes)")
+    ok, first, figures = rtl_point(spec, args.p, args.seed, snr, folder, label, corner)
+    rtl_ber = first["ber"]
 
     # the SNR at which the model shows the RTL's BER, from points around it
     for offset in (-0.5, -0.25, 0.25):
         ber = model_ber(case, base, snr + offset)
         if ber:
             points.append((snr + offset, ber))
-    near = [p for p in points if abs(p[0] - snr) <= 1.0]
+    # More model points below the lowest one until the RTL's BER lies among them,
+    # so that the gap is read between model points and not on an extrapolated line.
+    step = min(s for s, _ in points)
+    while max(b for _, b in points) < rtl_ber and step > snr - 4.0:
+        step -= 0.5
+        ber = model_ber(case, base, step)
+        print(f"model BER at {step:.3f} dB: {ber}", flush=True)
+        if ber:
+            points.append((step, ber))
+    estimate = float(snr_at(points, rtl_ber))
+    near = [p for p in points if abs(p[0] - estimate) <= 1.0]
     gap = snr - float(snr_at(near, rtl_ber))
     model_range = (min(b for _, b in near), max(b for _, b in near))
     inside = model_range[0] <= rtl_ber <= model_range[1]
     if not inside:
         print(f"RTL BER outside the model points ({model_range[0]:.2e} to {model_range[1]:.2e}), "
               f"so the gap is extrapolated")
-    print(f"{label} {gap:.2f} dB at the {corner} (limit {limit} dB)")
+    print(f"{label} {gap:.2f} dB at the RTL's BER, read on the model curve")
+
+    # A second RTL point, one limit beyond the SNR that the model gap predicts, so
+    # that the RTL's own SNR at the target is read between two RTL points.
+    second_snr = round(snr + gap + limit if rtl_ber > target else snr + min(gap, 0.0) - limit, 2)
+    second_folder = sim.build_dir(f"dv/{spec['name']}_p{args.p}_s{args.seed}{gate}_second")
+    second_ok, second, second_figures = rtl_point(spec, args.p, args.seed, second_snr, second_folder, label, corner)
+    rtl_points = [(snr, rtl_ber), (second_snr, second["ber"])]
+    rtl_snr = float(snr_at(rtl_points, target))
+    bracketed = min(rtl_ber, second["ber"]) <= target <= max(rtl_ber, second["ber"])
+    target_gap = rtl_snr - snr
+    if not bracketed:
+        print(f"RTL points {rtl_ber:.2e} and {second['ber']:.2e} do not bracket {target:g}, "
+              f"so the gap at the target is extrapolated")
+    print(f"RTL SNR at BER {target:g}: {rtl_snr:.2f} dB, between RTL points at {snr:.2f} and {second_snr:.2f} dB")
+    print(f"{label} {target_gap:.2f} dB at BER {target:g}, from two RTL points")
+    print(f"{label} {max(gap, target_gap):.2f} dB at the {corner} (limit {limit} dB)")
     (folder / "ber_gap.json").write_text(json.dumps({"corner": corner, "decides_requirement": deciding,
                                                      "snr_db": snr, "rtl_ber": rtl_ber, "gap_db": gap,
                                                      "extrapolated": not inside, "model_points": points,
-                                                     **result}, indent=2) + "\n")
-    ok = ok and gap <= limit and not result["short_frames"]
+                                                     "second_snr_db": second_snr, "second_rtl_ber": second["ber"],
+                                                     "rtl_snr_at_target_db": rtl_snr,
+                                                     "gap_at_target_db": target_gap,
+                                                     "target_extrapolated": not bracketed,
+                                                     "acquisition": [figures, second_figures],
+                                                     "second": second, **first}, indent=2) + "\n")
+    ok = (ok and second_ok and gap <= limit and target_gap <= limit and not first["short_frames"]
+          and not second["short_frames"])
     print(f"{label} {'PASSED' if ok else 'FAILED'}")
     sys.exit(0 if ok else 1)
 
