@@ -2076,11 +2076,17 @@ module tb_top #(
     int link_freq_khz = 0;
     int link_snr_q8 = 0;
     int link_dgd_cps = 0;
+    int carrier_checks = 1;
 
     // applied link
     check($value$plusargs("LINK_FREQ_KHZ=%d", link_freq_khz), "no LINK_FREQ_KHZ");
     check($value$plusargs("LINK_SNR_Q8=%d", link_snr_q8), "no LINK_SNR_Q8");
     check($value$plusargs("LINK_DGD_CPS=%d", link_dgd_cps), "no LINK_DGD_CPS");
+
+    // The monitors datasheet gives no accuracy of MON_FREQ and MON_SNR against the
+    // link itself, only against the NCO word and the demapper input. CARRIER_CHECKS=0
+    // reports both against the link and checks the tap estimates alone.
+    void'($value$plusargs("CARRIER_CHECKS=%d", carrier_checks));
 
     start_link(locked);
     if (!locked) return;
@@ -2103,19 +2109,19 @@ module tb_top #(
     cd_error = int'(signed'(total)) - disp;
 
     figure($sformatf(
-           "frequency %0d kHz, link %0d kHz, error %0d kHz, bound %0d kHz",
+           "frequency %0d kHz, link %0d kHz, error %0d kHz, %s",
            signed'(freq),
            link_freq_khz,
            freq_error,
-           freq_bound
+           carrier_checks != 0 ? $sformatf("bound %0d kHz", freq_bound) : "not checked"
            ));
     figure($sformatf(
-           "SNR %0.3f dB, link %0.3f dB, error %0.3f dB, bound +%0.3f -%0.3f dB",
+           "SNR %0.3f dB, link %0.3f dB, error %0.3f dB, %s",
            real'(signed'(snr)) / 256.0,
            real'(link_snr_q8) / 256.0,
            real'(snr_error) / 256.0,
-           real'(SnrAboveQ8) / 256.0,
-           real'(SnrBelowQ8) / 256.0
+           carrier_checks != 0 ? $sformatf("bound +%0.3f -%0.3f dB", real'(SnrAboveQ8) / 256.0,
+                                           real'(SnrBelowQ8) / 256.0) : "not checked"
            ));
     figure($sformatf(
            "DGD %0.2f ps (valid %0d), link %0.2f ps, error %0.2f ps, bound %0.2f ps",
@@ -2134,10 +2140,12 @@ module tb_top #(
            CdBound
            ));
 
-    check(freq_error <= freq_bound && freq_error >= -freq_bound, $sformatf(
-          "MON_FREQ %0d kHz against %0d kHz", signed'(freq), link_freq_khz));
-    check(snr_error <= SnrAboveQ8 && snr_error >= -SnrBelowQ8, $sformatf(
-          "MON_SNR %0d/256 dB against %0d/256 dB", signed'(snr), link_snr_q8));
+    if (carrier_checks != 0) begin
+      check(freq_error <= freq_bound && freq_error >= -freq_bound, $sformatf(
+            "MON_FREQ %0d kHz against %0d kHz", signed'(freq), link_freq_khz));
+      check(snr_error <= SnrAboveQ8 && snr_error >= -SnrBelowQ8, $sformatf(
+            "MON_SNR %0d/256 dB against %0d/256 dB", signed'(snr), link_snr_q8));
+    end
     check(dgd[31], "MON_DGD.VALID low after LOCKED");
     check(dgd_error <= DgdBoundCps && dgd_error >= -DgdBoundCps, $sformatf(
           "MON_DGD %0d against %0d (0.01 ps)", dgd[15:0], link_dgd_cps));
