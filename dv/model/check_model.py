@@ -657,6 +657,48 @@ def check_taps(chk, seed):
                "centre spike gives DGD or dispersion")
 
 
+# Accuracies of the monitors datasheet against the link: the analysis on ideal
+# 31-tap inverses plus the engine
+TAP_DGD_BOUND = 3.1 + 0.3
+TAP_CD_BOUND = 49 + 3
+CORNER_TAP_CASES = ["top_estimates_corner.json", "top_estimates_corner_minus.json"]
+SCAN_STEP_RESET = 274
+
+
+def scanned_dispersion(disp):
+    """Centre of the scan candidate in which the link dispersion peaks, at the reset settings."""
+    k = cdfilter.scan_candidate(disp, cdfilter.CD_SCALE_RESET)
+    k = k - 512 if k >= 256 else k
+    return (2 * k + 1) * SCAN_STEP_RESET // 2
+
+
+def check_corner_taps(chk):
+    """Tap analysis of the receiver's adaptation at the corners against the applied link."""
+    for name in CORNER_TAP_CASES:
+        spec = json.loads((ROOT / "dv" / "tests" / "cases" / name).read_text())
+        frame = tx.Frame(**spec["frame"])
+        link = channel.Link(**spec["link"])
+        cap = channel.run(channel.Case(spec["name"], seed=spec["seed"], frames=acquisition_frames(frame) + 60,
+                                       frame=frame, link=link))
+        # the dispersion the scan would leave programmed, so the taps carry the same residual
+        programmed = scanned_dispersion(link.dispersion)
+        res = rx_float.receive(cap.lanes, frame, rx_float.Settings(dispersion=programmed, matched=True,
+                                                                   aligned=True))
+        locked = res.info.get("eq_locked_symbols")
+        if locked is None:
+            chk.expect(False, f"{name}: the adaptation did not lock")
+            continue
+        result = taps.analyse(np.asarray(res.info["eq_taps"]).reshape(4, taps.MAX_TAPS))
+        total = programmed + result["residual"]
+        print(f"{name}: LOCKED after {locked} symbols, skew {res.info.get('skew')}, DGD {result['dgd']:.2f} ps "
+              f"for {link.dgd:.2f}, total dispersion {total:.0f} ps/nm for {link.dispersion:.0f} "
+              f"({programmed} ps/nm programmed)")
+        chk.expect(abs(result["dgd"] - link.dgd) <= TAP_DGD_BOUND,
+                   f"{name}: DGD {result['dgd']:.2f} ps against {link.dgd:.2f} ps")
+        chk.expect(abs(total - link.dispersion) <= TAP_CD_BOUND,
+                   f"{name}: total dispersion {total:.0f} ps/nm against {link.dispersion:.0f} ps/nm")
+
+
 def check_blind(chk, seed):
     """Blind noise estimate against the true N0 on ring 8QAM of ratio 2."""
     rng = np.random.default_rng(seed)
@@ -698,7 +740,7 @@ def check_dd(chk, seed):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("what", choices=["channel", "receiver", "ber", "corner", "demap", "mimo", "fe", "cd",
-                                         "outport", "taps", "blind", "dd", "rotation"])
+                                         "outport", "taps", "corner-taps", "blind", "dd", "rotation"])
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--frames", type=int, default=48)
     parser.add_argument("-p", type=int, default=16, choices=[16, 128])
@@ -722,6 +764,8 @@ def main():
         check_outport(chk)
     elif args.what == "taps":
         check_taps(chk, args.seed)
+    elif args.what == "corner-taps":
+        check_corner_taps(chk)
     elif args.what == "blind":
         check_blind(chk, args.seed)
     elif args.what == "dd":

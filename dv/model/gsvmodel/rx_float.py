@@ -257,6 +257,7 @@ def equalize(sig, frame, settings, res):
     res.info["eq_rebuilds"] = len(trace.rebuilds)
     res.info["eq_moves"] = len(trace.moves)
     res.info["eq_trace"] = trace
+    res.info["eq_taps"] = eq.final_taps
     if locked is None:
         k, first = max(0, out.shape[1] // nsym - 1), 0
     else:
