@@ -273,7 +273,15 @@ by ``mon_taps`` 0.01 ps and 1 ps/nm. How closely the analysis of the taps
 reports the link depends on how well 31 taps invert it. On ideal inverses of
 200 random links of the channel model with residual dispersion within
 plus or minus 600 ps/nm and DGD up to 44 ps, truncated to 31 taps, the analysis
-is within 3.1 ps and 49 ps/nm of the link (``model_taps_truth``).
+is within 3.1 ps and 49 ps/nm of the link (``model_taps_truth``). An adapted
+equalizer need not be such an inverse, because it can leave its two outputs a
+symbol apart, which frame sync removes as skew. At the corners of the range,
+with 40 ps of DGD, MON_DGD read 43.95 ps on the minus-corner link and 11.05 ps
+at the impairment corner (``top_estimates_corner_minus``,
+``top_estimates_corner``), and the analysis of the reference model's own
+adapted taps, whose outputs were a symbol apart on both links, read 43.60 and
+18.53 ps (``model_taps_corner``). No accuracy against the link is stated for
+such tap sets.
 
 13.6.1 Frequency offset
 -----------------------
@@ -304,8 +312,10 @@ the latched EVM counters, with N0 = 256 ``evm_sum`` / ``evm_count``.
 N0 is measured at the frame-sync output, so the SNR is that of the symbols
 the demapper receives and includes every loss of the chain ahead of it. It
 equals the channel Es/N0 only where that loss is small. On the clean link at
-20 dB it reads 17.84 dB (``top_estimates_clean``), and on the rotation link at
-16 dB it reads 2.7 dB low (``top_estimates``).
+20 dB it reads 19.82 dB (``top_estimates_clean``), and on the rotation link at
+16 dB it reads 14.89 dB (``top_estimates``). At 12 dB it reads 10.71 dB on the
+minus-corner link and 11.36 dB at the impairment corner
+(``top_estimates_corner_minus``, ``top_estimates_corner``).
 
 13.6.3 DGD and residual dispersion
 ----------------------------------

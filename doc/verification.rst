@@ -549,36 +549,56 @@ exceed N - 1 data symbols, one pilot interval.
 ``make ber`` compares the RTL with the model at the impairment corner
 (60,000 ps/nm, 40 ps DGD with a random rotation, 3 GHz, 300 kHz and 200 ppm,
 N = 64, K = 16). It finds the SNR at which the model's BER is 1e-2 on the
-channel of the test by six bisection steps between 10 and 14 dB, runs the RTL
-at that SNR under automatic acquisition for 60 superframes, and finds the SNR
-at which the model shows the RTL's BER from a line fitted to log BER through
-the model points within 1 dB. The difference is the gap, which must not
-exceed 0.25 dB. A run that does not lock fails with no gap. The gap is
-computed by the same run as soon as the corner locks, with no change to the
-target. The run takes about 11 minutes up to the lock, and a run that locks
-adds three model runs and the traffic, so it is not part of ``make test``.
+channel of the test by six bisection steps between 10 and 14 dB, and runs the
+RTL at that SNR under automatic acquisition for 60 superframes. The gap is then
+read in two ways, and both must be within 0.25 dB:
+
+* On the model curve. The SNR at which the model shows the RTL's BER is read
+  from a line fitted to log BER through the model points within 1 dB of it,
+  and the gap is its distance below the model's 1e-2 point. Model points are
+  added below the lowest one in steps of 0.5 dB until they hold the RTL's BER,
+  so this gap lies between model points. A gap read outside them is marked as
+  extrapolated.
+* At BER 1e-2. The RTL is run a second time, acquiring again from reset, at
+  an SNR above the first by the gap on the model curve plus 0.25 dB (or
+  0.25 dB below it when the RTL's BER is already under 1e-2). The SNR at which
+  the RTL's BER is 1e-2 is read from the line through the two RTL points, and
+  the gap is its distance above the model's 1e-2 point. The figure is marked as
+  extrapolated when the two RTL BERs do not lie on either side of 1e-2.
+
+The larger gap is printed as the gap of the corner. Both RTL runs take the
+same noise draw scaled to their SNR, and a run that does not lock at either
+SNR fails with no gap. The two RTL runs and the model runs of a corner take
+under two minutes at P = 16, but the target is kept out of ``make test`` because it
+fails against the requirement.
 
 After the impairment corner, ``make ber`` runs a sub-case on the link of
 top_edge_plus (the same impairments with N = 64, K = 32 and another seed),
 which acquires at P = 16. It is also run alone by ``make ber-plus``. Its
 output and ``ber_gap.json`` name the plus corner and state that it does not
 decide the requirement, and only the impairment corner sets the exit status
-of ``make ber``. A gap read outside the model points is marked as
-extrapolated.
+of ``make ber``.
 
-The table gives the last run of both parts at P = 16.
+The table gives the last run of both parts at P = 16. Both gaps are read
+between measured points, with no extrapolation.
 
-=====================  ==================  ==================================
-Figure                 Impairment corner   Plus corner (sub-case)
-=====================  ==================  ==================================
-Model SNR at BER 1e-2  11.92 dB            11.98 dB
-RTL acquisition        not LOCKED          LOCKED after 185,664 symbols
-RTL BER at that SNR    not measured        1.71e-2 (8,267 of 483,840 bits)
-Gap                    not measured        0.83 dB, inside the model points
-=====================  ==================  ==================================
+=============================  ============================  ============================
+Figure                         Impairment corner             Plus corner (sub-case)
+=============================  ============================  ============================
+Model SNR at BER 1e-2          11.92 dB                      11.98 dB
+RTL acquisition, first point   LOCKED after 115,520 symbols  LOCKED after 100,992 symbols
+RTL BER, first point           1.35e-2 (4,912 of 362,880)    1.41e-2 (6,809 of 483,840)
+Gap on the model curve         0.45 dB                       0.54 dB
+Second point                   12.62 dB                      12.77 dB
+RTL acquisition, second point  LOCKED after 99,200 symbols   LOCKED after 100,992 symbols
+RTL BER, second point          8.92e-3 (3,235 of 362,880)    8.62e-3 (4,171 of 483,840)
+RTL SNR at BER 1e-2            12.43 dB                      12.53 dB
+Gap at BER 1e-2                0.51 dB                       0.55 dB
+=============================  ============================  ============================
 
-The sub-case is 0.58 dB beyond the 0.25 dB limit, so even where the link
-acquires the requirement would not be met.
+All four runs lock and decode with no slip (the second run of the plus corner
+counts two singularities), but both corners miss the 0.25 dB limit, by
+0.26 dB at the impairment corner and 0.30 dB at the plus corner.
 
 15.4.4 Signal error after each unit
 -----------------------------------
@@ -1233,10 +1253,46 @@ the DGD and total dispersion may differ from the link by 3.4 ps and 52 ps/nm
 (the analysis on ideal 31-tap inverses plus the engine). The SNR must lie
 between 1 dB below the channel SNR, an implementation penalty assumed at about
 twice the model penalty of section 15.6, and 5/256 dB above it. The clean
-link passes with the SNR 0.62 dB below the channel. The rotation link is
-KNOWN because the SNR reads 2.24 dB below it in the last run, where the
-frame-sync output holds a genie SNR of 14.4 dB and the MIMO unit is 1.45 dB
-below the model equalizer on the same timing output.
+link passes with the SNR 0.18 dB below the channel. The rotation link is
+KNOWN because the SNR reads 1.11 dB below it in the last run. In an earlier
+run, 2.24 dB below, the frame-sync output held a genie SNR of 14.4 dB and the
+MIMO unit was 1.45 dB below the model equalizer on the same timing output.
+
+The same reads are made at the corners of the range, on the link of
+top_acq_corner_minus (top_estimates_corner_minus) and at the impairment corner
+of ``make ber`` at 12 dB (top_estimates_corner), with no decode bound. Section
+13.6 states no accuracy of the frequency or the SNR against the link, only
+against the NCO word and the demapper input, so in these two cases both are
+printed against the link and not checked (plusarg CARRIER_CHECKS=0). The DGD
+and the total dispersion are checked with 3.4 ps and 52 ps/nm as above. The
+model test model_taps_corner runs the receiver's adaptation of section 15.2.1
+on the same links, with the dispersion programmed that the scan would leave
+(the centre of the candidate in which the link peaks, 59,869 ps/nm in
+magnitude), and applies the same two bounds to the analysis of its own taps.
+
+The table gives the last run of each case. Frequency, SNR and total
+dispersion are the errors against the link (the offset divided by 1 + clock
+ppm, the channel SNR and the link dispersion), and DGD is the value read.
+
+=============================  ==========  ========  ==========  =========  ==========  ======
+Case                           Frequency   SNR       DGD read    DGD link   Total CD    Status
+=============================  ==========  ========  ==========  =========  ==========  ======
+top_estimates_clean            +18 kHz     -0.18 dB  0.32 ps     0 ps       +22 ps/nm   GATE
+top_estimates                  -200 kHz    -1.11 dB  10.13 ps    10 ps      -2 ps/nm    KNOWN
+top_estimates_corner_minus     +593 kHz    -1.29 dB  43.95 ps    40 ps      -33 ps/nm   KNOWN
+top_estimates_corner           -1,268 kHz  -0.64 dB  11.05 ps    40 ps      -4 ps/nm    KNOWN
+model_taps_corner, minus link  not read    not read  43.60 ps    40 ps      -29 ps/nm   KNOWN
+model_taps_corner, corner      not read    not read  18.53 ps    40 ps      +3 ps/nm    KNOWN
+=============================  ==========  ========  ==========  =========  ==========  ======
+
+The total dispersion is within its bound at both corners, in the RTL and in
+the model. The DGD is not, in either. The model's adaptation leaves its two
+outputs one symbol apart on both links (a frame-sync skew of one symbol), so
+its taps are not the ideal inverses for which section 13.6 states the
+accuracy. The corner cases therefore stay KNOWN until the specification states
+what MON_DGD must read for such tap sets. The RTL and the model read different
+DGDs at the impairment corner (11.05 and 18.53 ps) from tap sets that adapted
+separately, and no bound between them is specified.
 
 15.6 Measured figures
 =====================
