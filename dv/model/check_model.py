@@ -382,6 +382,57 @@ def check_corner(chk, seed, frames, p):
 
 
 # -----------------------------------------------------------------------------
+# Edge links of the top-level tests with the receiver's own algorithms
+# -----------------------------------------------------------------------------
+CASES = ROOT / "dv" / "tests" / "cases"
+EDGE_CASES = ("top_edge_plus", "top_edge_minus", "top_edge_mixed_a", "top_edge_mixed_b", "top_acq_corner_plus",
+              "top_acq_corner_minus")
+EDGE_MARGIN_DB = 0.25             # the top-level bound lies at the case SNR less this
+
+
+def edge_errors(cap, frame, link, matched, aligned, p):
+    settings = rx_float.Settings(dispersion=link.dispersion, matched=matched, aligned=aligned)
+    settings.adapt.p = p
+    res = rx_float.receive(cap.lanes, frame, settings)
+    if not res.info.get("frame_lock"):
+        return None
+    errors, bits, _ = rx_float.count_errors(res, cap.burst)
+    return errors, bits
+
+
+def check_edges(chk, p):
+    """The edge links decoded by the receiver's own algorithms, against the top-level bound.
+
+    Each link is captured as its top-level test captures it, and the bound is
+    the one that test computes (the block equalizer on the unfiltered signal,
+    EDGE_MARGIN_DB below the case SNR). The receiver's own chain, with the
+    matched filter of the compensator and the adaptation at size p, must
+    decode the case SNR within that bound and its count allowance. The same
+    chain without the matched filter is printed beside it.
+    """
+    for name in EDGE_CASES:
+        spec = json.loads((CASES / f"{name}.json").read_text())
+        frame = tx.Frame(**spec["frame"])
+        frames = int(np.ceil(spec["cycles"] * 16 / frame.length)) + 2
+        link = channel.Link(**spec["link"])
+        cap = channel.run(channel.Case(spec["name"], seed=spec["seed"], frames=frames, frame=frame, link=link))
+        low = link.snr - EDGE_MARGIN_DB
+        low_link = channel.Link(**{**link.__dict__, "snr": low})
+        block = edge_errors(channel.with_snr(cap, low_link, low), frame, link, False, False, p)
+        own = edge_errors(cap, frame, link, True, True, p)
+        unmatched = edge_errors(cap, frame, link, False, True, p)
+        if not chk.expect(block is not None and own is not None, f"{name}: no frame lock"):
+            continue
+        bound = block[0] / block[1]
+        expected = bound * own[1]
+        allowed = expected + 3 * np.sqrt(expected) + 1
+        spare = f"{unmatched[0] / unmatched[1]:.3e}" if unmatched else "no frame lock"
+        print(f"{name:22s} bound {bound:.3e}; own chain {own[0] / own[1]:.3e} ({own[0]} of {own[1]} bits, "
+              f"{allowed:.0f} allowed), without the matched filter {spare}")
+        chk.expect(own[0] <= allowed, f"{name}: {own[0]} errors against {allowed:.0f} allowed")
+
+
+# -----------------------------------------------------------------------------
 # Polarization rotation rate that the receiver's adaptation tracks
 # -----------------------------------------------------------------------------
 ROTATION_CASE = ROOT / "dv" / "tests" / "cases" / "top_rotation.json"
@@ -698,7 +749,7 @@ def check_dd(chk, seed):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("what", choices=["channel", "receiver", "ber", "corner", "demap", "mimo", "fe", "cd",
-                                         "outport", "taps", "blind", "dd", "rotation"])
+                                         "outport", "taps", "blind", "dd", "rotation", "edges"])
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--frames", type=int, default=48)
     parser.add_argument("-p", type=int, default=16, choices=[16, 128])
@@ -728,6 +779,8 @@ def main():
         check_dd(chk, args.seed)
     elif args.what == "rotation":
         check_rotation(chk, args.p)
+    elif args.what == "edges":
+        check_edges(chk, args.p)
     else:
         check_mimo(chk)
     sys.exit(chk.finish())
