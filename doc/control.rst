@@ -139,23 +139,31 @@ Residual, no carrier lock    plus and minus 5.2 GHz  top_acq_dgd_35p2
 The two rows of top_acq_dgd_35p2 come from an earlier design, on which that
 link did not lock. It now locks (section 5.7).
 
-On the edge links the equalizer leaves CMA late or not at all, with
+At P = 16, with four error slots per beat, every edge link locks at the
+first attempt of the sequencer, without a retry and within the budget. At
+P = 128 the equalizer on the edge links leaves CMA late or not at all, with
 ERROR_POWER at 65,535 while its outputs stay coupled, and the frequency
 criterion then waits for an equalizer output good enough for the
 estimator. The table gives the stage where each edge link stops, or its
-result when it locks, at seed 1 with the reset values. The links that stop
-in CMA were run with the former FREQ timeout of 24 blocks (section 5.4),
-which none of them reached before the end of the budget. Section 5.7 gives
-the stage times of the links that lock.
+result when it locks, at seed 1 with the reset values. The BER bound is
+that of the test (verification datasheet, section 15.2). The P = 128 links
+that stop in CMA were run with the former FREQ timeout of 24 blocks (section
+5.4), which none of them reached before the end of the budget. Section 5.7
+gives the stage times of the links that lock.
 
 =========================  ======  ==========================================================
 Test                       P       Result
 =========================  ======  ==========================================================
-top_acq_corner_plus        16      LOCKED after 242,240 symbols from reset and 123,520 from
-                                   the end of LOS, BER 2.28e-2 against the model's 1.04e-2
-top_acq_corner_minus       16      CMA timed out twice with the outputs coupled
-top_edge_minus             16      CMA timed out with the outputs coupled, the second
-                                   attempt reached FREQ at the end of the budget
+top_acq_corner_plus        16      LOCKED after 115,200 symbols from reset and 123,520 from
+                                   the end of LOS, BER 1.38e-2 against a bound of 1.23e-2
+top_acq_corner_minus       16      LOCKED after 139,136 symbols from reset and 107,520 from
+                                   the end of LOS, BER 1.34e-2 against a bound of 1.18e-2,
+                                   1.42e-2 with the count allowance of 19,344 bits (passes)
+top_edge_plus              16      LOCKED after 100,992 symbols, BER 1.42e-2 against 1.19e-2
+top_edge_minus             16      LOCKED after 140,736 symbols after three rebuilds in CMA,
+                                   BER 2.41e-2 against 1.20e-2
+top_edge_mixed_a           16      LOCKED after 101,440 symbols, BER 1.36e-2 against 1.16e-2
+top_edge_mixed_b           16      LOCKED after 100,928 symbols, BER 1.34e-2 against 1.17e-2
 top_ratio_3p0              16      CMA timed out twice with the outputs coupled
 top_acq_corner_plus_p128   128     CMA timed out, the second attempt was in TIMING at the
                                    end of the budget
@@ -165,13 +173,20 @@ top_edge_plus_p128         128     TIMING took 216 cycles, FREQ timed out, the s
                                    attempt was in TIMING at the end of the budget
 =========================  ======  ==========================================================
 
-At P = 16 and in top_acq_corner_plus_p128 the MIMO output is the first to
-depart from the model on the same input. The model equalizer on the timing
-output of the same run converges where the MIMO unit does not. For example,
-over the second CMA stage of top_acq_corner_minus the MIMO output reads 9.7
-and 10.5 dB (genie SNR) against 11.8 dB for the model equalizer, over that
-of top_edge_minus 6.5 and 5.0 dB against 11.5 dB, and over the first CMA
-stage of top_acq_corner_plus_p128 2.9 dB and below against 11.4 dB. In
+The two corners decode alike at P = 16. top_acq_corner_minus passes only
+because it compares 19,344 bits, whose count allowance is 20 % of the
+bound, against 391,680 bits and 4 % in top_acq_corner_plus. The sign of
+the offsets makes no difference, since top_edge_mixed_a and _b miss their
+bounds by as much as top_edge_plus. The edge links that lock without a
+rebuild miss their bounds in the receiver's algorithms, not in the RTL
+(verification datasheet, section 15.2.2). On top_edge_minus the sequencer
+reaches LOCKED with the Y output still converging, because ERROR_POWER is
+the mean of both outputs, which met DD_THRESH with Y 3 to 4 dB below X.
+
+In top_acq_corner_plus_p128 the MIMO output is the first to depart from
+the model on the same input. The model equalizer on the timing output of
+the same run converges where the MIMO unit does not, and over the first CMA
+stage the MIMO output reads 2.9 dB (genie SNR) and below against 11.4 dB. In
 top_acq_corner_minus_p128 and top_edge_plus_p128 the timing stage ends
 with the loop about 50 ppm off the clock (49.6 ppm over the CMA stage of
 the minus corner, against 0.0 ppm for the model's timing on the same
@@ -353,10 +368,11 @@ automatic acquisition (seed 1, reset values, BER checks as listed after the
 tables). The scan row covers the scan and the dispersion commit, which share
 the SCAN state, and every row includes the handover into the next stage.
 The first row is the time from reset, or from the end of the ADC gap that
-caused LOS, to SCAN entry. Apart from top_acq_corner_plus and
-top_acq_clean_p128, the runs were made with the former FREQ timeout of 24
-blocks, which none of them came near, since their FREQ stages ended within
-4 blocks. The first table gives P = 16 from reset.
+caused LOS, to SCAN entry. The columns of top_edge_plus and
+top_acq_corner_plus were measured with four error slots per beat at P = 16.
+Apart from these and top_acq_clean_p128, the runs were made with the former
+FREQ timeout of 24 blocks, which none of them came near, since their FREQ
+stages ended within 4 blocks. The first table gives P = 16 from reset.
 
 ==========================  =========  =========  =============  =============  ================  ================  ===================
 Stage                       Allowance  top_clean  top_edge_plus  top_ratio_1p5  top_acq_dgd_11p7  top_acq_dgd_35p2  top_acq_corner_plus
@@ -364,12 +380,12 @@ Stage                       Allowance  top_clean  top_edge_plus  top_ratio_1p5  
 Reset to SCAN                          24         24             24             24                24                24
 Scan and dispersion commit  1,728      1,744      1,744          1,744          1,744             1,744             1,744
 Timing                      1,280      608        608            608            608               608               608
-CMA then RDE                4,096      2,648      3,700          2,648          2,676             5,748             5,208
-Frequency and phase         768        488        460            488            460               460               2,280
-Frame lock                  2,056      196        232            36             200               164               3,932
-DD                          2,560      604        872            604            600               1,116             1,344
-Total, cycles               12,608     6,312      7,640          6,152          6,312             9,864             15,140
-Total, symbols              201,728    100,992    122,240        98,432         100,992           157,824           242,240
+CMA then RDE                4,096      2,648      2,644          2,648          2,676             5,748             2,644
+Frequency and phase         768        488        492            488            460               460               492
+Frame lock                  2,056      196        200            36             200               164               1,088
+DD                          2,560      604        600            604            600               1,116             600
+Total, cycles               12,608     6,312      6,312          6,152          6,312             9,864             7,200
+Total, symbols              201,728    100,992    100,992        98,432         100,992           157,824           115,200
 ==========================  =========  =========  =============  =============  ================  ================  ===================
 
 The next table gives P = 16 from the end of LOS, in the second part of the
@@ -378,12 +394,12 @@ same acquisition tests.
 ==========================  =========  ================  ================  ===================
 Stage                       Allowance  top_acq_dgd_11p7  top_acq_dgd_35p2  top_acq_corner_plus
 ==========================  =========  ================  ================  ===================
-End of LOS to SCAN                     28                44                16
+End of LOS to SCAN                     28                44                48
 Scan and dispersion commit  1,728      1,684             1,688             1,688
-Timing                      1,280      612               608               736
-CMA then RDE                4,096      4,276             2,648             2,652
-Frequency and phase         768        456               488               484
-Frame lock                  2,056      260               256               1,544
+Timing                      1,280      612               608               800
+CMA then RDE                4,096      4,276             2,648             2,644
+Frequency and phase         768        456               488               492
+Frame lock                  2,056      260               256               1,448
 DD                          2,560      600               604               600
 Total, cycles               12,608     7,916             6,336             7,720
 Total, symbols              201,728    126,656           101,376           123,520
@@ -407,21 +423,38 @@ Total, cycles               1,849      1,276           1,276               1,240
 Total, symbols              236,672    163,328         163,328             158,720
 ==========================  =========  ==============  ==================  ==================
 
-Every total is within the budget of 2^18 symbols. The longest is
-top_acq_corner_plus from reset with 242,240 symbols, 19,904 under the
-budget, whose first attempt spends 32 blocks in FREQ and 3,932 cycles in
-FRAME (K = 64, N = 256, the longest superframe). CMA overruns its
-allowance in top_acq_dgd_35p2 and top_acq_corner_plus from reset (by
-1,652 and 1,112 cycles) and in top_acq_dgd_11p7 after LOS (by 180 cycles),
-where the equalizer took longer to leave CMA. Only top_clean,
-top_clean_p128 and top_acq_clean_p128 passed their BER checks.
-top_edge_plus decodes at 2.19e-2 against the model's 1.0e-2,
-top_acq_corner_plus at 2.28e-2 against 1.04e-2, top_ratio_1p5 at 4.9e-4
-against a bound of 2.2e-4, and top_acq_dgd_11p7 and _35p2 at 1.05e-3 and
-2.97e-3 against about 1.5e-4. The stage error against the model places the
-first loss in the MIMO unit in each of them. In top_acq_dgd_35p2 most
-errors fall in the two superframes after the first LOCKED, while the X
-output of the equalizer is still converging.
+The next table gives the other edge links at P = 16 from reset, with four
+error slots per beat, and top_acq_corner_minus also from the end of LOS.
+
+==========================  =========  ==============  ================  ================  ====================  ====================
+Stage                       Allowance  top_edge_minus  top_edge_mixed_a  top_edge_mixed_b  top_acq_corner_minus  top_acq_corner_minus
+                                                                                           from reset            from LOS
+==========================  =========  ==============  ================  ================  ====================  ====================
+Reset or LOS end to SCAN               24              24                24                24                    76
+Scan and dispersion commit  1,728      1,744           1,744             1,744             1,744                 1,688
+Timing                      1,280      864             608               608               608                   672
+CMA then RDE                4,096      3,692           2,644             2,644             5,228                 2,644
+Frequency and phase         768        468             492               492               468                   492
+Frame lock                  2,056      244             196               192               24                    36
+DD                          2,560      1,760           632               604               600                   1,112
+Total, cycles               12,608     8,796           6,340             6,308             8,696                 6,720
+Total, symbols              201,728    140,736         101,440           100,928           139,136               107,520
+==========================  =========  ==============  ================  ================  ====================  ====================
+
+Every total is within the budget of 2^18 symbols. The longest at P = 16 is
+top_acq_dgd_35p2 from reset with 157,824 symbols. top_acq_corner_plus, which
+took 242,240 symbols before the error slots became one in 4 symbols, now
+passes FREQ 236 cycles after entry at its first attempt. CMA overruns its
+allowance in top_acq_dgd_35p2 and top_acq_corner_minus from reset (by 1,652
+and 1,132 cycles) and in top_acq_dgd_11p7 after LOS (by 180 cycles), where
+the equalizer took longer to leave CMA. The edge links decode at 1.34e-2 to
+1.42e-2 against bounds of 1.16e-2 to 1.23e-2, and top_edge_minus at 2.41e-2
+(section 5.2). top_ratio_1p5 decoded at 4.9e-4 against a bound of 2.2e-4,
+and top_acq_dgd_11p7 and _35p2 at 1.05e-3 and 2.97e-3 against about 1.5e-4,
+before the error-slot change. The stage error against the model placed the
+first loss in the MIMO unit in each of these three. In top_acq_dgd_35p2
+most errors fell in the two superframes after the first LOCKED, while the
+X output of the equalizer was still converging.
 
 The scan and commit exceed their allowance by 16 cycles at both sizes. The
 table gives the parts at P = 16 from an earlier trace of the sequencer, the

@@ -358,6 +358,81 @@ ratio 1.5 (38 errors in 18,144 bits), at ratio 3 (FREQ not reached) and in
 the slip case (3,022 bits corrupted). The test itself runs the block
 equalizer.
 
+15.2.2 Edge links at P = 16
+---------------------------
+
+With four error slots per beat every edge link of the top-level tests locks
+at the first attempt of the sequencer within the budget (Control, section
+5.2), and the MIMO output follows the model equalizer on the RTL's own timing
+output. The links still miss their BER bounds, because the receiver's own
+chain in double precision misses them too. ``model_edge_links_p16`` (KNOWN)
+captures each edge link as its top-level test does and decodes it with the
+matched filter of the compensator and the adaptation at P = 16. It passes
+when the errors after LOCKED stay within the bound of the test (the block
+equalizer of section 15.2 at 0.25 dB below the case SNR) and its count
+allowance. The same chain without the matched filter is printed beside it.
+The table gives its figures at 12 dB (the case seeds).
+
+=====================  =========  ====================  ==========================
+Link                   Bound      Receiver's own chain  Without the matched filter
+=====================  =========  ====================  ==========================
+top_edge_plus          1.188e-2   1.290e-2              1.101e-2
+top_edge_minus         1.195e-2   1.319e-2              1.083e-2
+top_edge_mixed_a       1.155e-2   1.248e-2              1.059e-2
+top_edge_mixed_b       1.174e-2   1.263e-2              1.096e-2
+top_acq_corner_plus    1.234e-2   1.265e-2              1.102e-2
+top_acq_corner_minus   1.181e-2   1.272e-2              1.084e-2
+=====================  =========  ====================  ==========================
+
+The RTL was compared unit by unit with the model on the probes of the
+top-level runs (seed 1, from the first noise window). The next table gives
+the genie SNR in dB of X and Y at the MIMO output, of the model equalizer
+run on the RTL's timing output with the RTL's modes (section 15.4.4), and of
+the block equalizer on the RTL's timing output and on the model's timing
+with and without the matched filter.
+
+=================  ============  ==============  ===============  ===============  =================
+Test               MIMO output   Adaptation on   Block, RTL       Block, model     Block, model
+                                 RTL timing      timing           timing, matched  timing, unmatched
+=================  ============  ==============  ===============  ===============  =================
+top_edge_plus      11.31, 11.27  11.29, 11.27    11.45, 11.49     11.50, 11.49     11.67, 11.66
+top_edge_minus     11.26, 10.03  11.26, 11.18    11.42, 11.46     11.40, 11.43     11.61, 11.64
+top_edge_mixed_a   11.31, 11.28  11.31, 11.28    11.57, 11.42     11.41, 11.46     11.52, 11.60
+top_edge_mixed_b   11.34, 11.31  11.36, 11.30    11.44, 11.52     11.49, 11.46     11.61, 11.60
+=================  ============  ==============  ===============  ===============  =================
+
+The MIMO unit is within 0.02 dB of the adaptation in double precision on
+every link without a rebuild, and the timing output is within 0.16 dB of the
+model's timing with the same matched filter, on average 0.02 dB above it.
+The loss against the bound lies in two parts of the receiver's algorithm
+that the block equalizer of the bound does not share. The matched filter
+costs the block equalizer 0.11 to 0.21 dB, and the adaptation, with one
+error in 4 symbols, lies 0.08 to 0.28 dB below the block equalizer on the
+same timing output. Without the matched filter the adaptation in double
+precision decodes every edge link within its bound (first table), while with
+it the adaptation lost 0.25 dB on ``top_edge_plus`` (11.37 and 11.32 dB
+against 11.62 and 11.59 dB over the second half of the capture, on the model
+timing). Note that the matched filter was folded into the compensator
+(Dispersion compensator, section 7.5.1) while the adaptation took one error
+in 16 symbols, to keep out of the MIMO output the noise above the signal
+band that such sparse errors left in it. A copy of the design with the gain
+table at 1.0 decoded ``top_edge_plus`` at 1.29e-2 (6,226 errors against
+5,977 allowed), so removing the filter from the RTL alone does not meet the
+bound either. This copy was run once and is not a test.
+
+``top_edge_minus`` is the exception. Its Y output departs from the model by
+1.15 dB. The RTL rebuilt Y three times in CMA (cycles 4,063 to 4,439), and
+the model on the same input and modes four times at other beats, the first
+about 520 cycles earlier. On this link the two already part in the first
+blocks of CMA, while on top_edge_plus they stay within about 0.05 of each
+other in correlation with the sources. The RTL's last rebuild comes 200
+cycles after the model's, and its Y enters RDE correlating with its own
+source at 0.58, against 0.81 for the model. RDE then moves it only to 0.68,
+where the model's reaches 0.88, and the RTL reaches LOCKED with Y 3 to 4 dB
+below X. The model with its steps changed by up to 5 % ended Y at 10.93 to
+11.22 dB over the same span, so the departure lies outside the model's
+spread. Its cause is not found.
+
 15.3 Model parts and bounds
 ===========================
 
@@ -952,6 +1027,12 @@ a failing GATE line fails the regression.
        gap
      - exact
      - GATE, pass
+   * - model_edge_links_p16
+     - the edge links of top_edge_* and top_acq_corner_* decoded by the
+       receiver's own chain (matched filter, adaptation at P = 16) against
+       the bound of each test, the chain without the matched filter printed
+     - model bound and count allowance
+     - KNOWN, 1.25e-2 to 1.32e-2 against 1.16e-2 to 1.23e-2 (15.2.2)
    * - tb_bfm_selftest, tb_bfm_selftest_verilator
      - APB, ADC and AXI4-Stream BFMs in both simulators
      - exact
@@ -1009,10 +1090,11 @@ a failing GATE line fails the regression.
        sign combinations, 300 kHz, 40 ps DGD with a random rotation, 12 dB;
        no slip, header loss or drop
      - 2^18 symbols, model bound
-     - KNOWN, top_edge_plus, _mixed_a and _mixed_b LOCKED after 240,576,
-       192,128 and 88,576 symbols with no slip, BER 1.65e-2 to 2.0e-2
-       against a bound of about 1.17e-2 (_mixed_a 1.53e-2 against 1.16e-2 on
-       its last run); top_edge_minus not LOCKED (15.7)
+     - KNOWN, every link LOCKED at the first attempt with no slip,
+       top_edge_plus, _mixed_a and _mixed_b after 100,928 to 101,440 symbols
+       with BER 1.34e-2 to 1.42e-2 against bounds of 1.16e-2 to 1.19e-2,
+       top_edge_minus after 140,736 symbols and three rebuilds with BER
+       2.41e-2 against 1.20e-2 (15.2.2)
    * - top_edge_plus_p128
      - top_edge_plus at the shipped P = 128, acquisition from reset and decode
      - 2^18 symbols, model bound
@@ -1052,10 +1134,12 @@ a failing GATE line fails the regression.
        P = 16 and at the shipped P = 128. The path from LOS is reached only
        after a lock from reset, and it fails as not measured otherwise.
      - 2^18 symbols each, model bound
-     - KNOWN, top_acq_corner_plus and top_acq_corner_plus_p128 not LOCKED
-       from reset on the last tree, so LOS is not measured; top_acq_corner_minus
-       not LOCKED from reset in its last run (FREQ ended in a restart from
-       SCAN twice, and the third try was in CMA when the budget ended) (15.7)
+     - top_acq_corner_minus GATE, LOCKED after 139,136 symbols from reset and
+       107,520 from the end of LOS, BER 1.34e-2 against 1.18e-2, within the
+       count allowance of its 19,344 bits; top_acq_corner_plus KNOWN, LOCKED
+       after 115,200 and 123,520 symbols, BER 1.38e-2 against 1.23e-2
+       (15.2.2); top_acq_corner_plus_p128 not LOCKED from reset on the last
+       tree (15.7)
    * - top_acq_clean_p128
      - acquisition from reset and from the end of a 12-block ADC gap (LOS) on
        the clean link of top_clean at the shipped P = 128, then decode
