@@ -430,8 +430,14 @@ cycles after the model's, and its Y enters RDE correlating with its own
 source at 0.58, against 0.81 for the model. RDE then moves it only to 0.68,
 where the model's reaches 0.88, and the RTL reaches LOCKED with Y 3 to 4 dB
 below X. The model with its steps changed by up to 5 % ended Y at 10.93 to
-11.22 dB over the same span, so the departure lies outside the model's
-spread. Its cause is not found.
+11.22 dB over the same span. With its rebuilds made at the RTL's three
+cycles instead, the model follows the RTL (Y at 0.59 to 0.68 around RDE
+entry and 0.75 at DD entry), and Y ends at 10.42 to 11.04 dB as the rebuilds
+are moved by 8 cycles either way, against 10.03 dB for the RTL. The
+departure therefore comes from where the rebuilds fall, which on this link
+depends on small differences early in CMA, and an adaptation that rebuilds
+late leaves Y short of convergence when RDE starts. The forced rebuilds were
+made with a copy of the model and are not a test.
 
 15.3 Model parts and bounds
 ===========================
