@@ -65,6 +65,7 @@ CLASSES = [
     (r"run_top\.py .*--verilator",                  60,     2, 2.0,     None),
     (r"elab-128|lint-slang-128",                    50,     1, 1.8,     None),
     (r"(-p|--p) 128|P=128|\.py 128\b",              40,     1, 1.0,     None),
+    (r"check_model\.py edges",                     180,     1, 1.5,     None),
     (r"dv/formal|_proof|check_model\.py",           30,     1, 1.0,     None),
     (r"",                                           10,     1, 0.5,     None),
 ]
