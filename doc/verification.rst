@@ -418,7 +418,12 @@ in 16 symbols, to keep out of the MIMO output the noise above the signal
 band that such sparse errors left in it. A copy of the design with the gain
 table at 1.0 decoded ``top_edge_plus`` at 1.29e-2 (6,226 errors against
 5,977 allowed), so removing the filter from the RTL alone does not meet the
-bound either. This copy was run once and is not a test.
+bound either. Its MIMO output read 11.43 and 11.42 dB, within 0.03 dB of the
+adaptation on its own timing output, where the block equalizer read 11.63
+and 11.64 dB, and its timing output was within 0.04 dB of the model's. The
+adaptation is still converging over the compared span, which starts at
+LOCKED, while the bound is counted over the whole capture of the block
+equalizer. This copy was run once and is not a test.
 
 ``top_edge_minus`` is the exception. Its Y output departs from the model by
 1.15 dB. The RTL rebuilt Y three times in CMA (cycles 4,063 to 4,439), and
