@@ -118,7 +118,7 @@ The table lists the figures measured so far, each with the test (run by
 | Switch to QPSK at 9 dB, then acquisition and decode | LOCKED 103,680 symbols after the switch, BER 3.71e-3 (model 3.09e-3, bound 3.92e-3 with its count allowance), no slip | within the model bound, no slip | `top_qpsk_switch` |
 | QPSK link while the receiver is still in ring 8QAM, 16 dB: ring threshold collapse, then the switch | collapse flagged with its interrupt and cover point; LOCKED 101,440 symbols after the switch, no bit error in 241,920 | collapse path reached, decode within the model bound | `top_qpsk_collapse_16db` |
 | Reset, LOS, soft reset and backpressure under traffic, then acquisition and decode | within the bound: `top_backpressure` 1.18e-4 (bound 1.14e-4 with its count allowance), `top_fifo_full` 5.5e-5, `top_los_tready_low` 9.6e-5, `top_soft_reset_tready` 6.9e-5, `top_soft_reset_mid` 1.24e-4 (bound 1.31e-4); `top_reset_mid_traffic` does not lock (known issue 3) | decode within the model bound | `top_backpressure`, `top_fifo_full`, `top_los_tready_low`, `top_soft_reset_tready`, `top_soft_reset_mid`, `top_reset_mid_traffic` |
-| RTL BER at the impairment corner against the model at BER 1e-2 | the corner locks after 174,528 symbols and decodes at 3.27e-2 at the model's 1e-2 point of 11.92 dB, 1.74 dB from the model by extrapolation, and 1.53 dB at the plus corner (known issue 1) | within 0.25 dB | `make ber`, `make ber-plus` |
+| RTL BER at the impairment corner against the model at BER 1e-2 | LOCKED after 115,520 symbols; BER 1.35e-2 at the model's 1e-2 point of 11.92 dB and 8.92e-3 at 12.62 dB, so the RTL reaches 1e-2 at 12.43 dB, 0.51 dB from the model, read between two RTL points; plus corner 0.55 dB (known issue 1) | within 0.25 dB | `make ber`, `make ber-plus` |
 | Model against genie-phase AWGN detection at BER 1e-2 (60,000 ps/nm, 40 ps, 3 GHz, 300 kHz, 200 ppm) | 0.51 dB with the model's block equalizer (model at 12.00 dB); 0.89 dB with the receiver's own adaptation in double precision at P = 16, LOCKED after 83,536 symbols; no lock at P = 128 (known issue 22) | within 1.0 dB | `model_ber_bisection`, `model_eq_corner_p16`, `model_eq_corner_p128` |
 | MIMO output against the receiver's adaptation in double precision on the RTL's own timing output, the model following the RTL's mode changes | before the change to four error slots, within 0.1 dB on 20 of 64 runs (63 top-level cases at P = 16 and the plus-edge corner at P = 128), among them `top_clean` 0.03 and 0.07 dB, `top_qpsk` and `top_rotation`; per case in the equalizer datasheet (known issue 24) | within 0.1 dB | `make eqgap` |
 | Dispersion filter SQNR against a double-precision overlap-save, matched filter included, plus and minus 60,000 ps/nm with plus and minus 3 GHz | 51.4 to 51.5 dB, worst block 50.9 dB | at least 35 dB | `cdc_sqnr_pos_up`, `cdc_sqnr_pos_down`, `cdc_sqnr_neg_up`, `cdc_sqnr_neg_down` |
@@ -126,7 +126,7 @@ The table lists the figures measured so far, each with the test (run by
 | Coefficient generation of a full bank, matched-filter gain included | 86 cycles at P = 16, 44 at P = 128 | within 8 blocks | `cdc_gen_p16`, `cdc_gen_p128` |
 | Scan and dispersion commit, cycles from SCAN to TIMING | 1,744 at P = 16, 400 at P = 128 | 1,728 and 384 (stage allowance) | `top_clean`, `top_clean_p128` |
 | Frequency and phase stages, cycles | 488 at P = 16, 64 at P = 128 | 768 and 96 (stage allowance) | `top_clean`, `top_clean_p128` |
-| Acquisition time of every stage against its allowance, from reset and from the end of LOS, at P = 16 and P = 128 | on the links that lock: 98,432 to 157,824 symbols at P = 16 from reset (242,240 on `top_acq_corner_plus`), 101,376 to 126,656 from LOS, 163,328 at P = 128 from reset and 158,720 from LOS; per stage in the control datasheet | at most 262,144 in total | `top_clean`, `top_clean_p128`, `top_acq_clean_p128`, `top_acq_dgd_*`, `top_acq_corner_plus`, `top_edge_plus`, `top_ratio_1p5` |
+| Acquisition time of every stage against its allowance, from reset and from the end of LOS, at P = 16 and P = 128 | at P = 16 the edge and corner links lock at the first attempt: 98,432 to 157,824 symbols from reset (edge links 100,928 to 140,736, `top_acq_corner_plus` 115,200), 101,376 to 126,656 from LOS (`top_acq_corner_plus` 123,520, `top_acq_corner_minus` 107,520); at P = 128 163,328 from reset and 158,720 from LOS on the clean link; per stage in the control datasheet | at most 262,144 in total | `top_clean`, `top_clean_p128`, `top_acq_clean_p128`, `top_acq_dgd_*`, `top_acq_corner_plus`, `top_acq_corner_minus`, `top_edge_*`, `top_ratio_1p5` |
 | Timing lock from the clock-frequency measurement at 12 dB, plus and minus 200 ppm, DGD 11.7 and 35.2 ps at 45 degrees, with 137 ps/nm of residual dispersion at P = 128, and with 10 % idle input cycles | 9,648 to 9,744 symbols at P = 16, 19,712 to 20,096 at P = 128 | 20,480 (stage budget) | `tr_lock_*`, `tr_lock_residual_cd_p128`, `tr_gaps`, `tr_gaps_p128` |
 | Timing output on the links of the top-level cases through the model channel, and after LOS and a soft reset, against the model's timing loop on the same input | samples matched-filtered as the compensator does; edge-minus link: wander 0.061 T/2 (model 0.055); after LOS and reset within 0.15 dB of the model at P = 16 and 0.07 dB at P = 128, at P = 128, with the mu warp of the NCO, the wander after LOS is 0.021 T/2 against 1.25 times the model's 0.018, while after a soft reset it is 0.025 against 1.25 times 0.016, over its bound (known issue 5) | within the unit bounds | `tr_link_edge_minus`, `tr_link_los`, `tr_link_soft_reset`, `tr_link_los_p128`, `tr_link_soft_reset_p128` |
 | Short and long beats back to back through timing recovery, nothing lost or duplicated | 2 pairs of 15- and 17-symbol beats in 4,000 beats at P = 16, parity assertion on | occur and pass | `tr_chain_back_to_back` |
@@ -138,7 +138,7 @@ The table lists the figures measured so far, each with the test (run by
 | Frame sync at 9 dB QPSK, slips with and without a step flag, placed by the pilot pair or the flag | every slip of the tests within its span; 400 unflagged slips over 200 seeds: 199 repaired at the first pilot after the slip, 201 one pilot early, none late, longest span 0.99 interval; computed per unflagged slip: two pilots early or late 9e-5, against 7.0e-5 to 7.5e-5 for the best placement from the pilots alone (known issue 19) | no corrupted span over one pilot interval | `back_fs_slipmid9_p128`, `back_fs_slipnf9_p16`, `back_fs_slipnf9_p128`, `make fs-sweep` |
 | Slip run at the impairment corner, 40 parts that each acquire from reset | 36 parts locked and 3,665,088 symbol periods decoded at BER 1.6e-2 to 4.7e-2 with no uncorrected slip and no corrupted span; 4 parts did not lock within the budget and one lost its header after a singularity (known issue 19) | no uncorrected slip in 4 million symbols, no span over one pilot interval | `make slip-run` |
 | Monitor estimates against the model | frequency 1.2e-5 of the offset plus 0.5 kHz, SNR 5/256 dB, DGD 0.3 ps, residual dispersion 3 ps/nm; taps turning at 0.5 rad/us 0.16 ps and 3 ps/nm against the taps at the middle of the read | stated in the monitors datasheet | `mon_est`, `mon_taps`, `mon_taps_moving` |
-| Estimates read over APB after automatic acquisition, against the applied link (rotation link and clean link) | frequency 499,705 kHz for 499,975 and -32 kHz for 0; DGD 10.09 ps for 10 and 0.26 ps for 0; total dispersion 10,011 ps/nm for 10,000 and -16 for 0; SNR 0.62 dB below the channel on the clean link and 1.86 dB below on the rotation link (known issue 18) | monitors datasheet accuracy | `top_estimates_clean`, `top_estimates` |
+| Estimates read over APB after automatic acquisition, against the applied link | clean link: frequency +18 kHz off, SNR 0.18 dB below the channel, DGD 0.32 ps for 0, total dispersion +22 ps/nm off; rotation link: -200 kHz, 1.11 dB below, 10.13 ps for 10, -2 ps/nm; at the corners (12 dB): DGD 43.95 and 11.05 ps for 40, total dispersion -33 and -4 ps/nm off, frequency and SNR reported only (known issue 18) | monitors datasheet accuracy | `top_estimates_clean`, `top_estimates`, `top_estimates_corner`, `top_estimates_corner_minus`, `model_taps_corner` |
 | Tap analysis against the link it inverts, up to 600 ps/nm and 44 ps | 3.1 ps, 49 ps/nm | stated in the monitors datasheet | `model_taps_truth` |
 | Elastic stage loses or duplicates no sample | proved, unbounded, P = 2 and P = 4 | proved formally | `tr_elastic_proof` |
 | Parameter-set commit never mixes two sets in a block, stages that shift tags through a soft reset and the drain at the compensator output included | proved, unbounded, small sizes | proved formally | `formal_commit_t2_l3`, `formal_commit_t4_l6`, `formal_commit_shift_stages`, `formal_commit_split` |
@@ -440,11 +440,18 @@ KNOWN tests are from the last `.ci/run`.
     read again from that run's data, with every unit met, but the full run was
     not repeated. On 2 cores the same work is estimated at over an hour. The
     runner plans memory as if CI had the machine alone.
-18. MON_SNR reads the SNR at the demapper input. On the rotation link it
-    reads 14.1 dB against 16 dB (`top_estimates`, against a 1 dB allowance), on
-    the clean link within it (`top_estimates_clean`). The noise is real
-    equalizer noise. The estimates are not tested at the corners of the range,
-    which do not decode within the bound.
+18. MON_SNR reads the SNR at the demapper input: 1.11 dB below the channel on
+    the rotation link (`top_estimates`, against a 1 dB allowance) and 0.18 dB
+    below on the clean link (`top_estimates_clean`). The noise is real
+    equalizer noise. At the corners (`top_estimates_corner`,
+    `top_estimates_corner_minus`, KNOWN) the total dispersion is within 52
+    ps/nm, but MON_DGD reads 43.95 and 11.05 ps for 40 ps against 3.4 ps. The
+    model's adaptation on the same links reads 43.60 and 18.53 ps from taps
+    that leave the outputs a symbol apart (`model_taps_corner`, KNOWN), a case
+    that the accuracy stated for ideal inverses does not cover, and the
+    monitors datasheet does not yet say what MON_DGD must read for such taps.
+    Frequency and SNR have no stated accuracy against the link and are reported
+    only at the corners.
 19. Frame sync repairs a slip at the pilot before it or the first pilot after
     it, placed by the pair of pilots around it or by a step flag. At 9 dB QPSK
     an unflagged slip is still placed two pilots early or late often enough, as
