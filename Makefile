@@ -50,7 +50,8 @@ test:
 # RTL BER against the model at BER 1e-2, impairment corner (outside test)
 # -----------------------------------------------------------------------------
 # The plus-corner sub-case runs after the impairment corner and reports its own
-# gap, but only the impairment corner sets the exit status.
+# gap, but only the impairment corner sets the exit status. Each corner also
+# reports its gap to the receiver's own chain at P = 16, which does not set it.
 ber:
 	@python3 dv/tb/run_top.py ber --seed 1; status=$$?; \
 	  $(MAKE) --no-print-directory ber-plus; exit $$status

@@ -29,6 +29,9 @@ BOUND_MARGIN_DB = 0.25
 # Ten times the BER target at the impairment corner. A model above it has not
 # decoded the link, and its figure would let any stream pass.
 MODEL_DECODE_LIMIT = 1e-1
+# The receiver's own chain is the reference at P = 16, where it acquires the
+# corner (model_eq_corner_p16). At P = 128 it does not lock there.
+OWN_CHAIN_P = 16
 
 
 # -----------------------------------------------------------------------------
@@ -857,6 +860,60 @@ def model_ber(case, base, snr):
     return errors / bits
 
 
+def own_chain_ber(spec, lanes, frame, capture):
+    """Errors and bits after LOCKED of the receiver's own chain in double precision, None without a lock."""
+    settings = rx_float.Settings(dispersion=spec["link"]["dispersion"], matched=True, aligned=True)
+    settings.adapt.p = OWN_CHAIN_P
+    res = rx_float.receive(lanes, frame, settings)
+    if res.info.get("eq_locked_symbols") is None or not res.info.get("frame_lock"):
+        return None
+    errors, bits, _ = rx_float.count_errors(res, capture.burst)
+    return errors, bits
+
+
+def own_chain_snr(spec, target, lo=10.0, hi=14.0, steps=6):
+    """SNR at which the receiver's own chain reaches target, with the points measured.
+
+    The chain decodes the lanes that the testbench is given, acquisition
+    included. The SNR is read log-linearly inside the last bisection bracket,
+    so it always lies between two measured points, or is None when the range
+    does not bracket the target.
+    """
+    frame = tx.Frame(**spec["frame"])
+    cycles = case_cycles(spec, OWN_CHAIN_P)
+    samples = cycles * 2 * OWN_CHAIN_P
+    frames = math.ceil(cycles * OWN_CHAIN_P / frame.length) + 2
+    case = channel.Case(spec["name"], seed=spec["seed"], frames=frames, frame=frame,
+                        link=channel.Link(**{**spec["link"], "snr": 12.0}))
+    base = channel.run(case)
+    points = []
+
+    def measure(snr):
+        capture = channel.with_snr(base, case.link, snr)
+        count = own_chain_ber(spec, capture.lanes[:, :samples], frame, capture)
+        if count is None:
+            print(f"own chain at {snr:.3f} dB: no lock", flush=True)
+            points.append((snr, None))
+            return 1.0
+        ber = count[0] / count[1]
+        print(f"own chain BER {ber:.3e} at {snr:.3f} dB ({count[0]} of {count[1]} bits)", flush=True)
+        points.append((snr, ber))
+        return ber
+
+    ber_lo, ber_hi = measure(lo), measure(hi)
+    for _ in range(steps):
+        mid = (lo + hi) / 2
+        ber_mid = measure(mid)
+        if ber_mid > target:
+            lo, ber_lo = mid, ber_mid
+        else:
+            hi, ber_hi = mid, ber_mid
+    if not ber_hi <= target < ber_lo or ber_hi <= 0 or ber_lo >= 1.0:
+        return None, points
+    share = (np.log10(ber_lo) - np.log10(target)) / (np.log10(ber_lo) - np.log10(ber_hi))
+    return lo + share * (hi - lo), points
+
+
 def snr_at(points, ber):
     """SNR at which log BER, fitted as a line through the points, reaches ber."""
     snrs = np.array([s for s, b in points])
@@ -987,6 +1044,10 @@ def run_ber(args):
     print(f"RTL SNR at BER {target:g}: {rtl_snr:.2f} dB, between RTL points at {snr:.2f} and {second_snr:.2f} dB")
     print(f"{label} {target_gap:.2f} dB at BER {target:g}, from two RTL points")
     print(f"{label} {max(gap, target_gap):.2f} dB at the {corner} (limit {limit} dB)")
+
+    # second reference, the receiver's own chain
+    own = own_chain_reference(spec, args, gate, target, label, corner, [(snr, rtl_ber), (second_snr, second["ber"])])
+
     (folder / "ber_gap.json").write_text(json.dumps({"corner": corner, "decides_requirement": deciding,
                                                      "snr_db": snr, "rtl_ber": rtl_ber, "gap_db": gap,
                                                      "extrapolated": not inside, "model_points": points,
@@ -995,11 +1056,61 @@ def run_ber(args):
                                                      "gap_at_target_db": target_gap,
                                                      "target_extrapolated": not bracketed,
                                                      "acquisition": [figures, second_figures],
+                                                     "own_chain": own,
                                                      "second": second, **first}, indent=2) + "\n")
     ok = (ok and second_ok and gap <= limit and target_gap <= limit and not first["short_frames"]
           and not second["short_frames"])
+    if own["gap_db"] is None:
+        print(f"{label} FAILED: no gap to the receiver's own chain")
+        ok = False
     print(f"{label} {'PASSED' if ok else 'FAILED'}")
     sys.exit(0 if ok else 1)
+
+
+def own_chain_reference(spec, args, gate, target, label, corner, runs):
+    """Gap at the target between the RTL and the receiver's own chain in double precision.
+
+    runs holds (SNR, BER) of the RTL points already made. When no two of them
+    lie on either side of the target, one more RTL point is run past them. The
+    figure is reported and does not set the exit status, but a reference or an
+    RTL reading that cannot be made leaves it None, and the target fails.
+    """
+    own_snr, own_points = own_chain_snr(spec, target)
+    figure = {"p": OWN_CHAIN_P, "model_points": own_points, "model_snr_db": own_snr, "gap_db": None}
+    if own_snr is None:
+        print(f"own chain points do not bracket BER {target:g} between 10 and 14 dB, no reference")
+        return figure
+    print(f"own chain SNR at BER {target:g}: {own_snr:.2f} dB (P = {OWN_CHAIN_P})")
+
+    rtl = list(runs)
+    if not any(b > target for _, b in rtl) or not any(b <= target for _, b in rtl):
+        # one more RTL point, 0.25 dB beyond the RTL's SNR at the target on the line of the two
+        estimate = float(snr_at(rtl, target))
+        high = all(b > target for _, b in rtl)
+        extra_snr = round(max(estimate, max(s for s, _ in rtl)) + 0.25 if high
+                          else min(estimate, min(s for s, _ in rtl)) - 0.25, 2)
+        extra_folder = sim.build_dir(f"dv/{spec['name']}_p{args.p}_s{args.seed}{gate}_third")
+        extra_ok, extra, extra_figures = rtl_point(spec, args.p, args.seed, extra_snr, extra_folder, label, corner)
+        figure.update({"third_snr_db": extra_snr, "third_rtl_ber": extra["ber"], "third_ok": extra_ok,
+                       "third_acquisition": extra_figures, "third": extra})
+        if not extra_ok or extra["short_frames"]:
+            print(f"RTL point at {extra_snr:.2f} dB failed its checks, no gap to the own chain")
+            return figure
+        rtl.append((extra_snr, extra["ber"]))
+
+    above = [(s, b) for s, b in rtl if b > target]
+    below = [(s, b) for s, b in rtl if b <= target]
+    if not above or not below:
+        print(f"RTL points do not bracket {target:g}, no gap to the own chain")
+        return figure
+    pair = [max(above), min(below)]
+    rtl_snr = float(snr_at(pair, target))
+    gap = rtl_snr - own_snr
+    figure.update({"rtl_points": pair, "rtl_snr_at_target_db": rtl_snr, "gap_db": gap})
+    print(f"RTL SNR at BER {target:g}: {rtl_snr:.2f} dB, between RTL points at {pair[0][0]:.2f} and "
+          f"{pair[1][0]:.2f} dB")
+    print(f"{label} TO OWN CHAIN {gap:.2f} dB at BER {target:g} at the {corner}, reported only")
+    return figure
 
 
 # -----------------------------------------------------------------------------
