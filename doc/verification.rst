@@ -654,9 +654,38 @@ read in two ways, and both must be within 0.25 dB:
 
 The larger gap is printed as the gap of the corner. Both RTL runs take the
 same noise draw scaled to their SNR, and a run that does not lock at either
-SNR fails with no gap. The two RTL runs and the model runs of a corner take
-under two minutes at P = 16, but the target is kept out of ``make test`` because it
-fails against the requirement.
+SNR fails with no gap.
+
+The model points above come from the block equalizer of section 15.2, which
+adapts on the error of every symbol and has no matched filter. It is the
+reference of the requirement and of every top-level bound, and only its gap
+sets the exit status. Each corner then reports a second gap, to the
+receiver's own chain in double precision at P = 16 (the matched filter of the
+compensator and the adaptation with its error slots, steps, modes and
+criteria), which is the chain of ``model_eq_corner_p16``. This chain decodes
+the lanes given to the testbench, acquisition included, and counts the errors
+of every superframe after its own LOCKED. Its SNR at BER 1e-2 is found on the
+same noise draw scaled to each SNR, from runs at 10 and 14 dB and six
+bisection steps between them, and is read on a line through the two points of
+the last bracket. The gap to it is the RTL's SNR at BER 1e-2, read from the
+two RTL points, less the chain's SNR at BER 1e-2. When the two RTL BERs do not
+lie on either side of 1e-2, a third RTL run is made 0.25 dB beyond them, so
+that the gap is always read between measured points. The target fails when
+the chain does not reach 1e-2 within the range or the third run fails its
+checks.
+
+The two gaps are read differently. The gap to the block equalizer is the
+figure of the requirement. The gap to the receiver's own chain compares the
+RTL with the algorithm it implements, on the same input, so a gap there
+beyond the spread of the error counts points to a defect of the RTL rather
+than to a limit of the algorithm. The distance between the two references is
+the cost of the receiver's algorithm against the block equalizer, and the
+distance of the receiver's chain from genie detection is gated by
+``model_eq_corner_p16`` (section 15.2.1).
+
+``make ber`` with its sub-case takes about four minutes at P = 16, but the
+target is kept out of ``make test`` because it fails against the
+requirement.
 
 After the impairment corner, ``make ber`` runs a sub-case on the link of
 top_edge_plus (the same impairments with N = 64, K = 32 and another seed),
@@ -665,26 +694,37 @@ output and ``ber_gap.json`` name the plus corner and state that it does not
 decide the requirement, and only the impairment corner sets the exit status
 of ``make ber``.
 
-The table gives the last run of both parts at P = 16. Both gaps are read
-between measured points, with no extrapolation.
+The table gives the last run of both parts at P = 16. Every gap is read
+between measured points, with no extrapolation, and no third RTL run was
+needed.
 
-=============================  ============================  ============================
-Figure                         Impairment corner             Plus corner (sub-case)
-=============================  ============================  ============================
-Model SNR at BER 1e-2          11.92 dB                      11.98 dB
-RTL acquisition, first point   LOCKED after 115,520 symbols  LOCKED after 100,992 symbols
-RTL BER, first point           1.35e-2 (4,912 of 362,880)    1.41e-2 (6,809 of 483,840)
-Gap on the model curve         0.45 dB                       0.54 dB
-Second point                   12.62 dB                      12.77 dB
-RTL acquisition, second point  LOCKED after 99,200 symbols   LOCKED after 100,992 symbols
-RTL BER, second point          8.92e-3 (3,235 of 362,880)    8.62e-3 (4,171 of 483,840)
-RTL SNR at BER 1e-2            12.43 dB                      12.53 dB
-Gap at BER 1e-2                0.51 dB                       0.55 dB
-=============================  ============================  ============================
+=========================================  ============================  ============================
+Figure                                     Impairment corner             Plus corner (sub-case)
+=========================================  ============================  ============================
+Block equalizer SNR at BER 1e-2            11.92 dB                      11.98 dB
+RTL acquisition, first point               LOCKED after 115,520 symbols  LOCKED after 100,992 symbols
+RTL BER, first point                       1.35e-2 (4,912 of 362,880)    1.41e-2 (6,809 of 483,840)
+Gap on the block equalizer curve           0.45 dB                       0.54 dB
+Second point                               12.62 dB                      12.77 dB
+RTL acquisition, second point              LOCKED after 99,200 symbols   LOCKED after 100,992 symbols
+RTL BER, second point                      8.92e-3 (3,235 of 362,880)    8.62e-3 (4,171 of 483,840)
+RTL SNR at BER 1e-2                        12.43 dB                      12.53 dB
+Gap to the block equalizer at BER 1e-2     0.51 dB                       0.55 dB
+Own chain BER at 12.312 and 12.375 dB      1.03e-2 and 9.81e-3           1.03e-2 and 9.83e-3
+Own chain SNR at BER 1e-2                  12.35 dB                      12.35 dB
+Gap to the own chain at BER 1e-2           0.08 dB                       0.18 dB
+=========================================  ============================  ============================
 
-All four runs lock and decode with no slip (the second run of the plus corner
-counts two singularities), but both corners miss the 0.25 dB limit, by
-0.26 dB at the impairment corner and 0.30 dB at the plus corner.
+All four RTL runs lock and decode with no slip (the second run of the plus
+corner counts two singularities), but both corners miss the 0.25 dB limit
+against the block equalizer, by 0.26 dB at the impairment corner and
+0.30 dB at the plus corner. The receiver's own chain counts about 1.9 million
+bits per SNR. Its 1e-2 point lies 0.43 dB above the block equalizer's at the
+impairment corner and 0.37 dB above it at the plus corner, so most of the
+gap of the requirement is the cost of the algorithm. The RTL lies within
+0.25 dB of its own algorithm at both corners. On the captures of
+``model_eq_corner_p16`` (seed 1, 48 superframes after acquisition) the same
+chain reaches BER 1e-2 at 12.38 dB, 0.89 dB from genie detection at 11.48 dB.
 
 15.4.4 Signal error after each unit
 -----------------------------------
