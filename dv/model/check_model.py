@@ -788,10 +788,39 @@ def check_dd(chk, seed):
         chk.expect(qpsk or apart > 0, f"no symbol tells the ring rule from the nearest point at ratio {ratio}")
 
 
+def check_cpe(chk, seed):
+    """Carrier phase of the model chain against the phase estimator model, PS_CPE reset values."""
+    rng = np.random.default_rng(seed)
+    for ratio, qpsk in ((2.0, False), (1.5, False), (1.0, True)):
+        points, _ = tx.constellation(qpsk, ratio)
+        inner, outer = (1.0, 1.0) if qpsk else tx.ring_radii(ratio)
+        thresh = 0.0 if qpsk else (inner + outer) / 2
+        n = 20000
+        walk = np.cumsum(rng.normal(0, 0.01, (2, n)), axis=1) + 0.3
+        noise = rng.normal(0, np.sqrt(10 ** (-16 / 10) / 2), (2, 2, n))
+        z = rng.choice(points, (2, n)) * np.exp(1j * walk) + noise[0] + 1j * noise[1]
+        got, _ = rx_float.carrier_phase(z, thresh, qpsk, 64, 32)
+        cls = np.ones(z.shape, bool) if qpsk else np.abs(z) >= thresh
+        ref = carrier.cpe_reference_joint(z[0], z[1], cls[0], cls[1], 2, 8, 64, 32)
+        apart = max(np.max(np.abs(carrier.wrap((got[k] / (2 * np.pi)) - ref[k][0]))) for k in range(2))
+
+        # stage 2 decisions of the ring rule against the nearest point, on the same stage 1 phase
+        y = z * np.exp(-2j * np.pi * np.stack([(np.cumsum(r[1]) + r[2]) / 4 for r in ref]))
+        nearest = np.angle(points[rx_float.decide(y, points)])
+        quarter = np.angle(y) / (np.pi / 2)
+        ring = np.pi / 2 * np.where(cls, np.round(quarter), np.floor(quarter) + 0.5)
+        rule = np.count_nonzero(np.abs(carrier.wrap((nearest - ring) / (2 * np.pi))) > 1e-6)
+        print(f"ratio {ratio}{' QPSK' if qpsk else ''}: model chain {apart:.2e} turn from the phase estimator "
+              f"model, nearest-point stage 2 apart on {rule} of {2 * n} symbols")
+        chk.expect(apart < 1e-9, f"model chain carrier phase {apart:.2e} turn from the phase estimator at ratio {ratio}")
+        chk.expect(qpsk or rule > 0, f"no symbol tells the ring rule from the nearest point at ratio {ratio}")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("what", choices=["channel", "receiver", "ber", "corner", "demap", "mimo", "fe", "cd",
-                                         "outport", "taps", "corner-taps", "blind", "dd", "rotation", "edges"])
+                                         "outport", "taps", "corner-taps", "blind", "dd", "cpe", "rotation",
+                                         "edges"])
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--frames", type=int, default=48)
     parser.add_argument("-p", type=int, default=16, choices=[16, 128])
@@ -821,6 +850,8 @@ def main():
         check_blind(chk, args.seed)
     elif args.what == "dd":
         check_dd(chk, args.seed)
+    elif args.what == "cpe":
+        check_cpe(chk, args.seed)
     elif args.what == "rotation":
         check_rotation(chk, args.p)
     elif args.what == "edges":

@@ -46,6 +46,7 @@ DD_LATENCY = {16: 10 + 112 + 13, 128: 11 + 117 + 16}
 BLOCK_SYMBOLS = 1024
 INPUT_RMS = 181.0
 CPE_WINDOW = 64
+CPE_WINDOW2 = 32
 FREQ_TOL = 2 * np.pi / 1024       # rad per symbol, the reset FREQ_TOL of Rs / 1024
 FREQ_TRACK = 4096
 
@@ -346,7 +347,7 @@ class AdaptiveEqualizer:
             self.trace.freq = freq_word(self.trace.freq + rx_float.estimate_frequency(z, self.thresh, self.qpsk) / 4)
             ramp = self.trace.freq * np.arange(a, b)
             z = out[:, a:b] * np.exp(-1j * ramp)
-            est, _ = rx_float.carrier_phase(z, self.thresh, self.qpsk, self.points, CPE_WINDOW, CPE_WINDOW)
+            est, _ = rx_float.carrier_phase(z, self.thresh, self.qpsk, CPE_WINDOW, CPE_WINDOW2)
             theta[:, lo:hi] = (est + ramp)[:, lo - a:hi - a]
             phase_done[lo // p:hi // p] = True
 

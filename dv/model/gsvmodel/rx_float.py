@@ -7,7 +7,7 @@ from dataclasses import dataclass, field
 import numpy as np
 from numpy.lib.stride_tricks import sliding_window_view
 
-from . import channel, equalizer, tx
+from . import carrier, channel, equalizer, tx
 
 
 @dataclass
@@ -25,7 +25,7 @@ class Settings:
     cma_symbols: int = 16384
     adapt: equalizer.AdaptSettings = field(default_factory=equalizer.AdaptSettings)
     foe_window: int = 4096
-    cpe_window: int = 32
+    cpe_window: int = 64          # PS_CPE reset values
     cpe_window2: int = 32
     header_thresh: float = 40.0
 
@@ -200,8 +200,7 @@ def block_equalize(sig, frame, settings, res, points, radii, threshold):
     res.freq_offset = dphi / (2 * np.pi) * tx.SYMBOL_RATE
     ramp = np.exp(-1j * dphi * np.arange(nsym))
     z = y * ramp
-    theta, _ = carrier_phase(z, thr, frame.qpsk, points * outer / radii[1], settings.cpe_window,
-                             settings.cpe_window2)
+    theta, _ = carrier_phase(z, thr, frame.qpsk, settings.cpe_window, settings.cpe_window2)
 
     # decision-directed pass with the phase of the blind pass
     rot = ramp[None, :] * np.exp(-1j * theta)
@@ -313,20 +312,23 @@ def decide(z, points):
     return np.argmin(dist, axis=-1)
 
 
-def carrier_phase(z, threshold, qpsk, points, window1, window2):
-    """Two-stage hybrid estimate; returns the phase and the step count per symbol."""
+def carrier_phase(z, threshold, qpsk, window1, window2, weights=(2, 8), joint=True):
+    """Phase and quadrant steps per symbol of [2, n], as the phase estimator forms them.
+
+    Stage 2 decides on the ring of the threshold class, not at the nearest
+    point, which at close ring ratios is a different decision.
+    """
     outer = classify_outer(z, threshold, qpsk)
-    zr = z * np.where(outer, np.exp(1j * np.pi / 4), 1)
-    weight = np.where(outer, 1.0, 2.0) if not qpsk else 1.0
-    four = weight * zr ** 4 / np.maximum(np.abs(zr) ** 2, 1e-12)
-    psi = np.angle(-moving_sum(four, window1)) / 4
-    jump = np.round((psi[..., :-1] - psi[..., 1:]) / (np.pi / 2))
-    q = np.concatenate([np.zeros(psi.shape[:-1] + (1,)), np.cumsum(jump, axis=-1)], axis=-1)
-    theta1 = psi + q * np.pi / 2
-    z1 = z * np.exp(-1j * theta1)
-    d = points[decide(z1, points)]
-    refine = np.angle(moving_sum(z1 * np.conj(d), window2))
-    return theta1 + refine, jump
+    weight_in, weight_out = weights
+    if joint:
+        results = carrier.cpe_reference_joint(z[0], z[1], outer[0], outer[1], weight_in, weight_out, window1,
+                                              window2)
+    else:
+        results = [carrier.cpe_reference(z[k], outer[k], weight_in, weight_out, window1, window2)
+                   for k in range(z.shape[0])]
+    theta = 2 * np.pi * np.stack([r[0] for r in results])
+    jump = np.stack([r[1] for r in results])
+    return theta, jump
 
 
 # -----------------------------------------------------------------------------
@@ -457,8 +459,7 @@ def receive_timed(sig, frame, settings, res=None):
     dphi = estimate_frequency(full[:, eq_first:], thr, frame.qpsk)
     z = full * np.exp(-1j * dphi * np.arange(full.shape[1]))
     res.stages["foe"] = z
-    theta, jumps = carrier_phase(z, thr, frame.qpsk, points * outer / radii[1], settings.cpe_window,
-                                 settings.cpe_window2)
+    theta, jumps = carrier_phase(z, thr, frame.qpsk, settings.cpe_window, settings.cpe_window2)
     z = z * np.exp(-1j * theta) * radii[1] / outer
     res.stages["cpe"] = z
     res.info["cpe_steps"] = int(np.count_nonzero(jumps[:, eq_first:]))
