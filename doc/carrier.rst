@@ -283,6 +283,24 @@ rho_k, within plus or minus 1/8 turn, refines the phase:
 phi_k = phi1_k + rho_k. Stage 2 adds another 32 positions, so the estimate
 lags the input by 64 positions.
 
+At close ring ratios the ring rule is a weaker decision than the nearest
+constellation point, because a symbol classed on the wrong ring is decided
+45 degrees away. The table gives the phase estimator on the RTL frequency
+estimator output of ``top_ratio_1p5`` (ratio 1.5, 16 dB), over the
+superframes after LOCKED, as the own-phase SNR in dB and the count of
+symbols decided wrongly (``dv/tb/stage_error.py``), for X and Y.
+
+==========================================  ==============  ==============
+Estimator                                   Own-phase SNR   Wrong symbols
+==========================================  ==============  ==============
+RTL                                         15.63, 15.65    45, 53
+Ring rule in double precision (this unit)   15.70, 15.73    38, 47
+Nearest point in double precision           15.79, 15.81    35, 39
+==========================================  ==============  ==============
+
+The RTL stays within 0.07 dB of its algorithm in double precision, and a
+nearest-point stage 2 would gain about 0.08 dB at this ratio.
+
 10.4.4 Joint option
 -------------------
 

@@ -81,8 +81,11 @@ but at the reset register values it misses the 1.0 dB gate and the
 acquisition bound, so the bounds stay with the block equalizer until it
 meets them. With the receiver's adaptation the stages after the equalizer
 see only its output from LOCKED on. The frequency offset is taken from the ring-partitioned
-fourth-power differential estimate, and the phase from the two-stage hybrid
-estimator with windows of 32 symbols. Frame sync correlates hard QPSK
+fourth-power differential estimate, and the phase from the two stages of the
+phase estimator at the reset values of PS_CPE (a stage 1 window of 64 with
+ring weights of 2 and 8, a stage 2 window of 32, joint polarizations). Stage
+2 decides on the ring of the threshold class, as section 10.4.3 specifies,
+and not at the nearest constellation point. Frame sync correlates hard QPSK
 decisions against both headers, resolves swap and quadrant, and repairs a
 slip from the first of two successive pilots with the same non-zero quadrant
 error. LLRs are max-log with the noise variance taken from the pilots.
@@ -1069,6 +1072,13 @@ a failing GATE line fails the regression.
        estimates
      - errors at most 4 genie + 10 at 18 dB
      - GATE, pass
+   * - model_cpe_chain
+     - carrier phase of the model chain against the phase estimator model at
+       ring ratios 1.5 and 2.0 and in QPSK at 16 dB; stage 2 decisions of the
+       ring rule that differ from the nearest point (2,331 of 40,000 at ratio
+       1.5, 233 at ratio 2.0)
+     - 1e-9 turn
+     - GATE, pass
    * - model_ber_bisection
      - SNR at BER 1e-2 of model and genie by bisection, full impairments
      - gap at most 1.0 dB
@@ -1178,9 +1188,12 @@ a failing GATE line fails the regression.
    * - top_ratio_1p5, top_ratio_3p0
      - decode at ring ratios 1.5 (N 32, K 8) and 3.0 (N 256, K 64) (DR-02)
      - 2^18 symbols, model bound
-     - KNOWN, top_ratio_3p0 LOCKED after 205,760 symbols, BER 3.9e-3
-       against a bound of 4.1e-4; top_ratio_1p5 LOCKED after 98,176
-       symbols with no slip, BER 4.7e-4 against a bound of 2.2e-4 (15.7)
+     - GATE, pass: top_ratio_3p0 LOCKED after 164,544 symbols, BER
+       3.97e-4 against a bound of 3.96e-4 (466 errors, 531 allowed);
+       top_ratio_1p5 LOCKED after 98,432 symbols with no slip, BER 3.16e-4
+       against a bound of 2.73e-4 (95 errors, 110 allowed). Before the model
+       chain took the phase estimator's ring-aware stage 2, the ratio 1.5
+       bound was 2.16e-4 (90 errors allowed)
    * - top_qpsk
      - decode in QPSK mode at 12 dB, minus 60,000 ps/nm, 40 ps, 3 GHz and
        minus 200 ppm (DR-02)
@@ -1730,10 +1743,6 @@ top_acq_corner_plus_p128        SCAN ends after 892 cycles, TIMING after 216 mor
 top_edge_plus_p128              SCAN ends after 868 cycles and TIMING after 240 more, and CMA
                                 is still running when the budget of 2,048 cycles ends.
 top_bringup                     with the stages forced, FREQ is not met within 32 blocks.
-top_ratio_1p5                   the BER is 4.7e-4 against a bound of 2.2e-4 over 202
-                                superframes with no slip. Two earlier runs did not end within
-                                17 minutes after the simulator restarted on an internal
-                                fault, and the last one ended in under 5 minutes.
 ==============================  ==============================================================
 
 The links that lock were measured again with the stream probes of section
