@@ -493,6 +493,78 @@ def check_rotation(chk, p):
 
 
 # -----------------------------------------------------------------------------
+# Dispersion ramp step in DD
+# -----------------------------------------------------------------------------
+RAMP_CASE = ROOT / "dv" / "tests" / "cases" / "top_commit_b2b.json"
+RAMP_STEPS = 6                    # alternately up and back by one step
+RAMP_GAP = 24 * 1024              # symbols from one step to the next
+RAMP_WINDOW = 4096                # symbols compared before and after each step
+RAMP_PENALTY = 0.25               # dB, the RTL's margin against the model
+
+
+def ramp_step_reset():
+    for line in (ROOT / "dv" / "tests" / "cases" / "registers.txt").read_text().splitlines():
+        words = line.split()
+        if len(words) > 3 and words[1] == "CD_RAMP":
+            return int(words[3], 16) & 0xFFFF
+    return None
+
+
+def check_ramp(chk, p):
+    """One ramp step at the reset CD_RAMP.STEP costs the receiver's adaptation at most RAMP_PENALTY.
+
+    The step changes the compensator, not the link, so the equalizer must absorb
+    it in DD. The output is compared over RAMP_WINDOW symbols before and after
+    each step, averaged over the steps.
+    """
+    step = ramp_step_reset()
+    if not chk.expect(step is not None, "CD_RAMP missing from the register table"):
+        return
+    case = json.loads(RAMP_CASE.read_text())
+    spec = case["frame"]
+    frame = tx.Frame(spec["pilot_n"], spec["frame_k"], spec["qpsk"], spec["ring_ratio"])
+    link = channel.Link(**case["link"])
+    first = ACQ_BUDGET
+    starts = [first + k * RAMP_GAP for k in range(RAMP_STEPS)]
+    frames = int(np.ceil((starts[-1] + RAMP_GAP) / frame.length)) + 1
+    cap = channel.run(channel.Case("ramp", seed=case["seed"], frames=frames, frame=frame, link=link))
+
+    # compensator at the link value, one step above it from every other step on
+    sig = rx_float.lanes_to_complex(cap.lanes)
+    n = sig.shape[-1]
+    spectrum = np.fft.fft(sig, axis=-1)
+    compensated = np.empty(sig.shape, complex)
+    edges = [0] + [2 * s for s in starts] + [n]
+    for k, (lo, hi) in enumerate(zip(edges[:-1], edges[1:])):
+        value = link.dispersion + (step if k % 2 else 0)
+        h = np.exp(-1j * channel.dispersion_phase(value, n))
+        compensated[:, lo:hi] = np.fft.ifft(spectrum * h[None, :], axis=-1)[:, lo:hi]
+
+    settings = rx_float.Settings(dispersion=link.dispersion, matched=True, aligned=True)
+    settings.adapt.p = p
+    sig = rx_float.matched_filter(compensated)
+    sig, _, _ = rx_float.recover_timing(sig, settings)
+    res = rx_float.receive_timed(sig, frame, settings)
+    locked = res.info.get("eq_locked_symbols")
+    if not chk.expect(locked is not None and locked < first, f"model LOCKED after {locked} symbols, "
+                      f"not before the first step at {first}"):
+        return
+
+    # decision error of the carrier-recovered output
+    z = res.stages["cpe"]
+    points, _ = tx.constellation(frame.qpsk, frame.ring_ratio)
+    points = points / np.sqrt(np.mean(np.abs(points) ** 2))
+    z = z / np.sqrt(np.mean(np.abs(z[:, first - RAMP_WINDOW:]) ** 2))
+    error = np.abs(z - points[rx_float.decide(z, points)]) ** 2
+    before = np.mean([error[:, s - RAMP_WINDOW:s].mean() for s in starts])
+    after = np.mean([error[:, s:s + RAMP_WINDOW].mean() for s in starts])
+    penalty = 10 * np.log10(after / before)
+    print(f"P = {p}: {RAMP_STEPS} steps of {step} ps/nm in DD, output SNR {-10 * np.log10(before):.2f} dB "
+          f"before and {-10 * np.log10(after):.2f} dB after, penalty {penalty:.2f} dB (bound {RAMP_PENALTY} dB)")
+    chk.expect(penalty <= RAMP_PENALTY, f"a step of {step} ps/nm costs {penalty:.2f} dB")
+
+
+# -----------------------------------------------------------------------------
 # Bit-exact blocks against double precision
 # -----------------------------------------------------------------------------
 def check_demap(chk):
@@ -820,7 +892,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("what", choices=["channel", "receiver", "ber", "corner", "demap", "mimo", "fe", "cd",
                                          "outport", "taps", "corner-taps", "blind", "dd", "cpe", "rotation",
-                                         "edges"])
+                                         "ramp", "edges"])
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--frames", type=int, default=48)
     parser.add_argument("-p", type=int, default=16, choices=[16, 128])
@@ -852,6 +924,8 @@ def main():
         check_dd(chk, args.seed)
     elif args.what == "cpe":
         check_cpe(chk, args.seed)
+    elif args.what == "ramp":
+        check_ramp(chk, args.p)
     elif args.what == "rotation":
         check_rotation(chk, args.p)
     elif args.what == "edges":
