@@ -218,8 +218,8 @@ Offset  Register      Field         Bits     Access  Reset        Sh   Meaning
 0x054   SEQ_CRIT      RDE_UPDATES   7:0      RW      8            no   updates in a row that end CMA in RDE, 0 counts as 1
 0x054   SEQ_CRIT      DD_UPDATES    15:8     RW      8            no   updates in a row that end DD, 0 counts as 1
 0x054   SEQ_CRIT      FREQ_BLOCKS   23:16    RW      4            no   blocks per FREQ residual window, 0 counts as 1
-0x058   CD_RAMP       STEP          15:0     RW      20           no   largest dispersion step in DD, ps/nm, 0 takes a change at once
-0x058   CD_RAMP       BLOCKS        23:16    RW      32           no   blocks from one ramp step to the next
+0x058   CD_RAMP       STEP          15:0     RW      10           no   largest dispersion step in DD, ps/nm, 0 takes a change at once
+0x058   CD_RAMP       BLOCKS        23:16    RW      16           no   blocks from one ramp step to the next
 ======  ============  ============  =======  ======  ===========  ===  ==========================================
 
 4.5.3 Parameter set

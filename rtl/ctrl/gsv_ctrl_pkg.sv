@@ -318,7 +318,7 @@ package gsv_ctrl_pkg;
   localparam word_t SCAN_STEP_RESET = 32'h0000_0112;  // 274 ps/nm per candidate
   localparam word_t LOS_CFG_RESET = 32'h0004_0040;  // 4 blocks under 0x0040
   localparam word_t SEQ_CRIT_RESET = 32'h0004_0808;  // FREQ 4 blocks, DD 8 and RDE 8 updates
-  localparam word_t CD_RAMP_RESET = 32'h0020_0014;  // 32 blocks per step, 20 ps/nm
+  localparam word_t CD_RAMP_RESET = 32'h0010_000A;  // 16 blocks per step, 10 ps/nm
 
   localparam word_t PS_MODE_RESET = 32'h0000_0000;
   localparam word_t PS_DISP_RESET = 32'h0000_0000;

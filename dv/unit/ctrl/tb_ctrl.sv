@@ -100,7 +100,7 @@ module tb_ctrl
     regs.push_back('{SCAN_STEP, K_RW, 32'h0000_0112, 32'h0000_FFFF});
     regs.push_back('{LOS_CFG, K_RW, 32'h0004_0040, 32'h00FF_FFFF});
     regs.push_back('{SEQ_CRIT, K_RW, 32'h0004_0808, 32'h00FF_FFFF});
-    regs.push_back('{CD_RAMP, K_RW, 32'h0020_0014, 32'h00FF_FFFF});
+    regs.push_back('{CD_RAMP, K_RW, 32'h0010_000A, 32'h00FF_FFFF});
     for (int i = 0; i < 10; i++) begin
       regs.push_back('{STAGE + 18'(4 * i), K_RW, STAGE_RESET[i], STAGE_MASK[i]});
       regs.push_back('{ACTIVE + 18'(4 * i), K_RO, STAGE_RESET[i], 32'h0});
@@ -2118,14 +2118,14 @@ module tb_ctrl
   endtask
 
   task automatic test_commit_ramp();
-    apb_read_check(CD_RAMP, 32'h0020_0014);
+    apb_read_check(CD_RAMP, 32'h0010_000A);
     apb_write(CD_RAMP, 32'hFFFF_FFFF);
     apb_read_check(CD_RAMP, 32'h00FF_FFFF);
     apb_write(CTRL, 32'h2);
     apb_write(IRQ_ENABLE, 32'h1 << B_COMMIT);
     apb_write(ADAPT_CTRL, ADAPT_DD);
 
-    ramp_commit(137, 20, 32, 1'b1, "137 ps/nm at the reset values");
+    ramp_commit(137, 10, 16, 1'b1, "137 ps/nm at the reset values");
     ramp_commit(-45, 50, 2, 1'b1, "down by 182 in steps of 50");
     ramp_commit(15, 20, 1, 1'b1, "up by a multiple of the step");
     ramp_commit(-300, 100, 0, 1'b1, "BLOCKS 0");
