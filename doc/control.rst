@@ -551,8 +551,13 @@ model that runs the same algorithm loses the same. Control therefore applies
 a software commit made while the adaptation runs in DD as a ramp of smaller
 commits, as the dispersion ramp section of the interface datasheet
 specifies. The interference left by a step grows with the square of its
-size, so a step of 20 ps/nm leaves an interference about 23 dB below the
-signal at the band edge, which DD tracks without decision errors. A change
+size. A step of 20 ps/nm leaves it about 23 dB below the signal, which on a
+16 dB link is not negligible: after each such step the MIMO output of
+``top_commit_b2b`` fell by about 0.7 dB for 3 blocks and took 8 blocks to
+recover, and the receiver's adaptation in double precision, run on the same
+timing output with the same modes, fell within 0.02 dB of it. The errors of
+that test above its bound came from these dips. A step of 10 ps/nm leaves the
+interference 6 dB lower, and the dip then stays near 0.2 dB. A change
 outside DD, including the sequencer commit after the scan, is taken at
 once.
 
@@ -568,13 +573,22 @@ The table gives the reset values of CD_RAMP and their basis.
 ======  =====  ==========================================================================
 Field   Reset  Basis
 ======  =====  ==========================================================================
-STEP    20     interference about 23 dB down at the band edge after each step
-BLOCKS  32     the error count of top_commit_ramp_137 stays at its level before the ramp
+STEP    10     the receiver's adaptation loses at most 0.25 dB in the 4,096 symbols
+               after a step at 16 dB (``model_ramp_step_p16``)
+BLOCKS  16     a step period of 17 blocks, twice the 8 blocks that DD takes to recover
+               from a step, so a change takes about as long as with 20 ps/nm in 33 blocks
 ======  =====  ==========================================================================
 
-BLOCKS was chosen from four runs of ``top_commit_ramp_137`` (16 dB, 137
-ps/nm in 7 steps) at P = 16, three of them with CD_RAMP written ahead of EN
-(the run at 64 blocks on a longer stimulus of the same link). The BER was
+``model_ramp_step_p16`` runs the receiver's adaptation of the model on the
+link of ``top_commit_b2b`` and steps the compensator up and back by STEP six
+times in DD. The output SNR over the 4,096 symbols after each step falls by
+0.18 dB at 10 ps/nm and by 0.66 dB at 20 ps/nm, against 0.25 dB, the margin
+of the RTL's BER against the model.
+
+The former reset values, a STEP of 20 and BLOCKS of 32, were chosen from
+four runs of ``top_commit_ramp_137`` (16 dB, 137 ps/nm in 7 steps) at P = 16,
+three of them with CD_RAMP written ahead of EN (the run at 64 blocks on a
+longer stimulus of the same link). The BER was
 counted over three parts of the compared stream: the 9 superframes ahead of
 the first step, the superframes from the first step to three superframes
 after the last, and the rest. The table lists them.
@@ -588,8 +602,8 @@ BLOCKS  Step period  Blocks from COMMIT to done  Before   During   After
 64      65 blocks    391                         2.02e-4  1.65e-4  1.35e-4
 ======  ===========  ==========================  =======  =======  =======
 
-At 8 and 16 blocks per step DD falls behind and the ramp raises the BER two
-to four times. From 32 blocks the BER during the ramp lies within the spread
+With steps of 20 ps/nm, at 8 and 16 blocks per step DD falls behind and the
+ramp raises the BER two to four times. From 32 blocks the BER during the ramp lies within the spread
 of 0.95e-4 to 2.02e-4 that the same link shows outside it from run to run,
 and 64 blocks double the time of the ramp without a clear gain. At 32 a
 change of 137 ps/nm completes in 199 blocks (about 204,000 symbols per
@@ -597,10 +611,21 @@ polarization, 4.8 us). The step period is BLOCKS plus the generation and the
 wait for the next boundary, because the drain of a step at P = 16 is shorter
 than 8 blocks.
 
-The link decodes at 0.95e-4 to 2.02e-4 outside the ramp against the bound
-of 1.19e-4 to 1.21e-4 that the model gives it, which is the loss of the MIMO
-unit listed among the known issues and not an effect of the commit, so the
-top-level commit tests stay above their bound.
+The table gives the top-level commit tests at P = 16 with both settings,
+each on the same stimulus, as the errors counted against those allowed by
+the model bound with the same steps. The block counts are those from
+COMMIT to done at the reset values.
+
+============================  ==========================  ============  ============
+Test                          Change                      10 ps/nm, 16  20 ps/nm, 32
+============================  ==========================  ============  ============
+``top_commit_b2b``            120 ps/nm up, then back     316 of 376    344 of 341
+``top_commit_traffic``        120 ps/nm, 189 blocks       175 of 216    193 of 199
+``top_commit_ramp_137``       137 ps/nm, 222 blocks       180 of 250    180 of 238
+============================  ==========================  ============  ============
+
+The two runs of ``top_commit_traffic`` and ``top_commit_ramp_137`` delivered
+different numbers of superframes, because the ramp ends at another cycle.
 
 A change of 2,000 ps/nm (``top_commit_ramp_2000``) moves the compensator
 that far from the link. The dispersion then spreads a symbol over about 29
