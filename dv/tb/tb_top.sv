@@ -1205,7 +1205,7 @@ module tb_top #(
     program_link_settings();
     wr(REG_SEQ_CTRL, SEQ_EN);
     relock(from_cycle, reset_cycle, "reset in traffic", 1'b1, locked);
-    if (locked) run_traffic(4);
+    if (locked) run_traffic(run_frames);
   endtask
 
   // Soft reset alone in mid-traffic, then an APB access in the first cycle after release.
