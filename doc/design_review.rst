@@ -47,8 +47,7 @@ yet pass. Tests are named as in the ``tests.txt`` lists under ``dv/``.
        mode places every symbol at k pi/2 and classes it outer.
      - back_fs_r15_p16, back_fs_r30_p16, back_fs_qpsk_p16,
        carrier_tracker_ratio15, carrier_tracker_ratio30,
-       carrier_tracker_qpsk; top_ratio_1p5, top_ratio_3p0 (KNOWN, the
-       equalizer does not settle), top_qpsk (KNOWN, locks, BER above bound)
+       carrier_tracker_qpsk; top_ratio_1p5, top_ratio_3p0, top_qpsk
    * - DR-03
      - With the NFFT/4 delay of the coefficients the kept half of one FFT
        block straddled two input blocks, so a commit filtered 1,024 samples
@@ -107,7 +106,7 @@ yet pass. Tests are named as in the ``tests.txt`` lists under ``dv/``.
        flight.
      - ctrl_commit_b2b, ctrl_commit_b2b_short, cdc_commit (three commits
        under traffic), formal_commit_t2_l3, formal_commit_t4_l6,
-       formal_commit_split; top_commit_b2b (KNOWN)
+       formal_commit_split; top_commit_b2b
    * - DR-10
      - A soft reset during generation or during an in-flight commit left
        the commit pending forever.

@@ -1072,6 +1072,13 @@ a failing GATE line fails the regression.
        estimates
      - errors at most 4 genie + 10 at 18 dB
      - GATE, pass
+   * - model_ramp_step_p16
+     - the receiver's adaptation of the model on the link of top_commit_b2b,
+       the compensator stepped up and back by the reset CD_RAMP.STEP six
+       times in DD, output SNR over the 4,096 symbols before and after each
+       step
+     - at most 0.25 dB lost
+     - GATE, pass: 0.18 dB at 10 ps/nm (0.66 dB at 20 ps/nm)
    * - model_cpe_chain
      - carrier phase of the model chain against the phase estimator model at
        ring ratios 1.5 and 2.0 and in QPSK at 16 dB; stage 2 decisions of the
@@ -1263,17 +1270,22 @@ a failing GATE line fails the regression.
        1.1e-4 (50 errors, 17.5 allowed), with 33 symbols in error in the two
        superframes after the first LOCKED and 5 in the four after the soft
        reset (15.7)
-   * - top_reset_mid_traffic, top_soft_reset_mid
+   * - top_reset_mid_traffic, top_reset_mid_traffic_long,
+       top_soft_reset_mid
      - i_rst_n alone and soft reset alone in traffic, an APB access in the
        first cycle after each release, registers reset or kept,
-       re-acquisition and decode
+       re-acquisition and decode over 4 superframes after the new lock (40
+       in top_reset_mid_traffic_long)
      - 2^18 symbols, exact
-     - KNOWN, top_reset_mid_traffic not LOCKED from reset (CMA timed out
-       twice with ERROR_POWER at 65,535, the outputs coupled);
-       top_soft_reset_mid LOCKED after 126,336 and 125,376 symbols, BER
-       9.5e-4 against a bound of 1.1e-4 (69 errors), with 12 symbols in error
-       in the two superframes before the soft reset and 38 in the four after
-       (15.7)
+     - top_reset_mid_traffic KNOWN: LOCKED after 100,992 symbols from reset
+       and 100,400 after the reset in traffic, every stage entered within
+       37 cycles of its entry from reset, BER 3.17e-4 against a bound of
+       1.14e-4 (23 errors, 17.9 allowed), 16 of the 17 symbols in error in
+       the 4 superframes after the new lock, where the model makes 8 against
+       a mean of 3.9. top_reset_mid_traffic_long GATE, pass: the same link
+       and reset, BER 1.38e-4 (70 errors, 81.9 allowed). top_soft_reset_mid
+       GATE, pass: LOCKED after 100,992 and 100,032 symbols, BER 1.24e-4
+       against a bound of 1.29e-4 (9 errors, 19.6 allowed) (15.7)
    * - top_slip_at_pilot
      - pi/2 transmit phase steps exactly at pilots at plus 3 GHz and
        60,000 ps/nm; slip counted and raised, corrupted span from the LLR
@@ -1345,16 +1357,20 @@ a failing GATE line fails the regression.
        active value, one set change at every stream, no set mixed in a block,
        no slip or header loss
      - exact, model bound with the same commit
-     - KNOWN, LOCKED after 92,864 symbols, every check of its own passes,
-       BER 1.8e-2 against a bound of 4.4e-4 (15.7)
+     - GATE, pass: 120 ps/nm in 12 steps, 189 blocks from COMMIT to done,
+       BER 1.12e-4 against a bound of 1.12e-4 (175 errors, 216 allowed);
+       with steps of 20 ps/nm 193 errors and 199 allowed (15.7)
    * - top_commit_b2b
      - a second commit requested while the first is in flight (DR-09): it
        stays pending, both complete, two set changes at every stream
      - exact, model bound with the same commits
-     - KNOWN, LOCKED after 100,992 symbols, every check of its own passes
-       with no slip, BER 9.9e-4 against a bound of 1.3e-4 (2,424 errors in
-       203 superframes, 377 allowed), with 269 symbols in error in the first
-       superframe after LOCKED falling to 2 by the twentieth (15.7)
+     - GATE, pass: LOCKED after 100,992 symbols, every check of its own
+       passes with no slip, 24 steps of 10 ps/nm, BER 1.16e-4 against a
+       bound of 1.18e-4 (316 errors in 225 superframes, 376 allowed). With
+       steps of 20 ps/nm on the shorter stimulus of 35,000 cycles the BER was
+       1.65e-4 (404 errors, 387 allowed), the excess in the 3 superframes
+       after each step, and on that stimulus steps of 10 ps/nm gave 387
+       errors with 433 allowed (15.7)
    * - top_commit_soft_reset
      - soft reset during coefficient generation and during an in-flight
        commit, each followed by a commit that must complete (DR-10), then
