@@ -884,7 +884,8 @@ def check_cpe(chk, seed):
         rule = np.count_nonzero(np.abs(carrier.wrap((nearest - ring) / (2 * np.pi))) > 1e-6)
         print(f"ratio {ratio}{' QPSK' if qpsk else ''}: model chain {apart:.2e} turn from the phase estimator "
               f"model, nearest-point stage 2 apart on {rule} of {2 * n} symbols")
-        chk.expect(apart < 1e-9, f"model chain carrier phase {apart:.2e} turn from the phase estimator at ratio {ratio}")
+        chk.expect(apart < 1e-9, f"model chain carrier phase {apart:.2e} turn from the phase estimator "
+                   f"at ratio {ratio}")
         chk.expect(qpsk or rule > 0, f"no symbol tells the ring rule from the nearest point at ratio {ratio}")
 
 
