@@ -1282,7 +1282,7 @@ a failing GATE line fails the regression.
        37 cycles of its entry from reset, BER 3.17e-4 against a bound of
        1.14e-4 (23 errors, 17.9 allowed), 16 of the 17 symbols in error in
        the 4 superframes after the new lock, where the model makes 8 against
-       a mean of 3.9. top_reset_mid_traffic_long GATE, pass: the same link
+       a mean of 2.6. top_reset_mid_traffic_long GATE, pass: the same link
        and reset, BER 1.38e-4 (70 errors, 81.9 allowed). top_soft_reset_mid
        GATE, pass: LOCKED after 100,992 and 100,032 symbols, BER 1.24e-4
        against a bound of 1.29e-4 (9 errors, 19.6 allowed) (15.7)
