@@ -1282,7 +1282,10 @@ a failing GATE line fails the regression.
        37 cycles of its entry from reset, BER 3.17e-4 against a bound of
        1.14e-4 (23 errors, 17.9 allowed), 16 of the 17 symbols in error in
        the 4 superframes after the new lock, where the model makes 8 against
-       a mean of 2.6. top_reset_mid_traffic_long GATE, pass: the same link
+       a mean of 2.6 and the MIMO output reads 15.57 and 15.32 dB against
+       15.67 and 15.66 dB for the model equalizer on the same timing output
+       (15.65 and 15.57 against 15.71 and 15.72 dB over the next 36
+       superframes). top_reset_mid_traffic_long GATE, pass: the same link
        and reset, BER 1.38e-4 (70 errors, 81.9 allowed). top_soft_reset_mid
        GATE, pass: LOCKED after 100,992 and 100,032 symbols, BER 1.24e-4
        against a bound of 1.29e-4 (9 errors, 19.6 allowed) (15.7)
