@@ -81,8 +81,11 @@ but at the reset register values it misses the 1.0 dB gate and the
 acquisition bound, so the bounds stay with the block equalizer until it
 meets them. With the receiver's adaptation the stages after the equalizer
 see only its output from LOCKED on. The frequency offset is taken from the ring-partitioned
-fourth-power differential estimate, and the phase from the two-stage hybrid
-estimator with windows of 32 symbols. Frame sync correlates hard QPSK
+fourth-power differential estimate, and the phase from the two stages of the
+phase estimator at the reset values of PS_CPE (a stage 1 window of 64 with
+ring weights of 2 and 8, a stage 2 window of 32, joint polarizations). Stage
+2 decides on the ring of the threshold class, as section 10.4.3 specifies,
+and not at the nearest constellation point. Frame sync correlates hard QPSK
 decisions against both headers, resolves swap and quadrant, and repairs a
 slip from the first of two successive pilots with the same non-zero quadrant
 error. LLRs are max-log with the noise variance taken from the pilots.
@@ -1069,6 +1072,20 @@ a failing GATE line fails the regression.
        estimates
      - errors at most 4 genie + 10 at 18 dB
      - GATE, pass
+   * - model_ramp_step_p16
+     - the receiver's adaptation of the model on the link of top_commit_b2b,
+       the compensator stepped up and back by the reset CD_RAMP.STEP six
+       times in DD, output SNR over the 4,096 symbols before and after each
+       step
+     - at most 0.25 dB lost
+     - GATE, pass: 0.18 dB at 10 ps/nm (0.66 dB at 20 ps/nm)
+   * - model_cpe_chain
+     - carrier phase of the model chain against the phase estimator model at
+       ring ratios 1.5 and 2.0 and in QPSK at 16 dB; stage 2 decisions of the
+       ring rule that differ from the nearest point (2,331 of 40,000 at ratio
+       1.5, 233 at ratio 2.0)
+     - 1e-9 turn
+     - GATE, pass
    * - model_ber_bisection
      - SNR at BER 1e-2 of model and genie by bisection, full impairments
      - gap at most 1.0 dB
@@ -1178,9 +1195,12 @@ a failing GATE line fails the regression.
    * - top_ratio_1p5, top_ratio_3p0
      - decode at ring ratios 1.5 (N 32, K 8) and 3.0 (N 256, K 64) (DR-02)
      - 2^18 symbols, model bound
-     - KNOWN, top_ratio_3p0 LOCKED after 205,760 symbols, BER 3.9e-3
-       against a bound of 4.1e-4; top_ratio_1p5 LOCKED after 98,176
-       symbols with no slip, BER 4.7e-4 against a bound of 2.2e-4 (15.7)
+     - GATE, pass: top_ratio_3p0 LOCKED after 164,544 symbols, BER
+       3.97e-4 against a bound of 3.96e-4 (466 errors, 531 allowed);
+       top_ratio_1p5 LOCKED after 98,432 symbols with no slip, BER 3.16e-4
+       against a bound of 2.73e-4 (95 errors, 110 allowed). Before the model
+       chain took the phase estimator's ring-aware stage 2, the ratio 1.5
+       bound was 2.16e-4 (90 errors allowed)
    * - top_qpsk
      - decode in QPSK mode at 12 dB, minus 60,000 ps/nm, 40 ps, 3 GHz and
        minus 200 ppm (DR-02)
@@ -1250,17 +1270,25 @@ a failing GATE line fails the regression.
        1.1e-4 (50 errors, 17.5 allowed), with 33 symbols in error in the two
        superframes after the first LOCKED and 5 in the four after the soft
        reset (15.7)
-   * - top_reset_mid_traffic, top_soft_reset_mid
+   * - top_reset_mid_traffic, top_reset_mid_traffic_long,
+       top_soft_reset_mid
      - i_rst_n alone and soft reset alone in traffic, an APB access in the
        first cycle after each release, registers reset or kept,
-       re-acquisition and decode
+       re-acquisition and decode over 4 superframes after the new lock (40
+       in top_reset_mid_traffic_long)
      - 2^18 symbols, exact
-     - KNOWN, top_reset_mid_traffic not LOCKED from reset (CMA timed out
-       twice with ERROR_POWER at 65,535, the outputs coupled);
-       top_soft_reset_mid LOCKED after 126,336 and 125,376 symbols, BER
-       9.5e-4 against a bound of 1.1e-4 (69 errors), with 12 symbols in error
-       in the two superframes before the soft reset and 38 in the four after
-       (15.7)
+     - top_reset_mid_traffic KNOWN: LOCKED after 100,992 symbols from reset
+       and 100,400 after the reset in traffic, every stage entered within
+       37 cycles of its entry from reset, BER 3.17e-4 against a bound of
+       1.14e-4 (23 errors, 17.9 allowed), 16 of the 17 symbols in error in
+       the 4 superframes after the new lock, where the model makes 8 against
+       a mean of 2.6 and the MIMO output reads 15.57 and 15.32 dB against
+       15.67 and 15.66 dB for the model equalizer on the same timing output
+       (15.65 and 15.57 against 15.71 and 15.72 dB over the next 36
+       superframes). top_reset_mid_traffic_long GATE, pass: the same link
+       and reset, BER 1.38e-4 (70 errors, 81.9 allowed). top_soft_reset_mid
+       GATE, pass: LOCKED after 100,992 and 100,032 symbols, BER 1.24e-4
+       against a bound of 1.29e-4 (9 errors, 19.6 allowed) (15.7)
    * - top_slip_at_pilot
      - pi/2 transmit phase steps exactly at pilots at plus 3 GHz and
        60,000 ps/nm; slip counted and raised, corrupted span from the LLR
@@ -1332,16 +1360,20 @@ a failing GATE line fails the regression.
        active value, one set change at every stream, no set mixed in a block,
        no slip or header loss
      - exact, model bound with the same commit
-     - KNOWN, LOCKED after 92,864 symbols, every check of its own passes,
-       BER 1.8e-2 against a bound of 4.4e-4 (15.7)
+     - GATE, pass: 120 ps/nm in 12 steps, 189 blocks from COMMIT to done,
+       BER 1.12e-4 against a bound of 1.12e-4 (175 errors, 216 allowed);
+       with steps of 20 ps/nm 193 errors and 199 allowed (15.7)
    * - top_commit_b2b
      - a second commit requested while the first is in flight (DR-09): it
        stays pending, both complete, two set changes at every stream
      - exact, model bound with the same commits
-     - KNOWN, LOCKED after 100,992 symbols, every check of its own passes
-       with no slip, BER 9.9e-4 against a bound of 1.3e-4 (2,424 errors in
-       203 superframes, 377 allowed), with 269 symbols in error in the first
-       superframe after LOCKED falling to 2 by the twentieth (15.7)
+     - GATE, pass: LOCKED after 100,992 symbols, every check of its own
+       passes with no slip, 24 steps of 10 ps/nm, BER 1.16e-4 against a
+       bound of 1.18e-4 (316 errors in 225 superframes, 376 allowed). With
+       steps of 20 ps/nm on the shorter stimulus of 35,000 cycles the BER was
+       1.65e-4 (404 errors, 387 allowed), the excess in the 3 superframes
+       after each step, and on that stimulus steps of 10 ps/nm gave 387
+       errors with 433 allowed (15.7)
    * - top_commit_soft_reset
      - soft reset during coefficient generation and during an in-flight
        commit, each followed by a commit that must complete (DR-10), then
@@ -1730,10 +1762,6 @@ top_acq_corner_plus_p128        SCAN ends after 892 cycles, TIMING after 216 mor
 top_edge_plus_p128              SCAN ends after 868 cycles and TIMING after 240 more, and CMA
                                 is still running when the budget of 2,048 cycles ends.
 top_bringup                     with the stages forced, FREQ is not met within 32 blocks.
-top_ratio_1p5                   the BER is 4.7e-4 against a bound of 2.2e-4 over 202
-                                superframes with no slip. Two earlier runs did not end within
-                                17 minutes after the simulator restarted on an internal
-                                fault, and the last one ended in under 5 minutes.
 ==============================  ==============================================================
 
 The links that lock were measured again with the stream probes of section
