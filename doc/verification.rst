@@ -1326,7 +1326,7 @@ back/gsv_mon_taps_resp.sv       38-46            the case items of the eighth-tu
 carrier/gsv_carrier_rotate.sv   114              one arm of 6
 carrier/gsv_cpe_window.sv       70               one arm of 16
 cdc/gsv_cdc_coef.sv             102, 103, 115,   four arms of 36 and one line
-                                128, 349
+                                128, 361
 cdc/gsv_cdc_deframer.sv         34               one arm of 18
 ctrl/gsv_ctrl_los.sv            44, 59           two arms of 8
 fe/gsv_fe_agc.sv                150              AGC gain clamp at zero, not proved unreachable

@@ -14,6 +14,7 @@ gsv_cdc_spatial.sv
 gsv_cdc_fft.sv
 gsv_cdc_framer.sv
 gsv_cdc_deframer.sv
+gsv_cdc_coef_lookup.sv
 gsv_cdc_coef.sv
 gsv_cdc_scan.sv
 gsv_cdc.sv

@@ -236,7 +236,7 @@ module gsv_cdc_coef
   logic                                 index_valid_r;
   logic  [    GROUP_W-1:0]              index_group_r;
   logic  [     T_BITS-1:0]              index_row_r;
-  cplx_t [GROUP_LANES-1:0]              lookup_r;
+  cplx_t [GROUP_LANES-1:0]              lookup;
   logic                                 lookup_valid_r;
   logic  [    GROUP_W-1:0]              lookup_group_r;
   logic  [     T_BITS-1:0]              lookup_row_r;
@@ -248,11 +248,23 @@ module gsv_cdc_coef
       index_r[i] <= phase[PHASE_W-1-:INDEX_W] + INDEX_W'(phase[PHASE_W-INDEX_W-1])
                   + {row_r[1:0], {(INDEX_W - 2) {1'b0}}};
     end
-    for (int i = 0; i < GROUP_LANES; i++) lookup_r[i] <= twiddle(index_r[i]);
     index_group_r  <= group_r;
     index_row_r    <= row_r;
     lookup_group_r <= index_group_r;
     lookup_row_r   <= index_row_r;
+  end
+
+  // Eight lanes per lookup module, so that each can be laid out alone
+  localparam int LOOKUP_LANES = (GROUP_LANES < 8) ? GROUP_LANES : 8;
+
+  for (genvar g = 0; g < GROUP_LANES / LOOKUP_LANES; g++) begin : g_lookup
+    gsv_cdc_coef_lookup #(
+        .LANES(LOOKUP_LANES)
+    ) u_lookup (
+        .i_clk   (i_clk),
+        .i_index (index_r[g*LOOKUP_LANES+:LOOKUP_LANES]),
+        .o_lookup(lookup[g*LOOKUP_LANES+:LOOKUP_LANES])
+    );
   end
 
   always_ff @(posedge i_clk) begin
@@ -314,8 +326,8 @@ module gsv_cdc_coef
 
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < GROUP_LANES; i++) begin
-      product_re_r[i] <= shaped_t'(lookup_r[i].re) * shaped_t'({1'b0, gain_r[i]});
-      product_im_r[i] <= shaped_t'(lookup_r[i].im) * shaped_t'({1'b0, gain_r[i]});
+      product_re_r[i] <= shaped_t'(lookup[i].re) * shaped_t'({1'b0, gain_r[i]});
+      product_im_r[i] <= shaped_t'(lookup[i].im) * shaped_t'({1'b0, gain_r[i]});
     end
     product_group_r <= lookup_group_r;
     product_row_r   <= lookup_row_r;

@@ -101,13 +101,16 @@ package gsv_cdc_fft_pkg;
     return result;
   endfunction
 
-  // Table read at run time. Constant factors index SINE where they are
-  // declared and call twiddle_of, because a constant function that reads the
-  // table costs the elaboration a copy of it on every call.
+  // Table read at run time, through the banks of the sine package. Constant
+  // factors index SINE where they are declared and call twiddle_of, because a
+  // constant function that reads the table costs the elaboration a copy of it
+  // on every call.
   function automatic cplx_t twiddle(input logic [INDEX_W-1:0] index);
     logic [9:0] offset;
     offset = index[9:0];
-    return twiddle_of(index[11:10], SINE[{1'b0, offset}], SINE[11'd1024-{1'b0, offset}]);
+    return twiddle_of(
+        index[11:10], sine_read({1'b0, offset}), sine_read(11'd1024 - {1'b0, offset})
+    );
   endfunction
 
   // Saturate a wide signed value to DATA_W
