@@ -1332,7 +1332,7 @@ ctrl/gsv_ctrl_los.sv            44, 59           two arms of 8
 fe/gsv_fe_agc.sv                150              AGC gain clamp at zero, not proved unreachable
 mimo/gsv_adapt_error.sv         53, 54           error saturation, which needs an equalizer input
                                                  far above the AGC level
-mimo/gsv_adapt_grad.sv          44               gradient sum overflow
+mimo/gsv_adapt_grad_taps.sv     40               gradient sum overflow
 mimo/gsv_adapt_update.sv        161, 162         step saturation
 mimo/gsv_adapt_xcorr.sv         102-106          five lines of the adder tree
 tr/gsv_tr_jump.sv               47, 188, 194-    three arms of 34 and five lines

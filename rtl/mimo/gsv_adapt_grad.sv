@@ -29,21 +29,8 @@ module gsv_adapt_grad
     output logic signed [3:0][MAX_TAPS-1:0][ACC_W-1:0] o_acc_im
 );
 
-  localparam int PROD_W = ERR_W + SMP_W;
-  localparam int CPLX_W = PROD_W + 1;
   localparam int TREE_LATENCY = $clog2(ERR_SLOTS);
   localparam int LATENCY = 3 + TREE_LATENCY;
-
-  typedef logic signed [PROD_W-1:0] prod_t;
-  typedef logic signed [CPLX_W-1:0] cplx_t;
-  typedef logic signed [ACC_W-1:0] acc_t;
-
-  function automatic acc_t sat_add(input acc_t sum_a, input acc_t sum_b);
-    logic signed [ACC_W:0] total;
-    total = (ACC_W + 1)'(sum_a) + (ACC_W + 1)'(sum_b);
-    if (total[ACC_W] != total[ACC_W-1]) return {total[ACC_W], {(ACC_W - 1) {!total[ACC_W]}}};
-    return total[ACC_W-1:0];
-  endfunction
 
   // ---------------------------------------------------------------------------
   // Input registers
@@ -83,141 +70,84 @@ module gsv_adapt_grad
   end
 
   // ---------------------------------------------------------------------------
-  // e_a conj(s_b), filter 2a + b
+  // e_a conj(s_b) into filter 2a + b, in groups of taps
   // ---------------------------------------------------------------------------
-  prod_t [ERR_SLOTS-1:0][3:0][MAX_TAPS-1:0] rr_r;
-  prod_t [ERR_SLOTS-1:0][3:0][MAX_TAPS-1:0] ii_r;
-  prod_t [ERR_SLOTS-1:0][3:0][MAX_TAPS-1:0] ir_r;
-  prod_t [ERR_SLOTS-1:0][3:0][MAX_TAPS-1:0] ri_r;
-  logic  [  LATENCY-1:0]                    valid_r;
+  // The products of one filter are split over groups of at most eight taps, so
+  // that each group can be laid out alone.
+  localparam int GROUP_TAPS = 8;
+  localparam int TAP_GROUPS = (MAX_TAPS + GROUP_TAPS - 1) / GROUP_TAPS;
 
-  always_ff @(posedge i_clk) begin
-    for (int j = 0; j < ERR_SLOTS; j++) begin
-      for (int a = 0; a < 2; a++) begin
-        for (int b = 0; b < 2; b++) begin
-          for (int i = 0; i < MAX_TAPS; i++) begin
-            if (slot_valid_r[j]) begin
-              rr_r[j][2*a+b][i] <= prod_t'($signed(
-                  err_re_r[j][a]
-              )) * prod_t'(tap_sample[j][b][i].re);
-              ii_r[j][2*a+b][i] <= prod_t'($signed(
-                  err_im_r[j][a]
-              )) * prod_t'(tap_sample[j][b][i].im);
-              ir_r[j][2*a+b][i] <= prod_t'($signed(
-                  err_im_r[j][a]
-              )) * prod_t'(tap_sample[j][b][i].re);
-              ri_r[j][2*a+b][i] <= prod_t'($signed(
-                  err_re_r[j][a]
-              )) * prod_t'(tap_sample[j][b][i].im);
-            end else begin
-              rr_r[j][2*a+b][i] <= '0;
-              ii_r[j][2*a+b][i] <= '0;
-              ir_r[j][2*a+b][i] <= '0;
-              ri_r[j][2*a+b][i] <= '0;
-            end
-          end
-        end
-      end
-    end
-  end
-
-  logic [3:0][MAX_TAPS-1:0][ERR_SLOTS-1:0][CPLX_W-1:0] term_re_r;
-  logic [3:0][MAX_TAPS-1:0][ERR_SLOTS-1:0][CPLX_W-1:0] term_im_r;
-
-  always_ff @(posedge i_clk) begin
-    for (int j = 0; j < ERR_SLOTS; j++) begin
-      for (int f = 0; f < 4; f++) begin
-        for (int i = 0; i < MAX_TAPS; i++) begin
-          term_re_r[f][i][j] <= cplx_t'(rr_r[j][f][i]) + cplx_t'(ii_r[j][f][i]);
-          term_im_r[f][i][j] <= cplx_t'(ir_r[j][f][i]) - cplx_t'(ri_r[j][f][i]);
-        end
-      end
-    end
-  end
+  logic [LATENCY-1:0] valid_r;
+  logic               beat_r;
+  logic               take;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) valid_r <= '0;
     else valid_r <= {valid_r[LATENCY-2:0], i_valid && (i_slot_valid != '0)};
   end
 
-  // ---------------------------------------------------------------------------
-  // Sum over the error slots of a beat
-  // ---------------------------------------------------------------------------
-  acc_t [3:0][MAX_TAPS-1:0] grad_re;
-  acc_t [3:0][MAX_TAPS-1:0] grad_im;
-
-  for (genvar f = 0; f < 4; f++) begin : g_filter
-    for (genvar i = 0; i < MAX_TAPS; i++) begin : g_tap
-      if (ERR_SLOTS == 1) begin : g_single
-        assign grad_re[f][i] = ACC_W'($signed(term_re_r[f][i][0]));
-        assign grad_im[f][i] = ACC_W'($signed(term_im_r[f][i][0]));
-      end else begin : g_tree
-        gsv_adder_tree #(
-            .N    (ERR_SLOTS),
-            .IN_W (CPLX_W),
-            .OUT_W(ACC_W)
-        ) u_tree_re (
-            .i_clk(i_clk),
-            .i_in (term_re_r[f][i]),
-            .o_sum(grad_re[f][i])
-        );
-
-        gsv_adder_tree #(
-            .N    (ERR_SLOTS),
-            .IN_W (CPLX_W),
-            .OUT_W(ACC_W)
-        ) u_tree_im (
-            .i_clk(i_clk),
-            .i_in (term_im_r[f][i]),
-            .o_sum(grad_im[f][i])
-        );
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Block accumulators, saturating
-  // ---------------------------------------------------------------------------
-  // A restart closes the block in the cycle it is read, and a beat arriving
-  // in that cycle opens the next block.
-  acc_t [3:0][MAX_TAPS-1:0] acc_re_r;
-  acc_t [3:0][MAX_TAPS-1:0] acc_im_r;
-  logic                     beat_r;
-  logic                     take;
-
   assign take = valid_r[LATENCY-1] && i_enable;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
-      acc_re_r <= '0;
-      acc_im_r <= '0;
-      beat_r   <= 1'b0;
-    end else begin
-      beat_r <= valid_r[LATENCY-1] && i_enable;
-      for (int f = 0; f < 4; f++) begin
-        for (int i = 0; i < MAX_TAPS; i++) begin
-          if (i_restart) begin
-            acc_re_r[f][i] <= take ? grad_re[f][i] : '0;
-            acc_im_r[f][i] <= take ? grad_im[f][i] : '0;
-          end else if (take) begin
-            acc_re_r[f][i] <= sat_add(acc_re_r[f][i], grad_re[f][i]);
-            acc_im_r[f][i] <= sat_add(acc_im_r[f][i], grad_im[f][i]);
-          end
-        end
+  for (genvar f = 0; f < 4; f++) begin : g_filter
+    localparam int ERR_POL = f / 2;
+    localparam int SMP_POL = f % 2;
+
+    logic signed [ERR_SLOTS-1:0][ERR_W-1:0] err_re;
+    logic signed [ERR_SLOTS-1:0][ERR_W-1:0] err_im;
+
+    for (genvar j = 0; j < ERR_SLOTS; j++) begin : g_slot
+      assign err_re[j] = err_re_r[j][ERR_POL];
+      assign err_im[j] = err_im_r[j][ERR_POL];
+    end
+
+    for (genvar g = 0; g < TAP_GROUPS; g++) begin : g_group
+      localparam int FIRST = g * GROUP_TAPS;
+      localparam int TAPS = (MAX_TAPS - FIRST < GROUP_TAPS) ? MAX_TAPS - FIRST : GROUP_TAPS;
+
+      smp_t [ERR_SLOTS-1:0][TAPS-1:0] sample;
+
+      for (genvar j = 0; j < ERR_SLOTS; j++) begin : g_slot
+        assign sample[j] = tap_sample[j][SMP_POL][FIRST+:TAPS];
       end
+
+      gsv_adapt_grad_taps #(
+          .P   (P),
+          .TAPS(TAPS)
+      ) u_taps (
+          .i_clk       (i_clk),
+          .i_rst_n     (i_rst_n),
+          .i_slot_valid(slot_valid_r),
+          .i_err_re    (err_re),
+          .i_err_im    (err_im),
+          .i_sample    (sample),
+          .i_clear     (i_clear),
+          .i_restart   (i_restart),
+          .i_take      (take),
+          .o_acc_re    (o_acc_re[f][FIRST+:TAPS]),
+          .o_acc_im    (o_acc_im[f][FIRST+:TAPS])
+      );
     end
   end
 
-  assign o_beat   = beat_r;
-  assign o_acc_re = acc_re_r;
-  assign o_acc_im = acc_im_r;
+  // ---------------------------------------------------------------------------
+  // Beat of the block accumulators
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      beat_r <= 1'b0;
+    end else begin
+      beat_r <= valid_r[LATENCY-1] && i_enable;
+    end
+  end
+
+  assign o_beat = beat_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
   a_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_clear |=> (acc_re_r == '0 && acc_im_r == '0 && !o_beat));
+      i_clear |=> (o_acc_re == '0 && o_acc_im == '0 && !o_beat));
 
   a_beat_enabled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_beat |-> $past(i_enable));

@@ -5,6 +5,7 @@ gsv_mimo_out.sv
 gsv_mimo_slice.sv
 gsv_mimo.sv
 gsv_adapt_error.sv
+gsv_adapt_grad_taps.sv
 gsv_adapt_grad.sv
 gsv_adapt_center.sv
 gsv_adapt_sing.sv
