@@ -9,6 +9,7 @@ gsv_fs_repair.sv
 gsv_fs_search.sv
 gsv_fs_align.sv
 gsv_fs_apply.sv
+gsv_fs_lines.sv
 gsv_fs.sv
 gsv_demap_slice.sv
 gsv_demap.sv

@@ -58,7 +58,6 @@ module gsv_fs
   /* verilator lint_off UNUSEDPARAM */  // read by the testbench
   localparam int LATENCY = REPAIR_CYCLE + 2;
   /* verilator lint_on UNUSEDPARAM */
-  localparam int TICK_W = 8;
 
   // Boundary distances in steps of 32 codes
   localparam int SOFT_W = 6;
@@ -116,22 +115,6 @@ module gsv_fs
   localparam int ROW_W = $bits(row_t);
 
   // ---------------------------------------------------------------------------
-  // Cycle count for the delay lines
-  // ---------------------------------------------------------------------------
-  logic [TICK_W-1:0] tick_r;
-  logic              primed_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      tick_r   <= '0;
-      primed_r <= 1'b0;
-    end else begin
-      tick_r <= tick_r + TICK_W'(1);
-      if (tick_r == TICK_W'(REPAIR_CYCLE)) primed_r <= 1'b1;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // Header correlators and boundary distances
   // ---------------------------------------------------------------------------
   logic [        1:0][      1:0][SLOTS-1:0]             peak;
@@ -168,44 +151,28 @@ module gsv_fs
   logic [SYM_ROW_W-1:0] sym_rdata;
   logic [    ROW_W-1:0] row_rdata;
   row_t                 row_wdata;
+  logic                 primed;
 
-  gsv_ram_1r1w #(
-      .DEPTH(DEC_DEPTH),
-      .WIDTH(DEC_W)
-  ) u_decision_line (
-      .i_clk  (i_clk),
-      .i_wen  (i_rst_n),
-      .i_waddr($clog2(DEC_DEPTH)'(tick_r)),
-      .i_wdata({distance, i_step_y, i_step_x, decision}),
-      .i_ren  (i_rst_n),
-      .i_raddr($clog2(DEC_DEPTH)'(tick_r - TICK_W'(LABEL_CYCLE - 1))),
-      .o_rdata(dec_rdata)
-  );
-
-  gsv_ram_1r1w #(
-      .DEPTH(SYM_DEPTH),
-      .WIDTH(SYM_ROW_W)
-  ) u_symbol_line (
-      .i_clk  (i_clk),
-      .i_wen  (i_rst_n),
-      .i_waddr($clog2(SYM_DEPTH)'(tick_r)),
-      .i_wdata({i_y, i_x}),
-      .i_ren  (i_rst_n),
-      .i_raddr($clog2(SYM_DEPTH)'(tick_r - TICK_W'(REPAIR_CYCLE - 1))),
-      .o_rdata(sym_rdata)
-  );
-
-  gsv_ram_1r1w #(
-      .DEPTH(ROW_DEPTH),
-      .WIDTH(ROW_W)
-  ) u_label_line (
-      .i_clk  (i_clk),
-      .i_wen  (i_rst_n),
-      .i_waddr($clog2(ROW_DEPTH)'(tick_r)),
-      .i_wdata(row_wdata),
-      .i_ren  (i_rst_n),
-      .i_raddr($clog2(ROW_DEPTH)'(tick_r - TICK_W'(ROW_DELAY - 1))),
-      .o_rdata(row_rdata)
+  gsv_fs_lines #(
+      .DEC_W    (DEC_W),
+      .DEC_DEPTH(DEC_DEPTH),
+      .DEC_DELAY(LABEL_CYCLE),
+      .SYM_ROW_W(SYM_ROW_W),
+      .SYM_DEPTH(SYM_DEPTH),
+      .SYM_DELAY(REPAIR_CYCLE),
+      .ROW_W    (ROW_W),
+      .ROW_DEPTH(ROW_DEPTH),
+      .ROW_DELAY(ROW_DELAY)
+  ) u_lines (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_dec   ({distance, i_step_y, i_step_x, decision}),
+      .i_sym   ({i_y, i_x}),
+      .i_row   (row_wdata),
+      .o_dec   (dec_rdata),
+      .o_sym   (sym_rdata),
+      .o_row   (row_rdata),
+      .o_primed(primed)
   );
 
   // ---------------------------------------------------------------------------
@@ -588,7 +555,7 @@ module gsv_fs
   logic                       detect;
   logic [1:0][ORD_W-1:0]      unmatched;
 
-  assign row    = primed_r ? row_t'(row_rdata) : '0;
+  assign row    = primed ? row_t'(row_rdata) : '0;
   assign sym_in = sym_rdata;
 
   gsv_fs_repair #(
@@ -684,12 +651,10 @@ module gsv_fs
   // ---------------------------------------------------------------------------
   a_front_latency :
   assert property (@(posedge i_clk) u_front.LATENCY == CORR_LATENCY);
-  a_ram_latency :
-  assert property (@(posedge i_clk) u_symbol_line.LATENCY == 1 && u_label_line.LATENCY == 1);
   a_pulses_locked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_status.hdr_lost |-> !o_status.locked);
   a_labels_primed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !primed_r |-> row.beat.sb == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !primed |-> row.beat.sb == '0);
   a_repair_enabled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       slip && !i_ctrl.repair_en |-> |row.beat.reload);
