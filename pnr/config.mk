@@ -73,6 +73,13 @@ ifeq ($(PNR_UNIT),cdc_deframer)
   export HOLD_SLACK_MARGIN = 10
 endif
 
+# The delay lines of frame sync take 812 input bits straight to the write pins
+# of 16 register files, and their hold repair needs more buffers than the
+# flow's limit of 20 % of the instances allows.
+ifeq ($(PNR_UNIT),fs_lines)
+  export POST_CTS_TCL = $(GSV_ROOT)/pnr/hold_buffers.tcl
+endif
+
 # The forward span-2 and inverse span-1 spatial stages of the transform have
 # 2,049 ports on 650 um2 of cells or less, and the detector front 2,525 ports
 # on 946 um2, more than the edge of a core at 30 % has pin positions for.
