@@ -45,9 +45,8 @@ GATE_PARAMS_fe_agc      =
 GATE_TOP_demap          = gsv_demap
 GATE_PARAMS_demap       =
 
-# The coefficient generator reads the sine table at run time, over the table
-# size that gatesyn --orfs takes, so its netlist comes from the synthesis run
-GATE_SYNTH_cdc_coef     = 1
+# A unit whose netlist gatesyn --orfs refuses can take it from the synthesis
+# run instead, with GATE_SYNTH_name = 1. No unit needs it at present.
 GATE_SYNTH_OUT          = $(abspath build/gate_synth)/$(GATE_UNIT)_p$(GATE_P)
 
 # Cell models of the kit, with the empty fill and tap cells
