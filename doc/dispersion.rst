@@ -252,6 +252,16 @@ cycle at P = 16 and two groups of 256 lanes at P = 128. The rounding of c D
 bounds the phase error to 2^-15 turn at the band edge, and the table index to
 2^-13 turn.
 
+The lookups of eight lanes form one module (``gsv_cdc_coef_lookup``), which
+registers the two table values of each lane. The quarter-wave table of 1,025
+entries is read there through four banks of 256 entries (4,096 bits each)
+and its last entry, selected by the upper index bits, because the layout
+synthesis refuses a table over 4,096 bits that is read at run time. The
+generator of the table package writes the banks beside the whole table,
+which the twiddles of the transform read at constant indices. The values are
+those of the whole table, and the compensator's unit tests give the same
+logs as before the change.
+
 Beside each lookup, the gain M of the lane's bin in that row is read from a
 constant per lane (FFT_T entries, or 2 FFT_T at P = 128, where one lookup
 position serves two lanes). The next stage multiplies both parts of the table

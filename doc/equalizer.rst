@@ -323,6 +323,11 @@ accumulators are read and restarted in the same cycle, so accumulation
 never pauses and every error is used. A block can end in every cycle, so
 acc_beats = 1 gives one update per beat with errors.
 
+The products, slot sums and accumulators of each filter are held by four
+modules of at most eight taps (``gsv_adapt_grad_taps``, taps 0 to 7, 8 to 15,
+16 to 23 and 24 to 30), so that each can be laid out alone. The parent keeps
+the input registers, the tap samples and the block beat.
+
 9.12.1 Tap accumulators
 -----------------------
 
@@ -798,7 +803,8 @@ gsv_mimo_fir           products and adder tree of one filter, real or imaginary 
 gsv_mimo_out           sum of two filters, rounding and saturation of one output
 gsv_adapt              error slots, windows, delay line, Y error line, error choice
 gsv_adapt_error        CMA and RDE errors, in the mode of each output
-gsv_adapt_grad         gradient products and block accumulators
+gsv_adapt_grad         input registers, tap samples and block beat of the gradient
+gsv_adapt_grad_taps    gradient products and block accumulators of eight taps
 gsv_adapt_power        normalized error power
 gsv_adapt_recover      blind recovery of a rebuilt Y output
 gsv_adapt_level        input level of the blind steps
@@ -811,39 +817,41 @@ gsv_adapt_rom_pkg      ring levels and error power scales per ratio
 
 The table lists the concurrent assertions at the end of the modules.
 
-=======================  =================  ====================================================
-Assertion                Module             Check
-=======================  =================  ====================================================
-a_offset_range           gsv_mimo           a loaded offset lies in -4 to +4
-a_count_range            gsv_mimo           a valid beat has P - 1, P or P + 1 symbols
-a_num_taps               gsv_mimo           the tap count of a valid beat is odd and at least 7
-a_err_below_count        gsv_mimo           no error mark at or above count at the input
-a_sb_known               gsv_mimo           the output sideband is never unknown
-a_out_err_below_count    gsv_mimo           no error mark at or above count at the output
-a_known_in_known_out     gsv_mimo_slice     known inputs give known outputs 10 cycles later
-a_sum_width              gsv_mimo_fir       the tree sum is wide enough not to wrap
-a_sum_range              gsv_mimo_out       the rounded sum stays within 21 bits
-a_fill_width             gsv_mimo_out       the reset fill count fits its counter
-a_row_tag                gsv_adapt          the delay-line row belongs to the error's beat
-a_dd_slot                gsv_adapt          a DD error sits on a stored error slot
-a_pow_sum                gsv_adapt_power    the running error-power sum equals its window
-a_err_count              gsv_adapt          at most ERR_SLOTS marks, all below count
-a_out_err_count          gsv_adapt          no returned error mark at or above count
-a_one_slot_each          gsv_adapt_error    at most ERR_SLOTS error marks per beat
-a_clear                  gsv_adapt_grad     a clear empties the accumulators
-a_beat_enabled           gsv_adapt_grad     a beat is counted only while enabled
-a_one_direction          gsv_adapt_center   never late and early at once, energy not negative
-a_energy_positive        gsv_adapt_sing     the energy input is not negative
-a_load_source            gsv_adapt_update   a load follows a change of the accumulators
-a_offset_range           gsv_adapt_update   the offset stays in -4 to +4
-a_no_rebuild_recovering  gsv_adapt_update   no rebuild while an output recovers
-a_fresh_after_mode       gsv_adapt_update   no update is added in the 8 cycles after a mode change
-a_recover_blind          gsv_adapt_recover  a recovering output adapts by CMA or RDE
-a_recover_start          gsv_adapt_recover  a recovery starts only with a rebuild
-a_level_block            gsv_adapt_level    the input level changes only after a block end
-a_scan_length            gsv_adapt_xcorr    the lag scan lasts nine cycles
-a_window_gap             gsv_adapt_xcorr    window ends are at least 13 cycles apart
-=======================  =================  ====================================================
+=======================  ===================  ====================================================
+Assertion                Module               Check
+=======================  ===================  ====================================================
+a_offset_range           gsv_mimo             a loaded offset lies in -4 to +4
+a_count_range            gsv_mimo             a valid beat has P - 1, P or P + 1 symbols
+a_num_taps               gsv_mimo             the tap count of a valid beat is odd and at least 7
+a_err_below_count        gsv_mimo             no error mark at or above count at the input
+a_sb_known               gsv_mimo             the output sideband is never unknown
+a_out_err_below_count    gsv_mimo             no error mark at or above count at the output
+a_known_in_known_out     gsv_mimo_slice       known inputs give known outputs 10 cycles later
+a_sum_width              gsv_mimo_fir         the tree sum is wide enough not to wrap
+a_sum_range              gsv_mimo_out         the rounded sum stays within 21 bits
+a_fill_width             gsv_mimo_out         the reset fill count fits its counter
+a_row_tag                gsv_adapt            the delay-line row belongs to the error's beat
+a_dd_slot                gsv_adapt            a DD error sits on a stored error slot
+a_pow_sum                gsv_adapt_power      the running error-power sum equals its window
+a_err_count              gsv_adapt            at most ERR_SLOTS marks, all below count
+a_out_err_count          gsv_adapt            no returned error mark at or above count
+a_one_slot_each          gsv_adapt_error      at most ERR_SLOTS error marks per beat
+a_clear                  gsv_adapt_grad       a clear empties the accumulators
+a_beat_enabled           gsv_adapt_grad       a beat is counted only while enabled
+a_clear                  gsv_adapt_grad_taps  a clear empties the accumulators of the group
+a_idle_slot_zero         gsv_adapt_grad_taps  an error slot without error gives zero products
+a_one_direction          gsv_adapt_center     never late and early at once, energy not negative
+a_energy_positive        gsv_adapt_sing       the energy input is not negative
+a_load_source            gsv_adapt_update     a load follows a change of the accumulators
+a_offset_range           gsv_adapt_update     the offset stays in -4 to +4
+a_no_rebuild_recovering  gsv_adapt_update     no rebuild while an output recovers
+a_fresh_after_mode       gsv_adapt_update     no update is added in the 8 cycles after a mode change
+a_recover_blind          gsv_adapt_recover    a recovering output adapts by CMA or RDE
+a_recover_start          gsv_adapt_recover    a recovery starts only with a rebuild
+a_level_block            gsv_adapt_level      the input level changes only after a block end
+a_scan_length            gsv_adapt_xcorr      the lag scan lasts nine cycles
+a_window_gap             gsv_adapt_xcorr      window ends are at least 13 cycles apart
+=======================  ===================  ====================================================
 
 9.17 Verification
 =================
