@@ -1087,7 +1087,7 @@ again against the launch clock, the same stage shows 95.9 ps at the earliest
 (fast corner) and 200.8 ps at the latest (slow corner, at a register-file
 clock pin), so the minimum stays on the safe side for hold, while a launch as
 late as 200.8 ps would take up to 30 ps more from setup at the inputs, against
-a smallest setup slack of +338.7 ps in section 15.10.3.
+a smallest setup slack of +274.0 ps in section 15.10.3.
 Every unit of section 15.10.3 was laid out against the launch clock. The
 first 14 units of its table had passed before with input delays counted from
 the clock port, and were laid out again.
@@ -1206,6 +1206,29 @@ Phase estimator     Joint sums (``cpe_joint``), ring tracker (``cpe_tracker``),
                     (``cpe_dd``), laid out, each whole with the rotators, CORDIC,
                     adder trees and delay lines it holds. The estimator's own
                     logic around them and its two phase stages is not.
+Coefficient         Table lookups of eight lanes (``gsv_cdc_coef_lookup``, four
+generator           instances, as ``cdc_coef_lookup``) and the two prefix sums
+                    of 32 lanes (``gsv_prefix``, as ``cdc_coef_prefix``), laid
+                    out. The generator is 74,257 cells flat, and its sequencer,
+                    lane recurrences, gains and banks around these modules are
+                    not laid out.
+Adaptation          Tap groups of one filter (``gsv_adapt_grad_taps``), eight
+gradient            taps (``adapt_grad_taps8``, 12 instances) and seven
+                    (``adapt_grad_taps7``, 4 instances), laid out. With two
+                    error slots the gradient's runs add up to about 407,000
+                    cells, and its input registers and block beat (5,252
+                    cells) are not laid out.
+Timing recovery     NCO (``tr_nco``) and loop (``tr_loop``, with its frequency
+top                 measurement, phase jump and lock detector) besides the
+                    interpolator, detector and elastic stage above. The top's
+                    own logic and the parents of the interpolator and detector
+                    (6,338 cells with all these modules as black boxes) are not
+                    laid out.
+Frame sync          Block tick and the three delay lines with their 16 register
+                    files (``fs_lines``) besides the stages of
+                    ``syn/layout_stages.txt``. The own logic of ``gsv_fs``
+                    (5,906 cells with these modules as black boxes) is not laid
+                    out.
 ==================  ===============================================================
 
 The Farrow interpolator and the timing detector are divided in the RTL into
@@ -1216,8 +1239,10 @@ parent holds only wiring, and the detector's parent holds only its CORDIC,
 which is laid out as ``tr_ted_cordic``. The MIMO slice is divided into the
 real and imaginary parts of its four filters and its two outputs, and the
 twiddle stages of the FFT core into lane groups of eight, each laid out
-whole. The coefficient generator and the adaptation's gradient and update
-must be split further.
+whole. The table lookups of the coefficient generator are divided into
+groups of eight lanes (section 7.5.2) and the adaptation's gradient into
+groups of eight taps of each filter (section 9.12). The adaptation's update
+must still be split.
 
 15.10.3 Results
 ===============
@@ -1939,6 +1964,62 @@ netlist that the layout starts from.
      - 0, 0 of 13,525
      - proved
      - 2.1 min, 361 MB
+   * - Coefficient lookups, eight lanes (``cdc_coef_lookup``)
+     - 14,486 (256)
+     - 72.6, 32 %
+     - +508.3 / +1,413.2
+     - +83.1 / +90.8
+     - 0, 0 of 15,224
+     - proved
+     - 3.7 min, 465 MB
+   * - Coefficient prefix sums (``cdc_coef_prefix``)
+     - 12,217 (5,760)
+     - 99.0, 36 %
+     - +274.0 / +1,287.6
+     - +46.2 / +18.4
+     - 0, 0 of 23,059
+     - proved
+     - 2.5 min, 460 MB
+   * - Gradient, eight taps (``adapt_grad_taps8``)
+     - 25,768 (3,488)
+     - 117.6, 32 %
+     - +618.8 / +1,465.2
+     - +73.3 / +29.9
+     - 0, 0 of 34,946
+     - proved
+     - 3.4 min, 661 MB
+   * - Gradient, seven taps (``adapt_grad_taps7``)
+     - 22,274 (3,052)
+     - 110.2, 32 %
+     - +667.6 / +1,489.7
+     - +73.7 / +29.2
+     - 0, 0 of 30,181
+     - proved
+     - 3.3 min, 594 MB
+   * - Frame-sync delay lines (``fs_lines``)
+     - 74 (9), 16 macros
+     - 108.1, 35 %
+     - +1,934.5 / +2,049.7
+     - +41.8 / +33.9
+     - 0, 0 of 7,480
+     - proved
+     - 4.8 min, 418 MB
+   * - Timing loop (``tr_loop``)
+     - 9,426 (2,061)
+     - 74.4, 32 %
+     - +559.9 / +1,646.4
+     - +45.6 / +17.6
+     - 0, 0 of 11,652
+     - proved
+     - 1.8 min, 427 MB
+   * - Timing NCO (``tr_nco``)
+     - 2,606 (976)
+     - 44.4, 33 %
+     - +653.0 / +1,494.8
+     - +45.0 / +17.5
+     - 0, 0 of 3,599
+     - proved
+     - 1.6 min, 392 MB
 
 Every unit in the table has all of its signal nets routed, no route DRC
 violation, no negative setup or hold slack at either corner and its routed
@@ -1946,23 +2027,23 @@ netlist proved equal to its RTL.
 
 The worst setup path at the slow corner is in most units an input port or a
 register that feeds a product or an adder chain. Setup is closest in the
-twiddle lane groups (+338.7 ps to +614.0 ps above span 4, from the position
-input through the twiddle table to a product), the complex multiplier
-(+415.8 ps from an input port to a product, 64 ps less than against the
-clock port), the monitors (+432.8 ps from the tap read data to
-the tap-analysis product), the frequency NCO (+525.0 ps from the beat count to
-the base phase), the AGC (+535.6 ps from an input port to a product), the
+prefix sums of the coefficient generator (+274.0 ps from an input port to the
+first level of 36-bit adds), the twiddle lane groups (+338.7 ps to +614.0 ps
+above span 4, from the position input through the twiddle table to a product),
+the complex multiplier (+415.8 ps from an input port to a product, 64 ps less
+than against the clock port), the monitors (+432.8 ps from the tap read data
+to the tap-analysis product), the frequency NCO (+525.0 ps from the beat count
+to the base phase), the AGC (+535.6 ps from an input port to a product), the
 interpolator component (+611.0 ps from the delayed mu to a Horner product),
 the control unit (+615.3 ps in the sequencer's window sum) and the demapper
 slot (+640.4 ps). Hold is closest at the fast corner, in the deframer (+8.1 ps
 from the write-data registers to the register files), the forward SDF stage of
 delay 32 (+8.3 ps from the delay-line pointer to a register file), the
 interpolator component (+9.8 ps in its coefficient pipeline), the inverse
-spatial stages of span 16 and 8 (+10.7 ps and +11.2 ps), the inverse SDF
-stage of delay 32 (+11.2 ps), the forward spatial stage of span 16 (+11.7 ps),
-the joint sums (+11.7 ps in a delay line), the monitors (+12.8 ps) and the
-Gram-Schmidt stage (+13.2 ps),
-each from a register.
+spatial stages of span 16 and 8 (+10.7 ps and +11.2 ps), the inverse SDF stage
+of delay 32 (+11.2 ps), the forward spatial stage of span 16 (+11.7 ps), the
+joint sums (+11.7 ps in a delay line), the monitors (+12.8 ps) and the
+Gram-Schmidt stage (+13.2 ps), each from a register.
 
 The SDF stage of delay 4 holds its three rows in flops at P = 8, read and
 written at a pointer that counts from 0 to 2 after reset. From a power-up
@@ -2008,6 +2089,16 @@ the same kinds before that change. It has not been laid out again, because it
 is being changed and its 85,000 cells are over the guide, so whether the
 abstract also clears its violations is not known.
 
+The delay lines of frame sync (``fs_lines``) take 812 input bits straight to
+the write pins of 16 register files and hold only the block tick besides. The
+flow's hold repair after the clock tree stopped at its limit of 20 % of the
+instances in buffers (1,056), and the layout missed hold by 44.6 ps at WC from
+an input to the label line. A second repair after the clock tree with a
+limit of 100 % (``pnr/hold_buffers.tcl``, for this unit only) inserted 1,814
+more buffers, and the unit then passes. The block tick, which reaches every
+address pin of the 16 register files and was 3,705 ps short before any
+buffering in synthesis, is buffered by the flow and meets setup and hold.
+
 The forward spatial stage of span 2 and the inverse one of span 1 have 2,049
 ports on 650 um2 of cells. At a core utilization of 30 % their edge had 2,044
 pin positions, and pin placement stopped, so these two units are laid out at
@@ -2025,6 +2116,8 @@ table of ``gsv_carrier_sincos`` (6,656 bits) and the tap table of
 constant halves, selected by the top address bit in front of the register
 that already took the read. Outputs and latency are unchanged, and the
 carrier and front-end unit tests at P = 16 pass on the split tables. The
+sine table of the coefficient generator (1,025 entries of 16 bits) is read
+through four banks of 4,096 bits and its last entry (section 7.5.2). The
 decision radius table of ``gsv_cpe_dd`` (256 entries) is read in the same
 way. A short delay line of ``gsv_carrier_delay`` was also counted as an array
 (6,048 bits in the joint sums), so its registers are declared as one packed
@@ -2126,3 +2219,20 @@ generator and the equalizer adaptation are being changed too and have no
 gate-level run yet. The monitors, whose counters sit in ``gsv_mon`` itself,
 were not run: the output port's netlist of 31,594 cells took an hour and
 4.4 GB in the simulator, and the monitors are larger at P = 16.
+
+A run of the coefficient generator, with its netlist then taken from the
+synthesis run of section 15.9, ended after 746 s when the operating system's
+out-of-memory handler stopped the simulator, at 5.0 GB resident and 10.9 GB
+of address space, while other simulations filled the shared machine. No
+memory limit of the project applies to the simulator (the 10 GB cap of
+``make synth`` covers synthesis alone), so the 5 GB was the size of the run
+when the machine's memory ran out, not a cap. Since the sine table is read
+through banks (section 7.5.2), the netlist comes from the layout settings as
+for the other units: 139,236 cells with 17,869 registers and 16 RAM macros at
+P = 16, written in 52 s with 0.9 GB. A second run of the simulator on that
+netlist reached 4.5 GB resident and 9.5 GB of address space 70 s after its
+start, still growing, and was stopped there because the machine had less
+than 3 GB left. The run needs at least 5 GB for what, judged by the output
+port's netlist of 31,594 cells (an hour), would be several hours, so it fits
+the machine only while the other work leaves that much free. The demapper's
+netlist (about 250,000 cells) has not been run either.
