@@ -916,6 +916,16 @@ The table lists every run with its instance count in the design.
      - -812
      - 102 s, 1,792 MB
 
+The gradient is now synthesized as its tap groups, with ``gsv_adapt_grad_taps``
+kept as a black box in ``adapt_grad`` and a run for the groups of eight and of
+seven taps. At P = 128 these runs give 100,788 cells (+7 ps by the estimate)
+and 88,384 cells (+14 ps) per group, and 20,925 cells (+452 ps) for the rest,
+1,583,917 cells in all with 12 and 4 groups, against 1,526,878 for the flat
+run of the table. Each run peaks at about 0.5 GB. The summary of ``make
+synth`` shares the 16 instances evenly between the two group runs, so its
+sum for the unit is 49,632 cells low. These runs were made alone on the
+current RTL and are not part of the pass of the table.
+
 15.9.3 Worst paths
 ==================
 
