@@ -550,6 +550,14 @@ it, and the unit is unchanged.
   adds 3.0 % of cells (1,638,042 against 1,590,928) and 2.9 % of area
   (223,444 against 217,126 um2) to the generator. The worst unrepaired path
   (-1,239 ps, -927 ps before the gain stage) ends at the sine table lookup.
+  With the banked table and the lookup modules the same run gives 1,669,020
+  cells and misses 3.0 ns by 26 ps by the layout estimate, in the 36-bit add
+  of the lane recurrence, which synthesis builds as a ripple chain. The
+  unchanged RTL gave +0.7 ps on the same day, so the recurrence has no margin
+  either way. The worst unrepaired path, at the lookup, improves to -706 ps.
+  With the lookup modules as black boxes the generator's own run misses by
+  91 ps on the same add. The add has to be split before the generator can be
+  signed off at P = 128.
 * The SDF feedback loop holds a delay-line read, an 18-bit add with saturation
   and a mux in one cycle. At P = 16 the read comes from a register-file macro.
 * The output saturates when the compensated signal exceeds about 100 LSB RMS

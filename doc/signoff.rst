@@ -926,6 +926,13 @@ synth`` shares the 16 instances evenly between the two group runs, so its
 sum for the unit is 49,632 cells low. These runs were made alone on the
 current RTL and are not part of the pass of the table.
 
+The coefficient generator, run alone at P = 128 after its sine table was
+banked and its lookups moved into modules of eight lanes, misses the clock by
+26 ps by the estimate (1,669,020 cells), in the 36-bit add of its lane
+recurrence. The RTL before that change gave +0.7 ps in a run on the same day
+(1,638,042 cells). Section 7.10 gives the figures. A run at high effort was
+stopped when the shared machine ran short of memory.
+
 15.9.3 Worst paths
 ==================
 
