@@ -252,6 +252,16 @@ cycle at P = 16 and two groups of 256 lanes at P = 128. The rounding of c D
 bounds the phase error to 2^-15 turn at the band edge, and the table index to
 2^-13 turn.
 
+The lookups of eight lanes form one module (``gsv_cdc_coef_lookup``), which
+registers the two table values of each lane. The quarter-wave table of 1,025
+entries is read there through four banks of 256 entries (4,096 bits each)
+and its last entry, selected by the upper index bits, because the layout
+synthesis refuses a table over 4,096 bits that is read at run time. The
+generator of the table package writes the banks beside the whole table,
+which the twiddles of the transform read at constant indices. The values are
+those of the whole table, and the compensator's unit tests give the same
+logs as before the change.
+
 Beside each lookup, the gain M of the lane's bin in that row is read from a
 constant per lane (FFT_T entries, or 2 FFT_T at P = 128, where one lookup
 position serves two lanes). The next stage multiplies both parts of the table
@@ -540,6 +550,14 @@ it, and the unit is unchanged.
   adds 3.0 % of cells (1,638,042 against 1,590,928) and 2.9 % of area
   (223,444 against 217,126 um2) to the generator. The worst unrepaired path
   (-1,239 ps, -927 ps before the gain stage) ends at the sine table lookup.
+  With the banked table and the lookup modules the same run gives 1,669,020
+  cells and misses 3.0 ns by 26 ps by the layout estimate, in the 36-bit add
+  of the lane recurrence, which synthesis builds as a ripple chain. The
+  unchanged RTL gave +0.7 ps on the same day, so the recurrence has no margin
+  either way. The worst unrepaired path, at the lookup, improves to -706 ps.
+  With the lookup modules as black boxes the generator's own run misses by
+  91 ps on the same add. The add has to be split before the generator can be
+  signed off at P = 128.
 * The SDF feedback loop holds a delay-line read, an 18-bit add with saturation
   and a mux in one cycle. At P = 16 the read comes from a register-file macro.
 * The output saturates when the compensated signal exceeds about 100 LSB RMS

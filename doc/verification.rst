@@ -1549,13 +1549,13 @@ back/gsv_mon_taps_resp.sv       38-46            the case items of the eighth-tu
 carrier/gsv_carrier_rotate.sv   114              one arm of 6
 carrier/gsv_cpe_window.sv       70               one arm of 16
 cdc/gsv_cdc_coef.sv             102, 103, 115,   four arms of 36 and one line
-                                128, 349
+                                128, 361
 cdc/gsv_cdc_deframer.sv         34               one arm of 18
 ctrl/gsv_ctrl_los.sv            44, 59           two arms of 8
 fe/gsv_fe_agc.sv                150              AGC gain clamp at zero, not proved unreachable
 mimo/gsv_adapt_error.sv         53, 54           error saturation, which needs an equalizer input
                                                  far above the AGC level
-mimo/gsv_adapt_grad.sv          44               gradient sum overflow
+mimo/gsv_adapt_grad_taps.sv     40               gradient sum overflow
 mimo/gsv_adapt_update.sv        161, 162         step saturation
 mimo/gsv_adapt_xcorr.sv         102-106          five lines of the adder tree
 tr/gsv_tr_jump.sv               47, 188, 194-    three arms of 34 and five lines
