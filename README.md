@@ -117,7 +117,7 @@ The table lists the figures measured so far, each with the test (run by
 | Decode of QPSK at 12 dB after automatic acquisition | BER 1.8e-4, 58 errors (model 8.8e-5, bound 1.25e-4 with an allowance of 60.5 errors) | within the model bound | `top_qpsk` |
 | Switch to QPSK at 9 dB, then acquisition and decode | LOCKED 103,680 symbols after the switch, BER 3.71e-3 (model 3.09e-3, bound 3.92e-3 with its count allowance), no slip | within the model bound, no slip | `top_qpsk_switch` |
 | QPSK link while the receiver is still in ring 8QAM, 16 dB: ring threshold collapse, then the switch | collapse flagged with its interrupt and cover point; LOCKED 101,440 symbols after the switch, no bit error in 241,920 | collapse path reached, decode within the model bound | `top_qpsk_collapse_16db` |
-| Reset, LOS, soft reset and backpressure under traffic, then acquisition and decode | within the bound: `top_backpressure` 1.18e-4 (bound 1.14e-4 with its count allowance), `top_fifo_full` 5.5e-5, `top_los_tready_low` 9.6e-5, `top_soft_reset_tready` 6.9e-5, `top_soft_reset_mid` 1.24e-4 (bound 1.31e-4); `top_reset_mid_traffic` does not lock (known issue 3) | decode within the model bound | `top_backpressure`, `top_fifo_full`, `top_los_tready_low`, `top_soft_reset_tready`, `top_soft_reset_mid`, `top_reset_mid_traffic` |
+| Reset, LOS, soft reset and backpressure under traffic, then acquisition and decode | within the bound: `top_backpressure` 1.18e-4 (bound 1.14e-4 with its count allowance), `top_fifo_full` 5.5e-5, `top_los_tready_low` 9.6e-5, `top_soft_reset_tready` 6.9e-5, `top_soft_reset_mid` 9 errors of 19.6 allowed, `top_reset_mid_traffic_long` 70 of 81.9 over 40 superframes; `top_reset_mid_traffic` locks again after 100,400 symbols but misses its bound over its 4 superframes (known issue 3) | decode within the model bound | `top_backpressure`, `top_fifo_full`, `top_los_tready_low`, `top_soft_reset_tready`, `top_soft_reset_mid`, `top_reset_mid_traffic`, `top_reset_mid_traffic_long` |
 | RTL BER at the impairment corner against the model at BER 1e-2 | LOCKED after 115,520 symbols; 0.08 dB above the receiver's own chain in double precision at P = 16 (1e-2 at 12.35 dB) and 0.18 dB at the plus corner; 0.51 dB above the model's block equalizer (1e-2 at 11.92 dB; RTL 1.35e-2 at 11.92 dB and 8.92e-3 at 12.62 dB, so 1e-2 at 12.43 dB) and 0.55 dB at the plus corner (known issue 1); every gap read between measured points | within 0.25 dB | `make ber`, `make ber-plus` |
 | Model against genie-phase AWGN detection at BER 1e-2 (60,000 ps/nm, 40 ps, 3 GHz, 300 kHz, 200 ppm) | 0.51 dB with the model's block equalizer (model at 12.00 dB); 0.89 dB with the receiver's own adaptation in double precision at P = 16, LOCKED after 83,536 symbols; no lock at P = 128 (known issue 22) | within 1.0 dB | `model_ber_bisection`, `model_eq_corner_p16`, `model_eq_corner_p128` |
 | MIMO output against the receiver's adaptation in double precision on the RTL's own timing output, the model following the RTL's mode changes | before the change to four error slots, within 0.1 dB on 20 of 64 runs (63 top-level cases at P = 16 and the plus-edge corner at P = 128), among them `top_clean` 0.03 and 0.07 dB, `top_qpsk` and `top_rotation`; per case in the equalizer datasheet (known issue 24) | within 0.1 dB | `make eqgap` |
@@ -142,14 +142,14 @@ The table lists the figures measured so far, each with the test (run by
 | Tap analysis against the link it inverts, up to 600 ps/nm and 44 ps | 3.1 ps, 49 ps/nm | stated in the monitors datasheet | `model_taps_truth` |
 | Elastic stage loses or duplicates no sample | proved, unbounded, P = 2 and P = 4 | proved formally | `tr_elastic_proof` |
 | Parameter-set commit never mixes two sets in a block, stages that shift tags through a soft reset and the drain at the compensator output included | proved, unbounded, small sizes | proved formally | `formal_commit_t2_l3`, `formal_commit_t4_l6`, `formal_commit_shift_stages`, `formal_commit_split` |
-| Dispersion change of 137 ps/nm committed in DD under traffic, ramped in steps of 20 ps/nm every 32 blocks | 7 steps, one set change per step at every stream, longest corrupted span 5 symbols, no slip, BER 1.76e-4 against a bound of 1.19e-4 (known issue 3) | one set per block, no span over one pilot interval, within the model bound | `top_commit_ramp_137`, `ctrl_commit_ramp*` |
+| Dispersion change committed in DD under traffic, ramped at the reset CD_RAMP of 10 ps/nm every 16 blocks | 137 ps/nm: one set change per step at every stream, no slip, 180 errors against 250 allowed; two commits back to back, 120 ps/nm up and back: 316 against 376; one ramp step costs the receiver's adaptation in double precision 0.18 dB at 10 ps/nm and 0.66 dB at 20 | one set per block, no span over one pilot interval, within the model bound | `top_commit_ramp_137`, `top_commit_b2b`, `model_ramp_step_p16`, `ctrl_commit_ramp*` |
 | Output port: handshake rules and FIFO drain | proved, unbounded, P = 2 | (sign-off) | `formal_out_handshake_p2` |
 | Output port: order, no loss or duplication | no failure to depth 21 cycles, P = 2; the elastic-stage properties also run as assertions under random traffic at P = 16 and P = 2 | (sign-off) | `formal_out_stream_p2`, `formal_elastic_sim_p16`, `formal_elastic_sim_p2` |
 | Line and branch coverage in Verilator, unit tests with `top_registers` and `top_clean` | lines and branches: front end 100 and 98.4 %, compensator 99.6 and 97.2, timing recovery 98.5 and 97.8, MIMO and adaptation 99.0 and 95.5, carrier 100 and 98.2, frame sync 99.2 and 95.1, demapper and output 100 and 98.8, monitors 97.5 and 98.6, control 100 and 98.8, common cells 100 and 100; 26 of 26 cover points | 90 % | `make coverage` (in CI) |
 | Mutants | 31 rows in CI: 28 caught by their tests, M08 and M18 waived with reasons, M25 proved equivalent (known issue 7) | every one caught, proved equivalent or among at most two waived | `make mutants`, table in `dv/mutants/mutants.tsv` |
 | Every interrupt source with its enable, write-one-to-clear and o_irq, at the top | passes; LOCKED at the first attempt after 139,264 symbols | specified behaviour | `top_interrupts` |
 | Netlist from synthesis in place of a module's RTL in `top_clean`, started from X | control, timing loop, output port, frame-sync search, adaptation recovery, compensator framer and deframer, elastic stage, ring tracker, snapshot and front-end AGC: every control output known after reset, LOCKED after 100,992 symbols, no bit error in 483,840; coefficient generator out of memory, scan, frequency estimator, demapper and adaptation update not run (known issue 9) | passes | `make gate GATE_UNIT=name` |
-| Layout at P = 8, ASAP7, 3.0 ns, unit by unit | 99 units and stage modules: every net routed, no router DRC violation, no negative setup or hold slack at either corner, routed netlist proved equal to the RTL (table below); the rest are listed in known issue 9 | no violation, no negative slack | `make pnr` |
+| Layout at P = 8, ASAP7, 3.0 ns, unit by unit | 106 units and stage modules: every net routed, no router DRC violation, no negative setup or hold slack at either corner, routed netlist proved equal to the RTL (table below); the rest are listed in known issue 9 | no violation, no negative slack | `make pnr` |
 | Synthesis, P = 128, ASAP7 slow corner, 3.0 ns, by unit | see below | no negative slack | `make synth` |
 
 Synthesis runs unit by unit, with each replicated slice synthesized once at
@@ -165,8 +165,8 @@ alone and meet the clock by the estimate: the coefficient generator with its
 matched-filter stage (+1 ps, 3 % more cells), the adaptation with its tap
 accumulators and recovery (+2 ps) and its update stage (+7 ps), control with
 the dispersion ramp (+12.8 ps), timing recovery with its interpolator and detector split into modules and the mu warp in the NCO (every run +2 ps or more, the row below), frame sync with its bounded reads (+63 ps) and the MIMO filter split into its parts (+3 ps or more). The
-adaptation's gradient run was stopped at a memory cap on a shared machine
-and is not repeated. The table keeps the sums of the earlier full pass,
+adaptation's gradient is synthesized by tap group, and at P = 128 its runs
+total 1,583,917 cells and meet the clock (+7 ps). The table keeps the sums of the earlier full pass,
 except for timing recovery, whose row gives the runs after the split.
 
 | Unit | Cells | Area (um2) | RAM macros | Estimate slack | Unrepaired slack |
@@ -294,6 +294,13 @@ checks cover both P = 16 and P = 128.
 | Adaptation singularity check (`adapt_sing`) | 16,482 | +759.3 / +1,539.4 | +42.1 / +22.7 |
 | Adaptation coupling check (`adapt_xcorr`) | 12,561 | +777.1 / +1,643.2 | +45.0 / +15.8 |
 | Adaptation error power (`adapt_power`) | 4,141 | +501.9 / +1,396.1 | +50.8 / +21.5 |
+| Coefficient lookups, eight lanes (`cdc_coef_lookup`) | 14,486 | +508.3 / +1,413.2 | +83.1 / +90.8 |
+| Coefficient prefix sums (`cdc_coef_prefix`) | 12,217 | +274.0 / +1,287.6 | +46.2 / +18.4 |
+| Gradient, eight taps (`adapt_grad_taps8`) | 25,768 | +618.8 / +1,465.2 | +73.3 / +29.9 |
+| Gradient, seven taps (`adapt_grad_taps7`) | 22,274 | +667.6 / +1,489.7 | +73.7 / +29.2 |
+| Timing loop (`tr_loop`) | 9,426 | +559.9 / +1,646.4 | +45.6 / +17.6 |
+| Timing NCO (`tr_nco`) | 2,606 | +653.0 / +1,494.8 | +45.0 / +17.5 |
+| Frame-sync tick and delay lines, 16 macros (`fs_lines`) | 74 | +1,934.5 / +2,049.7 | +41.8 / +33.9 |
 
 ## Known issues
 
@@ -317,21 +324,25 @@ KNOWN tests are from the last `.ci/run`.
    on `top_acq_corner_minus_p128` and `top_edge_plus_p128` timing recovery
    ends about 50 ppm off the clock, where the timing unit alone on the same
    links preloads within 3 to 22 ppm; the cause is not found.
-2. Ring ratios. `top_ratio_3p0` passes (3.97e-4 against a bound of 4.05e-4),
-   and `top_ratio_1p5` locks but decodes above its bound (4.9e-4 against 2.2e-4
-   before the error-slot change). False alarms of the output coupling check at
-   ratio 3 are not measured.
-3. With four error slots per beat, the cases of resets, LOS and backpressure
-   under traffic pass (`top_backpressure`, `top_fifo_full`,
-   `top_los_tready_low`, `top_soft_reset_tready`, `top_soft_reset_mid`), and so
-   do the commits under traffic (`top_commit_traffic`,
-   `top_commit_soft_reset`, `top_commit_ramp_137`,
-   `top_commit_ramp_recommit`, `top_commit_ramp_recommit_link137`). Still
-   KNOWN: `top_reset_mid_traffic` does not lock after its reset in traffic
-   (before the change CMA timed out twice with the error power at 65,535), and
-   `top_commit_b2b` decodes above its bound (9.9e-4 against 1.3e-4 before the
-   change, the errors in the superframes after LOCKED while the equalizer
-   settles from the residual that the scan left).
+2. Ring ratios. `top_ratio_3p0` (466 errors, 531 allowed) and `top_ratio_1p5`
+   (95 errors, 110 allowed) pass since the model chain estimates the carrier
+   phase as the phase estimator does (ring-aware second stage, reset window
+   and weights). A second stage deciding at the nearest point would gain about
+   0.08 dB at ratio 1.5 (carrier datasheet). False alarms of the output
+   coupling check at ratio 3 are not measured. With that model,
+   `top_acq_dgd_11p7` and `top_acq_dgd_35p2` pass with almost no margin
+   (100 errors of 100.5 allowed, 102 of 102.6).
+3. Resets, LOS, backpressure and commits under traffic pass, `top_commit_b2b`
+   included since CD_RAMP resets to 10 ps/nm every 16 blocks (a step of
+   20 ps/nm cost DD 0.66 dB, `model_ramp_step_p16`); that test's stimulus
+   was lengthened from 35,000 to 38,000 cycles, because with the slower
+   ramps 35,000 cycles delivered only 23 of its 30 superframes.
+   Still KNOWN: `top_reset_mid_traffic` locks again 100,400 symbols after its
+   reset but decodes 23 errors against 17.9 allowed over the 4 superframes
+   after the new lock, where the equalizer is still settling (Y 0.34 dB below
+   the model equalizer) and the model itself makes three times its mean
+   count. The same link over 40 superframes passes
+   (`top_reset_mid_traffic_long`).
 4. Scan and dispersion commit take 1,744 cycles at P = 16 and 400 at
    P = 128 against allowances of 1,728 and 384. The scan flag enters with the
    block at the compensator input, so the first scanned block reaches the scan
@@ -369,18 +380,17 @@ KNOWN tests are from the last `.ci/run`.
    reset cycles in both simulators, because every register starts at random
    and the RAM wrappers, which have no reset, see random enables and addresses
    until the reset reaches their drivers.
-9. Implementation. Frame sync's block tick (-2,169 ps unrepaired at P = 128)
-   and the phase estimator's delay-line address (-13.4 ns unrepaired, 52
-   macros) must be buffered in layout. Layout passes for the 99 units and
-   stage modules of the table. Not laid out: the coefficient generator, whose
-   run-time sine table (15,360 bits) the layout netlist step refuses as an
-   array over 4,096 bits (it needs a ROM macro or another table layout); the
-   adaptation's gradient (203,946 cells at P = 8) and the own logic of its
-   update; the own logic of the frequency estimator, the phase estimator and
-   its second stage around their laid-out modules (the flow cannot take
-   laid-out modules as blocks, and `gsv_foe_est` and `gsv_cpe_refine` are far
-   over 40,000 cells flat); the timing-recovery top (about 19,000 cells) and
-   frame sync's top with its block tick and line RAMs. The centering module
+9. Implementation. The phase estimator's delay-line address (-13.4 ns
+   unrepaired at P = 128, 52 macros) must be buffered in layout. Frame sync's
+   block tick (-3,705 ps unrepaired at P = 8) is buffered in the layout of
+   `fs_lines`, which takes a second hold repair with a larger buffer budget.
+   Layout passes for the 106 units and stage modules of the table. Not laid
+   out, because the flow cannot take laid-out modules as blocks: the own
+   logic of the coefficient generator around its lookups and prefix sums
+   (74,257 cells flat), of the gradient (5,252), of the adaptation update, of
+   the timing-recovery top (6,338), of `gsv_fs` (5,906), and of the frequency
+   estimator, the phase estimator and its second stage (`gsv_foe_est` and
+   `gsv_cpe_refine` are far over 40,000 cells flat). The centering module
    (72,677 cells) has no sub-module and is laid out whole. The input delays
    count from a launch clock carrying 80 to 171 ps of insertion delay,
    measured on a laid-out stage, and the framer's 128-row register file is
@@ -390,13 +400,15 @@ KNOWN tests are from the last `.ci/run`.
    the timing loop, the output port, frame-sync search, adaptation recovery,
    compensator framer and deframer (no control output of its own), elastic
    stage, ring tracker, snapshot and front-end AGC. The coefficient
-   generator's run ran out of memory at 5 GB after 746 s, and the scan
-   (220,000 cells), the frequency estimator (159,000), the demapper (250,000)
-   and the adaptation update (366,000) were not run. P = 4 does not elaborate
-   because the skew history exceeds a beat. The fast-corner library lacks the
-   A-to-Y arcs of XOR2x2 and XNOR2x2. The timing-recovery unit grew by 6.7 %
-   in synthesis when its interpolator and detector were split, and the cause
-   was not examined.
+   generator's run (139,236 cells) was stopped by the kernel when the whole
+   machine ran out of memory at 5.0 GB with other jobs running (there is no
+   cap), and a rerun was stopped at 4.5 GB after 70 s; the scan (220,000
+   cells), the frequency estimator (159,000), the demapper (250,000) and the
+   adaptation update (366,000) were not run. P = 4 does not elaborate because
+   the skew history exceeds a beat. The fast-corner library lacks the A-to-Y
+   arcs of XOR2x2 and XNOR2x2. The timing-recovery unit grew by 6.7 % in
+   synthesis when its interpolator and detector were split, and the cause was
+   not examined.
 10. At P = 128 the MIMO output on the clean link is 0.9 to 1.0 dB below the
     model equalizer on the same timing output (`top_clean_stage_p128`, KNOWN;
     0.32 dB at P = 16), so `top_clean_p128` passes with little margin. Two
