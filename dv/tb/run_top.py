@@ -489,8 +489,18 @@ def run_selfcheck(args):
     print(f"{'slips':6s} {found} {'ok' if ok else 'WRONG'}")
     good += ok
 
-    print(f"TEST PASSED: {good} checks" if good == len(cases) + 4 else "TEST FAILED")
-    sys.exit(0 if good == len(cases) + 4 else 1)
+    # a slip over two pilot intervals cut by wrong decisions must stay one uncorrected span
+    quadrants = {f: np.zeros((2, frame.data_per_frame), int) for f in range(10, 13)}
+    quadrants[11][1, 200:326] = 2
+    quadrants[11][1, 260:268] = (0, 1, 3, 0, 1, 0, 3, 1)
+    found = slip_regions(quadrants, frame)
+    ok = (len(found) == 1 and found[0][2:] == (1, 2) and found[0][0] == 11 * frame.data_per_frame + 200
+          and found[0][1] == 126)
+    print(f"{'cut':6s} {found} {'ok' if ok else 'WRONG'}")
+    good += ok
+
+    print(f"TEST PASSED: {good} checks" if good == len(cases) + 5 else "TEST FAILED")
+    sys.exit(0 if good == len(cases) + 5 else 1)
 
 
 def run_registers(args):
@@ -1005,8 +1015,11 @@ def slip_regions(quadrants, frame):
     A slip is found where more than half of a window of 32 data symbols of one
     polarization is turned by the same quarter, which noise alone does not do
     at BER 1e-2, and its ends are those of the run of such symbols (gaps of
-    up to three symbols) that covers it. Each span is (first symbol, length,
-    polarization, quarter turn).
+    up to three symbols) that covers it. Runs of the same turn closer than
+    half a window join into one span, because four or more wrong decisions
+    in a row inside a slip would otherwise cut it into pieces that each fit
+    within the limit. Each span is (first symbol, length, polarization,
+    quarter turn).
     """
     spans = []
     groups = []
@@ -1024,9 +1037,16 @@ def slip_regions(quadrants, frame):
                 flags = turns[pol] == quarter
                 density = np.convolve(flags.astype(float), np.ones(SLIP_WINDOW) / SLIP_WINDOW, mode="same")
                 dense = density > 0.5
+                runs = []
                 for a, b in error_runs(flags):
-                    if np.any(dense[a:b + 1]):
-                        spans.append((group[0] * frame.data_per_frame + a, b - a + 1, pol, quarter))
+                    if not np.any(dense[a:b + 1]):
+                        continue
+                    if runs and a - runs[-1][1] <= SLIP_WINDOW // 2:
+                        runs[-1] = (runs[-1][0], b)
+                    else:
+                        runs.append((a, b))
+                for a, b in runs:
+                    spans.append((group[0] * frame.data_per_frame + a, b - a + 1, pol, quarter))
     return sorted(spans)
 
 
