@@ -71,8 +71,9 @@ fs-sweep:
 # -----------------------------------------------------------------------------
 # The SNR is the model's BER 1e-2 point of the corner as make ber measures it.
 # Each part acquires from reset and decodes its share. SLIP_RUN_COLLECT=1 reads
-# the parts of an earlier run again without simulating, and SLIP_RUN_PROBE=1
-# dumps the unit output streams of each part.
+# the parts of an earlier run again without simulating, SLIP_RUN_PROBE=1
+# dumps the unit output streams of each part, and SLIP_RUN_INJECT=1 adds slips
+# to each part's own decisions to show what the span finder reports.
 SLIP_RUN_SNR     ?= 11.92
 SLIP_RUN_SYMBOLS ?= 4000000
 SLIP_RUN_PARTS   ?= 40
@@ -82,7 +83,7 @@ SLIP_RUN_JOBS    ?= 2
 slip-run:
 	python3 dv/tb/run_top.py slip-run --seed $(SLIP_RUN_SEED) --snr $(SLIP_RUN_SNR) \
 	  --symbols $(SLIP_RUN_SYMBOLS) --parts $(SLIP_RUN_PARTS) -j $(SLIP_RUN_JOBS) $(if $(SLIP_RUN_COLLECT),--collect) \
-	  $(if $(SLIP_RUN_PROBE),--probe)
+	  $(if $(SLIP_RUN_PROBE),--probe) $(if $(SLIP_RUN_INJECT),--inject)
 
 # -----------------------------------------------------------------------------
 # MIMO output against the aligned model equalizer (outside test)

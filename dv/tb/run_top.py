@@ -972,13 +972,16 @@ def run_ber(args):
 # Slip run: uncorrected slips over millions of decoded symbols, in parts
 # -----------------------------------------------------------------------------
 SLIP_WINDOW = 32
+SLIP_LENGTHS = (63, 64, 66, 100, 126)
+SLIP_TRIALS = 100
 
 
-def quadrant_map(beats, burst):
+def quadrant_map(beats, burst, raw=False):
     """Quarter turns of each decoded data symbol against the sent one, per superframe.
 
     The decisions are the signs of the LLRs, aligned to the sent superframes
-    as in compare. Values are 0 to 3 per polarization and symbol.
+    as in compare. Values are 0 to 3 per polarization and symbol, or with raw
+    the turn in quarters before rounding.
     """
     frame = burst.frame
     per = frame.data_per_frame
@@ -1005,7 +1008,7 @@ def quadrant_map(beats, burst):
                 break
             got = np.stack([(llr[a:b, 0:nbits] < 0) @ weights, (llr[a:b, 3:3 + nbits] < 0) @ weights])
             turn = np.angle(points[got] / points[labels[:, f]]) / (np.pi / 2)
-            quadrants[f] = np.round(turn).astype(int) % 4
+            quadrants[f] = turn if raw else np.round(turn).astype(int) % 4
     return quadrants
 
 
@@ -1050,7 +1053,36 @@ def slip_regions(quadrants, frame):
     return sorted(spans)
 
 
-def slip_run_part(spec, p, seed, snr, collect=False, probe=False):
+def slip_sensitivity(turns, frame, seed, trials=SLIP_TRIALS):
+    """Slips added to a part's own decisions, and how many of each length the finder puts over the limit.
+
+    A slip of a quarter turn is added to the unrounded turns of one
+    polarization, so that every wrong decision inside it stays wrong as it
+    would in the receiver, over four superframes in a row.
+    """
+    rng = np.random.default_rng(seed)
+    per = frame.data_per_frame
+    limit = frame.pilot_n - 1
+    firsts = [f for f in sorted(turns) if all(f + k in turns for k in range(4))]
+    over = {}
+    for length in SLIP_LENGTHS:
+        count = 0
+        for _ in range(trials if firsts else 0):
+            first = firsts[rng.integers(len(firsts))]
+            pol, quarter = int(rng.integers(2)), int(rng.integers(1, 4))
+            start = int(rng.integers(per // 2, 2 * per))
+            block = np.concatenate([turns[first + k] for k in range(4)], axis=1)
+            block[pol, start:start + length] += quarter
+            block = np.round(block).astype(int) % 4
+            found = slip_regions({first + k: block[:, k * per:(k + 1) * per] for k in range(4)}, frame)
+            where = first * per + start
+            count += any(span[2:] == (pol, quarter) and span[0] < where + length and span[0] + span[1] > where
+                         and span[1] > limit for span in found)
+        over[length] = (count, trials if firsts else 0)
+    return over
+
+
+def slip_run_part(spec, p, seed, snr, collect=False, probe=False, inject=False):
     """One part: acquisition from reset, then run_frames superframes compared.
 
     With collect the simulation of an earlier run is read again, with the
@@ -1100,6 +1132,8 @@ def slip_run_part(spec, p, seed, snr, collect=False, probe=False):
     nbits = tx.bits_per_symbol(frame.qpsk)
     part.update(errors=result["errors"], bits=result["bits"], short_frames=result["short_frames"],
                 symbols=result["bits"] // (2 * nbits), spans=slip_regions(quadrant_map(beats, burst), frame))
+    if inject:
+        part["injected"] = slip_sensitivity(quadrant_map(beats, burst, raw=True), frame, seed)
     return part
 
 
@@ -1129,8 +1163,8 @@ def run_slip_run(args):
           f"{spec['cycles']} cycles each, at {args.snr} dB on {json.dumps(spec['link'])}", flush=True)
     seeds = [args.seed + k for k in range(args.parts)]
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        parts = list(pool.map(lambda seed: slip_run_part(spec, args.p, seed, args.snr, args.collect, args.probe),
-                              seeds))
+        parts = list(pool.map(lambda seed: slip_run_part(spec, args.p, seed, args.snr, args.collect, args.probe,
+                                                         args.inject), seeds))
 
     symbols = uncorrected = longest = repaired = 0
     ok = True
@@ -1146,6 +1180,11 @@ def run_slip_run(args):
         uncorrected += sum(length > limit for length in spans)
         repaired += sum(length <= limit for length in spans)
         longest = max([longest] + spans)
+    if args.inject:
+        for length in SLIP_LENGTHS:
+            found = sum(part["injected"][length][0] for part in parts if "injected" in part)
+            tried = sum(part["injected"][length][1] for part in parts if "injected" in part)
+            print(f"added slips of {length} data symbols: {found} of {tried} reported over the limit")
     print(f"slip run: {symbols} symbols decoded of {args.symbols}, {uncorrected} uncorrected slips, "
           f"{repaired} shorter corrupted spans, longest span {longest} data symbols (limit {limit})")
     ok = ok and symbols >= args.symbols and uncorrected == 0
@@ -1171,6 +1210,8 @@ def main():
     parser.add_argument("--parts", type=int, default=40, help="runs that each acquire (slip-run)")
     parser.add_argument("-j", "--jobs", type=int, default=2, help="parts at once (slip-run)")
     parser.add_argument("--collect", action="store_true", help="read the parts of an earlier run again (slip-run)")
+    parser.add_argument("--inject", action="store_true",
+                        help="add slips to each part's decisions and count those found (slip-run)")
     args = parser.parse_args()
     {"registers": run_registers, "selftest": run_selftest, "selfcheck": run_selfcheck,
      "case": run_case, "ber": run_ber, "slip-run": run_slip_run}[args.what](args)
