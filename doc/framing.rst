@@ -293,42 +293,64 @@ million symbols at the impairment corner at the model's BER 1e-2 point
 (11.92 dB, as measured by make ber). It splits the count into parts (40
 parts of 101 superframes by default), each acquiring from reset under the
 sequencer at its own seed, and counts the symbol periods decoded on both
-polarizations. A slip is found where more than half of 32 data symbols of
-one polarization are turned by the same quarter against the sent symbols,
-and a span longer than one pilot interval is an uncorrected slip. A part
-that does not lock or whose simulation fails fails the run. The table gives
-the last two full runs, both on seeds 101 to 140. The earlier run stopped 13
-locked parts on the address range assertions of the dispersion compensator's
-delay buffers, which fired before reset under the random start of the
-simulation and are now held off for the first reset cycles.
+polarizations and compared with the sent data. A part that does not lock,
+whose simulation fails or whose stream loses a symbol fails the run, and
+the run also fails when fewer than 4 million symbol periods are decoded.
 
-=========================  ================  ================
-Figure                     Earlier run       Last run
-=========================  ================  ================
-Parts locked               36 of 40          36 of 40
-Parts passed               23                35
-Symbol periods decoded     3,665,088         3,665,088
-BER of the locked parts    1.5e-2 to 8.6e-2  1.6e-2 to 4.7e-2
-Corrupted spans            74 and 17         none
-Uncorrected slips          1                 0
-=========================  ================  ================
+A slip is found where more than half of 32 data symbols of one
+polarization are turned by the same quarter against the sent symbols. Its
+span runs from the first to the last symbol in that turn, across gaps of up
+to three symbols, and runs of the same turn with at most 15 other symbols
+between them are joined, so that a few wrong decisions in a row cannot cut
+one long slip into pieces that each fit within the limit. A span longer than one pilot
+interval (63 data symbols) is an uncorrected slip.
 
-In the last run the parts of seeds 128, 132, 135 and 136 timed out once (in
-FREQ, CMA or FRAME), restarted from SCAN and were in CMA or PHASE when the
-acquisition budget ran out. The part of seed 127 locked but failed on a
-header loss after a singularity event, with five slip pulses and no
-corrupted span in its decoded data. No slip went uncorrected in the 3.67
-million symbol periods decoded, but the run fails because five parts failed
-and less than 4 million were decoded.
+With SLIP_RUN_INJECT=1 the run adds slips of a quarter turn to the
+decisions of each part before rounding, 100 of each length per part at
+random places, and counts those that the finder puts over the limit. Wrong
+decisions at the ends of a slip move its measured ends by a few symbols,
+so a slip within a symbol or two of the limit is misjudged in about 5 % of
+cases either way. The table gives the count over the 40 parts of the last
+run. The one slip of 66 symbols measured within the limit had its first
+three symbols decided wrong.
 
-Both spans of the earlier run were in the part of seed 135 (BER 7.4e-2, one
-singularity event). The unit output streams of that part (SLIP_RUN_PROBE=1)
-show no step at the carrier-phase output of the polarization concerned, but
-24 % of its symbols off their quadrant over the ten superframes around the
-span, while the equalizer output was still converging (3 % by the end of
-the part). At that error rate frame sync changed A at one pilot and back two
-pilots later, a false repair that turned two whole pilot intervals. The
-errors inside that span split it into the two spans that the run counted.
+=========================  ======================================
+Added slip (data symbols)  Reported over the limit
+=========================  ======================================
+63                         184 of 4,000
+64                         3,815 of 4,000
+66                         3,999 of 4,000
+100 and 126                4,000 of 4,000 each
+=========================  ======================================
+
+The table gives the last run on the current tree and the run before the
+change to one error slot in 4 symbols, both on seeds 101 to 140.
+
+=========================  ======================  ================
+Figure                     Before the slot change  Last run
+=========================  ======================  ================
+Parts locked               36 of 40                40 of 40
+Parts passed               35                      40
+Symbols to LOCKED          not recorded            99,200 to 115,648
+Symbol periods decoded     3,665,088               4,072,320
+BER of the parts           1.6e-2 to 4.7e-2        1.35e-2 to 1.69e-2
+Slip pulses                not recorded            none
+Singularity events         not recorded            4 parts, one each
+Corrupted spans            none                    none
+Uncorrected slips          0                       0
+=========================  ======================  ================
+
+The last run passes. No part saw a slip, so the run shows that slips are
+rare enough at this SNR, but it does not exercise the repair, which the
+unit tests and top_slip_at_pilot cover. Symbols to LOCKED are per
+polarization. In the run before the slot change
+the parts of seeds 128, 132, 135 and 136 timed out once in FREQ, CMA or
+FRAME and were in CMA or PHASE when the acquisition budget ran out, and
+the part of seed 127 failed on a header loss after a singularity event,
+with five slip pulses and no corrupted span in its decoded data. An
+earlier run, at a BER of up to 8.6e-2, saw one false repair. Frame sync
+changed A at one pilot and back two pilots later while the equalizer of
+that part was still converging, which turned two whole pilot intervals.
 
 While locked, a header found at its expected end reloads A of each output
 whose peak was found from that peak, from the first slot of the beat that

@@ -960,7 +960,9 @@ a failing GATE line fails the regression.
      - the stream comparison on synthetic beat logs: clean, flipped LLRs, a
        dropped beat with and without its disc flag, zero-LLR beats ahead of
        the first noise window ending inside a superframe, a marked window
-       inside the stream, corrupted spans from an error map
+       inside the stream, corrupted spans from an error map, slip spans of the
+       slip run among random wrong decisions, and a slip of two pilot
+       intervals cut by eight wrong decisions, which must stay one span
      - exact
      - GATE, pass
    * - tb_stage_error_selfcheck
