@@ -310,47 +310,49 @@ decisions of each part before rounding, 100 of each length per part at
 random places, and counts those that the finder puts over the limit. Wrong
 decisions at the ends of a slip move its measured ends by a few symbols,
 so a slip within a symbol or two of the limit is misjudged in about 5 % of
-cases either way. The table gives the count over the 40 parts of the last
-run. The one slip of 66 symbols measured within the limit had its first
-three symbols decided wrong.
+cases either way. The table gives the counts over the 40 parts of each of
+the last two runs. The one slip of 66 symbols measured within the limit
+had its first three symbols decided wrong.
 
-=========================  ======================================
-Added slip (data symbols)  Reported over the limit
-=========================  ======================================
-63                         184 of 4,000
-64                         3,815 of 4,000
-66                         3,999 of 4,000
-100 and 126                4,000 of 4,000 each
-=========================  ======================================
+=========================  ================  ================
+Added slip (data symbols)  Seeds 101 to 140  Seeds 141 to 180
+=========================  ================  ================
+63                         184 of 4,000      163 of 4,000
+64                         3,815 of 4,000    3,807 of 4,000
+66                         3,999 of 4,000    4,000 of 4,000
+100 and 126                all               all
+=========================  ================  ================
 
-The table gives the last run on the current tree and the run before the
-change to one error slot in 4 symbols, both on seeds 101 to 140.
+The table gives the run before the change to one error slot in 4 symbols
+and the last two runs on the current tree, the second with
+SLIP_RUN_SEED=141. Symbols to LOCKED are per polarization.
 
-=========================  ======================  ================
-Figure                     Before the slot change  Last run
-=========================  ======================  ================
-Parts locked               36 of 40                40 of 40
-Parts passed               35                      40
-Symbols to LOCKED          not recorded            99,200 to 115,648
-Symbol periods decoded     3,665,088               4,072,320
-BER of the parts           1.6e-2 to 4.7e-2        1.35e-2 to 1.69e-2
-Slip pulses                not recorded            none
-Singularity events         not recorded            4 parts, one each
-Corrupted spans            none                    none
-Uncorrected slips          0                       0
-=========================  ======================  ================
+======================  ==================  ==================  ==================
+Figure                  Before slot change  Seeds 101 to 140    Seeds 141 to 180
+======================  ==================  ==================  ==================
+Parts locked            36 of 40            40 of 40            40 of 40
+Parts passed            35                  40                  40
+Symbols to LOCKED       not recorded        99,200 to 115,648   99,200 to 127,488
+Symbol periods decoded  3,665,088           4,072,320           4,072,320
+BER of the parts        1.6e-2 to 4.7e-2    1.35e-2 to 1.69e-2  1.32e-2 to 2.74e-2
+Slip pulses             not recorded        none                none
+Singularity events      not recorded        4 parts, one each   5 parts, one each
+Corrupted spans         none                none                none
+Uncorrected slips       0                   0                   0
+======================  ==================  ==================  ==================
 
-The last run passes. No part saw a slip, so the run shows that slips are
-rare enough at this SNR, but it does not exercise the repair, which the
-unit tests and top_slip_at_pilot cover. Symbols to LOCKED are per
-polarization. In the run before the slot change
-the parts of seeds 128, 132, 135 and 136 timed out once in FREQ, CMA or
-FRAME and were in CMA or PHASE when the acquisition budget ran out, and
-the part of seed 127 failed on a header loss after a singularity event,
-with five slip pulses and no corrupted span in its decoded data. An
-earlier run, at a BER of up to 8.6e-2, saw one false repair. Frame sync
-changed A at one pilot and back two pilots later while the equalizer of
-that part was still converging, which turned two whole pilot intervals.
+Both runs on the current tree pass. No part saw a slip, so the runs show
+that slips are rare enough at this SNR, but they do not exercise the
+repair, which the unit tests and top_slip_at_pilot cover.
+
+In the run before the slot change the parts of seeds 128, 132, 135 and 136
+timed out once in FREQ, CMA or FRAME and were in CMA or PHASE when the
+acquisition budget ran out, and the part of seed 127 failed on a header
+loss after a singularity event, with five slip pulses and no corrupted span
+in its decoded data. An earlier run, at a BER of up to 8.6e-2, saw one
+false repair. Frame sync changed A at one pilot and back two pilots later
+while the equalizer of that part was still converging, which turned two
+whole pilot intervals.
 
 While locked, a header found at its expected end reloads A of each output
 whose peak was found from that peak, from the first slot of the beat that
