@@ -294,8 +294,9 @@ million symbols at the impairment corner at the model's BER 1e-2 point
 parts of 101 superframes by default), each acquiring from reset under the
 sequencer at its own seed, and counts the symbol periods decoded on both
 polarizations and compared with the sent data. A part that does not lock,
-whose simulation fails or whose stream loses a symbol fails the run, and
-the run also fails when fewer than 4 million symbol periods are decoded.
+whose simulation fails, whose stream loses a symbol or whose BER exceeds
+1e-1 (where the top-level tests take a link as not decoded) fails the run,
+and the run also fails when fewer than 4 million symbol periods are decoded.
 
 A slip is found where more than half of 32 data symbols of one
 polarization are turned by the same quarter against the sent symbols. Its

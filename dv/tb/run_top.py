@@ -1296,7 +1296,8 @@ def run_slip_run(args):
     """Decoded symbols at the impairment corner, split into parts that each acquire.
 
     The count is of symbol periods decoded on both polarizations. A part that
-    does not lock, fails its simulation or loses a symbol fails the run. A
+    does not lock, fails its simulation, loses a symbol or decodes above the
+    BER at which the model is taken not to decode fails the run. A
     corrupted span longer than one pilot interval counts as an uncorrected slip.
     """
     from concurrent.futures import ThreadPoolExecutor
@@ -1328,8 +1329,9 @@ def run_slip_run(args):
         print(f"part seed {part['seed']}: {'LOCKED' if part['locked'] else 'not locked'}, "
               f"simulation {'passed' if part['sim_ok'] else 'failed'}, {part['symbols']} symbols, "
               f"BER {part['errors'] / max(part['bits'], 1):.2e}, spans {spans}; {part.get('monitors', '')}")
-        if not part["locked"] or not part["sim_ok"] or part["short_frames"] or not part["symbols"]:
-            print(f"  part failed:\n{part['tail']}")
+        decoded = part["errors"] <= MODEL_DECODE_LIMIT * part["bits"]
+        if not part["locked"] or not part["sim_ok"] or part["short_frames"] or not part["symbols"] or not decoded:
+            print(f"  part failed{'' if decoded else f', BER above {MODEL_DECODE_LIMIT:g}'}:\n{part['tail']}")
             ok = False
         symbols += part["symbols"]
         uncorrected += sum(length > limit for length in spans)
