@@ -136,7 +136,7 @@ The table lists the figures measured so far, each with the test (run by
 | Phase estimator at its reset settings, ring ratio 1.5 at 9 dB with a 5 MHz residual, cycle slips | none in 188,000 symbols at P = 16 and 1.5 million at P = 128 | no uncorrected slip in 4 million symbols | `carrier_slip_ratio15_9db`, `carrier_slip_ratio15_128` |
 | Frame sync at 9 dB QPSK without slips, false repairs | none in 600,000 symbols at P = 16 and 4 million at P = 128 | no uncorrected slip in 4 million symbols | `back_fs_quiet_p16`, `back_fs_quiet_p128` |
 | Frame sync at 9 dB QPSK, slips with and without a step flag, placed by the pilot pair or the flag | every slip of the tests within its span; 400 unflagged slips over 200 seeds: 199 repaired at the first pilot after the slip, 201 one pilot early, none late, longest span 0.99 interval; computed per unflagged slip: two pilots early or late 9e-5, against 7.0e-5 to 7.5e-5 for the best placement from the pilots alone (known issue 19) | no corrupted span over one pilot interval | `back_fs_slipmid9_p128`, `back_fs_slipnf9_p16`, `back_fs_slipnf9_p128`, `make fs-sweep` |
-| Slip run at the impairment corner, 40 parts that each acquire from reset | 36 parts locked and 3,665,088 symbol periods decoded at BER 1.6e-2 to 4.7e-2 with no uncorrected slip and no corrupted span; 4 parts did not lock within the budget and one lost its header after a singularity (known issue 19) | no uncorrected slip in 4 million symbols, no span over one pilot interval | `make slip-run` |
+| Slip run at the impairment corner, 40 parts that each acquire from reset | seeds 101 to 140 and 141 to 180: every part LOCKED after 99,200 to 127,488 symbols, 4,072,320 symbol periods decoded in each run at BER 1.32e-2 to 2.74e-2 with no slip and no corrupted span; slips added to the decoded data: every slip of 100 and 126 data symbols and 7,999 of 8,000 of 66 reported over the limit | no uncorrected slip in 4 million symbols, no span over one pilot interval | `make slip-run`, `SLIP_RUN_INJECT=1` |
 | Monitor estimates against the model | frequency 1.2e-5 of the offset plus 0.5 kHz, SNR 5/256 dB, DGD 0.3 ps, residual dispersion 3 ps/nm; taps turning at 0.5 rad/us 0.16 ps and 3 ps/nm against the taps at the middle of the read | stated in the monitors datasheet | `mon_est`, `mon_taps`, `mon_taps_moving` |
 | Estimates read over APB after automatic acquisition, against the applied link | clean link: frequency +18 kHz off, SNR 0.18 dB below the channel, DGD 0.32 ps for 0, total dispersion +22 ps/nm off; rotation link: -200 kHz, 1.11 dB below, 10.13 ps for 10, -2 ps/nm; at the corners (12 dB): DGD 43.95 and 11.05 ps for 40, total dispersion -33 and -4 ps/nm off, frequency and SNR reported only (known issue 18) | monitors datasheet accuracy | `top_estimates_clean`, `top_estimates`, `top_estimates_corner`, `top_estimates_corner_minus`, `model_taps_corner` |
 | Tap analysis against the link it inverts, up to 600 ps/nm and 44 ps | 3.1 ps, 49 ps/nm | stated in the monitors datasheet | `model_taps_truth` |
@@ -476,10 +476,11 @@ KNOWN tests are from the last `.ci/run`.
     200-seed sweep (`make fs-sweep`) saw none in 400 slips (longest span 0.99
     interval). The false-repair rate (6e-9 per window and direction) is
     computed, not measured past 4 million symbols. The slip run
-    (`make slip-run`) fails because 4 of its 40 parts (seeds 128, 132, 135 and
-    136) did not lock within the budget and one (127) lost its header after a
-    singularity; the 3,665,088 symbol periods decoded, at BER 1.6e-2 to
-    4.7e-2, hold no corrupted span and no uncorrected slip.
+    (`make slip-run`) passes on seeds 101 to 140 and 141 to 180, with all 80
+    parts locked and no slip in either run, so it does not exercise the repair
+    at the corner's SNR. Its span finder, measured with slips added to the
+    decoded data, misjudges a slip within one symbol of the limit in about 5 %
+    of cases either way.
     `top_slip_at_pilot` and `top_slip_at_pilot_minus` keep their spans within
     one interval but decode at 7.3e-4 and 1.2e-3 against 2.7e-4 and 3.0e-4, a
     loss of the link rather than of frame sync.
