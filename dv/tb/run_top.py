@@ -703,7 +703,7 @@ def run_case(args):
     gate = f"_gate_{args.gate_unit}" if args.gate else ""
     folder = sim.build_dir(f"dv/{spec['name']}_p{args.p}_s{args.seed}{gate}")
     case, capture = make_case(spec, args.p, folder)
-    for stale in ["noise_cycle.txt", "windows.txt", "figures.txt", "ber.json", "dispersion.txt",
+    for stale in ["noise_cycle.txt", "windows.txt", "figures.txt", "ber.json", "dispersion.txt", "sim.log",
                   *folder.glob("snapshot_*.txt")]:
         (folder / stale).unlink(missing_ok=True)
     register_table(folder)

@@ -520,6 +520,8 @@ def mimo_gap(case_file, p, seed, simulate=True):
         subprocess.run([sys.executable, str(ROOT / "dv" / "tb" / "run_top.py"), "case", str(case_file),
                         "--seed", str(seed), "-p", str(p), "--probe"],
                        stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL, check=False)
+    if not (folder / "sim.log").exists():
+        return spec["name"], "no simulation log", None
     skip = skip_of(folder)
     if skip is None:
         return spec["name"], "RTL not locked", None
@@ -538,6 +540,8 @@ def mimo_gap(case_file, p, seed, simulate=True):
     report = analyse(folder, case_file, p, skip, aligned=True, modes=modes, end_cycles=end)
     (folder / "stage_error.json").write_text(json.dumps(report, indent=2, default=float) + "\n")
     mimo = report["stages"]["mimo"]
+    if "rtl" not in mimo:
+        return spec["name"], "MIMO stream under four superframes after the last window", None
     if not mimo.get("model_locked"):
         return spec["name"], "model not locked", None
     gaps = []
