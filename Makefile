@@ -87,11 +87,12 @@ slip-run:
 # -----------------------------------------------------------------------------
 # MIMO output against the aligned model equalizer (outside test)
 # -----------------------------------------------------------------------------
-# Every top-level link case at P = 16, then the corner at P = 128 alone. The
-# P = 16 cases run two at a time, EQGAP_J sets another number, and an empty
-# list skips its size. EQGAP_SIM=0 analyses the runs already in build/.
+# Every top-level link case at P = 16, then the clean link and the corner at
+# P = 128, one at a time. The P = 16 cases run two at a time, EQGAP_J sets
+# another number, and an empty list skips its size. EQGAP_SIM=0 analyses the
+# runs already in build/.
 EQGAP_CASES ?= $(sort $(wildcard dv/tests/cases/top_*.json))
-EQGAP_P128  ?= dv/tests/cases/top_edge_plus.json
+EQGAP_P128  ?= dv/tests/cases/top_clean.json dv/tests/cases/top_edge_plus.json
 EQGAP_J     ?= 2
 EQGAP_SIM   ?= 1
 EQGAP_OPTS  := $(if $(filter 0,$(EQGAP_SIM)),--no-sim)

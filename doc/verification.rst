@@ -658,9 +658,11 @@ Total                                                                           
 ===============================  ======================================================  ==========
 
 ``make eqgap`` (outside the test lists) simulates every top-level case with
-the probes at P = 16 and the plus-edge corner (``top_edge_plus``) at P = 128,
-and prints the gap of each polarization against this bound. A case that does
-not lock, has no probe files or has no figure for the reasons above fails,
+the probes at P = 16, and the clean link and the plus-edge corner
+(``top_clean``, ``top_edge_plus``) at P = 128, and prints the gap of each
+polarization against this bound. A case that does
+not lock, has no probe files, leaves fewer than four superframes after its
+last marked window or has no figure for the reasons above fails,
 and so does a case whose model lies more than 0.1 dB below the MIMO output,
 because a model that has not converged is no reference. The figures of this
 tree are given in section 9.17.1.
