@@ -1098,26 +1098,30 @@ The largest gap, 1.15 dB on Y of ``top_edge_minus``, follows the Y rebuilds
 in CMA. The RTL rebuilt Y at cycles 4,063, 4,243 and 4,439 (read from the
 adaptation status in a second run of the same capture), and the model made
 four rebuilds of its own between cycles 3,540 and 4,238. In windows of 4,096
-symbols the RTL's Y stays 2 to 6 dB below the model's from its last rebuild
-through RDE, and in DD the gap shrinks from 2.6 dB in the first window after
-LOCKED to about 0.2 dB at the end of the run. With the model made to rebuild
-at the RTL's three cycles instead of by its own test, its Y takes the same
-slow course, the Y gap over the compared span falls to 0.77 dB and X stays
-at 0.00 dB. The rest of the Y gap was not located. The CMA error of Y does
-not saturate and the output does not clip after the rebuild.
+symbols, each with its own genie, the RTL's Y stays 2 to 6 dB below the
+model's from its last rebuild through RDE, and in DD the gap shrinks from
+3.1 dB at LOCKED to 0.2 dB at the end of the run. With the model made to
+rebuild at the RTL's three cycles instead of by its own test, its Y takes
+the same slow course, the Y gap over the compared span falls to 0.77 dB and
+X stays at 0.00 dB. The rest of the Y gap was not located. The CMA error of
+Y does not saturate and the output does not clip after the rebuild.
+
+``top_interrupts``, whose Y read 1.59 dB before the change to four error
+slots, shows the same course the other way round. Both rebuilt Y once in CMA,
+the RTL at cycle 21,160 and the model at 21,620, and here the model's Y
+climbs slowly. In windows of 16,384 symbols it starts 13 dB below the RTL
+and lies within 0.06 dB of it from about cycle 29,000 on. The RTL's second rebuild follows
+the register write that ends the span.
 
 On ``top_singularity_rot04`` (0.58 dB on X) the RTL rebuilt Y once in CMA
 at cycle 3,143 and the model not at all, so the two carry the sources on
 opposite outputs and enter the fade with different taps. Neither rebuilt in
-the fade, where the test itself fails (a known issue of the test list).
-After the fade the RTL's X starts 1.16 dB below the model and closes to
-0.26 dB by the end of the run. On ``top_interrupts``, whose Y read 1.59 dB
-before the change to four error slots, the model now rebuilds Y in RDE at
-cycle 21,620 and recovers it blind until about cycle 28,500, after which
-both outputs agree within 0.06 dB. The model is therefore behind on Y over
-the whole span. The other runs beyond the bound (``top_reset_mid_traffic``,
-``top_singularity_rot055`` and ``top_singularity_rot06``, 0.10 to 0.19 dB)
-and the runs with the model behind were not examined.
+the fade, where the test itself fails (a known issue of the test list). In
+windows of 4,096 symbols after the fade the RTL's X starts 1.16 dB below the
+model and closes to 0.26 dB by the end of the run. The other runs beyond the
+bound (``top_reset_mid_traffic``, ``top_singularity_rot055`` and
+``top_singularity_rot06``, 0.10 to 0.19 dB) and the other runs with the
+model behind were not examined.
 
 No RTL defect was found in the MIMO filter or its adaptation. The model runs
 its own centring and singularity tests, so a rebuild that falls on another
