@@ -1118,10 +1118,12 @@ at cycle 3,143 and the model not at all, so the two carry the sources on
 opposite outputs and enter the fade with different taps. Neither rebuilt in
 the fade, where the test itself fails (a known issue of the test list). In
 windows of 4,096 symbols after the fade the RTL's X starts 1.16 dB below the
-model and closes to 0.26 dB by the end of the run. The other runs beyond the
-bound (``top_reset_mid_traffic``, ``top_singularity_rot055`` and
-``top_singularity_rot06``, 0.10 to 0.19 dB) and the other runs with the
-model behind were not examined.
+model and closes to 0.26 dB by the end of the run. ``top_reset_mid_traffic``
+(0.19 dB on Y) asserts i_rst_n in traffic, which restarts the RTL's taps from
+the start set while the model keeps its own, and its compared span holds
+only 10,600 symbols. The other runs beyond the bound
+(``top_singularity_rot055`` and ``top_singularity_rot06``, 0.10 to 0.14 dB)
+and the other runs with the model behind were not examined.
 
 No RTL defect was found in the MIMO filter or its adaptation. The model runs
 its own centring and singularity tests, so a rebuild that falls on another
