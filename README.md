@@ -120,7 +120,7 @@ The table lists the figures measured so far, each with the test (run by
 | Reset, LOS, soft reset and backpressure under traffic, then acquisition and decode | within the bound: `top_backpressure` 1.18e-4 (bound 1.14e-4 with its count allowance), `top_fifo_full` 5.5e-5, `top_los_tready_low` 9.6e-5, `top_soft_reset_tready` 6.9e-5, `top_soft_reset_mid` 9 errors of 19.6 allowed, `top_reset_mid_traffic_long` 70 of 81.9 over 40 superframes; `top_reset_mid_traffic` locks again after 100,400 symbols but misses its bound over its 4 superframes (known issue 3) | decode within the model bound | `top_backpressure`, `top_fifo_full`, `top_los_tready_low`, `top_soft_reset_tready`, `top_soft_reset_mid`, `top_reset_mid_traffic`, `top_reset_mid_traffic_long` |
 | RTL BER at the impairment corner against the model at BER 1e-2 | LOCKED after 115,520 symbols; 0.08 dB above the receiver's own chain in double precision at P = 16 (1e-2 at 12.35 dB) and 0.18 dB at the plus corner; 0.51 dB above the model's block equalizer (1e-2 at 11.92 dB; RTL 1.35e-2 at 11.92 dB and 8.92e-3 at 12.62 dB, so 1e-2 at 12.43 dB) and 0.55 dB at the plus corner (known issue 1); every gap read between measured points | within 0.25 dB | `make ber`, `make ber-plus` |
 | Model against genie-phase AWGN detection at BER 1e-2 (60,000 ps/nm, 40 ps, 3 GHz, 300 kHz, 200 ppm) | 0.51 dB with the model's block equalizer (model at 12.00 dB); 0.89 dB with the receiver's own adaptation in double precision at P = 16, LOCKED after 83,536 symbols; no lock at P = 128 (known issue 22) | within 1.0 dB | `model_ber_bisection`, `model_eq_corner_p16`, `model_eq_corner_p128` |
-| MIMO output against the receiver's adaptation in double precision on the RTL's own timing output, the model following the RTL's mode changes | before the change to four error slots, within 0.1 dB on 20 of 64 runs (63 top-level cases at P = 16 and the plus-edge corner at P = 128), among them `top_clean` 0.03 and 0.07 dB, `top_qpsk` and `top_rotation`; per case in the equalizer datasheet (known issue 24) | within 0.1 dB | `make eqgap` |
+| MIMO output against the receiver's adaptation in double precision on the RTL's own timing output, the model following the RTL's mode changes | within 0.1 dB on 48 of 65 runs (63 top-level cases at P = 16, the clean link and the plus-edge corner at P = 128), among them `top_clean` 0.00 and 0.00 dB at P = 16 and 0.02 and 0.08 dB at P = 128; largest gap 1.15 dB (`top_edge_minus` Y); per case in the equalizer datasheet (known issue 24) | within 0.1 dB | `make eqgap` |
 | Dispersion filter SQNR against a double-precision overlap-save, matched filter included, plus and minus 60,000 ps/nm with plus and minus 3 GHz | 51.4 to 51.5 dB, worst block 50.9 dB | at least 35 dB | `cdc_sqnr_pos_up`, `cdc_sqnr_pos_down`, `cdc_sqnr_neg_up`, `cdc_sqnr_neg_down` |
 | Same, P = 128, and commits under traffic | worst block 47.1 dB | at least 35 dB | `cdc_sqnr_p128`, `cdc_commit`, `cdc_commit_p128` |
 | Coefficient generation of a full bank, matched-filter gain included | 86 cycles at P = 16, 44 at P = 128 | within 8 blocks | `cdc_gen_p16`, `cdc_gen_p128` |
@@ -518,16 +518,19 @@ KNOWN tests are from the last `.ci/run`.
     P = 128 top-level ramp run was made.
 24. The MIMO output against the model equalizer on the RTL's own timing
     output, with the model following the RTL's mode changes (`make eqgap`,
-    bound 0.1 dB), measured before the change to four error slots and not
-    repeated since: within the bound on 20 of 64 runs, among them `top_clean`
-    (0.03 and 0.07 dB for X and Y), `top_qpsk` and `top_rotation`. Over it:
-    `top_interrupts` Y 1.59 dB (not located), `top_fifo_full`,
-    `top_acq_dgd_11p7` and the three soft-reset cases, whose reset restarts
-    the RTL's taps where the model's do not. On `top_edge_mixed_a`,
-    `top_edge_plus`, `top_ratio_1p5`, `top_backpressure` and several
-    singularity cases the model equalizer is below the RTL, and 20 cases do
-    not lock (equalizer datasheet, gap table). No RTL defect was found in the
-    MIMO filter or its adaptation, and the gaps that were located came from
-    the comparison (a model started before the RTL's adaptation and a DD
-    decision at the nearest point where the specification uses the ring
-    threshold).
+    bound 0.1 dB), is within the bound on 48 of 65 runs, among them
+    `top_clean` at P = 16 and P = 128. It is over the bound on 5:
+    `top_edge_minus` Y 1.15 dB, `top_singularity_rot04` X 0.58 dB,
+    `top_reset_mid_traffic`, `top_singularity_rot055` and
+    `top_singularity_rot06` (0.10 to 0.19 dB). The two largest follow Y
+    rebuilds that the RTL and the model make at different cycles or on one
+    side only, because the model runs its own singularity test; with the
+    model rebuilding at the RTL's cycles the `top_edge_minus` gap falls to
+    0.77 dB, and the rest was not located. The comparison does not yet follow
+    the RTL's rebuilds. The model lies below the RTL on 8 runs, among them
+    `top_interrupts`, where the model's Y converges slowly after its own
+    rebuild, and 4 runs give no figure (`top_bringup` and `top_edge_plus` at
+    P = 128 do not lock, `top_reset_access` carries no traffic and
+    `top_acq_corner_plus` decodes too few symbols after its LOS window). No
+    RTL defect was found in the MIMO filter or its adaptation (equalizer
+    datasheet, gap table).
