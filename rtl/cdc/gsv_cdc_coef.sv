@@ -41,7 +41,12 @@ module gsv_cdc_coef
   localparam int COUNT_W = $clog2(INIT_CYCLES + 1);
   localparam bit USE_RAM = FFT_T >= 32;
 
+  localparam int LOW_W = PHASE_W / 2;
+  localparam int HIGH_W = PHASE_W - LOW_W;
+
   typedef logic [PHASE_W-1:0] phase_t;
+  typedef logic [LOW_W-1:0] low_t;
+  typedef logic [HIGH_W-1:0] high_t;
 
   typedef enum logic [2:0] {
     GEN_IDLE,
@@ -211,20 +216,47 @@ module gsv_cdc_coef
   // ---------------------------------------------------------------------------
   // Per-lane second-order recurrence over the rows
   // ---------------------------------------------------------------------------
-  phase_t [FFT_W-1:0] lane_phase_r;
-  phase_t [FFT_W-1:0] lane_delta_r;
-  logic               load;
+  // Both accumulators are split into a low and a high part with the carry
+  // registered between them, to keep each add short. The low parts run one row
+  // ahead (the load already adds the first step into them), so the high part of
+  // the phase holds the row being looked up and the index needs nothing else.
+  logic [FFT_W-1:0][ LOW_W-1:0] phase_low_r;
+  logic [FFT_W-1:0][HIGH_W-1:0] phase_high_r;
+  logic [FFT_W-1:0]             phase_carry_r;
+  logic [FFT_W-1:0][ LOW_W-1:0] delta_low_r;
+  logic [FFT_W-1:0][HIGH_W-1:0] delta_high_r;
+  logic [FFT_W-1:0]             delta_carry_r;
+  logic                         load_r;
+  logic                         lane_step;
 
-  assign load = (state_r == GEN_INIT) && (count_r == COUNT_W'(INIT_CYCLES - 1));
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) load_r <= 1'b0;
+    else load_r <= (state_r == GEN_INIT) && (count_r == COUNT_W'(INIT_CYCLES - 2));
+  end
+
+  assign lane_step = load_r || row_step;
 
   always_ff @(posedge i_clk) begin
     for (int k2 = 0; k2 < FFT_W; k2++) begin
-      if (load) begin
-        lane_phase_r[k2] <= phase_start[(k2+FFT_W/2)%FFT_W];
-        lane_delta_r[k2] <= slope_r[(k2+FFT_W/2)%FFT_W];
+      int   source;
+      low_t phase_base;
+      low_t delta_base;
+      source     = (k2 + FFT_W / 2) % FFT_W;
+      phase_base = load_r ? phase_start[source][LOW_W-1:0] : phase_low_r[k2];
+      delta_base = load_r ? slope_r[source][LOW_W-1:0] : delta_low_r[k2];
+
+      if (lane_step) begin
+        {phase_carry_r[k2], phase_low_r[k2]} <= (LOW_W + 1)'(phase_base) + delta_base;
+        {delta_carry_r[k2], delta_low_r[k2]} <= (LOW_W + 1)'(delta_base) + step_double_r[LOW_W-1:0];
+      end
+
+      if (load_r) begin
+        phase_high_r[k2] <= phase_start[source][PHASE_W-1:LOW_W];
+        delta_high_r[k2] <= slope_r[source][PHASE_W-1:LOW_W];
       end else if (row_step) begin
-        lane_phase_r[k2] <= lane_phase_r[k2] + lane_delta_r[k2];
-        lane_delta_r[k2] <= lane_delta_r[k2] + step_double_r;
+        phase_high_r[k2] <= phase_high_r[k2] + delta_high_r[k2] + HIGH_W'(phase_carry_r[k2]);
+        delta_high_r[k2] <= delta_high_r[k2] + step_double_r[PHASE_W-1:LOW_W]
+                          + HIGH_W'(delta_carry_r[k2]);
       end
     end
   end
@@ -243,9 +275,9 @@ module gsv_cdc_coef
 
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < GROUP_LANES; i++) begin
-      phase_t phase;
-      phase = lane_phase_r[int'(group_r)*GROUP_LANES+i];
-      index_r[i] <= phase[PHASE_W-1-:INDEX_W] + INDEX_W'(phase[PHASE_W-INDEX_W-1])
+      high_t phase;
+      phase = phase_high_r[int'(group_r)*GROUP_LANES+i];
+      index_r[i] <= phase[HIGH_W-1-:INDEX_W] + INDEX_W'(phase[HIGH_W-INDEX_W-1])
                   + {row_r[1:0], {(INDEX_W - 2) {1'b0}}};
     end
     index_group_r  <= group_r;
@@ -455,5 +487,9 @@ module gsv_cdc_coef
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_gen_start |-> state_r == GEN_IDLE);
   a_bank_within_budget :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(busy_cycles_r) <= BUDGET);
+
+  if (HIGH_W <= INDEX_W) begin : g_high_size
+    $error("the high phase part must hold the table index and its rounding bit");
+  end
 
 endmodule
