@@ -252,6 +252,16 @@ cycle at P = 16 and two groups of 256 lanes at P = 128. The rounding of c D
 bounds the phase error to 2^-15 turn at the band edge, and the table index to
 2^-13 turn.
 
+Each lane keeps phi and delta in two parts of 18 bits, with the carry out of
+the low part registered, so no add of the recurrence is wider than 18 bits.
+The low parts run one row ahead of the high parts. The load writes the start
+values into the high parts and the start values plus one step into the low
+parts, and at every row the high parts add their own operands and the carry
+of the row before. The high part of phi therefore holds the row being looked
+up, and the index and its rounding bit (the upper 13 bits of phi) are read
+from it alone. The phases equal those of a 36-bit recurrence bit for bit, and
+the split adds no cycle to the generation.
+
 The lookups of eight lanes form one module (``gsv_cdc_coef_lookup``), which
 registers the two table values of each lane. The quarter-wave table of 1,025
 entries is read there through four banks of 256 entries (4,096 bits each)
@@ -541,23 +551,23 @@ it, and the unit is unchanged.
 7.10 Limitations
 ================
 
-* The generator adds 36-bit phases, wider than the 32-bit add of the pipeline
-  rule. Synthesis of the generator alone at P = 128 (``make synth`` on a unit
-  list holding only ``gsv_cdc_coef``, prefix sums as black boxes) meets
-  3.0 ns at the slow corner by the layout estimate with 1 ps to spare, and
-  its worst paths end in that add. The gain products of section 7.5.2 finish
-  1.31 to 1.40 ns into the cycle by the same estimate, and the gain stage
-  adds 3.0 % of cells (1,638,042 against 1,590,928) and 2.9 % of area
-  (223,444 against 217,126 um2) to the generator. The worst unrepaired path
-  (-1,239 ps, -927 ps before the gain stage) ends at the sine table lookup.
-  With the banked table and the lookup modules the same run gives 1,669,020
-  cells and misses 3.0 ns by 26 ps by the layout estimate, in the 36-bit add
-  of the lane recurrence, which synthesis builds as a ripple chain. The
-  unchanged RTL gave +0.7 ps on the same day, so the recurrence has no margin
-  either way. The worst unrepaired path, at the lookup, improves to -706 ps.
-  With the lookup modules as black boxes the generator's own run misses by
-  91 ps on the same add. The add has to be split before the generator can be
-  signed off at P = 128.
+* The start values of the generator are formed with 36-bit adds (the rounding
+  of the step, the offset, the inputs of the two prefix sums and the prefix
+  sums themselves), wider than the 32-bit add of the pipeline rule. The lane
+  recurrence is split into 18-bit parts (section 7.5.2). Synthesis of the
+  generator alone at P = 128 (``make synth`` on a unit list holding only
+  ``gsv_cdc_coef``, prefix sums as black boxes) meets 3.0 ns at the slow
+  corner by the layout estimate with 56 ps to spare (1,673,344 cells,
+  225,453 um2). Its latest path is the 36-bit subtraction that forms the
+  input of the start-phase prefix sum, followed by the table index into the
+  lookup (+90 ps), and no path of the lane recurrence is among the four
+  latest. The worst unrepaired path (-833 ps) ends at the sine table lookup.
+  Before the split the same run gave 1,669,020 cells and missed 3.0 ns by
+  26 ps in the 36-bit add of the recurrence, which synthesis built as a
+  ripple chain. In an earlier run the gain products of section 7.5.2 finished
+  1.31 to 1.40 ns into the cycle, and the gain stage added 3.0 % of cells
+  (1,638,042 against 1,590,928) and 2.9 % of area (223,444 against
+  217,126 um2) to the generator.
 * The SDF feedback loop holds a delay-line read, an 18-bit add with saturation
   and a mux in one cycle. At P = 16 the read comes from a register-file macro.
 * The output saturates when the compensated signal exceeds about 100 LSB RMS

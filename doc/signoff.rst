@@ -927,11 +927,11 @@ sum for the unit is 49,632 cells low. These runs were made alone on the
 current RTL and are not part of the pass of the table.
 
 The coefficient generator, run alone at P = 128 after its sine table was
-banked and its lookups moved into modules of eight lanes, misses the clock by
+banked and its lookups moved into modules of eight lanes, missed the clock by
 26 ps by the estimate (1,669,020 cells), in the 36-bit add of its lane
-recurrence. The RTL before that change gave +0.7 ps in a run on the same day
-(1,638,042 cells). Section 7.10 gives the figures. A run at high effort was
-stopped when the shared machine ran short of memory.
+recurrence. With the recurrence split into 18-bit parts the same run meets
+the clock with 56 ps to spare (1,673,344 cells, 143 s and 4.3 GB, section
+15.9.4). Section 7.10 gives the figures.
 
 15.9.3 Worst paths
 ==================
@@ -969,7 +969,7 @@ because it shows where the buffer trees will be.
 15.9.4 Pipelined paths
 ======================
 
-Four paths were closer to the clock than the rest, or missed it, in the
+Five paths were closer to the clock than the rest, or missed it, in the
 estimate of an earlier run. Each was pipelined in the RTL, and the clock
 was left unchanged. The table gives the slack of each run before and after.
 
@@ -978,6 +978,8 @@ Run         Before (ps)   After (ps)   Change
 ==========  ============  ===========  ================================================
 cdc_coef    -17           +7           slope prefix output registered before the
                                        start-phase subtraction
+cdc_coef    -26           +56          lane recurrence split into 18-bit parts with
+                                       a registered carry
 fe_gsop     0             +3           rho and g loaded into one register copy per
                                        16 lanes
 fe_agc      +14           +2           gain loaded into one register copy per 16 lanes
@@ -1001,6 +1003,14 @@ subtraction. The slope is now registered inside the generator, which makes
 a bank generation one cycle longer (85 cycles at P = 16 and 43 at P = 128,
 section 7.5.2). The latest path of the run is now the doubled phase step to
 the per-lane slope recurrence.
+
+That recurrence later missed the clock by 26 ps in its 36-bit adds. The phase
+and the delta of each lane are now held in low and high parts of 18 bits with
+the carry registered between them, and the low parts run one row ahead, so
+the high part of the phase is ready for the table index in the same cycle as
+before. The generation time and the coefficients are unchanged
+(``cdc_gen_p16``, ``cdc_gen_p128``), and the run has 4,324 more cells. Its
+latest path is now the 36-bit subtraction ahead of the start-phase prefix sum.
 
 In the front end the Gram-Schmidt gain register drove the 256 Q products of a
 polarization through two inverters. Each polarization now holds one register
