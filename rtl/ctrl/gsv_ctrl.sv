@@ -36,7 +36,6 @@ module gsv_ctrl
     output logic        o_in_blk_start,
     output logic        o_in_set,
     input  sb_t         i_cdc_sb,
-    input  sb_t         i_tr_sb,
     input  logic        i_tail_set,
     input  logic        i_tail_valid,
 
@@ -270,6 +269,14 @@ module gsv_ctrl
   logic signed [DISP_W-1:0] gen_disp;
   logic        [      15:0] gen_scale;
   logic                     ramp_en;
+  sb_t                      det_sb;
+
+  // Tag of the timing detector window, for the handover to TIMING
+  always_comb begin
+    det_sb       = '0;
+    det_sb.valid = i_tr_status.det_valid;
+    det_sb.set   = i_tr_status.det_set;
+  end
 
   // A dispersion change is ramped only while the taps adapt in DD
   assign ramp_en = (o_adapt_ctrl.mode == ADAPT_DD) && !o_adapt_ctrl.hold;
@@ -295,7 +302,7 @@ module gsv_ctrl
       .o_in_blk_start(o_in_blk_start),
       .o_in_set      (in_set),
       .i_cdc_sb      (i_cdc_sb),
-      .i_tr_sb       (i_tr_sb),
+      .i_det_sb      (det_sb),
       .i_tail_set    (i_tail_set),
       .i_tail_valid  (i_tail_valid),
       .o_gen_start   (gen_start),

@@ -35,7 +35,7 @@ module gsv_ctrl_commit
     output logic                     o_in_blk_start,
     output logic                     o_in_set,
     input  sb_t                      i_cdc_sb,
-    input  sb_t                      i_tr_sb,
+    input  sb_t                      i_det_sb,
     input  logic                     i_tail_set,
     input  logic                     i_tail_valid,
     output logic                     o_gen_start,
@@ -358,21 +358,23 @@ module gsv_ctrl_commit
 
   assign done = in_flight_r && (tail_done || empty_done || cdc_done);
 
-  /* verilator lint_off UNUSEDSIGNAL */  // only tag and valid of the timing recovery output
-  logic tr_blk_unused;
+  /* verilator lint_off UNUSEDSIGNAL */  // only tag and valid of the detector window
+  logic det_blk_unused;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign tr_blk_unused = i_tr_sb.blk_start;
+  assign det_blk_unused = i_det_sb.blk_start;
 
-  // The sequencer moves on only once the new tag has also left timing
-  // recovery, so that the clock-frequency measurement of TIMING starts on
-  // compensated samples alone.
+  // The sequencer moves on only once the timing detector window holds the
+  // new set alone, so that the clock-frequency measurement of TIMING starts
+  // on compensated samples. At P = 128 the detector output trails the timing
+  // recovery output by about 16 beats, which is two of the five measured
+  // blocks.
   always_ff @(posedge i_clk) begin
     if (!flow_rst_n) begin
       tr_wait_r <= 1'b0;
     end else if (take) begin
       tr_wait_r <= src_seq_r;
-    end else if ((i_tr_sb.valid && (i_tr_sb.set == set_r)) || tail_done || empty_done) begin
+    end else if ((i_det_sb.valid && (i_det_sb.set == set_r)) || tail_done || empty_done) begin
       tr_wait_r <= 1'b0;
     end
   end

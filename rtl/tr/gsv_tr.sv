@@ -279,6 +279,47 @@ module gsv_tr
   );
 
   // ---------------------------------------------------------------------------
+  // Set tag of the detector window
+  // ---------------------------------------------------------------------------
+  // The sequencer starts the frequency measurement only once the detector
+  // window holds samples of the committed set alone. The tag of the output
+  // beat arrives earlier than that, by about half the detector latency.
+  logic [TED_DET_LAT-1:0] det_valid_pipe_r;
+  logic [TED_DET_LAT-1:0] det_set_pipe_r;
+  logic [    TED_WIN-1:0] win_set_r;
+  logic [    TED_WIN-1:0] win_full_r;
+  logic                   det_out_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) det_valid_pipe_r <= '0;
+    else det_valid_pipe_r <= {det_valid_pipe_r[TED_DET_LAT-2:0], int_valid};
+  end
+
+  always_ff @(posedge i_clk) begin
+    det_set_pipe_r <= {det_set_pipe_r[TED_DET_LAT-2:0], int_tag.set};
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      win_full_r <= '0;
+      det_out_r  <= 1'b0;
+    end else begin
+      det_out_r <= det_valid;
+      if (det_valid) begin
+        win_full_r[0] <= 1'b1;
+        for (int b = 1; b < TED_WIN; b++) win_full_r[b] <= win_full_r[b-1];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (det_valid) begin
+      win_set_r[0] <= det_set_pipe_r[TED_DET_LAT-1];
+      for (int b = 1; b < TED_WIN; b++) win_set_r[b] <= win_set_r[b-1];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Elastic stage
   // ---------------------------------------------------------------------------
   logic                     el_valid;
@@ -389,6 +430,8 @@ module gsv_tr
       o_status.delta       <= loop_delta;
       o_status.fill        <= 8'(el_fill);
       o_status.elastic_err <= el_err;
+      o_status.det_valid   <= det_out_r && win_full_r[TED_WIN-1];
+      o_status.det_set     <= win_set_r[TED_WIN-1];
     end
   end
 
@@ -409,6 +452,9 @@ module gsv_tr
   a_nco_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     u_nco.LATENCY == NCO_LAT && nco_valid == valid_pipe_r[NCO_LAT-1]);
+  a_det_tag_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    det_valid == det_valid_pipe_r[TED_DET_LAT-1]);
   a_start_with_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sb.blk_start |-> o_sb.valid);
   a_tag_moves_at_start :

@@ -26,6 +26,8 @@ package gsv_tr_pkg;
     logic signed [DELTA_W-1:0] delta;
     logic [7:0]                fill;         // elastic fill, samples
     logic                      elastic_err;  // pulse, fill out of range
+    logic                      det_valid;    // pulse, a detector output over a full window
+    logic                      det_set;      // set tag of the oldest beat in that window
   } tr_status_t;
 
   // ---------------------------------------------------------------------------

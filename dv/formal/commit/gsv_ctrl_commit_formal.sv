@@ -90,7 +90,7 @@ module gsv_ctrl_commit_formal
       .o_in_blk_start(in_blk_start),
       .o_in_set      (in_set),
       .i_cdc_sb      (cdc_sb),
-      .i_tr_sb       (tail_sb),
+      .i_det_sb      (tail_sb),
       .i_tail_set    (tail_set),
       .i_tail_valid  (tail_valid),
       .o_gen_start   (gen_start),

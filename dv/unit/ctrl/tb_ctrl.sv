@@ -165,6 +165,7 @@ module tb_ctrl
   logic          [     SCAN_W-1:0] scan_rdata;
   tr_ctrl_t                        tr_ctrl;
   tr_status_t                      tr_status;
+  tr_status_t                      tr_status_dut;
   adapt_ctrl_t                     adapt_ctrl;
   adapt_status_t                   adapt_status;
   foe_ctrl_t                       foe_ctrl;
@@ -205,7 +206,6 @@ module tb_ctrl
       .o_in_blk_start(blk_start),
       .o_in_set      (in_set),
       .i_cdc_sb      (cdc_sb),
-      .i_tr_sb       (tr_sb),
       .i_tail_set    (tail_set),
       .i_tail_valid  (tail_valid),
       .o_fe_ctrl     (fe_ctrl),
@@ -215,7 +215,7 @@ module tb_ctrl
       .o_scan_raddr  (scan_raddr),
       .i_scan_rdata  (scan_rdata),
       .o_tr_ctrl     (tr_ctrl),
-      .i_tr_status   (tr_status),
+      .i_tr_status   (tr_status_dut),
       .o_adapt_ctrl  (adapt_ctrl),
       .i_adapt_status(adapt_status),
       .o_foe_ctrl    (foe_ctrl),
@@ -382,6 +382,13 @@ module tb_ctrl
   assign tr_sb.set        = line_tag[tr_lat-1];
   assign tr_sb.blk_start  = line_blk[tr_lat-1];
   assign tr_sb.valid      = line_real[tr_lat-1];
+
+  // the tag line at tr_lat stands for the timing detector window
+  always_comb begin
+    tr_status_dut           = tr_status;
+    tr_status_dut.det_valid = tr_sb.valid;
+    tr_status_dut.det_set   = tr_sb.set;
+  end
 
   function automatic bit bank_in_use(bit which);
     logic [MAX_LAT-1:0] tags;
@@ -1331,9 +1338,9 @@ module tb_ctrl
     check_drain_at_cdc(1'b0, 1'b0);
     check(!tail_real(1'b0), "tail reached before the sequencer commit ended");
     clear_commit_irq();
-    expect_state(S_SCAN, "before the new tag left timing recovery");
+    expect_state(S_SCAN, "before the new tag filled the timing detector window");
     while (!(tr_sb.valid && tr_sb.set == 1'b0)) @(negedge clk);
-    wait_state(S_TIMING, 20, "after the new tag left timing recovery");
+    wait_state(S_TIMING, 20, "after the new tag filled the timing detector window");
 
     // the next software commit is taken only once the tail has the new tag
     w = random_set();
