@@ -67,3 +67,24 @@ bind gsv_top tb_mode_probe u_probe_mode (
     .i_rst_n(i_rst_n),
     .i_ctrl (adapt_ctrl)
 );
+
+bind gsv_top tb_tr_input_probe #(
+    .P(P)
+) u_probe_tr_input (
+    .i_clk   (i_clk),
+    .i_rst_n (dp_rst_n),
+    .i_sb    (cdc_sb),
+    .i_x     (cdc_x),
+    .i_y     (cdc_y),
+    .i_ctrl  (tr_ctrl),
+    .i_status(tr_status)
+);
+
+bind gsv_top tb_freq_window #(
+    .P(P)
+) u_freq_window (
+    .i_clk  (i_clk),
+    .i_rst_n(dp_rst_n),
+    .i_sb   (cdc_sb),
+    .i_ctrl (tr_ctrl)
+);
