@@ -58,7 +58,7 @@ before. The table lists them.
 =======  ============================================================================================
 Stage    Criterion
 =======  ============================================================================================
-SCAN     scan_done has arrived and the sequencer commit has completed and left timing recovery
+SCAN     scan_done has arrived and the sequencer commit has completed and filled the timing detector window
 TIMING   freq_done has arrived and timing recovery reports locked
 CMA      in the RDE part, RDE_UPDATES adaptation updates in a row with error_power at most RDE_THRESH
 FREQ     a residual window whose n estimates (n at least 1) have magnitudes summing to at most n x FREQ_TOL
@@ -294,10 +294,11 @@ two cycles after scan_done until the next scan or ``i_rst_n``.
 In SCAN the sequencer then requests its own commit, built from the active set
 with only the dispersion replaced, and waits for it to complete. The commit
 completes when its first valid beat leaves the compensator, as the section on
-parameter sets states. The sequencer also waits until a valid beat with the
-new tag has left timing recovery, so that the clock-frequency measurement of
-TIMING starts on compensated samples alone, without waiting for the rest of
-the datapath to drain. The commit made by software
+parameter sets states. The sequencer also waits until the detector window of
+timing recovery holds beats of the new tag alone (det_set, timing datasheet,
+section 8.8), so that the clock-frequency measurement of TIMING starts on
+compensated samples alone, without waiting for the rest of the datapath to
+drain. The commit made by software
 after reset completes during the scan, when its first block leaves the
 compensator, because the scan keeps every beat after the compensator invalid.
 Software
@@ -356,16 +357,20 @@ The first row is the time from reset, or from the end of the ADC gap that
 caused LOS, to SCAN entry. Apart from top_acq_corner_plus and
 top_acq_clean_p128, the runs were made with the former FREQ timeout of 24
 blocks, which none of them came near, since their FREQ stages ended within
-4 blocks. The first table gives P = 16 from reset.
+4 blocks. The top_clean and top_clean_p128 columns were measured again after
+the handover to TIMING was made to wait for the timing detector window
+(section 5.5), which lengthens the SCAN state by 24 cycles at P = 16 and 20
+at P = 128. The other columns are from before that change. The first table
+gives P = 16 from reset.
 
 ==========================  =========  =========  =============  =============  ================  ================  ===================
 Stage                       Allowance  top_clean  top_edge_plus  top_ratio_1p5  top_acq_dgd_11p7  top_acq_dgd_35p2  top_acq_corner_plus
 ==========================  =========  =========  =============  =============  ================  ================  ===================
 Reset to SCAN                          24         24             24             24                24                24
-Scan and dispersion commit  1,728      1,744      1,744          1,744          1,744             1,744             1,744
-Timing                      1,280      608        608            608            608               608               608
-CMA then RDE                4,096      2,648      3,700          2,648          2,676             5,748             5,208
-Frequency and phase         768        488        460            488            460               460               2,280
+Scan and dispersion commit  1,728      1,768      1,744          1,744          1,744             1,744             1,744
+Timing                      1,280      612        608            608            608               608               608
+CMA then RDE                4,096      2,616      3,700          2,648          2,676             5,748             5,208
+Frequency and phase         768        492        460            488            460               460               2,280
 Frame lock                  2,056      196        232            36             200               164               3,932
 DD                          2,560      604        872            604            600               1,116             1,344
 Total, cycles               12,608     6,312      7,640          6,152          6,312             9,864             15,140
@@ -390,21 +395,21 @@ Total, symbols              201,728    126,656           101,376           123,5
 ==========================  =========  ================  ================  ===================
 
 The last table gives P = 128, with top_acq_clean_p128 from reset and from
-the end of LOS.
+the end of LOS, all three measured after the change to the handover.
 
 ==========================  =========  ==============  ==================  ==================
 Stage                       Allowance  top_clean_p128  top_acq_clean_p128  top_acq_clean_p128
                                                        from reset          from LOS
 ==========================  =========  ==============  ==================  ==================
-Reset or LOS end to SCAN               24              24                  24
-Scan and dispersion commit  384        400             400                 404
-Timing                      160        156             156                 156
-CMA then RDE                512        444             444                 412
-Frequency and phase         96         64              64                  56
-Frame lock                  257        32              32                  36
-DD                          320        156             156                 152
-Total, cycles               1,849      1,276           1,276               1,240
-Total, symbols              236,672    163,328         163,328             158,720
+Reset or LOS end to SCAN               24              24                  20
+Scan and dispersion commit  384        420             420                 428
+Timing                      160        160             160                 156
+CMA then RDE                512        440             568                 412
+Frequency and phase         96         68              68                  56
+Frame lock                  257        28              32                  32
+DD                          320        152             152                 156
+Total, cycles               1,849      1,292           1,424               1,260
+Total, symbols              236,672    165,376         182,272             161,280
 ==========================  =========  ==============  ==================  ==================
 
 Every total is within the budget of 2^18 symbols. The longest is
@@ -412,8 +417,9 @@ top_acq_corner_plus from reset with 242,240 symbols, 19,904 under the
 budget, whose first attempt spends 32 blocks in FREQ and 3,932 cycles in
 FRAME (K = 64, N = 256, the longest superframe). CMA overruns its
 allowance in top_acq_dgd_35p2 and top_acq_corner_plus from reset (by
-1,652 and 1,112 cycles) and in top_acq_dgd_11p7 after LOS (by 180 cycles),
-where the equalizer took longer to leave CMA. Only top_clean,
+1,652 and 1,112 cycles), in top_acq_dgd_11p7 after LOS (by 180 cycles) and
+in top_acq_clean_p128 from reset (by 56 cycles), where the equalizer took
+longer to leave CMA. Only top_clean,
 top_clean_p128 and top_acq_clean_p128 passed their BER checks.
 top_edge_plus decodes at 2.19e-2 against the model's 1.0e-2,
 top_acq_corner_plus at 2.28e-2 against 1.04e-2, top_ratio_1p5 at 4.9e-4
@@ -423,10 +429,11 @@ first loss in the MIMO unit in each of them. In top_acq_dgd_35p2 most
 errors fall in the two superframes after the first LOCKED, while the X
 output of the equalizer is still converging.
 
-The scan and commit exceed their allowance by 16 cycles at both sizes. The
-table gives the parts at P = 16 from an earlier trace of the sequencer, the
-commit path and the scan in top_backpressure (seed 1), whose SCAN state then
-lasted 1,748 cycles. The transform cores and the peak search have since
+The scan and commit exceed their allowance by 40 cycles at P = 16 and 36 at
+P = 128. The table gives the parts at P = 16 from an earlier trace of the
+sequencer, the commit path and the scan in top_backpressure (seed 1), whose
+SCAN state then lasted 1,748 cycles, with the last row measured again in
+top_clean. The transform cores and the peak search have since
 become a few cycles shorter.
 
 =================================================================  ======
@@ -439,7 +446,7 @@ Scan result to the start of coefficient generation                 5
 Coefficient generation                                             85
 Wait for the next input block boundary                             39
 Compensator, from the boundary to its first beat of the new set    280
-Timing recovery, to its first beat of the new set, and handover    16
+Timing detector window to the new set alone, and handover          40
 =================================================================  ======
 
 The scan flag travels with the block from the compensator input, because

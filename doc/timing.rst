@@ -477,7 +477,19 @@ locked             1      loop locked (section 8.6.2)
 delta              24     loop frequency, 2^-24 sample per sample
 fill               8      elastic fill in samples, 0 to 4
 elastic_err        1      pulse, beat with an illegal sample count
+det_valid          1      pulse, a detector output over a full window
+det_set            1      set tag of the oldest beat in that window
 =================  =====  ===========================================================
+
+The set tag of every beat travels beside the interpolator and the detector,
+so det_set changes only once the whole detector window of WIN beats holds
+beats of the new set. The sequencer ends a dispersion commit on it before it
+raises FREQ_EST (control datasheet, section 5.5). The tag of the output beat
+was used before and is not enough. At P = 128 FREQ_EST then came 17 cycles
+after the first beat of the new set entered the unit, while the detector
+output that holds a beat follows it by 1 + DET_AGE cycles (34 at P = 128, and
+38 at P = 16 with the rest of the window). The first two of the five measured
+blocks then held samples of the previous set, as described in section 8.11.
 
 8.9 Block boundaries
 ====================
@@ -650,6 +662,29 @@ symbols (preloads 2.7 ppm, 5 ppm and 0.1 ppm off), and in seed 15 the wander
 was 1.32 times that of the model timing. A preload over more blocks has not
 been built into the reset values, because each block costs 1,024 symbols of
 the budget.
+
+At the top level at P = 128 the sequencer used to raise FREQ_EST 17 cycles
+after the first beat of the scanned dispersion entered the unit, so the first
+two of the five measured blocks held samples of the set before the scan
+(section 8.8). On top_acq_corner_minus and top_edge_plus the preload was then
+39 and 29 ppm off. The trim block of section 8.6.1 stays within half a sample
+only up to 27 ppm (0.5 T/2 over the 18,688 samples of T), so the loop settled
+about 50 ppm off the clock with LOCKED toggling, and CMA then timed out. The
+unit test links start FREQ_EST on a stream that has been compensated from its
+first beat, which is why they did not show it. Once the sequencer waited for
+det_set, FREQ_EST came 39 cycles after that beat, the preloads were 1.4 and
+6.6 ppm off, and the loop locked 172 and 157 cycles after FREQ_EST (22,016
+and 20,096 symbols) and stayed within 2 ppm of the clock. The check of
+top_freq_window_p128 holds the sequencer to this.
+
+The measurement itself remains the weak point at this corner. The unit was
+run again on the compensator output recorded at the top of
+top_acq_corner_minus, with FREQ_EST moved over 165 cycles after the new set
+was in the window. The preloads were 0.1 to 33 ppm off, and from 33 ppm the
+loop did not pull in. A block FFT estimate of the tone determinant over the
+same five blocks gave errors of 1 to 27 ppm, so the spread comes from the
+link (phase noise and 40 ps of DGD at 12 dB) and not from the unit. These
+figures were computed once and are not part of the test suite.
 
 On the 16 dB link of top_los_tready_low at P = 128 the preload after a reset
 was 4.6 ppm off, and the second lock took 21,120 symbols, and 20,096 symbols
