@@ -677,6 +677,32 @@ det_set, FREQ_EST came 39 cycles after that beat, the preloads were 1.4 and
 and 20,096 symbols) and stayed within 2 ppm of the clock. The check of
 top_freq_window_p128 holds the sequencer to this.
 
+With timing locked, none of the three P = 128 corner cases locks within the
+budget, and the loss now lies in the equalizer. The stage error tool
+(dv/tb/stage_error.py) was run on each of them once, after CMA, outside the
+suite. The table gives the output SNR against the transmitted symbols with a
+genie phase, for X and Y, over the cycles named. The block equalizer of the
+model on the timing output of the RTL is within 0.3 dB of the model chain,
+and the receiver's adaptation, run in double precision on the same output
+with the mode changes of the RTL, is as far below as the RTL itself.
+
+======================  ===========  ==============  ==================  ===============  ==============
+Case, P = 128           Cycles       Model chain     Block equalizer on  Adaptation on    MIMO output of
+                                                     the RTL timing      the RTL timing   the RTL
+======================  ===========  ==============  ==================  ===============  ==============
+top_acq_corner_minus    1,100-1,630  12.1 dB (Y)     11.9, 11.9 dB       -6.0, -2.5 dB    -1.8 dB (Y)
+top_acq_corner_plus     1,492-2,050  11.7, 11.5 dB   11.5, 11.5 dB       8.4, 7.7 dB      8.4, 5.3 dB
+top_edge_plus           1,364-1,750  11.8, 11.8 dB   11.6, 11.6 dB       2.2, 4.8 dB      5.7, 3.7 dB
+======================  ===========  ==============  ==================  ===============  ==============
+
+In the same windows the timing output wandered by 0.078 to 0.084 T/2 against
+0.068 to 0.074 T/2 for the model timing, within 1.15 times of it. The
+minus corner times out in CMA, the plus corner spends 888 cycles in CMA and
+reaches DD at cycle 1,804, and the plus edge spends 760 cycles in CMA and
+times out in FREQ, against a CMA allowance of 512 cycles. The equalizer
+datasheet (section 9.9) gives the error slots at P = 128, with which the
+model does not acquire the impairment corner either.
+
 The measurement itself remains the weak point at this corner. The unit was
 run again on the compensator output recorded at the top of
 top_acq_corner_minus, with FREQ_EST moved over 165 cycles after the new set
