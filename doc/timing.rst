@@ -669,13 +669,14 @@ two of the five measured blocks held samples of the set before the scan
 (section 8.8). On top_acq_corner_minus and top_edge_plus the preload was then
 39 and 29 ppm off. The trim block of section 8.6.1 stays within half a sample
 only up to 27 ppm (0.5 T/2 over the 18,688 samples of T), so the loop settled
-about 50 ppm off the clock with LOCKED toggling, and CMA then timed out. The
-unit test links start FREQ_EST on a stream that has been compensated from its
-first beat, which is why they did not show it. Once the sequencer waited for
-det_set, FREQ_EST came 39 cycles after that beat, the preloads were 1.4 and
-6.6 ppm off, and the loop locked 172 and 157 cycles after FREQ_EST (22,016
-and 20,096 symbols) and stayed within 2 ppm of the clock. The check of
-top_freq_window_p128 holds the sequencer to this.
+about 50 ppm off the clock with LOCKED toggling, and acquisition timed out in
+CMA on the corner and in FREQ on the edge. The unit test links start FREQ_EST
+on a stream that has been compensated from its first beat, which is why they
+did not show it. Once the sequencer waited for det_set, FREQ_EST came 39
+cycles after that beat, the preloads were 1.4 and 6.6 ppm off, and the loop
+locked 172 and 157 cycles after FREQ_EST (22,016 and 20,096 symbols) and
+stayed within 2 ppm of the clock. The check of top_freq_window_p128 holds the
+sequencer to this.
 
 With timing locked, none of the three P = 128 corner cases locks within the
 budget, and the loss now lies in the equalizer. The stage error tool
