@@ -466,6 +466,13 @@ tb_stream_probe       bound into ``gsv_top`` on the outputs of timing recovery, 
                       filter, the frequency estimator, the carrier-phase estimator and
                       frame sync; with the plusarg PROBE_STREAMS it writes the count and
                       the symbols of every valid beat
+tb_tr_input_probe     bound on the input of timing recovery; with PROBE_STREAMS it writes
+                      every cycle after reset in the stimulus format of the unit
+                      testbench, and the loop controls and status beside it
+tb_freq_window        bound on the same input; with the plusarg FREQ_WINDOW_CHECK it fails
+                      a FREQ_EST raised within 24 + clog2(2P + 1) + (WIN - 1) cycles of the
+                      last set change of a valid beat there, the detector age of the
+                      timing datasheet (section 8.6)
 tb_bfm_selftest       BFMs against a small APB responder, an independent file reader and a
                       superframe source with random TVALID
 ====================  ====================================================================
@@ -1063,6 +1070,15 @@ a failing GATE line fails the regression.
      - KNOWN, LOCKED after 146,944 symbols from reset, then the run reached
        the simulator's wall-clock limit of 30 minutes on a loaded machine, so
        LOS is not measured
+   * - top_freq_window_p128
+     - top_clean at P = 128 with tb_freq_window on, so that FREQ_EST must wait
+       until the timing detector window holds the scanned dispersion alone,
+       then decode
+     - 34 cycles after the set change at the timing input, 2^18 symbols,
+       model bound
+     - GATE, FREQ_EST 39 cycles after the change, LOCKED after 165,376
+       symbols; with the handover on the timing output tag it came after 17
+       cycles and the check failed
    * - top_backpressure
      - random TREADY at 92 percent, every drop followed by a disc beat
      - model bound
