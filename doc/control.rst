@@ -58,7 +58,7 @@ before. The table lists them.
 =======  ============================================================================================
 Stage    Criterion
 =======  ============================================================================================
-SCAN     scan_done has arrived and the sequencer commit has completed and filled the timing detector window
+SCAN     scan_done has arrived and the sequencer commit has completed and reached timing recovery (section 5.5)
 TIMING   freq_done has arrived and timing recovery reports locked
 CMA      in the RDE part, RDE_UPDATES adaptation updates in a row with error_power at most RDE_THRESH
 FREQ     a residual window whose n estimates (n at least 1) have magnitudes summing to at most n x FREQ_TOL
@@ -294,11 +294,14 @@ two cycles after scan_done until the next scan or ``i_rst_n``.
 In SCAN the sequencer then requests its own commit, built from the active set
 with only the dispersion replaced, and waits for it to complete. The commit
 completes when its first valid beat leaves the compensator, as the section on
-parameter sets states. The sequencer also waits until the detector window of
-timing recovery holds beats of the new tag alone (det_set, timing datasheet,
-section 8.8), so that the clock-frequency measurement of TIMING starts on
+parameter sets states. The sequencer also waits until the new tag has reached
+timing recovery, so that the clock-frequency measurement of TIMING starts on
 compensated samples alone, without waiting for the rest of the datapath to
-drain. The commit made by software
+drain. From P = 64 up it waits until the detector window holds beats of the
+new tag alone (det_set, timing datasheet, section 8.8), because there the
+output beat leads that window by a block or more. At P = 16 it waits for the
+first valid beat of the new tag at the timing output, which leads the window
+by a quarter of a block and made no measurable difference to the preload. The commit made by software
 after reset completes during the scan, when its first block leaves the
 compensator, because the scan keeps every beat after the compensator invalid.
 Software
@@ -357,20 +360,19 @@ The first row is the time from reset, or from the end of the ADC gap that
 caused LOS, to SCAN entry. Apart from top_acq_corner_plus and
 top_acq_clean_p128, the runs were made with the former FREQ timeout of 24
 blocks, which none of them came near, since their FREQ stages ended within
-4 blocks. The top_clean and top_clean_p128 columns were measured again after
-the handover to TIMING was made to wait for the timing detector window
-(section 5.5), which lengthens the SCAN state by 24 cycles at P = 16 and 20
-at P = 128. The other columns are from before that change. The first table
-gives P = 16 from reset.
+4 blocks. The P = 128 columns were measured after the handover to TIMING was
+made to wait for the timing detector window from P = 64 up (section 5.5),
+which lengthens the SCAN state by 20 cycles at P = 128. The first table gives
+P = 16 from reset.
 
 ==========================  =========  =========  =============  =============  ================  ================  ===================
 Stage                       Allowance  top_clean  top_edge_plus  top_ratio_1p5  top_acq_dgd_11p7  top_acq_dgd_35p2  top_acq_corner_plus
 ==========================  =========  =========  =============  =============  ================  ================  ===================
 Reset to SCAN                          24         24             24             24                24                24
-Scan and dispersion commit  1,728      1,768      1,744          1,744          1,744             1,744             1,744
-Timing                      1,280      612        608            608            608               608               608
-CMA then RDE                4,096      2,616      3,700          2,648          2,676             5,748             5,208
-Frequency and phase         768        492        460            488            460               460               2,280
+Scan and dispersion commit  1,728      1,744      1,744          1,744          1,744             1,744             1,744
+Timing                      1,280      608        608            608            608               608               608
+CMA then RDE                4,096      2,648      3,700          2,648          2,676             5,748             5,208
+Frequency and phase         768        488        460            488            460               460               2,280
 Frame lock                  2,056      196        232            36             200               164               3,932
 DD                          2,560      604        872            604            600               1,116             1,344
 Total, cycles               12,608     6,312      7,640          6,152          6,312             9,864             15,140
@@ -429,11 +431,10 @@ first loss in the MIMO unit in each of them. In top_acq_dgd_35p2 most
 errors fall in the two superframes after the first LOCKED, while the X
 output of the equalizer is still converging.
 
-The scan and commit exceed their allowance by 40 cycles at P = 16 and 36 at
-P = 128. The table gives the parts at P = 16 from an earlier trace of the
-sequencer, the commit path and the scan in top_backpressure (seed 1), whose
-SCAN state then lasted 1,748 cycles, with the last row measured again in
-top_clean. The transform cores and the peak search have since
+The scan and commit exceed their allowance by 16 cycles at P = 16 and 36 at
+P = 128. The table gives the parts at P = 16 from a trace of the sequencer,
+the commit path and the scan in top_backpressure (seed 1), whose SCAN state
+then lasted 1,748 cycles. The transform cores and the peak search have since
 become a few cycles shorter.
 
 =================================================================  ======
@@ -446,7 +447,7 @@ Scan result to the start of coefficient generation                 5
 Coefficient generation                                             85
 Wait for the next input block boundary                             39
 Compensator, from the boundary to its first beat of the new set    280
-Timing detector window to the new set alone, and handover          40
+Timing recovery, to its first beat of the new set, and handover    16
 =================================================================  ======
 
 The scan flag travels with the block from the compensator input, because

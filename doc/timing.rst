@@ -363,7 +363,7 @@ At P = 128 the margin is 3 to 6 beats, so a loop that misses its first
 two lock blocks exceeds the budget. With a random 10 % of idle input cycles
 (tr_gaps, tr_gaps_p128) the loop locked after 9,648 and 19,968 symbols,
 counted in input beats. On the link of the minus edge through the model
-channel the preload at P = 128 is 14 ppm off and lock takes 32,128 symbols
+channel the loop at P = 128 locks after 19,968 symbols
 (tr_link_edge_minus_p128, section 8.11).
 
 8.6.2 Lock
@@ -483,9 +483,9 @@ det_set            1      set tag of the oldest beat in that window
 
 The set tag of every beat travels beside the interpolator and the detector,
 so det_set changes only once the whole detector window of WIN beats holds
-beats of the new set. The sequencer ends a dispersion commit on it before it
-raises FREQ_EST (control datasheet, section 5.5). The tag of the output beat
-was used before and is not enough. At P = 128 FREQ_EST then came 17 cycles
+beats of the new set. From P = 64 up the sequencer ends a dispersion commit
+on it before it raises FREQ_EST (control datasheet, section 5.5). The tag of
+the output beat, which the sequencer takes at P = 16, is not enough there. At P = 128 FREQ_EST then came 17 cycles
 after the first beat of the new set entered the unit, while the detector
 output that holds a beat follows it by 1 + DET_AGE cycles (34 at P = 128, and
 38 at P = 16 with the rest of the window). The first two of the five measured
@@ -593,7 +593,7 @@ tr_link_edge_minus             link of top_edge_minus through the model channel,
                                times that of the model timing on the same input, model
                                receiver SNR on the unit output within 0.25 dB of the
                                same receiver on the model timing
-tr_link_edge_minus_p128        the same at P = 128 (known issue, section 8.11)             19,968 symbols, wander 0.060 T/2
+tr_link_edge_minus_p128        the same at P = 128 (section 8.11)                          19,968 symbols, wander 0.060 T/2
                                                                                            (model 0.062), 11.41 and 11.39 dB
                                                                                            (model timing 11.44 and 11.42 dB)
 tr_link_16db                   link of top_los_tready_low through the model channel (20    9,744 symbols, wander 0.034 T/2

@@ -36,6 +36,7 @@ module gsv_ctrl
     output logic        o_in_blk_start,
     output logic        o_in_set,
     input  sb_t         i_cdc_sb,
+    input  sb_t         i_tr_sb,
     input  logic        i_tail_set,
     input  logic        i_tail_valid,
 
@@ -271,11 +272,20 @@ module gsv_ctrl
   logic                     ramp_en;
   sb_t                      det_sb;
 
-  // Tag of the timing detector window, for the handover to TIMING
+  // Tag that ends the handover to TIMING. From P = 64 up the timing output
+  // leads the detector window by a block or more, so the handover waits for
+  // the window. At P = 16 the lead is a quarter of a block, which made no
+  // measurable difference to the frequency preload, and the output tag serves.
+  localparam bit HANDOVER_ON_WINDOW = (P >= 64);
+
   always_comb begin
-    det_sb       = '0;
-    det_sb.valid = i_tr_status.det_valid;
-    det_sb.set   = i_tr_status.det_set;
+    if (HANDOVER_ON_WINDOW) begin
+      det_sb       = '0;
+      det_sb.valid = i_tr_status.det_valid;
+      det_sb.set   = i_tr_status.det_set;
+    end else begin
+      det_sb = i_tr_sb;
+    end
   end
 
   // A dispersion change is ramped only while the taps adapt in DD

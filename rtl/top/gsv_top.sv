@@ -114,6 +114,7 @@ module gsv_top
       .o_in_blk_start(in_blk_start),
       .o_in_set      (in_set),
       .i_cdc_sb      (cdc_sb),
+      .i_tr_sb       (tr_sb),
       .i_tail_set    (tail_set),
       .i_tail_valid  (tail_valid),
       .o_fe_ctrl     (fe_ctrl),
