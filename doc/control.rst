@@ -58,7 +58,7 @@ before. The table lists them.
 =======  ============================================================================================
 Stage    Criterion
 =======  ============================================================================================
-SCAN     scan_done has arrived and the sequencer commit has completed and left timing recovery
+SCAN     scan_done has arrived and the sequencer commit has completed and reached timing recovery (section 5.5)
 TIMING   freq_done has arrived and timing recovery reports locked
 CMA      in the RDE part, RDE_UPDATES adaptation updates in a row with error_power at most RDE_THRESH
 FREQ     a residual window whose n estimates (n at least 1) have magnitudes summing to at most n x FREQ_TOL
@@ -309,10 +309,14 @@ two cycles after scan_done until the next scan or ``i_rst_n``.
 In SCAN the sequencer then requests its own commit, built from the active set
 with only the dispersion replaced, and waits for it to complete. The commit
 completes when its first valid beat leaves the compensator, as the section on
-parameter sets states. The sequencer also waits until a valid beat with the
-new tag has left timing recovery, so that the clock-frequency measurement of
-TIMING starts on compensated samples alone, without waiting for the rest of
-the datapath to drain. The commit made by software
+parameter sets states. The sequencer also waits until the new tag has reached
+timing recovery, so that the clock-frequency measurement of TIMING starts on
+compensated samples alone, without waiting for the rest of the datapath to
+drain. From P = 64 up it waits until the detector window holds beats of the
+new tag alone (det_set, timing datasheet, section 8.8), because there the
+output beat leads that window by a block or more. At P = 16 it waits for the
+first valid beat of the new tag at the timing output, which leads the window
+by a quarter of a block and made no measurable difference to the preload. The commit made by software
 after reset completes during the scan, when its first block leaves the
 compensator, because the scan keeps every beat after the compensator invalid.
 Software
@@ -372,7 +376,10 @@ caused LOS, to SCAN entry. The columns of top_edge_plus and
 top_acq_corner_plus were measured with four error slots per beat at P = 16.
 Apart from these and top_acq_clean_p128, the runs were made with the former
 FREQ timeout of 24 blocks, which none of them came near, since their FREQ
-stages ended within 4 blocks. The first table gives P = 16 from reset.
+stages ended within 4 blocks. The P = 128 columns were measured after the
+handover to TIMING was made to wait for the timing detector window from
+P = 64 up (section 5.5), which lengthens the SCAN state by 20 cycles at
+P = 128. The first table gives P = 16 from reset.
 
 ==========================  =========  =========  =============  =============  ================  ================  ===================
 Stage                       Allowance  top_clean  top_edge_plus  top_ratio_1p5  top_acq_dgd_11p7  top_acq_dgd_35p2  top_acq_corner_plus
@@ -406,21 +413,21 @@ Total, symbols              201,728    126,656           101,376           123,5
 ==========================  =========  ================  ================  ===================
 
 The last table gives P = 128, with top_acq_clean_p128 from reset and from
-the end of LOS.
+the end of LOS, all three measured after the change to the handover.
 
 ==========================  =========  ==============  ==================  ==================
 Stage                       Allowance  top_clean_p128  top_acq_clean_p128  top_acq_clean_p128
                                                        from reset          from LOS
 ==========================  =========  ==============  ==================  ==================
-Reset or LOS end to SCAN               24              24                  24
-Scan and dispersion commit  384        400             400                 404
-Timing                      160        156             156                 156
-CMA then RDE                512        444             444                 412
-Frequency and phase         96         64              64                  56
-Frame lock                  257        32              32                  36
-DD                          320        156             156                 152
-Total, cycles               1,849      1,276           1,276               1,240
-Total, symbols              236,672    163,328         163,328             158,720
+Reset or LOS end to SCAN               24              24                  20
+Scan and dispersion commit  384        420             420                 428
+Timing                      160        160             160                 156
+CMA then RDE                512        440             568                 412
+Frequency and phase         96         68              68                  56
+Frame lock                  257        28              32                  32
+DD                          320        152             152                 156
+Total, cycles               1,849      1,292           1,424               1,260
+Total, symbols              236,672    165,376         182,272             161,280
 ==========================  =========  ==============  ==================  ==================
 
 The next table gives the other edge links at P = 16 from reset, with four
@@ -446,8 +453,9 @@ top_acq_dgd_35p2 from reset with 157,824 symbols. top_acq_corner_plus, which
 took 242,240 symbols before the error slots became one in 4 symbols, now
 passes FREQ 236 cycles after entry at its first attempt. CMA overruns its
 allowance in top_acq_dgd_35p2 and top_acq_corner_minus from reset (by 1,652
-and 1,132 cycles) and in top_acq_dgd_11p7 after LOS (by 180 cycles), where
-the equalizer took longer to leave CMA. The edge links decode at 1.34e-2 to
+and 1,132 cycles), in top_acq_dgd_11p7 after LOS (by 180 cycles) and in
+top_acq_clean_p128 from reset (by 56 cycles), where the equalizer took longer
+to leave CMA. The edge links decode at 1.34e-2 to
 1.42e-2 against bounds of 1.16e-2 to 1.23e-2, and top_edge_minus at 2.41e-2
 (section 5.2). top_ratio_1p5 decoded at 4.9e-4 against a bound of 2.2e-4,
 and top_acq_dgd_11p7 and _35p2 at 1.05e-3 and 2.97e-3 against about 1.5e-4,
@@ -456,10 +464,10 @@ first loss in the MIMO unit in each of these three. In top_acq_dgd_35p2
 most errors fell in the two superframes after the first LOCKED, while the
 X output of the equalizer was still converging.
 
-The scan and commit exceed their allowance by 16 cycles at both sizes. The
-table gives the parts at P = 16 from an earlier trace of the sequencer, the
-commit path and the scan in top_backpressure (seed 1), whose SCAN state then
-lasted 1,748 cycles. The transform cores and the peak search have since
+The scan and commit exceed their allowance by 16 cycles at P = 16 and 36 at
+P = 128. The table gives the parts at P = 16 from a trace of the sequencer,
+the commit path and the scan in top_backpressure (seed 1), whose SCAN state
+then lasted 1,748 cycles. The transform cores and the peak search have since
 become a few cycles shorter.
 
 =================================================================  ======

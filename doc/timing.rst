@@ -363,7 +363,7 @@ At P = 128 the margin is 3 to 6 beats, so a loop that misses its first
 two lock blocks exceeds the budget. With a random 10 % of idle input cycles
 (tr_gaps, tr_gaps_p128) the loop locked after 9,648 and 19,968 symbols,
 counted in input beats. On the link of the minus edge through the model
-channel the preload at P = 128 is 14 ppm off and lock takes 32,128 symbols
+channel the loop at P = 128 locks after 19,968 symbols
 (tr_link_edge_minus_p128, section 8.11).
 
 8.6.2 Lock
@@ -477,7 +477,19 @@ locked             1      loop locked (section 8.6.2)
 delta              24     loop frequency, 2^-24 sample per sample
 fill               8      elastic fill in samples, 0 to 4
 elastic_err        1      pulse, beat with an illegal sample count
+det_valid          1      pulse, a detector output over a full window
+det_set            1      set tag of the oldest beat in that window
 =================  =====  ===========================================================
+
+The set tag of every beat travels beside the interpolator and the detector,
+so det_set changes only once the whole detector window of WIN beats holds
+beats of the new set. From P = 64 up the sequencer ends a dispersion commit
+on it before it raises FREQ_EST (control datasheet, section 5.5). The tag of
+the output beat, which the sequencer takes at P = 16, is not enough there. At P = 128 FREQ_EST then came 17 cycles
+after the first beat of the new set entered the unit, while the detector
+output that holds a beat follows it by 1 + DET_AGE cycles (34 at P = 128, and
+38 at P = 16 with the rest of the window). The first two of the five measured
+blocks then held samples of the previous set, as described in section 8.11.
 
 8.9 Block boundaries
 ====================
@@ -581,7 +593,7 @@ tr_link_edge_minus             link of top_edge_minus through the model channel,
                                times that of the model timing on the same input, model
                                receiver SNR on the unit output within 0.25 dB of the
                                same receiver on the model timing
-tr_link_edge_minus_p128        the same at P = 128 (known issue, section 8.11)             19,968 symbols, wander 0.060 T/2
+tr_link_edge_minus_p128        the same at P = 128 (section 8.11)                          19,968 symbols, wander 0.060 T/2
                                                                                            (model 0.062), 11.41 and 11.39 dB
                                                                                            (model timing 11.44 and 11.42 dB)
 tr_link_16db                   link of top_los_tready_low through the model channel (20    9,744 symbols, wander 0.034 T/2
@@ -650,6 +662,56 @@ symbols (preloads 2.7 ppm, 5 ppm and 0.1 ppm off), and in seed 15 the wander
 was 1.32 times that of the model timing. A preload over more blocks has not
 been built into the reset values, because each block costs 1,024 symbols of
 the budget.
+
+At the top level at P = 128 the sequencer used to raise FREQ_EST 17 cycles
+after the first beat of the scanned dispersion entered the unit, so the first
+two of the five measured blocks held samples of the set before the scan
+(section 8.8). On top_acq_corner_minus and top_edge_plus the preload was then
+39 and 29 ppm off. The trim block of section 8.6.1 stays within half a sample
+only up to 27 ppm (0.5 T/2 over the 18,688 samples of T), so the loop settled
+about 50 ppm off the clock with LOCKED toggling, and acquisition timed out in
+CMA on the corner and in FREQ on the edge. The unit test links start FREQ_EST
+on a stream that has been compensated from its first beat, which is why they
+did not show it. Once the sequencer waited for det_set, FREQ_EST came 39
+cycles after that beat, the preloads were 1.4 and 6.6 ppm off, and the loop
+locked 172 and 157 cycles after FREQ_EST (22,016 and 20,096 symbols) and
+stayed within 2 ppm of the clock. The check of top_freq_window_p128 holds the
+sequencer to this.
+
+With timing locked, none of the three P = 128 corner cases locks within the
+budget, and the loss now lies in the equalizer. The stage error tool
+(dv/tb/stage_error.py) was run on each of them once, after CMA, outside the
+suite. The table gives the output SNR against the transmitted symbols with a
+genie phase, for X and Y, over the cycles named. The block equalizer of the
+model on the timing output of the RTL is within 0.3 dB of the model chain,
+and the receiver's adaptation, run in double precision on the same output
+with the mode changes of the RTL, is as far below as the RTL itself.
+
+======================  ===========  ==============  ==================  ===============  ==============
+Case, P = 128           Cycles       Model chain     Block equalizer on  Adaptation on    MIMO output of
+                                                     the RTL timing      the RTL timing   the RTL
+======================  ===========  ==============  ==================  ===============  ==============
+top_acq_corner_minus    1,100-1,630  12.1 dB (Y)     11.9, 11.9 dB       -6.0, -2.5 dB    -1.8 dB (Y)
+top_acq_corner_plus     1,492-2,050  11.7, 11.5 dB   11.5, 11.5 dB       8.4, 7.7 dB      8.4, 5.3 dB
+top_edge_plus           1,364-1,750  11.8, 11.8 dB   11.6, 11.6 dB       2.2, 4.8 dB      5.7, 3.7 dB
+======================  ===========  ==============  ==================  ===============  ==============
+
+In the same windows the timing output wandered by 0.078 to 0.084 T/2 against
+0.068 to 0.074 T/2 for the model timing, within 1.15 times of it. The
+minus corner times out in CMA, the plus corner spends 888 cycles in CMA and
+reaches DD at cycle 1,804, and the plus edge spends 760 cycles in CMA and
+times out in FREQ, against a CMA allowance of 512 cycles. The equalizer
+datasheet (section 9.9) gives the error slots at P = 128, with which the
+model does not acquire the impairment corner either.
+
+The measurement itself remains the weak point at this corner. The unit was
+run again on the compensator output recorded at the top of
+top_acq_corner_minus, with FREQ_EST moved over 165 cycles after the new set
+was in the window. The preloads were 0.1 to 33 ppm off, and from 33 ppm the
+loop did not pull in. A block FFT estimate of the tone determinant over the
+same five blocks gave errors of 1 to 27 ppm, so the spread comes from the
+link (phase noise and 40 ps of DGD at 12 dB) and not from the unit. These
+figures were computed once and are not part of the test suite.
 
 On the 16 dB link of top_los_tready_low at P = 128 the preload after a reset
 was 4.6 ppm off, and the second lock took 21,120 symbols, and 20,096 symbols

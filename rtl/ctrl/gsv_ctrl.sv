@@ -270,6 +270,23 @@ module gsv_ctrl
   logic signed [DISP_W-1:0] gen_disp;
   logic        [      15:0] gen_scale;
   logic                     ramp_en;
+  sb_t                      det_sb;
+
+  // Tag that ends the handover to TIMING. From P = 64 up the timing output
+  // leads the detector window by a block or more, so the handover waits for
+  // the window. At P = 16 the lead is a quarter of a block, which made no
+  // measurable difference to the frequency preload, and the output tag serves.
+  localparam bit HANDOVER_ON_WINDOW = (P >= 64);
+
+  always_comb begin
+    if (HANDOVER_ON_WINDOW) begin
+      det_sb       = '0;
+      det_sb.valid = i_tr_status.det_valid;
+      det_sb.set   = i_tr_status.det_set;
+    end else begin
+      det_sb = i_tr_sb;
+    end
+  end
 
   // A dispersion change is ramped only while the taps adapt in DD
   assign ramp_en = (o_adapt_ctrl.mode == ADAPT_DD) && !o_adapt_ctrl.hold;
@@ -295,7 +312,7 @@ module gsv_ctrl
       .o_in_blk_start(o_in_blk_start),
       .o_in_set      (in_set),
       .i_cdc_sb      (i_cdc_sb),
-      .i_tr_sb       (i_tr_sb),
+      .i_det_sb      (det_sb),
       .i_tail_set    (i_tail_set),
       .i_tail_valid  (i_tail_valid),
       .o_gen_start   (gen_start),
