@@ -109,8 +109,8 @@ The table lists the figures measured so far, each with the test (run by
 
 | Figure | Measured | Requirement | Measured by |
 |---|---|---|---|
-| Automatic acquisition from reset, clean link (ring 8QAM, ratio 2.0, 20 dB), symbols per polarization to LOCKED | 100,992 at P = 16, 163,328 at P = 128 | at most 262,144 | `top_clean`, `top_clean_p128` |
-| Acquisition at P = 128 from the end of LOS, clean link | 158,720 symbols (passes in the last two runs, KNOWN) | at most 262,144 | `top_acq_clean_p128` |
+| Automatic acquisition from reset, clean link (ring 8QAM, ratio 2.0, 20 dB), symbols per polarization to LOCKED | 100,992 at P = 16, 165,376 at P = 128 | at most 262,144 | `top_clean`, `top_clean_p128` |
+| Acquisition at P = 128 from reset and from the end of LOS, clean link | 182,272 and 161,280 symbols | at most 262,144 | `top_acq_clean_p128` |
 | Automatic acquisition and decode with a polarization rotation of 0.5 rad/us, 10,000 ps/nm, 10 ps, 500 MHz, 300 kHz, 50 ppm, 16 dB | LOCKED after 100,992 symbols, BER 4.0e-4 (model 5.2e-3) | within the model bound | `top_rotation` |
 | Polarization rotation that the receiver's adaptation in double precision tracks within 0.5 dB on that link at 16 dB | 0.5 rad/us at P = 16 (0.15 dB), not 1 rad/us (0.57 dB), so `top_rotation` runs at the tracked rate; no lock at P = 128 | stated in the equalizer datasheet, a top-level case at that rate | `model_rotation_p16`, `model_rotation_p128`, `top_rotation` |
 | Decode after automatic acquisition, clean link | no bit error in 483,840 bits at P = 16 and 508,032 at P = 128 (model: none) | within the model bound | `top_clean`, `top_clean_p128` |
@@ -124,9 +124,9 @@ The table lists the figures measured so far, each with the test (run by
 | Dispersion filter SQNR against a double-precision overlap-save, matched filter included, plus and minus 60,000 ps/nm with plus and minus 3 GHz | 51.4 to 51.5 dB, worst block 50.9 dB | at least 35 dB | `cdc_sqnr_pos_up`, `cdc_sqnr_pos_down`, `cdc_sqnr_neg_up`, `cdc_sqnr_neg_down` |
 | Same, P = 128, and commits under traffic | worst block 47.1 dB | at least 35 dB | `cdc_sqnr_p128`, `cdc_commit`, `cdc_commit_p128` |
 | Coefficient generation of a full bank, matched-filter gain included | 86 cycles at P = 16, 44 at P = 128 | within 8 blocks | `cdc_gen_p16`, `cdc_gen_p128` |
-| Scan and dispersion commit, cycles from SCAN to TIMING | 1,744 at P = 16, 400 at P = 128 | 1,728 and 384 (stage allowance) | `top_clean`, `top_clean_p128` |
+| Scan and dispersion commit, cycles from SCAN to TIMING | 1,744 at P = 16, 420 at P = 128 | 1,728 and 384 (stage allowance) | `top_clean`, `top_clean_p128` |
 | Frequency and phase stages, cycles | 488 at P = 16, 64 at P = 128 | 768 and 96 (stage allowance) | `top_clean`, `top_clean_p128` |
-| Acquisition time of every stage against its allowance, from reset and from the end of LOS, at P = 16 and P = 128 | at P = 16 the edge and corner links lock at the first attempt: 98,432 to 157,824 symbols from reset (edge links 100,928 to 140,736, `top_acq_corner_plus` 115,200), 101,376 to 126,656 from LOS (`top_acq_corner_plus` 123,520, `top_acq_corner_minus` 107,520); at P = 128 163,328 from reset and 158,720 from LOS on the clean link; per stage in the control datasheet | at most 262,144 in total | `top_clean`, `top_clean_p128`, `top_acq_clean_p128`, `top_acq_dgd_*`, `top_acq_corner_plus`, `top_acq_corner_minus`, `top_edge_*`, `top_ratio_1p5` |
+| Acquisition time of every stage against its allowance, from reset and from the end of LOS, at P = 16 and P = 128 | at P = 16 the edge and corner links lock at the first attempt: 98,432 to 157,824 symbols from reset (edge links 100,928 to 140,736, `top_acq_corner_plus` 115,200), 101,376 to 126,656 from LOS (`top_acq_corner_plus` 123,520, `top_acq_corner_minus` 107,520); at P = 128 165,376 and 182,272 from reset and 161,280 from LOS on the clean link; per stage in the control datasheet | at most 262,144 in total | `top_clean`, `top_clean_p128`, `top_acq_clean_p128`, `top_acq_dgd_*`, `top_acq_corner_plus`, `top_acq_corner_minus`, `top_edge_*`, `top_ratio_1p5` |
 | Timing lock from the clock-frequency measurement at 12 dB, plus and minus 200 ppm, DGD 11.7 and 35.2 ps at 45 degrees, with 137 ps/nm of residual dispersion at P = 128, and with 10 % idle input cycles | 9,648 to 9,744 symbols at P = 16, 19,712 to 20,096 at P = 128 | 20,480 (stage budget) | `tr_lock_*`, `tr_lock_residual_cd_p128`, `tr_gaps`, `tr_gaps_p128` |
 | Timing output on the links of the top-level cases through the model channel, and after LOS and a soft reset, against the model's timing loop on the same input | samples matched-filtered as the compensator does; edge-minus link: wander 0.061 T/2 (model 0.055); after LOS and reset within 0.15 dB of the model at P = 16 and 0.07 dB at P = 128, at P = 128, with the mu warp of the NCO, the wander after LOS is 0.021 T/2 against 1.25 times the model's 0.018, while after a soft reset it is 0.025 against 1.25 times 0.016, over its bound (known issue 5) | within the unit bounds | `tr_link_edge_minus`, `tr_link_los`, `tr_link_soft_reset`, `tr_link_los_p128`, `tr_link_soft_reset_p128` |
 | Short and long beats back to back through timing recovery, nothing lost or duplicated | 2 pairs of 15- and 17-symbol beats in 4,000 beats at P = 16, parity assertion on | occur and pass | `tr_chain_back_to_back` |
@@ -162,7 +162,9 @@ area, so a run that meets shows only a few picoseconds of estimate slack
 whatever its real margin. The worst paths are in the sign-off section of the
 datasheet. After the last changes to those units, these runs were repeated
 alone and meet the clock by the estimate: the coefficient generator with its
-matched-filter stage (+1 ps, 3 % more cells), the adaptation with its tap
+lane recurrence split into 18-bit parts with a registered carry (+56 ps,
+1,673,344 cells; before the split it missed by 26 ps in that 36-bit add),
+the adaptation with its tap
 accumulators and recovery (+2 ps) and its update stage (+7 ps), control with
 the dispersion ramp (+12.8 ps), timing recovery with its interpolator and detector split into modules and the mu warp in the NCO (every run +2 ps or more, the row below), frame sync with its bounded reads (+63 ps) and the MIMO filter split into its parts (+3 ps or more). The
 adaptation's gradient is synthesized by tap group, and at P = 128 its runs
@@ -309,21 +311,35 @@ found by a test or by reading, with its reason. Tests marked KNOWN in the
 `tests.txt` lists run in every regression without failing it. Figures of
 KNOWN tests are from the last `.ci/run`.
 
-1. Acquisition at the edges of the range is incomplete, and some corner links
-   that lock decode above the model bound. With four error slots per beat,
-   `top_acq_corner_minus` (139,136 symbols from reset, 107,520 from LOS),
-   `top_acq_dgd_11p7` and `top_acq_dgd_35p2` pass at P = 16. Still KNOWN:
-   `top_acq_corner_plus`, `top_edge_plus`, `top_edge_minus` and
-   `top_edge_mixed_a` and `_b`, with the MIMO output the first unit to depart
-   from the model (control datasheet, stop table, measured before the
-   error-slot change). `make ber` was run before that change: the corner
-   locked after 174,528 symbols and decoded at 3.27e-2 at the model's 1e-2
-   point of 11.92 dB, 1.74 dB from the model by extrapolation (1.53 dB at the
-   plus corner) against 0.25 dB; it was not repeated. At P = 128, which keeps
-   one error slot in 16 symbols, `top_acq_corner_plus_p128` stops in CMA, and
-   on `top_acq_corner_minus_p128` and `top_edge_plus_p128` timing recovery
-   ends about 50 ppm off the clock, where the timing unit alone on the same
-   links preloads within 3 to 22 ppm; the cause is not found.
+1. Decode at the edges of the range. At P = 16 every edge and corner link
+   locks at the first attempt from reset and after LOS, with no retry or
+   slip: `top_edge_plus`, `_mixed_a` and `_mixed_b` after 100,928 to 101,440
+   symbols, `top_edge_minus` after 140,736 and `top_acq_corner_plus` after
+   115,200 (123,520 from LOS). They decode at 1.34e-2 to 1.42e-2 against
+   bounds of 1.16e-2 to 1.23e-2 from the model's block equalizer, and
+   `top_edge_minus` at 2.41e-2, so these five stay KNOWN;
+   `top_acq_corner_minus` decodes alike and passes on the count allowance of
+   its 19,344 bits. The MIMO output is within 0.02 dB of the receiver's
+   adaptation in double precision on the same timing output, and the
+   receiver's own chain in double precision misses the same bounds
+   (1.25e-2 to 1.32e-2, `model_edge_links_p16`, KNOWN), because the block
+   equalizer takes the error of every symbol and has no matched filter. In
+   the same way `make ber` misses 0.25 dB against the block equalizer
+   (0.51 dB at the impairment corner, 0.55 dB at the plus corner) while the
+   RTL is 0.08 and 0.18 dB from the receiver's own chain in double precision,
+   whose 1e-2 point is 0.43 and 0.37 dB above the block equalizer's and 0.89
+   dB from genie-phase detection. On `top_edge_minus` late Y rebuilds in CMA
+   leave Y 3 to 4 dB below X at LOCKED, which passes because ERROR_POWER is
+   the mean of both outputs. At P = 128, `top_acq_corner_plus_p128`,
+   `top_acq_corner_minus_p128` and `top_edge_plus_p128` do not lock within
+   the budget. Timing now locks within 3 ppm of the clock on all three: the
+   earlier 50 ppm came from the handover to TIMING, which raised FREQ_EST
+   while the timing detector window still held samples of the set before the
+   scan (`top_freq_window_p128`, timing datasheet). The loss now lies in CMA
+   (760 to 888 cycles or a timeout, against 512). On the RTL's timing output
+   the model's block equalizer reaches 11.5 to 11.9 dB, while the receiver's
+   adaptation in double precision is as far below as the RTL (known issue
+   22).
 2. Ring ratios. `top_ratio_3p0` (466 errors, 531 allowed) and `top_ratio_1p5`
    (95 errors, 110 allowed) pass since the model chain estimates the carrier
    phase as the phase estimator does (ring-aware second stage, reset window
@@ -343,8 +359,10 @@ KNOWN tests are from the last `.ci/run`.
    the model equalizer) and the model itself makes three times its mean
    count. The same link over 40 superframes passes
    (`top_reset_mid_traffic_long`).
-4. Scan and dispersion commit take 1,744 cycles at P = 16 and 400 at
-   P = 128 against allowances of 1,728 and 384. The scan flag enters with the
+4. Scan and dispersion commit take 1,744 cycles at P = 16 and 420 at
+   P = 128 against allowances of 1,728 and 384. At P = 128 the handover to
+   TIMING waits for the timing detector window to hold the new set alone
+   (20 cycles). The scan flag enters with the
    block at the compensator input, so the first scanned block reaches the scan
    188 cycles after SCAN entry at P = 16. Taking the scanned blocks where their
    spectrum starts met the P = 16 allowance, but it changed the state from
