@@ -423,7 +423,11 @@ KNOWN tests are from the last `.ci/run`.
    cap), and a rerun was stopped at 4.5 GB after 70 s; the scan (220,000
    cells), the frequency estimator (159,000), the demapper (250,000) and the
    adaptation update (366,000) were not run. P = 4 does not elaborate because
-   the skew history exceeds a beat. The fast-corner library lacks the A-to-Y
+   the skew history exceeds a beat. The coefficient generator's start-value
+   pipeline (step rounding, offset, the subtraction ahead of the prefix sums
+   and the prefix sums themselves) still holds 36-bit adds in single stages,
+   past the rule of one 32-bit add per stage, although it meets the clock at
+   P = 128 (+56 ps). The fast-corner library lacks the A-to-Y
    arcs of XOR2x2 and XNOR2x2. The timing-recovery unit grew by 6.7 % in
    synthesis when its interpolator and detector were split, and the cause was
    not examined.
@@ -515,20 +519,22 @@ KNOWN tests are from the last `.ci/run`.
     datasheet does not say whether the determinant test must fire there), and
     the block equalizer of the model decodes the rotation link on only 11 of 30
     seeds.
-22. The model's equalizer is not yet the receiver's algorithm in the bounds.
-    The receiver's adaptation runs in the model in double precision. With one
-    error slot in 4 symbols at P = 16 it meets the 1.0 dB gate and the
-    acquisition bound there (`model_eq_corner_p16`: 0.89 dB, LOCKED after
-    83,536 symbols), but at P = 128, which keeps one slot in 16 symbols, it
-    reaches LOCKED at no SNR (`model_eq_corner_p128`, KNOWN): the CMA loop of
-    32 cycles is 4,096 symbols, and no step, update rate, DD compensation or
-    slot count found acquires (32 slots per beat did not reach FREQ); only a
-    loop of 13 cycles, which the pipeline does not have, locked in the model.
-    The top-level bounds and `model_ber_bisection` therefore still come from
-    the model's block equalizer, which takes the error of every symbol. With
-    RDE started at cycle 128 of `mimo_adapt_mixed_late` (KNOWN) one window of
-    the coupling check misses a mixed pair (crosstalk 0.69), so the error
-    power stays under RDE_THRESH for 64 updates in a row.
+22. The receiver's adaptation runs in the model in double precision with the
+    RTL's error slots, steps, modes, criteria, loop delays, centering,
+    singularity and rebuild rules. With one error slot in 4 symbols at
+    P = 16 it meets the 1.0 dB gate and the acquisition bound
+    (`model_eq_corner_p16`: 0.89 dB, LOCKED after 83,536 symbols), and
+    `make ber` reports the RTL against it. At P = 128, which keeps one slot in
+    16 symbols, it reaches LOCKED at no SNR (`model_eq_corner_p128`, KNOWN),
+    a miss carried after two rounds of attempts: the CMA loop of 32 cycles is
+    4,096 symbols, and no step, update rate, DD compensation or slot count
+    found acquires (32 slots per beat did not reach FREQ); only a loop of 13
+    cycles, which the pipeline does not have, locked in the model. The
+    top-level bounds and `model_ber_bisection` therefore still come from the
+    model's block equalizer, which takes the error of every symbol, at both
+    sizes. With RDE started at cycle 128 of `mimo_adapt_mixed_late` (KNOWN)
+    one window of the coupling check misses a mixed pair (crosstalk 0.69), so
+    the error power stays under RDE_THRESH for 64 updates in a row.
 23. The dispersion ramp cannot carry a change of 2,000 ps/nm on a fixed link:
     the test moves the compensator 2,000 ps/nm off the link, beyond the span of
     15 taps, and the channel model has no dispersion that changes with the
