@@ -50,7 +50,8 @@ test:
 # RTL BER against the model at BER 1e-2, impairment corner (outside test)
 # -----------------------------------------------------------------------------
 # The plus-corner sub-case runs after the impairment corner and reports its own
-# gap, but only the impairment corner sets the exit status.
+# gap, but only the impairment corner sets the exit status. Each corner also
+# reports its gap to the receiver's own chain at P = 16, which does not set it.
 ber:
 	@python3 dv/tb/run_top.py ber --seed 1; status=$$?; \
 	  $(MAKE) --no-print-directory ber-plus; exit $$status
@@ -71,8 +72,9 @@ fs-sweep:
 # -----------------------------------------------------------------------------
 # The SNR is the model's BER 1e-2 point of the corner as make ber measures it.
 # Each part acquires from reset and decodes its share. SLIP_RUN_COLLECT=1 reads
-# the parts of an earlier run again without simulating, and SLIP_RUN_PROBE=1
-# dumps the unit output streams of each part.
+# the parts of an earlier run again without simulating, SLIP_RUN_PROBE=1
+# dumps the unit output streams of each part, and SLIP_RUN_INJECT=1 adds slips
+# to each part's own decisions to show what the span finder reports.
 SLIP_RUN_SNR     ?= 11.92
 SLIP_RUN_SYMBOLS ?= 4000000
 SLIP_RUN_PARTS   ?= 40
@@ -82,16 +84,17 @@ SLIP_RUN_JOBS    ?= 2
 slip-run:
 	python3 dv/tb/run_top.py slip-run --seed $(SLIP_RUN_SEED) --snr $(SLIP_RUN_SNR) \
 	  --symbols $(SLIP_RUN_SYMBOLS) --parts $(SLIP_RUN_PARTS) -j $(SLIP_RUN_JOBS) $(if $(SLIP_RUN_COLLECT),--collect) \
-	  $(if $(SLIP_RUN_PROBE),--probe)
+	  $(if $(SLIP_RUN_PROBE),--probe) $(if $(SLIP_RUN_INJECT),--inject)
 
 # -----------------------------------------------------------------------------
 # MIMO output against the aligned model equalizer (outside test)
 # -----------------------------------------------------------------------------
-# Every top-level link case at P = 16, then the corner at P = 128 alone. The
-# P = 16 cases run two at a time, EQGAP_J sets another number, and an empty
-# list skips its size. EQGAP_SIM=0 analyses the runs already in build/.
+# Every top-level link case at P = 16, then the clean link and the corner at
+# P = 128, one at a time. The P = 16 cases run two at a time, EQGAP_J sets
+# another number, and an empty list skips its size. EQGAP_SIM=0 analyses the
+# runs already in build/.
 EQGAP_CASES ?= $(sort $(wildcard dv/tests/cases/top_*.json))
-EQGAP_P128  ?= dv/tests/cases/top_edge_plus.json
+EQGAP_P128  ?= dv/tests/cases/top_clean.json dv/tests/cases/top_edge_plus.json
 EQGAP_J     ?= 2
 EQGAP_SIM   ?= 1
 EQGAP_OPTS  := $(if $(filter 0,$(EQGAP_SIM)),--no-sim)

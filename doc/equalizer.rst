@@ -323,6 +323,11 @@ accumulators are read and restarted in the same cycle, so accumulation
 never pauses and every error is used. A block can end in every cycle, so
 acc_beats = 1 gives one update per beat with errors.
 
+The products, slot sums and accumulators of each filter are held by four
+modules of at most eight taps (``gsv_adapt_grad_taps``, taps 0 to 7, 8 to 15,
+16 to 23 and 24 to 30), so that each can be laid out alone. The parent keeps
+the input registers, the tap samples and the block beat.
+
 9.12.1 Tap accumulators
 -----------------------
 
@@ -798,7 +803,8 @@ gsv_mimo_fir           products and adder tree of one filter, real or imaginary 
 gsv_mimo_out           sum of two filters, rounding and saturation of one output
 gsv_adapt              error slots, windows, delay line, Y error line, error choice
 gsv_adapt_error        CMA and RDE errors, in the mode of each output
-gsv_adapt_grad         gradient products and block accumulators
+gsv_adapt_grad         input registers, tap samples and block beat of the gradient
+gsv_adapt_grad_taps    gradient products and block accumulators of eight taps
 gsv_adapt_power        normalized error power
 gsv_adapt_recover      blind recovery of a rebuilt Y output
 gsv_adapt_level        input level of the blind steps
@@ -811,39 +817,41 @@ gsv_adapt_rom_pkg      ring levels and error power scales per ratio
 
 The table lists the concurrent assertions at the end of the modules.
 
-=======================  =================  ====================================================
-Assertion                Module             Check
-=======================  =================  ====================================================
-a_offset_range           gsv_mimo           a loaded offset lies in -4 to +4
-a_count_range            gsv_mimo           a valid beat has P - 1, P or P + 1 symbols
-a_num_taps               gsv_mimo           the tap count of a valid beat is odd and at least 7
-a_err_below_count        gsv_mimo           no error mark at or above count at the input
-a_sb_known               gsv_mimo           the output sideband is never unknown
-a_out_err_below_count    gsv_mimo           no error mark at or above count at the output
-a_known_in_known_out     gsv_mimo_slice     known inputs give known outputs 10 cycles later
-a_sum_width              gsv_mimo_fir       the tree sum is wide enough not to wrap
-a_sum_range              gsv_mimo_out       the rounded sum stays within 21 bits
-a_fill_width             gsv_mimo_out       the reset fill count fits its counter
-a_row_tag                gsv_adapt          the delay-line row belongs to the error's beat
-a_dd_slot                gsv_adapt          a DD error sits on a stored error slot
-a_pow_sum                gsv_adapt_power    the running error-power sum equals its window
-a_err_count              gsv_adapt          at most ERR_SLOTS marks, all below count
-a_out_err_count          gsv_adapt          no returned error mark at or above count
-a_one_slot_each          gsv_adapt_error    at most ERR_SLOTS error marks per beat
-a_clear                  gsv_adapt_grad     a clear empties the accumulators
-a_beat_enabled           gsv_adapt_grad     a beat is counted only while enabled
-a_one_direction          gsv_adapt_center   never late and early at once, energy not negative
-a_energy_positive        gsv_adapt_sing     the energy input is not negative
-a_load_source            gsv_adapt_update   a load follows a change of the accumulators
-a_offset_range           gsv_adapt_update   the offset stays in -4 to +4
-a_no_rebuild_recovering  gsv_adapt_update   no rebuild while an output recovers
-a_fresh_after_mode       gsv_adapt_update   no update is added in the 8 cycles after a mode change
-a_recover_blind          gsv_adapt_recover  a recovering output adapts by CMA or RDE
-a_recover_start          gsv_adapt_recover  a recovery starts only with a rebuild
-a_level_block            gsv_adapt_level    the input level changes only after a block end
-a_scan_length            gsv_adapt_xcorr    the lag scan lasts nine cycles
-a_window_gap             gsv_adapt_xcorr    window ends are at least 13 cycles apart
-=======================  =================  ====================================================
+=======================  ===================  ====================================================
+Assertion                Module               Check
+=======================  ===================  ====================================================
+a_offset_range           gsv_mimo             a loaded offset lies in -4 to +4
+a_count_range            gsv_mimo             a valid beat has P - 1, P or P + 1 symbols
+a_num_taps               gsv_mimo             the tap count of a valid beat is odd and at least 7
+a_err_below_count        gsv_mimo             no error mark at or above count at the input
+a_sb_known               gsv_mimo             the output sideband is never unknown
+a_out_err_below_count    gsv_mimo             no error mark at or above count at the output
+a_known_in_known_out     gsv_mimo_slice       known inputs give known outputs 10 cycles later
+a_sum_width              gsv_mimo_fir         the tree sum is wide enough not to wrap
+a_sum_range              gsv_mimo_out         the rounded sum stays within 21 bits
+a_fill_width             gsv_mimo_out         the reset fill count fits its counter
+a_row_tag                gsv_adapt            the delay-line row belongs to the error's beat
+a_dd_slot                gsv_adapt            a DD error sits on a stored error slot
+a_pow_sum                gsv_adapt_power      the running error-power sum equals its window
+a_err_count              gsv_adapt            at most ERR_SLOTS marks, all below count
+a_out_err_count          gsv_adapt            no returned error mark at or above count
+a_one_slot_each          gsv_adapt_error      at most ERR_SLOTS error marks per beat
+a_clear                  gsv_adapt_grad       a clear empties the accumulators
+a_beat_enabled           gsv_adapt_grad       a beat is counted only while enabled
+a_clear                  gsv_adapt_grad_taps  a clear empties the accumulators of the group
+a_idle_slot_zero         gsv_adapt_grad_taps  an error slot without error gives zero products
+a_one_direction          gsv_adapt_center     never late and early at once, energy not negative
+a_energy_positive        gsv_adapt_sing       the energy input is not negative
+a_load_source            gsv_adapt_update     a load follows a change of the accumulators
+a_offset_range           gsv_adapt_update     the offset stays in -4 to +4
+a_no_rebuild_recovering  gsv_adapt_update     no rebuild while an output recovers
+a_fresh_after_mode       gsv_adapt_update     no update is added in the 8 cycles after a mode change
+a_recover_blind          gsv_adapt_recover    a recovering output adapts by CMA or RDE
+a_recover_start          gsv_adapt_recover    a recovery starts only with a rebuild
+a_level_block            gsv_adapt_level      the input level changes only after a block end
+a_scan_length            gsv_adapt_xcorr      the lag scan lasts nine cycles
+a_window_gap             gsv_adapt_xcorr      window ends are at least 13 cycles apart
+=======================  ===================  ====================================================
 
 9.17 Verification
 =================
@@ -1005,125 +1013,134 @@ sources. cma_step 8 separated them there (0.998 and 0.993, ring dispersion
 9.17.1 MIMO output against the model equalizer
 ----------------------------------------------
 
-The figures of this section were measured before the error slots became one
-in 4 symbols at P = 16 (section 9.9) and were not repeated after that change.
 The MIMO unit is compared with the model equalizer of the verification
 datasheet (section 15.2.1), which runs this adaptation in double precision
 on the RTL's own timing output and enters the RTL's adaptation modes at the
-same beats (section 15.4.4). The table gives the figures of ``make eqgap``
-at P = 16 and seed 1 on the top-level cases, and at P = 128 on the plus-edge
-corner. The gap is the genie SNR of the model minus that of the MIMO output,
-on X and Y, over the symbols from the RTL's first noise window on. A
-negative gap means that the model lies below the RTL, and a model more than
-0.1 dB below the RTL is no reference for the bound.
+same beats (section 15.4.4). The figures below were measured with
+``make eqgap`` at seed 1 on the design with four error slots per beat at
+P = 16 (section 9.9), on the 63 top-level cases at P = 16 and on the clean
+link and the plus-edge corner at P = 128. The gap is the genie SNR of the
+model minus that of the MIMO output, over the symbols from the RTL's first
+noise window or the end of its last marked window on. A negative gap means
+that the model lies below the RTL. The model has no lock of its own,
+because it follows the RTL's modes, so it counts as locked when its output
+aligns to the transmitted symbols.
 
-================================  ===  ==============  =====  ===================================
-Case                              P    Gap X, Y (dB)   Bound  Verdict
-================================  ===  ==============  =====  ===================================
-top_acq_clean                     16   0.00, 0.01      0.1    within the bound
-top_acq_corner_minus              16   -               0.1    RTL not locked
-top_acq_corner_plus               16   -               0.1    RTL not locked
-top_acq_dgd_11p7                  16   -5.58, 0.30     0.1    beyond the bound, model behind on X
-top_acq_dgd_35p2                  16   -0.23, -0.06    0.1    model behind the RTL on X
-top_backpressure                  16   -9.57, -13.59   0.1    model behind the RTL on X and Y
-top_ber                           16   -0.45, -5.88    0.1    model behind the RTL on X and Y
-top_ber_plus                      16   -0.08, 0.20     0.1    beyond the bound
-top_bringup                       16   -               0.1    RTL not locked
-top_clean                         16   0.03, 0.07      0.1    within the bound
-top_commit_b2b                    16   -0.21, 0.01     0.1    model behind the RTL on X
-top_commit_ramp_137               16   0.02, 0.01      0.1    within the bound
-top_commit_ramp_2000              16   -               0.1    RTL not locked
-top_commit_ramp_recommit          16   -               0.1    RTL not locked
-top_commit_ramp_recommit_link137  16   0.02, 0.01      0.1    within the bound
-top_commit_ramp_soft_reset        16   0.30, 0.18      0.1    beyond the bound
-top_commit_soft_reset             16   0.10, 1.70      0.1    beyond the bound
-top_commit_traffic                16   -0.01, 0.02     0.1    within the bound
-top_edge_minus                    16   -               0.1    RTL not locked
-top_edge_mixed_a                  16   -0.99, -0.36    0.1    model behind the RTL on X and Y
-top_edge_mixed_b                  16   0.04, 0.05      0.1    within the bound
-top_edge_plus                     16   -0.79, -0.24    0.1    model behind the RTL on X and Y
-top_estimates                     16   -0.02, -0.08    0.1    within the bound
-top_estimates_clean               16   0.03, 0.07      0.1    within the bound
-top_fifo_full                     16   -0.13, 0.11     0.1    beyond the bound, model behind on X
-top_interrupts                    16   -0.01, 1.59     0.1    beyond the bound
-top_los_tready_low                16   -0.08, 0.01     0.1    within the bound
-top_qpsk                          16   -0.02, 0.00     0.1    within the bound
-top_qpsk_collapse_16db            16   -0.01, -0.09    0.1    within the bound
-top_qpsk_switch                   16   -0.05, 0.03     0.1    within the bound
-top_ratio_1p5                     16   -0.31, -14.15   0.1    model behind the RTL on X and Y
-top_ratio_3p0                     16   -               0.1    RTL not locked
-top_reset_access                  16   -               0.1    no noise window
-top_reset_mid_traffic             16   -               0.1    RTL not locked
-top_rotation                      16   -0.06, 0.03     0.1    within the bound
-top_short_long                    16   -               0.1    RTL not locked
-top_short_long_drift              16   0.02, 0.04      0.1    within the bound
-top_short_long_off_wrap           16   0.01, -0.00     0.1    within the bound
-top_short_long_step               16   0.04, 0.01      0.1    within the bound
-top_short_long_wrap               16   0.03, 0.01      0.1    within the bound
-top_short_long_wrap_16db          16   -0.00, -0.01    0.1    within the bound
-top_singularity                   16   -               0.1    RTL not locked
-top_singularity_acq_rot02         16   -               0.1    RTL not locked
-top_singularity_acq_rot04         16   -               0.1    RTL not locked
-top_singularity_acq_rot055        16   -               0.1    RTL not locked
-top_singularity_acq_rot06         16   -               0.1    RTL not locked
-top_singularity_acq_s22           16   -14.83, -17.40  0.1    model behind the RTL on X and Y
-top_singularity_acq_s3            16   -               0.1    RTL not locked
-top_singularity_acq_s51           16   -0.15, -0.35    0.1    model behind the RTL on X and Y
-top_singularity_acq_s7            16   -               0.1    RTL not locked
-top_singularity_cma_fade_s22      16   -               0.1    RTL not locked
-top_singularity_cma_fade_s51      16   -6.33, -0.21    0.1    model behind the RTL on X and Y
-top_singularity_long_fade         16   -0.01, 0.03     0.1    within the bound
-top_singularity_rot02             16   -14.02, -0.13   0.1    model behind the RTL on X and Y
-top_singularity_rot04             16   -               0.1    RTL not locked
-top_singularity_rot055            16   -13.15, -1.05   0.1    model behind the RTL on X and Y
-top_singularity_rot06             16   -               0.1    RTL not locked
-top_singularity_seed51            16   0.06, -0.13     0.1    model behind the RTL on Y
-top_singularity_track_rot055      16   -               0.1    RTL not locked
-top_slip_at_pilot                 16   0.02, 0.01      0.1    within the bound
-top_slip_at_pilot_minus           16   0.05, -0.63     0.1    model behind the RTL on Y
-top_soft_reset_mid                16   0.66, 1.48      0.1    beyond the bound
-top_soft_reset_tready             16   -8.05, -1.65    0.1    model behind the RTL on X and Y
-top_edge_plus                     128  -               0.1    RTL not locked
-================================  ===  ==============  =====  ===================================
+The MIMO output is within the bound on 48 of the 65 runs, among them
+``top_clean`` (0.00 and 0.00 dB at P = 16, 0.02 and 0.08 dB at P = 128).
+It is beyond the bound on 5 runs, the model lies more than 0.1 dB below the
+RTL on 8, and 4 runs give no figure. The table lists every run.
 
-The gaps of 0.22 to 1.13 dB measured before the tap accumulators of section
-9.12.1 do not recur. On this tree two departures of the comparison, not of
-the RTL, remained. The model used to start CMA at the first beat of the
-timing output, about 730 cycles before the RTL leaves ADAPT_OFF, and then
-ran its own mode sequence. On ``top_fifo_full`` that head start alone read 0.26 and 0.45 dB.
-The model also took the nearest constellation point as its DD decision,
-while section 9.11 chooses the ring at the ring tracker's threshold. On
-``top_rotation`` the gap fell from 0.02 and 0.15 dB to -0.06 and 0.03 dB
-once the model followed the ring rule. Note that the ring rule costs about
-0.1 dB of output SNR against the nearest point on that link (model
-equalizer with the RTL's carrier phase, 14.8 and 14.9 dB against 14.7 and
-14.75 dB). Fed with the RTL's carrier phase instead of its own, the model
-kept the same gap (0.02 and 0.14 dB), so the phase estimator is not a
-source of it.
+================================  ===  ==============  ======  ======  =====  ======================
+Case                              P    Gap X, Y (dB)   RTL     Model   Bound  Verdict
+                                                       locked  locked  (dB)
+================================  ===  ==============  ======  ======  =====  ======================
+top_acq_clean                     16   0.00, -0.01     yes     yes     0.1    within the bound
+top_acq_corner_minus              16   -0.08, -0.14    yes     yes     0.1    model behind the RTL
+top_acq_corner_plus               16   -               yes     -       0.1    no figure, short span
+top_acq_dgd_11p7                  16   -0.01, 0.00     yes     yes     0.1    within the bound
+top_acq_dgd_35p2                  16   0.03, 0.03      yes     yes     0.1    within the bound
+top_backpressure                  16   -0.01, -0.01    yes     yes     0.1    within the bound
+top_ber                           16   -0.07, 0.04     yes     yes     0.1    within the bound
+top_ber_plus                      16   -0.05, -0.04    yes     yes     0.1    within the bound
+top_bringup                       16   -               no      -       0.1    no figure
+top_clean                         16   0.00, 0.00      yes     yes     0.1    within the bound
+top_commit_b2b                    16   0.01, 0.01      yes     yes     0.1    within the bound
+top_commit_ramp_137               16   0.01, 0.01      yes     yes     0.1    within the bound
+top_commit_ramp_2000              16   -7.49, -7.32    yes     yes     0.1    model behind the RTL
+top_commit_ramp_recommit          16   -4.53, -0.00    yes     yes     0.1    model behind the RTL
+top_commit_ramp_recommit_link137  16   0.01, 0.01      yes     yes     0.1    within the bound
+top_commit_ramp_soft_reset        16   0.00, -0.01     yes     yes     0.1    within the bound
+top_commit_soft_reset             16   -0.00, 0.00     yes     yes     0.1    within the bound
+top_commit_traffic                16   -0.00, 0.01     yes     yes     0.1    within the bound
+top_edge_minus                    16   0.00, 1.15      yes     yes     0.1    beyond the bound
+top_edge_mixed_a                  16   0.00, 0.00      yes     yes     0.1    within the bound
+top_edge_mixed_b                  16   0.02, -0.01     yes     yes     0.1    within the bound
+top_edge_plus                     16   -0.02, 0.00     yes     yes     0.1    within the bound
+top_estimates                     16   -0.02, -0.00    yes     yes     0.1    within the bound
+top_estimates_clean               16   0.00, 0.00      yes     yes     0.1    within the bound
+top_fifo_full                     16   0.01, -0.00     yes     yes     0.1    within the bound
+top_interrupts                    16   -0.01, -4.94    yes     yes     0.1    model behind the RTL
+top_los_tready_low                16   -0.00, 0.02     yes     yes     0.1    within the bound
+top_qpsk                          16   -0.01, -0.00    yes     yes     0.1    within the bound
+top_qpsk_collapse_16db            16   -0.00, -0.00    yes     yes     0.1    within the bound
+top_qpsk_switch                   16   0.00, 0.00      yes     yes     0.1    within the bound
+top_ratio_1p5                     16   0.02, -0.45     yes     yes     0.1    model behind the RTL
+top_ratio_3p0                     16   -0.00, 0.02     yes     yes     0.1    within the bound
+top_reset_access                  16   -               no      -       0.1    no figure, no traffic
+top_reset_mid_traffic             16   0.02, 0.19      yes     yes     0.1    beyond the bound
+top_rotation                      16   -0.00, 0.01     yes     yes     0.1    within the bound
+top_short_long                    16   -0.00, -0.16    yes     yes     0.1    model behind the RTL
+top_short_long_drift              16   -0.00, -0.00    yes     yes     0.1    within the bound
+top_short_long_off_wrap           16   0.01, 0.01      yes     yes     0.1    within the bound
+top_short_long_step               16   0.01, 0.00      yes     yes     0.1    within the bound
+top_short_long_wrap               16   -0.01, -0.01    yes     yes     0.1    within the bound
+top_short_long_wrap_16db          16   0.00, -0.00     yes     yes     0.1    within the bound
+top_singularity                   16   -15.70, -20.22  yes     yes     0.1    model behind the RTL
+top_singularity_acq_rot02         16   0.03, -2.94     yes     yes     0.1    model behind the RTL
+top_singularity_acq_rot04         16   0.04, 0.01      yes     yes     0.1    within the bound
+top_singularity_acq_rot055        16   -0.00, 0.04     yes     yes     0.1    within the bound
+top_singularity_acq_rot06         16   0.02, -0.04     yes     yes     0.1    within the bound
+top_singularity_acq_s22           16   -0.09, -0.02    yes     yes     0.1    within the bound
+top_singularity_acq_s3            16   0.07, 0.02      yes     yes     0.1    within the bound
+top_singularity_acq_s51           16   -0.02, 0.01     yes     yes     0.1    within the bound
+top_singularity_acq_s7            16   0.02, -0.01     yes     yes     0.1    within the bound
+top_singularity_cma_fade_s22      16   0.03, -0.00     yes     yes     0.1    within the bound
+top_singularity_cma_fade_s51      16   -0.01, 0.02     yes     yes     0.1    within the bound
+top_singularity_long_fade         16   0.04, -0.05     yes     yes     0.1    within the bound
+top_singularity_rot02             16   -0.02, 0.02     yes     yes     0.1    within the bound
+top_singularity_rot04             16   0.58, -0.08     yes     yes     0.1    beyond the bound
+top_singularity_rot055            16   0.10, 0.11      yes     yes     0.1    beyond the bound
+top_singularity_rot06             16   0.07, 0.14      yes     yes     0.1    beyond the bound
+top_singularity_seed51            16   -0.02, -0.00    yes     yes     0.1    within the bound
+top_singularity_track_rot055      16   -0.02, 0.02     yes     yes     0.1    within the bound
+top_slip_at_pilot                 16   -0.00, -0.01    yes     yes     0.1    within the bound
+top_slip_at_pilot_minus           16   -0.01, 0.01     yes     yes     0.1    within the bound
+top_soft_reset_mid                16   0.00, -0.03     yes     yes     0.1    within the bound
+top_soft_reset_tready             16   -0.05, -0.01    yes     yes     0.1    within the bound
+top_clean                         128  0.02, 0.08      yes     yes     0.1    within the bound
+top_edge_plus                     128  -               no      -       0.1    no figure
+================================  ===  ==============  ======  ======  =====  ======================
 
-``top_fifo_full`` is compared from 8 cycles after LOCKED, while both
-outputs still converge. In windows of 4,096 symbols the RTL output rises
-from 14.0 and 14.4 dB to 15.0 and 14.8 dB over the first 1,500 cycles, and
-the model follows the same course within 0.2 dB, about 0.12 dB below the
-RTL on X and the same above it on Y in every window. The decoding loss of
-that test therefore lies in the convergence after LOCKED that RTL and model
-share, not in the precision of the unit. The Y gap of
-``top_interrupts`` was not located. Its comparison ends at the register
-write that forces rebuilds, and the span before it holds the phase step of
-the test, after which the RTL repaired 7 slips.
+The largest gap, 1.15 dB on Y of ``top_edge_minus``, follows the Y rebuilds
+in CMA. The RTL rebuilt Y at cycles 4,063, 4,243 and 4,439 (read from the
+adaptation status in a second run of the same capture), and the model made
+four rebuilds of its own between cycles 3,540 and 4,238. In windows of 4,096
+symbols, each with its own genie, the RTL's Y stays 2 to 6 dB below the
+model's from its last rebuild through RDE, and in DD the gap shrinks from
+3.1 dB at LOCKED to 0.2 dB at the end of the run. With the model made to
+rebuild at the RTL's three cycles instead of by its own test, its Y takes
+the same slow course, the Y gap over the compared span falls to 0.77 dB and
+X stays at 0.00 dB. The rest of the Y gap was not located. The CMA error of
+Y does not saturate and the output does not clip after the rebuild.
 
-A soft reset restarts the adaptation of the RTL from its start taps, which
-the model does not repeat, so ``top_soft_reset_mid``,
-``top_commit_soft_reset`` and ``top_commit_ramp_soft_reset`` compare two
-different tap histories. ``top_bringup`` locks in its own run, but not when
-the probes are on, which was also the case before the mode probe was added.
+``top_interrupts``, whose Y read 1.59 dB before the change to four error
+slots, shows the same course the other way round. Both rebuilt Y once in CMA,
+the RTL at cycle 21,160 and the model at 21,620, and here the model's Y
+climbs slowly. In windows of 16,384 symbols it starts 13 dB below the RTL
+and lies within 0.06 dB of it from about cycle 29,000 on. The RTL's second rebuild follows
+the register write that ends the span.
 
-Where the model lies below the RTL by more than the bound it is no
-reference, and the cause was not located in any of these cases. Note that
-the model takes the carrier phase of its DD errors from its own frequency
-estimate, which its own stage sequence sets, while the modes come from the
-RTL. The tests that end with no figure either do not lock from reset in
-this run or have no noise window.
+On ``top_singularity_rot04`` (0.58 dB on X) the RTL rebuilt Y once in CMA
+at cycle 3,143 and the model not at all, so the two carry the sources on
+opposite outputs and enter the fade with different taps. Neither rebuilt in
+the fade, where the test itself fails (a known issue of the test list). In
+windows of 4,096 symbols after the fade the RTL's X starts 1.16 dB below the
+model and closes to 0.26 dB by the end of the run. ``top_reset_mid_traffic``
+(0.19 dB on Y) asserts i_rst_n in traffic, which restarts the RTL's taps from
+the start set while the model keeps its own, and its compared span holds
+only 10,600 symbols. The other runs beyond the bound
+(``top_singularity_rot055`` and ``top_singularity_rot06``, 0.10 to 0.14 dB)
+and the other runs with the model behind were not examined.
+
+No RTL defect was found in the MIMO filter or its adaptation. The model runs
+its own centring and singularity tests, so a rebuild that falls on another
+cycle, or on one side only, gives the two different tap histories that the
+comparison does not align. ``top_acq_corner_plus`` locks from reset and
+again after its LOS, but leaves only 41,256 symbols after the LOS window,
+fewer than the four superframes a figure needs. ``top_bringup`` and
+``top_edge_plus`` at P = 128 did not lock in these runs, and
+``top_reset_access`` carries no traffic.
 
 9.17.2 Polarization rotation
 ----------------------------

@@ -86,8 +86,11 @@ but at the reset register values it misses the 1.0 dB gate and the
 acquisition bound, so the bounds stay with the block equalizer until it
 meets them. With the receiver's adaptation the stages after the equalizer
 see only its output from LOCKED on. The frequency offset is taken from the ring-partitioned
-fourth-power differential estimate, and the phase from the two-stage hybrid
-estimator with windows of 32 symbols. Frame sync correlates hard QPSK
+fourth-power differential estimate, and the phase from the two stages of the
+phase estimator at the reset values of PS_CPE (a stage 1 window of 64 with
+ring weights of 2 and 8, a stage 2 window of 32, joint polarizations). Stage
+2 decides on the ring of the threshold class, as section 10.4.3 specifies,
+and not at the nearest constellation point. Frame sync correlates hard QPSK
 decisions against both headers, resolves swap and quadrant, and repairs a
 slip from the first of two successive pilots with the same non-zero quadrant
 error. LLRs are max-log with the noise variance taken from the pilots.
@@ -363,6 +366,92 @@ ratio 1.5 (38 errors in 18,144 bits), at ratio 3 (FREQ not reached) and in
 the slip case (3,022 bits corrupted). The test itself runs the block
 equalizer.
 
+15.2.2 Edge links at P = 16
+---------------------------
+
+With four error slots per beat every edge link of the top-level tests locks
+at the first attempt of the sequencer within the budget (Control, section
+5.2), and the MIMO output follows the model equalizer on the RTL's own timing
+output. The links still miss their BER bounds, because the receiver's own
+chain in double precision misses them too. ``model_edge_links_p16`` (KNOWN)
+captures each edge link as its top-level test does and decodes it with the
+matched filter of the compensator and the adaptation at P = 16. It passes
+when the errors after LOCKED stay within the bound of the test (the block
+equalizer of section 15.2 at 0.25 dB below the case SNR) and its count
+allowance. The same chain without the matched filter is printed beside it.
+The table gives its figures at 12 dB (the case seeds).
+
+=====================  =========  ====================  ==========================
+Link                   Bound      Receiver's own chain  Without the matched filter
+=====================  =========  ====================  ==========================
+top_edge_plus          1.188e-2   1.290e-2              1.101e-2
+top_edge_minus         1.195e-2   1.319e-2              1.083e-2
+top_edge_mixed_a       1.155e-2   1.248e-2              1.059e-2
+top_edge_mixed_b       1.174e-2   1.263e-2              1.096e-2
+top_acq_corner_plus    1.234e-2   1.265e-2              1.102e-2
+top_acq_corner_minus   1.181e-2   1.272e-2              1.084e-2
+=====================  =========  ====================  ==========================
+
+The RTL was compared unit by unit with the model on the probes of the
+top-level runs (seed 1, from the first noise window). The next table gives
+the genie SNR in dB of X and Y at the MIMO output, of the model equalizer
+run on the RTL's timing output with the RTL's modes (section 15.4.4), and of
+the block equalizer on the RTL's timing output and on the model's timing
+with and without the matched filter.
+
+=================  ============  ==============  ===============  ===============  =================
+Test               MIMO output   Adaptation on   Block, RTL       Block, model     Block, model
+                                 RTL timing      timing           timing, matched  timing, unmatched
+=================  ============  ==============  ===============  ===============  =================
+top_edge_plus      11.31, 11.27  11.29, 11.27    11.45, 11.49     11.50, 11.49     11.67, 11.66
+top_edge_minus     11.26, 10.03  11.26, 11.18    11.42, 11.46     11.40, 11.43     11.61, 11.64
+top_edge_mixed_a   11.31, 11.28  11.31, 11.28    11.57, 11.42     11.41, 11.46     11.52, 11.60
+top_edge_mixed_b   11.34, 11.31  11.36, 11.30    11.44, 11.52     11.49, 11.46     11.61, 11.60
+=================  ============  ==============  ===============  ===============  =================
+
+The MIMO unit is within 0.02 dB of the adaptation in double precision on
+every link without a rebuild, and the timing output is within 0.16 dB of the
+model's timing with the same matched filter, on average 0.02 dB above it.
+The loss against the bound lies in two parts of the receiver's algorithm
+that the block equalizer of the bound does not share. The matched filter
+costs the block equalizer 0.11 to 0.21 dB, and the adaptation, with one
+error in 4 symbols, lies 0.08 to 0.28 dB below the block equalizer on the
+same timing output. Without the matched filter the adaptation in double
+precision decodes every edge link within its bound (first table), while with
+it the adaptation lost 0.25 dB on ``top_edge_plus`` (11.37 and 11.32 dB
+against 11.62 and 11.59 dB over the second half of the capture, on the model
+timing). Note that the matched filter was folded into the compensator
+(Dispersion compensator, section 7.5.1) while the adaptation took one error
+in 16 symbols, to keep out of the MIMO output the noise above the signal
+band that such sparse errors left in it. A copy of the design with the gain
+table at 1.0 decoded ``top_edge_plus`` at 1.29e-2 (6,226 errors against
+5,977 allowed), so removing the filter from the RTL alone does not meet the
+bound either. Its MIMO output read 11.43 and 11.42 dB, within 0.03 dB of the
+adaptation on its own timing output, where the block equalizer read 11.63
+and 11.64 dB, and its timing output was within 0.04 dB of the model's. The
+adaptation is still converging over the compared span, which starts at
+LOCKED, while the bound is counted over the whole capture of the block
+equalizer. This copy was run once and is not a test.
+
+``top_edge_minus`` is the exception. Its Y output departs from the model by
+1.15 dB. The RTL rebuilt Y three times in CMA (cycles 4,063 to 4,439), and
+the model on the same input and modes four times at other beats, the first
+about 520 cycles earlier. On this link the two already part in the first
+blocks of CMA, while on top_edge_plus they stay within about 0.05 of each
+other in correlation with the sources. The RTL's last rebuild comes 200
+cycles after the model's, and its Y enters RDE correlating with its own
+source at 0.58, against 0.81 for the model. RDE then moves it only to 0.68,
+where the model's reaches 0.88, and the RTL reaches LOCKED with Y 3 to 4 dB
+below X. The model with its steps changed by up to 5 % ended Y at 10.93 to
+11.22 dB over the same span. With its rebuilds made at the RTL's three
+cycles instead, the model follows the RTL (Y at 0.59 to 0.68 around RDE
+entry and 0.75 at DD entry), and Y ends at 10.42 to 11.04 dB as the rebuilds
+are moved by 8 cycles either way, against 10.03 dB for the RTL. The
+departure therefore comes from where the rebuilds fall, which on this link
+depends on small differences early in CMA, and an adaptation that rebuilds
+late leaves Y short of convergence when RDE starts. The forced rebuilds were
+made with a copy of the model and are not a test.
+
 15.3 Model parts and bounds
 ===========================
 
@@ -471,6 +560,13 @@ tb_stream_probe       bound into ``gsv_top`` on the outputs of timing recovery, 
                       filter, the frequency estimator, the carrier-phase estimator and
                       frame sync; with the plusarg PROBE_STREAMS it writes the count and
                       the symbols of every valid beat
+tb_tr_input_probe     bound on the input of timing recovery; with PROBE_STREAMS it writes
+                      every cycle after reset in the stimulus format of the unit
+                      testbench, and the loop controls and status beside it
+tb_freq_window        bound on the same input; with the plusarg FREQ_WINDOW_CHECK it fails
+                      a FREQ_EST raised within 24 + clog2(2P + 1) + (WIN - 1) cycles of the
+                      last set change of a valid beat there, the detector age of the
+                      timing datasheet (section 8.6)
 tb_bfm_selftest       BFMs against a small APB responder, an independent file reader and a
                       superframe source with random TVALID
 ====================  ====================================================================
@@ -557,36 +653,96 @@ exceed N - 1 data symbols, one pilot interval.
 ``make ber`` compares the RTL with the model at the impairment corner
 (60,000 ps/nm, 40 ps DGD with a random rotation, 3 GHz, 300 kHz and 200 ppm,
 N = 64, K = 16). It finds the SNR at which the model's BER is 1e-2 on the
-channel of the test by six bisection steps between 10 and 14 dB, runs the RTL
-at that SNR under automatic acquisition for 60 superframes, and finds the SNR
-at which the model shows the RTL's BER from a line fitted to log BER through
-the model points within 1 dB. The difference is the gap, which must not
-exceed 0.25 dB. A run that does not lock fails with no gap. The gap is
-computed by the same run as soon as the corner locks, with no change to the
-target. The run takes about 11 minutes up to the lock, and a run that locks
-adds three model runs and the traffic, so it is not part of ``make test``.
+channel of the test by six bisection steps between 10 and 14 dB, and runs the
+RTL at that SNR under automatic acquisition for 60 superframes. The gap is then
+read in two ways, and both must be within 0.25 dB:
+
+* On the model curve. The SNR at which the model shows the RTL's BER is read
+  from a line fitted to log BER through the model points within 1 dB of it,
+  and the gap is its distance below the model's 1e-2 point. Model points are
+  added below the lowest one in steps of 0.5 dB until they hold the RTL's BER,
+  so this gap lies between model points. A gap read outside them is marked as
+  extrapolated.
+* At BER 1e-2. The RTL is run a second time, acquiring again from reset, at
+  an SNR above the first by the gap on the model curve plus 0.25 dB (or
+  0.25 dB below it when the RTL's BER is already under 1e-2). The SNR at which
+  the RTL's BER is 1e-2 is read from the line through the two RTL points, and
+  the gap is its distance above the model's 1e-2 point. The figure is marked as
+  extrapolated when the two RTL BERs do not lie on either side of 1e-2.
+
+The larger gap is printed as the gap of the corner. Both RTL runs take the
+same noise draw scaled to their SNR, and a run that does not lock at either
+SNR fails with no gap.
+
+The model points above come from the block equalizer of section 15.2, which
+adapts on the error of every symbol and has no matched filter. It is the
+reference of the requirement and of every top-level bound, and only its gap
+sets the exit status. Each corner then reports a second gap, to the
+receiver's own chain in double precision at P = 16 (the matched filter of the
+compensator and the adaptation with its error slots, steps, modes and
+criteria), which is the chain of ``model_eq_corner_p16``. This chain decodes
+the lanes given to the testbench, acquisition included, and counts the errors
+of every superframe after its own LOCKED. Its SNR at BER 1e-2 is found on the
+same noise draw scaled to each SNR, from runs at 10 and 14 dB and six
+bisection steps between them, and is read on a line through the two points of
+the last bracket. The gap to it is the RTL's SNR at BER 1e-2, read from the
+two RTL points, less the chain's SNR at BER 1e-2. When the two RTL BERs do not
+lie on either side of 1e-2, a third RTL run is made 0.25 dB beyond them, so
+that the gap is always read between measured points. The target fails when
+the chain does not reach 1e-2 within the range or the third run fails its
+checks.
+
+The two gaps are read differently. The gap to the block equalizer is the
+figure of the requirement. The gap to the receiver's own chain compares the
+RTL with the algorithm it implements, on the same input, so a gap there
+beyond the spread of the error counts points to a defect of the RTL rather
+than to a limit of the algorithm. The distance between the two references is
+the cost of the receiver's algorithm against the block equalizer, and the
+distance of the receiver's chain from genie detection is gated by
+``model_eq_corner_p16`` (section 15.2.1).
+
+``make ber`` with its sub-case takes about four minutes at P = 16, but the
+target is kept out of ``make test`` because it fails against the
+requirement.
 
 After the impairment corner, ``make ber`` runs a sub-case on the link of
 top_edge_plus (the same impairments with N = 64, K = 32 and another seed),
 which acquires at P = 16. It is also run alone by ``make ber-plus``. Its
 output and ``ber_gap.json`` name the plus corner and state that it does not
 decide the requirement, and only the impairment corner sets the exit status
-of ``make ber``. A gap read outside the model points is marked as
-extrapolated.
+of ``make ber``.
 
-The table gives the last run of both parts at P = 16.
+The table gives the last run of both parts at P = 16. Every gap is read
+between measured points, with no extrapolation, and no third RTL run was
+needed.
 
-=====================  ==================  ==================================
-Figure                 Impairment corner   Plus corner (sub-case)
-=====================  ==================  ==================================
-Model SNR at BER 1e-2  11.92 dB            11.98 dB
-RTL acquisition        not LOCKED          LOCKED after 185,664 symbols
-RTL BER at that SNR    not measured        1.71e-2 (8,267 of 483,840 bits)
-Gap                    not measured        0.83 dB, inside the model points
-=====================  ==================  ==================================
+=========================================  ============================  ============================
+Figure                                     Impairment corner             Plus corner (sub-case)
+=========================================  ============================  ============================
+Block equalizer SNR at BER 1e-2            11.92 dB                      11.98 dB
+RTL acquisition, first point               LOCKED after 115,520 symbols  LOCKED after 100,992 symbols
+RTL BER, first point                       1.35e-2 (4,912 of 362,880)    1.41e-2 (6,809 of 483,840)
+Gap on the block equalizer curve           0.45 dB                       0.54 dB
+Second point                               12.62 dB                      12.77 dB
+RTL acquisition, second point              LOCKED after 99,200 symbols   LOCKED after 100,992 symbols
+RTL BER, second point                      8.92e-3 (3,235 of 362,880)    8.62e-3 (4,171 of 483,840)
+RTL SNR at BER 1e-2                        12.43 dB                      12.53 dB
+Gap to the block equalizer at BER 1e-2     0.51 dB                       0.55 dB
+Own chain BER at 12.312 and 12.375 dB      1.03e-2 and 9.81e-3           1.03e-2 and 9.83e-3
+Own chain SNR at BER 1e-2                  12.35 dB                      12.35 dB
+Gap to the own chain at BER 1e-2           0.08 dB                       0.18 dB
+=========================================  ============================  ============================
 
-The sub-case is 0.58 dB beyond the 0.25 dB limit, so even where the link
-acquires the requirement would not be met.
+All four RTL runs lock and decode with no slip (the second run of the plus
+corner counts two singularities), but both corners miss the 0.25 dB limit
+against the block equalizer, by 0.26 dB at the impairment corner and
+0.30 dB at the plus corner. The receiver's own chain counts about 1.9 million
+bits per SNR. Its 1e-2 point lies 0.43 dB above the block equalizer's at the
+impairment corner and 0.37 dB above it at the plus corner, so most of the
+gap of the requirement is the cost of the algorithm. The RTL lies within
+0.25 dB of its own algorithm at both corners. On the captures of
+``model_eq_corner_p16`` (seed 1, 48 superframes after acquisition) the same
+chain reaches BER 1e-2 at 12.38 dB, 0.89 dB from genie detection at 11.48 dB.
 
 15.4.4 Signal error after each unit
 -----------------------------------
@@ -666,9 +822,11 @@ Total                                                                           
 ===============================  ======================================================  ==========
 
 ``make eqgap`` (outside the test lists) simulates every top-level case with
-the probes at P = 16 and the plus-edge corner (``top_edge_plus``) at P = 128,
-and prints the gap of each polarization against this bound. A case that does
-not lock, has no probe files or has no figure for the reasons above fails,
+the probes at P = 16, and the clean link and the plus-edge corner
+(``top_clean``, ``top_edge_plus``) at P = 128, and prints the gap of each
+polarization against this bound. A case that does
+not lock, has no probe files, leaves fewer than four superframes after its
+last marked window or has no figure for the reasons above fails,
 and so does a case whose model lies more than 0.1 dB below the MIMO output,
 because a model that has not converged is no reference. The figures of this
 tree are given in section 9.17.1.
@@ -1026,6 +1184,20 @@ a failing GATE line fails the regression.
        estimates
      - errors at most 4 genie + 10 at 18 dB
      - GATE, pass
+   * - model_ramp_step_p16
+     - the receiver's adaptation of the model on the link of top_commit_b2b,
+       the compensator stepped up and back by the reset CD_RAMP.STEP six
+       times in DD, output SNR over the 4,096 symbols before and after each
+       step
+     - at most 0.25 dB lost
+     - GATE, pass: 0.18 dB at 10 ps/nm (0.66 dB at 20 ps/nm)
+   * - model_cpe_chain
+     - carrier phase of the model chain against the phase estimator model at
+       ring ratios 1.5 and 2.0 and in QPSK at 16 dB; stage 2 decisions of the
+       ring rule that differ from the nearest point (2,331 of 40,000 at ratio
+       1.5, 233 at ratio 2.0)
+     - 1e-9 turn
+     - GATE, pass
    * - model_ber_bisection
      - SNR at BER 1e-2 of model and genie by bisection, full impairments
      - gap at most 1.0 dB
@@ -1055,6 +1227,12 @@ a failing GATE line fails the regression.
        gap
      - exact
      - GATE, pass
+   * - model_edge_links_p16
+     - the edge links of top_edge_* and top_acq_corner_* decoded by the
+       receiver's own chain (matched filter, adaptation at P = 16) against
+       the bound of each test, the chain without the matched filter printed
+     - model bound and count allowance
+     - KNOWN, 1.25e-2 to 1.32e-2 against 1.16e-2 to 1.23e-2 (15.2.2)
    * - tb_bfm_selftest, tb_bfm_selftest_verilator
      - APB, ADC and AXI4-Stream BFMs in both simulators
      - exact
@@ -1063,7 +1241,9 @@ a failing GATE line fails the regression.
      - the stream comparison on synthetic beat logs: clean, flipped LLRs, a
        dropped beat with and without its disc flag, zero-LLR beats ahead of
        the first noise window ending inside a superframe, a marked window
-       inside the stream, corrupted spans from an error map
+       inside the stream, corrupted spans from an error map, slip spans of the
+       slip run among random wrong decisions, and a slip of two pilot
+       intervals cut by eight wrong decisions, which must stay one span
      - exact
      - GATE, pass
    * - tb_stage_error_selfcheck
@@ -1112,10 +1292,11 @@ a failing GATE line fails the regression.
        sign combinations, 300 kHz, 40 ps DGD with a random rotation, 12 dB;
        no slip, header loss or drop
      - 2^18 symbols, model bound
-     - KNOWN, top_edge_plus, _mixed_a and _mixed_b LOCKED after 240,576,
-       192,128 and 88,576 symbols with no slip, BER 1.65e-2 to 2.0e-2
-       against a bound of about 1.17e-2 (_mixed_a 1.53e-2 against 1.16e-2 on
-       its last run); top_edge_minus not LOCKED (15.7)
+     - KNOWN, every link LOCKED at the first attempt with no slip,
+       top_edge_plus, _mixed_a and _mixed_b after 100,928 to 101,440 symbols
+       with BER 1.34e-2 to 1.42e-2 against bounds of 1.16e-2 to 1.19e-2,
+       top_edge_minus after 140,736 symbols and three rebuilds with BER
+       2.41e-2 against 1.20e-2 (15.2.2)
    * - top_edge_plus_p128
      - top_edge_plus at the shipped P = 128, acquisition from reset and decode
      - 2^18 symbols, model bound
@@ -1128,9 +1309,12 @@ a failing GATE line fails the regression.
    * - top_ratio_1p5, top_ratio_3p0
      - decode at ring ratios 1.5 (N 32, K 8) and 3.0 (N 256, K 64) (DR-02)
      - 2^18 symbols, model bound
-     - KNOWN, top_ratio_3p0 LOCKED after 205,760 symbols, BER 3.9e-3
-       against a bound of 4.1e-4; top_ratio_1p5 LOCKED after 98,176
-       symbols with no slip, BER 4.7e-4 against a bound of 2.2e-4 (15.7)
+     - GATE, pass: top_ratio_3p0 LOCKED after 164,544 symbols, BER
+       3.97e-4 against a bound of 3.96e-4 (466 errors, 531 allowed);
+       top_ratio_1p5 LOCKED after 98,432 symbols with no slip, BER 3.16e-4
+       against a bound of 2.73e-4 (95 errors, 110 allowed). Before the model
+       chain took the phase estimator's ring-aware stage 2, the ratio 1.5
+       bound was 2.16e-4 (90 errors allowed)
    * - top_qpsk
      - decode in QPSK mode at 12 dB, minus 60,000 ps/nm, 40 ps, 3 GHz and
        minus 200 ppm (DR-02)
@@ -1155,10 +1339,12 @@ a failing GATE line fails the regression.
        P = 16 and at the shipped P = 128. The path from LOS is reached only
        after a lock from reset, and it fails as not measured otherwise.
      - 2^18 symbols each, model bound
-     - KNOWN, top_acq_corner_plus and top_acq_corner_plus_p128 not LOCKED
-       from reset on the last tree, so LOS is not measured; top_acq_corner_minus
-       not LOCKED from reset in its last run (FREQ ended in a restart from
-       SCAN twice, and the third try was in CMA when the budget ended) (15.7)
+     - top_acq_corner_minus GATE, LOCKED after 139,136 symbols from reset and
+       107,520 from the end of LOS, BER 1.34e-2 against 1.18e-2, within the
+       count allowance of its 19,344 bits; top_acq_corner_plus KNOWN, LOCKED
+       after 115,200 and 123,520 symbols, BER 1.38e-2 against 1.23e-2
+       (15.2.2); top_acq_corner_plus_p128 not LOCKED from reset on the last
+       tree (15.7)
    * - top_acq_clean_p128
      - acquisition from reset and from the end of a 12-block ADC gap (LOS) on
        the clean link of top_clean at the shipped P = 128, then decode
@@ -1166,6 +1352,15 @@ a failing GATE line fails the regression.
      - KNOWN, LOCKED after 146,944 symbols from reset, then the run reached
        the simulator's wall-clock limit of 30 minutes on a loaded machine, so
        LOS is not measured
+   * - top_freq_window_p128
+     - top_clean at P = 128 with tb_freq_window on, so that FREQ_EST must wait
+       until the timing detector window holds the scanned dispersion alone,
+       then decode
+     - 34 cycles after the set change at the timing input, 2^18 symbols,
+       model bound
+     - GATE, FREQ_EST 39 cycles after the change, LOCKED after 165,376
+       symbols; with the handover on the timing output tag it came after 17
+       cycles and the check failed
    * - top_backpressure
      - random TREADY at 92 percent, every drop followed by a disc beat
      - model bound
@@ -1198,17 +1393,25 @@ a failing GATE line fails the regression.
        1.1e-4 (50 errors, 17.5 allowed), with 33 symbols in error in the two
        superframes after the first LOCKED and 5 in the four after the soft
        reset (15.7)
-   * - top_reset_mid_traffic, top_soft_reset_mid
+   * - top_reset_mid_traffic, top_reset_mid_traffic_long,
+       top_soft_reset_mid
      - i_rst_n alone and soft reset alone in traffic, an APB access in the
        first cycle after each release, registers reset or kept,
-       re-acquisition and decode
+       re-acquisition and decode over 4 superframes after the new lock (40
+       in top_reset_mid_traffic_long)
      - 2^18 symbols, exact
-     - KNOWN, top_reset_mid_traffic not LOCKED from reset (CMA timed out
-       twice with ERROR_POWER at 65,535, the outputs coupled);
-       top_soft_reset_mid LOCKED after 126,336 and 125,376 symbols, BER
-       9.5e-4 against a bound of 1.1e-4 (69 errors), with 12 symbols in error
-       in the two superframes before the soft reset and 38 in the four after
-       (15.7)
+     - top_reset_mid_traffic KNOWN: LOCKED after 100,992 symbols from reset
+       and 100,400 after the reset in traffic, every stage entered within
+       37 cycles of its entry from reset, BER 3.17e-4 against a bound of
+       1.14e-4 (23 errors, 17.9 allowed), 16 of the 17 symbols in error in
+       the 4 superframes after the new lock, where the model makes 8 against
+       a mean of 2.6 and the MIMO output reads 15.57 and 15.32 dB against
+       15.67 and 15.66 dB for the model equalizer on the same timing output
+       (15.65 and 15.57 against 15.71 and 15.72 dB over the next 36
+       superframes). top_reset_mid_traffic_long GATE, pass: the same link
+       and reset, BER 1.38e-4 (70 errors, 81.9 allowed). top_soft_reset_mid
+       GATE, pass: LOCKED after 100,992 and 100,032 symbols, BER 1.24e-4
+       against a bound of 1.29e-4 (9 errors, 19.6 allowed) (15.7)
    * - top_slip_at_pilot
      - pi/2 transmit phase steps exactly at pilots at plus 3 GHz and
        60,000 ps/nm; slip counted and raised, corrupted span from the LLR
@@ -1289,16 +1492,20 @@ a failing GATE line fails the regression.
        active value, one set change at every stream, no set mixed in a block,
        no slip or header loss
      - exact, model bound with the same commit
-     - KNOWN, LOCKED after 92,864 symbols, every check of its own passes,
-       BER 1.8e-2 against a bound of 4.4e-4 (15.7)
+     - GATE, pass: 120 ps/nm in 12 steps, 189 blocks from COMMIT to done,
+       BER 1.12e-4 against a bound of 1.12e-4 (175 errors, 216 allowed);
+       with steps of 20 ps/nm 193 errors and 199 allowed (15.7)
    * - top_commit_b2b
      - a second commit requested while the first is in flight (DR-09): it
        stays pending, both complete, two set changes at every stream
      - exact, model bound with the same commits
-     - KNOWN, LOCKED after 100,992 symbols, every check of its own passes
-       with no slip, BER 9.9e-4 against a bound of 1.3e-4 (2,424 errors in
-       203 superframes, 377 allowed), with 269 symbols in error in the first
-       superframe after LOCKED falling to 2 by the twentieth (15.7)
+     - GATE, pass: LOCKED after 100,992 symbols, every check of its own
+       passes with no slip, 24 steps of 10 ps/nm, BER 1.16e-4 against a
+       bound of 1.18e-4 (316 errors in 225 superframes, 376 allowed). With
+       steps of 20 ps/nm on the shorter stimulus of 35,000 cycles the BER was
+       1.65e-4 (404 errors, 387 allowed), the excess in the 3 superframes
+       after each step, and on that stimulus steps of 10 ps/nm gave 387
+       errors with 433 allowed (15.7)
    * - top_commit_soft_reset
      - soft reset during coefficient generation and during an in-flight
        commit, each followed by a commit that must complete (DR-10), then
@@ -1353,10 +1560,46 @@ the DGD and total dispersion may differ from the link by 3.4 ps and 52 ps/nm
 (the analysis on ideal 31-tap inverses plus the engine). The SNR must lie
 between 1 dB below the channel SNR, an implementation penalty assumed at about
 twice the model penalty of section 15.6, and 5/256 dB above it. The clean
-link passes with the SNR 0.62 dB below the channel. The rotation link is
-KNOWN because the SNR reads 2.24 dB below it in the last run, where the
-frame-sync output holds a genie SNR of 14.4 dB and the MIMO unit is 1.45 dB
-below the model equalizer on the same timing output.
+link passes with the SNR 0.18 dB below the channel. The rotation link is
+KNOWN because the SNR reads 1.11 dB below it in the last run. In an earlier
+run, 2.24 dB below, the frame-sync output held a genie SNR of 14.4 dB and the
+MIMO unit was 1.45 dB below the model equalizer on the same timing output.
+
+The same reads are made at the corners of the range, on the link of
+top_acq_corner_minus (top_estimates_corner_minus) and at the impairment corner
+of ``make ber`` at 12 dB (top_estimates_corner), with no decode bound. Section
+13.6 states no accuracy of the frequency or the SNR against the link, only
+against the NCO word and the demapper input, so in these two cases both are
+printed against the link and not checked (plusarg CARRIER_CHECKS=0). The DGD
+and the total dispersion are checked with 3.4 ps and 52 ps/nm as above. The
+model test model_taps_corner runs the receiver's adaptation of section 15.2.1
+on the same links, with the dispersion programmed that the scan would leave
+(the centre of the candidate in which the link peaks, 59,869 ps/nm in
+magnitude), and applies the same two bounds to the analysis of its own taps.
+
+The table gives the last run of each case. Frequency, SNR and total
+dispersion are the errors against the link (the offset divided by 1 + clock
+ppm, the channel SNR and the link dispersion), and DGD is the value read.
+
+=============================  ==========  ========  ==========  =========  ==========  ======
+Case                           Frequency   SNR       DGD read    DGD link   Total CD    Status
+=============================  ==========  ========  ==========  =========  ==========  ======
+top_estimates_clean            +18 kHz     -0.18 dB  0.32 ps     0 ps       +22 ps/nm   GATE
+top_estimates                  -200 kHz    -1.11 dB  10.13 ps    10 ps      -2 ps/nm    KNOWN
+top_estimates_corner_minus     +593 kHz    -1.29 dB  43.95 ps    40 ps      -33 ps/nm   KNOWN
+top_estimates_corner           -1,268 kHz  -0.64 dB  11.05 ps    40 ps      -4 ps/nm    KNOWN
+model_taps_corner, minus link  not read    not read  43.60 ps    40 ps      -29 ps/nm   KNOWN
+model_taps_corner, corner      not read    not read  18.53 ps    40 ps      +3 ps/nm    KNOWN
+=============================  ==========  ========  ==========  =========  ==========  ======
+
+The total dispersion is within its bound at both corners, in the RTL and in
+the model. The DGD is not, in either. The model's adaptation leaves its two
+outputs one symbol apart on both links (a frame-sync skew of one symbol), so
+its taps are not the ideal inverses for which section 13.6 states the
+accuracy. The corner cases therefore stay KNOWN until the specification states
+what MON_DGD must read for such tap sets. The RTL and the model read different
+DGDs at the impairment corner (11.05 and 18.53 ps) from tap sets that adapted
+separately, and no bound between them is specified.
 
 15.6 Measured figures
 =====================
@@ -1446,13 +1689,13 @@ back/gsv_mon_taps_resp.sv       38-46            the case items of the eighth-tu
 carrier/gsv_carrier_rotate.sv   114              one arm of 6
 carrier/gsv_cpe_window.sv       70               one arm of 16
 cdc/gsv_cdc_coef.sv             102, 103, 115,   four arms of 36 and one line
-                                128, 349
+                                128, 361
 cdc/gsv_cdc_deframer.sv         34               one arm of 18
 ctrl/gsv_ctrl_los.sv            44, 59           two arms of 8
 fe/gsv_fe_agc.sv                150              AGC gain clamp at zero, not proved unreachable
 mimo/gsv_adapt_error.sv         53, 54           error saturation, which needs an equalizer input
                                                  far above the AGC level
-mimo/gsv_adapt_grad.sv          44               gradient sum overflow
+mimo/gsv_adapt_grad_taps.sv     40               gradient sum overflow
 mimo/gsv_adapt_update.sv        161, 162         step saturation
 mimo/gsv_adapt_xcorr.sv         102-106          five lines of the adder tree
 tr/gsv_tr_jump.sv               47, 188, 194-    three arms of 34 and five lines
@@ -1659,10 +1902,6 @@ top_acq_corner_plus_p128        SCAN ends after 892 cycles, TIMING after 216 mor
 top_edge_plus_p128              SCAN ends after 868 cycles and TIMING after 240 more, and CMA
                                 is still running when the budget of 2,048 cycles ends.
 top_bringup                     with the stages forced, FREQ is not met within 32 blocks.
-top_ratio_1p5                   the BER is 4.7e-4 against a bound of 2.2e-4 over 202
-                                superframes with no slip. Two earlier runs did not end within
-                                17 minutes after the simulator restarted on an internal
-                                fault, and the last one ended in under 5 minutes.
 ==============================  ==============================================================
 
 The links that lock were measured again with the stream probes of section

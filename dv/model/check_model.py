@@ -403,6 +403,57 @@ def check_corner(chk, seed, frames, p):
 
 
 # -----------------------------------------------------------------------------
+# Edge links of the top-level tests with the receiver's own algorithms
+# -----------------------------------------------------------------------------
+CASES = ROOT / "dv" / "tests" / "cases"
+EDGE_CASES = ("top_edge_plus", "top_edge_minus", "top_edge_mixed_a", "top_edge_mixed_b", "top_acq_corner_plus",
+              "top_acq_corner_minus")
+EDGE_MARGIN_DB = 0.25             # the top-level bound lies at the case SNR less this
+
+
+def edge_errors(cap, frame, link, matched, aligned, p):
+    settings = rx_float.Settings(dispersion=link.dispersion, matched=matched, aligned=aligned)
+    settings.adapt.p = p
+    res = rx_float.receive(cap.lanes, frame, settings)
+    if not res.info.get("frame_lock"):
+        return None
+    errors, bits, _ = rx_float.count_errors(res, cap.burst)
+    return errors, bits
+
+
+def check_edges(chk, p):
+    """The edge links decoded by the receiver's own algorithms, against the top-level bound.
+
+    Each link is captured as its top-level test captures it, and the bound is
+    the one that test computes (the block equalizer on the unfiltered signal,
+    EDGE_MARGIN_DB below the case SNR). The receiver's own chain, with the
+    matched filter of the compensator and the adaptation at size p, must
+    decode the case SNR within that bound and its count allowance. The same
+    chain without the matched filter is printed beside it.
+    """
+    for name in EDGE_CASES:
+        spec = json.loads((CASES / f"{name}.json").read_text())
+        frame = tx.Frame(**spec["frame"])
+        frames = int(np.ceil(spec["cycles"] * 16 / frame.length)) + 2
+        link = channel.Link(**spec["link"])
+        cap = channel.run(channel.Case(spec["name"], seed=spec["seed"], frames=frames, frame=frame, link=link))
+        low = link.snr - EDGE_MARGIN_DB
+        low_link = channel.Link(**{**link.__dict__, "snr": low})
+        block = edge_errors(channel.with_snr(cap, low_link, low), frame, link, False, False, p)
+        own = edge_errors(cap, frame, link, True, True, p)
+        unmatched = edge_errors(cap, frame, link, False, True, p)
+        if not chk.expect(block is not None and own is not None, f"{name}: no frame lock"):
+            continue
+        bound = block[0] / block[1]
+        expected = bound * own[1]
+        allowed = expected + 3 * np.sqrt(expected) + 1
+        spare = f"{unmatched[0] / unmatched[1]:.3e}" if unmatched else "no frame lock"
+        print(f"{name:22s} bound {bound:.3e}; own chain {own[0] / own[1]:.3e} ({own[0]} of {own[1]} bits, "
+              f"{allowed:.0f} allowed), without the matched filter {spare}")
+        chk.expect(own[0] <= allowed, f"{name}: {own[0]} errors against {allowed:.0f} allowed")
+
+
+# -----------------------------------------------------------------------------
 # Polarization rotation rate that the receiver's adaptation tracks
 # -----------------------------------------------------------------------------
 ROTATION_CASE = ROOT / "dv" / "tests" / "cases" / "top_rotation.json"
@@ -460,6 +511,78 @@ def check_rotation(chk, p):
     chk.expect(still - at_rate <= ROTATION_PENALTY, f"{still - at_rate:.2f} dB lost at {rate} rad/us")
     chk.expect(still - doubled > ROTATION_PENALTY, f"only {still - doubled:.2f} dB lost at {2 * rate} rad/us, "
                "so the case runs below the tracked rate")
+
+
+# -----------------------------------------------------------------------------
+# Dispersion ramp step in DD
+# -----------------------------------------------------------------------------
+RAMP_CASE = ROOT / "dv" / "tests" / "cases" / "top_commit_b2b.json"
+RAMP_STEPS = 6                    # alternately up and back by one step
+RAMP_GAP = 24 * 1024              # symbols from one step to the next
+RAMP_WINDOW = 4096                # symbols compared before and after each step
+RAMP_PENALTY = 0.25               # dB, the RTL's margin against the model
+
+
+def ramp_step_reset():
+    for line in (ROOT / "dv" / "tests" / "cases" / "registers.txt").read_text().splitlines():
+        words = line.split()
+        if len(words) > 3 and words[1] == "CD_RAMP":
+            return int(words[3], 16) & 0xFFFF
+    return None
+
+
+def check_ramp(chk, p):
+    """One ramp step at the reset CD_RAMP.STEP costs the receiver's adaptation at most RAMP_PENALTY.
+
+    The step changes the compensator, not the link, so the equalizer must absorb
+    it in DD. The output is compared over RAMP_WINDOW symbols before and after
+    each step, averaged over the steps.
+    """
+    step = ramp_step_reset()
+    if not chk.expect(step is not None, "CD_RAMP missing from the register table"):
+        return
+    case = json.loads(RAMP_CASE.read_text())
+    spec = case["frame"]
+    frame = tx.Frame(spec["pilot_n"], spec["frame_k"], spec["qpsk"], spec["ring_ratio"])
+    link = channel.Link(**case["link"])
+    first = ACQ_BUDGET
+    starts = [first + k * RAMP_GAP for k in range(RAMP_STEPS)]
+    frames = int(np.ceil((starts[-1] + RAMP_GAP) / frame.length)) + 1
+    cap = channel.run(channel.Case("ramp", seed=case["seed"], frames=frames, frame=frame, link=link))
+
+    # compensator at the link value, one step above it from every other step on
+    sig = rx_float.lanes_to_complex(cap.lanes)
+    n = sig.shape[-1]
+    spectrum = np.fft.fft(sig, axis=-1)
+    compensated = np.empty(sig.shape, complex)
+    edges = [0] + [2 * s for s in starts] + [n]
+    for k, (lo, hi) in enumerate(zip(edges[:-1], edges[1:])):
+        value = link.dispersion + (step if k % 2 else 0)
+        h = np.exp(-1j * channel.dispersion_phase(value, n))
+        compensated[:, lo:hi] = np.fft.ifft(spectrum * h[None, :], axis=-1)[:, lo:hi]
+
+    settings = rx_float.Settings(dispersion=link.dispersion, matched=True, aligned=True)
+    settings.adapt.p = p
+    sig = rx_float.matched_filter(compensated)
+    sig, _, _ = rx_float.recover_timing(sig, settings)
+    res = rx_float.receive_timed(sig, frame, settings)
+    locked = res.info.get("eq_locked_symbols")
+    if not chk.expect(locked is not None and locked < first, f"model LOCKED after {locked} symbols, "
+                      f"not before the first step at {first}"):
+        return
+
+    # decision error of the carrier-recovered output
+    z = res.stages["cpe"]
+    points, _ = tx.constellation(frame.qpsk, frame.ring_ratio)
+    points = points / np.sqrt(np.mean(np.abs(points) ** 2))
+    z = z / np.sqrt(np.mean(np.abs(z[:, first - RAMP_WINDOW:]) ** 2))
+    error = np.abs(z - points[rx_float.decide(z, points)]) ** 2
+    before = np.mean([error[:, s - RAMP_WINDOW:s].mean() for s in starts])
+    after = np.mean([error[:, s:s + RAMP_WINDOW].mean() for s in starts])
+    penalty = 10 * np.log10(after / before)
+    print(f"P = {p}: {RAMP_STEPS} steps of {step} ps/nm in DD, output SNR {-10 * np.log10(before):.2f} dB "
+          f"before and {-10 * np.log10(after):.2f} dB after, penalty {penalty:.2f} dB (bound {RAMP_PENALTY} dB)")
+    chk.expect(penalty <= RAMP_PENALTY, f"a step of {step} ps/nm costs {penalty:.2f} dB")
 
 
 # -----------------------------------------------------------------------------
@@ -678,6 +801,48 @@ def check_taps(chk, seed):
                "centre spike gives DGD or dispersion")
 
 
+# Accuracies of the monitors datasheet against the link: the analysis on ideal
+# 31-tap inverses plus the engine
+TAP_DGD_BOUND = 3.1 + 0.3
+TAP_CD_BOUND = 49 + 3
+CORNER_TAP_CASES = ["top_estimates_corner.json", "top_estimates_corner_minus.json"]
+SCAN_STEP_RESET = 274
+
+
+def scanned_dispersion(disp):
+    """Centre of the scan candidate in which the link dispersion peaks, at the reset settings."""
+    k = cdfilter.scan_candidate(disp, cdfilter.CD_SCALE_RESET)
+    k = k - 512 if k >= 256 else k
+    return (2 * k + 1) * SCAN_STEP_RESET // 2
+
+
+def check_corner_taps(chk):
+    """Tap analysis of the receiver's adaptation at the corners against the applied link."""
+    for name in CORNER_TAP_CASES:
+        spec = json.loads((ROOT / "dv" / "tests" / "cases" / name).read_text())
+        frame = tx.Frame(**spec["frame"])
+        link = channel.Link(**spec["link"])
+        cap = channel.run(channel.Case(spec["name"], seed=spec["seed"], frames=acquisition_frames(frame) + 60,
+                                       frame=frame, link=link))
+        # the dispersion the scan would leave programmed, so the taps carry the same residual
+        programmed = scanned_dispersion(link.dispersion)
+        res = rx_float.receive(cap.lanes, frame, rx_float.Settings(dispersion=programmed, matched=True,
+                                                                   aligned=True))
+        locked = res.info.get("eq_locked_symbols")
+        if locked is None:
+            chk.expect(False, f"{name}: the adaptation did not lock")
+            continue
+        result = taps.analyse(np.asarray(res.info["eq_taps"]).reshape(4, taps.MAX_TAPS))
+        total = programmed + result["residual"]
+        print(f"{name}: LOCKED after {locked} symbols, skew {res.info.get('skew')}, DGD {result['dgd']:.2f} ps "
+              f"for {link.dgd:.2f}, total dispersion {total:.0f} ps/nm for {link.dispersion:.0f} "
+              f"({programmed} ps/nm programmed)")
+        chk.expect(abs(result["dgd"] - link.dgd) <= TAP_DGD_BOUND,
+                   f"{name}: DGD {result['dgd']:.2f} ps against {link.dgd:.2f} ps")
+        chk.expect(abs(total - link.dispersion) <= TAP_CD_BOUND,
+                   f"{name}: total dispersion {total:.0f} ps/nm against {link.dispersion:.0f} ps/nm")
+
+
 def check_blind(chk, seed):
     """Blind noise estimate against the true N0 on ring 8QAM of ratio 2."""
     rng = np.random.default_rng(seed)
@@ -716,10 +881,40 @@ def check_dd(chk, seed):
         chk.expect(qpsk or apart > 0, f"no symbol tells the ring rule from the nearest point at ratio {ratio}")
 
 
+def check_cpe(chk, seed):
+    """Carrier phase of the model chain against the phase estimator model, PS_CPE reset values."""
+    rng = np.random.default_rng(seed)
+    for ratio, qpsk in ((2.0, False), (1.5, False), (1.0, True)):
+        points, _ = tx.constellation(qpsk, ratio)
+        inner, outer = (1.0, 1.0) if qpsk else tx.ring_radii(ratio)
+        thresh = 0.0 if qpsk else (inner + outer) / 2
+        n = 20000
+        walk = np.cumsum(rng.normal(0, 0.01, (2, n)), axis=1) + 0.3
+        noise = rng.normal(0, np.sqrt(10 ** (-16 / 10) / 2), (2, 2, n))
+        z = rng.choice(points, (2, n)) * np.exp(1j * walk) + noise[0] + 1j * noise[1]
+        got, _ = rx_float.carrier_phase(z, thresh, qpsk, 64, 32)
+        cls = np.ones(z.shape, bool) if qpsk else np.abs(z) >= thresh
+        ref = carrier.cpe_reference_joint(z[0], z[1], cls[0], cls[1], 2, 8, 64, 32)
+        apart = max(np.max(np.abs(carrier.wrap((got[k] / (2 * np.pi)) - ref[k][0]))) for k in range(2))
+
+        # stage 2 decisions of the ring rule against the nearest point, on the same stage 1 phase
+        y = z * np.exp(-2j * np.pi * np.stack([(np.cumsum(r[1]) + r[2]) / 4 for r in ref]))
+        nearest = np.angle(points[rx_float.decide(y, points)])
+        quarter = np.angle(y) / (np.pi / 2)
+        ring = np.pi / 2 * np.where(cls, np.round(quarter), np.floor(quarter) + 0.5)
+        rule = np.count_nonzero(np.abs(carrier.wrap((nearest - ring) / (2 * np.pi))) > 1e-6)
+        print(f"ratio {ratio}{' QPSK' if qpsk else ''}: model chain {apart:.2e} turn from the phase estimator "
+              f"model, nearest-point stage 2 apart on {rule} of {2 * n} symbols")
+        chk.expect(apart < 1e-9, f"model chain carrier phase {apart:.2e} turn from the phase estimator "
+                   f"at ratio {ratio}")
+        chk.expect(qpsk or rule > 0, f"no symbol tells the ring rule from the nearest point at ratio {ratio}")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("what", choices=["channel", "receiver", "ber", "corner", "demap", "mimo", "fe", "cd",
-                                         "outport", "taps", "blind", "dd", "rotation"])
+                                         "outport", "taps", "corner-taps", "blind", "dd", "cpe", "rotation",
+                                         "ramp", "edges"])
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--frames", type=int, default=48)
     parser.add_argument("-p", type=int, default=16, choices=[16, 128])
@@ -743,12 +938,20 @@ def main():
         check_outport(chk)
     elif args.what == "taps":
         check_taps(chk, args.seed)
+    elif args.what == "corner-taps":
+        check_corner_taps(chk)
     elif args.what == "blind":
         check_blind(chk, args.seed)
     elif args.what == "dd":
         check_dd(chk, args.seed)
+    elif args.what == "cpe":
+        check_cpe(chk, args.seed)
+    elif args.what == "ramp":
+        check_ramp(chk, args.p)
     elif args.what == "rotation":
         check_rotation(chk, args.p)
+    elif args.what == "edges":
+        check_edges(chk, args.p)
     else:
         check_mimo(chk)
     sys.exit(chk.finish())

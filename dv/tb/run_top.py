@@ -29,6 +29,9 @@ BOUND_MARGIN_DB = 0.25
 # Ten times the BER target at the impairment corner. A model above it has not
 # decoded the link, and its figure would let any stream pass.
 MODEL_DECODE_LIMIT = 1e-1
+# The receiver's own chain is the reference at P = 16, where it acquires the
+# corner (model_eq_corner_p16). At P = 128 it does not lock there.
+OWN_CHAIN_P = 16
 
 
 # -----------------------------------------------------------------------------
@@ -537,8 +540,18 @@ def run_selfcheck(args):
     print(f"{'slips':6s} {found} {'ok' if ok else 'WRONG'}")
     good += ok
 
-    print(f"TEST PASSED: {good} checks" if good == len(cases) + 4 else "TEST FAILED")
-    sys.exit(0 if good == len(cases) + 4 else 1)
+    # a slip over two pilot intervals cut by wrong decisions must stay one uncorrected span
+    quadrants = {f: np.zeros((2, frame.data_per_frame), int) for f in range(10, 13)}
+    quadrants[11][1, 200:326] = 2
+    quadrants[11][1, 260:268] = (0, 1, 3, 0, 1, 0, 3, 1)
+    found = slip_regions(quadrants, frame)
+    ok = (len(found) == 1 and found[0][2:] == (1, 2) and found[0][0] == 11 * frame.data_per_frame + 200
+          and found[0][1] == 126)
+    print(f"{'cut':6s} {found} {'ok' if ok else 'WRONG'}")
+    good += ok
+
+    print(f"TEST PASSED: {good} checks" if good == len(cases) + 5 else "TEST FAILED")
+    sys.exit(0 if good == len(cases) + 5 else 1)
 
 
 def run_registers(args):
@@ -751,7 +764,7 @@ def run_case(args):
     gate = f"_gate_{args.gate_unit}" if args.gate else ""
     folder = sim.build_dir(f"dv/{spec['name']}_p{args.p}_s{args.seed}{gate}")
     case, capture = make_case(spec, args.p, folder)
-    for stale in ["noise_cycle.txt", "windows.txt", "figures.txt", "ber.json", "dispersion.txt",
+    for stale in ["noise_cycle.txt", "windows.txt", "figures.txt", "ber.json", "dispersion.txt", "sim.log",
                   *folder.glob("snapshot_*.txt")]:
         (folder / stale).unlink(missing_ok=True)
     register_table(folder)
@@ -924,12 +937,103 @@ def model_ber(case, base, snr):
     return errors / bits
 
 
+def own_chain_ber(spec, lanes, frame, capture):
+    """Errors and bits after LOCKED of the receiver's own chain in double precision, None without a lock."""
+    settings = rx_float.Settings(dispersion=spec["link"]["dispersion"], matched=True, aligned=True)
+    settings.adapt.p = OWN_CHAIN_P
+    res = rx_float.receive(lanes, frame, settings)
+    if res.info.get("eq_locked_symbols") is None or not res.info.get("frame_lock"):
+        return None
+    errors, bits, _ = rx_float.count_errors(res, capture.burst)
+    return errors, bits
+
+
+def own_chain_snr(spec, target, lo=10.0, hi=14.0, steps=6):
+    """SNR at which the receiver's own chain reaches target, with the points measured.
+
+    The chain decodes the lanes that the testbench is given, acquisition
+    included. The SNR is read log-linearly inside the last bisection bracket,
+    so it always lies between two measured points, or is None when the range
+    does not bracket the target.
+    """
+    frame = tx.Frame(**spec["frame"])
+    cycles = case_cycles(spec, OWN_CHAIN_P)
+    samples = cycles * 2 * OWN_CHAIN_P
+    frames = math.ceil(cycles * OWN_CHAIN_P / frame.length) + 2
+    case = channel.Case(spec["name"], seed=spec["seed"], frames=frames, frame=frame,
+                        link=channel.Link(**{**spec["link"], "snr": 12.0}))
+    base = channel.run(case)
+    points = []
+
+    def measure(snr):
+        capture = channel.with_snr(base, case.link, snr)
+        count = own_chain_ber(spec, capture.lanes[:, :samples], frame, capture)
+        if count is None:
+            print(f"own chain at {snr:.3f} dB: no lock", flush=True)
+            points.append((snr, None))
+            return 1.0
+        ber = count[0] / count[1]
+        print(f"own chain BER {ber:.3e} at {snr:.3f} dB ({count[0]} of {count[1]} bits)", flush=True)
+        points.append((snr, ber))
+        return ber
+
+    ber_lo, ber_hi = measure(lo), measure(hi)
+    for _ in range(steps):
+        mid = (lo + hi) / 2
+        ber_mid = measure(mid)
+        if ber_mid > target:
+            lo, ber_lo = mid, ber_mid
+        else:
+            hi, ber_hi = mid, ber_mid
+    if not ber_hi <= target < ber_lo or ber_hi <= 0 or ber_lo >= 1.0:
+        return None, points
+    share = (np.log10(ber_lo) - np.log10(target)) / (np.log10(ber_lo) - np.log10(ber_hi))
+    return lo + share * (hi - lo), points
+
+
 def snr_at(points, ber):
-    """SNR at which log BER, fitted as a line through the model points, reaches ber."""
+    """SNR at which log BER, fitted as a line through the points, reaches ber."""
     snrs = np.array([s for s, b in points])
     logs = np.log10([b for s, b in points])
     slope, offset = np.polyfit(snrs, logs, 1)
     return (np.log10(ber) - offset) / slope
+
+
+def rtl_point(spec, p, seed, snr, folder, label, corner):
+    """RTL BER at one SNR under automatic acquisition, with the simulation status and its figures.
+
+    A run that does not lock or compares too few superframes ends the target.
+    """
+    frame = tx.Frame(**spec["frame"])
+    spec = {**spec, "link": {**spec["link"], "snr": snr}}
+    (folder / "case.json").write_text(json.dumps(spec, indent=2) + "\n")
+    case, capture = make_case(spec, p, folder)
+    for stale in ["noise_cycle.txt", "windows.txt", "figures.txt", "ber_gap.json"]:
+        (folder / stale).unlink(missing_ok=True)
+    register_table(folder)
+    plusargs = [f"TEST={spec['test']}", f"CASE={folder}", f"PILOT_N={frame.pilot_n}", f"FRAME_K={frame.frame_k}",
+                f"QPSK={int(frame.qpsk)}", f"RATIO={int(round(frame.ring_ratio * 64))}",
+                f"LLR_SHIFT={spec['llr_shift']}", f"FRAMES={spec['run_frames']}",
+                f"WATCHDOG={case_cycles(spec, p) + 20000}"]
+    ok, output = sim.simulate(FILELISTS, "tb_top", seed, plusargs, {"P": p}, randinit="gsv_top",
+                              log=folder / "sim.log")
+    sys.stdout.write(output[-3000:])
+    noise_file = folder / "noise_cycle.txt"
+    noise_cycle = int(noise_file.read_text()) if noise_file.exists() else -1
+    if noise_cycle < 0:
+        print(f"{label} FAILED: the RTL did not lock at the {corner} at {snr:.2f} dB, no gap measured")
+        sys.exit(1)
+    beats, _ = settled(read_beats(folder / "rx_beats.txt", p), noise_cycle)
+    result = compare(beats, capture.burst)
+    result.pop("error_map")
+    if result["frames"] < spec["min_frames"] or not result["bits"]:
+        print(f"{label} FAILED: only {result['frames']} superframes compared at {snr:.2f} dB")
+        sys.exit(1)
+    result["ber"] = max(result["errors"], 1) / result["bits"]
+    figures = (folder / "figures.txt").read_text().strip() if (folder / "figures.txt").exists() else ""
+    print(f"RTL BER {result['ber']:.3e} at {snr:.2f} dB ({result['errors']} of {result['bits']} bits, "
+          f"{result['frames']} superframes)")
+    return ok, result, figures
 
 
 def run_ber(args):
@@ -975,67 +1079,131 @@ def run_ber(args):
     print(f"model SNR at BER {target:g}: {snr:.2f} dB")
 
     # RTL at that SNR under automatic acquisition
-    spec["link"]["snr"] = snr
-    (folder / "case.json").write_text(json.dumps(spec, indent=2) + "\n")
-    case, capture = make_case(spec, args.p, folder)
-    for stale in ["noise_cycle.txt", "windows.txt", "figures.txt", "ber_gap.json"]:
-        (folder / stale).unlink(missing_ok=True)
-    register_table(folder)
-    plusargs = [f"TEST={spec['test']}", f"CASE={folder}", f"PILOT_N={frame.pilot_n}", f"FRAME_K={frame.frame_k}",
-                f"QPSK={int(frame.qpsk)}", f"RATIO={int(round(frame.ring_ratio * 64))}",
-                f"LLR_SHIFT={spec['llr_shift']}", f"FRAMES={spec['run_frames']}",
-                f"WATCHDOG={case_cycles(spec, args.p) + 20000}"]
-    ok, output = sim.simulate(FILELISTS, "tb_top", args.seed, plusargs, {"P": args.p}, randinit="gsv_top",
-                              log=folder / "sim.log")
-    sys.stdout.write(output[-3000:])
-    noise_file = folder / "noise_cycle.txt"
-    noise_cycle = int(noise_file.read_text()) if noise_file.exists() else -1
-    if noise_cycle < 0:
-        print(f"{label} FAILED: the RTL did not lock at the {corner}, no gap measured")
-        sys.exit(1)
-    beats, _ = settled(read_beats(folder / "rx_beats.txt", args.p), noise_cycle)
-    result = compare(beats, capture.burst)
-    result.pop("error_map")
-    if result["frames"] < spec["min_frames"] or not result["bits"]:
-        print(f"{label} FAILED: only {result['frames']} superframes compared")
-        sys.exit(1)
-    rtl_ber = max(result["errors"], 1) / result["bits"]
-    print(f"RTL BER {rtl_ber:.3e} at {snr:.2f} dB ({result['errors']} of {result['bits']} bits, "
-          f"{result['frames']} superframes)")
+    ok, first, figures = rtl_point(spec, args.p, args.seed, snr, folder, label, corner)
+    rtl_ber = first["ber"]
 
     # the SNR at which the model shows the RTL's BER, from points around it
     for offset in (-0.5, -0.25, 0.25):
         ber = model_ber(case, base, snr + offset)
         if ber:
             points.append((snr + offset, ber))
-    near = [p for p in points if abs(p[0] - snr) <= 1.0]
+    # More model points below the lowest one until the RTL's BER lies among them,
+    # so that the gap is read between model points and not on an extrapolated line.
+    step = min(s for s, _ in points)
+    while max(b for _, b in points) < rtl_ber and step > snr - 4.0:
+        step -= 0.5
+        ber = model_ber(case, base, step)
+        print(f"model BER at {step:.3f} dB: {ber}", flush=True)
+        if ber:
+            points.append((step, ber))
+    estimate = float(snr_at(points, rtl_ber))
+    near = [p for p in points if abs(p[0] - estimate) <= 1.0]
     gap = snr - float(snr_at(near, rtl_ber))
     model_range = (min(b for _, b in near), max(b for _, b in near))
     inside = model_range[0] <= rtl_ber <= model_range[1]
     if not inside:
         print(f"RTL BER outside the model points ({model_range[0]:.2e} to {model_range[1]:.2e}), "
               f"so the gap is extrapolated")
-    print(f"{label} {gap:.2f} dB at the {corner} (limit {limit} dB)")
+    print(f"{label} {gap:.2f} dB at the RTL's BER, read on the model curve")
+
+    # A second RTL point, one limit beyond the SNR that the model gap predicts, so
+    # that the RTL's own SNR at the target is read between two RTL points.
+    second_snr = round(snr + gap + limit if rtl_ber > target else snr + min(gap, 0.0) - limit, 2)
+    second_folder = sim.build_dir(f"dv/{spec['name']}_p{args.p}_s{args.seed}{gate}_second")
+    second_ok, second, second_figures = rtl_point(spec, args.p, args.seed, second_snr, second_folder, label, corner)
+    rtl_points = [(snr, rtl_ber), (second_snr, second["ber"])]
+    rtl_snr = float(snr_at(rtl_points, target))
+    bracketed = min(rtl_ber, second["ber"]) <= target <= max(rtl_ber, second["ber"])
+    target_gap = rtl_snr - snr
+    if not bracketed:
+        print(f"RTL points {rtl_ber:.2e} and {second['ber']:.2e} do not bracket {target:g}, "
+              f"so the gap at the target is extrapolated")
+    print(f"RTL SNR at BER {target:g}: {rtl_snr:.2f} dB, between RTL points at {snr:.2f} and {second_snr:.2f} dB")
+    print(f"{label} {target_gap:.2f} dB at BER {target:g}, from two RTL points")
+    print(f"{label} {max(gap, target_gap):.2f} dB at the {corner} (limit {limit} dB)")
+
+    # second reference, the receiver's own chain
+    own = own_chain_reference(spec, args, gate, target, label, corner, [(snr, rtl_ber), (second_snr, second["ber"])])
+
     (folder / "ber_gap.json").write_text(json.dumps({"corner": corner, "decides_requirement": deciding,
                                                      "snr_db": snr, "rtl_ber": rtl_ber, "gap_db": gap,
                                                      "extrapolated": not inside, "model_points": points,
-                                                     **result}, indent=2) + "\n")
-    ok = ok and gap <= limit and not result["short_frames"]
+                                                     "second_snr_db": second_snr, "second_rtl_ber": second["ber"],
+                                                     "rtl_snr_at_target_db": rtl_snr,
+                                                     "gap_at_target_db": target_gap,
+                                                     "target_extrapolated": not bracketed,
+                                                     "acquisition": [figures, second_figures],
+                                                     "own_chain": own,
+                                                     "second": second, **first}, indent=2) + "\n")
+    ok = (ok and second_ok and gap <= limit and target_gap <= limit and not first["short_frames"]
+          and not second["short_frames"])
+    if own["gap_db"] is None:
+        print(f"{label} FAILED: no gap to the receiver's own chain")
+        ok = False
     print(f"{label} {'PASSED' if ok else 'FAILED'}")
     sys.exit(0 if ok else 1)
+
+
+def own_chain_reference(spec, args, gate, target, label, corner, runs):
+    """Gap at the target between the RTL and the receiver's own chain in double precision.
+
+    runs holds (SNR, BER) of the RTL points already made. When no two of them
+    lie on either side of the target, one more RTL point is run past them. The
+    figure is reported and does not set the exit status, but a reference or an
+    RTL reading that cannot be made leaves it None, and the target fails.
+    """
+    own_snr, own_points = own_chain_snr(spec, target)
+    figure = {"p": OWN_CHAIN_P, "model_points": own_points, "model_snr_db": own_snr, "gap_db": None}
+    if own_snr is None:
+        print(f"own chain points do not bracket BER {target:g} between 10 and 14 dB, no reference")
+        return figure
+    print(f"own chain SNR at BER {target:g}: {own_snr:.2f} dB (P = {OWN_CHAIN_P})")
+
+    rtl = list(runs)
+    if not any(b > target for _, b in rtl) or not any(b <= target for _, b in rtl):
+        # one more RTL point, 0.25 dB beyond the RTL's SNR at the target on the line of the two
+        estimate = float(snr_at(rtl, target))
+        high = all(b > target for _, b in rtl)
+        extra_snr = round(max(estimate, max(s for s, _ in rtl)) + 0.25 if high
+                          else min(estimate, min(s for s, _ in rtl)) - 0.25, 2)
+        extra_folder = sim.build_dir(f"dv/{spec['name']}_p{args.p}_s{args.seed}{gate}_third")
+        extra_ok, extra, extra_figures = rtl_point(spec, args.p, args.seed, extra_snr, extra_folder, label, corner)
+        figure.update({"third_snr_db": extra_snr, "third_rtl_ber": extra["ber"], "third_ok": extra_ok,
+                       "third_acquisition": extra_figures, "third": extra})
+        if not extra_ok or extra["short_frames"]:
+            print(f"RTL point at {extra_snr:.2f} dB failed its checks, no gap to the own chain")
+            return figure
+        rtl.append((extra_snr, extra["ber"]))
+
+    above = [(s, b) for s, b in rtl if b > target]
+    below = [(s, b) for s, b in rtl if b <= target]
+    if not above or not below:
+        print(f"RTL points do not bracket {target:g}, no gap to the own chain")
+        return figure
+    pair = [max(above), min(below)]
+    rtl_snr = float(snr_at(pair, target))
+    gap = rtl_snr - own_snr
+    figure.update({"rtl_points": pair, "rtl_snr_at_target_db": rtl_snr, "gap_db": gap})
+    print(f"RTL SNR at BER {target:g}: {rtl_snr:.2f} dB, between RTL points at {pair[0][0]:.2f} and "
+          f"{pair[1][0]:.2f} dB")
+    print(f"{label} TO OWN CHAIN {gap:.2f} dB at BER {target:g} at the {corner}, reported only")
+    return figure
 
 
 # -----------------------------------------------------------------------------
 # Slip run: uncorrected slips over millions of decoded symbols, in parts
 # -----------------------------------------------------------------------------
 SLIP_WINDOW = 32
+SLIP_LENGTHS = (63, 64, 66, 100, 126)
+SLIP_TRIALS = 100
 
 
-def quadrant_map(beats, burst):
+def quadrant_map(beats, burst, raw=False):
     """Quarter turns of each decoded data symbol against the sent one, per superframe.
 
     The decisions are the signs of the LLRs, aligned to the sent superframes
-    as in compare. Values are 0 to 3 per polarization and symbol.
+    as in compare. Values are 0 to 3 per polarization and symbol, or with raw
+    the turn in quarters before rounding.
     """
     frame = burst.frame
     per = frame.data_per_frame
@@ -1062,7 +1230,7 @@ def quadrant_map(beats, burst):
                 break
             got = np.stack([(llr[a:b, 0:nbits] < 0) @ weights, (llr[a:b, 3:3 + nbits] < 0) @ weights])
             turn = np.angle(points[got] / points[labels[:, f]]) / (np.pi / 2)
-            quadrants[f] = np.round(turn).astype(int) % 4
+            quadrants[f] = turn if raw else np.round(turn).astype(int) % 4
     return quadrants
 
 
@@ -1072,8 +1240,11 @@ def slip_regions(quadrants, frame):
     A slip is found where more than half of a window of 32 data symbols of one
     polarization is turned by the same quarter, which noise alone does not do
     at BER 1e-2, and its ends are those of the run of such symbols (gaps of
-    up to three symbols) that covers it. Each span is (first symbol, length,
-    polarization, quarter turn).
+    up to three symbols) that covers it. Runs of the same turn closer than
+    half a window join into one span, because four or more wrong decisions
+    in a row inside a slip would otherwise cut it into pieces that each fit
+    within the limit. Each span is (first symbol, length, polarization,
+    quarter turn).
     """
     spans = []
     groups = []
@@ -1091,13 +1262,49 @@ def slip_regions(quadrants, frame):
                 flags = turns[pol] == quarter
                 density = np.convolve(flags.astype(float), np.ones(SLIP_WINDOW) / SLIP_WINDOW, mode="same")
                 dense = density > 0.5
+                runs = []
                 for a, b in error_runs(flags):
-                    if np.any(dense[a:b + 1]):
-                        spans.append((group[0] * frame.data_per_frame + a, b - a + 1, pol, quarter))
+                    if not np.any(dense[a:b + 1]):
+                        continue
+                    if runs and a - runs[-1][1] <= SLIP_WINDOW // 2:
+                        runs[-1] = (runs[-1][0], b)
+                    else:
+                        runs.append((a, b))
+                for a, b in runs:
+                    spans.append((group[0] * frame.data_per_frame + a, b - a + 1, pol, quarter))
     return sorted(spans)
 
 
-def slip_run_part(spec, p, seed, snr, collect=False, probe=False):
+def slip_sensitivity(turns, frame, seed, trials=SLIP_TRIALS):
+    """Slips added to a part's own decisions, and how many of each length the finder puts over the limit.
+
+    A slip of a quarter turn is added to the unrounded turns of one
+    polarization, so that every wrong decision inside it stays wrong as it
+    would in the receiver, over four superframes in a row.
+    """
+    rng = np.random.default_rng(seed)
+    per = frame.data_per_frame
+    limit = frame.pilot_n - 1
+    firsts = [f for f in sorted(turns) if all(f + k in turns for k in range(4))]
+    over = {}
+    for length in SLIP_LENGTHS:
+        count = 0
+        for _ in range(trials if firsts else 0):
+            first = firsts[rng.integers(len(firsts))]
+            pol, quarter = int(rng.integers(2)), int(rng.integers(1, 4))
+            start = int(rng.integers(per // 2, 2 * per))
+            block = np.concatenate([turns[first + k] for k in range(4)], axis=1)
+            block[pol, start:start + length] += quarter
+            block = np.round(block).astype(int) % 4
+            found = slip_regions({first + k: block[:, k * per:(k + 1) * per] for k in range(4)}, frame)
+            where = first * per + start
+            count += any(span[2:] == (pol, quarter) and span[0] < where + length and span[0] + span[1] > where
+                         and span[1] > limit for span in found)
+        over[length] = (count, trials if firsts else 0)
+    return over
+
+
+def slip_run_part(spec, p, seed, snr, collect=False, probe=False, inject=False):
     """One part: acquisition from reset, then run_frames superframes compared.
 
     With collect the simulation of an earlier run is read again, with the
@@ -1147,6 +1354,8 @@ def slip_run_part(spec, p, seed, snr, collect=False, probe=False):
     nbits = tx.bits_per_symbol(frame.qpsk)
     part.update(errors=result["errors"], bits=result["bits"], short_frames=result["short_frames"],
                 symbols=result["bits"] // (2 * nbits), spans=slip_regions(quadrant_map(beats, burst), frame))
+    if inject:
+        part["injected"] = slip_sensitivity(quadrant_map(beats, burst, raw=True), frame, seed)
     return part
 
 
@@ -1154,7 +1363,8 @@ def run_slip_run(args):
     """Decoded symbols at the impairment corner, split into parts that each acquire.
 
     The count is of symbol periods decoded on both polarizations. A part that
-    does not lock, fails its simulation or loses a symbol fails the run. A
+    does not lock, fails its simulation, loses a symbol or decodes above the
+    BER at which the model is taken not to decode fails the run. A
     corrupted span longer than one pilot interval counts as an uncorrected slip.
     """
     from concurrent.futures import ThreadPoolExecutor
@@ -1176,8 +1386,8 @@ def run_slip_run(args):
           f"{spec['cycles']} cycles each, at {args.snr} dB on {json.dumps(spec['link'])}", flush=True)
     seeds = [args.seed + k for k in range(args.parts)]
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        parts = list(pool.map(lambda seed: slip_run_part(spec, args.p, seed, args.snr, args.collect, args.probe),
-                              seeds))
+        parts = list(pool.map(lambda seed: slip_run_part(spec, args.p, seed, args.snr, args.collect, args.probe,
+                                                         args.inject), seeds))
 
     symbols = uncorrected = longest = repaired = 0
     ok = True
@@ -1186,13 +1396,19 @@ def run_slip_run(args):
         print(f"part seed {part['seed']}: {'LOCKED' if part['locked'] else 'not locked'}, "
               f"simulation {'passed' if part['sim_ok'] else 'failed'}, {part['symbols']} symbols, "
               f"BER {part['errors'] / max(part['bits'], 1):.2e}, spans {spans}; {part.get('monitors', '')}")
-        if not part["locked"] or not part["sim_ok"] or part["short_frames"] or not part["symbols"]:
-            print(f"  part failed:\n{part['tail']}")
+        decoded = part["errors"] <= MODEL_DECODE_LIMIT * part["bits"]
+        if not part["locked"] or not part["sim_ok"] or part["short_frames"] or not part["symbols"] or not decoded:
+            print(f"  part failed{'' if decoded else f', BER above {MODEL_DECODE_LIMIT:g}'}:\n{part['tail']}")
             ok = False
         symbols += part["symbols"]
         uncorrected += sum(length > limit for length in spans)
         repaired += sum(length <= limit for length in spans)
         longest = max([longest] + spans)
+    if args.inject:
+        for length in SLIP_LENGTHS:
+            found = sum(part["injected"][length][0] for part in parts if "injected" in part)
+            tried = sum(part["injected"][length][1] for part in parts if "injected" in part)
+            print(f"added slips of {length} data symbols: {found} of {tried} reported over the limit")
     print(f"slip run: {symbols} symbols decoded of {args.symbols}, {uncorrected} uncorrected slips, "
           f"{repaired} shorter corrupted spans, longest span {longest} data symbols (limit {limit})")
     ok = ok and symbols >= args.symbols and uncorrected == 0
@@ -1218,6 +1434,8 @@ def main():
     parser.add_argument("--parts", type=int, default=40, help="runs that each acquire (slip-run)")
     parser.add_argument("-j", "--jobs", type=int, default=2, help="parts at once (slip-run)")
     parser.add_argument("--collect", action="store_true", help="read the parts of an earlier run again (slip-run)")
+    parser.add_argument("--inject", action="store_true",
+                        help="add slips to each part's decisions and count those found (slip-run)")
     args = parser.parse_args()
     {"registers": run_registers, "selftest": run_selftest, "selfcheck": run_selfcheck,
      "case": run_case, "ber": run_ber, "slip-run": run_slip_run}[args.what](args)

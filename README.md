@@ -109,24 +109,24 @@ The table lists the figures measured so far, each with the test (run by
 
 | Figure | Measured | Requirement | Measured by |
 |---|---|---|---|
-| Automatic acquisition from reset, clean link (ring 8QAM, ratio 2.0, 20 dB), symbols per polarization to LOCKED | 100,992 at P = 16, 163,328 at P = 128 | at most 262,144 | `top_clean`, `top_clean_p128` |
-| Acquisition at P = 128 from the end of LOS, clean link | 158,720 symbols (passes in the last two runs, KNOWN) | at most 262,144 | `top_acq_clean_p128` |
+| Automatic acquisition from reset, clean link (ring 8QAM, ratio 2.0, 20 dB), symbols per polarization to LOCKED | 100,992 at P = 16, 165,376 at P = 128 | at most 262,144 | `top_clean`, `top_clean_p128` |
+| Acquisition at P = 128 from reset and from the end of LOS, clean link | 182,272 and 161,280 symbols | at most 262,144 | `top_acq_clean_p128` |
 | Automatic acquisition and decode with a polarization rotation of 0.5 rad/us, 10,000 ps/nm, 10 ps, 500 MHz, 300 kHz, 50 ppm, 16 dB | LOCKED after 100,992 symbols, BER 4.0e-4 (model 5.2e-3) | within the model bound | `top_rotation` |
 | Polarization rotation that the receiver's adaptation in double precision tracks within 0.5 dB on that link at 16 dB | 0.5 rad/us at P = 16 (0.15 dB), not 1 rad/us (0.57 dB), so `top_rotation` runs at the tracked rate; no lock at P = 128 | stated in the equalizer datasheet, a top-level case at that rate | `model_rotation_p16`, `model_rotation_p128`, `top_rotation` |
 | Decode after automatic acquisition, clean link | no bit error in 483,840 bits at P = 16 and 508,032 at P = 128 (model: none) | within the model bound | `top_clean`, `top_clean_p128` |
 | Decode of QPSK at 12 dB after automatic acquisition | BER 1.8e-4, 58 errors (model 8.8e-5, bound 1.25e-4 with an allowance of 60.5 errors) | within the model bound | `top_qpsk` |
 | Switch to QPSK at 9 dB, then acquisition and decode | LOCKED 103,680 symbols after the switch, BER 3.71e-3 (model 3.09e-3, bound 3.92e-3 with its count allowance), no slip | within the model bound, no slip | `top_qpsk_switch` |
 | QPSK link while the receiver is still in ring 8QAM, 16 dB: ring threshold collapse, then the switch | collapse flagged with its interrupt and cover point; LOCKED 101,440 symbols after the switch, no bit error in 241,920 | collapse path reached, decode within the model bound | `top_qpsk_collapse_16db` |
-| Reset, LOS, soft reset and backpressure under traffic, then acquisition and decode | within the bound: `top_backpressure` 1.18e-4 (bound 1.14e-4 with its count allowance), `top_fifo_full` 5.5e-5, `top_los_tready_low` 9.6e-5, `top_soft_reset_tready` 6.9e-5, `top_soft_reset_mid` 1.24e-4 (bound 1.31e-4); `top_reset_mid_traffic` does not lock (known issue 3) | decode within the model bound | `top_backpressure`, `top_fifo_full`, `top_los_tready_low`, `top_soft_reset_tready`, `top_soft_reset_mid`, `top_reset_mid_traffic` |
-| RTL BER at the impairment corner against the model at BER 1e-2 | the corner locks after 174,528 symbols and decodes at 3.27e-2 at the model's 1e-2 point of 11.92 dB, 1.74 dB from the model by extrapolation, and 1.53 dB at the plus corner (known issue 1) | within 0.25 dB | `make ber`, `make ber-plus` |
+| Reset, LOS, soft reset and backpressure under traffic, then acquisition and decode | within the bound: `top_backpressure` 1.18e-4 (bound 1.14e-4 with its count allowance), `top_fifo_full` 5.5e-5, `top_los_tready_low` 9.6e-5, `top_soft_reset_tready` 6.9e-5, `top_soft_reset_mid` 9 errors of 19.6 allowed, `top_reset_mid_traffic_long` 70 of 81.9 over 40 superframes; `top_reset_mid_traffic` locks again after 100,400 symbols but misses its bound over its 4 superframes (known issue 3) | decode within the model bound | `top_backpressure`, `top_fifo_full`, `top_los_tready_low`, `top_soft_reset_tready`, `top_soft_reset_mid`, `top_reset_mid_traffic`, `top_reset_mid_traffic_long` |
+| RTL BER at the impairment corner against the model at BER 1e-2 | LOCKED after 115,520 symbols; 0.08 dB above the receiver's own chain in double precision at P = 16 (1e-2 at 12.35 dB) and 0.18 dB at the plus corner; 0.51 dB above the model's block equalizer (1e-2 at 11.92 dB; RTL 1.35e-2 at 11.92 dB and 8.92e-3 at 12.62 dB, so 1e-2 at 12.43 dB) and 0.55 dB at the plus corner (known issue 1); every gap read between measured points | within 0.25 dB | `make ber`, `make ber-plus` |
 | Model against genie-phase AWGN detection at BER 1e-2 (60,000 ps/nm, 40 ps, 3 GHz, 300 kHz, 200 ppm) | 0.51 dB with the model's block equalizer (model at 12.00 dB); 0.89 dB with the receiver's own adaptation in double precision at P = 16, LOCKED after 83,536 symbols; no lock at P = 128 (known issue 22) | within 1.0 dB | `model_ber_bisection`, `model_eq_corner_p16`, `model_eq_corner_p128` |
-| MIMO output against the receiver's adaptation in double precision on the RTL's own timing output, the model following the RTL's mode changes | before the change to four error slots, within 0.1 dB on 20 of 64 runs (63 top-level cases at P = 16 and the plus-edge corner at P = 128), among them `top_clean` 0.03 and 0.07 dB, `top_qpsk` and `top_rotation`; per case in the equalizer datasheet (known issue 24) | within 0.1 dB | `make eqgap` |
+| MIMO output against the receiver's adaptation in double precision on the RTL's own timing output, the model following the RTL's mode changes | within 0.1 dB on 48 of 65 runs (63 top-level cases at P = 16, the clean link and the plus-edge corner at P = 128), among them `top_clean` 0.00 and 0.00 dB at P = 16 and 0.02 and 0.08 dB at P = 128; largest gap 1.15 dB (`top_edge_minus` Y); per case in the equalizer datasheet (known issue 24) | within 0.1 dB | `make eqgap` |
 | Dispersion filter SQNR against a double-precision overlap-save, matched filter included, plus and minus 60,000 ps/nm with plus and minus 3 GHz | 51.4 to 51.5 dB, worst block 50.9 dB | at least 35 dB | `cdc_sqnr_pos_up`, `cdc_sqnr_pos_down`, `cdc_sqnr_neg_up`, `cdc_sqnr_neg_down` |
 | Same, P = 128, and commits under traffic | worst block 47.1 dB | at least 35 dB | `cdc_sqnr_p128`, `cdc_commit`, `cdc_commit_p128` |
 | Coefficient generation of a full bank, matched-filter gain included | 86 cycles at P = 16, 44 at P = 128 | within 8 blocks | `cdc_gen_p16`, `cdc_gen_p128` |
-| Scan and dispersion commit, cycles from SCAN to TIMING | 1,744 at P = 16, 400 at P = 128 | 1,728 and 384 (stage allowance) | `top_clean`, `top_clean_p128` |
+| Scan and dispersion commit, cycles from SCAN to TIMING | 1,744 at P = 16, 420 at P = 128 | 1,728 and 384 (stage allowance) | `top_clean`, `top_clean_p128` |
 | Frequency and phase stages, cycles | 488 at P = 16, 64 at P = 128 | 768 and 96 (stage allowance) | `top_clean`, `top_clean_p128` |
-| Acquisition time of every stage against its allowance, from reset and from the end of LOS, at P = 16 and P = 128 | on the links that lock: 98,432 to 157,824 symbols at P = 16 from reset (242,240 on `top_acq_corner_plus`), 101,376 to 126,656 from LOS, 163,328 at P = 128 from reset and 158,720 from LOS; per stage in the control datasheet | at most 262,144 in total | `top_clean`, `top_clean_p128`, `top_acq_clean_p128`, `top_acq_dgd_*`, `top_acq_corner_plus`, `top_edge_plus`, `top_ratio_1p5` |
+| Acquisition time of every stage against its allowance, from reset and from the end of LOS, at P = 16 and P = 128 | at P = 16 the edge and corner links lock at the first attempt: 98,432 to 157,824 symbols from reset (edge links 100,928 to 140,736, `top_acq_corner_plus` 115,200), 101,376 to 126,656 from LOS (`top_acq_corner_plus` 123,520, `top_acq_corner_minus` 107,520); at P = 128 165,376 and 182,272 from reset and 161,280 from LOS on the clean link; per stage in the control datasheet | at most 262,144 in total | `top_clean`, `top_clean_p128`, `top_acq_clean_p128`, `top_acq_dgd_*`, `top_acq_corner_plus`, `top_acq_corner_minus`, `top_edge_*`, `top_ratio_1p5` |
 | Timing lock from the clock-frequency measurement at 12 dB, plus and minus 200 ppm, DGD 11.7 and 35.2 ps at 45 degrees, with 137 ps/nm of residual dispersion at P = 128, and with 10 % idle input cycles | 9,648 to 9,744 symbols at P = 16, 19,712 to 20,096 at P = 128 | 20,480 (stage budget) | `tr_lock_*`, `tr_lock_residual_cd_p128`, `tr_gaps`, `tr_gaps_p128` |
 | Timing output on the links of the top-level cases through the model channel, and after LOS and a soft reset, against the model's timing loop on the same input | samples matched-filtered as the compensator does; edge-minus link: wander 0.061 T/2 (model 0.055); after LOS and reset within 0.15 dB of the model at P = 16 and 0.07 dB at P = 128, at P = 128, with the mu warp of the NCO, the wander after LOS is 0.021 T/2 against 1.25 times the model's 0.018, while after a soft reset it is 0.025 against 1.25 times 0.016, over its bound (known issue 5) | within the unit bounds | `tr_link_edge_minus`, `tr_link_los`, `tr_link_soft_reset`, `tr_link_los_p128`, `tr_link_soft_reset_p128` |
 | Short and long beats back to back through timing recovery, nothing lost or duplicated | 2 pairs of 15- and 17-symbol beats in 4,000 beats at P = 16, parity assertion on | occur and pass | `tr_chain_back_to_back` |
@@ -136,20 +136,20 @@ The table lists the figures measured so far, each with the test (run by
 | Phase estimator at its reset settings, ring ratio 1.5 at 9 dB with a 5 MHz residual, cycle slips | none in 188,000 symbols at P = 16 and 1.5 million at P = 128 | no uncorrected slip in 4 million symbols | `carrier_slip_ratio15_9db`, `carrier_slip_ratio15_128` |
 | Frame sync at 9 dB QPSK without slips, false repairs | none in 600,000 symbols at P = 16 and 4 million at P = 128 | no uncorrected slip in 4 million symbols | `back_fs_quiet_p16`, `back_fs_quiet_p128` |
 | Frame sync at 9 dB QPSK, slips with and without a step flag, placed by the pilot pair or the flag | every slip of the tests within its span; 400 unflagged slips over 200 seeds: 199 repaired at the first pilot after the slip, 201 one pilot early, none late, longest span 0.99 interval; computed per unflagged slip: two pilots early or late 9e-5, against 7.0e-5 to 7.5e-5 for the best placement from the pilots alone (known issue 19) | no corrupted span over one pilot interval | `back_fs_slipmid9_p128`, `back_fs_slipnf9_p16`, `back_fs_slipnf9_p128`, `make fs-sweep` |
-| Slip run at the impairment corner, 40 parts that each acquire from reset | 36 parts locked and 3,665,088 symbol periods decoded at BER 1.6e-2 to 4.7e-2 with no uncorrected slip and no corrupted span; 4 parts did not lock within the budget and one lost its header after a singularity (known issue 19) | no uncorrected slip in 4 million symbols, no span over one pilot interval | `make slip-run` |
+| Slip run at the impairment corner, 40 parts that each acquire from reset | seeds 101 to 140 and 141 to 180: every part LOCKED after 99,200 to 127,488 symbols, 4,072,320 symbol periods decoded in each run at BER 1.32e-2 to 2.74e-2 with no slip and no corrupted span; slips added to the decoded data: every slip of 100 and 126 data symbols and 7,999 of 8,000 of 66 reported over the limit | no uncorrected slip in 4 million symbols, no span over one pilot interval | `make slip-run`, `SLIP_RUN_INJECT=1` |
 | Monitor estimates against the model | frequency 1.2e-5 of the offset plus 0.5 kHz, SNR 5/256 dB, DGD 0.3 ps, residual dispersion 3 ps/nm; taps turning at 0.5 rad/us 0.16 ps and 3 ps/nm against the taps at the middle of the read | stated in the monitors datasheet | `mon_est`, `mon_taps`, `mon_taps_moving` |
-| Estimates read over APB after automatic acquisition, against the applied link (rotation link and clean link) | frequency 499,705 kHz for 499,975 and -32 kHz for 0; DGD 10.09 ps for 10 and 0.26 ps for 0; total dispersion 10,011 ps/nm for 10,000 and -16 for 0; SNR 0.62 dB below the channel on the clean link and 1.86 dB below on the rotation link (known issue 18) | monitors datasheet accuracy | `top_estimates_clean`, `top_estimates` |
+| Estimates read over APB after automatic acquisition, against the applied link | clean link: frequency +18 kHz off, SNR 0.18 dB below the channel, DGD 0.32 ps for 0, total dispersion +22 ps/nm off; rotation link: -200 kHz, 1.11 dB below, 10.13 ps for 10, -2 ps/nm; at the corners (12 dB): DGD 43.95 and 11.05 ps for 40, total dispersion -33 and -4 ps/nm off, frequency and SNR reported only (known issue 18) | monitors datasheet accuracy | `top_estimates_clean`, `top_estimates`, `top_estimates_corner`, `top_estimates_corner_minus`, `model_taps_corner` |
 | Tap analysis against the link it inverts, up to 600 ps/nm and 44 ps | 3.1 ps, 49 ps/nm | stated in the monitors datasheet | `model_taps_truth` |
 | Elastic stage loses or duplicates no sample | proved, unbounded, P = 2 and P = 4 | proved formally | `tr_elastic_proof` |
 | Parameter-set commit never mixes two sets in a block, stages that shift tags through a soft reset and the drain at the compensator output included | proved, unbounded, small sizes | proved formally | `formal_commit_t2_l3`, `formal_commit_t4_l6`, `formal_commit_shift_stages`, `formal_commit_split` |
-| Dispersion change of 137 ps/nm committed in DD under traffic, ramped in steps of 20 ps/nm every 32 blocks | 7 steps, one set change per step at every stream, longest corrupted span 5 symbols, no slip, BER 1.76e-4 against a bound of 1.19e-4 (known issue 3) | one set per block, no span over one pilot interval, within the model bound | `top_commit_ramp_137`, `ctrl_commit_ramp*` |
+| Dispersion change committed in DD under traffic, ramped at the reset CD_RAMP of 10 ps/nm every 16 blocks | 137 ps/nm: one set change per step at every stream, no slip, 180 errors against 250 allowed; two commits back to back, 120 ps/nm up and back: 316 against 376; one ramp step costs the receiver's adaptation in double precision 0.18 dB at 10 ps/nm and 0.66 dB at 20 | one set per block, no span over one pilot interval, within the model bound | `top_commit_ramp_137`, `top_commit_b2b`, `model_ramp_step_p16`, `ctrl_commit_ramp*` |
 | Output port: handshake rules and FIFO drain | proved, unbounded, P = 2 | (sign-off) | `formal_out_handshake_p2` |
 | Output port: order, no loss or duplication | no failure to depth 21 cycles, P = 2; the elastic-stage properties also run as assertions under random traffic at P = 16 and P = 2 | (sign-off) | `formal_out_stream_p2`, `formal_elastic_sim_p16`, `formal_elastic_sim_p2` |
 | Line and branch coverage in Verilator, unit tests with `top_registers` and `top_clean` | lines and branches: front end 100 and 98.4 %, compensator 99.6 and 97.2, timing recovery 98.5 and 97.8, MIMO and adaptation 99.0 and 95.5, carrier 100 and 98.2, frame sync 99.2 and 95.1, demapper and output 100 and 98.8, monitors 97.5 and 98.6, control 100 and 98.8, common cells 100 and 100; 26 of 26 cover points | 90 % | `make coverage` (in CI) |
 | Mutants | 31 rows in CI: 28 caught by their tests, M08 and M18 waived with reasons, M25 proved equivalent (known issue 7) | every one caught, proved equivalent or among at most two waived | `make mutants`, table in `dv/mutants/mutants.tsv` |
 | Every interrupt source with its enable, write-one-to-clear and o_irq, at the top | passes; LOCKED at the first attempt after 139,264 symbols | specified behaviour | `top_interrupts` |
 | Netlist from synthesis in place of a module's RTL in `top_clean`, started from X | control, timing loop, output port, frame-sync search, adaptation recovery, compensator framer and deframer, elastic stage, ring tracker, snapshot and front-end AGC: every control output known after reset, LOCKED after 100,992 symbols, no bit error in 483,840; coefficient generator out of memory, scan, frequency estimator, demapper and adaptation update not run (known issue 9) | passes | `make gate GATE_UNIT=name` |
-| Layout at P = 8, ASAP7, 3.0 ns, unit by unit | 99 units and stage modules: every net routed, no router DRC violation, no negative setup or hold slack at either corner, routed netlist proved equal to the RTL (table below); the rest are listed in known issue 9 | no violation, no negative slack | `make pnr` |
+| Layout at P = 8, ASAP7, 3.0 ns, unit by unit | 106 units and stage modules: every net routed, no router DRC violation, no negative setup or hold slack at either corner, routed netlist proved equal to the RTL (table below); the rest are listed in known issue 9 | no violation, no negative slack | `make pnr` |
 | Synthesis, P = 128, ASAP7 slow corner, 3.0 ns, by unit | see below | no negative slack | `make synth` |
 
 Synthesis runs unit by unit, with each replicated slice synthesized once at
@@ -162,11 +162,13 @@ area, so a run that meets shows only a few picoseconds of estimate slack
 whatever its real margin. The worst paths are in the sign-off section of the
 datasheet. After the last changes to those units, these runs were repeated
 alone and meet the clock by the estimate: the coefficient generator with its
-matched-filter stage (+1 ps, 3 % more cells), the adaptation with its tap
+lane recurrence split into 18-bit parts with a registered carry (+56 ps,
+1,673,344 cells; before the split it missed by 26 ps in that 36-bit add),
+the adaptation with its tap
 accumulators and recovery (+2 ps) and its update stage (+7 ps), control with
 the dispersion ramp (+12.8 ps), timing recovery with its interpolator and detector split into modules and the mu warp in the NCO (every run +2 ps or more, the row below), frame sync with its bounded reads (+63 ps) and the MIMO filter split into its parts (+3 ps or more). The
-adaptation's gradient run was stopped at a memory cap on a shared machine
-and is not repeated. The table keeps the sums of the earlier full pass,
+adaptation's gradient is synthesized by tap group, and at P = 128 its runs
+total 1,583,917 cells and meet the clock (+7 ps). The table keeps the sums of the earlier full pass,
 except for timing recovery, whose row gives the runs after the split.
 
 | Unit | Cells | Area (um2) | RAM macros | Estimate slack | Unrepaired slack |
@@ -294,6 +296,13 @@ checks cover both P = 16 and P = 128.
 | Adaptation singularity check (`adapt_sing`) | 16,482 | +759.3 / +1,539.4 | +42.1 / +22.7 |
 | Adaptation coupling check (`adapt_xcorr`) | 12,561 | +777.1 / +1,643.2 | +45.0 / +15.8 |
 | Adaptation error power (`adapt_power`) | 4,141 | +501.9 / +1,396.1 | +50.8 / +21.5 |
+| Coefficient lookups, eight lanes (`cdc_coef_lookup`) | 14,486 | +508.3 / +1,413.2 | +83.1 / +90.8 |
+| Coefficient prefix sums (`cdc_coef_prefix`) | 12,217 | +274.0 / +1,287.6 | +46.2 / +18.4 |
+| Gradient, eight taps (`adapt_grad_taps8`) | 25,768 | +618.8 / +1,465.2 | +73.3 / +29.9 |
+| Gradient, seven taps (`adapt_grad_taps7`) | 22,274 | +667.6 / +1,489.7 | +73.7 / +29.2 |
+| Timing loop (`tr_loop`) | 9,426 | +559.9 / +1,646.4 | +45.6 / +17.6 |
+| Timing NCO (`tr_nco`) | 2,606 | +653.0 / +1,494.8 | +45.0 / +17.5 |
+| Frame-sync tick and delay lines, 16 macros (`fs_lines`) | 74 | +1,934.5 / +2,049.7 | +41.8 / +33.9 |
 
 ## Known issues
 
@@ -302,38 +311,58 @@ found by a test or by reading, with its reason. Tests marked KNOWN in the
 `tests.txt` lists run in every regression without failing it. Figures of
 KNOWN tests are from the last `.ci/run`.
 
-1. Acquisition at the edges of the range is incomplete, and some corner links
-   that lock decode above the model bound. With four error slots per beat,
-   `top_acq_corner_minus` (139,136 symbols from reset, 107,520 from LOS),
-   `top_acq_dgd_11p7` and `top_acq_dgd_35p2` pass at P = 16. Still KNOWN:
-   `top_acq_corner_plus`, `top_edge_plus`, `top_edge_minus` and
-   `top_edge_mixed_a` and `_b`, with the MIMO output the first unit to depart
-   from the model (control datasheet, stop table, measured before the
-   error-slot change). `make ber` was run before that change: the corner
-   locked after 174,528 symbols and decoded at 3.27e-2 at the model's 1e-2
-   point of 11.92 dB, 1.74 dB from the model by extrapolation (1.53 dB at the
-   plus corner) against 0.25 dB; it was not repeated. At P = 128, which keeps
-   one error slot in 16 symbols, `top_acq_corner_plus_p128` stops in CMA, and
-   on `top_acq_corner_minus_p128` and `top_edge_plus_p128` timing recovery
-   ends about 50 ppm off the clock, where the timing unit alone on the same
-   links preloads within 3 to 22 ppm; the cause is not found.
-2. Ring ratios. `top_ratio_3p0` passes (3.97e-4 against a bound of 4.05e-4),
-   and `top_ratio_1p5` locks but decodes above its bound (4.9e-4 against 2.2e-4
-   before the error-slot change). False alarms of the output coupling check at
-   ratio 3 are not measured.
-3. With four error slots per beat, the cases of resets, LOS and backpressure
-   under traffic pass (`top_backpressure`, `top_fifo_full`,
-   `top_los_tready_low`, `top_soft_reset_tready`, `top_soft_reset_mid`), and so
-   do the commits under traffic (`top_commit_traffic`,
-   `top_commit_soft_reset`, `top_commit_ramp_137`,
-   `top_commit_ramp_recommit`, `top_commit_ramp_recommit_link137`). Still
-   KNOWN: `top_reset_mid_traffic` does not lock after its reset in traffic
-   (before the change CMA timed out twice with the error power at 65,535), and
-   `top_commit_b2b` decodes above its bound (9.9e-4 against 1.3e-4 before the
-   change, the errors in the superframes after LOCKED while the equalizer
-   settles from the residual that the scan left).
-4. Scan and dispersion commit take 1,744 cycles at P = 16 and 400 at
-   P = 128 against allowances of 1,728 and 384. The scan flag enters with the
+1. Decode at the edges of the range. At P = 16 every edge and corner link
+   locks at the first attempt from reset and after LOS, with no retry or
+   slip: `top_edge_plus`, `_mixed_a` and `_mixed_b` after 100,928 to 101,440
+   symbols, `top_edge_minus` after 140,736 and `top_acq_corner_plus` after
+   115,200 (123,520 from LOS). They decode at 1.34e-2 to 1.42e-2 against
+   bounds of 1.16e-2 to 1.23e-2 from the model's block equalizer, and
+   `top_edge_minus` at 2.41e-2, so these five stay KNOWN;
+   `top_acq_corner_minus` decodes alike and passes on the count allowance of
+   its 19,344 bits. The MIMO output is within 0.02 dB of the receiver's
+   adaptation in double precision on the same timing output, and the
+   receiver's own chain in double precision misses the same bounds
+   (1.25e-2 to 1.32e-2, `model_edge_links_p16`, KNOWN), because the block
+   equalizer takes the error of every symbol and has no matched filter. In
+   the same way `make ber` misses 0.25 dB against the block equalizer
+   (0.51 dB at the impairment corner, 0.55 dB at the plus corner) while the
+   RTL is 0.08 and 0.18 dB from the receiver's own chain in double precision,
+   whose 1e-2 point is 0.43 and 0.37 dB above the block equalizer's and 0.89
+   dB from genie-phase detection. On `top_edge_minus` late Y rebuilds in CMA
+   leave Y 3 to 4 dB below X at LOCKED, which passes because ERROR_POWER is
+   the mean of both outputs. At P = 128, `top_acq_corner_plus_p128`,
+   `top_acq_corner_minus_p128` and `top_edge_plus_p128` do not lock within
+   the budget. Timing now locks within 3 ppm of the clock on all three: the
+   earlier 50 ppm came from the handover to TIMING, which raised FREQ_EST
+   while the timing detector window still held samples of the set before the
+   scan (`top_freq_window_p128`, timing datasheet). The loss now lies in CMA
+   (760 to 888 cycles or a timeout, against 512). On the RTL's timing output
+   the model's block equalizer reaches 11.5 to 11.9 dB, while the receiver's
+   adaptation in double precision is as far below as the RTL (known issue
+   22).
+2. Ring ratios. `top_ratio_3p0` (466 errors, 531 allowed) and `top_ratio_1p5`
+   (95 errors, 110 allowed) pass since the model chain estimates the carrier
+   phase as the phase estimator does (ring-aware second stage, reset window
+   and weights). A second stage deciding at the nearest point would gain about
+   0.08 dB at ratio 1.5 (carrier datasheet). False alarms of the output
+   coupling check at ratio 3 are not measured. With that model,
+   `top_acq_dgd_11p7` and `top_acq_dgd_35p2` pass with almost no margin
+   (100 errors of 100.5 allowed, 102 of 102.6).
+3. Resets, LOS, backpressure and commits under traffic pass, `top_commit_b2b`
+   included since CD_RAMP resets to 10 ps/nm every 16 blocks (a step of
+   20 ps/nm cost DD 0.66 dB, `model_ramp_step_p16`); that test's stimulus
+   was lengthened from 35,000 to 38,000 cycles, because with the slower
+   ramps 35,000 cycles delivered only 23 of its 30 superframes.
+   Still KNOWN: `top_reset_mid_traffic` locks again 100,400 symbols after its
+   reset but decodes 23 errors against 17.9 allowed over the 4 superframes
+   after the new lock, where the equalizer is still settling (Y 0.34 dB below
+   the model equalizer) and the model itself makes three times its mean
+   count. The same link over 40 superframes passes
+   (`top_reset_mid_traffic_long`).
+4. Scan and dispersion commit take 1,744 cycles at P = 16 and 420 at
+   P = 128 against allowances of 1,728 and 384. At P = 128 the handover to
+   TIMING waits for the timing detector window to hold the new set alone
+   (20 cycles). The scan flag enters with the
    block at the compensator input, so the first scanned block reaches the scan
    188 cycles after SCAN entry at P = 16. Taking the scanned blocks where their
    spectrum starts met the P = 16 allowance, but it changed the state from
@@ -369,18 +398,17 @@ KNOWN tests are from the last `.ci/run`.
    reset cycles in both simulators, because every register starts at random
    and the RAM wrappers, which have no reset, see random enables and addresses
    until the reset reaches their drivers.
-9. Implementation. Frame sync's block tick (-2,169 ps unrepaired at P = 128)
-   and the phase estimator's delay-line address (-13.4 ns unrepaired, 52
-   macros) must be buffered in layout. Layout passes for the 99 units and
-   stage modules of the table. Not laid out: the coefficient generator, whose
-   run-time sine table (15,360 bits) the layout netlist step refuses as an
-   array over 4,096 bits (it needs a ROM macro or another table layout); the
-   adaptation's gradient (203,946 cells at P = 8) and the own logic of its
-   update; the own logic of the frequency estimator, the phase estimator and
-   its second stage around their laid-out modules (the flow cannot take
-   laid-out modules as blocks, and `gsv_foe_est` and `gsv_cpe_refine` are far
-   over 40,000 cells flat); the timing-recovery top (about 19,000 cells) and
-   frame sync's top with its block tick and line RAMs. The centering module
+9. Implementation. The phase estimator's delay-line address (-13.4 ns
+   unrepaired at P = 128, 52 macros) must be buffered in layout. Frame sync's
+   block tick (-3,705 ps unrepaired at P = 8) is buffered in the layout of
+   `fs_lines`, which takes a second hold repair with a larger buffer budget.
+   Layout passes for the 106 units and stage modules of the table. Not laid
+   out, because the flow cannot take laid-out modules as blocks: the own
+   logic of the coefficient generator around its lookups and prefix sums
+   (74,257 cells flat), of the gradient (5,252), of the adaptation update, of
+   the timing-recovery top (6,338), of `gsv_fs` (5,906), and of the frequency
+   estimator, the phase estimator and its second stage (`gsv_foe_est` and
+   `gsv_cpe_refine` are far over 40,000 cells flat). The centering module
    (72,677 cells) has no sub-module and is laid out whole. The input delays
    count from a launch clock carrying 80 to 171 ps of insertion delay,
    measured on a laid-out stage, and the framer's 128-row register file is
@@ -390,13 +418,19 @@ KNOWN tests are from the last `.ci/run`.
    the timing loop, the output port, frame-sync search, adaptation recovery,
    compensator framer and deframer (no control output of its own), elastic
    stage, ring tracker, snapshot and front-end AGC. The coefficient
-   generator's run ran out of memory at 5 GB after 746 s, and the scan
-   (220,000 cells), the frequency estimator (159,000), the demapper (250,000)
-   and the adaptation update (366,000) were not run. P = 4 does not elaborate
-   because the skew history exceeds a beat. The fast-corner library lacks the
-   A-to-Y arcs of XOR2x2 and XNOR2x2. The timing-recovery unit grew by 6.7 %
-   in synthesis when its interpolator and detector were split, and the cause
-   was not examined.
+   generator's run (139,236 cells) was stopped by the kernel when the whole
+   machine ran out of memory at 5.0 GB with other jobs running (there is no
+   cap), and a rerun was stopped at 4.5 GB after 70 s; the scan (220,000
+   cells), the frequency estimator (159,000), the demapper (250,000) and the
+   adaptation update (366,000) were not run. P = 4 does not elaborate because
+   the skew history exceeds a beat. The coefficient generator's start-value
+   pipeline (step rounding, offset, the subtraction ahead of the prefix sums
+   and the prefix sums themselves) still holds 36-bit adds in single stages,
+   past the rule of one 32-bit add per stage, although it meets the clock at
+   P = 128 (+56 ps). The fast-corner library lacks the A-to-Y
+   arcs of XOR2x2 and XNOR2x2. The timing-recovery unit grew by 6.7 % in
+   synthesis when its interpolator and detector were split, and the cause was
+   not examined.
 10. At P = 128 the MIMO output on the clean link is 0.9 to 1.0 dB below the
     model equalizer on the same timing output (`top_clean_stage_p128`, KNOWN;
     0.32 dB at P = 16), so `top_clean_p128` passes with little margin. Two
@@ -440,11 +474,18 @@ KNOWN tests are from the last `.ci/run`.
     read again from that run's data, with every unit met, but the full run was
     not repeated. On 2 cores the same work is estimated at over an hour. The
     runner plans memory as if CI had the machine alone.
-18. MON_SNR reads the SNR at the demapper input. On the rotation link it
-    reads 14.1 dB against 16 dB (`top_estimates`, against a 1 dB allowance), on
-    the clean link within it (`top_estimates_clean`). The noise is real
-    equalizer noise. The estimates are not tested at the corners of the range,
-    which do not decode within the bound.
+18. MON_SNR reads the SNR at the demapper input: 1.11 dB below the channel on
+    the rotation link (`top_estimates`, against a 1 dB allowance) and 0.18 dB
+    below on the clean link (`top_estimates_clean`). The noise is real
+    equalizer noise. At the corners (`top_estimates_corner`,
+    `top_estimates_corner_minus`, KNOWN) the total dispersion is within 52
+    ps/nm, but MON_DGD reads 43.95 and 11.05 ps for 40 ps against 3.4 ps. The
+    model's adaptation on the same links reads 43.60 and 18.53 ps from taps
+    that leave the outputs a symbol apart (`model_taps_corner`, KNOWN), a case
+    that the accuracy stated for ideal inverses does not cover, and the
+    monitors datasheet does not yet say what MON_DGD must read for such taps.
+    Frequency and SNR have no stated accuracy against the link and are reported
+    only at the corners.
 19. Frame sync repairs a slip at the pilot before it or the first pilot after
     it, placed by the pair of pilots around it or by a step flag. At 9 dB QPSK
     an unflagged slip is still placed two pilots early or late often enough, as
@@ -457,10 +498,11 @@ KNOWN tests are from the last `.ci/run`.
     200-seed sweep (`make fs-sweep`) saw none in 400 slips (longest span 0.99
     interval). The false-repair rate (6e-9 per window and direction) is
     computed, not measured past 4 million symbols. The slip run
-    (`make slip-run`) fails because 4 of its 40 parts (seeds 128, 132, 135 and
-    136) did not lock within the budget and one (127) lost its header after a
-    singularity; the 3,665,088 symbol periods decoded, at BER 1.6e-2 to
-    4.7e-2, hold no corrupted span and no uncorrected slip.
+    (`make slip-run`) passes on seeds 101 to 140 and 141 to 180, with all 80
+    parts locked and no slip in either run, so it does not exercise the repair
+    at the corner's SNR. Its span finder, measured with slips added to the
+    decoded data, misjudges a slip within one symbol of the limit in about 5 %
+    of cases either way.
     `top_slip_at_pilot` and `top_slip_at_pilot_minus` keep their spans within
     one interval but decode at 7.3e-4 and 1.2e-3 against 2.7e-4 and 3.0e-4, a
     loss of the link rather than of frame sync.
@@ -477,20 +519,22 @@ KNOWN tests are from the last `.ci/run`.
     datasheet does not say whether the determinant test must fire there), and
     the block equalizer of the model decodes the rotation link on only 11 of 30
     seeds.
-22. The model's equalizer is not yet the receiver's algorithm in the bounds.
-    The receiver's adaptation runs in the model in double precision. With one
-    error slot in 4 symbols at P = 16 it meets the 1.0 dB gate and the
-    acquisition bound there (`model_eq_corner_p16`: 0.89 dB, LOCKED after
-    83,536 symbols), but at P = 128, which keeps one slot in 16 symbols, it
-    reaches LOCKED at no SNR (`model_eq_corner_p128`, KNOWN): the CMA loop of
-    32 cycles is 4,096 symbols, and no step, update rate, DD compensation or
-    slot count found acquires (32 slots per beat did not reach FREQ); only a
-    loop of 13 cycles, which the pipeline does not have, locked in the model.
-    The top-level bounds and `model_ber_bisection` therefore still come from
-    the model's block equalizer, which takes the error of every symbol. With
-    RDE started at cycle 128 of `mimo_adapt_mixed_late` (KNOWN) one window of
-    the coupling check misses a mixed pair (crosstalk 0.69), so the error
-    power stays under RDE_THRESH for 64 updates in a row.
+22. The receiver's adaptation runs in the model in double precision with the
+    RTL's error slots, steps, modes, criteria, loop delays, centering,
+    singularity and rebuild rules. With one error slot in 4 symbols at
+    P = 16 it meets the 1.0 dB gate and the acquisition bound
+    (`model_eq_corner_p16`: 0.89 dB, LOCKED after 83,536 symbols), and
+    `make ber` reports the RTL against it. At P = 128, which keeps one slot in
+    16 symbols, it reaches LOCKED at no SNR (`model_eq_corner_p128`, KNOWN),
+    a miss carried after two rounds of attempts: the CMA loop of 32 cycles is
+    4,096 symbols, and no step, update rate, DD compensation or slot count
+    found acquires (32 slots per beat did not reach FREQ); only a loop of 13
+    cycles, which the pipeline does not have, locked in the model. The
+    top-level bounds and `model_ber_bisection` therefore still come from the
+    model's block equalizer, which takes the error of every symbol, at both
+    sizes. With RDE started at cycle 128 of `mimo_adapt_mixed_late` (KNOWN)
+    one window of the coupling check misses a mixed pair (crosstalk 0.69), so
+    the error power stays under RDE_THRESH for 64 updates in a row.
 23. The dispersion ramp cannot carry a change of 2,000 ps/nm on a fixed link:
     the test moves the compensator 2,000 ps/nm off the link, beyond the span of
     15 taps, and the channel model has no dispersion that changes with the
@@ -498,16 +542,19 @@ KNOWN tests are from the last `.ci/run`.
     P = 128 top-level ramp run was made.
 24. The MIMO output against the model equalizer on the RTL's own timing
     output, with the model following the RTL's mode changes (`make eqgap`,
-    bound 0.1 dB), measured before the change to four error slots and not
-    repeated since: within the bound on 20 of 64 runs, among them `top_clean`
-    (0.03 and 0.07 dB for X and Y), `top_qpsk` and `top_rotation`. Over it:
-    `top_interrupts` Y 1.59 dB (not located), `top_fifo_full`,
-    `top_acq_dgd_11p7` and the three soft-reset cases, whose reset restarts
-    the RTL's taps where the model's do not. On `top_edge_mixed_a`,
-    `top_edge_plus`, `top_ratio_1p5`, `top_backpressure` and several
-    singularity cases the model equalizer is below the RTL, and 20 cases do
-    not lock (equalizer datasheet, gap table). No RTL defect was found in the
-    MIMO filter or its adaptation, and the gaps that were located came from
-    the comparison (a model started before the RTL's adaptation and a DD
-    decision at the nearest point where the specification uses the ring
-    threshold).
+    bound 0.1 dB), is within the bound on 48 of 65 runs, among them
+    `top_clean` at P = 16 and P = 128. It is over the bound on 5:
+    `top_edge_minus` Y 1.15 dB, `top_singularity_rot04` X 0.58 dB,
+    `top_reset_mid_traffic`, `top_singularity_rot055` and
+    `top_singularity_rot06` (0.10 to 0.19 dB). The two largest follow Y
+    rebuilds that the RTL and the model make at different cycles or on one
+    side only, because the model runs its own singularity test; with the
+    model rebuilding at the RTL's cycles the `top_edge_minus` gap falls to
+    0.77 dB, and the rest was not located. The comparison does not yet follow
+    the RTL's rebuilds. The model lies below the RTL on 8 runs, among them
+    `top_interrupts`, where the model's Y converges slowly after its own
+    rebuild, and 4 runs give no figure (`top_bringup` and `top_edge_plus` at
+    P = 128 do not lock, `top_reset_access` carries no traffic and
+    `top_acq_corner_plus` decodes too few symbols after its LOS window). No
+    RTL defect was found in the MIMO filter or its adaptation (equalizer
+    datasheet, gap table).
