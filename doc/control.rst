@@ -645,12 +645,12 @@ scanned value of a new acquisition.
 
 A change of that size is decoded when the link moves with it.
 ``top_commit_ramp_2000_link`` adds 2,000 ps/nm to the same link at the rate of
-the ramp (20 ps/nm per step period of 33 blocks), and software commits the
-change as the link starts to move. The 100 steps then complete in 3,269
+the ramp (10 ps/nm per step period of 17 blocks), and software commits the
+change as the link starts to move. The 200 steps then complete in 3,385
 blocks with one set change per step at every stream, the compensator stays
-125 to 145 ps/nm from the link (the offset that the scan left, plus half a
+130 to 140 ps/nm from the link (the offset that the scan left, plus half a
 step), and the stream decodes within the model bound with no slip and a
-longest corrupted span of 5 data symbols (verification datasheet, corner
+longest corrupted span of 3 data symbols (verification datasheet, corner
 cases).
 
 At P = 128 a block is 8 cycles, so the drain of a step spans more blocks

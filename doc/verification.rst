@@ -1072,9 +1072,9 @@ for 2,000 ps/nm (top_commit_ramp_2000). On a line the dispersion changes
 because the link changes, and software follows it. top_commit_ramp_2000_link
 runs the link of top_commit_ramp_137 (20,000 ps/nm, 20 ps, 1 GHz, 300 kHz,
 100 ppm, 16 dB, seed 26) with 2,000 ps/nm added over time in the channel
-(section 15.1). The added value rises linearly at 20 ps/nm per 2,112 cycles,
-the step period of the ramp at the reset values of CD_RAMP (33 blocks), from
-symbol 209,600 to symbol 3,588,800. The rise starts half a step period ahead
+(section 15.1). The added value rises linearly at 10 ps/nm per 1,088 cycles,
+the step period of the ramp at the reset values of CD_RAMP (17 blocks), from
+symbol 217,760 to symbol 3,699,360. The rise starts half a step period ahead
 of the first step, so the compensator stays within half a step of the link
 apart from the offset that the scan leaves.
 
@@ -1082,7 +1082,7 @@ The sequencer acquires from reset, and at cycle 14,000 the testbench commits
 the scanned value plus 2,000 ps/nm. The checks are those of
 top_commit_ramp_137: RAMP set and no COMMIT_DONE after the first step,
 COMMIT_DONE and the active value at the end, one set change per step at
-every stream (100), no set mixed in a block (the set assertions), no slip or
+every stream (200), no set mixed in a block (the set assertions), no slip or
 header loss, no corrupted span over one pilot interval anywhere in the
 compared stream, and the BER of the whole stream within the bound of the
 model that compensates with the same values from the same ADC beats. The
@@ -1144,13 +1144,13 @@ top_qpsk_collapse_16db     GATE    collapse 4,448 cycles after EN (CPE_STATUS 0x
                                    threshold 931), cover point hit once, threshold zero and
                                    collapse low after the switch, LOCKED 99,968 symbols after
                                    it, no bit error in 241,920 (model none)
-top_commit_ramp_2000_link  GATE    LOCKED after 103,104 symbols with the scan at 19,865 ps/nm,
-                                   100 steps of 20 ps/nm every 2,112 cycles, 3,269 blocks from
-                                   COMMIT to done, the link 125 to 145 ps/nm above the
-                                   compensator, 100 set changes at every stream, no slip or
-                                   header loss, longest corrupted span 5 data symbols, BER
-                                   1.17e-4 against a bound of 1.33e-4 (2,361 errors in 1,675
-                                   superframes, 2,852.6 allowed)
+top_commit_ramp_2000_link  GATE    LOCKED after 100,992 symbols with the scan at 19,865 ps/nm,
+                                   200 steps of 10 ps/nm every 1,088 cycles, 3,385 blocks from
+                                   COMMIT to done, the link 130 to 140 ps/nm above the
+                                   compensator, 200 set changes at every stream, no slip or
+                                   header loss, longest corrupted span 3 data symbols, BER
+                                   1.11e-4 against a bound of 1.30e-4 (2,332 errors in 1,732
+                                   superframes, 2,876.0 allowed)
 =========================  ======  ==============================================================
 
 15.5 Tests and status
@@ -1519,7 +1519,7 @@ a failing GATE line fails the regression.
    * - top_commit_ramp_2000_link
      - a change of 2,000 ps/nm committed in DD on a link whose dispersion
        moves with the ramp: RAMP, COMMIT_DONE at the end only, the active
-       value, 100 set changes at every stream, no set mixed in a block, no
+       value, 200 set changes at every stream, no set mixed in a block, no
        slip or header loss, no corrupted span over one pilot interval
        (15.4.5)
      - exact, one pilot interval, model bound with the same steps
