@@ -143,6 +143,7 @@ The table lists the figures measured so far, each with the test (run by
 | Elastic stage loses or duplicates no sample | proved, unbounded, P = 2 and P = 4 | proved formally | `tr_elastic_proof` |
 | Parameter-set commit never mixes two sets in a block, stages that shift tags through a soft reset and the drain at the compensator output included | proved, unbounded, small sizes | proved formally | `formal_commit_t2_l3`, `formal_commit_t4_l6`, `formal_commit_shift_stages`, `formal_commit_split` |
 | Dispersion change committed in DD under traffic, ramped at the reset CD_RAMP of 10 ps/nm every 16 blocks | 137 ps/nm: one set change per step at every stream, no slip, 180 errors against 250 allowed; two commits back to back, 120 ps/nm up and back: 316 against 376; one ramp step costs the receiver's adaptation in double precision 0.18 dB at 10 ps/nm and 0.66 dB at 20 | one set per block, no span over one pilot interval, within the model bound | `top_commit_ramp_137`, `top_commit_b2b`, `model_ramp_step_p16`, `ctrl_commit_ramp*` |
+| Dispersion change of 2,000 ps/nm committed in DD under traffic, on a link whose dispersion moves with the ramp | 200 steps in 3,385 blocks, one set change per step at every stream, compensator 130 to 140 ps/nm from the link, no slip, longest span 3 symbols, BER 1.11e-4 against a bound of 1.30e-4 | one set per block, no span over one pilot interval, within the model bound | `top_commit_ramp_2000_link` |
 | Output port: handshake rules and FIFO drain | proved, unbounded, P = 2 | (sign-off) | `formal_out_handshake_p2` |
 | Output port: order, no loss or duplication | no failure to depth 21 cycles, P = 2; the elastic-stage properties also run as assertions under random traffic at P = 16 and P = 2 | (sign-off) | `formal_out_stream_p2`, `formal_elastic_sim_p16`, `formal_elastic_sim_p2` |
 | Line and branch coverage in Verilator, unit tests with `top_registers` and `top_clean` | lines and branches: front end 100 and 98.4 %, compensator 99.6 and 97.2, timing recovery 98.5 and 97.8, MIMO and adaptation 99.0 and 95.5, carrier 100 and 98.2, frame sync 99.2 and 95.1, demapper and output 100 and 98.8, monitors 97.5 and 98.6, control 100 and 98.8, common cells 100 and 100; 26 of 26 cover points | 90 % | `make coverage` (in CI) |
@@ -508,17 +509,20 @@ KNOWN tests are from the last `.ci/run`.
     loss of the link rather than of frame sync.
 20. At 9 dB QPSK a settled equalizer reads about 8,250 against RDE_THRESH
     8,192, so the RDE criterion has no margin at the bottom of the SNR range.
-21. Equalizer singularity under fast rotation is not shown on a link that both
-    the model and the RTL decode. `top_singularity` and 15 of the 17 cases
-    around it do not pass (figures of the runs before the error-slot change in
-    the test list). With the second input faded out over the CMA stage,
-    `top_singularity_cma_fade_s22` now counts a singularity during
-    acquisition, raises SING ahead of LOCKED and locks within the budget, but
-    that stimulus is a fade, not a rotation. A fade of the second input after
-    lock raises no singularity while the error power sits at 65,535 (the
-    datasheet does not say whether the determinant test must fire there), and
-    the block equalizer of the model decodes the rotation link on only 11 of 30
-    seeds.
+21. Equalizer singularity under fast rotation is not reached on a link that
+    both the model and the RTL decode. `top_singularity_burst` (KNOWN) spins
+    the `top_rotation` link at 1,000 rad/us over 16,000 symbols after LOCKED.
+    Frame lock is lost, the equalizer adapts blind through FRAME and LOCKED
+    returns 2,744 cycles after the spin starts, with 55 slips and one header
+    loss, but no singularity is counted. Bursts of 3 to 300 rad/us, turns of
+    about pi/4 and longer spins, at 13 dB and on six other seeds, count none
+    either (verification datasheet, corner cases). The model decodes that
+    stimulus, and its bound is counted on the superframes the RTL is compared
+    on. With the second input faded out over the CMA stage,
+    `top_singularity_cma_fade_s22` counts a singularity during acquisition,
+    raises SING ahead of LOCKED and locks within the budget, but that
+    stimulus is a fade, not a rotation. The older `top_singularity*` cases
+    are unchanged and KNOWN.
 22. The receiver's adaptation runs in the model in double precision with the
     RTL's error slots, steps, modes, criteria, loop delays, centering,
     singularity and rebuild rules. With one error slot in 4 symbols at
@@ -535,11 +539,10 @@ KNOWN tests are from the last `.ci/run`.
     sizes. With RDE started at cycle 128 of `mimo_adapt_mixed_late` (KNOWN)
     one window of the coupling check misses a mixed pair (crosstalk 0.69), so
     the error power stays under RDE_THRESH for 64 updates in a row.
-23. The dispersion ramp cannot carry a change of 2,000 ps/nm on a fixed link:
-    the test moves the compensator 2,000 ps/nm off the link, beyond the span of
-    15 taps, and the channel model has no dispersion that changes with the
-    commit (`top_commit_ramp_2000`, which also no longer locks from reset). No
-    P = 128 top-level ramp run was made.
+23. `top_commit_ramp_2000` (KNOWN) moves the compensator 2,000 ps/nm off a
+    fixed link, beyond the span of 15 taps, and no longer locks from reset.
+    On a link whose dispersion moves with the ramp the same change passes
+    (`top_commit_ramp_2000_link`). No P = 128 top-level ramp run was made.
 24. The MIMO output against the model equalizer on the RTL's own timing
     output, with the model following the RTL's mode changes (`make eqgap`,
     bound 0.1 dB), is within the bound on 48 of 65 runs, among them
