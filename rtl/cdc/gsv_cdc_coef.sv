@@ -36,8 +36,10 @@ module gsv_cdc_coef
   localparam int ROW_BITS = FFT_W * 2 * DATA_W;
   localparam int PRODUCT_W = 16 + DISP_W + 1;
   localparam int SCALE_DROP = 40 - PHASE_W;  // scale LSB is 2^-40 turn
-  localparam int PREFIX_LATENCY = W_BITS;
-  localparam int INIT_CYCLES = 2 * PREFIX_LATENCY + 3;
+  localparam int ADD_LATENCY = 2;
+  localparam int PREFIX_LATENCY = W_BITS + 1;
+  localparam int SCALE_CYCLES = ADD_LATENCY + 2;
+  localparam int INIT_CYCLES = 2 * PREFIX_LATENCY + 2 * ADD_LATENCY + 1;
   localparam int COUNT_W = $clog2(INIT_CYCLES + 1);
   localparam bit USE_RAM = FFT_T >= 32;
 
@@ -89,7 +91,7 @@ module gsv_cdc_coef
         end
         GEN_SCALE: begin
           count_r <= count_r + 1'b1;
-          if (count_r == COUNT_W'(2)) begin
+          if (count_r == COUNT_W'(SCALE_CYCLES - 1)) begin
             state_r <= GEN_INIT;
             count_r <= '0;
           end
@@ -153,38 +155,83 @@ module gsv_cdc_coef
   // ---------------------------------------------------------------------------
   // Phase step per bin squared, in 2^-36 turn
   // ---------------------------------------------------------------------------
+  // Every add of the start values wider than 18 bits is split into two halves
+  // with the carry registered between them (gsv_add_split, gsv_prefix_split).
   logic signed [   DISP_W-1:0] disp_r;
   logic        [         15:0] scale_r;
   logic signed [PRODUCT_W-1:0] product_r;
-  phase_t                      step_r;
+  phase_t                      rounded;
+  phase_t                      step;
   phase_t                      step_double_r;
-  phase_t                      offset_r;
+  phase_t                      offset;
 
   always_ff @(posedge i_clk) begin
     if (i_gen_start && state_r == GEN_IDLE) begin
       disp_r  <= i_gen_disp;
       scale_r <= i_gen_scale;
     end
-    product_r     <= $signed({1'b0, scale_r}) * disp_r;
-    step_r        <= PHASE_W'((product_r + PRODUCT_W'(1 << (SCALE_DROP - 1))) >>> SCALE_DROP);
-    step_double_r <= step_r << 1;
-    offset_r      <= (step_r << T_BITS) + (step_r << (2 * T_BITS));
+    product_r <= $signed({1'b0, scale_r}) * disp_r;
   end
+
+  gsv_add_split #(
+      .W       (PHASE_W),
+      .SUBTRACT(1'b0)
+  ) u_round (
+      .i_clk(i_clk),
+      .i_a  (PHASE_W'(product_r)),
+      .i_b  (PHASE_W'(1 << (SCALE_DROP - 1))),
+      .o_sum(rounded)
+  );
+
+  assign step = PHASE_W'($signed(rounded) >>> SCALE_DROP);
+
+  always_ff @(posedge i_clk) step_double_r <= step << 1;
+
+  gsv_add_split #(
+      .W       (PHASE_W),
+      .SUBTRACT(1'b0)
+  ) u_offset (
+      .i_clk(i_clk),
+      .i_a  (step << T_BITS),
+      .i_b  (step << (2 * T_BITS)),
+      .o_sum(offset)
+  );
 
   // ---------------------------------------------------------------------------
   // Per-lane start values as prefix sums over the signed lane index
   // ---------------------------------------------------------------------------
-  logic [FFT_W-1:0][PHASE_W-1:0] slope_in;
-  logic [FFT_W-1:0][PHASE_W-1:0] slope;
-  logic [FFT_W-1:0][PHASE_W-1:0] phase_in_r;
-  logic [FFT_W-1:0][PHASE_W-1:0] phase_start;
+  logic   [FFT_W-1:0][PHASE_W-1:0] slope_in;
+  logic   [FFT_W-1:0][PHASE_W-1:0] slope;
+  logic   [FFT_W-1:0][PHASE_W-1:0] phase_in;
+  logic   [FFT_W-1:0][PHASE_W-1:0] phase_start;
+  phase_t                          slope_rest_r;
+  phase_t                          slope_rest_delay_r;
+  phase_t                          phase_first_r;
+  phase_t                          phase_first_delay_r;
 
+  gsv_add_split #(
+      .W       (PHASE_W),
+      .SUBTRACT(1'b1)
+  ) u_slope_first (
+      .i_clk(i_clk),
+      .i_a  (step),
+      .i_b  (step << FFT_BITS),
+      .o_sum(slope_in[0])
+  );
+
+  // Shifts only, delayed to line up with the split adds
   always_ff @(posedge i_clk) begin
-    slope_in[0] <= step_r - (step_r << FFT_BITS);
-    for (int i = 1; i < FFT_W; i++) slope_in[i] <= step_r << (T_BITS + 1);
+    slope_rest_r        <= step << (T_BITS + 1);
+    slope_rest_delay_r  <= slope_rest_r;
+    phase_first_r       <= step << (2 * FFT_BITS - 2);
+    phase_first_delay_r <= phase_first_r;
   end
 
-  gsv_prefix #(
+  for (genvar i = 1; i < FFT_W; i++) begin : g_slope_rest
+    assign slope_in[i] = slope_rest_delay_r;
+  end
+
+  gsv_prefix_split #(
       .N(FFT_W),
       .W(PHASE_W)
   ) u_slope (
@@ -199,17 +246,26 @@ module gsv_cdc_coef
 
   always_ff @(posedge i_clk) slope_r <= slope;
 
-  always_ff @(posedge i_clk) begin
-    phase_in_r[0] <= step_r << (2 * FFT_BITS - 2);
-    for (int i = 1; i < FFT_W; i++) phase_in_r[i] <= (slope_r[i] << T_BITS) - offset_r;
+  assign phase_in[0] = phase_first_delay_r;
+
+  for (genvar i = 1; i < FFT_W; i++) begin : g_phase_in
+    gsv_add_split #(
+        .W       (PHASE_W),
+        .SUBTRACT(1'b1)
+    ) u_subtract (
+        .i_clk(i_clk),
+        .i_a  (slope_r[i] << T_BITS),
+        .i_b  (offset),
+        .o_sum(phase_in[i])
+    );
   end
 
-  gsv_prefix #(
+  gsv_prefix_split #(
       .N(FFT_W),
       .W(PHASE_W)
   ) u_phase (
       .i_clk   (i_clk),
-      .i_in    (phase_in_r),
+      .i_in    (phase_in),
       .o_prefix(phase_start)
   );
 

@@ -12,4 +12,6 @@ gsv_ram_1r1w.sv
 gsv_cordic.sv
 gsv_adder_tree.sv
 gsv_prefix.sv
+gsv_prefix_split.sv
+gsv_add_split.sv
 gsv_slot_window.sv

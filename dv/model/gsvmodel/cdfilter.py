@@ -79,7 +79,7 @@ def fft_latency(p):
 
 def gen_latency(p):
     """Cycles from gen_start to gen_done, from the latency table."""
-    return {16: 86, 128: 44}[p]
+    return {16: 91, 128: 49}[p]
 
 
 def unit_latency(p):
