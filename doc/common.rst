@@ -6,8 +6,8 @@
 ===========
 
 The common cells are written once and shared by every unit: two RAM wrappers,
-a vectoring CORDIC, a pipelined adder tree, a parallel prefix network and a
-slot window. Cells with state take ``i_rst_n`` (synchronous, active low).
+a vectoring CORDIC, a pipelined adder tree, a parallel prefix network in a
+whole and a split form, a split adder and a slot window. Cells with state take ``i_rst_n`` (synchronous, active low).
 Every cell that has a pipeline exports its depth as the localparam
 ``LATENCY``, which callers read through the instance (for example
 ``u_sum.LATENCY``) instead of repeating the number.
@@ -96,7 +96,21 @@ of two are zero.
 LATENCY = ceil(log2 N) levels adds the element 2^l places lower and is
 registered.
 
-14.6 Slot window
+``gsv_prefix_split #(N, W)`` gives the same sums for wide W. Every level adds
+the low W/2 bits and registers their carry, and the high bits add their own
+operands and that carry one cycle later, so no add is wider than W - W/2 bits.
+The low halves are delayed by one register at the output, which gives
+LATENCY = ceil(log2 N) + 1.
+
+14.6 Split adder
+================
+
+``gsv_add_split #(W, SUBTRACT)`` forms i_a + i_b, or i_a - i_b when SUBTRACT
+is set, modulo 2^W with LATENCY = 2. The low W/2 bits are added in the first
+cycle with the carry registered, and the high bits in the second. The
+subtraction adds the complement of i_b with a carry into the low half.
+
+14.7 Slot window
 ================
 
 ``gsv_slot_window #(P, H, W)`` holds the last H valid symbols of the stream.
@@ -107,9 +121,12 @@ entries of the first H + ``i_count`` window entries. ``i_count`` must be
 P - 1, P or P + 1 on a valid beat, because each history symbol is a 3:1 mux by
 count. Reset clears the history to zero.
 
-14.7 Assertions
+14.8 Assertions
 ===============
 
 The RAM wrappers check that addresses are known and in range when used. The
 CORDIC checks that ``o_valid`` is never unknown and the magnitude never
-negative. The slot window checks the count of every valid beat.
+negative. The slot window checks the count of every valid beat. The split
+adder checks its result against the whole-width sum or difference, and both
+prefix forms check that known inputs give known outputs and that the first
+output equals the first input.

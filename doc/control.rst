@@ -413,21 +413,22 @@ Total, symbols              201,728    126,656           101,376           123,5
 ==========================  =========  ================  ================  ===================
 
 The last table gives P = 128, with top_acq_clean_p128 from reset and from
-the end of LOS, all three measured after the change to the handover.
+the end of LOS, all three measured after the start values of the coefficient
+generator were split (section 7.5.2).
 
 ==========================  =========  ==============  ==================  ==================
 Stage                       Allowance  top_clean_p128  top_acq_clean_p128  top_acq_clean_p128
                                                        from reset          from LOS
 ==========================  =========  ==============  ==================  ==================
-Reset or LOS end to SCAN               24              24                  20
-Scan and dispersion commit  384        420             420                 428
+Reset or LOS end to SCAN               24              24                  28
+Scan and dispersion commit  384        428             428                 432
 Timing                      160        160             160                 156
-CMA then RDE                512        440             568                 412
-Frequency and phase         96         68              68                  56
-Frame lock                  257        28              32                  32
-DD                          320        152             152                 156
-Total, cycles               1,849      1,292           1,424               1,260
-Total, symbols              236,672    165,376         182,272             161,280
+CMA then RDE                512        408             408                 412
+Frequency and phase         96         60              60                  60
+Frame lock                  257        24              24                  16
+DD                          320        156             156                 156
+Total, cycles               1,849      1,260           1,260               1,260
+Total, symbols              236,672    161,280         161,280             161,280
 ==========================  =========  ==============  ==================  ==================
 
 The next table gives the other edge links at P = 16 from reset, with four

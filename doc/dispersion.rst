@@ -89,7 +89,7 @@ Latency                            P = 16    P = 128
 =================================  ========  =========
 Unit, input beat to output beat    261       93
 One transform core                 94        38
-Coefficient bank generation        86        44
+Coefficient bank generation        91        49
 Budget for a bank (8 blocks)       512       64
 =================================  ========  =========
 
@@ -262,6 +262,16 @@ up, and the index and its rounding bit (the upper 13 bits of phi) are read
 from it alone. The phases equal those of a 36-bit recurrence bit for bit, and
 the split adds no cycle to the generation.
 
+The start values are formed with the same split. The rounding of c D, the
+offset c D (FFT_T + FFT_T^2), the first input of the slope prefix sum, the
+subtraction ahead of the phase prefix sum and every level of both prefix sums
+add the low 18 bits first and register the carry, and the high 18 bits add
+their operands and that carry one cycle later (``gsv_add_split`` and
+``gsv_prefix_split``, section 14). Each split add takes two cycles, and each
+prefix sum one cycle more than its levels, so the start values are ready five
+cycles later than with whole 36-bit adds. They are the same bit for bit, and
+the generator tests write the same banks as before the split.
+
 The lookups of eight lanes form one module (``gsv_cdc_coef_lookup``), which
 registers the two table values of each lane. The quarter-wave table of 1,025
 entries is read there through four banks of 256 entries (4,096 bits each)
@@ -287,11 +297,11 @@ and the allowance is the 8 blocks that the acquisition budget gives a bank.
 ==========================================  ========  =========
 Step                                        P = 16    P = 128
 ==========================================  ========  =========
-Step c D, product and rounding              3         3
-Start values, two prefix sums               15        21
+Step c D, product and rounding              4         4
+Start values, two prefix sums               19        25
 Rows                                        64        16
 Last row, gain product, bank, gen_done      4         4
-Total                                       86        44
+Total                                       91        49
 Allowance, 8 blocks                         512       64
 ==========================================  ========  =========
 
@@ -495,10 +505,10 @@ product matched exactly in every test.
 =================  ========================================  ==========  ==========  =============
 Test               Case                                      Generation  Allowance   Largest error
 =================  ========================================  ==========  ==========  =============
-cdc_gen_p16        P = 16, +60,000 and -45,000 ps/nm         86 cycles   512 cycles  12.88 LSB
-cdc_gen_p128       P = 128, -60,000 and +30,000 ps/nm        44 cycles   64 cycles   12.92 LSB
-cdc_gen_zero       P = 16, 0 and -60,000 ps/nm               86 cycles   512 cycles  12.61 LSB
-cdc_gen_zero_p128  P = 128, 0 and +45,000 ps/nm              44 cycles   64 cycles   12.88 LSB
+cdc_gen_p16        P = 16, +60,000 and -45,000 ps/nm         91 cycles   512 cycles  12.88 LSB
+cdc_gen_p128       P = 128, -60,000 and +30,000 ps/nm        49 cycles   64 cycles   12.92 LSB
+cdc_gen_zero       P = 16, 0 and -60,000 ps/nm               91 cycles   512 cycles  12.61 LSB
+cdc_gen_zero_p128  P = 128, 0 and +45,000 ps/nm              49 cycles   64 cycles   12.88 LSB
 =================  ========================================  ==========  ==========  =============
 
 At zero dispersion the largest error is 3.99 LSB in both sizes, the rounding
@@ -551,23 +561,22 @@ it, and the unit is unchanged.
 7.10 Limitations
 ================
 
-* The start values of the generator are formed with 36-bit adds (the rounding
-  of the step, the offset, the inputs of the two prefix sums and the prefix
-  sums themselves), wider than the 32-bit add of the pipeline rule. The lane
-  recurrence is split into 18-bit parts (section 7.5.2). Synthesis of the
-  generator alone at P = 128 (``make synth`` on a unit list holding only
-  ``gsv_cdc_coef``, prefix sums as black boxes) meets 3.0 ns at the slow
-  corner by the layout estimate with 56 ps to spare (1,673,344 cells,
-  225,453 um2). Its latest path is the 36-bit subtraction that forms the
-  input of the start-phase prefix sum, followed by the table index into the
-  lookup (+90 ps), and no path of the lane recurrence is among the four
-  latest. The worst unrepaired path (-833 ps) ends at the sine table lookup.
-  Before the split the same run gave 1,669,020 cells and missed 3.0 ns by
-  26 ps in the 36-bit add of the recurrence, which synthesis built as a
-  ripple chain. In an earlier run the gain products of section 7.5.2 finished
-  1.31 to 1.40 ns into the cycle, and the gain stage added 3.0 % of cells
-  (1,638,042 against 1,590,928) and 2.9 % of area (223,444 against
-  217,126 um2) to the generator.
+* Synthesis of the generator alone at P = 128 (``make synth`` on a unit list
+  holding only ``gsv_cdc_coef``, prefix sums as black boxes) meets 3.0 ns at
+  the slow corner by the layout estimate with 5 ps to spare (1,670,771
+  cells, 229,133 um2). No add of the start values or of the lane recurrence
+  is wider than 18 bits (section 7.5.2), and none of their paths is among
+  the four latest. Those are the gain products (+4.6 ps) and the table
+  lookups (+7.8 to +21.6 ps), and the worst unrepaired path (-936 ps) ends at
+  the sine table lookup. With the start values in whole 36-bit adds the same
+  run gave 1,673,344 cells and 225,453 um2 and met 3.0 ns with 56 ps to
+  spare, its latest path being the subtraction ahead of the phase prefix
+  sum. Before the lane recurrence was split it missed 3.0 ns by 26 ps in the
+  36-bit add of the recurrence, which synthesis built as a ripple chain. In
+  an earlier run the gain products of section 7.5.2 finished 1.31 to 1.40 ns
+  into the cycle, and the gain stage added 3.0 % of cells (1,638,042 against
+  1,590,928) and 2.9 % of area (223,444 against 217,126 um2) to the
+  generator.
 * The SDF feedback loop holds a delay-line read, an 18-bit add with saturation
   and a mux in one cycle. At P = 16 the read comes from a register-file macro.
 * The output saturates when the compensated signal exceeds about 100 LSB RMS

@@ -929,9 +929,17 @@ current RTL and are not part of the pass of the table.
 The coefficient generator, run alone at P = 128 after its sine table was
 banked and its lookups moved into modules of eight lanes, missed the clock by
 26 ps by the estimate (1,669,020 cells), in the 36-bit add of its lane
-recurrence. With the recurrence split into 18-bit parts the same run meets
-the clock with 56 ps to spare (1,673,344 cells, 143 s and 4.3 GB, section
-15.9.4). Section 7.10 gives the figures.
+recurrence. With the recurrence split into 18-bit parts the same run met the
+clock with 56 ps to spare (1,673,344 cells, section 15.9.4), its latest path
+then being the 36-bit subtraction ahead of the phase prefix sum. With the
+adds of the start values and the levels of both prefix sums split the same
+way, the run meets the clock with 5 ps to spare (1,670,771 cells, 413,842 of
+them registers, 122 s and 4.3 GB), and its latest paths are the gain
+products and the table lookups. Section 7.10 gives the figures. The split
+prefix sum of 512 lanes (``cdc_prefix``, run alone) meets the clock with
+1,404 ps to spare by the estimate and 1,046 ps unrepaired (531,012 cells,
+93,037 um2), where the whole 36-bit form of the table above gave 288 ps and
+-64 ps.
 
 15.9.3 Worst paths
 ==================
@@ -1236,9 +1244,11 @@ Phase estimator     Joint sums (``cpe_joint``), ring tracker (``cpe_tracker``),
 Coefficient         Table lookups of eight lanes (``gsv_cdc_coef_lookup``, four
 generator           instances, as ``cdc_coef_lookup``) and the two prefix sums
                     of 32 lanes (``gsv_prefix``, as ``cdc_coef_prefix``), laid
-                    out. The generator is 74,257 cells flat, and its sequencer,
-                    lane recurrences, gains and banks around these modules are
-                    not laid out.
+                    out in their whole 36-bit form. The split form
+                    (``gsv_prefix_split``) has not been laid out. The
+                    generator is 74,257 cells flat, and its sequencer, lane
+                    recurrences, gains and banks around these modules are not
+                    laid out.
 Adaptation          Tap groups of one filter (``gsv_adapt_grad_taps``), eight
 gradient            taps (``adapt_grad_taps8``, 12 instances) and seven
                     (``adapt_grad_taps7``, 4 instances), laid out. With two

@@ -109,11 +109,11 @@ The table lists the figures measured so far, each with the test (run by
 
 | Figure | Measured | Requirement | Measured by |
 |---|---|---|---|
-| Automatic acquisition from reset, clean link (ring 8QAM, ratio 2.0, 20 dB), symbols per polarization to LOCKED | 100,992 at P = 16, 165,376 at P = 128 | at most 262,144 | `top_clean`, `top_clean_p128` |
-| Acquisition at P = 128 from reset and from the end of LOS, clean link | 182,272 and 161,280 symbols | at most 262,144 | `top_acq_clean_p128` |
+| Automatic acquisition from reset, clean link (ring 8QAM, ratio 2.0, 20 dB), symbols per polarization to LOCKED | 100,992 at P = 16, 161,280 at P = 128 | at most 262,144 | `top_clean`, `top_clean_p128` |
+| Acquisition at P = 128 from reset and from the end of LOS, clean link | 161,280 symbols in both | at most 262,144 | `top_acq_clean_p128` |
 | Automatic acquisition and decode with a polarization rotation of 0.5 rad/us, 10,000 ps/nm, 10 ps, 500 MHz, 300 kHz, 50 ppm, 16 dB | LOCKED after 100,992 symbols, BER 4.0e-4 (model 5.2e-3) | within the model bound | `top_rotation` |
 | Polarization rotation that the receiver's adaptation in double precision tracks within 0.5 dB on that link at 16 dB | 0.5 rad/us at P = 16 (0.15 dB), not 1 rad/us (0.57 dB), so `top_rotation` runs at the tracked rate; no lock at P = 128 | stated in the equalizer datasheet, a top-level case at that rate | `model_rotation_p16`, `model_rotation_p128`, `top_rotation` |
-| Decode after automatic acquisition, clean link | no bit error in 483,840 bits at P = 16 and 508,032 at P = 128 (model: none) | within the model bound | `top_clean`, `top_clean_p128` |
+| Decode after automatic acquisition, clean link | no bit error in 483,840 bits at P = 16, 1 in 508,032 at P = 128 (model: none, known issue 10) | within the model bound | `top_clean`, `top_clean_p128` |
 | Decode of QPSK at 12 dB after automatic acquisition | BER 1.8e-4, 58 errors (model 8.8e-5, bound 1.25e-4 with an allowance of 60.5 errors) | within the model bound | `top_qpsk` |
 | Switch to QPSK at 9 dB, then acquisition and decode | LOCKED 103,680 symbols after the switch, BER 3.71e-3 (model 3.09e-3, bound 3.92e-3 with its count allowance), no slip | within the model bound, no slip | `top_qpsk_switch` |
 | QPSK link while the receiver is still in ring 8QAM, 16 dB: ring threshold collapse, then the switch | collapse flagged with its interrupt and cover point; LOCKED 101,440 symbols after the switch, no bit error in 241,920 | collapse path reached, decode within the model bound | `top_qpsk_collapse_16db` |
@@ -123,10 +123,10 @@ The table lists the figures measured so far, each with the test (run by
 | MIMO output against the receiver's adaptation in double precision on the RTL's own timing output, the model following the RTL's mode changes | within 0.1 dB on 48 of 65 runs (63 top-level cases at P = 16, the clean link and the plus-edge corner at P = 128), among them `top_clean` 0.00 and 0.00 dB at P = 16 and 0.02 and 0.08 dB at P = 128; largest gap 1.15 dB (`top_edge_minus` Y); per case in the equalizer datasheet (known issue 24) | within 0.1 dB | `make eqgap` |
 | Dispersion filter SQNR against a double-precision overlap-save, matched filter included, plus and minus 60,000 ps/nm with plus and minus 3 GHz | 51.4 to 51.5 dB, worst block 50.9 dB | at least 35 dB | `cdc_sqnr_pos_up`, `cdc_sqnr_pos_down`, `cdc_sqnr_neg_up`, `cdc_sqnr_neg_down` |
 | Same, P = 128, and commits under traffic | worst block 47.1 dB | at least 35 dB | `cdc_sqnr_p128`, `cdc_commit`, `cdc_commit_p128` |
-| Coefficient generation of a full bank, matched-filter gain included | 86 cycles at P = 16, 44 at P = 128 | within 8 blocks | `cdc_gen_p16`, `cdc_gen_p128` |
-| Scan and dispersion commit, cycles from SCAN to TIMING | 1,744 at P = 16, 420 at P = 128 | 1,728 and 384 (stage allowance) | `top_clean`, `top_clean_p128` |
+| Coefficient generation of a full bank, matched-filter gain included | 91 cycles at P = 16, 49 at P = 128 | within 8 blocks | `cdc_gen_p16`, `cdc_gen_p128` |
+| Scan and dispersion commit, cycles from SCAN to TIMING | 1,744 at P = 16, 428 at P = 128 | 1,728 and 384 (stage allowance) | `top_clean`, `top_clean_p128` |
 | Frequency and phase stages, cycles | 488 at P = 16, 64 at P = 128 | 768 and 96 (stage allowance) | `top_clean`, `top_clean_p128` |
-| Acquisition time of every stage against its allowance, from reset and from the end of LOS, at P = 16 and P = 128 | at P = 16 the edge and corner links lock at the first attempt: 98,432 to 157,824 symbols from reset (edge links 100,928 to 140,736, `top_acq_corner_plus` 115,200), 101,376 to 126,656 from LOS (`top_acq_corner_plus` 123,520, `top_acq_corner_minus` 107,520); at P = 128 165,376 and 182,272 from reset and 161,280 from LOS on the clean link; per stage in the control datasheet | at most 262,144 in total | `top_clean`, `top_clean_p128`, `top_acq_clean_p128`, `top_acq_dgd_*`, `top_acq_corner_plus`, `top_acq_corner_minus`, `top_edge_*`, `top_ratio_1p5` |
+| Acquisition time of every stage against its allowance, from reset and from the end of LOS, at P = 16 and P = 128 | at P = 16 the edge and corner links lock at the first attempt: 98,432 to 157,824 symbols from reset (edge links 100,928 to 140,736, `top_acq_corner_plus` 115,200), 101,376 to 126,656 from LOS (`top_acq_corner_plus` 123,520, `top_acq_corner_minus` 107,520); at P = 128 161,280 from reset in both cases and from LOS on the clean link; per stage in the control datasheet | at most 262,144 in total | `top_clean`, `top_clean_p128`, `top_acq_clean_p128`, `top_acq_dgd_*`, `top_acq_corner_plus`, `top_acq_corner_minus`, `top_edge_*`, `top_ratio_1p5` |
 | Timing lock from the clock-frequency measurement at 12 dB, plus and minus 200 ppm, DGD 11.7 and 35.2 ps at 45 degrees, with 137 ps/nm of residual dispersion at P = 128, and with 10 % idle input cycles | 9,648 to 9,744 symbols at P = 16, 19,712 to 20,096 at P = 128 | 20,480 (stage budget) | `tr_lock_*`, `tr_lock_residual_cd_p128`, `tr_gaps`, `tr_gaps_p128` |
 | Timing output on the links of the top-level cases through the model channel, and after LOS and a soft reset, against the model's timing loop on the same input | samples matched-filtered as the compensator does; edge-minus link: wander 0.061 T/2 (model 0.055); after LOS and reset within 0.15 dB of the model at P = 16 and 0.07 dB at P = 128, at P = 128, with the mu warp of the NCO, the wander after LOS is 0.021 T/2 against 1.25 times the model's 0.018, while after a soft reset it is 0.025 against 1.25 times 0.016, over its bound (known issue 5) | within the unit bounds | `tr_link_edge_minus`, `tr_link_los`, `tr_link_soft_reset`, `tr_link_los_p128`, `tr_link_soft_reset_p128` |
 | Short and long beats back to back through timing recovery, nothing lost or duplicated | 2 pairs of 15- and 17-symbol beats in 4,000 beats at P = 16, parity assertion on | occur and pass | `tr_chain_back_to_back` |
@@ -162,8 +162,10 @@ area, so a run that meets shows only a few picoseconds of estimate slack
 whatever its real margin. The worst paths are in the sign-off section of the
 datasheet. After the last changes to those units, these runs were repeated
 alone and meet the clock by the estimate: the coefficient generator with its
-lane recurrence split into 18-bit parts with a registered carry (+56 ps,
-1,673,344 cells; before the split it missed by 26 ps in that 36-bit add),
+lane recurrence and the adds of its start values split into 18-bit parts with
+a registered carry (+5 ps, 1,670,771 cells; +56 ps with whole 36-bit start
+values, and before the recurrence was split it missed by 26 ps in that
+36-bit add) and its split prefix sum of 512 lanes (+1,404 ps),
 the adaptation with its tap
 accumulators and recovery (+2 ps) and its update stage (+7 ps), control with
 the dispersion ramp (+12.8 ps), timing recovery with its interpolator and detector split into modules and the mu warp in the NCO (every run +2 ps or more, the row below), frame sync with its bounded reads (+63 ps) and the MIMO filter split into its parts (+3 ps or more). The
@@ -359,8 +361,11 @@ KNOWN tests are from the last `.ci/run`.
    the model equalizer) and the model itself makes three times its mean
    count. The same link over 40 superframes passes
    (`top_reset_mid_traffic_long`).
-4. Scan and dispersion commit take 1,744 cycles at P = 16 and 420 at
-   P = 128 against allowances of 1,728 and 384. At P = 128 the handover to
+4. Scan and dispersion commit take 1,744 cycles at P = 16 and 428 at
+   P = 128 against allowances of 1,728 and 384. The split start values make
+   a bank generation 5 cycles longer, which the wait for the next block
+   boundary absorbs at P = 16 but which costs 8 cycles at P = 128 (420
+   before). At P = 128 the handover to
    TIMING waits for the timing detector window to hold the new set alone
    (20 cycles). The scan flag enters with the
    block at the compensator input, so the first scanned block reaches the scan
@@ -423,11 +428,9 @@ KNOWN tests are from the last `.ci/run`.
    cap), and a rerun was stopped at 4.5 GB after 70 s; the scan (220,000
    cells), the frequency estimator (159,000), the demapper (250,000) and the
    adaptation update (366,000) were not run. P = 4 does not elaborate because
-   the skew history exceeds a beat. The coefficient generator's start-value
-   pipeline (step rounding, offset, the subtraction ahead of the prefix sums
-   and the prefix sums themselves) still holds 36-bit adds in single stages,
-   past the rule of one 32-bit add per stage, although it meets the clock at
-   P = 128 (+56 ps). The fast-corner library lacks the A-to-Y
+   the skew history exceeds a beat. The prefix sums of the coefficient
+   generator (`cdc_coef_prefix`) were laid out in their whole 36-bit form,
+   and the split form that replaced it has not been laid out. The fast-corner library lacks the A-to-Y
    arcs of XOR2x2 and XNOR2x2. The timing-recovery unit grew by 6.7 % in
    synthesis when its interpolator and detector were split, and the cause was
    not examined.
@@ -438,7 +441,10 @@ KNOWN tests are from the last `.ci/run`.
     reproduced, and the wrong symbols are link noise carried across a decision
     by a MIMO output then 2.4 to 2.6 dB below the model (the model's own error
     on those symbols ranks 32nd to 99th of about 90,000), with no unit
-    corrupting data (verification datasheet).
+    corrupting data (verification datasheet). With the generator's start
+    values split, acquisition at P = 128 ends 8 cycles later in SCAN and
+    locks after 161,280 symbols, and the link decodes 1 bit wrong in 508,032,
+    within its bound. That error was not examined.
 11. Coverage misses no target, but the data come from the unit tests and two
     top-level cases only (`top_registers`, `top_clean`). The front-end AGC clamp
     at zero looks unreachable at P = 16 (not proved).
