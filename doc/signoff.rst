@@ -1122,7 +1122,7 @@ again against the launch clock, the same stage shows 95.9 ps at the earliest
 (fast corner) and 200.8 ps at the latest (slow corner, at a register-file
 clock pin), so the minimum stays on the safe side for hold, while a launch as
 late as 200.8 ps would take up to 30 ps more from setup at the inputs, against
-a smallest setup slack of +274.0 ps in section 15.10.3.
+a smallest setup slack of +338.7 ps in section 15.10.3.
 Every unit of section 15.10.3 was laid out against the launch clock. The
 first 14 units of its table had passed before with input delays counted from
 the clock port, and were laid out again.
@@ -1243,12 +1243,10 @@ Phase estimator     Joint sums (``cpe_joint``), ring tracker (``cpe_tracker``),
                     logic around them and its two phase stages is not.
 Coefficient         Table lookups of eight lanes (``gsv_cdc_coef_lookup``, four
 generator           instances, as ``cdc_coef_lookup``) and the two prefix sums
-                    of 32 lanes (``gsv_prefix``, as ``cdc_coef_prefix``), laid
-                    out in their whole 36-bit form. The split form
-                    (``gsv_prefix_split``) has not been laid out. The
-                    generator is 74,257 cells flat, and its sequencer, lane
-                    recurrences, gains and banks around these modules are not
-                    laid out.
+                    of 32 lanes (``gsv_prefix_split``, as
+                    ``cdc_coef_prefix``), laid out. The generator is 74,257
+                    cells flat, and its sequencer, lane recurrences, gains and
+                    banks around these modules are not laid out.
 Adaptation          Tap groups of one filter (``gsv_adapt_grad_taps``), eight
 gradient            taps (``adapt_grad_taps8``, 12 instances) and seven
                     (``adapt_grad_taps7``, 4 instances), laid out. With two
@@ -2010,13 +2008,13 @@ netlist that the layout starts from.
      - proved
      - 3.7 min, 465 MB
    * - Coefficient prefix sums (``cdc_coef_prefix``)
-     - 12,217 (5,760)
-     - 99.0, 36 %
-     - +274.0 / +1,287.6
-     - +46.2 / +18.4
-     - 0, 0 of 23,059
+     - 13,911 (7,041)
+     - 105.5, 35 %
+     - +1,375.7 / +1,824.0
+     - +36.5 / +15.9
+     - 0, 0 of 24,914
      - proved
-     - 2.5 min, 460 MB
+     - 1.0 min, 489 MB
    * - Gradient, eight taps (``adapt_grad_taps8``)
      - 25,768 (3,488)
      - 117.6, 32 %
@@ -2064,9 +2062,8 @@ netlist proved equal to its RTL.
 
 The worst setup path at the slow corner is in most units an input port or a
 register that feeds a product or an adder chain. Setup is closest in the
-prefix sums of the coefficient generator (+274.0 ps from an input port to the
-first level of 36-bit adds), the twiddle lane groups (+338.7 ps to +614.0 ps
-above span 4, from the position input through the twiddle table to a product),
+twiddle lane groups (+338.7 ps to +614.0 ps above span 4, from the position
+input through the twiddle table to a product),
 the complex multiplier (+415.8 ps from an input port to a product, 64 ps less
 than against the clock port), the monitors (+432.8 ps from the tap read data
 to the tap-analysis product), the frequency NCO (+525.0 ps from the beat count

@@ -299,7 +299,7 @@ checks cover both P = 16 and P = 128.
 | Adaptation coupling check (`adapt_xcorr`) | 12,561 | +777.1 / +1,643.2 | +45.0 / +15.8 |
 | Adaptation error power (`adapt_power`) | 4,141 | +501.9 / +1,396.1 | +50.8 / +21.5 |
 | Coefficient lookups, eight lanes (`cdc_coef_lookup`) | 14,486 | +508.3 / +1,413.2 | +83.1 / +90.8 |
-| Coefficient prefix sums (`cdc_coef_prefix`) | 12,217 | +274.0 / +1,287.6 | +46.2 / +18.4 |
+| Coefficient prefix sums (`cdc_coef_prefix`) | 13,911 | +1,375.7 / +1,824.0 | +36.5 / +15.9 |
 | Gradient, eight taps (`adapt_grad_taps8`) | 25,768 | +618.8 / +1,465.2 | +73.3 / +29.9 |
 | Gradient, seven taps (`adapt_grad_taps7`) | 22,274 | +667.6 / +1,489.7 | +73.7 / +29.2 |
 | Timing loop (`tr_loop`) | 9,426 | +559.9 / +1,646.4 | +45.6 / +17.6 |
@@ -428,9 +428,7 @@ KNOWN tests are from the last `.ci/run`.
    cap), and a rerun was stopped at 4.5 GB after 70 s; the scan (220,000
    cells), the frequency estimator (159,000), the demapper (250,000) and the
    adaptation update (366,000) were not run. P = 4 does not elaborate because
-   the skew history exceeds a beat. The prefix sums of the coefficient
-   generator (`cdc_coef_prefix`) were laid out in their whole 36-bit form,
-   and the split form that replaced it has not been laid out. The fast-corner library lacks the A-to-Y
+   the skew history exceeds a beat. The fast-corner library lacks the A-to-Y
    arcs of XOR2x2 and XNOR2x2. The timing-recovery unit grew by 6.7 % in
    synthesis when its interpolator and detector were split, and the cause was
    not examined.
