@@ -929,9 +929,17 @@ current RTL and are not part of the pass of the table.
 The coefficient generator, run alone at P = 128 after its sine table was
 banked and its lookups moved into modules of eight lanes, missed the clock by
 26 ps by the estimate (1,669,020 cells), in the 36-bit add of its lane
-recurrence. With the recurrence split into 18-bit parts the same run meets
-the clock with 56 ps to spare (1,673,344 cells, 143 s and 4.3 GB, section
-15.9.4). Section 7.10 gives the figures.
+recurrence. With the recurrence split into 18-bit parts the same run met the
+clock with 56 ps to spare (1,673,344 cells, section 15.9.4), its latest path
+then being the 36-bit subtraction ahead of the phase prefix sum. With the
+adds of the start values and the levels of both prefix sums split the same
+way, the run meets the clock with 5 ps to spare (1,670,771 cells, 413,842 of
+them registers, 122 s and 4.3 GB), and its latest paths are the gain
+products and the table lookups. Section 7.10 gives the figures. The split
+prefix sum of 512 lanes (``cdc_prefix``, run alone) meets the clock with
+1,404 ps to spare by the estimate and 1,046 ps unrepaired (531,012 cells,
+93,037 um2), where the whole 36-bit form of the table above gave 288 ps and
+-64 ps.
 
 15.9.3 Worst paths
 ==================
@@ -1114,7 +1122,7 @@ again against the launch clock, the same stage shows 95.9 ps at the earliest
 (fast corner) and 200.8 ps at the latest (slow corner, at a register-file
 clock pin), so the minimum stays on the safe side for hold, while a launch as
 late as 200.8 ps would take up to 30 ps more from setup at the inputs, against
-a smallest setup slack of +274.0 ps in section 15.10.3.
+a smallest setup slack of +338.7 ps in section 15.10.3.
 Every unit of section 15.10.3 was laid out against the launch clock. The
 first 14 units of its table had passed before with input delays counted from
 the clock port, and were laid out again.
@@ -1235,10 +1243,10 @@ Phase estimator     Joint sums (``cpe_joint``), ring tracker (``cpe_tracker``),
                     logic around them and its two phase stages is not.
 Coefficient         Table lookups of eight lanes (``gsv_cdc_coef_lookup``, four
 generator           instances, as ``cdc_coef_lookup``) and the two prefix sums
-                    of 32 lanes (``gsv_prefix``, as ``cdc_coef_prefix``), laid
-                    out. The generator is 74,257 cells flat, and its sequencer,
-                    lane recurrences, gains and banks around these modules are
-                    not laid out.
+                    of 32 lanes (``gsv_prefix_split``, as
+                    ``cdc_coef_prefix``), laid out. The generator is 74,257
+                    cells flat, and its sequencer, lane recurrences, gains and
+                    banks around these modules are not laid out.
 Adaptation          Tap groups of one filter (``gsv_adapt_grad_taps``), eight
 gradient            taps (``adapt_grad_taps8``, 12 instances) and seven
                     (``adapt_grad_taps7``, 4 instances), laid out. With two
@@ -2000,13 +2008,13 @@ netlist that the layout starts from.
      - proved
      - 3.7 min, 465 MB
    * - Coefficient prefix sums (``cdc_coef_prefix``)
-     - 12,217 (5,760)
-     - 99.0, 36 %
-     - +274.0 / +1,287.6
-     - +46.2 / +18.4
-     - 0, 0 of 23,059
+     - 13,911 (7,041)
+     - 105.5, 35 %
+     - +1,375.7 / +1,824.0
+     - +36.5 / +15.9
+     - 0, 0 of 24,914
      - proved
-     - 2.5 min, 460 MB
+     - 1.0 min, 489 MB
    * - Gradient, eight taps (``adapt_grad_taps8``)
      - 25,768 (3,488)
      - 117.6, 32 %
@@ -2054,9 +2062,8 @@ netlist proved equal to its RTL.
 
 The worst setup path at the slow corner is in most units an input port or a
 register that feeds a product or an adder chain. Setup is closest in the
-prefix sums of the coefficient generator (+274.0 ps from an input port to the
-first level of 36-bit adds), the twiddle lane groups (+338.7 ps to +614.0 ps
-above span 4, from the position input through the twiddle table to a product),
+twiddle lane groups (+338.7 ps to +614.0 ps above span 4, from the position
+input through the twiddle table to a product),
 the complex multiplier (+415.8 ps from an input port to a product, 64 ps less
 than against the clock port), the monitors (+432.8 ps from the tap read data
 to the tap-analysis product), the frequency NCO (+525.0 ps from the beat count
