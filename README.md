@@ -429,7 +429,10 @@ KNOWN tests are from the last `.ci/run`.
    cap), and a rerun was stopped at 4.5 GB after 70 s; the scan (220,000
    cells), the frequency estimator (159,000), the demapper (250,000) and the
    adaptation update (366,000) were not run. P = 4 does not elaborate because
-   the skew history exceeds a beat. The fast-corner library lacks the A-to-Y
+   the skew history exceeds a beat. The coefficient generator's step product
+   (the 16-bit scale times the 18-bit dispersion, once per bank) is a 17 by 18
+   multiply, past the rule of one 16x16 multiply per stage. The fast-corner
+   library lacks the A-to-Y
    arcs of XOR2x2 and XNOR2x2. The timing-recovery unit grew by 6.7 % in
    synthesis when its interpolator and detector were split, and the cause was
    not examined.
