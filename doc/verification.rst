@@ -876,7 +876,8 @@ Build                                    LOCKED after  Bits wrong  MIMO loss,
 =======================================  ============  ==========  ============
 Commit drain at the compensator output   146,944       3           2.39, 2.39
 Front end of 15 cycles                   204,288       2           2.53, 2.55
-This tree                                163,328       0           0.91, 1.03
+Whole start values of the generator      163,328       0           0.91, 1.03
+This tree                                161,280       1           1.27, 1.38
 This tree at P = 16 (``top_clean``)      100,992       0           0.32, 0.32
 =======================================  ============  ==========  ============
 
@@ -893,12 +894,50 @@ an RTL departure of 0.32, the 8th largest of the span against an RMS of
 0.10, so that symbol sits in the tail of the RTL's own excess noise rather
 than apart from it. The lower SNR of the MIMO output carried these noise
 peaks across a decision boundary, which is why the same symbols were wrong at
-every lock time that compared them. On this tree symbol 147,331 is compared and decodes
-correctly, and the listing finds no wrong decision. The MIMO output at
-P = 128 is still about 1 dB below the model over the compared span, against
-0.3 dB at P = 16, so ``top_clean_p128`` passes with little margin and
-``top_clean_stage_p128`` stays a known issue until the MIMO unit meets the
-bound.
+every lock time that compared them. With whole start values symbol 147,331
+is compared and decodes correctly, and the listing finds no wrong decision.
+
+This tree locks 2,048 symbols earlier and decodes 1 bit wrong, bit b1 of
+symbol 150,428 of the burst (superframe 71, data 405, on the Y polarization),
+with an LLR of +6 where the transmitted bit is one. The symbol is an outer
+point that lies on the boundary with the nearest inner point. The listing
+finds no wrong decision, because its genie gain and phase place the symbol
+just on the correct side. The own-phase decisions of the phase estimator
+and frame sync outputs, which keep the stream's own phase and gain, count
+exactly this one symbol error on Y, and none in the model. The table gives
+the figures of that symbol at each probed output, with the rank of each
+error among the 89,837 to 89,839 data symbols of the compared span.
+
+===========  =========  =======  ==========  =======  ==========  ====  ======
+Output       RTL error  Rank     Model       Rank     Departure   Rank  RMS
+                                 error                                  span
+===========  =========  =======  ==========  =======  ==========  ====  ======
+MIMO         0.447      1        0.255       146      0.208       29    0.064
+Frequency    0.447      1        0.255       147      0.208       34    0.064
+Phase        0.459      1        0.256       144      0.214       127   0.073
+Frame sync   0.459      1        0.256       141      0.214       162   0.075
+===========  =========  =======  ==========  =======  ==========  ====  ======
+
+The model's error on the symbol points within 12 to 14 degrees of the RTL's,
+so the link noise on this symbol is large and points toward the inner ring.
+The RTL's departure from the model is already present at the MIMO output and
+ranks 29th, so 28 symbols of the span depart further and decode correctly.
+The units after the MIMO add little to it (0.214 at the frame sync output).
+Over the span the MIMO output is 1.27 and 1.38 dB (X and Y) below the model
+equalizer on the same timing output, and the timing output is within
+0.02 dB of the model. The demapper was checked on the frame sync output of
+the whole superframe with the bit-exact demapper model at INV_VAR 0x031C and
+an LLR shift of 0. The tracked radii are not probed. With radii of 540 and
+1,104 LSB, close to the ring means of that output (547 and 1,097 LSB), all
+6,048 LLRs of the Y polarization agree with the model, the wrong one
+included, and the symbol (194, 739) lies 403.5 LSB from the inner point and
+413.4 LSB from the outer one. No unit corrupted the symbol. As in the earlier builds, link noise was carried across a decision
+by the MIMO output, now 1.3 to 1.4 dB below the model.
+
+The MIMO output at P = 128 stays 0.9 to 1.4 dB below the model over the
+compared span, against 0.3 dB at P = 16, so ``top_clean_p128`` passes with
+little margin and ``top_clean_stage_p128`` stays a known issue until the
+MIMO unit meets the bound.
 
 15.4.5 Corner cases
 -------------------
