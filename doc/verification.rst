@@ -925,14 +925,24 @@ ranks 29th, so 28 symbols of the span depart further and decode correctly.
 The units after the MIMO add little to it (0.214 at the frame sync output).
 Over the span the MIMO output is 1.27 and 1.38 dB (X and Y) below the model
 equalizer on the same timing output, and the timing output is within
-0.02 dB of the model. The demapper was checked on the frame sync output of
-the whole superframe with the bit-exact demapper model at INV_VAR 0x031C and
-an LLR shift of 0. The tracked radii are not probed. With radii of 540 and
-1,104 LSB, close to the ring means of that output (547 and 1,097 LSB), all
-6,048 LLRs of the Y polarization agree with the model, the wrong one
-included, and the symbol (194, 739) lies 403.5 LSB from the inner point and
-413.4 LSB from the outer one. No unit corrupted the symbol. As in the earlier builds, link noise was carried across a decision
-by the MIMO output, now 1.3 to 1.4 dB below the model.
+0.02 dB of the model.
+
+Most of that shortfall belongs to the adaptation algorithm rather than to the
+unit. The receiver's adaptation in double precision, run on the same timing
+output with the RTL's mode changes (``make eqgap``), reaches 18.99 and
+18.75 dB against 18.75 and 18.67 dB for the MIMO output, a gap of 0.24 and
+0.08 dB. On the wrong symbol its own error is 0.338, the 24th largest of
+88,388 data symbols, within 3 degrees of the RTL's, and the RTL departs from
+it by 0.110, the 1,249th largest against an RMS of 0.053.
+
+The demapper was checked on the frame sync output of the whole superframe
+with the bit-exact demapper model at INV_VAR 0x031C and an LLR shift of 0.
+The tracked radii are not probed. With radii of 540 and 1,104 LSB, close to
+the ring means of that output (547 and 1,097 LSB), all 6,048 LLRs of the
+Y polarization agree with the model, the wrong one included, and the symbol
+(194, 739) lies 403.5 LSB from the inner point and 413.4 LSB from the outer
+one. No unit corrupted the symbol. As in the earlier builds, link noise was carried across a decision by a MIMO output
+below the model, here 1.38 dB on Y, of which 0.08 dB is the unit's own.
 
 The MIMO output at P = 128 stays 0.9 to 1.4 dB below the model over the
 compared span, against 0.3 dB at P = 16, so ``top_clean_p128`` passes with
