@@ -1188,8 +1188,10 @@ coefficients, ``top_qpsk`` locks after 100,928 symbols and decodes at
 1.80e-4 (58 errors, within its allowance of 60.5), ``top_clean`` locks after
 100,992 symbols without a bit error in 483,840, ``top_rotation`` locks after
 100,992 symbols and decodes at 4.0e-4 against a bound of 5.3e-3, and
-``top_clean_p128`` locks after 163,328 symbols without a bit error in
-508,032. ``top_interrupts`` locks at its first attempt after 139,264
+``top_clean_p128`` locked after 163,328 symbols without a bit error in
+508,032 (since the coefficient generator's start values were split it locks
+after 161,280 symbols with one bit error, verification datasheet, section
+15.4.4). ``top_interrupts`` locks at its first attempt after 139,264
 symbols. Before the leakage reset and the matched filter were added it did
 not lock: its second attempt ended in FRAME at the budget, and a copy of the design that rounded every update to a
 whole tap LSB locked it at the first attempt (129,536 symbols), so on this

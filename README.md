@@ -120,7 +120,7 @@ The table lists the figures measured so far, each with the test (run by
 | Reset, LOS, soft reset and backpressure under traffic, then acquisition and decode | within the bound: `top_backpressure` 1.18e-4 (bound 1.14e-4 with its count allowance), `top_fifo_full` 5.5e-5, `top_los_tready_low` 9.6e-5, `top_soft_reset_tready` 6.9e-5, `top_soft_reset_mid` 9 errors of 19.6 allowed, `top_reset_mid_traffic_long` 70 of 81.9 over 40 superframes; `top_reset_mid_traffic` locks again after 100,400 symbols but misses its bound over its 4 superframes (known issue 3) | decode within the model bound | `top_backpressure`, `top_fifo_full`, `top_los_tready_low`, `top_soft_reset_tready`, `top_soft_reset_mid`, `top_reset_mid_traffic`, `top_reset_mid_traffic_long` |
 | RTL BER at the impairment corner against the model at BER 1e-2 | LOCKED after 115,520 symbols; 0.08 dB above the receiver's own chain in double precision at P = 16 (1e-2 at 12.35 dB) and 0.18 dB at the plus corner; 0.51 dB above the model's block equalizer (1e-2 at 11.92 dB; RTL 1.35e-2 at 11.92 dB and 8.92e-3 at 12.62 dB, so 1e-2 at 12.43 dB) and 0.55 dB at the plus corner (known issue 1); every gap read between measured points | within 0.25 dB | `make ber`, `make ber-plus` |
 | Model against genie-phase AWGN detection at BER 1e-2 (60,000 ps/nm, 40 ps, 3 GHz, 300 kHz, 200 ppm) | 0.51 dB with the model's block equalizer (model at 12.00 dB); 0.89 dB with the receiver's own adaptation in double precision at P = 16, LOCKED after 83,536 symbols; no lock at P = 128 (known issue 22) | within 1.0 dB | `model_ber_bisection`, `model_eq_corner_p16`, `model_eq_corner_p128` |
-| MIMO output against the receiver's adaptation in double precision on the RTL's own timing output, the model following the RTL's mode changes | within 0.1 dB on 48 of 65 runs (63 top-level cases at P = 16, the clean link and the plus-edge corner at P = 128), among them `top_clean` 0.00 and 0.00 dB at P = 16 and 0.02 and 0.08 dB at P = 128; largest gap 1.15 dB (`top_edge_minus` Y); per case in the equalizer datasheet (known issue 24) | within 0.1 dB | `make eqgap` |
+| MIMO output against the receiver's adaptation in double precision on the RTL's own timing output, the model following the RTL's mode changes | within 0.1 dB on 48 of 65 runs (63 top-level cases at P = 16, the clean link and the plus-edge corner at P = 128), among them `top_clean` 0.00 and 0.00 dB at P = 16 and 0.02 and 0.08 dB at P = 128 (0.24 and 0.08 dB after the split start values of the coefficient generator moved acquisition by 8 cycles, on a run of `top_clean_p128` outside `make eqgap`); largest gap 1.15 dB (`top_edge_minus` Y); per case in the equalizer datasheet (known issue 24) | within 0.1 dB | `make eqgap` |
 | Dispersion filter SQNR against a double-precision overlap-save, matched filter included, plus and minus 60,000 ps/nm with plus and minus 3 GHz | 51.4 to 51.5 dB, worst block 50.9 dB | at least 35 dB | `cdc_sqnr_pos_up`, `cdc_sqnr_pos_down`, `cdc_sqnr_neg_up`, `cdc_sqnr_neg_down` |
 | Same, P = 128, and commits under traffic | worst block 47.1 dB | at least 35 dB | `cdc_sqnr_p128`, `cdc_commit`, `cdc_commit_p128` |
 | Coefficient generation of a full bank, matched-filter gain included | 91 cycles at P = 16, 49 at P = 128 | within 8 blocks | `cdc_gen_p16`, `cdc_gen_p128` |
@@ -434,17 +434,17 @@ KNOWN tests are from the last `.ci/run`.
    arcs of XOR2x2 and XNOR2x2. The timing-recovery unit grew by 6.7 % in
    synthesis when its interpolator and detector were split, and the cause was
    not examined.
-10. At P = 128 the MIMO output on the clean link is 0.9 to 1.0 dB below the
-    model equalizer on the same timing output (`top_clean_stage_p128`, KNOWN;
-    0.32 dB at P = 16), so `top_clean_p128` passes with little margin. Two
-    earlier builds decoded 3 and 2 bits wrong on that link; both were
-    reproduced, and the wrong symbols are link noise carried across a decision
-    by a MIMO output then 2.4 to 2.6 dB below the model (the model's own error
-    on those symbols ranks 32nd to 99th of about 90,000), with no unit
-    corrupting data (verification datasheet). With the generator's start
-    values split, acquisition at P = 128 ends 8 cycles later in SCAN and
-    locks after 161,280 symbols, and the link decodes 1 bit wrong in 508,032,
-    within its bound. That error was not examined.
+10. At P = 128 the MIMO output on the clean link is 0.9 to 1.4 dB below the
+    model's block equalizer on the same timing output (`top_clean_stage_p128`,
+    KNOWN; 0.32 dB at P = 16), so `top_clean_p128` passes with little margin.
+    Most of that is the adaptation algorithm: on the same timing output with
+    the same mode changes, the receiver's adaptation in double precision is
+    within 0.24 and 0.08 dB of the MIMO output. The current tree locks after
+    161,280 symbols and decodes 1 bit wrong in 508,032 (superframe 71, data
+    symbol 405, Y), within its bound of 1.0. Two earlier builds decoded 3 and
+    2 bits wrong. In every case the wrong symbol is link noise carried across
+    a decision (the model's own error on it ranks 24th to 146th of about
+    90,000), and no unit corrupts data (verification datasheet).
 11. Coverage misses no target, but the data come from the unit tests and two
     top-level cases only (`top_registers`, `top_clean`). The front-end AGC clamp
     at zero looks unreachable at P = 16 (not proved).
