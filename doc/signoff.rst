@@ -2254,19 +2254,27 @@ gate-level run yet. The monitors, whose counters sit in ``gsv_mon`` itself,
 were not run: the output port's netlist of 31,594 cells took an hour and
 4.4 GB in the simulator, and the monitors are larger at P = 16.
 
-A run of the coefficient generator, with its netlist then taken from the
-synthesis run of section 15.9, ended after 746 s when the operating system's
-out-of-memory handler stopped the simulator, at 5.0 GB resident and 10.9 GB
-of address space, while other simulations filled the shared machine. No
-memory limit of the project applies to the simulator (the 10 GB cap of
-``make synth`` covers synthesis alone), so the 5 GB was the size of the run
-when the machine's memory ran out, not a cap. Since the sine table is read
-through banks (section 7.5.2), the netlist comes from the layout settings as
-for the other units: 139,236 cells with 17,869 registers and 16 RAM macros at
-P = 16, written in 52 s with 0.9 GB. A second run of the simulator on that
-netlist reached 4.5 GB resident and 9.5 GB of address space 70 s after its
-start, still growing, and was stopped there because the machine had less
-than 3 GB left. The run needs at least 5 GB for what, judged by the output
-port's netlist of 31,594 cells (an hour), would be several hours, so it fits
-the machine only while the other work leaves that much free. The demapper's
-netlist (about 250,000 cells) has not been run either.
+The coefficient generator and the frequency estimator were run on the
+current tree, each alone beside lighter work. The next table gives their
+results.
+
+=======================  ==================================  ==================================
+Item                     ``cdc_coef``                        ``foe_est``
+=======================  ==================================  ==================================
+Netlist                  144,796 cells, 21,413 registers     159,371 cells, 36,376 registers
+Outputs checked          ``o_gen_busy``, ``o_gen_done``,     ``o_valid`` at every edge,
+                         ``o_bank_ready`` at every edge      ``o_count``, ``o_re``, ``o_im``
+                                                             while ``o_valid`` is high
+Outputs known            at each of 11,774 edges             at each of 11,774 edges
+Acquisition              LOCKED after 100,992 symbols        LOCKED after 100,992 symbols
+Decode                   no bit error in 483,840 bits        no bit error in 483,840 bits
+Run time, memory         6.8 min, 6.4 GB                     36.5 min, 9.3 GB
+=======================  ==================================  ==================================
+
+An earlier run of the coefficient generator ended when the operating
+system's out-of-memory handler stopped the simulator at 5.0 GB while other
+simulations filled the shared machine. No memory limit of the project applies
+to the simulator, so that was the size of the run when the machine's memory
+ran out, not a cap. The scan (about 220,000 cells), the demapper (about
+250,000) and the adaptation update (about 366,000) have not been run to the
+end.
