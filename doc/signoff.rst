@@ -2248,9 +2248,7 @@ The control unit was last run on an earlier tree (7,539 cells, 1,607
 registers), with all 20 outputs known at each of 11,779 edges, LOCKED after
 101,056 symbols per polarization and no bit error in 483,840 bits, in 8.0 min
 for ``make gate``. It was not run again on this tree, because the control
-unit is being changed. Frame-sync control, the dispersion coefficient
-generator and the equalizer adaptation are being changed too and have no
-gate-level run yet. The monitors, whose counters sit in ``gsv_mon`` itself,
+unit is being changed. The monitors, whose counters sit in ``gsv_mon`` itself,
 were not run: the output port's netlist of 31,594 cells took an hour and
 4.4 GB in the simulator, and the monitors are larger at P = 16.
 
