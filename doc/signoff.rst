@@ -2252,27 +2252,26 @@ unit is being changed. The monitors, whose counters sit in ``gsv_mon`` itself,
 were not run: the output port's netlist of 31,594 cells took an hour and
 4.4 GB in the simulator, and the monitors are larger at P = 16.
 
-The coefficient generator and the frequency estimator were run on the
-current tree, each alone beside lighter work. The next table gives their
-results.
+The coefficient generator, the frequency estimator and the scan were run on
+the current tree beside lighter work. The next table gives their results.
 
-=======================  ==================================  ==================================
-Item                     ``cdc_coef``                        ``foe_est``
-=======================  ==================================  ==================================
-Netlist                  144,796 cells, 21,413 registers     159,371 cells, 36,376 registers
-Outputs checked          ``o_gen_busy``, ``o_gen_done``,     ``o_valid`` at every edge,
-                         ``o_bank_ready`` at every edge      ``o_count``, ``o_re``, ``o_im``
-                                                             while ``o_valid`` is high
-Outputs known            at each of 11,774 edges             at each of 11,774 edges
-Acquisition              LOCKED after 100,992 symbols        LOCKED after 100,992 symbols
-Decode                   no bit error in 483,840 bits        no bit error in 483,840 bits
-Run time, memory         6.8 min, 6.4 GB                     36.5 min, 9.3 GB
-=======================  ==================================  ==================================
+=======================  ===============================  ===============================  ===============================
+Item                     ``cdc_coef``                     ``foe_est``                      ``cdc_scan``
+=======================  ===============================  ===============================  ===============================
+Netlist                  144,796 cells, 21,413 registers  159,371 cells, 36,376 registers  220,288 cells, 24,619 registers
+Outputs checked          ``o_gen_busy``, ``o_gen_done``,  ``o_valid`` at every edge,       ``o_select``, ``o_tag``,
+                         ``o_bank_ready`` at every edge   ``o_count``, ``o_re``, ``o_im``  ``o_done``, ``o_peak`` at every
+                                                          while ``o_valid`` is high        edge
+Outputs known            at each of 11,774 edges          at each of 11,774 edges          at each of 11,774 edges
+Acquisition              LOCKED after 100,992 symbols     LOCKED after 100,992 symbols     LOCKED after 100,992 symbols
+Decode                   no bit error in 483,840 bits     no bit error in 483,840 bits     no bit error in 483,840 bits
+Run time, memory         6.8 min, 6.4 GB                  36.5 min, 9.3 GB                 28.5 min, 11.3 GB
+=======================  ===============================  ===============================  ===============================
 
 An earlier run of the coefficient generator ended when the operating
 system's out-of-memory handler stopped the simulator at 5.0 GB while other
 simulations filled the shared machine. No memory limit of the project applies
 to the simulator, so that was the size of the run when the machine's memory
-ran out, not a cap. The scan (about 220,000 cells), the demapper (about
-250,000) and the adaptation update (about 366,000) have not been run to the
-end.
+ran out, not a cap. A run of the demapper (about 250,000 cells) was stopped
+after 18 minutes at 10.7 GB to free the machine, and the adaptation update
+(about 366,000 cells) has not been run.

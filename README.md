@@ -149,7 +149,7 @@ The table lists the figures measured so far, each with the test (run by
 | Line and branch coverage in Verilator, unit tests with `top_registers` and `top_clean` | lines and branches: front end 100 and 98.4 %, compensator 99.6 and 97.2, timing recovery 98.5 and 97.8, MIMO and adaptation 99.0 and 95.5, carrier 100 and 98.2, frame sync 99.2 and 95.1, demapper and output 100 and 98.8, monitors 97.5 and 98.6, control 100 and 98.8, common cells 100 and 100; 26 of 26 cover points | 90 % | `make coverage` (in CI) |
 | Mutants | 31 rows in CI: 28 caught by their tests, M08 and M18 waived with reasons, M25 proved equivalent (known issue 7) | every one caught, proved equivalent or among at most two waived | `make mutants`, table in `dv/mutants/mutants.tsv` |
 | Every interrupt source with its enable, write-one-to-clear and o_irq, at the top | passes; LOCKED at the first attempt after 139,264 symbols | specified behaviour | `top_interrupts` |
-| Netlist from synthesis in place of a module's RTL in `top_clean`, started from X | control, timing loop, output port, frame-sync search, adaptation recovery, compensator framer and deframer, elastic stage, ring tracker, snapshot, front-end AGC, coefficient generator and frequency estimator: every control output known after reset, LOCKED after 100,992 symbols, no bit error in 483,840; scan, demapper and adaptation update not run to the end (known issue 9) | passes | `make gate GATE_UNIT=name` |
+| Netlist from synthesis in place of a module's RTL in `top_clean`, started from X | control, timing loop, output port, frame-sync search, adaptation recovery, compensator framer and deframer, elastic stage, ring tracker, snapshot, front-end AGC, coefficient generator, frequency estimator and scan: every control output known after reset, LOCKED after 100,992 symbols, no bit error in 483,840; demapper and adaptation update not run to the end (known issue 9) | passes | `make gate GATE_UNIT=name` |
 | Layout at P = 8, ASAP7, 3.0 ns, unit by unit | 106 units and stage modules: every net routed, no router DRC violation, no negative setup or hold slack at either corner, routed netlist proved equal to the RTL (table below); the rest are listed in known issue 9 | no violation, no negative slack | `make pnr` |
 | Synthesis, P = 128, ASAP7 slow corner, 3.0 ns, by unit | see below | no negative slack | `make synth` |
 
@@ -424,10 +424,11 @@ KNOWN tests are from the last `.ci/run`.
    the timing loop, the output port, frame-sync search, adaptation recovery,
    compensator framer and deframer (no control output of its own), elastic
    stage, ring tracker, snapshot and front-end AGC, and for the coefficient
-   generator (144,796 cells, 6.8 minutes and 6.4 GB) and the frequency
-   estimator (159,371 cells, 36.5 minutes and 9.3 GB). The scan (220,000
-   cells), the demapper (250,000) and the adaptation update (366,000) were not
-   run to the end. P = 4 does not elaborate because
+   generator (144,796 cells, 6.8 minutes and 6.4 GB), the frequency
+   estimator (159,371 cells, 36.5 minutes and 9.3 GB) and the scan (220,288
+   cells, 28.5 minutes and 11.3 GB). The demapper (about 250,000 cells) was
+   stopped after 18 minutes at 10.7 GB to free the machine, and the
+   adaptation update (about 366,000) was not run. P = 4 does not elaborate because
    the skew history exceeds a beat. The coefficient generator's step product
    (the 16-bit scale times the 18-bit dispersion, once per bank) is a 17 by 18
    multiply, past the rule of one 16x16 multiply per stage. The fast-corner
