@@ -406,8 +406,8 @@ def check_corner(chk, seed, frames, p):
 # Edge links of the top-level tests with the receiver's own algorithms
 # -----------------------------------------------------------------------------
 CASES = ROOT / "dv" / "tests" / "cases"
-EDGE_CASES = ("top_edge_plus", "top_edge_minus", "top_edge_mixed_a", "top_edge_mixed_b", "top_acq_corner_plus",
-              "top_acq_corner_minus")
+EDGE_LINK_CASES = ("top_edge_plus", "top_edge_minus", "top_edge_mixed_a", "top_edge_mixed_b", "top_acq_corner_plus",
+                   "top_acq_corner_minus")
 EDGE_MARGIN_DB = 0.25             # the top-level bound lies at the case SNR less this
 
 
@@ -431,7 +431,7 @@ def check_edges(chk, p):
     decode the case SNR within that bound and its count allowance. The same
     chain without the matched filter is printed beside it.
     """
-    for name in EDGE_CASES:
+    for name in EDGE_LINK_CASES:
         spec = json.loads((CASES / f"{name}.json").read_text())
         frame = tx.Frame(**spec["frame"])
         frames = int(np.ceil(spec["cycles"] * 16 / frame.length)) + 2
