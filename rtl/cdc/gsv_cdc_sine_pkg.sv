@@ -2086,14 +2086,16 @@ package gsv_cdc_sine_pkg;
 
   function automatic logic signed [15:0] sine_read(input logic [10:0] index);
     logic [7:0] offset;
+    logic signed [15:0] value;
     offset = index[7:0];
     case (index[10:8])
-      3'd0: return SINE_BANK0[offset];
-      3'd1: return SINE_BANK1[offset];
-      3'd2: return SINE_BANK2[offset];
-      3'd3: return SINE_BANK3[offset];
-      default: return SINE_LAST;
+      3'd0: value = SINE_BANK0[offset];
+      3'd1: value = SINE_BANK1[offset];
+      3'd2: value = SINE_BANK2[offset];
+      3'd3: value = SINE_BANK3[offset];
+      default: value = SINE_LAST;
     endcase
+    return value;
   endfunction
 
 endpackage
