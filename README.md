@@ -473,15 +473,11 @@ KNOWN tests are from the last `.ci/run`.
 16. The timing model keeps its own symbol draw (its order differs from the
     transmitter's, and the stimulus of the timing tests depends on it), and the
     frame-sync rate model keeps its own noise.
-17. CI misses its aim of half an hour by a little. The last `.ci/run` on a
-    clean clone took 1,890 s (31.5 minutes) on 8 cores with 7,037
-    test-seconds, set by the coverage job (1,890 s on 4 cores). In that run the
-    coverage job failed only because three files without line or branch
-    points (the split MIMO slice and timing detector and the mu warp table)
-    were missing from the exclusion list; they were added and the report was
-    read again from that run's data, with every unit met, but the full run was
-    not repeated. On 2 cores the same work is estimated at over an hour. The
-    runner plans memory as if CI had the machine alone.
+17. CI misses its aim of half an hour. The last `.ci/run` on a clean clone
+    passed in 2,465 s (41 minutes) on 8 cores with 9,201 test-seconds over
+    343 checks, set by the coverage job (2,430 s on 4 cores). On 2 cores the
+    same work is estimated at well over an hour. The runner plans memory as
+    if CI had the machine alone.
 18. MON_SNR reads the SNR at the demapper input: 1.11 dB below the channel on
     the rotation link (`top_estimates`, against a 1 dB allowance) and 0.18 dB
     below on the clean link (`top_estimates_clean`). The noise is real
