@@ -121,6 +121,10 @@ cycles later. A snapshot word holds {Y im, Y re, X im, X re}, the top 8 bits
 of each 12-bit component, X re lowest. A snapshot read is refused while a
 capture is running in the request cycle or the cycle after.
 
+A read of the scan window while a scan runs completes without error and
+returns undefined data. The metric is valid from SCAN_DONE until the next scan
+starts.
+
 While ``i_rst_n`` is low ``o_pready`` is low and no transfer is accepted. A
 transfer in progress when ``i_rst_n`` falls is abandoned without a response,
 and the master must end it too. A transfer may start in the first cycle after
@@ -392,8 +396,8 @@ their mode starts. The arithmetic is given in the equalizer section.
 4.5.6 Monitor counters
 ----------------------
 
-A write of MON_CTRL.LATCH copies every counter of the monitors into the
-registers below in one cycle, the cycle after the LATCH pulse, so the set is
+A write of MON_CTRL.LATCH copies every counter of the monitors and MON_NOISE
+into the registers below in one cycle, the cycle after the LATCH pulse, so the set is
 coherent whether the monitors present running or latched counters. Counters
 wrap. N0 is the mean of abs(z - s) squared, in squared LSB of the 12-bit
 symbols, over the pilots after frame lock and over four symbols of every beat
@@ -416,7 +420,7 @@ Offset  Register      Field         Bits     Meaning
 0x51C   MON_DROPS     DROPS         31:0     output beats dropped
 0x520   MON_SNAP      SNAP_BUSY     0        snapshot capture in progress, live
 0x524   MON_SLIPS     DETECTED      15:0     cycle slips detected
-0x524   MON_SLIPS     UNREPAIRED    31:16    cycle slips found and left unrepaired
+0x524   MON_SLIPS     UNREPAIRED    31:16    pilot intervals whose net flagged phase step no change of the applied quadrant cancels (frame-sync datasheet, section 11.6)
 0x528   MON_STEPS     STEPS         15:0     CPE phase steps flagged
 ======  ============  ============  =======  ==========================================
 
@@ -450,8 +454,11 @@ the tag to beats at the front-end input and sees it again at the demapper
 output (TAIL_TAG).
 
 A block is FFT_T cycles at the front-end input (64 cycles at P = 16, 8 at
-P = 128). Control owns the block counter, and block starts follow each other
-every FFT_T cycles from the first cycle after the datapath leaves reset.
+P = 128). Control owns the block counter. The first block starts in the first
+cycle in which the datapath is out of reset, which is the second cycle with
+``i_rst_n`` high, or the cycle after the write that clears SOFT_RST completes.
+Block starts follow every FFT_T cycles. The front end takes the ADC ports in
+the cycle they are presented, so these are also the block starts at the ports.
 
 A commit runs in these steps:
 

@@ -81,6 +81,7 @@ tap as it applies it, after the tap-count mask, and with zero for index 31.
 The table lists the status fields. The counters show the values copied by the
 last latch pulse. The noise fields and the snapshot state are live, and the
 estimates change only in the cycle after a block start (``i_sb.blk_start``).
+The register file latches the noise fields with the counters.
 
 ===================  ======  =====================================================
 Field                Width   Meaning
