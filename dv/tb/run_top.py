@@ -241,9 +241,12 @@ class BoundJob:
 # Output stream against the transmitted bits
 # -----------------------------------------------------------------------------
 def read_beats(path, p):
-    slots = p + 1
+    return read_beats_lines(Path(path).read_text().splitlines(), p)
+
+
+def read_beats_lines(lines, p):
     beats = []
-    for line in Path(path).read_text().splitlines():
+    for line in lines:
         cycle, last, disc, qpsk, split, mask, data = line.split()
         word = int(data, 16)
         count = bin(int(mask, 16)).count("1")
@@ -253,8 +256,8 @@ def read_beats(path, p):
             for k in range(6):
                 v = (slot >> (6 * k)) & 0x3F
                 llr[s, k] = v - 64 if v >= 32 else v
-        beats.append({"cycle": int(cycle), "last": int(last), "disc": int(disc), "split": int(split),
-                      "llr": llr})
+        beats.append({"cycle": int(cycle), "last": int(last), "disc": int(disc), "qpsk": int(qpsk),
+                      "split": int(split), "llr": llr})
     return beats
 
 
@@ -283,30 +286,49 @@ def settled(beats, noise_cycle, windows=()):
 
 
 def segments(beats):
-    """Runs of symbols between gaps, each with superframe starts (symbol index)."""
+    """Runs of symbols between gaps, each with superframe starts (symbol index) and the cycle of each symbol."""
     runs = []
     current = None
     for beat in beats:
         if beat["disc"] or current is None:
-            current = {"llr": [], "starts": [], "length": 0}
+            current = {"llr": [], "starts": [], "cycles": [], "length": 0}
             runs.append(current)
         if beat["last"]:
             current["starts"].append(current["length"] + beat["split"])
         current["llr"].append(beat["llr"])
+        current["cycles"].append(np.full(len(beat["llr"]), beat["cycle"], np.int64))
         current["length"] += len(beat["llr"])
     for run in runs:
         run["llr"] = np.concatenate(run["llr"]) if run["llr"] else np.zeros((0, 6), np.int64)
+        run["cycles"] = np.concatenate(run["cycles"]) if run["cycles"] else np.zeros(0, np.int64)
     return runs
 
 
-def compare(beats, burst):
+def compare(beats, burst, early=None):
+    """Errors of every whole superframe against the sent bits.
+
+    early is a (first, last) pair of sink cycles, over which the errors of
+    each polarization are also counted. These counts take in the symbols
+    ahead of the first whole superframe of each run as well (the head),
+    aligned as the tail of the superframe before it, which the BER leaves out.
+    """
     frame = burst.frame
     per = frame.data_per_frame
     nbits = tx.bits_per_symbol(frame.qpsk)
     labels = burst.data_labels().reshape(2, -1, per)
     tx_bits = tx.labels_to_bits(labels.ravel(), frame.qpsk).reshape(2, labels.shape[1], per, nbits)
     errors = zeros = bits = frames = jumps = 0
+    pol_errors = np.zeros(2, np.int64)
+    early_errors = np.zeros(2, np.int64)
+    early_symbols = 0
+    head_errors = np.zeros(2, np.int64)
+    head_symbols = 0
+    first_cycle = None
     error_map = {}
+
+    def count_early(wrong, cycles):
+        inside = (cycles >= early[0]) & (cycles <= early[1])
+        return np.count_nonzero(wrong[:, inside], axis=(1, 2)), int(np.count_nonzero(inside))
     for run in segments(beats):
         if len(run["starts"]) < 2:
             continue
@@ -319,6 +341,15 @@ def compare(beats, burst):
         first_index, first = rx[0]
         scores = [np.count_nonzero((first < 0) != tx_bits[:, f]) for f in range(tx_bits.shape[1])]
         start = int(np.argmin(scores)) - first_index
+        head = run["starts"][0]
+        if early and 0 < head <= per and start >= 1:
+            block = np.stack([llr[:head, 0:nbits], llr[:head, 3:3 + nbits]])
+            wrong = ((block < 0) != tx_bits[:, start - 1, per - head:]) | (block == 0)
+            head_errors += np.count_nonzero(wrong, axis=(1, 2))
+            head_symbols += head
+            counts, inside = count_early(wrong, run["cycles"][:head])
+            early_errors += counts
+            early_symbols += inside
         for i, block in rx:
             f = start + i
             if f >= tx_bits.shape[1]:
@@ -327,12 +358,78 @@ def compare(beats, burst):
             wrong = (hard != tx_bits[:, f]) | (block == 0)
             error_map[f] = np.any(wrong, axis=(0, 2))
             errors += int(np.count_nonzero(wrong))
+            pol_errors += np.count_nonzero(wrong, axis=(1, 2))
             zeros += int(np.count_nonzero(block == 0))
             bits += hard.size
             frames += 1
+            cycles = run["cycles"][whole[i][0]:whole[i][1]]
+            first_cycle = int(cycles[0]) if first_cycle is None else min(first_cycle, int(cycles[0]))
+            if early:
+                counts, inside = count_early(wrong, cycles)
+                early_errors += counts
+                early_symbols += inside
         jumps += len(whole) - len(rx)
     return {"errors": errors, "bits": bits, "zeros": zeros, "frames": frames, "short_frames": jumps,
-            "error_map": error_map}
+            "pol_errors": pol_errors.tolist(), "early_errors": early_errors.tolist(),
+            "early_bits": early_symbols * 2 * nbits, "head_errors": head_errors.tolist(),
+            "head_bits": head_symbols * 2 * nbits, "first_cycle": first_cycle, "error_map": error_map}
+
+
+# Beats on either side of a change of the qpsk flag whose ring 8QAM slots are checked
+MODE_WINDOW = 64
+
+
+def check_modes(beats, window=MODE_WINDOW):
+    """Every beat demapped in the mode that its qpsk flag gives, from the b2 fields.
+
+    In QPSK mode both b2 fields of a slot are zero, so a beat flagged QPSK
+    with a non-zero b2 field holds ring 8QAM symbols. A slot of a beat
+    flagged ring 8QAM whose two b2 fields are zero while a b0 or b1 field is
+    not was demapped in QPSK. Ring 8QAM gives that only for a symbol within
+    a fraction of an LSB of the b2 boundary on both polarizations at once,
+    so this is checked on the beats within window of a change of the flag,
+    where the two modes meet. Beats whose LLRs are all zero are left out.
+    Return the changes of the flag as (beat, cycle, new flag) and the beats
+    that break the rule.
+    """
+    changes = []
+    for k in range(1, len(beats)):
+        if beats[k]["qpsk"] != beats[k - 1]["qpsk"]:
+            changes.append((k, beats[k]["cycle"], beats[k]["qpsk"]))
+    near = np.zeros(len(beats), bool)
+    for k, _, _ in changes:
+        near[max(0, k - window):k + window] = True
+    wrong = []
+    for k, beat in enumerate(beats):
+        llr = beat["llr"]
+        b2 = llr[:, [2, 5]] != 0
+        soft = np.any(llr[:, [0, 1, 3, 4]] != 0, axis=1)
+        if beat["qpsk"]:
+            slots = np.nonzero(np.any(b2, axis=1))[0]
+        elif near[k]:
+            slots = np.nonzero(~np.any(b2, axis=1) & soft)[0]
+        else:
+            continue
+        if slots.size:
+            wrong.append((k, beat["cycle"], beat["qpsk"], slots.tolist(), len(llr)))
+    return changes, wrong
+
+
+def report_modes(beats, noise_cycle):
+    """The mode rule on the beats from the first noise window on; True when it holds."""
+    beats = [b for b in beats if b["cycle"] >= noise_cycle]
+    changes, wrong = check_modes(beats)
+    flagged = sum(b["qpsk"] for b in beats)
+    print(f"mode flags: {len(beats)} beats from cycle {noise_cycle}, {flagged} flagged QPSK, changes " +
+          ", ".join(f"to {'QPSK' if q else 'ring 8QAM'} at beat {k} (cycle {c})" for k, c, q in changes))
+    for k, cycle, qpsk, slots, count in wrong[:12]:
+        mode, other = ("QPSK", "ring 8QAM (b2 non-zero)") if qpsk else ("ring 8QAM", "QPSK (both b2 zero)")
+        print(f"beat {k} at cycle {cycle} flagged {mode} with {len(slots)} of {count} slots demapped in {other}: "
+              f"slots {slots}")
+    print(f"{len(wrong)} beats with slots of the other mode")
+    if not flagged:
+        print("no beat flagged QPSK, the switch did not reach the output")
+    return not wrong and flagged > 0
 
 
 def error_runs(flags, gap=3):
@@ -550,8 +647,41 @@ def run_selfcheck(args):
     print(f"{'cut':6s} {found} {'ok' if ok else 'WRONG'}")
     good += ok
 
-    print(f"TEST PASSED: {good} checks" if good == len(cases) + 5 else "TEST FAILED")
-    sys.exit(0 if good == len(cases) + 5 else 1)
+    # mode flags: QPSK from beat 40 to 79, b2 zeroed there, the first QPSK beat
+    # keeping b2 in three slots and the first ring 8QAM beat after it losing b2 in two
+    lines = synthetic_beats(burst, args.p, 12, 4).splitlines()
+    beats = read_beats_lines([f"{k} " + line.split(" ", 1)[1] for k, line in enumerate(lines)], args.p)
+    for k in range(40, 80):
+        beats[k]["qpsk"] = 1
+        beats[k]["llr"][3 if k == 40 else 0:, [2, 5]] = 0
+    beats[80]["llr"][:2, [2, 5]] = 0
+    changes, wrong = check_modes(beats)
+    ok = ([c[0] for c in changes] == [40, 80] and [(w[0], w[3]) for w in wrong] == [(40, [0, 1, 2]), (80, [0, 1])])
+    beats[40]["llr"][:, [2, 5]] = 0
+    beats[80]["llr"][:, [2, 5]] = beats[81]["llr"][:, [2, 5]]
+    ok = ok and not check_modes(beats)[1]
+    print(f"{'modes':6s} {[(w[0], w[3]) for w in wrong]} {'ok' if ok else 'WRONG'}")
+    good += ok
+
+    # errors of each polarization over a span of cycles: X flipped in beats 40 to 49, Y in 80 and 81,
+    # and X in beat 2, ahead of the first whole superframe, after the first 10 beats are dropped
+    beats = read_beats_lines([f"{k} " + line.split(" ", 1)[1] for k, line in enumerate(lines)], args.p)[10:]
+    beats[0]["disc"] = 1
+    for k in range(30, 40):
+        beats[k]["llr"][:, 0] *= -1
+    beats[70]["llr"][:, 3] *= -1
+    beats[71]["llr"][:, 3] *= -1
+    beats[2]["llr"][:, 1] *= -1
+    result = compare(beats, burst, early=(0, 50))
+    slots = args.p + 1
+    ok = (result["early_errors"] == [11 * slots, 0] and result["pol_errors"] == [10 * slots, 2 * slots]
+          and result["errors"] == 12 * slots and result["head_errors"] == [slots, 0])
+    print(f"{'early':6s} {result['early_errors']} {result['pol_errors']} {result['head_errors']} "
+          f"{'ok' if ok else 'WRONG'}")
+    good += ok
+
+    print(f"TEST PASSED: {good} checks" if good == len(cases) + 7 else "TEST FAILED")
+    sys.exit(0 if good == len(cases) + 7 else 1)
 
 
 def run_registers(args):
@@ -764,8 +894,8 @@ def run_case(args):
     gate = f"_gate_{args.gate_unit}" if args.gate else ""
     folder = sim.build_dir(f"dv/{spec['name']}_p{args.p}_s{args.seed}{gate}")
     case, capture = make_case(spec, args.p, folder)
-    for stale in ["noise_cycle.txt", "windows.txt", "figures.txt", "ber.json", "dispersion.txt", "sim.log",
-                  *folder.glob("snapshot_*.txt")]:
+    for stale in ["noise_cycle.txt", "lock_cycle.txt", "windows.txt", "figures.txt", "ber.json", "dispersion.txt",
+                  "sim.log", *folder.glob("snapshot_*.txt")]:
         (folder / stale).unlink(missing_ok=True)
     register_table(folder)
     frame = case.frame
@@ -808,12 +938,19 @@ def run_case(args):
         describe_snapshot(snap)
     if (folder / "figures.txt").exists():
         sys.stdout.write((folder / "figures.txt").read_text())
+    # The mode rule is judged on the beat log even when the simulation failed, so that its figures are seen.
+    modes_ok = True
+    if spec.get("mode_check"):
+        noise_file = folder / "noise_cycle.txt"
+        noise_cycle = int(noise_file.read_text()) if noise_file.exists() else -1
+        modes_ok = noise_cycle >= 0 and report_modes(read_beats(folder / "rx_beats.txt", args.p), noise_cycle)
+        print("MODE CHECK PASSED" if modes_ok else "MODE CHECK FAILED")
     if not ok:
         if bound:
             bound.stop()
         print("simulation failed")
         sys.exit(1)
-    verdict = check_stream(spec, case, capture, folder, args.p, bound)
+    verdict = check_stream(spec, case, capture, folder, args.p, bound) and modes_ok
     if bound:
         bound.stop()
     print("BER CHECK PASSED" if verdict else "BER CHECK FAILED")
@@ -859,8 +996,26 @@ def check_stream(spec, case, capture, folder, p, bound=None):
     beats, skipped = settled(read_beats(folder / "rx_beats.txt", p), noise_cycle, windows)
     print(f"{skipped} beats ahead of the first noise window or inside {len(windows)} marked windows left out, "
           f"comparison from cycle {beats[0]['cycle'] if beats else noise_cycle}")
-    result = compare(beats, capture.burst)
+    # The early span is given in cycles at P = 16, as the case length is.
+    early = None
+    early_cycles = spec.get("early_cycles", 0) * 16 // p
+    if early_cycles:
+        lock_file = folder / "lock_cycle.txt"
+        if not lock_file.exists():
+            print("no LOCKED cycle from the testbench, nothing to compare")
+            return False
+        lock_cycle = int(lock_file.read_text())
+        early = (lock_cycle, lock_cycle + early_cycles)
+    result = compare(beats, capture.burst, early)
     error_map = result.pop("error_map")
+    if early and result["first_cycle"] is not None:
+        print(f"first whole superframe from cycle {result['first_cycle']}, {result['first_cycle'] - early[0]} "
+              f"cycles after LOCKED at cycle {early[0]}, the {result['head_bits']} bits ahead of it hold "
+              f"{result['head_errors'][0]} and {result['head_errors'][1]} errors of X and Y, outside the BER")
+        print(f"bit errors of X and Y in the first {early_cycles} cycles after LOCKED, those bits included: "
+              f"{result['early_errors'][0]} and {result['early_errors'][1]}, of {result['early_bits']} bits of both; "
+              f"over the whole superframes of the run: {result['pol_errors'][0]} and {result['pol_errors'][1]}, "
+              f"of {result['bits']} bits")
     verdict = True
     if spec.get("ber_check", True):
         schedule = None
