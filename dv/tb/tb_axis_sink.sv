@@ -41,6 +41,7 @@ module tb_axis_sink #(
   longint      symbols = 0;
   longint      frames_checked = 0;
   longint      disc_beats = 0;
+  longint      qpsk_beats = 0;
   longint      flushed_beats = 0;
   longint      errors = 0;
   longint      stall_cycles = 0;
@@ -130,6 +131,7 @@ module tb_axis_sink #(
       if (i_tlast && int'(split) > valid_slots)
         fail($sformatf("split %0d past %0d slots", split, valid_slots));
       if (check_qpsk && qpsk !== expect_qpsk) fail($sformatf("qpsk flag %b", qpsk));
+      if (qpsk) qpsk_beats++;
 
       // slot contents
       for (int s = 0; s < SLOTS; s++) begin

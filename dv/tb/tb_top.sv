@@ -367,6 +367,8 @@ module tb_top #(
   longint commit_at = 0;
   longint rotation_from = 0;
   longint rotation_to = 0;
+  bit    skip_scan = 1'b0;
+  bit    first_lock = 1'b1;
 
   task automatic check(input bit ok, input string what);
     checks++;
@@ -624,6 +626,13 @@ module tb_top #(
       end
     end
     lock_cycle = sink.cycle;
+    if (locked && first_lock) begin
+      int fd;
+      fd = $fopen({case_dir, "/lock_cycle.txt"}, "w");
+      $fwrite(fd, "%0d\n", lock_cycle);
+      $fclose(fd);
+      first_lock = 1'b0;
+    end
     $display("sequencer states (state@cycle):%s", history);
     figure($sformatf(
            "acquisition from %s: %0s after %0d cycles, %0d symbols per polarization, budget %0d",
@@ -659,10 +668,16 @@ module tb_top #(
     wr(addr[17:0], data);
   endtask
 
+  // With SKIP_SCAN the link dispersion is committed with the link settings,
+  // and the sequencer starts at TIMING on it.
   task automatic start_link(output bit locked);
+    bit met;
+    if (skip_scan) wr(REG_PS_DISP, disp);
     program_link_settings();
+    if (skip_scan)
+      poll(REG_PSET_STATUS, 32'h1F, 32'h0, 40 * P / 16, "commit of the link settings", met);
     poke_register();
-    wr(REG_SEQ_CTRL, SEQ_EN);
+    wr(REG_SEQ_CTRL, skip_scan ? SEQ_EN | SEQ_SKIP_SCAN : SEQ_EN);
     wait_locked(reset_cycle, "reset", locked);
     if (locked) wait_noise(locked);
   endtask
@@ -2092,6 +2107,67 @@ module tb_top #(
     switch_to_qpsk_and_decode();
   endtask
 
+  // The receiver goes to QPSK and back under traffic while the link stays
+  // ring 8QAM. The driver judges the mode of every beat against its flag, and
+  // the stream from the first write to 16 blocks after the switch back is
+  // left out of the comparison.
+  task automatic test_qpsk_traffic();
+    bit locked, done;
+    logic [31:0] status, events, hdr, drops, base_events, base_hdr, base_drops;
+    longint from_cycle, disc_before, qpsk_before;
+    start_link(locked);
+    if (!locked) return;
+    run_traffic(4);
+    read_monitors(base_events, base_hdr, base_drops);
+
+    // to QPSK and back
+    from_cycle = sink.cycle;
+    disc_before = sink.disc_beats;
+    qpsk_before = sink.qpsk_beats;
+    sink.check_qpsk = 1'b0;
+    wr(REG_IRQ_STATUS, 32'h1 << IRQ_COMMIT_DONE);
+    wr(REG_PS_MODE, (llr_shift << 8) | 1);
+    wr(REG_PSET_CMD, 32'h1);
+    wait_commit("the switch to QPSK", done);
+    figure($sformatf(
+           "switch to QPSK done %0d cycles after the first write, %0d beats flagged QPSK so far",
+           sink.cycle - from_cycle,
+           sink.qpsk_beats - qpsk_before
+           ));
+    wr(REG_PS_MODE, (llr_shift << 8) | 0);
+    wr(REG_PSET_CMD, 32'h1);
+    wait_commit("the switch back to ring 8QAM", done);
+    figure($sformatf(
+           "switch back to ring 8QAM done %0d cycles after the first write", sink.cycle - from_cycle
+           ));
+    rd(REG_SEQ_STATUS, status);
+    figure($sformatf(
+           "state %0d after the switch back, %0d beats flagged QPSK, %0d disc beats since the first write",
+           status[3:0],
+           sink.qpsk_beats - qpsk_before,
+           sink.disc_beats - disc_before
+           ));
+    check(sink.qpsk_beats > qpsk_before, "no beat flagged QPSK after the switch to QPSK");
+
+    // settle in ring 8QAM
+    relock(from_cycle, sink.cycle, "the switch back to ring 8QAM", 1'b0, locked);
+    if (!locked) return;
+    wait_blocks(16);
+    skip_window(from_cycle, sink.cycle);
+    sink.expect_qpsk = 1'b0;
+    sink.check_qpsk  = 1'b1;
+    read_monitors(events, hdr, drops);
+    figure($sformatf(
+           "slips %0d and header losses %0d from the first write to %0d cycles after it",
+           events[15:0] - base_events[15:0],
+           hdr[15:0] - base_hdr[15:0],
+           sink.cycle - from_cycle
+           ));
+    wr(REG_IRQ_STATUS, 32'h1 << IRQ_HDR_LOST);
+    run_traffic(run_frames);
+    expect_clean_run(events, hdr, drops);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Interrupts at the top
   // ---------------------------------------------------------------------------
@@ -2293,6 +2369,7 @@ module tb_top #(
     void'($value$plusargs("COMMIT_AT=%d", commit_at));
     void'($value$plusargs("ROTATION_FROM=%d", rotation_from));
     void'($value$plusargs("ROTATION_TO=%d", rotation_to));
+    skip_scan = $test$plusargs("SKIP_SCAN");
     dump  = $test$plusargs("DUMP");
     probe = $test$plusargs("PROBE");
     void'($value$plusargs("CMA_BLOCKS=%d", cma_blocks));
@@ -2344,6 +2421,7 @@ module tb_top #(
       "ramp_soft_reset":   test_commit_ramp_soft_reset();
       "qpsk_switch":       test_qpsk_switch();
       "qpsk_collapse":     test_qpsk_collapse();
+      "qpsk_traffic":      test_qpsk_traffic();
       "interrupts":        test_interrupts();
       "estimates":         test_estimates();
       default:             $fatal(1, "unknown test %s", test_name);
