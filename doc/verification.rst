@@ -591,6 +591,13 @@ sequencer starts again by itself, and after ``i_rst_n`` the link settings are
 written again. The new acquisition is timed from the release, or from the end
 of the ADC gap for LOS, against the same budget.
 
+A case that sets the plusarg SKIP_SCAN writes PS_DISP with the link
+dispersion beside the link settings, waits for the commit to complete and
+then writes SEQ_CTRL with EN and SKIP_SCAN, so that the sequencer starts at
+TIMING on the committed value (acquisition control, section 5.5). CTRL and
+every other register keep their reset values, and acquisition is timed from
+the release of ``i_rst_n`` as above, the commit included.
+
 The stimulus of a case is given in cycles at P = 16 and keeps its symbol
 count at other sizes. For a KNOWN case it is the longest stimulus that a
 passing run can consume: the full budget for every acquisition in the test,
@@ -640,6 +647,15 @@ a ramp of 100 steps within minutes. In top_commit_soft_reset every commit comes
 before the acquisition, and the model uses the value at LOCKED alone. The
 specification gives no cost for a commit under traffic, so the design is held
 to this bound.
+
+A case can also ask for the bit errors of each polarization over a span of
+cycles after the first LOCKED (early_cycles, given at P = 16 like the case
+length). The testbench writes the cycle of the first LOCKED, and the driver
+counts the errors of the symbols whose beats the sink accepted within the
+span, beside the counts of the whole run. The span count takes in the
+symbols ahead of the first whole superframe, aligned as the tail of the
+superframe before it, which the BER leaves out. These counts are reported and
+do not change the verdict.
 
 The corrupted span of a phase step is measured from the same comparison. It
 is the run of data symbols in error on either polarization that starts at
@@ -1019,7 +1035,7 @@ decode 19 of the seeds 1 to 30 (BER 0.15 to 0.50, or no frame lock). These
 model figures were computed once, outside the suite. The cases vary the rate,
 the seed, the length of the fade (120,000 symbols in _long_fade) and its place
 (symbols 40,000 to 88,000, over the CMA stage, in _cma_fade), as the table in
-section 15.4.5.5 lists.
+section 15.4.5.6 lists.
 
 The singularity is reached on links that the model decodes in four runs, and
 in each the receiver then fails. At 0.55 rad/us it comes after LOCKED with the
@@ -1138,7 +1154,33 @@ model that compensates with the same values from the same ADC beats. The
 driver prints the range of the link dispersion minus the compensator's from
 the first step on.
 
-15.4.5.5 Results
+15.4.5.5 Mode change under traffic
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The qpsk flag of TUSER gives the mode in which the symbols of its beat were
+demapped, and in QPSK mode both b2 fields of a slot are zero (interface
+datasheet, section 4.2). top_qpsk_traffic acquires a ring 8QAM link at ratio
+2 and 22 dB (700 ps/nm, random input polarization, seed 41) with SKIP_SCAN,
+decodes four superframes and then commits PS_MODE.QPSK under traffic. Once
+COMMIT_DONE is set it commits ring 8QAM again. The transmitter keeps ring
+8QAM throughout, so the symbols of the QPSK interval are not compared, but
+the sink goes on counting the data symbols of every superframe across both
+switches.
+
+The driver checks the mode of every beat from the first noise window on. A
+beat flagged QPSK must have every b2 field zero, and at least one beat must
+be flagged QPSK. A slot of a beat flagged ring 8QAM whose two b2 fields are
+zero while a b0 or b1 field is not was demapped in QPSK. Ring 8QAM at 22 dB
+gives such a slot only for a symbol within a fraction of an LSB of the b2
+boundary on both polarizations at once, so this rule is applied to the 64
+beats on either side of each change of the flag. The stream from the first
+write up to 16 blocks after the switch back, or after a new lock should the
+switch take lock away, is left out of the comparison. The rest is held to
+the model bound, with no slip or header loss after that point. The radii and
+the noise scale that the demapper uses are not visible at the ports, so its
+LLRs are not compared with the model's demapper symbol by symbol.
+
+15.4.5.6 Results
 ~~~~~~~~~~~~~~~~
 
 The table gives the last run of each test at P = 16. A name that begins with
@@ -1291,8 +1333,11 @@ a failing GATE line fails the regression.
        dropped beat with and without its disc flag, zero-LLR beats ahead of
        the first noise window ending inside a superframe, a marked window
        inside the stream, corrupted spans from an error map, slip spans of the
-       slip run among random wrong decisions, and a slip of two pilot
-       intervals cut by eight wrong decisions, which must stay one span
+       slip run among random wrong decisions, a slip of two pilot
+       intervals cut by eight wrong decisions, which must stay one span, a
+       beat of the other mode at each of two changes of the qpsk flag, and
+       the errors of each polarization over a span of cycles, the symbols
+       ahead of the first whole superframe included
      - exact
      - GATE, pass
    * - tb_stage_error_selfcheck
@@ -1364,6 +1409,26 @@ a failing GATE line fails the regression.
        against a bound of 2.73e-4 (95 errors, 110 allowed). Before the model
        chain took the phase estimator's ring-aware stage 2, the ratio 1.5
        bound was 2.16e-4 (90 errors allowed)
+   * - top_ratio_2p45_short_s1 to _s3, top_ratio_3p0_short,
+       top_ratio_2p45_short_s1_p128 and _s2_p128
+     - acquisition from reset with SKIP_SCAN on the committed dispersion and
+       decode at 22 dB with a random input polarization, N 32 and K 8 at ring
+       ratio 2.45 (within 1,000 ps/nm and 200 MHz), and N 32 and K 14 at 3.0
+       (15.4.1)
+     - 2^18 symbols, model bound
+     - GATE, fail: in CMA with ERROR_POWER at 65,535 until its timeout and
+       again after the restart, not LOCKED within the budget at either size
+       (model without error). The link of _s1 with N 64 and K 32 locks after
+       4,992 cycles at P = 16
+   * - top_ratio_1p52_s1_p128 to _s4_p128
+     - acquisition from reset with SKIP_SCAN on the committed dispersion and
+       decode at 22 dB, ring ratio 1.52, N 64 and K 32, within 2,000 ps/nm,
+       300 MHz and 30 ppm, random input polarization; errors of each
+       polarization over the first 250 cycles after LOCKED reported (15.4.2)
+     - 2,048 cycles, model bound
+     - GATE, fail: LOCKED after 1,012 to 1,320 cycles, then 3, 11, 93 and 102
+       bit errors against one allowed (model without error), all within 250
+       cycles of LOCKED and mostly on one output
    * - top_qpsk
      - decode in QPSK mode at 12 dB, minus 60,000 ps/nm, 40 ps, 3 GHz and
        minus 200 ppm (DR-02)
@@ -1590,6 +1655,16 @@ a failing GATE line fails the regression.
        o_irq, cover point c_top_collapse, then the switch as above (15.4.5)
      - 2^18 symbols, model bound, no slip after the switch
      - GATE, pass
+   * - top_qpsk_traffic
+     - a ring 8QAM link at 22 dB switched to QPSK by a commit under traffic
+       and back, the qpsk flag of every beat against its b2 fields, the data
+       symbol count of every superframe across both switches, and decode
+       outside the switches (15.4.5)
+     - exact, model bound
+     - GATE, fail: the first beat flagged QPSK holds ring 8QAM symbols in
+       its first 10 slots, and the first beat flagged ring 8QAM after the
+       switch back holds QPSK symbols in its first 16. No bit error outside
+       the switches
    * - top_interrupts
      - every interrupt source at the top with its enable, a write of 1 to the
        other bits, its write-one-to-clear and o_irq: COMMIT_DONE, ADC_GAP,
