@@ -435,6 +435,81 @@ def check_drop(beats, args):
     return failures
 
 
+# Bursts of FREQ_EST, each preload after the last pulse of a burst held against
+# the model's own block measurement over the same stream
+DELTA_FRAC = 1 << 24
+DET_WINDOW = 256
+
+
+def model_preload_spread(stream, blocks):
+    """Worst error in ppm of the model's block measurement over every window of the stream.
+
+    The model takes the detector of each beat over the last DET_WINDOW samples
+    (one beat at P = 128), sums it over blocks of NNEW samples and reads the
+    rotation from the sum of block-to-block products, as the measurement does.
+    """
+    p = stream.p
+    beat_n = 2 * p
+    span = max(DET_WINDOW, beat_n)
+    rx = stream.x.reshape(-1) / SCALE
+    ry = stream.y.reshape(-1) / SCALE
+    first = span // beat_n
+    dets = np.zeros(stream.x.shape[0], dtype=complex)
+    for b in range(first, stream.x.shape[0] - 1):
+        lo = (b + 1) * beat_n - span
+        hi = (b + 1) * beat_n + 1
+        dets[b] = timing.det2(timing.tone_matrix(rx[lo - 1:hi], ry[lo - 1:hi], (lo - 1) % 2, TED_GAIN))
+    block_beats = NNEW // beat_n
+    truth = (1.0 / (2 * stream.period) - 1.0) * 1e6
+    worst = 0.0
+    for start in range(first, stream.x.shape[0] - 1 - (blocks + 1) * block_beats):
+        sums = dets[start:start + (blocks + 1) * block_beats].reshape(blocks + 1, block_beats).sum(axis=1)
+        # The determinant turns back as the samples run ahead of the symbols
+        turns = np.angle(np.sum(sums[1:] * np.conj(sums[:-1]))) / (2 * np.pi)
+        worst = max(worst, abs(-turns / NNEW * 1e6 - truth))
+    return worst
+
+
+def check_bursts(stream, output, args):
+    """After the last pulse of each burst: a preload a whole measurement later, within the model spread, and a lock.
+
+    The testbench prints a preload two cycles after its load, and a pulse
+    aborts a load of its own cycle, so a preload printed one cycle after the
+    pulse belongs to the one before.
+    """
+    lines = output.splitlines()
+    last = [int(line.split()[-1]) for line in lines if line.startswith("burst ")]
+    preloads = [(int(line.split()[1].rstrip(":")), int(line.split()[-1])) for line in lines
+                if line.startswith("cycle ") and "frequency preload" in line]
+    failures = []
+    if len(last) != args.bursts:
+        return [f"{len(last)} of {args.bursts} bursts reported"]
+    block_beats = NNEW // (2 * args.p)
+    measure = (max(args.blocks, 1) + 1) * block_beats
+    bound = model_preload_spread(stream, max(args.blocks, 1))
+    truth = args.ppm
+    print(f"model measurement over every window: worst {bound:.2f} ppm off {truth:+.1f} ppm")
+    for index, cycle in enumerate(last):
+        after = [(c, d) for c, d in preloads if c >= cycle + 2]
+        if not after:
+            failures.append(f"burst {index}: no preload after the last pulse")
+            continue
+        done, delta = after[0]
+        ppm = delta / DELTA_FRAC * 1e6
+        print(f"burst {index}: preload {done - cycle} cycles after the last pulse, {ppm:+.2f} ppm")
+        if done - cycle < measure:
+            failures.append(f"burst {index}: preload {done - cycle} cycles after the last pulse, before a"
+                            f" measurement of {measure} beats")
+        if abs(ppm - truth) > bound:
+            failures.append(f"burst {index}: preload {ppm:+.2f} ppm, beyond {bound:.2f} ppm of {truth:+.1f}")
+    # The lock of the last pulse is reported after the line of its burst
+    starts = [i for i, line in enumerate(lines) if line.startswith("burst ")] + [len(lines)]
+    for index in range(args.bursts):
+        if not any(line.startswith("timing lock ") for line in lines[starts[index]:starts[index + 1]]):
+            failures.append(f"burst {index}: no lock after the last pulse")
+    return failures
+
+
 def check_never_locked(beats):
     """A loop that cannot pull in must never report LOCKED."""
     locked = sum(b["locked"] for b in beats)
@@ -489,6 +564,9 @@ def run_chain(args):
             f"freq_at={args.freq_at}", f"blocks={args.blocks}", f"kp={args.kp}", f"ki={args.ki}"]
     if args.rst_at >= 0:
         plus += [f"rst_at={args.rst_at}", "rst_len=9"]
+    if args.bursts:
+        plus += [f"bursts={args.bursts}", f"burst_pulses={args.pulses}", f"gap={args.gap}",
+                 f"gap_step={args.gap_step}", f"settle={args.settle}"]
     if args.hold_at >= 0:
         plus += [f"hold_at={args.hold_at}", f"hold_len={args.hold_len}"]
     if args.stress or args.drop_at >= 0 or args.never_lock or args.landing:
@@ -507,6 +585,8 @@ def run_chain(args):
         failures = check_link(stream, dump, args, output)
     elif args.landing:
         failures = check_landing(stream, dump, output, args)
+    elif args.bursts:
+        failures = check_bursts(stream, output, args)
     elif args.stress:
         failures = check_stress(dump, args)
     elif args.drop_at >= 0:
@@ -701,6 +781,11 @@ def main():
     parser.add_argument("--link", help="top-level case whose link the model channel gives")
     parser.add_argument("--pairs-only", action="store_true", help="link runs: count back-to-back beats only")
     parser.add_argument("--gaps", type=float, default=0.0, help="share of idle input cycles")
+    parser.add_argument("--bursts", type=int, default=0, help="bursts of FREQ_EST, each after a lock")
+    parser.add_argument("--pulses", type=int, default=2, help="pulses in each burst")
+    parser.add_argument("--gap", type=int, default=51, help="cycles between the pulses of the first burst")
+    parser.add_argument("--gap-step", type=int, default=0, help="gap added for each further burst")
+    parser.add_argument("--settle", type=int, default=20, help="beats from a lock to the next burst")
     args = parser.parse_args()
     runner = {"chain": run_chain, "ted": run_ted, "elastic": run_elastic, "formal": run_formal}
     ok = runner[args.test](args)

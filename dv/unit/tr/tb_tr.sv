@@ -12,7 +12,7 @@ module tb_tr
   localparam int SLOTS = P + 1;
   localparam int COUNT_W = $clog2(P + 2);
   localparam int BEAT_W = 3 + 4 * P * 2 * SMP_W;
-  localparam int MAX_BEATS = 16384;
+  localparam int MAX_BEATS = (P >= 128) ? 16384 : 65536;
 
   logic clk = 0;
   always #1 clk = ~clk;
@@ -69,6 +69,15 @@ module tb_tr
   int freq_cycle = -1;
   int lock_cycle = -1;
   int idle_cycles = 0;
+  int lock_armed = 0;
+  int bursts = 0;
+  int burst_pulses = 1;
+  int gap = 0;
+  int gap_step = 0;
+  int settle = 0;
+  int bursts_done = 0;
+  int done_since_pulse = 0;
+  logic [1:0] pulse_hist = '0;
   string stim_file;
   string dump_file;
 
@@ -81,6 +90,7 @@ module tb_tr
   end
 
   always @(posedge clk) begin
+    pulse_hist <= {pulse_hist[0], ctrl.freq_est};
     if (!rst_n) since_reset <= 0;
     else since_reset <= since_reset + 1;
     if (!rst_n) reset_cycles <= reset_cycles + 1;
@@ -101,14 +111,27 @@ module tb_tr
         errors++;
         $error("elastic error");
       end
+      // The status shows a preload two cycles after its load, and a pulse
+      // aborts a load in its own cycle, so preloads are counted per pulse from
+      // two cycles after it
+      if (pulse_hist[1]) begin
+        if (done_since_pulse > 1) begin
+          errors++;
+          $error("%0d preloads after one pulse", done_since_pulse);
+        end
+        done_since_pulse = 0;
+      end
       if (status.freq_done) begin
         freq_done_seen++;
+        done_since_pulse++;
         $display("cycle %0d: frequency preload, delta %0d", cycle, status.delta);
       end
       if (status.locked && locked_cycles == 0) $display("cycle %0d: locked", cycle);
       if (status.locked) locked_cycles++;
       if (freq_cycle >= 0 && lock_cycle < 0 && !in_sb.valid) idle_cycles++;
-      if (status.locked && freq_cycle >= 0 && lock_cycle < 0) begin
+      // A lock counts once LOCKED has been seen low after the pulse
+      if (!status.locked) lock_armed = 1;
+      if (status.locked && lock_armed && freq_cycle >= 0 && lock_cycle < 0) begin
         lock_cycle = cycle;
         $display("timing lock %0d cycles after FREQ_EST, %0d symbols", lock_cycle - freq_cycle,
                  (lock_cycle - freq_cycle - idle_cycles) * P);
@@ -157,18 +180,36 @@ module tb_tr
     end
   endtask
 
-  task automatic acquire();
-    ctrl.loop_en  = 1'b0;
+  task automatic pulse();
     ctrl.freq_est = 1'b1;
     freq_cycle    = cycle;
     lock_cycle    = -1;
+    lock_armed    = 0;
     idle_cycles   = 0;
     @(negedge clk);
     ctrl.freq_est = 1'b0;
   endtask
 
+  task automatic acquire();
+    ctrl.loop_en = 1'b0;
+    pulse();
+  endtask
+
+  // Burst of FREQ_EST pulses with LOOP_EN left as it is. A burst starts after
+  // a lock, so the pulse before it has had exactly one preload.
+  task automatic burst_pulse(int index);
+    if (index == 0 && done_since_pulse != 1) begin
+      errors++;
+      $error("%0d preloads after the pulse before burst %0d", done_since_pulse, bursts_done);
+    end
+    pulse();
+  endtask
+
   initial begin
     int freq_request;
+    int next_pulse;
+    int pulse_index;
+    int burst_gap;
     if (!$value$plusargs("stim=%s", stim_file)) $fatal(1, "+stim missing");
     if (!$value$plusargs("dump=%s", dump_file)) $fatal(1, "+dump missing");
     if (!$value$plusargs("beats=%d", beats)) $fatal(1, "+beats missing");
@@ -180,6 +221,11 @@ module tb_tr
     void'($value$plusargs("hold_len=%d", hold_len));
     void'($value$plusargs("kp=%d", kp_shift));
     void'($value$plusargs("ki=%d", ki_shift));
+    void'($value$plusargs("bursts=%d", bursts));
+    void'($value$plusargs("burst_pulses=%d", burst_pulses));
+    void'($value$plusargs("gap=%d", gap));
+    void'($value$plusargs("gap_step=%d", gap_step));
+    void'($value$plusargs("settle=%d", settle));
     watchdog = beats + 200;
     $readmemh(stim_file, stim);
     dump_fd          = $fopen(dump_file, "w");
@@ -200,6 +246,9 @@ module tb_tr
       ctrl.loop_en = 1'b1;
       freq_request = -1;
     end
+    next_pulse  = -1;
+    pulse_index = 0;
+    burst_gap   = gap;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
@@ -218,20 +267,46 @@ module tb_tr
         ctrl.loop_en = 1'b0;
         freq_request = b + freq_at;
       end
-      if (b == freq_request) acquire();
-      else @(negedge clk);
+      // Bursts start settle beats after each lock
+      if (bursts_done < bursts && next_pulse < 0 && lock_cycle >= 0) next_pulse = b + settle;
+      if (b == freq_request) begin
+        acquire();
+      end else if (b == next_pulse) begin
+        burst_pulse(pulse_index);
+        pulse_index++;
+        next_pulse = b + burst_gap;
+        if (pulse_index == burst_pulses) begin
+          $display("burst %0d: %0d pulses %0d cycles apart, last at cycle %0d", bursts_done,
+                   burst_pulses, burst_gap, freq_cycle);
+          bursts_done++;
+          pulse_index = 0;
+          burst_gap += gap_step;
+          next_pulse = -1;
+        end
+      end else begin
+        @(negedge clk);
+      end
       // Left open after the preload, the output keeps the phase of the jump
       if (status.freq_done && !$test$plusargs("open")) ctrl.loop_en = 1'b1;
     end
     in_sb = '0;
     repeat (80) @(negedge clk);
 
-    checks++;
-    if (freq_done_seen != ($test$plusargs(
-            "loop_only"
-        ) ? 0 : (rst_at >= 0 || hold_at >= 0) ? 2 : 1)) begin
-      errors++;
-      $error("frequency preload done %0d times", freq_done_seen);
+    if (bursts > 0) begin
+      checks++;
+      if (bursts_done != bursts || done_since_pulse != 1) begin
+        errors++;
+        $error("%0d of %0d bursts, %0d preloads after the last pulse", bursts_done, bursts,
+               done_since_pulse);
+      end
+    end else begin
+      checks++;
+      if (freq_done_seen != ($test$plusargs(
+              "loop_only"
+          ) ? 0 : (rst_at >= 0 || hold_at >= 0) ? 2 : 1)) begin
+        errors++;
+        $error("frequency preload done %0d times", freq_done_seen);
+      end
     end
     checks++;
     if (!status.locked && !$test$plusargs("nolock")) begin
