@@ -9,7 +9,8 @@ module gsv_tr_freq
     parameter int P = 16,
     parameter int DET_W = 16,
     parameter int AGE_HALF = 200,
-    parameter int AGE_CYCLES = 70
+    parameter int AGE_CYCLES = 70,
+    parameter int DRAIN = 35
 ) (
     input  logic                         i_clk,
     input  logic                         i_rst_n,
@@ -23,7 +24,8 @@ module gsv_tr_freq
     input  logic signed [     DET_W-1:0] i_trace_re,
     input  logic signed [     DET_W-1:0] i_trace_im,
     input  logic signed [   DELTA_W+3:0] i_delta,
-    input  logic                         i_jump_done,
+    input  logic                         i_slew_valid,
+    output logic                         o_start,
     output logic                         o_measuring,
     output logic                         o_last_block,
     output logic                         o_freq_load,
@@ -64,9 +66,31 @@ module gsv_tr_freq
 
   meas_state_e meas_state_r;
   wide_t       delta_r;
+  logic        start;
 
+  assign start       = i_ctrl.freq_est && !i_ctrl.hold;
+  assign o_start     = start;
   assign o_measuring = meas_state_r != MEAS_IDLE;
   assign delta_r     = i_delta;
+
+  // ---------------------------------------------------------------------------
+  // Detector outputs that a jump step has not reached
+  // ---------------------------------------------------------------------------
+  // A pulse can abort a jump whose steps are still on their way to the
+  // detector. The measurement skips the next DRAIN detector outputs after
+  // every step, so that no block it sums straddles a step.
+  localparam int DRAIN_W = $clog2(DRAIN + 1);
+
+  logic [DRAIN_W-1:0] drain_r;
+  logic               take;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) drain_r <= '0;
+    else if (i_slew_valid) drain_r <= DRAIN_W'(DRAIN);
+    else if (i_det_valid && drain_r != '0) drain_r <= drain_r - 1'b1;
+  end
+
+  assign take = i_det_valid && !i_ctrl.hold && drain_r == '0;
 
   // ---------------------------------------------------------------------------
   // Determinant rotation over blocks
@@ -96,12 +120,11 @@ module gsv_tr_freq
   logic                      last_prod_r;
   logic                      rot_done_r;
   logic        [        7:0] blocks;
-  logic                      jump_done;
+  logic                      freq_load;
   logic                      last_block_next;
 
-  assign jump_done = i_jump_done;
   assign blocks = (i_ctrl.freq_blocks == '0) ? 8'd1 : i_ctrl.freq_blocks;
-  assign block_end = i_det_valid && !i_ctrl.hold && (beat_r == (LOG_BLOCK + 1)'(BLOCK_BEATS - 1));
+  assign block_end = take && (beat_r == (LOG_BLOCK + 1)'(BLOCK_BEATS - 1));
   assign last_block_next = meas_state_r == MEAS_RUN && !first_r && block_r + 8'd1 == blocks;
 
   always_ff @(posedge i_clk) begin
@@ -114,22 +137,20 @@ module gsv_tr_freq
       sum_im_r     <= '0;
       block_done_r <= 1'b0;
       last_r       <= 1'b0;
+    end else if (start) begin
+      meas_state_r <= MEAS_RUN;
+      beat_r       <= '0;
+      block_r      <= '0;
+      first_r      <= 1'b1;
+      sum_re_r     <= '0;
+      sum_im_r     <= '0;
+      block_done_r <= 1'b0;
+      last_r       <= 1'b0;
     end else begin
       block_done_r <= 1'b0;
       case (meas_state_r)
-        MEAS_IDLE: begin
-          if (i_ctrl.freq_est && !i_ctrl.hold) begin
-            meas_state_r <= MEAS_RUN;
-            beat_r       <= '0;
-            block_r      <= '0;
-            first_r      <= 1'b1;
-            sum_re_r     <= '0;
-            sum_im_r     <= '0;
-            last_r       <= 1'b0;
-          end
-        end
         MEAS_RUN: begin
-          if (i_det_valid && !i_ctrl.hold) begin
+          if (take) begin
             if (block_end) begin
               beat_r       <= '0;
               sum_re_r     <= '0;
@@ -148,10 +169,11 @@ module gsv_tr_freq
             end
           end
         end
-        default: begin
+        MEAS_ANGLE: begin
           last_r <= 1'b0;
-          if (jump_done) meas_state_r <= MEAS_IDLE;
+          if (freq_load) meas_state_r <= MEAS_IDLE;
         end
+        default: ;
       endcase
     end
   end
@@ -185,7 +207,7 @@ module gsv_tr_freq
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || start) begin
       prod_valid_r <= 1'b0;
       last_prod_r  <= 1'b0;
       pair_valid_r <= 1'b0;
@@ -219,10 +241,10 @@ module gsv_tr_freq
     if (!i_rst_n) begin
       trace_sum_re_r <= '0;
       trace_sum_im_r <= '0;
-    end else if (meas_state_r != MEAS_RUN || block_end) begin
+    end else if (start || meas_state_r != MEAS_RUN || block_end) begin
       trace_sum_re_r <= '0;
       trace_sum_im_r <= '0;
-    end else if (i_det_valid && !i_ctrl.hold) begin
+    end else if (take) begin
       trace_sum_re_r <= trace_sum_re_r + SUM_W'(i_trace_re);
       trace_sum_im_r <= trace_sum_im_r + SUM_W'(i_trace_im);
     end
@@ -241,6 +263,7 @@ module gsv_tr_freq
   // One CORDIC takes the three vectors on successive cycles, so the three
   // angles leave it on successive cycles too.
   localparam int ROT_SH_W = $clog2(RSUM_W);
+  localparam int FLIGHT_W = 3;
 
   logic        [    ROT_SH_W-1:0] rot_sh;
   logic        [    ROT_SH_W-1:0] rot_sh_r;
@@ -252,6 +275,10 @@ module gsv_tr_freq
   logic signed [       DET_W-1:0] cordic_in_re;
   logic signed [       DET_W-1:0] cordic_in_im;
   logic                           angle_valid;
+  logic                           angle_taken;
+  logic        [    FLIGHT_W-1:0] flight_r;
+  logic        [    FLIGHT_W-1:0] flight_next;
+  logic        [    FLIGHT_W-1:0] stale_r;
   logic signed [FREQ_ANGLE_W-1:0] angle;
   /* verilator lint_off UNUSEDSIGNAL */  // magnitude is not needed
   logic        [       DET_W-1:0] angle_mag;
@@ -263,7 +290,7 @@ module gsv_tr_freq
 
   // feed_r: 0 normalize the rotation, 1 rotation, 2 block, then the trace
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) feed_r <= '0;
+    if (!i_rst_n || start) feed_r <= '0;
     else feed_r <= {feed_r[1:0], rot_done_r};
   end
 
@@ -285,6 +312,22 @@ module gsv_tr_freq
     end else if (feed_last_r) begin
       cordic_in_re = trace_re_r;
       cordic_in_im = trace_im_r;
+    end
+  end
+
+  // Angles of an aborted measurement still leave the CORDIC after the pulse
+  // that restarts it, and are dropped.
+  assign flight_next = flight_r + FLIGHT_W'(cordic_in_valid) - FLIGHT_W'(angle_valid);
+  assign angle_taken = angle_valid && stale_r == '0 && !start;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flight_r <= '0;
+      stale_r  <= '0;
+    end else begin
+      flight_r <= flight_next;
+      if (start) stale_r <= flight_next;
+      else if (angle_valid && stale_r != '0) stale_r <= stale_r - 1'b1;
     end
   end
 
@@ -339,29 +382,27 @@ module gsv_tr_freq
   wide_t                          preload_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) feed_last_r <= 1'b0;
+    if (!i_rst_n || start) feed_last_r <= 1'b0;
     else feed_last_r <= feed_r[2];
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || start || meas_state_r != MEAS_ANGLE) begin
       angle_index_r <= '0;
-    end else if (meas_state_r != MEAS_ANGLE) begin
-      angle_index_r <= '0;
-    end else if (angle_valid) begin
+    end else if (angle_taken) begin
       angle_index_r <= angle_index_r + 3'd1;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (angle_valid && angle_index_r == 3'd0) rot_angle_r <= angle;
-    if (angle_valid && angle_index_r == 3'd1) block_phase_r <= phase_t'(angle);
-    if (angle_valid && angle_index_r == 3'd2) trace_phase_r <= phase_t'(angle) <<< 1;
+    if (angle_taken && angle_index_r == 3'd0) rot_angle_r <= angle;
+    if (angle_taken && angle_index_r == 3'd1) block_phase_r <= phase_t'(angle);
+    if (angle_taken && angle_index_r == 3'd2) trace_phase_r <= phase_t'(angle) <<< 1;
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) jump_pipe_r <= '0;
-    else jump_pipe_r <= {jump_pipe_r[2:0], angle_valid && angle_index_r == 3'd2};
+    if (!i_rst_n || start) jump_pipe_r <= '0;
+    else jump_pipe_r <= {jump_pipe_r[2:0], angle_taken && angle_index_r == 3'd2};
   end
 
   always_ff @(posedge i_clk) begin
@@ -408,17 +449,21 @@ module gsv_tr_freq
     preload_r     <= clamp(preload_raw_r, DELTA_LIM);
   end
 
-  assign o_freq_load  = jump_pipe_r[3];
+  // A pulse in the cycle of the load aborts it too
+  assign freq_load    = jump_pipe_r[3] && !start;
+  assign o_freq_load  = freq_load;
   assign o_preload    = preload_r;
   assign o_jump_phase = now_phase_r;
-  assign o_last_block = block_end && last_block_next;
+  assign o_last_block = block_end && last_block_next && !start;
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
   a_angles_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    angle_valid |-> meas_state_r == MEAS_ANGLE && angle_index_r <= 3'd2);
+    angle_taken |-> meas_state_r == MEAS_ANGLE && angle_index_r <= 3'd2);
+  a_flight_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) flight_r <= 3'd3 && stale_r <= flight_r);
   a_idle_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) idle_count_r == $countones(idle_hist_r));
   a_load_pulse :

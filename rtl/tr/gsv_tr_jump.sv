@@ -20,8 +20,8 @@ module gsv_tr_jump
     input  logic signed [   DELTA_W+3:0] i_delta,
     input  logic                         i_freq_load,
     input  logic signed [FREQ_ANGLE_W:0] i_jump_phase,
+    input  logic                         i_abort,
     output logic                         o_settling,
-    output logic                         o_jump_done,
     output logic                         o_slew_valid,
     output logic signed [   DELTA_W+3:0] o_slew_step,
     output logic                         o_trim_load,
@@ -53,7 +53,6 @@ module gsv_tr_jump
   logic signed [FREQ_ANGLE_W:0] now_phase_r;
   wide_t                        delta_r;
   logic                         settling;
-  logic                         jump_done;
   logic                         trim_load_r;
   wide_t                        trim_value_r;
 
@@ -65,7 +64,8 @@ module gsv_tr_jump
   // Jump in steps of at most a quarter sample, then wait out the loop delay
   // ---------------------------------------------------------------------------
   // The first step is issued in the cycle that loads delta, so both reach the
-  // same beat. Errors of beats that the jump has not reached are dropped.
+  // same beat. Errors of beats that the jump has not reached are dropped. A
+  // new FREQ_EST pulse aborts the jump, and the steps left are dropped.
   localparam int BLANK_W = $clog2(BLANK + 1);
 
   typedef enum logic [2:0] {
@@ -144,7 +144,6 @@ module gsv_tr_jump
   assign rest_split = split(rest_r);
   assign trim_split = split(trim_step);
   assign settling = jump_state_r != JUMP_IDLE;
-  assign jump_done = jump_state_r == JUMP_BLANK;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -153,6 +152,10 @@ module gsv_tr_jump
       slew_valid_r <= 1'b0;
       slew_step_r  <= '0;
       blank_r      <= '0;
+    end else if (i_abort) begin
+      jump_state_r <= JUMP_IDLE;
+      rest_r       <= '0;
+      slew_valid_r <= 1'b0;
     end else begin
       slew_valid_r <= 1'b0;
       case (jump_state_r)
@@ -259,7 +262,7 @@ module gsv_tr_jump
 
   // The step may exceed the correction limit, so it is split like the jump
   assign trim_step = clamp(step_raw_r, STEP_LIM);
-  assign trim_step_valid = jump_state_r == JUMP_STEP && step_phase_r == 2'd3 && !i_hold;
+  assign trim_step_valid = jump_state_r == JUMP_STEP && step_phase_r == 2'd3 && !i_hold && !i_abort;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -278,7 +281,7 @@ module gsv_tr_jump
   logic signed [ANGLE_W-1:0] comp_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_abort) begin
       comp_count_r <= '0;
       comp_r       <= '0;
     end else if (trim_step_valid) begin
@@ -290,7 +293,6 @@ module gsv_tr_jump
   end
 
   assign o_settling   = settling;
-  assign o_jump_done  = jump_done;
   assign o_slew_valid = slew_valid_r;
   assign o_slew_step  = slew_step_r;
   assign o_trim_load  = trim_load_r;
@@ -317,6 +319,11 @@ module gsv_tr_jump
     jump_state_r == JUMP_SPLIT |-> (rest_r <= STEP_LIM && rest_r >= -STEP_LIM && $past(
       jump_state_r
   ) inside {JUMP_STEP, JUMP_SPLIT}));
+  a_abort_idles :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_abort |=> jump_state_r == JUMP_IDLE && !slew_valid_r && !trim_load_r);
+  a_no_load_on_abort :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(freq_load && i_abort));
   a_step_within_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     slew_valid_r |-> (slew_step_r <= CORR_LIM && slew_step_r >= -CORR_LIM));

@@ -46,10 +46,12 @@ module gsv_tr_loop
   localparam int INTEG_W = WIDE_W + EXTRA;
 
   // The age of the measured block when the new delta reaches the output, in
-  // half beats, and the detector outputs still in flight after the jump
+  // half beats, the detector outputs still in flight after the jump, and the
+  // determinants after a step that precede the first to hold it in full
   localparam int AGE_CYCLES = JUMP_LAT + CORR_LAT - 1 + DET_AGE;
   localparam int AGE_HALF = 2 * AGE_CYCLES + BLOCK_BEATS + WIN - 2;
   localparam int BLANK = CORR_LAT + WIN + DET_AGE + ANGLE_W + 1;
+  localparam int DRAIN = CORR_LAT + DET_AGE + WIN - 2;
 
   typedef logic signed [WIDE_W-1:0] wide_t;
   typedef logic signed [INTEG_W-1:0] integ_t;
@@ -162,7 +164,7 @@ module gsv_tr_loop
   // Frequency measurement, then the jump and trim
   // ---------------------------------------------------------------------------
   logic                         last_block;
-  logic                         jump_done;
+  logic                         start;
   logic signed [FREQ_ANGLE_W:0] jump_phase;
   logic                         slew_valid_r;
   wide_t                        slew_step_r;
@@ -173,7 +175,8 @@ module gsv_tr_loop
       .P         (P),
       .DET_W     (DET_W),
       .AGE_HALF  (AGE_HALF),
-      .AGE_CYCLES(AGE_CYCLES)
+      .AGE_CYCLES(AGE_CYCLES),
+      .DRAIN     (DRAIN)
   ) u_freq (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -185,7 +188,8 @@ module gsv_tr_loop
       .i_trace_re  (i_trace_re),
       .i_trace_im  (i_trace_im),
       .i_delta     (delta_r),
-      .i_jump_done (jump_done),
+      .i_slew_valid(slew_valid_r),
+      .o_start     (start),
       .o_measuring (measuring),
       .o_last_block(last_block),
       .o_freq_load (freq_load),
@@ -208,8 +212,8 @@ module gsv_tr_loop
       .i_delta     (delta_r),
       .i_freq_load (freq_load),
       .i_jump_phase(jump_phase),
+      .i_abort     (start),
       .o_settling  (settling),
-      .o_jump_done (jump_done),
       .o_slew_valid(slew_valid_r),
       .o_slew_step (slew_step_r),
       .o_trim_load (trim_load_r),
@@ -245,7 +249,7 @@ module gsv_tr_loop
   // ---------------------------------------------------------------------------
   logic lock_hold;
 
-  assign lock_hold = !i_ctrl.loop_en || measuring || settling;
+  assign lock_hold = !i_ctrl.loop_en || start || measuring || settling;
 
   gsv_tr_lock #(
       .P      (P),
@@ -287,7 +291,9 @@ module gsv_tr_loop
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_freq_done |=> !o_freq_done);
   a_jump_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    last_block |-> ##(JUMP_LAT) slew_valid_r);
+    last_block ##1 !start [* (JUMP_LAT - 1)] |=> slew_valid_r);
+  a_load_when_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) freq_load |-> !settling);
   a_gear_only_locked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) geared_r |-> $past(o_locked));
   a_hold_freezes :
