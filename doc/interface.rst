@@ -281,7 +281,7 @@ Offset  Register      Field           Bits     Access  Reset    Seq  Meaning
 0x304   CDC_CTRL      SCAN_BLOCKS     15:8     RW      16       no   blocks accumulated per scan
 0x308   TR_CTRL       HOLD            0        RW      0        or   freeze the loop
 0x308   TR_CTRL       LOOP_EN         1        RW      0        yes  close the PI loop
-0x308   TR_CTRL       FREQ_EST        2        W1P     0        or   measure clock frequency and preload
+0x308   TR_CTRL       FREQ_EST        2        W1P     0        or   measure clock frequency and preload, restarts a measurement in progress
 0x308   TR_CTRL       KP_SHIFT        7:4      RW      6        no   proportional gain 2^-k, 0 acts as 1
 0x308   TR_CTRL       KI_SHIFT        11:8     RW      12       no   integral gain 2^-k
 0x308   TR_CTRL       FREQ_BLOCKS     23:16    RW      4        no   blocks in the frequency measurement

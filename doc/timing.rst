@@ -344,6 +344,7 @@ Jump                                                 1 to 4 beats  1 to 4 beats
 Detector outputs dropped after the jump (BLANK)      54            50
 Trim block, then trim and step                       64 + 4        8 + 4
 Lock detection, LOCK_BLOCKS blocks                   128 beats     16 beats
+Determinants skipped after a step (DRAIN)            39            35
 ===================================================  ============  =============
 
 The table gives the time from FREQ_EST to LOCKED at 12 dB against the 20,480
@@ -365,6 +366,48 @@ two lock blocks exceeds the budget. With a random 10 % of idle input cycles
 counted in input beats. On the link of the minus edge through the model
 channel the loop at P = 128 locks after 19,968 symbols
 (tr_link_edge_minus_p128, section 8.11).
+
+FREQ_EST can be pulsed at any time, and every pulse restarts the measurement
+from its first block. A measurement in progress is dropped together with the
+angles still in the CORDIC, and its preload is not made, not even in the
+cycle of the pulse, so a dropped measurement gives no FREQ_DONE. A jump,
+blank, trim or trim step that an earlier preload started is aborted. The
+steps not yet issued are dropped, the trim is not loaded and delta keeps its
+value. Steps already issued still travel to the detector, so the new
+measurement skips the DRAIN determinants that follow each step
+(CORR_LAT + DET_AGE + WIN - 2) and sums only beats that every step has
+reached. Each pulse therefore ends in one preload, one FREQ_DONE and a lock,
+unless a later pulse comes before its preload. A pulse while HOLD is set is
+ignored. The status shows FREQ_DONE two cycles after its load, so a FREQ_DONE
+can still appear in the cycle after a pulse, for a load made before it.
+
+A pulse that meets a step on its way to the detector locks up to DRAIN beats
+later than a single pulse. The table gives the cycles from the second of two
+pulses to LOCKED at P = 128 (ring 8QAM, 20 dB, 40 ppm, FREQ_BLOCKS = 1), where
+a single pulse locks after 130 to 133 cycles and the timing stage allows 160.
+The pairs come from tr_freq_pairs_12_51_p128, tr_freq_pairs_52_91_p128 and
+tr_freq_pairs_92_170_p128 (every second gap from 92).
+
+=================  =============================================  =================
+Gap, cycles        First measurement at the second pulse          Cycles to LOCKED
+=================  =============================================  =================
+12 to 45           blocks or angle read, no preload yet           130 to 132
+46 to 51           jump steps issued, not yet at the detector     161 to 165
+52 to 80           blank, jump steps not yet at the detector      131 to 159
+81 to 108          rest of the blank, trim block                  130 to 133
+110 to 112         trim step issued, not yet at the detector      162 to 164
+114 to 144         trim step not yet at the detector              131 to 160
+146 to 170         after the trim step                            130
+=================  =============================================  =================
+
+Pulses right after the preload or the trim step therefore exceed the timing
+stage by up to 5 beats (21,120 symbols after the last pulse). With
+FREQ_BLOCKS at its reset value of 4 a single pulse leaves only 3 to 6 beats
+of margin, so there any pulse that meets a step in flight can exceed it.
+Pulses every 15 cycles never let a measurement of 16 beats finish, and the
+loop locked 130 cycles after the last of twelve. At P = 16 the budget holds
+1,280 beats, and pairs 12 to 425 cycles apart locked 414 to 452 cycles after
+the second pulse (tr_freq_pairs_p16).
 
 8.6.2 Lock
 ----------
@@ -467,7 +510,8 @@ Field              Bits   Meaning
 =================  =====  ===========================================================
 hold               1      freeze delta, integrator and measurement
 loop_en            1      close the PI loop
-freq_est           1      pulse, measure the clock frequency and preload delta
+freq_est           1      pulse, measure the clock frequency and preload delta,
+                          restarting any measurement in progress
 kp_shift           4      proportional gain 2^-kp_shift
 ki_shift           4      integral gain 2^-(ki_shift + 4) per beat
 freq_blocks        8      block products in the measurement
@@ -615,6 +659,22 @@ tr_link_soft_reset_p128        the reset of tr_link_soft_reset at P = 128, after
                                340 (known issue, section 8.11)                             0.025 T/2 (model 0.016), 15.68 and
                                                                                            15.70 dB (model timing 15.75 and
                                                                                            15.75 dB)
+tr_freq_pair_50_p128           P = 128, ring 8QAM, 20 dB, +40 ppm, FREQ_BLOCKS = 1,        162 cycles to LOCKED, preload
+                               LOOP_EN kept set: after a lock, two FREQ_EST pulses 50      38.1 ppm (known issue)
+                               cycles apart, assertions on. After the last pulse exactly
+                               one preload, no sooner than FREQ_BLOCKS + 1 blocks and
+                               within the worst error of the model's block measurement
+                               over every window of the stream, then LOCKED within the
+                               timing stage
+tr_freq_pair_51_p128           the same, 51 cycles apart                                   160 cycles, 43.5 ppm
+tr_freq_pair_52_p128           the same, 52 cycles apart                                   159 cycles, 36.3 ppm
+tr_freq_pairs_12_51_p128       the same for pairs 12 to 51 cycles apart, each after the    130 to 165 cycles (known issue)
+                               lock of the one before
+tr_freq_pairs_52_91_p128       pairs 52 to 91 cycles apart                                 130 to 159 cycles
+tr_freq_pairs_92_170_p128      pairs 92 to 170 cycles apart, every second gap              130 to 164 cycles (known issue)
+tr_freq_every_15_p128          twelve pulses 15 cycles apart                               130 cycles
+tr_freq_pairs_p16              P = 16, pairs 12 to 425 cycles apart in steps of 7          414 to 452 cycles
+tr_freq_every_15_p16           P = 16, thirty pulses 15 cycles apart                       414 cycles
 tr_gaps                        12 dB, -200 ppm, 35.2 ps at 45 degrees, a random 10 % of    9,648 symbols, -13.0 dB, offset
                                idle input cycles, some in runs of 4 to 11: lock within     -0.003 T/2
                                the budget counted in input beats, RMS, tags, mean timing

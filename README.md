@@ -128,6 +128,7 @@ The table lists the figures measured so far, each with the test (run by
 | Frequency and phase stages, cycles | 488 at P = 16, 64 at P = 128 | 768 and 96 (stage allowance) | `top_clean`, `top_clean_p128` |
 | Acquisition time of every stage against its allowance, from reset and from the end of LOS, at P = 16 and P = 128 | at P = 16 the edge and corner links lock at the first attempt: 98,432 to 157,824 symbols from reset (edge links 100,928 to 140,736, `top_acq_corner_plus` 115,200), 101,376 to 126,656 from LOS (`top_acq_corner_plus` 123,520, `top_acq_corner_minus` 107,520); at P = 128 161,280 from reset in both cases and from LOS on the clean link; per stage in the control datasheet | at most 262,144 in total | `top_clean`, `top_clean_p128`, `top_acq_clean_p128`, `top_acq_dgd_*`, `top_acq_corner_plus`, `top_acq_corner_minus`, `top_edge_*`, `top_ratio_1p5` |
 | Timing lock from the clock-frequency measurement at 12 dB, plus and minus 200 ppm, DGD 11.7 and 35.2 ps at 45 degrees, with 137 ps/nm of residual dispersion at P = 128, and with 10 % idle input cycles | 9,648 to 9,744 symbols at P = 16, 19,712 to 20,096 at P = 128 | 20,480 (stage budget) | `tr_lock_*`, `tr_lock_residual_cd_p128`, `tr_gaps`, `tr_gaps_p128` |
+| FREQ_EST pulsed again during a measurement or jump, ring 8QAM at 20 dB, 40 ppm, FREQ_BLOCKS = 1, assertions on | every pulse ends in one preload and a lock unless the next pulse restarts it first; LOCKED 130 to 165 cycles after the last pulse at P = 128 (16,640 to 21,120 symbols), over the budget for pulses that meet a jump or trim step on its way to the detector (known issue 5); 414 to 452 cycles at P = 16 | 20,480 (stage budget) | `tr_freq_*` |
 | Timing output on the links of the top-level cases through the model channel, and after LOS and a soft reset, against the model's timing loop on the same input | samples matched-filtered as the compensator does; edge-minus link: wander 0.061 T/2 (model 0.055); after LOS and reset within 0.15 dB of the model at P = 16 and 0.07 dB at P = 128, at P = 128, with the mu warp of the NCO, the wander after LOS is 0.021 T/2 against 1.25 times the model's 0.018, while after a soft reset it is 0.025 against 1.25 times 0.016, over its bound (known issue 5) | within the unit bounds | `tr_link_edge_minus`, `tr_link_los`, `tr_link_soft_reset`, `tr_link_los_p128`, `tr_link_soft_reset_p128` |
 | Short and long beats back to back through timing recovery, nothing lost or duplicated | 2 pairs of 15- and 17-symbol beats in 4,000 beats at P = 16, parity assertion on | occur and pass | `tr_chain_back_to_back` |
 | P - 1 and P + 1 beats back to back through the whole chain, 0 ppm clean link with the loop phase at the elastic stage's wrap | 182 beats of P - 1 and 181 of P + 1, 38 of them back to back, LOCKED in every read, no bit error in 1,935,360 | occur, decode and frame lock hold | `top_short_long_wrap` |
@@ -384,7 +385,12 @@ KNOWN tests are from the last `.ci/run`.
    `tr_link_soft_reset` over its bound. `tr_link_soft_reset_p128` (0.025 T/2
    against 1.25 times 0.016) and `tr_link_16db` (0.034 against 0.022) still
    miss their wander bounds, and gains, TED_GAIN and the lock gear are not the
-   cause.
+   cause. A FREQ_EST pulse restarts the measurement at any time, but one that
+   meets a jump or trim step still on its way to the detector waits up to 35
+   beats at P = 128 for it to arrive. At 20 dB with FREQ_BLOCKS = 1 such
+   pulses lock 161 to 165 cycles after the pulse against the 160 of the stage
+   (`tr_freq_pair_50_p128`, `tr_freq_pairs_12_51_p128`,
+   `tr_freq_pairs_92_170_p128`, timing datasheet).
 6. P - 1 and P + 1 beats back to back occur at the top on the 0 ppm clean
    link, whose loop phase rests at the elastic stage's wrap
    (`top_short_long_wrap`), and on the 16 dB rotation link without its
