@@ -329,10 +329,12 @@ dispersion of the active set, so software commits the programmed value first.
 
 The front end reports the pre-AGC power of each polarization once per block.
 A block is low when both powers are below LOS_CFG.POWER_THRESH. A block is a
-gap block when ``i_adc_valid`` was low in every cycle between two block starts
-at the input. LOS is declared when LOS_CFG.BLOCKS low blocks or gap blocks
-follow each other, and it clears at the first block that is neither low nor a
-gap block. BLOCKS = 0 disables the detector and clears LOS.
+gap block when ``i_adc_valid`` was low in each of its FFT_T cycles at the
+front-end input, from its block start to the cycle before the next one. Its
+power is taken over the same cycles. LOS is declared when LOS_CFG.BLOCKS low
+blocks or gap blocks follow each other, and it clears at the first block that
+is neither low nor a gap block. BLOCKS = 0 disables the detector and clears
+LOS.
 
 SEQ_STATUS.LOS and the LOS_ENTER and LOS_EXIT interrupts work whether the
 sequencer runs or not. With EN at 1 the sequencer enters LOS from any active

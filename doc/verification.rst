@@ -1740,7 +1740,7 @@ carrier/gsv_cpe_window.sv       70               one arm of 16
 cdc/gsv_cdc_coef.sv             102, 103, 115,   four arms of 36 and one line
                                 128, 361
 cdc/gsv_cdc_deframer.sv         34               one arm of 18
-ctrl/gsv_ctrl_los.sv            44, 59           two arms of 8
+ctrl/gsv_ctrl_los.sv            45, 64           two arms of 8
 fe/gsv_fe_agc.sv                150              AGC gain clamp at zero, not proved unreachable
 mimo/gsv_adapt_error.sv         53, 54           error saturation, which needs an equalizer input
                                                  far above the AGC level

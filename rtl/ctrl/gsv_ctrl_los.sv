@@ -25,6 +25,7 @@ module gsv_ctrl_los
   logic [7:0] low_count_r;
   logic [7:0] gap_count_r;
   logic       gap_all_r;
+  logic       started_r;
   logic       los_r;
   logic       enter_r;
   logic       exit_r;
@@ -47,14 +48,18 @@ module gsv_ctrl_los
     end
   end
 
-  // The first block after reset starts with gap_all_r low, so it never counts
+  // adc_gap trails its beat by one cycle, so the last beat of a block is read
+  // with the next block start. The first block after reset starts with
+  // gap_all_r low and never counts.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      started_r   <= 1'b0;
       gap_all_r   <= 1'b0;
       gap_count_r <= '0;
     end else if (i_blk_start) begin
-      gap_all_r <= i_adc_gap;
-      if (!gap_all_r) begin
+      started_r <= 1'b1;
+      gap_all_r <= started_r;
+      if (!(gap_all_r && i_adc_gap)) begin
         gap_count_r <= '0;
       end else if (gap_count_r != '1) begin
         gap_count_r <= gap_count_r + 1'b1;

@@ -1,4 +1,4 @@
-../../../rtl/fe/gsv_fe_pkg.sv
+-F ../../../rtl/fe/fe.f
 ../../../rtl/cdc/gsv_cdc_pkg.sv
 ../../../rtl/tr/gsv_tr_pkg.sv
 ../../../rtl/mimo/gsv_mimo_pkg.sv

@@ -159,6 +159,7 @@ module tb_ctrl
   logic                            tail_valid;
   fe_ctrl_t                        fe_ctrl;
   fe_status_t                      fe_status;
+  fe_status_t                      fe_status_dut;
   cdc_ctrl_t                       cdc_ctrl;
   cdc_status_t                     cdc_status;
   logic          [SCAN_ADDR_W-1:0] scan_raddr;
@@ -210,7 +211,7 @@ module tb_ctrl
       .i_tail_set    (tail_set),
       .i_tail_valid  (tail_valid),
       .o_fe_ctrl     (fe_ctrl),
-      .i_fe_status   (fe_status),
+      .i_fe_status   (fe_status_dut),
       .o_cdc_ctrl    (cdc_ctrl),
       .i_cdc_status  (cdc_status),
       .o_scan_raddr  (scan_raddr),
@@ -1933,6 +1934,117 @@ module tb_ctrl
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Front end for the LOS block grid
+  // ---------------------------------------------------------------------------
+  // With fe_on set the DUT sees the status of a real front end, fed with ADC
+  // samples of amplitude 40 except in one window of cycles, where either
+  // i_adc_valid is low or the samples are zero.
+  localparam logic [ADC_W-1:0] ADC_LEVEL = ADC_W'(40);
+
+  bit                              fe_on = 1'b0;
+  bit                              window_zero = 1'b0;
+  longint                          window_first = -1;
+  longint                          window_last = -1;
+  logic                            in_window;
+  logic                            adc_valid;
+  logic       [2*P-1:0][ADC_W-1:0] adc_lane;
+  fe_status_t                      fe_live;
+  sb_t                             fe_sb;
+  smp_t       [2*P-1:0]            fe_x;
+  smp_t       [2*P-1:0]            fe_y;
+
+  always_comb begin
+    in_window = cycle >= window_first && cycle <= window_last;
+    adc_valid = !(in_window && !window_zero);
+    adc_lane  = (in_window && window_zero) ? '0 : {(2 * P) {ADC_LEVEL}};
+  end
+
+  gsv_fe #(
+      .P(P)
+  ) u_fe (
+      .i_clk      (clk),
+      .i_rst_n    (dp_rst_n),
+      .i_adc_valid(adc_valid),
+      .i_adc_xi   (adc_lane),
+      .i_adc_xq   (adc_lane),
+      .i_adc_yi   (adc_lane),
+      .i_adc_yq   (adc_lane),
+      .i_blk_start(blk_start),
+      .i_set      (in_set),
+      .i_bank     (bank),
+      .i_ctrl     (fe_ctrl),
+      .o_status   (fe_live),
+      .o_sb       (fe_sb),
+      .o_x        (fe_x),
+      .o_y        (fe_y)
+  );
+
+  assign fe_status_dut = fe_on ? fe_live : fe_status;
+
+  // Whether one window of FFT_T cycles, d cycles after a block start, enters
+  // LOS with BLOCKS = 1. By the rule of gap and low blocks only d = 0 covers a
+  // whole block.
+  task automatic los_window(input bit zero, input int d);
+    logic   [31:0] status;
+    longint        start;
+    string         what;
+    what = $sformatf("%s window at %0d cycles from a block start", zero ? "zero" : "gap", d);
+    apb_write(IRQ_STATUS, 32'h7FFF);
+    do @(negedge clk); while (!blk_start);
+    start        = cycle + 2 * FFT_T;
+    window_zero  = zero;
+    window_first = start + d;
+    window_last  = start + d + FFT_T - 1;
+    while (cycle < window_last + 3 * FFT_T + 40) @(negedge clk);
+    read_field(IRQ_STATUS, status);
+    check(status[B_LOS_ENTER] == (d == 0), {what, ": LOS_ENTER"});
+    check(status[B_LOS_EXIT] == (d == 0), {what, ": LOS_EXIT"});
+    read_field(SEQ_STATUS, status);
+    check(!status[4], {what, ": LOS still set"});
+  endtask
+
+  // The first block after a soft reset never counts, the second does
+  task automatic los_after_reset(input int blocks);
+    logic  [31:0] status;
+    string        what;
+    what = $sformatf("ADC valid low for %0d blocks from a soft reset", blocks);
+    window_zero = 1'b0;
+    window_first = cycle;
+    window_last = cycle + MAX_CYCLES;
+    apb_write(CTRL, 32'h1);
+    apb_write(IRQ_STATUS, 32'h7FFF);
+    fork
+      apb_write(CTRL, 32'h0);
+      begin
+        do @(negedge clk); while (!blk_start);
+        window_last = cycle + blocks * FFT_T - 1;
+      end
+    join
+    while (cycle < window_last + 3 * FFT_T + 40) @(negedge clk);
+    read_field(IRQ_STATUS, status);
+    check(status[B_LOS_ENTER] == (blocks > 1), {what, ": LOS_ENTER"});
+  endtask
+
+  task automatic test_los_grid();
+    apb_write(IRQ_ENABLE, (32'h1 << B_LOS_ENTER) | (32'h1 << B_LOS_EXIT));
+    fe_on = 1'b1;
+    wait_blocks(4);
+
+    // gap blocks, no low block with a threshold of 0
+    apb_write(LOS_CFG, 32'h0001_0000);
+    for (int d = -2; d <= 2; d++) los_window(1'b0, d);
+
+    // low blocks of zero samples with ADC valid high
+    apb_write(LOS_CFG, 32'h0001_0001);
+    for (int d = -2; d <= 2; d++) los_window(1'b1, d);
+
+    apb_write(LOS_CFG, 32'h0001_0000);
+    los_after_reset(1);
+    los_after_reset(2);
+    fe_on = 1'b0;
+  endtask
+
   task automatic expect_holds(input bit held, input string what);
     @(negedge clk);
     check(
@@ -2315,6 +2427,7 @@ module tb_ctrl
       "seq":               test_seq();
       "seq_timeout":       test_seq_timeout();
       "los":               test_los();
+      "los_grid":          test_los_grid();
       "commit_ramp":       test_commit_ramp();
       "commit_ramp_break": test_commit_ramp_break();
       default:             $fatal(1, "unknown test %s", test);
