@@ -219,6 +219,13 @@ first gap after taken beats, a non-empty staging beat is flushed as a beat
 whose mask has ones in the filled slots only. The staging beat is emptied at
 every gap.
 
+A taken beat whose i_qpsk differs from the mode of the symbols in a non-empty
+staging beat flushes the staging beat in the same way, and its own data
+symbols start the next staging beat. Every packed beat therefore holds symbols
+of one mode, which its qpsk flag gives. A mode change loses no symbol and
+sets no disc flag. When the beat at the change holds SLOTS data symbols, they
+leave as a full beat in the next cycle.
+
 12.8 FIFO and flow control
 ==========================
 

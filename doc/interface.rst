@@ -60,19 +60,21 @@ order.
 
 The table gives the fields of ``o_tuser``, lowest first.
 
-============  ======================  ===============================================================
+============  ======================  ==========================================================================
 Field         Bits                    Meaning
-============  ======================  ===============================================================
-mask          SLOTS - 1 : 0           valid slots, all ones except in a beat flushed at a gap
+============  ======================  ==========================================================================
+mask          SLOTS - 1 : 0           valid slots, all ones except in a beat flushed at a gap or a mode change
 disc          SLOTS                   first beat after a gap (drop, LOS, soft reset or re-lock)
 qpsk          SLOTS + 1               the beat was demapped in QPSK mode
 split         SLOTS + 2 +: COUNT_W    with ``o_tlast``, index of the first slot of the next superframe
-============  ======================  ===============================================================
+============  ======================  ==========================================================================
 
 When no slot of a TLAST beat belongs to the next superframe, split equals the
-number of valid slots. ``o_tvalid`` rises only after frame lock. A beat once
-presented is held until ``i_tready`` is high, through LOS and soft reset,
-because the output FIFO is outside the soft reset.
+number of valid slots. Every symbol of a beat was demapped in the mode that
+qpsk gives. A mode change flushes the last beat of the old mode with the
+symbols it holds and sets no disc flag. ``o_tvalid`` rises only after frame
+lock. A beat once presented is held until ``i_tready`` is high, through LOS
+and soft reset, because the output FIFO is outside the soft reset.
 
 4.3 APB transfers
 =================

@@ -484,8 +484,8 @@ applies and the tests that hold it.
      - exact against the RTL, one LSB against double-precision max-log
      - back_demap_*, model_demap_exact
    * - Output packing
-     - compaction, staging beat, flush at a gap and the disc flag of
-       section 12.7, in symbol order
+     - compaction, staging beat, flush at a gap or a mode change and the
+       disc flag of section 12.7, in symbol order
      - exact, a beat lost to a drop or a reset window is matched to its cause
      - back_out_*, model_outport_packing
    * - Frame sync
@@ -1272,8 +1272,8 @@ a failing GATE line fails the regression.
      - 35 dB
      - GATE, pass
    * - model_outport_packing
-     - symbol order, full beats except at a gap, flushed beats, disc after a
-       gap
+     - symbol order, full beats except at a gap or a mode change, flushed
+       beats, one mode per beat, disc after a gap and not after a mode change
      - exact
      - GATE, pass
    * - model_edge_links_p16

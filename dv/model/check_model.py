@@ -674,21 +674,32 @@ def check_outport(chk):
     slots = 17
     beats = []
     tag = 1
+    qpsk = 0
+    mode_of = {}
     for cycle in range(3000):
         take = rng.random() > 0.03
+        if rng.random() < 0.01:
+            qpsk ^= 1
         count = int(rng.integers(0, slots + 1))
         syms = [(tag + k, 0) for k in range(count)] if take else []
+        mode_of.update((t, qpsk) for t, _ in syms)
         tag += count
-        beats.append(dict(take=take, syms=syms, qpsk=0, cycle=cycle, cause="" if take else "stream"))
-    beats.append(dict(take=False, syms=[], qpsk=0, cycle=3000, cause="stream"))
+        beats.append(dict(take=take, syms=syms, qpsk=qpsk, cycle=cycle, cause="" if take else "stream"))
+    beats.append(dict(take=False, syms=[], qpsk=qpsk, cycle=3000, cause="stream"))
     packed = outport.pack(beats, slots)
     sent = [t for beat in beats if beat["take"] for t, _ in beat["syms"]]
     got = [t for beat in packed for t, _, _ in beat["syms"]]
     chk.expect(got == sent, "packed symbols differ from the taken ones")
     chk.expect(all(len(beat["syms"]) == slots or beat["flush"] for beat in packed), "short beat not flushed")
     chk.expect(all(beat["flush"] for beat in packed if len(beat["syms"]) < slots), "full beat flushed")
-    after_flush = [packed[k + 1]["disc"] for k in range(len(packed) - 1) if packed[k]["flush"]]
-    chk.expect(packed[0]["disc"] and after_flush and all(after_flush), "disc after a gap")
+    chk.expect(all(mode_of[t] == beat["qpsk"] for beat in packed for t, _, _ in beat["syms"]),
+               "a packed beat holds a symbol of the other mode")
+    after_gap = [packed[k + 1]["disc"] for k in range(len(packed) - 1)
+                 if packed[k]["flush"] and packed[k]["cause"] != "mode"]
+    chk.expect(packed[0]["disc"] and after_gap and all(after_gap), "disc after a gap")
+    after_mode = [packed[k + 1]["disc"] for k in range(len(packed) - 1)
+                  if packed[k]["flush"] and packed[k]["cause"] == "mode"]
+    chk.expect(after_mode and not any(after_mode), "disc after a mode change")
     chk.expect(not all(beat["disc"] for beat in packed), "disc on every beat")
 
 

@@ -42,6 +42,7 @@ module gsv_out_pack #(
     logic               take;
     logic               qpsk;
     logic               full;
+    logic               flush;
     logic [COUNT_W-1:0] fill;
   } beat_t;
 
@@ -125,21 +126,30 @@ module gsv_out_pack #(
   // ---------------------------------------------------------------------------
   // The fill is known as soon as the data count is, so the one-cycle loop is
   // a narrow add here and the rotation below runs on a pipelined copy.
+  //
+  // A taken beat of the other mode flushes the staging beat and starts the
+  // next one, so that no packed beat mixes modes. When that beat brings SLOTS
+  // symbols the staging beat is full, and it leaves alone with the next beat.
   logic  [COUNT_W-1:0] fill_r;
+  logic                fill_qpsk_r;
   logic  [COUNT_W-1:0] count_now;
   logic  [  COUNT_W:0] fill_sum;
   logic  [COUNT_W-1:0] fill_after;
+  logic                mode_change;
   beat_t               beat_now;
 
-  assign count_now = COUNT_W'(SLOTS) - holes[SLOTS-1];
-  assign fill_sum  = (COUNT_W + 1)'(fill_r) + (COUNT_W + 1)'(count_now);
+  assign count_now   = COUNT_W'(SLOTS) - holes[SLOTS-1];
+  assign fill_sum    = (COUNT_W + 1)'(fill_r) + (COUNT_W + 1)'(count_now);
+  assign mode_change = qpsk_d[PREFIX_LATENCY-1] != fill_qpsk_r;
 
   always_comb begin
-    beat_now.take = take_d[PREFIX_LATENCY-1];
-    beat_now.qpsk = qpsk_d[PREFIX_LATENCY-1];
-    beat_now.fill = fill_r;
-    beat_now.full = beat_now.take && (fill_sum >= (COUNT_W + 1)'(SLOTS));
+    beat_now.take  = take_d[PREFIX_LATENCY-1];
+    beat_now.qpsk  = qpsk_d[PREFIX_LATENCY-1];
+    beat_now.fill  = fill_r;
+    beat_now.flush = beat_now.take && (fill_r != '0) && (mode_change || fill_r == COUNT_W'(SLOTS));
+    beat_now.full  = beat_now.take && !beat_now.flush && (fill_sum >= (COUNT_W + 1)'(SLOTS));
     if (!beat_now.take) fill_after = '0;
+    else if (beat_now.flush) fill_after = count_now;
     else if (beat_now.full) fill_after = COUNT_W'(fill_sum - (COUNT_W + 1)'(SLOTS));
     else fill_after = COUNT_W'(fill_sum);
   end
@@ -147,6 +157,10 @@ module gsv_out_pack #(
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) fill_r <= '0;
     else fill_r <= fill_after;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (beat_now.take) fill_qpsk_r <= beat_now.qpsk;
   end
 
   // ---------------------------------------------------------------------------
@@ -194,8 +208,11 @@ module gsv_out_pack #(
     localparam int STEP = 1 << k;
     always_ff @(posedge i_clk) begin
       for (int s = 0; s < SLOTS; s++) begin
-        if (beat_r[STAGES+k].fill[k]) rot_r[k+1][s] <= rot_r[k][(s-STEP+SLOTS)%SLOTS];
-        else rot_r[k+1][s] <= rot_r[k][s];
+        if (beat_r[STAGES+k].fill[k] && !beat_r[STAGES+k].flush) begin
+          rot_r[k+1][s] <= rot_r[k][(s-STEP+SLOTS)%SLOTS];
+        end else begin
+          rot_r[k+1][s] <= rot_r[k][s];
+        end
       end
     end
   end
@@ -211,6 +228,7 @@ module gsv_out_pack #(
   // Merge into the staging beat
   // ---------------------------------------------------------------------------
   beat_t               beat_m;
+  logic                append;
   elem_t [  SLOTS-1:0] stage_r;
   elem_t [  SLOTS-1:0] stage_nxt;
   elem_t [  SLOTS-1:0] merged;
@@ -225,14 +243,17 @@ module gsv_out_pack #(
   logic                emit_qpsk_r;
   logic                stage_qpsk_r;
 
+  // A flushed staging beat leaves alone, otherwise the new symbols are appended
   assign beat_m = beat_r[2*STAGES];
-  assign emit   = beat_m.take ? beat_m.full : (beat_m.fill != '0);
+  assign append = beat_m.take && !beat_m.flush;
+  assign emit   = append ? beat_m.full : (beat_m.fill != '0);
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       low[s]    = COUNT_W'(s) < beat_m.fill;
       merged[s] = low[s] ? stage_r[s] : rot_r[STAGES][s];
       if (!beat_m.take) stage_nxt[s] = '0;
+      else if (beat_m.flush) stage_nxt[s] = rot_r[STAGES][s];
       else if (beat_m.full) stage_nxt[s] = low[s] ? rot_r[STAGES][s] : '0;
       else stage_nxt[s] = merged[s];
     end
@@ -257,11 +278,11 @@ module gsv_out_pack #(
 
   always_ff @(posedge i_clk) begin
     if (emit) begin
-      emit_elem_r  <= beat_m.take ? merged : stage_r;
-      emit_mask_r  <= beat_m.take ? '1 : low;
-      emit_count_r <= beat_m.take ? COUNT_W'(SLOTS) : beat_m.fill;
+      emit_elem_r  <= append ? merged : stage_r;
+      emit_mask_r  <= append ? '1 : low;
+      emit_count_r <= append ? COUNT_W'(SLOTS) : beat_m.fill;
       emit_disc_r  <= gap_r;
-      emit_qpsk_r  <= beat_m.take ? beat_m.qpsk : stage_qpsk_r;
+      emit_qpsk_r  <= append ? beat_m.qpsk : stage_qpsk_r;
     end
   end
 
@@ -329,6 +350,13 @@ module gsv_out_pack #(
       move_r[STAGES]
   ) + 1'b1)) == '0));
   a_fill_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_r < COUNT_W'(SLOTS));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_r <= COUNT_W'(SLOTS));
+  a_full_stage_after_flush :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_r == COUNT_W'(SLOTS) |-> $past(
+      beat_now.flush
+  ));
+  a_one_mode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      emit && append && beat_m.fill != '0 |-> beat_m.qpsk == stage_qpsk_r);
 
 endmodule

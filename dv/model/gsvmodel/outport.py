@@ -8,7 +8,8 @@ def pack(beats, slots):
 
     Each input beat is a dict with take (taken into the stream), syms (tag and
     superframe-end flag of its data slots in slot order), qpsk, cycle and, for
-    a beat not taken, cause. A gap flushes a non-empty staging beat.
+    a beat not taken, cause. A gap flushes a non-empty staging beat, and so
+    does a taken beat of the other mode, whose symbols then start the next one.
     """
     out = []
     stage = []
@@ -22,6 +23,11 @@ def pack(beats, slots):
             stage = []
             gap = True
             continue
+        if stage and beat["qpsk"] != qpsk:
+            out.append(dict(syms=stage, disc=gap, qpsk=qpsk, cycles=[c for _, _, c in stage],
+                            flush=True, cause="mode"))
+            gap = False
+            stage = []
         qpsk = beat["qpsk"]
         for tag, last in beat["syms"]:
             stage.append((tag, last, beat["cycle"]))

@@ -29,6 +29,8 @@ def run_out(args, path):
     cycles, beats, checks = out_gen.generate(path, args.p, args.seed, args.case)
     print(f"{cycles} cycles, {beats} packed beats, {checks} symbols")
     plusargs = [f"dir={path}"] + (["nodrop"] if args.case.startswith("nodrop") else [])
+    if args.case == "mode":
+        plusargs += ["nodrop", "llr", "lossless"]
     return sim.simulate(FILELISTS, "tb_out", args.seed, plusargs, {"P": args.p},
                         log=path / "sim.log", randinit="gsv_out" if args.randinit else None)
 

@@ -12,6 +12,7 @@ module tb_out
   localparam int SLOTS = P + 1;
   localparam int COUNT_W = $clog2(P + 2);
   localparam int TUSER_W = SLOTS + 2 + COUNT_W;
+  localparam int PAY_W = 6 * LLR_W;
   localparam int MAX_CYCLES = 20000;
   localparam int DRAIN = 300;
 
@@ -177,6 +178,46 @@ module tb_out
   endtask
 
   // ---------------------------------------------------------------------------
+  // Mode and origin of every symbol
+  // ---------------------------------------------------------------------------
+  // Each taken data symbol is recorded with the mode of its demapper beat.
+  // Every symbol sent must be one of them, sent once, in a beat flagged with
+  // its own mode. With +llr the payload holds LLR fields, and b2 must be zero
+  // in a QPSK beat and nonzero in a ring 8QAM beat.
+  bit source_qpsk [longint];
+  bit source_sent [longint];
+  bit llr_payload;
+  bit lossless;
+
+  task automatic check_sources();
+    logic [PAY_W-1:0] payload;
+    bit               mode;
+    bit               b2_zero;
+    mode = tuser[SLOTS+1];
+    for (int s = 0; s < SLOTS; s++) begin
+      if (!tuser[s]) continue;
+      payload = tdata[LLR_SLOT_W*s+:PAY_W];
+      b2_zero = payload[3*LLR_W-1-:LLR_W] == '0 && payload[6*LLR_W-1-:LLR_W] == '0;
+      if (!source_qpsk.exists(payload)) begin
+        $error("beat %0d slot %0d: symbol %h was never taken", received, s, payload);
+        errors++;
+      end else if (source_sent.exists(payload)) begin
+        $error("beat %0d slot %0d: symbol %h sent twice", received, s, payload);
+        errors++;
+      end else if (source_qpsk[payload] != mode) begin
+        $error("beat %0d slot %0d: symbol %h of qpsk %b in a beat flagged qpsk %b", received, s,
+               payload, source_qpsk[payload], mode);
+        errors++;
+      end else if (llr_payload && b2_zero != mode) begin
+        $error("beat %0d slot %0d: b2 fields of %h in a beat flagged qpsk %b", received, s,
+               payload, mode);
+        errors++;
+      end
+      source_sent[payload] = 1'b1;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Monitor
   // ---------------------------------------------------------------------------
   always @(posedge clk) begin
@@ -188,7 +229,10 @@ module tb_out
           errors++;
         end
       end
-      if (tvalid && tready) check_beat();
+      if (tvalid && tready) begin
+        check_sources();
+        check_beat();
+      end
     end
   end
 
@@ -224,6 +268,9 @@ module tb_out
     for (int s = 0; s < SLOTS; s++) begin
       void'($fscanf(stim_fd, "%h", word));
       llr[s] <= word;
+      if (v[0] && v[1] && v[2] && v[3] && v[4] && dmask[s]) begin
+        source_qpsk[longint'(word[PAY_W-1:0])] = v[7][0];
+      end
     end
     rst_n           <= v[0][0];
     dp_rst_n        <= v[1][0];
@@ -240,9 +287,11 @@ module tb_out
   initial begin
     bit done;
     if (!$value$plusargs("dir=%s", dir)) $fatal(1, "no +dir");
-    no_drop   = $test$plusargs("nodrop");
-    stim_fd   = $fopen({dir, "/stim.txt"}, "r");
-    expect_fd = $fopen({dir, "/expect.txt"}, "r");
+    no_drop     = $test$plusargs("nodrop");
+    llr_payload = $test$plusargs("llr");
+    lossless    = $test$plusargs("lossless");
+    stim_fd     = $fopen({dir, "/stim.txt"}, "r");
+    expect_fd   = $fopen({dir, "/expect.txt"}, "r");
     if (stim_fd == 0 || expect_fd == 0) $fatal(1, "cannot open files in %s", dir);
     read_expect();
 
@@ -284,7 +333,13 @@ module tb_out
              lose_skipped);
       errors++;
     end
-    $display("%0d beats received, %0d drops", received, drops_seen);
+    if (lossless && source_sent.num() != source_qpsk.num()) begin
+      $error("%0d of %0d taken symbols never sent", source_qpsk.num() - source_sent.num(),
+             source_qpsk.num());
+      errors++;
+    end
+    $display("%0d beats received, %0d drops, %0d of %0d taken symbols sent", received, drops_seen,
+             source_sent.num(), source_qpsk.num());
     if (errors == 0 && checks > 0) $display("TEST PASSED: %0d checks", checks);
     else $error("TEST FAILED: %0d errors, %0d checks", errors, checks);
     $finish;

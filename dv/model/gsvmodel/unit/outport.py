@@ -24,6 +24,91 @@ class Labeler:
         return int(self.kinds[pos]), pos == self.length - 1
 
 
+# -----------------------------------------------------------------------------
+# Mode changes
+# -----------------------------------------------------------------------------
+# Each entry names a mode change and the beats it needs: whether the staging
+# beat holds symbols, the data count of the changing beat (full is SLOTS) and
+# of the beat after it, and whether that beat changes the mode back.
+MODE_CHANGES = [
+    # name            staged  count   next      back
+    ("full",          True,   "full", "short",  False),
+    ("full_full",     True,   "full", "full",   False),
+    ("full_gap",      True,   "full", "gap",    False),
+    ("full_back",     True,   "full", "some",   True),
+    ("short",         True,   "some", "some",   False),
+    ("short_back",    True,   "some", "some",   True),
+    ("empty_stage",   False,  "some", "some",   False),
+    ("no_data",       True,   "none", "some",   False),
+]
+MODE_SPACING = 60
+
+
+def mode_plan(p, pilot_n, take, counts):
+    """Mode of every beat, with each change of MODE_CHANGES that the build allows.
+
+    The staging beat is followed with the packing rule of the model. A beat of
+    SLOTS data symbols needs as many data positions between two pilots, two
+    in a row need twice as many, and a beat without data must fit in the
+    header. The changes are taken in any order, as the beats come.
+    """
+    slots = p + 1
+    cycles = len(counts)
+    runs = (pilot_n - 1) // slots
+    none_ok = p + 1 <= tx.HEADER_LEN
+
+    def kind(c):
+        if c >= cycles or not take[c]:
+            return "gap"
+        if counts[c] == 0:
+            return "none"
+        return "full" if counts[c] == slots else "short"
+
+    def fits(want, c):
+        return kind(c) == want or (want == "some" and kind(c) in ("short", "full"))
+
+    wanted = [m for m in MODE_CHANGES
+              if [m[2], m[3]].count("full") <= runs and (none_ok or m[2] != "none")]
+    qpsk = np.zeros(cycles, dtype=int)
+    mode = 0
+    fill = 0
+    after = 100
+    flip_next = False
+    for c in range(cycles):
+        if flip_next:
+            mode ^= 1
+            flip_next = False
+        elif c >= after:
+            for change in wanted:
+                _, staged, count, following, back = change
+                if staged == (fill > 0) and fits(count, c) and fits(following, c + 1):
+                    mode ^= 1
+                    flip_next = back
+                    wanted.remove(change)
+                    after = c + MODE_SPACING
+                    break
+        qpsk[c] = mode
+        if not take[c]:
+            fill = 0
+            continue
+        if fill and c > 0 and qpsk[c - 1] != mode:
+            fill = 0
+        fill = (fill + counts[c]) % slots
+    if wanted:
+        raise ValueError(f"no beats for the mode changes {[m[0] for m in wanted]}")
+    return qpsk
+
+
+def llr_words(tags, qpsk, rng):
+    """Payload of data slots: the tag in the b0 and b1 fields, b2 zero in QPSK, +31 or -31 in ring 8QAM."""
+    words = np.zeros(len(tags), dtype=np.int64)
+    for s, tag in enumerate(tags):
+        b2 = 0 if qpsk else int(rng.choice([31, 64 - 31]))
+        fields = [tag & 63, (tag >> 6) & 63, b2, (tag >> 12) & 63, (tag >> 18) & 63, b2]
+        words[s] = sum(int(f) << (6 * k) for k, f in enumerate(fields))
+    return words
+
+
 def generate(path, p, seed, case):
     rng = np.random.default_rng(seed)
     slots = p + 1
@@ -78,18 +163,23 @@ def generate(path, p, seed, case):
         tready = np.ones(cycles, dtype=int)
         tready[::6] = 0
         depth[:] = 8
+    elif case == "mode":
+        tready = (rng.random(cycles) < 0.95).astype(int)
+        depth[:] = 0
+        for start in range(150, cycles - 100, 140):
+            valid[start:start + int(rng.integers(1, 4))] = 0
     else:
         raise ValueError(case)
 
-    # Beats and symbol tags
-    beats = []
+    # Data slots and symbol tags
     tag = 1
-    stim = []
-    qpsk = int(rng.integers(2))
+    first_qpsk = int(rng.integers(2))
+    slot_data = []
     for c in range(cycles):
-        if c == cycles // 2:
-            qpsk ^= 1
         count = int(rng.integers(p - 1, p + 2))
+        # a long beat before each gap of the mode case, for a full change there
+        if case == "mode" and valid[c] and c + 1 < cycles and not valid[c + 1]:
+            count = p + 1
         data = np.zeros(slots, dtype=int)
         last = np.zeros(slots, dtype=int)
         tags = np.zeros(slots, dtype=np.int64)
@@ -101,14 +191,28 @@ def generate(path, p, seed, case):
                     last[s] = int(end)
                     tags[s] = tag
                     tag += 1
-        # Junk in empty slots and the padding nibble must never reach TDATA
         junk = rng.integers(0, 1 << 40, size=slots)
+        slot_data.append((data, last, tags, junk))
+
+    take = (valid & locked & en & dp_rst_n & rst_n).astype(bool)
+    if case == "mode":
+        qpsk = mode_plan(p, pilot_n, take, [int(d.sum()) for d, _, _, _ in slot_data])
+    else:
+        qpsk = np.full(cycles, first_qpsk, dtype=int)
+        qpsk[cycles // 2:] ^= 1
+
+    # Beats and stimulus lines
+    beats = []
+    stim = []
+    for c, (data, last, tags, junk) in enumerate(slot_data):
+        # Junk in empty slots and the padding nibble must never reach TDATA
+        if case == "mode":
+            tags = np.where(data == 1, llr_words(tags, qpsk[c], rng), 0)
         words = np.where(data == 1, tags | (junk & (0xF << 36)), junk)
-        take = bool(valid[c] and locked[c] and en[c] and dp_rst_n[c] and rst_n[c])
-        cause = "" if take else ("reset" if not (dp_rst_n[c] and rst_n[c] and en[c]) else "stream")
-        syms = [(int(tags[s]), int(last[s])) for s in range(slots) if data[s]] if take else []
-        beats.append(dict(take=take, syms=syms, qpsk=qpsk, cycle=c, cause=cause))
-        stim.append((rst_n[c], dp_rst_n[c], valid[c], locked[c], en[c], depth[c], tready[c], qpsk,
+        cause = "" if take[c] else ("reset" if not (dp_rst_n[c] and rst_n[c] and en[c]) else "stream")
+        syms = [(int(tags[s]), int(last[s])) for s in range(slots) if data[s]] if take[c] else []
+        beats.append(dict(take=bool(take[c]), syms=syms, qpsk=int(qpsk[c]), cycle=c, cause=cause))
+        stim.append((rst_n[c], dp_rst_n[c], valid[c], locked[c], en[c], depth[c], tready[c], qpsk[c],
                      data, last, words))
 
     # Cycles near a soft reset, an enable drop or a block reset may lose beats in flight
@@ -120,7 +224,7 @@ def generate(path, p, seed, case):
         if c > 10:
             risky[max(0, c - 400):c + 1] = True
 
-    beats.append(dict(take=False, syms=[], qpsk=qpsk, cycle=cycles, cause="stream"))
+    beats.append(dict(take=False, syms=[], qpsk=int(qpsk[-1]), cycle=cycles, cause="stream"))
     expected = outport.pack(beats, slots)
     with open(path / "stim.txt", "w") as f:
         for r, dr, v, lk, e, d, t, q, data, last, words in stim:
