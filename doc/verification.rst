@@ -484,8 +484,8 @@ applies and the tests that hold it.
      - exact against the RTL, one LSB against double-precision max-log
      - back_demap_*, model_demap_exact
    * - Output packing
-     - compaction, staging beat, flush at a gap and the disc flag of
-       section 12.7, in symbol order
+     - compaction, staging beat, flush at a gap or a mode change and the
+       disc flag of section 12.7, in symbol order
      - exact, a beat lost to a drop or a reset window is matched to its cause
      - back_out_*, model_outport_packing
    * - Frame sync
@@ -1314,8 +1314,8 @@ a failing GATE line fails the regression.
      - 35 dB
      - GATE, pass
    * - model_outport_packing
-     - symbol order, full beats except at a gap, flushed beats, disc after a
-       gap
+     - symbol order, full beats except at a gap or a mode change, flushed
+       beats, one mode per beat, disc after a gap and not after a mode change
      - exact
      - GATE, pass
    * - model_edge_links_p16
@@ -1815,7 +1815,7 @@ carrier/gsv_cpe_window.sv       70               one arm of 16
 cdc/gsv_cdc_coef.sv             102, 103, 115,   four arms of 36 and one line
                                 128, 361
 cdc/gsv_cdc_deframer.sv         34               one arm of 18
-ctrl/gsv_ctrl_los.sv            44, 59           two arms of 8
+ctrl/gsv_ctrl_los.sv            45, 64           two arms of 8
 fe/gsv_fe_agc.sv                150              AGC gain clamp at zero, not proved unreachable
 mimo/gsv_adapt_error.sv         53, 54           error saturation, which needs an equalizer input
                                                  far above the AGC level
