@@ -18,7 +18,8 @@ module tb_adc_bfm #(
   typedef enum int {
     MODE_IDLE,
     MODE_FILE,
-    MODE_NOISE
+    MODE_NOISE,
+    MODE_GAUSS
   } mode_e;
 
   mode_e  mode = MODE_IDLE;
@@ -29,6 +30,16 @@ module tb_adc_bfm #(
   int     gap_left = 0;
   int     gap_permille = 0;
   int     noise_amplitude = 40;
+  real    noise_rms = 40.0;
+  longint cycle = 0;
+  longint window_from = -1;
+  longint window_to = -1;
+  bit     window_zero = 1'b0;
+  int     gap_period = 0;
+  int     gap_shortest = 1;
+  int     gap_longest = 1;
+  int     gap_next = 1;
+  longint gap_phase = 0;
   string  lane_name            [4] = '{"xi", "xq", "yi", "yq"};
 
   initial begin
@@ -57,6 +68,11 @@ module tb_adc_bfm #(
     mode            = MODE_NOISE;
   endtask
 
+  task automatic start_gaussian(input real rms);
+    noise_rms = rms;
+    mode      = MODE_GAUSS;
+  endtask
+
   task automatic stop();
     mode = MODE_IDLE;
   endtask
@@ -68,6 +84,25 @@ module tb_adc_bfm #(
 
   task automatic random_gaps(input int permille);
     gap_permille = permille;
+  endtask
+
+  // Valid low, or with zero_samples zeros with valid high, in the cycles
+  // from to from + beats - 1 as the sink counts them. The file pauses in
+  // both, so no sample is lost.
+  task automatic window(input longint from, input int beats, input bit zero_samples);
+    window_from = from;
+    window_to   = from + beats;
+    window_zero = zero_samples;
+  endtask
+
+  // One gap at the start of every period, its length stepping from shortest
+  // to longest and round again
+  task automatic periodic_gaps(input int period, input int shortest, input int longest);
+    gap_shortest = shortest;
+    gap_longest  = longest;
+    gap_next     = shortest;
+    gap_phase    = 0;
+    gap_period   = period;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -82,11 +117,39 @@ module tb_adc_bfm #(
     return word;
   endfunction
 
+  // Box-Muller, rounded and clipped to the 8-bit range
+  function automatic logic [LANE_W-1:0] gaussian_word();
+    logic [LANE_W-1:0] word;
+    for (int k = 0; k < 2 * P; k++) begin
+      real u1 = (real'($urandom) + 1.0) / 4294967297.0;
+      real u2 = real'($urandom) / 4294967296.0;
+      real value = noise_rms * $sqrt(-2.0 * $ln(u1)) * $cos(6.283185307179586 * u2);
+      int  level = int'(value);
+      if (level > 127) level = 127;
+      if (level < -128) level = -128;
+      word[8*k+:8] = 8'(level);
+    end
+    return word;
+  endfunction
+
   always @(posedge i_clk) begin
     logic [LANE_W-1:0] word[4];
     bit send;
+    bit zero;
+    cycle <= cycle + 1;
     send = (mode != MODE_IDLE) && !(mode == MODE_FILE && at_end);
-    if (send && gap_left > 0) begin
+    zero = 1'b0;
+    if (gap_period > 0) begin
+      if (gap_phase == 0) begin
+        gap_left = gap_next;
+        gap_next = (gap_next >= gap_longest) ? gap_shortest : gap_next + 1;
+      end
+      gap_phase = (gap_phase + 1) % gap_period;
+    end
+    if (send && cycle >= window_from && cycle < window_to) begin
+      if (window_zero) zero = 1'b1;
+      else send = 1'b0;
+    end else if (send && gap_left > 0) begin
       gap_left--;
       send = 1'b0;
     end else if (send && gap_permille > 0 && $urandom_range(999) < gap_permille) begin
@@ -94,13 +157,17 @@ module tb_adc_bfm #(
     end
     if (!send && mode != MODE_IDLE) gap_beats++;
 
-    if (send && mode == MODE_FILE) begin
+    if (zero) begin
+      for (int lane = 0; lane < 4; lane++) word[lane] = '0;
+    end else if (send && mode == MODE_FILE) begin
       for (int lane = 0; lane < 4; lane++) begin
         if ($fscanf(fd[lane], "%h\n", word[lane]) != 1) begin
           at_end = 1'b1;
           send   = 1'b0;
         end
       end
+    end else if (send && mode == MODE_GAUSS) begin
+      for (int lane = 0; lane < 4; lane++) word[lane] = gaussian_word();
     end else if (send) begin
       for (int lane = 0; lane < 4; lane++) word[lane] = noise_word();
     end
