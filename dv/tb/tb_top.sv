@@ -196,6 +196,7 @@ module tb_top #(
   localparam int STREAMS = 9;
 
   longint set_flips  [STREAMS];
+  longint set_blocks [STREAMS];
   longint set_errors;
 
   tb_set_check #(
@@ -290,6 +291,15 @@ module tb_top #(
     set_flips[6] = set_cpe.flips;
     set_flips[7] = set_fs.flips;
     set_flips[8] = set_dm.flips;
+    set_blocks[0] = set_in.blocks;
+    set_blocks[1] = set_fe.blocks;
+    set_blocks[2] = set_cdc.blocks;
+    set_blocks[3] = set_tr.blocks;
+    set_blocks[4] = set_mimo.blocks;
+    set_blocks[5] = set_foe.blocks;
+    set_blocks[6] = set_cpe.blocks;
+    set_blocks[7] = set_fs.blocks;
+    set_blocks[8] = set_dm.blocks;
     set_errors = set_in.errors + set_fe.errors + set_cdc.errors + set_tr.errors + set_mimo.errors
         + set_foe.errors + set_cpe.errors + set_fs.errors + set_dm.errors;
   end
@@ -367,6 +377,11 @@ module tb_top #(
   longint commit_at = 0;
   longint rotation_from = 0;
   longint rotation_to = 0;
+  string gap_lengths = "1,2,3,4,5,6,7,8,16";
+  int    gap_period = 0;
+  int    gap_shortest = 1;
+  int    gap_longest = 7;
+  int    noise_rms = 0;
 
   task automatic check(input bit ok, input string what);
     checks++;
@@ -2269,6 +2284,111 @@ module tb_top #(
   endtask
 
   // ---------------------------------------------------------------------------
+  // ADC gaps
+  // ---------------------------------------------------------------------------
+  int gap_list[$];
+
+  task automatic parse_gaps(input string text);
+    int  value = 0;
+    bit  digits = 1'b0;
+    byte letter;
+    gap_list.delete();
+    for (int k = 0; k <= text.len(); k++) begin
+      letter = (k < text.len()) ? text.getc(k) : 8'h2C;
+      if (letter >= 8'h30 && letter <= 8'h39) begin
+        value  = value * 10 + int'(letter - 8'h30);
+        digits = 1'b1;
+      end else if (letter == 8'h2C && digits) begin
+        gap_list.push_back(value);
+        value  = 0;
+        digits = 1'b0;
+      end else begin
+        check(1'b0, $sformatf("GAP_LENGTHS=%s not parsed", text));
+        gap_list.delete();
+        return;
+      end
+    end
+  endtask
+
+  // First block start at or after the cycle, on the grid of FFT_T cycles from
+  // the first cycle after the datapath reset
+  function automatic longint grid_after(input longint cycle);
+    return reset_cycle + ((cycle - reset_cycle + FFT_T - 1) / FFT_T) * FFT_T;
+  endfunction
+
+  task automatic commit_reset_values(output bit met);
+    wr(REG_LOS_CFG, 32'h0);
+    wr(REG_PSET_CMD, 32'h1);
+    poll(REG_PSET_STATUS, 32'h1F, 32'h0, 40, "commit of the reset staging values", met);
+  endtask
+
+  // Gaps of each length in turn on noise that starts after the commit, each
+  // length at offsets -3 to +4 cycles from a block start, two blocks or more
+  // apart. At P = 128 the offsets cover every phase of the block grid. Every
+  // length must raise ADC_GAP, and once the last gap has passed the datapath
+  // every stream must go on with one block start per FFT_T cycles.
+  task automatic test_adc_gaps();
+    localparam int Window = 32;
+    bit met;
+    logic [31:0] status;
+    longint from;
+    longint start_blocks[STREAMS];
+    int drain = (32 * FFT_T > 1024) ? 32 * FFT_T : 1024;
+    string names[STREAMS] = '{
+        "front-end input",
+        "front end",
+        "dispersion compensator",
+        "timing recovery",
+        "MIMO filter",
+        "frequency estimator",
+        "carrier-phase estimator",
+        "frame sync",
+        "demapper"
+    };
+    string line = "";
+    parse_gaps(gap_lengths);
+    check(gap_list.size() > 0, "no gap length given");
+    if (gap_list.size() == 0) return;
+    commit_reset_values(met);
+    if (!met) return;
+    adc.start_gaussian(real'(noise_rms));
+    repeat (200) @(posedge clk);
+    wr(REG_IRQ_STATUS, 32'h7FFF);
+
+    // the gaps
+    foreach (gap_list[k]) begin
+      for (int offset = -3; offset <= 4; offset++) begin
+        from = grid_after(sink.cycle + 2 * FFT_T) + offset;
+        adc.window(from, gap_list[k], 1'b0);
+        while (sink.cycle < from + gap_list[k]) @(posedge clk);
+      end
+      $display(
+          "gaps of %0d cycles, the last from cycle %0d, %0d cycles after the first cycle out of reset",
+          gap_list[k], from, from - reset_cycle);
+      repeat (20) @(posedge clk);
+      rd(REG_IRQ_STATUS, status);
+      check(status[IRQ_ADC_GAP], $sformatf("ADC_GAP not raised by gaps of %0d cycles", gap_list[k]
+            ));
+      wr(REG_IRQ_STATUS, 32'h1 << IRQ_ADC_GAP);
+    end
+
+    // blocks of every stream after the drain
+    repeat (drain) @(posedge clk);
+    foreach (start_blocks[k]) start_blocks[k] = set_blocks[k];
+    repeat (Window * FFT_T) @(posedge clk);
+    foreach (start_blocks[k]) begin
+      longint blocks = set_blocks[k] - start_blocks[k];
+      line = {line, $sformatf(" %0d", blocks)};
+      check(blocks >= Window - 1 && blocks <= Window + 1, $sformatf(
+            "%s: %0d block starts in %0d blocks of input after the gaps", names[k], blocks, Window
+            ));
+    end
+    figure($sformatf("block starts per stream in %0d blocks after the gaps:%s", Window, line));
+    rd(REG_IRQ_STATUS, status);
+    check(!status[IRQ_ADC_GAP], "ADC_GAP raised with no gap");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
   initial begin
@@ -2293,6 +2413,11 @@ module tb_top #(
     void'($value$plusargs("COMMIT_AT=%d", commit_at));
     void'($value$plusargs("ROTATION_FROM=%d", rotation_from));
     void'($value$plusargs("ROTATION_TO=%d", rotation_to));
+    void'($value$plusargs("GAP_LENGTHS=%s", gap_lengths));
+    void'($value$plusargs("GAP_PERIOD=%d", gap_period));
+    void'($value$plusargs("GAP_SHORTEST=%d", gap_shortest));
+    void'($value$plusargs("GAP_LONGEST=%d", gap_longest));
+    void'($value$plusargs("NOISE_RMS=%d", noise_rms));
     dump  = $test$plusargs("DUMP");
     probe = $test$plusargs("PROBE");
     void'($value$plusargs("CMA_BLOCKS=%d", cma_blocks));
@@ -2305,7 +2430,10 @@ module tb_top #(
     sink.set_ready(sink.READY_HIGH);
     // The ADC stream starts inside the reset so that no gap beat follows the release.
     if (test_name == "registers") adc.start_noise(40);
+    else if (noise_rms > 0 && test_name != "adc_gaps") adc.start_gaussian(real'(noise_rms));
+    else if (noise_rms > 0) adc.stop();
     else adc.open_files(case_dir);
+    if (gap_period > 0) adc.periodic_gaps(gap_period, gap_shortest, gap_longest);
     // Both simulators start every register at random (and Verilator every $past
     // value too), and the RAM wrappers have no reset of their own, so the
     // assertions are held off until the reset has reached all units.
@@ -2346,6 +2474,7 @@ module tb_top #(
       "qpsk_collapse":     test_qpsk_collapse();
       "interrupts":        test_interrupts();
       "estimates":         test_estimates();
+      "adc_gaps":          test_adc_gaps();
       default:             $fatal(1, "unknown test %s", test_name);
     endcase
 
@@ -2357,6 +2486,8 @@ module tb_top #(
              sink.beats, sink.symbols, sink.frames_checked, sink.disc_beats, sink.flushed_beats);
     $display("blocks seen: front end %0d, dispersion %0d, timing %0d, demapper %0d", set_fe.blocks,
              set_cdc.blocks, set_tr.blocks, set_dm.blocks);
+    if (adc.gap_beats > 0)
+      $display("ADC: %0d beats sent, %0d cycles with valid low", adc.beats_sent, adc.gap_beats);
     if (failures == 0 && checks > 0) $display("TEST PASSED: %0d checks", checks);
     else $error("TEST FAILED: %0d failures in %0d checks", failures, checks);
     $finish;
