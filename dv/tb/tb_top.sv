@@ -2389,6 +2389,87 @@ module tb_top #(
   endtask
 
   // ---------------------------------------------------------------------------
+  // Loss of signal on the block grid
+  // ---------------------------------------------------------------------------
+  // Block starts at the front-end input that fall off the grid of FFT_T
+  // cycles from the first cycle after the datapath reset (interface
+  // datasheet, section 4.6) are counted. At the falling edge the index of the
+  // cycle is sink.cycle - 1.
+  bit     grid_watch = 1'b0;
+  longint grid_errors = 0;
+
+  always @(negedge clk) begin
+    if (grid_watch && dut.dp_rst_n === 1'b1 && dut.in_blk_start === 1'b1) begin
+      if ((sink.cycle - 1 - reset_cycle) % FFT_T != 0) begin
+        if (grid_errors < 4)
+          $display(
+              "block start at cycle %0d, %0d after the first cycle out of reset",
+              sink.cycle - 1,
+              sink.cycle - 1 - reset_cycle
+          );
+        grid_errors++;
+      end
+    end
+  end
+
+  // One block of LOS_CFG.BLOCKS = 1 declares LOS. A window of FFT_T cycles,
+  // either with i_adc_valid low (gap blocks, POWER_THRESH 0) or with zero
+  // samples and i_adc_valid high (low blocks, POWER_THRESH 1), is placed at
+  // offsets -2 to +2 from a block start. Only the window on the grid covers
+  // a whole block, so only it may declare LOS, and the next block of noise
+  // clears it again (control datasheet, section 5.6).
+  task automatic test_los_grid();
+    logic [31:0] status;
+    longint from;
+    string kinds[2] = '{"gap", "zero-power"};
+    grid_watch = 1'b1;
+    wr(REG_IRQ_ENABLE, 32'h0);
+    for (int kind = 0; kind < 2; kind++) begin
+      wr(REG_LOS_CFG, (32'd1 << 16) | 32'(kind));
+      for (int offset = -2; offset <= 2; offset++) begin
+        bit expected = (offset == 0);
+        repeat (2 * FFT_T) @(posedge clk);
+        rd(REG_SEQ_STATUS, status);
+        check(!status[4], $sformatf(
+              "LOS set ahead of the %s window at offset %0d", kinds[kind], offset));
+        wr(REG_IRQ_STATUS, 32'h7FFF);
+        from = grid_after(sink.cycle + FFT_T) + offset;
+        adc.window(from, FFT_T, kind == 1);
+        while (sink.cycle < from + 4 * FFT_T + 32) @(posedge clk);
+        rd(REG_IRQ_STATUS, status);
+        figure($sformatf(
+               "%s window from block start %0d %s %0d: LOS_ENTER %0d, LOS_EXIT %0d, ADC_GAP %0d, expected LOS %0d",
+               kinds[kind],
+               (from - offset - reset_cycle) / FFT_T,
+               offset < 0 ? "-" : "+",
+               offset < 0 ? -offset : offset,
+               status[IRQ_LOS_ENTER],
+               status[IRQ_LOS_EXIT],
+               status[IRQ_ADC_GAP],
+               expected
+               ));
+        check(status[IRQ_LOS_ENTER] == expected, $sformatf(
+              "%s window at offset %0d from a block start: LOS %0s",
+              kinds[kind],
+              offset,
+              expected ? "not declared" : "declared"
+              ));
+        if (expected)
+          check(status[IRQ_LOS_EXIT], $sformatf(
+                "LOS of the %s window not cleared by the next block", kinds[kind]));
+        check(status[IRQ_ADC_GAP] == (kind == 0), $sformatf(
+              "ADC_GAP %0d after the %s window", status[IRQ_ADC_GAP], kinds[kind]));
+        rd(REG_SEQ_STATUS, status);
+        check(!status[4], $sformatf(
+              "LOS still set after the %s window at offset %0d", kinds[kind], offset));
+      end
+    end
+    grid_watch = 1'b0;
+    check(grid_errors == 0, $sformatf(
+          "%0d block starts off the grid at the front-end input", grid_errors));
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
   initial begin
@@ -2475,6 +2556,7 @@ module tb_top #(
       "interrupts":        test_interrupts();
       "estimates":         test_estimates();
       "adc_gaps":          test_adc_gaps();
+      "los_grid":          test_los_grid();
       default:             $fatal(1, "unknown test %s", test_name);
     endcase
 
