@@ -382,6 +382,8 @@ module tb_top #(
   int    gap_shortest = 1;
   int    gap_longest = 7;
   int    noise_rms = 0;
+  int    restart_blocks = 300;
+  int    freq_writes = 40;
 
   task automatic check(input bit ok, input string what);
     checks++;
@@ -2470,6 +2472,216 @@ module tb_top #(
   endtask
 
   // ---------------------------------------------------------------------------
+  // Frequency measurement requests
+  // ---------------------------------------------------------------------------
+  // FREQ_EST reaches timing recovery as the OR of the register and the
+  // sequencer pulse, and FREQ_DONE has no register, so both are counted at
+  // the unit. locked_cycle is the cycle in which LOCKED last rose, -1 while
+  // it is low.
+  longint freq_pulses = 0;
+  longint freq_dones = 0;
+  longint last_pulse_cycle = -1;
+  longint prev_pulse_cycle = -1;
+  longint done_cycle = -1;
+  longint locked_cycle = -1;
+
+  always @(posedge clk) begin
+    if (dut.dp_rst_n === 1'b1) begin
+      if (dut.tr_ctrl.freq_est === 1'b1) begin
+        freq_pulses++;
+        prev_pulse_cycle = last_pulse_cycle;
+        last_pulse_cycle = sink.cycle;
+      end
+      if (dut.tr_status.freq_done === 1'b1) begin
+        freq_dones++;
+        done_cycle = sink.cycle;
+      end
+      if (dut.tr_status.locked !== 1'b1) locked_cycle = -1;
+      else if (locked_cycle < 0) locked_cycle = sink.cycle;
+    end
+  end
+
+  // Blocks of the timing stage of the acquisition budget (control datasheet,
+  // section 5.7)
+  localparam int TIMING_ALLOWANCE = 20;
+
+  // After the last FREQ_EST pulse at the unit, timing recovery must be LOCKED
+  // within the timing allowance and stay LOCKED for 8 more blocks, a FREQ_DONE
+  // must have followed the first pulse of the test, and no other pulse may come.
+  task automatic expect_timing_lock(input longint dones_before, input string what);
+    logic [31:0] data;
+    longint pulse = last_pulse_cycle;
+    longint limit = pulse + longint'(TIMING_ALLOWANCE) * FFT_T;
+    while (sink.cycle < limit + 8 * FFT_T) @(posedge clk);
+    figure($sformatf(
+           "%s: FREQ_DONE %0d times, the last %0d cycles after the last FREQ_EST, LOCKED %0s",
+           what,
+           freq_dones - dones_before,
+           done_cycle - pulse,
+           locked_cycle < 0 ? "low at the end" : $sformatf(
+               "from %0d cycles after the last FREQ_EST", locked_cycle - pulse
+           )
+           ));
+    check(!adc.at_end, $sformatf("%s: the stimulus ended", what));
+    check(last_pulse_cycle == pulse, $sformatf("%s: FREQ_EST pulse after the last one", what));
+    check(freq_dones > dones_before, $sformatf("%s: no FREQ_DONE", what));
+    check(locked_cycle >= 0 && locked_cycle <= limit, $sformatf(
+          "%s: timing recovery not LOCKED within %0d blocks of the last FREQ_EST",
+          what,
+          TIMING_ALLOWANCE
+          ));
+    rd(REG_TR_STATUS, data);
+    check(data[0], $sformatf("%s: TR_STATUS.LOCKED low", what));
+
+    // how late, for the report
+    if (locked_cycle < 0 || locked_cycle > limit) begin
+      while (locked_cycle < 0 && sink.cycle < limit + 4 * TIMING_ALLOWANCE * FFT_T) @(posedge clk);
+      figure($sformatf(
+             "%s: LOCKED %0s",
+             what,
+             locked_cycle < 0 ? $sformatf(
+                 "still low %0d blocks after the last FREQ_EST", 5 * TIMING_ALLOWANCE
+             ) : $sformatf(
+                 "from %0d cycles after the last FREQ_EST", locked_cycle - pulse
+             )
+             ));
+    end
+  endtask
+
+  // SEQ_TIMEOUT0.TIMING = 1 with SKIP_SCAN restarts TIMING at every block on
+  // noise, with a FREQ_EST pulse at each entry. The sequencer must stay in
+  // TIMING and count the restarts. With RELOCK a new TIMING entry on the
+  // link must then meet its criterion within the timing allowance.
+  bit relock_link = 1'b0;
+
+  task automatic test_freq_est_restart();
+    bit met;
+    logic [31:0] status, timeouts;
+    longint start, pulses_before, dones_before;
+    int outside = 0;
+    commit_reset_values(met);
+    if (!met) return;
+    rd(REG_SEQ_TIMEOUT0, timeouts);
+    wr(REG_SEQ_TIMEOUT0, (timeouts & ~32'hFF00) | (32'd1 << 8));
+    wr(REG_IRQ_STATUS, 32'h7FFF);
+    pulses_before = freq_pulses;
+    start = sink.cycle;
+    wr(REG_SEQ_CTRL, SEQ_EN | SEQ_SKIP_SCAN);
+    while (sink.cycle - start < longint'(restart_blocks) * FFT_T) begin
+      rd(REG_SEQ_STATUS, status);
+      if (status[3:0] != STATE_TIMING) outside++;
+      repeat (FFT_T) @(posedge clk);
+    end
+    rd(REG_SEQ_STATUS, status);
+    figure($sformatf(
+           "%0d blocks of TIMING restarts on noise: %0d FREQ_EST pulses, RETRIES %0d, %0d reads outside TIMING",
+           restart_blocks,
+           freq_pulses - pulses_before,
+           status[15:8],
+           outside
+           ));
+    check(outside == 0, $sformatf("%0d reads of SEQ_STATUS outside TIMING", outside));
+    check(
+        freq_pulses - pulses_before >= restart_blocks - 2, $sformatf(
+        "%0d FREQ_EST pulses in %0d blocks of restarts", freq_pulses - pulses_before, restart_blocks
+        ));
+    check(status[15:8] == 8'hFF || status[15:8] >= restart_blocks - 2, $sformatf(
+          "RETRIES %0d after %0d blocks of restarts", status[15:8], restart_blocks));
+    rd(REG_IRQ_STATUS, status);
+    check(status[IRQ_SEQ_RETRY], "SEQ_RETRY not raised");
+    if (!relock_link) return;
+
+    // a new entry on the link
+    wr(REG_SEQ_CTRL, 32'h0);
+    wr(REG_SEQ_TIMEOUT0, timeouts);
+    adc.open_files(case_dir);
+    wait_blocks(16);
+    dones_before  = freq_dones;
+    pulses_before = freq_pulses;
+    wr(REG_SEQ_CTRL, SEQ_EN | SEQ_HOLD | SEQ_SKIP_SCAN);
+    repeat (8) @(posedge clk);
+    check(freq_pulses == pulses_before + 1, $sformatf(
+          "%0d FREQ_EST pulses at the TIMING entry", freq_pulses - pulses_before));
+    expect_timing_lock(dones_before, "TIMING entry on the link after the restarts");
+    rd(REG_SEQ_STATUS, status);
+    check(status[3:0] == STATE_TIMING && status[5], $sformatf(
+          "TIMING criterion not met after the restarts, SEQ_STATUS %08h", status));
+  endtask
+
+  // FREQ_EST written every 15 cycles from a new TIMING entry under HOLD,
+  // FREQ_WRITES times and once more. The last request must end in a locked
+  // loop and the TIMING criterion within the timing allowance.
+  task automatic test_freq_est_writes();
+    bit met;
+    logic [31:0] tr, status;
+    longint next, pulses_before, dones_before;
+    bring_up();
+    wait_blocks(16);
+    wr(REG_SEQ_CTRL, SEQ_EN | SEQ_HOLD | SEQ_SKIP_SCAN);
+    wait_stage(STATE_TIMING, 2 * TIMING_ALLOWANCE, met);
+    if (!met) return;
+    figure($sformatf(
+           "first TIMING entry: LOCKED %0d cycles after FREQ_EST", locked_cycle - last_pulse_cycle
+           ));
+
+    // a new entry, then the writes
+    force_stage(STATE_TIMING);
+    rd(REG_TR_CTRL, tr);
+    dones_before = freq_dones;
+    pulses_before = freq_pulses;
+    next = sink.cycle;
+    for (int k = 0; k <= freq_writes; k++) begin
+      while (sink.cycle < next) @(posedge clk);
+      wr(REG_TR_CTRL, tr | 32'h4);
+      next += 15;
+    end
+    repeat (4) @(posedge clk);
+    check(freq_pulses - pulses_before == freq_writes + 1, $sformatf(
+          "%0d FREQ_EST pulses at the unit for %0d writes",
+          freq_pulses - pulses_before,
+          freq_writes + 1
+          ));
+    check(last_pulse_cycle - prev_pulse_cycle == 15, $sformatf(
+          "last two FREQ_EST pulses %0d cycles apart", last_pulse_cycle - prev_pulse_cycle));
+    expect_timing_lock(dones_before, $sformatf(
+                       "FREQ_EST written %0d times 15 cycles apart", freq_writes + 1));
+    rd(REG_SEQ_STATUS, status);
+    check(status[3:0] == STATE_TIMING && status[5], $sformatf(
+          "TIMING criterion not met after the writes, SEQ_STATUS %08h", status));
+  endtask
+
+  // The sequencer off and the loop closed by TR_CTRL with FREQ_BLOCKS 1. Once
+  // it is locked, two FREQ_EST writes 50, 51 or 52 cycles apart, so that the
+  // second comes during the phase jump of the first measurement.
+  task automatic test_freq_est_pair();
+    localparam logic [31:0] TrPair = 32'h4001_0C62;
+    bit met;
+    longint first, dones_before;
+    int spacing[3] = '{50, 51, 52};
+    bring_up();
+    wait_blocks(16);
+    wr(REG_TR_CTRL, TrPair | 32'h4);
+    poll(REG_TR_STATUS, 32'h1, 32'h1, 2 * TIMING_ALLOWANCE, "timing lock after the first FREQ_EST",
+         met);
+    if (!met) return;
+    foreach (spacing[k]) begin
+      wait_blocks(8);
+      dones_before = freq_dones;
+      first = sink.cycle;
+      wr(REG_TR_CTRL, TrPair | 32'h4);
+      while (sink.cycle < first + spacing[k]) @(posedge clk);
+      wr(REG_TR_CTRL, TrPair | 32'h4);
+      repeat (4) @(posedge clk);
+      check(last_pulse_cycle - prev_pulse_cycle == spacing[k], $sformatf(
+            "FREQ_EST pulses %0d cycles apart, written %0d apart",
+            last_pulse_cycle - prev_pulse_cycle,
+            spacing[k]
+            ));
+      expect_timing_lock(dones_before, $sformatf("two FREQ_EST %0d cycles apart", spacing[k]));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
   initial begin
@@ -2499,10 +2711,13 @@ module tb_top #(
     void'($value$plusargs("GAP_SHORTEST=%d", gap_shortest));
     void'($value$plusargs("GAP_LONGEST=%d", gap_longest));
     void'($value$plusargs("NOISE_RMS=%d", noise_rms));
+    void'($value$plusargs("RESTART_BLOCKS=%d", restart_blocks));
+    void'($value$plusargs("FREQ_WRITES=%d", freq_writes));
     dump  = $test$plusargs("DUMP");
     probe = $test$plusargs("PROBE");
     void'($value$plusargs("CMA_BLOCKS=%d", cma_blocks));
     void'($value$plusargs("LIMIT_SCALE=%d", limit_scale));
+    relock_link = $test$plusargs("RELOCK");
     if (cma_blocks == 0) cma_blocks = qpsk ? 64 : 100;
     $display("test %s, case %s, P = %0d", test_name, case_dir, P);
 
@@ -2557,6 +2772,9 @@ module tb_top #(
       "estimates":         test_estimates();
       "adc_gaps":          test_adc_gaps();
       "los_grid":          test_los_grid();
+      "freq_est_restart":  test_freq_est_restart();
+      "freq_est_writes":   test_freq_est_writes();
+      "freq_est_pair":     test_freq_est_pair();
       default:             $fatal(1, "unknown test %s", test_name);
     endcase
 
