@@ -546,8 +546,10 @@ lists its parts.
 ====================  ====================================================================
 Module                Function
 ====================  ====================================================================
-tb_adc_bfm            streams the lane files, one line per lane per cycle, with
-                      i_adc_valid gaps on request (the file pauses, no sample is lost)
+tb_adc_bfm            streams the lane files, one line per lane per cycle, or uniform or
+                      Gaussian noise, with i_adc_valid gaps on request, periodic gaps, and
+                      a window of gap or zero-sample cycles placed at a given cycle (the
+                      file pauses, no sample is lost)
 tb_apb_bfm            apb_write and apb_read tasks, wait-state count, PRDATA zero on
                       errors, request stability assertions
 tb_axis_sink          TREADY high, low, random or scripted, AXI4-Stream hold assertions,
@@ -1597,6 +1599,52 @@ a failing GATE line fails the regression.
        SLIP and SING
      - exact
      - KNOWN, SLIP not raised, every other source passes
+   * - top_adc_gaps, _p128
+     - gaps of 1 to 8 and 16 cycles on noise, each length at -3 to +4 cycles
+       from a block start: ADC_GAP per length, no assertion, and one block
+       start per FFT_T cycles at every set checker after the gaps
+     - exact, plus or minus one block
+     - GATE, P = 16 passes, at P = 128 the ring tracker's block spacing
+       fails (carrier datasheet, section 10.3)
+   * - top_gaps_decode_p128
+     - the link of top_clean with a gap of 1 to 7 cycles every 61 cycles
+       under automatic acquisition
+     - 2^18 symbols, model bound
+     - KNOWN, LOCKED after 1,332 cycles, ring tracker spacing fails, 9 bit
+       errors in one beat against 1 allowed (the model has no gaps)
+   * - top_los_grid, _p128
+     - a window of FFT_T gap cycles (POWER_THRESH 0) or zero samples
+       (POWER_THRESH 1) at -2 to +2 cycles from a block start with
+       LOS_CFG.BLOCKS = 1: LOS_ENTER and LOS_EXIT for the window on the grid
+       only, ADC_GAP for gap windows only, block starts on the grid
+     - exact
+     - GATE, fails in both builds: the gap window one cycle early declares
+       LOS and the one on the grid does not
+   * - top_freq_est_restart, _p128
+     - SEQ_TIMEOUT0.TIMING = 1 with SKIP_SCAN on noise for 300 blocks: state
+       TIMING, a FREQ_EST pulse per restart, RETRIES saturated, no assertion
+     - exact
+     - GATE, P = 16 passes, at P = 128 the timing-recovery assertions fail
+   * - top_freq_est_writes, _p128
+     - FREQ_EST written 41 times 15 cycles apart after a forced TIMING entry
+       on a 40 ppm link: LOCKED within 20 blocks of the last pulse and held
+       for 8 more, FREQ_DONE, TIMING criterion met
+     - 20 blocks
+     - GATE, P = 16 passes (351 cycles), at P = 128 the timing-recovery
+       assertions fail and the loop does not lock again
+   * - top_freq_est_pair_p128
+     - the sequencer off and FREQ_BLOCKS 1, pairs of FREQ_EST writes 50, 51
+       and 52 cycles apart: LOCKED within 20 blocks of the second, FREQ_DONE
+     - 20 blocks
+     - GATE, locks again after 78 to 80 cycles, but each pair fails the
+       timing-recovery assertions
+   * - top_freq_est_relock, _p128
+     - top_freq_est_restart, then a TIMING entry on the 40 ppm link: LOCKED
+       within 20 blocks
+     - 20 blocks
+     - KNOWN, the preloads on noise leave delta near -2,060 ppm at P = 16,
+       which the relative measurement cannot bring back, and at P = 128 the
+       loop locks after 294 cycles
 
 The test top_estimates reads MON_FREQ, MON_SNR, MON_DGD, MON_CD and
 MON_CD_TOTAL after MON_CTRL.LATCH, once 40 superframes have been decoded
