@@ -196,6 +196,7 @@ module tb_top #(
   localparam int STREAMS = 9;
 
   longint set_flips  [STREAMS];
+  longint set_blocks [STREAMS];
   longint set_errors;
 
   tb_set_check #(
@@ -290,6 +291,15 @@ module tb_top #(
     set_flips[6] = set_cpe.flips;
     set_flips[7] = set_fs.flips;
     set_flips[8] = set_dm.flips;
+    set_blocks[0] = set_in.blocks;
+    set_blocks[1] = set_fe.blocks;
+    set_blocks[2] = set_cdc.blocks;
+    set_blocks[3] = set_tr.blocks;
+    set_blocks[4] = set_mimo.blocks;
+    set_blocks[5] = set_foe.blocks;
+    set_blocks[6] = set_cpe.blocks;
+    set_blocks[7] = set_fs.blocks;
+    set_blocks[8] = set_dm.blocks;
     set_errors = set_in.errors + set_fe.errors + set_cdc.errors + set_tr.errors + set_mimo.errors
         + set_foe.errors + set_cpe.errors + set_fs.errors + set_dm.errors;
   end
@@ -369,6 +379,13 @@ module tb_top #(
   longint rotation_to = 0;
   bit    skip_scan = 1'b0;
   bit    first_lock = 1'b1;
+  string gap_lengths = "1,2,3,4,5,6,7,8,16";
+  int    gap_period = 0;
+  int    gap_shortest = 1;
+  int    gap_longest = 7;
+  int    noise_rms = 0;
+  int    restart_blocks = 300;
+  int    freq_writes = 40;
 
   task automatic check(input bit ok, input string what);
     checks++;
@@ -2345,6 +2362,402 @@ module tb_top #(
   endtask
 
   // ---------------------------------------------------------------------------
+  // ADC gaps
+  // ---------------------------------------------------------------------------
+  int gap_list[$];
+
+  task automatic parse_gaps(input string text);
+    int  value = 0;
+    bit  digits = 1'b0;
+    byte letter;
+    gap_list.delete();
+    for (int k = 0; k <= text.len(); k++) begin
+      letter = (k < text.len()) ? text.getc(k) : 8'h2C;
+      if (letter >= 8'h30 && letter <= 8'h39) begin
+        value  = value * 10 + int'(letter - 8'h30);
+        digits = 1'b1;
+      end else if (letter == 8'h2C && digits) begin
+        gap_list.push_back(value);
+        value  = 0;
+        digits = 1'b0;
+      end else begin
+        check(1'b0, $sformatf("GAP_LENGTHS=%s not parsed", text));
+        gap_list.delete();
+        return;
+      end
+    end
+  endtask
+
+  // First block start at or after the cycle, on the grid of FFT_T cycles from
+  // the first cycle after the datapath reset
+  function automatic longint grid_after(input longint cycle);
+    return reset_cycle + ((cycle - reset_cycle + FFT_T - 1) / FFT_T) * FFT_T;
+  endfunction
+
+  task automatic commit_reset_values(output bit met);
+    wr(REG_LOS_CFG, 32'h0);
+    wr(REG_PSET_CMD, 32'h1);
+    poll(REG_PSET_STATUS, 32'h1F, 32'h0, 40, "commit of the reset staging values", met);
+  endtask
+
+  // Gaps of each length in turn on noise that starts after the commit, each
+  // length at offsets -3 to +4 cycles from a block start, two blocks or more
+  // apart. At P = 128 the offsets cover every phase of the block grid. Every
+  // length must raise ADC_GAP, and once the last gap has passed the datapath
+  // every stream must go on with one block start per FFT_T cycles.
+  task automatic test_adc_gaps();
+    localparam int Window = 32;
+    bit met;
+    logic [31:0] status;
+    longint from;
+    longint start_blocks[STREAMS];
+    int drain = (32 * FFT_T > 1024) ? 32 * FFT_T : 1024;
+    string names[STREAMS] = '{
+        "front-end input",
+        "front end",
+        "dispersion compensator",
+        "timing recovery",
+        "MIMO filter",
+        "frequency estimator",
+        "carrier-phase estimator",
+        "frame sync",
+        "demapper"
+    };
+    string line = "";
+    parse_gaps(gap_lengths);
+    check(gap_list.size() > 0, "no gap length given");
+    if (gap_list.size() == 0) return;
+    commit_reset_values(met);
+    if (!met) return;
+    adc.start_gaussian(real'(noise_rms));
+    repeat (200) @(posedge clk);
+    wr(REG_IRQ_STATUS, 32'h7FFF);
+
+    // the gaps
+    foreach (gap_list[k]) begin
+      for (int offset = -3; offset <= 4; offset++) begin
+        from = grid_after(sink.cycle + 2 * FFT_T) + offset;
+        adc.window(from, gap_list[k], 1'b0);
+        while (sink.cycle < from + gap_list[k]) @(posedge clk);
+      end
+      $display(
+          "gaps of %0d cycles, the last from cycle %0d, %0d cycles after the first cycle out of reset",
+          gap_list[k], from, from - reset_cycle);
+      repeat (20) @(posedge clk);
+      rd(REG_IRQ_STATUS, status);
+      check(status[IRQ_ADC_GAP], $sformatf("ADC_GAP not raised by gaps of %0d cycles", gap_list[k]
+            ));
+      wr(REG_IRQ_STATUS, 32'h1 << IRQ_ADC_GAP);
+    end
+
+    // blocks of every stream after the drain
+    repeat (drain) @(posedge clk);
+    foreach (start_blocks[k]) start_blocks[k] = set_blocks[k];
+    repeat (Window * FFT_T) @(posedge clk);
+    foreach (start_blocks[k]) begin
+      longint blocks = set_blocks[k] - start_blocks[k];
+      line = {line, $sformatf(" %0d", blocks)};
+      check(blocks >= Window - 1 && blocks <= Window + 1, $sformatf(
+            "%s: %0d block starts in %0d blocks of input after the gaps", names[k], blocks, Window
+            ));
+    end
+    figure($sformatf("block starts per stream in %0d blocks after the gaps:%s", Window, line));
+    rd(REG_IRQ_STATUS, status);
+    check(!status[IRQ_ADC_GAP], "ADC_GAP raised with no gap");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Loss of signal on the block grid
+  // ---------------------------------------------------------------------------
+  // Block starts at the front-end input that fall off the grid of FFT_T
+  // cycles from the first cycle after the datapath reset (interface
+  // datasheet, section 4.6) are counted. At the falling edge the index of the
+  // cycle is sink.cycle - 1.
+  bit     grid_watch = 1'b0;
+  longint grid_errors = 0;
+
+  always @(negedge clk) begin
+    if (grid_watch && dut.dp_rst_n === 1'b1 && dut.in_blk_start === 1'b1) begin
+      if ((sink.cycle - 1 - reset_cycle) % FFT_T != 0) begin
+        if (grid_errors < 4)
+          $display(
+              "block start at cycle %0d, %0d after the first cycle out of reset",
+              sink.cycle - 1,
+              sink.cycle - 1 - reset_cycle
+          );
+        grid_errors++;
+      end
+    end
+  end
+
+  // One block of LOS_CFG.BLOCKS = 1 declares LOS. A window of FFT_T cycles,
+  // either with i_adc_valid low (gap blocks, POWER_THRESH 0) or with zero
+  // samples and i_adc_valid high (low blocks, POWER_THRESH 1), is placed at
+  // offsets -2 to +2 from a block start. Only the window on the grid covers
+  // a whole block, so only it may declare LOS, and the next block of noise
+  // clears it again (control datasheet, section 5.6).
+  task automatic test_los_grid();
+    logic [31:0] status;
+    longint from;
+    string kinds[2] = '{"gap", "zero-power"};
+    grid_watch = 1'b1;
+    wr(REG_IRQ_ENABLE, 32'h0);
+    for (int kind = 0; kind < 2; kind++) begin
+      wr(REG_LOS_CFG, (32'd1 << 16) | 32'(kind));
+      for (int offset = -2; offset <= 2; offset++) begin
+        bit expected = (offset == 0);
+        repeat (2 * FFT_T) @(posedge clk);
+        rd(REG_SEQ_STATUS, status);
+        check(!status[4], $sformatf(
+              "LOS set ahead of the %s window at offset %0d", kinds[kind], offset));
+        wr(REG_IRQ_STATUS, 32'h7FFF);
+        from = grid_after(sink.cycle + FFT_T) + offset;
+        adc.window(from, FFT_T, kind == 1);
+        while (sink.cycle < from + 4 * FFT_T + 32) @(posedge clk);
+        rd(REG_IRQ_STATUS, status);
+        figure($sformatf(
+               "%s window from block start %0d %s %0d: LOS_ENTER %0d, LOS_EXIT %0d, ADC_GAP %0d, expected LOS %0d",
+               kinds[kind],
+               (from - offset - reset_cycle) / FFT_T,
+               offset < 0 ? "-" : "+",
+               offset < 0 ? -offset : offset,
+               status[IRQ_LOS_ENTER],
+               status[IRQ_LOS_EXIT],
+               status[IRQ_ADC_GAP],
+               expected
+               ));
+        check(status[IRQ_LOS_ENTER] == expected, $sformatf(
+              "%s window at offset %0d from a block start: LOS %0s",
+              kinds[kind],
+              offset,
+              expected ? "not declared" : "declared"
+              ));
+        if (expected)
+          check(status[IRQ_LOS_EXIT], $sformatf(
+                "LOS of the %s window not cleared by the next block", kinds[kind]));
+        check(status[IRQ_ADC_GAP] == (kind == 0), $sformatf(
+              "ADC_GAP %0d after the %s window", status[IRQ_ADC_GAP], kinds[kind]));
+        rd(REG_SEQ_STATUS, status);
+        check(!status[4], $sformatf(
+              "LOS still set after the %s window at offset %0d", kinds[kind], offset));
+      end
+    end
+    grid_watch = 1'b0;
+    check(grid_errors == 0, $sformatf(
+          "%0d block starts off the grid at the front-end input", grid_errors));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Frequency measurement requests
+  // ---------------------------------------------------------------------------
+  // FREQ_EST reaches timing recovery as the OR of the register and the
+  // sequencer pulse, and FREQ_DONE has no register, so both are counted at
+  // the unit. locked_cycle is the cycle in which LOCKED last rose, -1 while
+  // it is low.
+  longint freq_pulses = 0;
+  longint freq_dones = 0;
+  longint last_pulse_cycle = -1;
+  longint prev_pulse_cycle = -1;
+  longint done_cycle = -1;
+  longint locked_cycle = -1;
+
+  always @(posedge clk) begin
+    if (dut.dp_rst_n === 1'b1) begin
+      if (dut.tr_ctrl.freq_est === 1'b1) begin
+        freq_pulses++;
+        prev_pulse_cycle = last_pulse_cycle;
+        last_pulse_cycle = sink.cycle;
+      end
+      if (dut.tr_status.freq_done === 1'b1) begin
+        freq_dones++;
+        done_cycle = sink.cycle;
+      end
+      if (dut.tr_status.locked !== 1'b1) locked_cycle = -1;
+      else if (locked_cycle < 0) locked_cycle = sink.cycle;
+    end
+  end
+
+  // Blocks of the timing stage of the acquisition budget (control datasheet,
+  // section 5.7)
+  localparam int TIMING_ALLOWANCE = 20;
+
+  // After the last FREQ_EST pulse at the unit, timing recovery must be LOCKED
+  // within the timing allowance and stay LOCKED for 8 more blocks, a FREQ_DONE
+  // must have followed the first pulse of the test, and no other pulse may come.
+  task automatic expect_timing_lock(input longint dones_before, input string what);
+    logic [31:0] data;
+    longint pulse = last_pulse_cycle;
+    longint limit = pulse + longint'(TIMING_ALLOWANCE) * FFT_T;
+    while (sink.cycle < limit + 8 * FFT_T) @(posedge clk);
+    figure($sformatf(
+           "%s: FREQ_DONE %0d times, the last %0d cycles after the last FREQ_EST, LOCKED %0s",
+           what,
+           freq_dones - dones_before,
+           done_cycle - pulse,
+           locked_cycle < 0 ? "low at the end" : $sformatf(
+               "from %0d cycles after the last FREQ_EST", locked_cycle - pulse
+           )
+           ));
+    check(!adc.at_end, $sformatf("%s: the stimulus ended", what));
+    check(last_pulse_cycle == pulse, $sformatf("%s: FREQ_EST pulse after the last one", what));
+    check(freq_dones > dones_before, $sformatf("%s: no FREQ_DONE", what));
+    check(locked_cycle >= 0 && locked_cycle <= limit, $sformatf(
+          "%s: timing recovery not LOCKED within %0d blocks of the last FREQ_EST",
+          what,
+          TIMING_ALLOWANCE
+          ));
+    rd(REG_TR_STATUS, data);
+    check(data[0], $sformatf("%s: TR_STATUS.LOCKED low", what));
+
+    // how late, for the report
+    if (locked_cycle < 0 || locked_cycle > limit) begin
+      while (locked_cycle < 0 && sink.cycle < limit + 4 * TIMING_ALLOWANCE * FFT_T) @(posedge clk);
+      figure($sformatf(
+             "%s: LOCKED %0s",
+             what,
+             locked_cycle < 0 ? $sformatf(
+                 "still low %0d blocks after the last FREQ_EST", 5 * TIMING_ALLOWANCE
+             ) : $sformatf(
+                 "from %0d cycles after the last FREQ_EST", locked_cycle - pulse
+             )
+             ));
+    end
+  endtask
+
+  // SEQ_TIMEOUT0.TIMING = 1 with SKIP_SCAN restarts TIMING at every block on
+  // noise, with a FREQ_EST pulse at each entry. The sequencer must stay in
+  // TIMING and count the restarts. With RELOCK a new TIMING entry on the
+  // link must then meet its criterion within the timing allowance.
+  bit relock_link = 1'b0;
+
+  task automatic test_freq_est_restart();
+    bit met;
+    logic [31:0] status, timeouts;
+    longint start, pulses_before, dones_before;
+    int outside = 0;
+    commit_reset_values(met);
+    if (!met) return;
+    rd(REG_SEQ_TIMEOUT0, timeouts);
+    wr(REG_SEQ_TIMEOUT0, (timeouts & ~32'hFF00) | (32'd1 << 8));
+    wr(REG_IRQ_STATUS, 32'h7FFF);
+    pulses_before = freq_pulses;
+    start = sink.cycle;
+    wr(REG_SEQ_CTRL, SEQ_EN | SEQ_SKIP_SCAN);
+    while (sink.cycle - start < longint'(restart_blocks) * FFT_T) begin
+      rd(REG_SEQ_STATUS, status);
+      if (status[3:0] != STATE_TIMING) outside++;
+      repeat (FFT_T) @(posedge clk);
+    end
+    rd(REG_SEQ_STATUS, status);
+    figure($sformatf(
+           "%0d blocks of TIMING restarts on noise: %0d FREQ_EST pulses, RETRIES %0d, %0d reads outside TIMING",
+           restart_blocks,
+           freq_pulses - pulses_before,
+           status[15:8],
+           outside
+           ));
+    check(outside == 0, $sformatf("%0d reads of SEQ_STATUS outside TIMING", outside));
+    check(
+        freq_pulses - pulses_before >= restart_blocks - 2, $sformatf(
+        "%0d FREQ_EST pulses in %0d blocks of restarts", freq_pulses - pulses_before, restart_blocks
+        ));
+    check(status[15:8] == 8'hFF || status[15:8] >= restart_blocks - 2, $sformatf(
+          "RETRIES %0d after %0d blocks of restarts", status[15:8], restart_blocks));
+    rd(REG_IRQ_STATUS, status);
+    check(status[IRQ_SEQ_RETRY], "SEQ_RETRY not raised");
+    if (!relock_link) return;
+
+    // a new entry on the link
+    wr(REG_SEQ_CTRL, 32'h0);
+    wr(REG_SEQ_TIMEOUT0, timeouts);
+    adc.open_files(case_dir);
+    wait_blocks(16);
+    dones_before  = freq_dones;
+    pulses_before = freq_pulses;
+    wr(REG_SEQ_CTRL, SEQ_EN | SEQ_HOLD | SEQ_SKIP_SCAN);
+    repeat (8) @(posedge clk);
+    check(freq_pulses == pulses_before + 1, $sformatf(
+          "%0d FREQ_EST pulses at the TIMING entry", freq_pulses - pulses_before));
+    expect_timing_lock(dones_before, "TIMING entry on the link after the restarts");
+    rd(REG_SEQ_STATUS, status);
+    check(status[3:0] == STATE_TIMING && status[5], $sformatf(
+          "TIMING criterion not met after the restarts, SEQ_STATUS %08h", status));
+  endtask
+
+  // FREQ_EST written every 15 cycles from a new TIMING entry under HOLD,
+  // FREQ_WRITES times and once more. The last request must end in a locked
+  // loop and the TIMING criterion within the timing allowance.
+  task automatic test_freq_est_writes();
+    bit met;
+    logic [31:0] tr, status;
+    longint next, pulses_before, dones_before;
+    bring_up();
+    wait_blocks(16);
+    wr(REG_SEQ_CTRL, SEQ_EN | SEQ_HOLD | SEQ_SKIP_SCAN);
+    wait_stage(STATE_TIMING, 2 * TIMING_ALLOWANCE, met);
+    if (!met) return;
+    figure($sformatf(
+           "first TIMING entry: LOCKED %0d cycles after FREQ_EST", locked_cycle - last_pulse_cycle
+           ));
+
+    // a new entry, then the writes
+    force_stage(STATE_TIMING);
+    rd(REG_TR_CTRL, tr);
+    dones_before = freq_dones;
+    pulses_before = freq_pulses;
+    next = sink.cycle;
+    for (int k = 0; k <= freq_writes; k++) begin
+      while (sink.cycle < next) @(posedge clk);
+      wr(REG_TR_CTRL, tr | 32'h4);
+      next += 15;
+    end
+    repeat (4) @(posedge clk);
+    check(freq_pulses - pulses_before == freq_writes + 1, $sformatf(
+          "%0d FREQ_EST pulses at the unit for %0d writes",
+          freq_pulses - pulses_before,
+          freq_writes + 1
+          ));
+    check(last_pulse_cycle - prev_pulse_cycle == 15, $sformatf(
+          "last two FREQ_EST pulses %0d cycles apart", last_pulse_cycle - prev_pulse_cycle));
+    expect_timing_lock(dones_before, $sformatf(
+                       "FREQ_EST written %0d times 15 cycles apart", freq_writes + 1));
+    rd(REG_SEQ_STATUS, status);
+    check(status[3:0] == STATE_TIMING && status[5], $sformatf(
+          "TIMING criterion not met after the writes, SEQ_STATUS %08h", status));
+  endtask
+
+  // The sequencer off and the loop closed by TR_CTRL with FREQ_BLOCKS 1. Once
+  // it is locked, two FREQ_EST writes 50, 51 or 52 cycles apart, so that the
+  // second comes during the phase jump of the first measurement.
+  task automatic test_freq_est_pair();
+    localparam logic [31:0] TrPair = 32'h4001_0C62;
+    bit met;
+    longint first, dones_before;
+    int spacing[3] = '{50, 51, 52};
+    bring_up();
+    wait_blocks(16);
+    wr(REG_TR_CTRL, TrPair | 32'h4);
+    poll(REG_TR_STATUS, 32'h1, 32'h1, 2 * TIMING_ALLOWANCE, "timing lock after the first FREQ_EST",
+         met);
+    if (!met) return;
+    foreach (spacing[k]) begin
+      wait_blocks(8);
+      dones_before = freq_dones;
+      first = sink.cycle;
+      wr(REG_TR_CTRL, TrPair | 32'h4);
+      while (sink.cycle < first + spacing[k]) @(posedge clk);
+      wr(REG_TR_CTRL, TrPair | 32'h4);
+      repeat (4) @(posedge clk);
+      check(last_pulse_cycle - prev_pulse_cycle == spacing[k], $sformatf(
+            "FREQ_EST pulses %0d cycles apart, written %0d apart",
+            last_pulse_cycle - prev_pulse_cycle,
+            spacing[k]
+            ));
+      expect_timing_lock(dones_before, $sformatf("two FREQ_EST %0d cycles apart", spacing[k]));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
   initial begin
@@ -2370,10 +2783,18 @@ module tb_top #(
     void'($value$plusargs("ROTATION_FROM=%d", rotation_from));
     void'($value$plusargs("ROTATION_TO=%d", rotation_to));
     skip_scan = $test$plusargs("SKIP_SCAN");
+    void'($value$plusargs("GAP_LENGTHS=%s", gap_lengths));
+    void'($value$plusargs("GAP_PERIOD=%d", gap_period));
+    void'($value$plusargs("GAP_SHORTEST=%d", gap_shortest));
+    void'($value$plusargs("GAP_LONGEST=%d", gap_longest));
+    void'($value$plusargs("NOISE_RMS=%d", noise_rms));
+    void'($value$plusargs("RESTART_BLOCKS=%d", restart_blocks));
+    void'($value$plusargs("FREQ_WRITES=%d", freq_writes));
     dump  = $test$plusargs("DUMP");
     probe = $test$plusargs("PROBE");
     void'($value$plusargs("CMA_BLOCKS=%d", cma_blocks));
     void'($value$plusargs("LIMIT_SCALE=%d", limit_scale));
+    relock_link = $test$plusargs("RELOCK");
     if (cma_blocks == 0) cma_blocks = qpsk ? 64 : 100;
     $display("test %s, case %s, P = %0d", test_name, case_dir, P);
 
@@ -2382,7 +2803,10 @@ module tb_top #(
     sink.set_ready(sink.READY_HIGH);
     // The ADC stream starts inside the reset so that no gap beat follows the release.
     if (test_name == "registers") adc.start_noise(40);
+    else if (noise_rms > 0 && test_name != "adc_gaps") adc.start_gaussian(real'(noise_rms));
+    else if (noise_rms > 0) adc.stop();
     else adc.open_files(case_dir);
+    if (gap_period > 0) adc.periodic_gaps(gap_period, gap_shortest, gap_longest);
     // Both simulators start every register at random (and Verilator every $past
     // value too), and the RAM wrappers have no reset of their own, so the
     // assertions are held off until the reset has reached all units.
@@ -2424,6 +2848,11 @@ module tb_top #(
       "qpsk_traffic":      test_qpsk_traffic();
       "interrupts":        test_interrupts();
       "estimates":         test_estimates();
+      "adc_gaps":          test_adc_gaps();
+      "los_grid":          test_los_grid();
+      "freq_est_restart":  test_freq_est_restart();
+      "freq_est_writes":   test_freq_est_writes();
+      "freq_est_pair":     test_freq_est_pair();
       default:             $fatal(1, "unknown test %s", test_name);
     endcase
 
@@ -2435,6 +2864,8 @@ module tb_top #(
              sink.beats, sink.symbols, sink.frames_checked, sink.disc_beats, sink.flushed_beats);
     $display("blocks seen: front end %0d, dispersion %0d, timing %0d, demapper %0d", set_fe.blocks,
              set_cdc.blocks, set_tr.blocks, set_dm.blocks);
+    if (adc.gap_beats > 0)
+      $display("ADC: %0d beats sent, %0d cycles with valid low", adc.beats_sent, adc.gap_beats);
     if (failures == 0 && checks > 0) $display("TEST PASSED: %0d checks", checks);
     else $error("TEST FAILED: %0d failures in %0d checks", failures, checks);
     $finish;
