@@ -69,7 +69,6 @@ STUDIES = {
     "gear1_255": {"gear": 1, "gear_updates": 255},
     "cma_blocks64": {"cma_blocks": 64},
     "cma_blocks96": {"cma_blocks": 96},
-    "coupling2048": {"COUPLING_SAMPLES": 2048},
     "cma7_short_loop": {"cma_step": 7, "FILTER_LATENCY": 2, "ERROR_READY": 1, "GRADIENT_CYCLES": 1},
     "slots4": {"error_slots": 4, "cma_step": 8, "rde_step": 9, "dd_step": 11},
     # P = 128 with 32 slots, the steps of slots4 and the step base of 32 slots

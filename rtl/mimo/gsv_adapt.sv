@@ -500,10 +500,13 @@ module gsv_adapt
   // ---------------------------------------------------------------------------
   // Output coupling check
   // ---------------------------------------------------------------------------
-  logic xcorr_high;
+  logic               xcorr_high;
   /* verilator lint_off UNUSEDSIGNAL */  // window pulse for the testbench
-  logic xcorr_window;
+  logic               xcorr_window;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [RATIO_W-1:0] xcorr_ratio;
+
+  assign xcorr_ratio = i_bank[i_out_sb.set].qpsk ? RATIO_W'(QPSK_LEVEL) : i_bank[i_out_sb.set].ring_ratio;
 
   gsv_adapt_xcorr #(
       .P(P)
@@ -511,6 +514,7 @@ module gsv_adapt
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_restart(mode_change || i_ctrl.reinit),
+      .i_ratio  (xcorr_ratio),
       .i_valid  (i_out_sb.valid),
       .i_x      (i_out_x),
       .i_y      (i_out_y),

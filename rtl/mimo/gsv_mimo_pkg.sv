@@ -21,10 +21,12 @@ package gsv_mimo_pkg;
     return p / err_stride(p);
   endfunction
 
-  // Output power cross-covariance over lags of plus or minus XCORR_SPAN
-  // symbols and 2^XCORR_SAMPLES_LOG samples, high above 2^-XCORR_SHIFT
+  // Output power cross-covariance over lags of plus or minus XCORR_SPAN symbols, X taken
+  // at XCORR_TAKES slots of every group of 16, 2^XCORR_SAMPLES_LOG samples per window,
+  // high beyond 2^-XCORR_SHIFT
   localparam int XCORR_SPAN = 4;
-  localparam int XCORR_SAMPLES_LOG = 9;
+  localparam int XCORR_TAKES = 4;
+  localparam int XCORR_SAMPLES_LOG = 11;
   localparam int XCORR_SHIFT = 4;
 
   // hxx, hxy, hyx, hyy

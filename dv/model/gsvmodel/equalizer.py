@@ -31,10 +31,7 @@ RECOVER_WINDOW = 16
 RECOVER_WINDOWS = 8
 RECOVER_LIMIT = 131072
 POWER_BEATS = 16
-COUPLING_SAMPLES = 512
-COUPLING_LAGS = 4
-COUPLING_LIMIT = 1.0 / 16
-COUPLING_DECIDE = 13
+COUPLING_DECIDE = 15
 MODE_DELAY = 2
 LEVEL_BEATS = 32
 LEVEL_RMS = 200.0
@@ -281,7 +278,6 @@ class AdaptiveEqualizer:
         error_power = 65535
         run_count = 0
         coupled = True
-        cpl = None
         cpl_pending = []
         freq_window = None
         ymode = None
@@ -299,11 +295,7 @@ class AdaptiveEqualizer:
         level_limits = 2 * LEVEL_RMS ** 2 * LEVEL_BEATS * 2.0 ** np.arange(LEVEL_STEPS)
         level = 0
 
-        def start_coupling():
-            return {"n": 0, "a": 0.0, "b": np.zeros(2 * COUPLING_LAGS + 1),
-                    "ab": np.zeros(2 * COUPLING_LAGS + 1)}
-
-        cpl = start_coupling()
+        cpl = mimo.CouplingCheck(p, max(ratio_code(self.ratio, self.qpsk), 64) / 64, self.qpsk)
 
         def windows(beat, slots_in_beat):
             n = beat * p + slots_in_beat
@@ -376,7 +368,7 @@ class AdaptiveEqualizer:
                     powers.clear()
                     run_count = 0
                     coupled = True
-                    cpl = start_coupling()
+                    cpl.restart()
                     cpl_pending.clear()
                     if mode in (MODE_OFF, MODE_CMA):
                         ymode = None
@@ -403,22 +395,12 @@ class AdaptiveEqualizer:
             out[:, t * p:(t + 1) * p] = y
 
             # output coupling check on the beat leaving the filter
-            for g in range(max(1, p // 16)):
-                a = np.abs(y[0, 16 * g + 4]) ** 2
-                b = np.abs(y[1, 16 * g:16 * g + 2 * COUPLING_LAGS + 1]) ** 2
-                cpl["n"] += 1
-                cpl["a"] += a
-                cpl["b"] += b
-                cpl["ab"] += a * b
-            if cpl["n"] >= COUPLING_SAMPLES:
-                n_c = cpl["n"]
-                prod = (cpl["a"] / n_c) * (cpl["b"] / n_c)
-                v = np.abs(cpl["ab"] / n_c - prod) / np.maximum(prod, 1e-30)
-                cpl_pending.append((t + FILTER_LATENCY + COUPLING_DECIDE, float(v.max())))
-                cpl = start_coupling()
+            worst = cpl.beat(y)
+            if worst is not None:
+                cpl_pending.append((t + FILTER_LATENCY + COUPLING_DECIDE, worst))
             while cpl_pending and cpl_pending[0][0] <= t:
                 cycle_c, worst = cpl_pending.pop(0)
-                coupled = worst > COUPLING_LIMIT
+                coupled = worst > mimo.COUPLING_LIMIT
                 trace.coupling.append((cycle_c, worst, coupled))
 
             # errors meeting their delay-line rows

@@ -162,18 +162,95 @@ def error_power(mode, y=None, dd_error=None, ratio=2.0, qpsk=False):
     return min(65535.0, 65536.0 * value)
 
 
-def output_covariance(x, y, span=4):
-    """Largest |E(a b) - E(a) E(b)| / (E(a) E(b)) over lags |k| <= span, with
-    a = |x[n]|^2 and b = |y[n + k]|^2. Separated outputs carry independent
-    sources and read near zero. A mixed pair can be uncorrelated at every lag
-    when the overall response is paraunitary, but its powers still covary."""
+# -----------------------------------------------------------------------------
+# Output coupling check
+# -----------------------------------------------------------------------------
+COUPLING_SPAN = 4
+COUPLING_TAKES = 4
+COUPLING_SAMPLES = 2048
+COUPLING_LIMIT = 1.0 / 16
+
+
+def rise_cap(ratio, qpsk):
+    """Largest rise of the power covariance that headers and pilots can cause,
+    relative to E(a) E(b): f (1 - f) d^2 <= 7/32 d^2 with d = (r^2 - 1) / (r^2 + 1)
+    for a fraction f of at most 0.3 of the samples on them. The rings of QPSK
+    coincide."""
+    if qpsk or ratio <= 1.0:
+        return 0.0
+    return 7 / 32 * ((ratio ** 2 - 1) / (ratio ** 2 + 1)) ** 2
+
+
+def coupling_excess(mean_xy, mean_x, mean_y, mean_x2, cap):
+    """Largest fall or rise of the power covariance over its lags, relative to
+    the products of the means, with a = |x|^2 and b = |y|^2 at each lag.
+
+    A mix of the two sub-Gaussian sources lowers E(a b) - E(a) E(b), and a
+    source on both outputs raises it by the variance of a. Headers and
+    pilots, outer on both outputs at once, raise it by at most cap E(a) E(b)
+    and at most a quarter of that variance, so a rise counts only beyond the
+    smaller of the two.
+    """
+    mean = np.maximum(mean_x * np.asarray(mean_y), 1e-30)
+    cov = np.asarray(mean_xy) - mean
+    allow = np.minimum(max(0.0, mean_x2 - mean_x ** 2) / 4, cap * mean)
+    return float(np.max(np.maximum(-cov, cov - allow) / mean))
+
+
+def output_covariance(x, y, ratio=2.0, qpsk=False, span=COUPLING_SPAN):
+    """The coupling excess over lags |k| <= span, every symbol of x taken.
+    Separated outputs carry independent sources and read at most zero. A
+    mixed pair can be uncorrelated at every lag when the overall response is
+    paraunitary, but its powers still covary."""
     power_x = np.abs(np.asarray(x)[span:len(x) - span]) ** 2
-    best = 0.0
+    mean_y, mean_xy = [], []
     for k in range(-span, span + 1):
         power_y = np.abs(np.asarray(y)[span + k:len(y) - span + k]) ** 2
-        mean = np.mean(power_x) * np.mean(power_y)
-        best = max(best, abs(np.mean(power_x * power_y) - mean) / mean)
-    return best
+        mean_y.append(np.mean(power_y))
+        mean_xy.append(np.mean(power_x * power_y))
+    return coupling_excess(mean_xy, np.mean(power_x), mean_y, np.mean(power_x ** 2), rise_cap(ratio, qpsk))
+
+
+class CouplingCheck:
+    """Output coupling check on the beats leaving the filter.
+
+    X is taken at every second slot from 16 g + COUPLING_SPAN, COUPLING_TAKES
+    times in every group g of 16 slots (once in a beat of fewer slots), and Y
+    over the lags of plus or minus COUPLING_SPAN around each take.
+    """
+
+    def __init__(self, p, ratio, qpsk):
+        self.cap = rise_cap(ratio, qpsk)
+        groups = 16 * np.arange(max(1, p // 16))
+        takes = COUPLING_TAKES if p >= 16 else 1
+        take = (groups[:, None] + COUPLING_SPAN + 2 * np.arange(takes)).ravel()
+        self.slot_x = take
+        self.slot_y = take[:, None] + np.arange(-COUPLING_SPAN, COUPLING_SPAN + 1)
+        self.restart()
+
+    def restart(self):
+        lags = 2 * COUPLING_SPAN + 1
+        self.count = 0
+        self.sum_x = 0.0
+        self.sum_x2 = 0.0
+        self.sum_y = np.zeros(lags)
+        self.sum_xy = np.zeros(lags)
+
+    def beat(self, y):
+        """Adds one beat, y [2, slots]. Returns the excess of a window that ends with it, else None."""
+        a = np.abs(y[0, self.slot_x]) ** 2
+        b = np.abs(y[1, self.slot_y]) ** 2
+        self.count += a.size
+        self.sum_x += a.sum()
+        self.sum_x2 += a @ a
+        self.sum_y += b.sum(axis=0)
+        self.sum_xy += a @ b
+        if self.count < COUPLING_SAMPLES:
+            return None
+        n = self.count
+        excess = coupling_excess(self.sum_xy / n, self.sum_x / n, self.sum_y / n, self.sum_x2 / n, self.cap)
+        self.restart()
+        return excess
 
 
 # -----------------------------------------------------------------------------

@@ -80,7 +80,9 @@ def main():
     parser.add_argument("--min-crosstalk", type=float, default=0.3,
                         help="crosstalk that makes a pair mixed for --mixed-refused")
     parser.add_argument("--min-covariance", type=float, default=1 / 16,
-                        help="model power covariance of a mixed pair for --mixed-refused")
+                        help="model coupling excess of a mixed pair for --mixed-refused")
+    parser.add_argument("--coupling-from", type=int, default=0,
+                        help="first output symbol of the printed coupling windows")
     parser.add_argument("--from-cycle", type=int, default=0,
                         help="updates before this cycle are not judged by --mixed-refused")
     parser.add_argument("--level", type=float, default=None, metavar="TOL",
@@ -191,18 +193,26 @@ def main():
         if not collapsed:
             errors.append("the outputs never collapsed onto one source")
 
+    # coupling check of the model on the dump, in beats of 16 symbols
+    check = mimo.CouplingCheck(16, meta.get("ratio", 2.0), meta["fmt"] == "qpsk")
+    windows = [check.beat(out[:, k:k + 16]) for k in range(args.coupling_from, out.shape[1] - 15, 16)]
+    windows = [value for value in windows if value is not None]
+    if windows:
+        print(f"model coupling excess in {len(windows)} windows from symbol {args.coupling_from}: "
+              f"{min(windows):+.3f} to {max(windows):+.3f}")
+
     if args.mixed_refused is not None:
         ratio, qpsk = meta.get("ratio", 2.0), meta["fmt"] == "qpsk"
         crosstalk = max(match[pol, 1 - pairing[pol]] for pol in range(2))
         pol_power = [mimo.error_power("rde", y=last[pol], ratio=ratio, qpsk=qpsk) for pol in range(2)]
         mean_power, worse_power = np.mean(pol_power), max(pol_power)
-        coupling = mimo.output_covariance(last[0], last[1])
+        coupling = mimo.output_covariance(last[0], last[1], ratio, qpsk)
         print(f"mixed pair: crosstalk {crosstalk:.3f}, model error power mean {mean_power:.0f}, "
-              f"worse {worse_power:.0f}, power covariance {coupling:.3f}")
+              f"worse {worse_power:.0f}, coupling excess {coupling:.3f}")
         if crosstalk < args.min_crosstalk:
             errors.append(f"the outputs are not mixed (crosstalk {crosstalk:.3f})")
         if coupling < args.min_covariance:
-            errors.append(f"the model sees no power covariance ({coupling:.3f})")
+            errors.append(f"the model sees no coupling ({coupling:.3f})")
         if mean_power > args.mixed_refused:
             errors.append(f"a mean error power of {mean_power:.0f} would not pass either")
         judged = [int(line[2]) for line in updates if int(line[1]) >= args.from_cycle]

@@ -142,7 +142,7 @@ CASES = {
     "rde": (
         ["--cycles", "6000", "--fmt", "8qam", "--rms", "181"],
         ["acc=8", "center=1", "sing=1", "rde_at=2048"],
-        ["--max-dispersion", "0.03", "--rings", "--no-sing"],
+        ["--max-dispersion", "0.03", "--rings", "--no-sing", "--coupling-from", "32768"],
     ),
     "rde_1p5": (
         ["--cycles", "6000", "--fmt", "8qam", "--ratio", "1.5", "--rms", "181"],
