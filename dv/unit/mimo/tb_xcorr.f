@@ -1,0 +1,1 @@
+tb_gsv_adapt_xcorr.sv
