@@ -744,50 +744,135 @@ cure, and it also kept the QPSK link of top_qpsk_switch (9 dB, where a
 settled equalizer reads about 8,250 against RDE_THRESH of 8,192) from meeting
 the RDE criterion on both attempts. The plain cross-correlation of the outputs does not see this pair
 either (at most 0.035 of the power product over 25 lags), because the overall
-response is nearly paraunitary. The powers of the two outputs still covary,
-so the check measures, with a = ``|x[n]|^2`` and b = ``|y[n+k]|^2``,
+response is nearly paraunitary. The powers of the two outputs still covary.
+With a = ``|x[n]|^2`` and b = ``|y[n+k]|^2`` the check forms at each lag
 
 .. code-block:: text
 
-   v(k) = |mean(a b) - mean(a) mean(b)| / (mean(a) mean(b))      k = -4 .. 4
+   c(k)    = mean(a b) - mean(a) mean(b)                                  k = -4 .. 4
+   fall(k) = -c(k) / (mean(a) mean(b))
+   rise(k) = (c(k) - min(var(a) / 4, 7/32 d^2 mean(a) mean(b))) / (mean(a) mean(b))
+   d       = (r^2 - 1) / (r^2 + 1)          r the programmed ring ratio, 0 in QPSK
 
-and reports the pair coupled when v(k) exceeds 2^-4 at any lag. X is taken
-at slot 16 g + 4 of each group g of 16 slots and Y at slots 16 g to 16 g + 8
-(P / 16 groups, one at P = 16), so every window holds 512 samples, 512 beats
-at P = 16 and 64 at P = 128. The squares are cut to 16 bits (>> 8), each
-product is divided by 512 before it is summed, and the group sums pass
-through a tree of registered adds. At the end of a window the sums are
-copied and the nine lags are judged one per cycle. The check starts coupled
-after reset, a mode change or a reinit, so a criterion is met no earlier
-than one window after the mode is entered. The table gives the statistic on
-two unit runs at P = 16 with one error slot in 16 symbols, in windows of 512 samples taken from the output dump
-after RDE started.
+and reports the pair coupled when fall(k) or rise(k) exceeds 2^-4 at any lag.
 
-========================  ====================  ==================
-Run                       v, lowest to highest  Crosstalk, X and Y
-========================  ====================  ==================
-mimo_adapt_mixed (12 dB)  0.110 to 0.203        0.37, 0.40
-mimo_adapt_rde (25 dB)    0.017 to 0.036        0.06, 0.05
-========================  ====================  ==================
+A pair that mixes the two sources lowers c(k). Its fourth-order cumulant is
+that of the sources, which are sub-Gaussian in QPSK and ring 8QAM alike,
+weighted by the squared tap magnitudes of both outputs, so c(k) falls at every
+lag at which both outputs hold a share of one source. A pair that carries one
+source on both outputs raises c(k) at the lag between them by the whole
+variance of a. Headers and pilots raise c(k) too, because they are outer-ring
+points on both polarizations in the same symbol, and the check runs before
+frame lock, so it cannot tell where they are. Their rise is bounded, however.
+With a share f of the samples of a window on them, it is f (1 - f) d^2
+mean(a) mean(b), and it is at most f / (1 + f) var(a) when both outputs are at
+one level. The takes below put at most (64 + 4 K) / (64 + K N) of the samples
+on the frame, which is 0.3 at N = 32 and K = 8 and less elsewhere in the
+range, so a frame stays within both terms of the allowance, and a rise counts
+only beyond the smaller of them. The variance term serves outputs whose powers
+hardly vary, such as QPSK symbols received in ring 8QAM mode, and the d term
+serves noisy or mixed outputs, whose variance is large. The blind modes hold
+both outputs at one level. A Y output at twice the power of X would let the
+worst frame (N = 32, K = 8, ratio 3) rise 0.04 past the variance term, still
+under the threshold. In QPSK the rings coincide, so d = 0, no allowance is
+made and both signs count as before.
 
-The window that the check needs after every mode change delays the RDE and
-DD criteria. The table gives the symbols per polarization to LOCKED at P = 16
-(seed 1) with the check and the CMA rule of the sequencer, beside the figures
-before them.
+X is taken at slots 16 g + 4, 6, 8 and 10 of each group g of 16 slots (P / 16
+groups) and Y at the nine slots around each of them, 16 g to 16 g + 14, which
+hold a symbol in every valid beat. A window of 2,048 samples is therefore
+512 beats at P = 16 and 64 at P = 128. Below P = 16, a size that is only laid
+out, a beat gives one sample at slot 4. The four takes halve the spread of
+the estimate, whose standard deviation is about var(a) / (mean(a)^2 sqrt(n))
+per lag, 0.028 at ratio 3 with 512 samples and 0.014 with 2,048.
 
-===============  ===================  ============  ========
-Test             Counted from         Before        With it
-===============  ===================  ============  ========
-top_clean        reset                92,864        101,056
-top_rotation     reset                97,088        101,056
-top_fifo_full    reset                not recorded  101,056
-top_qpsk_switch  the switch to QPSK   not recorded  99,904
-top_interrupts   the sequencer start  169,152       251,328
-===============  ===================  ============  ========
+The squares are cut to 16 bits (>> 8), each product a b and a a is divided
+by 2,048 before it is summed, and the sums of the takes and groups pass
+through a tree of registered adds. At the end of a window the sums are copied,
+the variance mean(a a) - mean(a)^2 is formed, and the nine lags are judged
+one per cycle. The factor 7/32 d^2 is read from a table of the ratio code with
+16 fractional bits and multiplies the upper 16 bits of mean(a) mean(b). The
+check starts coupled after reset, a mode change or a reinit, so a criterion is
+met no earlier than one window after the mode is entered.
 
-top_interrupts locks at its second attempt in both cases. Its first attempt
-now times out in FRAME instead of FREQ, and the second ends 10,816 symbols
-inside the budget of 262,144.
+The statistic was chosen among those in the table below, each computed on the
+filter outputs of the model's superframe sampled as the check samples them
+(``coupling_study.py`` in the model folder). The separated outputs are those of
+12 frames from N = 32, K = 8 to N = 256, K = 64, at 12, 22 and 25 dB and
+without noise, 12 windows of 512 beats each at every ratio, with the beats
+locked to the frame. The mixed pair is the output of mimo_adapt_mixed, whose
+radii RDE has settled, in its 15 windows.
+
+=========================================  ===========================  =========  ==================
+Statistic                                  Separated windows coupled,   Largest    mimo_adapt_mixed
+                                           ratio 2.0, 2.45 and 3.0      value      (12 dB)
+=========================================  ===========================  =========  ==================
+Previous check, abs(c) of one take         16.7 %, 54.2 %, 71.7 %       0.141      0.117 to 0.252
+Same, less the expected frame term         0.3 %, 5.4 %, 16.0 %         0.106      not judged
+Covariance of the distances to the rings   none                         0.018      0.016 to 0.043
+Covariance of the steps of a and b         22.7 %, 57.3 %, 75.7 %       0.205      0.255 to 0.504
+abs(mean((x y*)^2))                        99.1 %, 99.5 %, 99.5 %       0.582      0.160 to 0.292
+This check                                 none                         0.043      0.127 to 0.223
+=========================================  ===========================  =========  ==================
+
+Subtracting the expected frame term fails because the pilots fall on the
+sampled slots in some windows and not in others. The distances to the rings
+ignore the frame, but RDE has also made them small on the mixed pair, which
+reads 0.016 to 0.043, far below 2^-4 and close to the 0.018 of separated
+outputs. Steps of the powers cancel the 64-symbol header but double the
+spread and keep the pilots. The phase product is left at zero by the frame on
+average, but the header and the pilots repeat every frame and the estimate
+has a spread of (1 + var(a)) / sqrt(n). This check reads separated outputs at
+most at 0.013 at ratio 1.5 and at 0.014 in QPSK at 9 and 25 dB. On frames of
+N = 32, 64 and 256 mixed by a unitary response at 22 dB, it reads coupled in
+every window up to ratio 2.45 at a crosstalk of 0.37, and in 78 % of the
+windows at ratio 3, where the fall of a mix is smallest (d^2 = 0.64). The
+previous check read 97 % there, most of it from the frame. At a crosstalk of
+0.5 every window is coupled at every ratio. At 0.3 the check sees 58 % of the
+windows at ratio 2.45 and 31 % at ratio 3.
+
+The coupling excess of a window is its largest fall(k) or rise(k), which is
+negative when the covariance rises by less than the allowance at every lag.
+The table gives it in the unit runs that measure it, at P = 16, from the
+output dump in beats of 16 symbols (mimo_adapt_mixed and mimo_adapt_rde, the
+latter from the start of RDE) and from the model in mimo_xcorr_frame (seed 1),
+which drives the check alone.
+
+============================================================  ==================  ==================
+Run                                                           Coupling excess,    Crosstalk, X and Y
+                                                              lowest to highest
+============================================================  ==================  ==================
+mimo_adapt_mixed (12 dB)                                      0.127 to 0.223      0.65, 0.42
+mimo_adapt_rde (25 dB)                                        0.006 to 0.019      0.06, 0.05
+mimo_xcorr_frame, N = 32, K = 8, ratio 157/64, 22 dB          -0.031 to -0.003    0
+mimo_xcorr_frame, N = 32, K = 14, ratio 3, 22 dB              -0.032 to -0.006    0
+mimo_xcorr_frame, QPSK, N = 32, K = 8, 9 dB                   0.006 to 0.011      0
+mimo_xcorr_frame, ratio 157/64, mixed by a unitary response   0.198 to 0.227      0.5
+mimo_xcorr_frame, ratio 3, the X source on both outputs       0.353 to 0.410      1
+============================================================  ==================  ==================
+
+The check delays the RDE and DD criteria by the window that it needs after
+every mode change, and it holds CMA past CMA_BLOCKS while it reads coupled.
+The table gives the symbols per polarization to LOCKED at P = 16 (seed 1)
+with this check, beside those with the previous one.
+
+=================  ===================  ==============  ==========
+Test               Counted from         Previous check  This check
+=================  ===================  ==============  ==========
+top_clean          reset                100,992         100,992
+top_rotation       reset                100,992         100,992
+top_fifo_full      reset                100,992         100,992
+top_ratio_1p5      reset                98,432          98,432
+top_ratio_3p0      reset                164,544         131,648
+top_acq_dgd_35p2   reset                117,888         109,440
+top_qpsk_switch    the switch to QPSK   105,664         105,664
+top_interrupts     the sequencer start  99,200          99,200
+=================  ===================  ==============  ==========
+
+Every case locks at its first attempt. The CMA stage of the sequencer, which
+ends with RDE, lasts 3,188 cycles on top_ratio_3p0 against 5,228 with the
+previous check, and 3,192 on top_acq_dgd_35p2 against 3,688. The other cases
+differ by at most 20 cycles in that stage. At P = 128, top_clean_p128 locks
+after 162,304 symbols.
 
 9.16 Modules and assertions
 ===========================
@@ -899,7 +984,7 @@ cma dgd 45     ring 8QAM at ratio 2, 12 dB, DGD 1.5 T with the principal states 
                8,000 cycles, ring dispersion below 0.12 and separated
 mixed          the link of cma dgd 45 with RDE from cycle 0, which leaves the outputs
                mixed. The outputs must end with
-               crosstalk of at least 0.3 and a model power covariance (section 9.15) of at
+               crosstalk of at least 0.3 and a model coupling excess (section 9.15) of at
                least 1/16, the mean of the two model error powers must lie at or under
                RDE_THRESH, and the reported error_power must never stay at or under it for
                8 updates in a row
@@ -926,9 +1011,23 @@ rebuild dd     as rebuild cma but DD throughout with the DD latency of 140 cycle
                window, at least one rebuild, error_power at 65,535 for at least the 256
                updates of the CMA part after it and below later, X below 0.06 in every block
                of 1,024 symbols while Y recovers, separated and dispersion below 0.06 at the end
+xcorr frame    the coupling check alone on filter outputs of the model's superframe at the CMA
+               level, P = 16 (seed 1) and P = 128 (seed 2), a restart before each part: separated
+               outputs of N = 32, K = 8 at ratio 157/64 and 22 dB (24 windows, and 16 with beats
+               of P - 1 to P + 1 symbols) and of N = 32, K = 14 at ratio 3 at 22 dB (24 windows)
+               and without noise (16), QPSK at 9 dB (8), then that ratio 157/64 link mixed by a
+               unitary response with a crosstalk of 0.5, the ratio 3 link with the X source on
+               both outputs two symbols apart, and the QPSK link mixed likewise (8 windows each).
+               Every window's verdict must equal that of the model's check on the same beats,
+               outside 10 % of the threshold, and the model must read the separated parts not
+               coupled and the others coupled in every window
 =============  ==================================================================================
 
-In the rebuild dd case (seed 1) the rebuild comes at cycle 1,503, error_power
+The rebuild dd case relies on the coupling check as well. Its outputs carry
+QPSK with the ring 8QAM levels of ratio 2, and the window before the rebuild
+reads a rise of the covariance past the variance term of the allowance (0.070
+in the model's check on the dump, close to 2^-4), so error_power is at 65,535
+from the update before the rebuild on. In the rebuild dd case (seed 1) the rebuild comes at cycle 1,503, error_power
 reads 65,535 for 280 updates and first reads under it at cycle 3,792, X stays
 at a dispersion of 0.041 or less in blocks of 1,024 symbols meanwhile, and Y
 is within 0.06 from block 111 of 187. With one error slot in 16 symbols the
@@ -1251,22 +1350,24 @@ With one error slot in 16 symbols and RDE from the end of the reset
 CMA_BLOCKS of 32 (2,048 cycles) the outputs stayed mixed, because RDE never
 separates them. They ended at 0.84 and 0.79 on their own sources and 0.37 and
 0.40 on the other, while the mean RDE error power fell to about 3,300. The
-coupling check of section 9.15 held error_power at 65,535 there, and the
-sequencer keeps CMA running while it does. In mimo_adapt_cma_dgd_45, which
-switches to RDE by that rule, the check cleared at cycle 3,134 (49 blocks of
-CMA), RDE read under full scale from cycle 4,160, and the outputs ended at
-0.99 and 0.98 on their own sources with ring dispersions of 0.073 and 0.079.
+coupling check of section 9.15 holds error_power at 65,535 on such a pair,
+and the sequencer keeps CMA running while it does.
 
 With four error slots CMA separates this link within the reset CMA_BLOCKS
 (crosstalk 0.057 at the end), so mimo_adapt_mixed starts RDE at cycle 0. Its
 outputs end at 0.74 and 0.80 on their own sources and 0.65 and 0.42 on the
-other, with a model power covariance of 0.109 and a mean RDE error power of
+other, with a model coupling excess of 0.109 and a mean RDE error power of
 3,124, and error_power is never at or under RDE_THRESH for two updates in a
-row. RDE from cycle 128 (mimo_adapt_mixed_late) leaves a mixed pair too, with
-a crosstalk of 0.69 and a covariance of 0.18, but one window of the check
-reads below 1/16, so error_power stays at or under RDE_THRESH for 64 updates
-in a row (one window) and the case fails. mimo_adapt_cma_dgd_45 ends at 0.99
-and 0.98 on the own sources with ring dispersions of 0.068 and 0.070. A CMA step of 6 or 7, or a gear of 1
+row. RDE from cycle 128 (mimo_adapt_mixed_late) leaves a pair whose outputs
+both correlate best with one source, with a crosstalk of 0.69 and a model
+coupling excess of 0.097 at the end. Its covariance rises instead of falling,
+and the frame allowance of the check takes up part of the rise, so four
+windows read below 1/16 (0.024 to 0.056 from the dump), error_power stays at
+or under RDE_THRESH for 256 updates in a row and the case fails. In
+mimo_adapt_cma_dgd_45, which switches to RDE by the sequencer's rule, the
+check reads the outputs separated from cycle 1,586, within the reset
+CMA_BLOCKS, so RDE starts at cycle 2,048, and the outputs end at 0.99 and
+0.98 on the own sources with ring dispersions of 0.068 and 0.070. A CMA step of 6 or 7, or a gear of 1
 to 3 at the CMA entry, also left the outputs mixed after 32 blocks at 12 dB. In CMA the error power of mixed outputs reads
 24,000 to 28,000 at 12 dB and that of separated outputs about 18,000.
 

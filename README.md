@@ -109,13 +109,13 @@ The table lists the figures measured so far, each with the test (run by
 
 | Figure | Measured | Requirement | Measured by |
 |---|---|---|---|
-| Automatic acquisition from reset, clean link (ring 8QAM, ratio 2.0, 20 dB), symbols per polarization to LOCKED | 100,992 at P = 16, 161,280 at P = 128 | at most 262,144 | `top_clean`, `top_clean_p128` |
+| Automatic acquisition from reset, clean link (ring 8QAM, ratio 2.0, 20 dB), symbols per polarization to LOCKED | 100,992 at P = 16, 162,304 at P = 128 | at most 262,144 | `top_clean`, `top_clean_p128` |
 | Acquisition at P = 128 from reset and from the end of LOS, clean link | 161,280 symbols in both | at most 262,144 | `top_acq_clean_p128` |
-| Automatic acquisition and decode with a polarization rotation of 0.5 rad/us, 10,000 ps/nm, 10 ps, 500 MHz, 300 kHz, 50 ppm, 16 dB | LOCKED after 100,992 symbols, BER 4.0e-4 (model 5.2e-3) | within the model bound | `top_rotation` |
+| Automatic acquisition and decode with a polarization rotation of 0.5 rad/us, 10,000 ps/nm, 10 ps, 500 MHz, 300 kHz, 50 ppm, 16 dB | LOCKED after 100,992 symbols, BER 1.2e-4 (model 9.7e-3) | within the model bound | `top_rotation` |
 | Polarization rotation that the receiver's adaptation in double precision tracks within 0.5 dB on that link at 16 dB | 0.5 rad/us at P = 16 (0.15 dB), not 1 rad/us (0.57 dB), so `top_rotation` runs at the tracked rate; no lock at P = 128 | stated in the equalizer datasheet, a top-level case at that rate | `model_rotation_p16`, `model_rotation_p128`, `top_rotation` |
 | Decode after automatic acquisition, clean link | no bit error in 483,840 bits at P = 16, 1 in 508,032 at P = 128 (model: none, known issue 10) | within the model bound | `top_clean`, `top_clean_p128` |
 | Decode of QPSK at 12 dB after automatic acquisition | BER 1.8e-4, 58 errors (model 8.8e-5, bound 1.25e-4 with an allowance of 60.5 errors) | within the model bound | `top_qpsk` |
-| Switch to QPSK at 9 dB, then acquisition and decode | LOCKED 103,680 symbols after the switch, BER 3.71e-3 (model 3.09e-3, bound 3.92e-3 with its count allowance), no slip | within the model bound, no slip | `top_qpsk_switch` |
+| Switch to QPSK at 9 dB, then acquisition and decode | LOCKED 105,664 symbols after the switch, BER 3.07e-3 (model 2.89e-3, bound 3.64e-3 with its count allowance), no slip | within the model bound, no slip | `top_qpsk_switch` |
 | QPSK link while the receiver is still in ring 8QAM, 16 dB: ring threshold collapse, then the switch | collapse flagged with its interrupt and cover point; LOCKED 101,440 symbols after the switch, no bit error in 241,920 | collapse path reached, decode within the model bound | `top_qpsk_collapse_16db` |
 | Reset, LOS, soft reset and backpressure under traffic, then acquisition and decode | within the bound: `top_backpressure` 1.18e-4 (bound 1.14e-4 with its count allowance), `top_fifo_full` 5.5e-5, `top_los_tready_low` 9.6e-5, `top_soft_reset_tready` 6.9e-5, `top_soft_reset_mid` 9 errors of 19.6 allowed, `top_reset_mid_traffic_long` 70 of 81.9 over 40 superframes; `top_reset_mid_traffic` locks again after 100,400 symbols but misses its bound over its 4 superframes (known issue 3) | decode within the model bound | `top_backpressure`, `top_fifo_full`, `top_los_tready_low`, `top_soft_reset_tready`, `top_soft_reset_mid`, `top_reset_mid_traffic`, `top_reset_mid_traffic_long` |
 | RTL BER at the impairment corner against the model at BER 1e-2 | LOCKED after 115,520 symbols; 0.08 dB above the receiver's own chain in double precision at P = 16 (1e-2 at 12.35 dB) and 0.18 dB at the plus corner; 0.51 dB above the model's block equalizer (1e-2 at 11.92 dB; RTL 1.35e-2 at 11.92 dB and 8.92e-3 at 12.62 dB, so 1e-2 at 12.43 dB) and 0.55 dB at the plus corner (known issue 1); every gap read between measured points | within 0.25 dB | `make ber`, `make ber-plus` |
@@ -131,7 +131,7 @@ The table lists the figures measured so far, each with the test (run by
 | Timing output on the links of the top-level cases through the model channel, and after LOS and a soft reset, against the model's timing loop on the same input | samples matched-filtered as the compensator does; edge-minus link: wander 0.061 T/2 (model 0.055); after LOS and reset within 0.15 dB of the model at P = 16 and 0.07 dB at P = 128, at P = 128, with the mu warp of the NCO, the wander after LOS is 0.021 T/2 against 1.25 times the model's 0.018, while after a soft reset it is 0.025 against 1.25 times 0.016, over its bound (known issue 5) | within the unit bounds | `tr_link_edge_minus`, `tr_link_los`, `tr_link_soft_reset`, `tr_link_los_p128`, `tr_link_soft_reset_p128` |
 | Short and long beats back to back through timing recovery, nothing lost or duplicated | 2 pairs of 15- and 17-symbol beats in 4,000 beats at P = 16, parity assertion on | occur and pass | `tr_chain_back_to_back` |
 | P - 1 and P + 1 beats back to back through the whole chain, 0 ppm clean link with the loop phase at the elastic stage's wrap | 182 beats of P - 1 and 181 of P + 1, 38 of them back to back, LOCKED in every read, no bit error in 1,935,360 | occur, decode and frame lock hold | `top_short_long_wrap` |
-| Equalizer separation at 35.2 ps of DGD with principal states at 45 degrees | outputs 0.99 and 0.98 on their own sources; the coupling check clears after 49 blocks | separated within the CMA stage | `mimo_adapt_cma_dgd_45` |
+| Equalizer separation at 35.2 ps of DGD with principal states at 45 degrees | outputs 0.99 and 0.98 on their own sources; the coupling check reads them separated after 25 blocks, within the 32 of CMA | separated within the CMA stage | `mimo_adapt_cma_dgd_45` |
 | Frequency estimator, NCO error after pull-in from plus and minus 3 GHz; at P = 128 within the stage | 7.8 MHz worst; within 8.1 MHz from 96 cycles after FIRST at P = 128; residual spread at 9 dB within half of FREQ_TOL | (unit bound 20 MHz) | `carrier_foe_*`, `carrier_foe_stage_128_pos`, `carrier_foe_stage_128_neg` |
 | Phase estimator at its reset settings, ring ratio 1.5 at 9 dB with a 5 MHz residual, cycle slips | none in 188,000 symbols at P = 16 and 1.5 million at P = 128 | no uncorrected slip in 4 million symbols | `carrier_slip_ratio15_9db`, `carrier_slip_ratio15_128` |
 | Frame sync at 9 dB QPSK without slips, false repairs | none in 600,000 symbols at P = 16 and 4 million at P = 128 | no uncorrected slip in 4 million symbols | `back_fs_quiet_p16`, `back_fs_quiet_p128` |
@@ -168,7 +168,7 @@ a registered carry (+5 ps, 1,670,771 cells; +56 ps with whole 36-bit start
 values, and before the recurrence was split it missed by 26 ps in that
 36-bit add) and its split prefix sum of 512 lanes (+1,404 ps),
 the adaptation with its tap
-accumulators and recovery (+2 ps) and its update stage (+7 ps), control with
+accumulators, recovery and coupling check (+1 ps, 821,611 cells) and its update stage (+7 ps), control with
 the dispersion ramp (+12.8 ps), timing recovery with its interpolator and detector split into modules and the mu warp in the NCO (every run +2 ps or more, the row below), frame sync with its bounded reads (+63 ps) and the MIMO filter split into its parts (+3 ps or more). The
 adaptation's gradient is synthesized by tap group, and at P = 128 its runs
 total 1,583,917 cells and meet the clock (+7 ps). The table keeps the sums of the earlier full pass,
@@ -343,14 +343,16 @@ KNOWN tests are from the last `.ci/run`.
    the model's block equalizer reaches 11.5 to 11.9 dB, while the receiver's
    adaptation in double precision is as far below as the RTL (known issue
    22).
-2. Ring ratios. `top_ratio_3p0` (466 errors, 531 allowed) and `top_ratio_1p5`
+2. Ring ratios. `top_ratio_3p0` (454 errors, 531 allowed) and `top_ratio_1p5`
    (95 errors, 110 allowed) pass since the model chain estimates the carrier
    phase as the phase estimator does (ring-aware second stage, reset window
    and weights). A second stage deciding at the nearest point would gain about
-   0.08 dB at ratio 1.5 (carrier datasheet). False alarms of the output
-   coupling check at ratio 3 are not measured. With that model,
-   `top_acq_dgd_11p7` and `top_acq_dgd_35p2` pass with almost no margin
-   (100 errors of 100.5 allowed, 102 of 102.6).
+   0.08 dB at ratio 1.5 (carrier datasheet). The output coupling check reads
+   separated outputs of the model's superframes coupled in none of 1,152
+   windows at each ratio, ratio 3 included, but it sees a mix with a crosstalk
+   of 0.37 at ratio 3 in only 78 % of its windows (equalizer datasheet,
+   section 9.15). With that model, `top_acq_dgd_11p7` and `top_acq_dgd_35p2`
+   pass with almost no margin (100 errors of 100.5 allowed, 98 of 102.6).
 3. Resets, LOS, backpressure and commits under traffic pass, `top_commit_b2b`
    included since CD_RAMP resets to 10 ps/nm every 16 blocks (a step of
    20 ps/nm cost DD 0.66 dB, `model_ramp_step_p16`); that test's stimulus
@@ -442,9 +444,10 @@ KNOWN tests are from the last `.ci/run`.
     Most of that is the adaptation algorithm: on the same timing output with
     the same mode changes, the receiver's adaptation in double precision is
     within 0.24 and 0.08 dB of the MIMO output. The current tree locks after
-    161,280 symbols and decodes 1 bit wrong in 508,032 (superframe 71, data
-    symbol 405, Y), within its bound of 1.0. Two earlier builds decoded 3 and
-    2 bits wrong. In every case the wrong symbol is link noise carried across
+    162,304 symbols and decodes 1 bit wrong in 508,032, within its bound of
+    1.0. A build that locked after 161,280 symbols had its wrong bit at
+    superframe 71, data symbol 405, Y. Two earlier builds decoded 3 and
+    2 bits wrong. In each of those builds the wrong symbol is link noise carried across
     a decision (the model's own error on it ranks 24th to 146th of about
     90,000), and no unit corrupts data (verification datasheet).
 11. Coverage misses no target, but the data come from the unit tests and two
@@ -540,8 +543,10 @@ KNOWN tests are from the last `.ci/run`.
     top-level bounds and `model_ber_bisection` therefore still come from the
     model's block equalizer, which takes the error of every symbol, at both
     sizes. With RDE started at cycle 128 of `mimo_adapt_mixed_late` (KNOWN)
-    one window of the coupling check misses a mixed pair (crosstalk 0.69), so
-    the error power stays under RDE_THRESH for 64 updates in a row.
+    both outputs end on one source (crosstalk 0.69). The frame allowance of
+    the coupling check takes up part of their covariance rise, so four of its
+    windows miss the pair and the error power stays under RDE_THRESH for 256
+    updates in a row (equalizer datasheet, section 9.15).
 23. `top_commit_ramp_2000` (KNOWN) moves the compensator 2,000 ps/nm off a
     fixed link, beyond the span of 15 taps, and no longer locks from reset.
     On a link whose dispersion moves with the ramp the same change passes
