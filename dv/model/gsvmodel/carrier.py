@@ -263,6 +263,47 @@ def dd_error(z, outer, radius_in, radius_out, phase, nco_phase):
 # -----------------------------------------------------------------------------
 # Ring tracker
 # -----------------------------------------------------------------------------
+def tracker_start():
+    """Tracker state after reset, radii in symbol scale."""
+    return dict(inner=0.0, outer=0.0, mean=0.0, collapse_inner=256.0 / CORDIC_GAIN,
+                warm=0, collapse=False, good=0)
+
+
+def tracker_update(state, mag, qpsk, ratio, ring_min, recover):
+    """State after one block update, from the magnitudes mag of that block."""
+    ratio = round(ratio * 64) / 64
+    gain_ratio = (1 + ratio * ratio) / 2
+    gain = 2.0 ** -TRACKER_SHIFT
+    inner, outer, mean = state["inner"], state["outer"], state["mean"]
+    collapse_inner = state["collapse_inner"]
+    warm, collapse, good = state["warm"], state["collapse"], state["good"]
+    thresh = 0.0 if qpsk else mean
+    is_outer = mag >= thresh
+    n_in, n_out = np.sum(~is_outer), np.sum(is_outer)
+    s_in, s_out = np.sum(mag[~is_outer]), np.sum(mag[is_outer])
+    power = np.sum(mag * mag)
+    mean += (s_in + s_out - (n_in + n_out) * mean) * gain
+    if not qpsk:
+        inner += (s_in - n_in * inner) * gain
+    outer += (s_out - n_out * outer) * gain
+    collapse_inner += CORDIC_GAIN * (power - len(mag) * gain_ratio * collapse_inner ** 2) / 2 ** 25
+    ratio_ok = outer >= ring_min * inner
+    if warm < WARM_BLOCKS:
+        warm += 1
+    elif qpsk:
+        collapse = False
+    elif not collapse and not ratio_ok:
+        collapse, good = True, 0
+    elif collapse and ratio_ok:
+        good += 1
+        if good >= max(recover, 1):
+            collapse, good = False, 0
+    elif collapse:
+        good = 0
+    return dict(inner=inner, outer=outer, mean=mean, collapse_inner=collapse_inner,
+                warm=warm, collapse=collapse, good=good)
+
+
 def tracker_blocks(blocks, ratio, ring_min, recover):
     """Block-by-block float model of the tracker.
 
@@ -271,39 +312,12 @@ def tracker_blocks(blocks, ratio, ring_min, recover):
     block. Returns one state per block: measured and collapse radii, and the
     collapse flag.
     """
-    inner = outer = mean = 0.0
-    collapse_inner = 256.0 / CORDIC_GAIN
-    ratio = round(ratio * 64) / 64
-    gain_ratio = (1 + ratio * ratio) / 2
-    gain = 2.0 ** -TRACKER_SHIFT
-    warm = 0
-    collapse = False
-    good = 0
+    ratio_code = round(ratio * 64) / 64
+    state = tracker_start()
     states = []
     for tag, mag, qpsk in blocks:
-        thresh = 0.0 if qpsk else mean
-        is_outer = mag >= thresh
-        n_in, n_out = np.sum(~is_outer), np.sum(is_outer)
-        s_in, s_out = np.sum(mag[~is_outer]), np.sum(mag[is_outer])
-        power = np.sum(mag * mag)
-        mean += (s_in + s_out - (n_in + n_out) * mean) * gain
-        if not qpsk:
-            inner += (s_in - n_in * inner) * gain
-        outer += (s_out - n_out * outer) * gain
-        collapse_inner += CORDIC_GAIN * (power - len(mag) * gain_ratio * collapse_inner ** 2) / 2 ** 25
-        ratio_ok = outer >= ring_min * inner
-        if warm < WARM_BLOCKS:
-            warm += 1
-        elif qpsk:
-            collapse = False
-        elif not collapse and not ratio_ok:
-            collapse, good = True, 0
-        elif collapse and ratio_ok:
-            good += 1
-            if good >= max(recover, 1):
-                collapse, good = False, 0
-        elif collapse:
-            good = 0
-        states.append(dict(tag=tag, inner=inner, outer=outer, collapse=collapse,
-                           collapse_inner=collapse_inner, collapse_outer=ratio * collapse_inner))
+        state = tracker_update(state, mag, qpsk, ratio, ring_min, recover)
+        states.append(dict(tag=tag, inner=state["inner"], outer=state["outer"],
+                           collapse=state["collapse"], collapse_inner=state["collapse_inner"],
+                           collapse_outer=ratio_code * state["collapse_inner"]))
     return states
