@@ -177,7 +177,7 @@ Field               Width     Meaning
 
 The tracker works on the CORDIC magnitudes of both polarizations and updates
 once per block, at each ``blk_start`` and also when a block reaches 4,096
-symbols. Block ends must be at least 6 cycles apart. Per block it sums, over
+symbols. Per block it sums, over
 the valid slots, the magnitudes and counts of each class (S_in, n_in, S_out,
 n_out) and the power sum of m^2. The classes are split at the mean amplitude,
 tracked as r_mean = r_mean + (S - n r_mean) 2^-12. For equiprobable rings the
@@ -210,6 +210,15 @@ into QPSK mode clears collapse in the cycle after the mode reaches the tracker,
 not at the next block end. After a switch back to 8QAM mode r_in grows again
 from zero, so collapse cannot be entered until the measured ratio has fallen
 below ``ring_min``.
+
+An update reads the radii that the previous one wrote, so updates start at
+least 6 cycles apart. A block that ends sooner waits for its update in a
+queue of three blocks, and every update is made from the sums of its own
+block. Block ends may come in successive cycles, but any n successive cycles
+may hold at most 4 + (n - 1) / 6 block ends, rounded down. A ``blk_start``
+beyond this rule is not taken as a block end, and its block runs on to the
+next one. Blocks shortened by timing recovery after an ADC gap stay within
+the rule, because the block start after a short block keeps its place.
 
 The table gives the status fields.
 
@@ -409,6 +418,9 @@ Phase                              0.002 turn of NumPy                    0.0012
 Step flags                         equal to NumPy outside ties            none differ
 Unflagged quadrant steps           none                                   none
 Radii                              3 % of the NumPy block model           0.6 %
+Each tracker update, short blocks  NumPy update from the RTL state        0.48 of the bound
+                                   before it, 2 + n/256 radius LSB
+                                   (r_c 2 + n/64) for n symbols
 Collapse entry and exit            one block of the NumPy model           within one block
 Collapse in QPSK mode              never, 24 cycles after the switch      never
 DD error, each component           4 + 0.02 abs(d) of NumPy               0.31 of the bound
@@ -455,7 +467,15 @@ collapse entry and recovery. Two tracker tests switch to QPSK mode halfway:
 ring 8QAM at 12 dB followed by QPSK, where the threshold must fall to zero
 and collapse never set, and a collapsed single ring at 20 dB, where collapse
 must clear. A further tracker test drops the signal amplitude by 3 dB halfway
-at 20 dB, and the radii must end at the new constellation. The joint option runs with Y turned by pi/8 and
+at 20 dB, and the radii must end at the new constellation. The short-block
+tests (``carrier_tracker_short_blocks`` and ``_128``) run ring 8QAM at ratio
+3.0 and 30 dB with an amplitude drawn per block from 0.8 to 1.2. Blocks of 1
+to 7 beats come alone behind a gap that keeps the next block start in place,
+in pairs and in bursts, up to the limit of the block-end rule, which fills
+the queue. Every update is checked against the model's update from the RTL
+state before it, its block count exactly, and the inner and outer radii only
+where no magnitude of the block lies within 4 CORDIC units of a threshold
+that its beats could have met. The joint option runs with Y turned by pi/8 and
 by pi/4 against X, where an unaligned sum would cancel, and its NumPy model
 turns Y by the angle of the sum of S_x S_y* over the run. The slip test
 (``carrier_slip_ratio15_9db``) runs ring 8QAM at ratio 1.5 and 9 dB with a

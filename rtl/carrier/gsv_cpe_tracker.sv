@@ -186,10 +186,9 @@ module gsv_cpe_tracker
   } sums_t;
 
   sums_t acc_r;
-  sums_t block_r;
   sums_t beat_sums;
   logic  block_end;
-  logic  block_valid_r;
+  logic  room;
 
   assign beat_sums = '{
           inner_mag: SUM_W'(beat_inner_mag),
@@ -199,27 +198,81 @@ module gsv_cpe_tracker
           power: POWER_SUM_W'(beat_power)
       };
 
-  // A block also ends when the sums could no longer grow safely.
-  assign block_end = valid_beat &&
+  // A block also ends when the sums could no longer grow safely. An end that
+  // finds the queue full is not taken, and the block runs on to the next end.
+  assign block_end = valid_beat && room &&
       (blk_beat || 32'(acc_r.inner_n) + 32'(acc_r.outer_n) >= BLOCK_MAX - 2 * SLOTS);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      acc_r         <= '0;
+      acc_r <= '0;
+    end else if (block_end) begin
+      acc_r <= beat_sums;
+    end else if (valid_beat) begin
+      acc_r.inner_mag <= acc_r.inner_mag + beat_sums.inner_mag;
+      acc_r.outer_mag <= acc_r.outer_mag + beat_sums.outer_mag;
+      acc_r.inner_n   <= acc_r.inner_n + beat_sums.inner_n;
+      acc_r.outer_n   <= acc_r.outer_n + beat_sums.outer_n;
+      acc_r.power     <= acc_r.power + beat_sums.power;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Queue of ended blocks
+  // ---------------------------------------------------------------------------
+  // An update reads the radii that the one before it wrote, so updates start
+  // at least UPDATE_SPACING cycles apart. Blocks that end closer wait here in
+  // order. A block that ends with the queue empty and the pipeline free starts
+  // in the cycle after its end.
+  localparam int UPDATE_SPACING = 6;
+  localparam int WAIT_W = $clog2(UPDATE_SPACING);
+  localparam int QUEUE_DEPTH = 3;
+  localparam int QUEUE_W = $clog2(QUEUE_DEPTH + 1);
+
+  sums_t [QUEUE_DEPTH-1:0] queue_r;
+  logic  [    QUEUE_W-1:0] queue_count_r;
+  logic  [     WAIT_W-1:0] wait_r;
+  logic                    free;
+  logic                    waiting;
+  logic                    issue;
+  logic                    pop;
+  logic                    push;
+  logic  [    QUEUE_W-1:0] push_index;
+  sums_t                   block_r;
+  logic                    block_valid_r;
+
+  assign free       = wait_r == '0;
+  assign waiting    = queue_count_r != '0;
+  assign room       = queue_count_r != QUEUE_W'(QUEUE_DEPTH) || free;
+  assign pop        = free && waiting;
+  assign issue      = free && (waiting || block_end);
+  assign push       = block_end && (waiting || !free);
+  assign push_index = queue_count_r - QUEUE_W'(pop);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      queue_count_r <= '0;
+      wait_r        <= '0;
       block_r       <= '0;
       block_valid_r <= 1'b0;
     end else begin
-      block_valid_r <= block_end;
-      if (block_end) begin
-        block_r <= acc_r;
-        acc_r   <= beat_sums;
-      end else if (valid_beat) begin
-        acc_r.inner_mag <= acc_r.inner_mag + beat_sums.inner_mag;
-        acc_r.outer_mag <= acc_r.outer_mag + beat_sums.outer_mag;
-        acc_r.inner_n   <= acc_r.inner_n + beat_sums.inner_n;
-        acc_r.outer_n   <= acc_r.outer_n + beat_sums.outer_n;
-        acc_r.power     <= acc_r.power + beat_sums.power;
+      queue_count_r <= queue_count_r + QUEUE_W'(push) - QUEUE_W'(pop);
+      block_valid_r <= issue;
+      if (issue) begin
+        block_r <= waiting ? queue_r[0] : acc_r;
+        wait_r  <= WAIT_W'(UPDATE_SPACING - 1);
+      end else if (!free) begin
+        wait_r <= wait_r - WAIT_W'(1);
       end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pop) begin
+      for (int k = 0; k < QUEUE_DEPTH - 1; k++) queue_r[k] <= queue_r[k+1];
+    end
+    for (int k = 0; k < QUEUE_DEPTH; k++) begin
+      if (push && push_index == QUEUE_W'(k)) queue_r[k] <= acc_r;
     end
   end
 
@@ -254,9 +307,6 @@ module gsv_cpe_tracker
   /* verilator lint_on UNUSEDSIGNAL */
   logic        [        N_W-1:0] total_n_r;
   logic        [        SUM_W:0] total_mag_r;
-  /* verilator lint_off UNUSEDSIGNAL */  // its counts are read at stage 0 already
-  sums_t                         block_hold_r;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   assign update_en = i_ctrl.tracker_en && !i_ctrl.hold;
 
@@ -268,14 +318,10 @@ module gsv_cpe_tracker
     return value[R_W-1:0];
   endfunction
 
+  // Every stage reads block_r, which holds until the next update starts.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      stage_r      <= '0;
-      block_hold_r <= '0;
-    end else begin
-      stage_r <= {stage_r[3:0], block_valid_r && update_en};
-      if (block_valid_r) block_hold_r <= block_r;
-    end
+    if (!i_rst_n) stage_r <= '0;
+    else stage_r <= {stage_r[3:0], block_valid_r && update_en};
   end
 
   // stage 0: products
@@ -291,12 +337,12 @@ module gsv_cpe_tracker
   // stage 1: errors and ratio gain, (4096 + ratio^2) / 2 with 12 fraction bits
   always_ff @(posedge i_clk) begin
     inner_error_r <= $signed(
-        {2'b0, block_hold_r.inner_mag, FRAC'(0)}
+        {2'b0, block_r.inner_mag, FRAC'(0)}
     ) - $signed(
         (SUM_W + FRAC + 2)'(inner_product_r)
     );
     outer_error_r <= $signed(
-        {2'b0, block_hold_r.outer_mag, FRAC'(0)}
+        {2'b0, block_r.outer_mag, FRAC'(0)}
     ) - $signed(
         (SUM_W + FRAC + 2)'(outer_product_r)
     );
@@ -319,7 +365,7 @@ module gsv_cpe_tracker
 
   // stage 4: the block power dropped 8 bits per symbol, so it is 4 x the model
   always_ff @(posedge i_clk) begin
-    power_error_r <= $signed(36'(block_hold_r.power >> 2)) - $signed(36'(power_model_r));
+    power_error_r <= $signed(36'(block_r.power >> 2)) - $signed(36'(power_model_r));
   end
 
   // ---------------------------------------------------------------------------
@@ -444,8 +490,13 @@ module gsv_cpe_tracker
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  a_block_spacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) block_valid_r |=> !block_valid_r [* 5]);
+  a_update_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      block_valid_r |=> !block_valid_r [* UPDATE_SPACING - 1]);
+  a_block_end_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_beat && blk_beat |-> room);
+  a_queue_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> push_index < QUEUE_W'(QUEUE_DEPTH));
   a_collapse_not_qpsk :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_qpsk |=> !collapse_r);
 

@@ -50,6 +50,7 @@ CASES = {
     "joint8": (2.0, False, 32, 32, 0.012, 3000, None),
     "joint4": (2.0, False, 32, 32, -0.012, 3000, None),
     "slip15": (1.5, False, None, None, 0.0, 8000, 9.0),
+    "shortblocks": (3.0, False, 32, 32, 0.0, None, 30.0),
 }
 
 # Cases run at the reset value of PS_CPE: linewidth Hz, residual offset Hz
@@ -59,6 +60,34 @@ SLIP_BLOCK = 256
 
 # Y phase against X for the joint option, radians
 JOINT_OFFSET = {"joint8": np.pi / 8, "joint4": np.pi / 4}
+
+# Short-block cases: whole blocks to warm up, then short blocks of 1 to 7
+# beats behind a gap that keeps the next block start in place, as timing
+# recovery makes them, then pairs and bursts of short blocks. Each comes after
+# as many whole blocks as the block-end rule needs. The stimulus closes with
+# cycles without beats, in which the last updates leave the pipeline.
+SHORT_CASES = ("shortblocks",)
+SHORT_WARMUP = 10
+SHORT_PAIRS = ((1, 1), (1, 2), (2, 3), (3, 3), (1, 6), (5, 2))
+SHORT_BURSTS = ((1, 1, 1), (2, 1, 1), (1, 2, 1), (3, 1, 2))
+SHORT_TAIL = 100
+# Block-end rule of the carrier datasheet, section 10.3: any n cycles hold at
+# most RULE_ENDS + (n - 1) // RULE_SPACING block ends
+RULE_ENDS = 4
+RULE_SPACING = 6
+# Block amplitudes after warm-up, against AMPLITUDE
+SHORT_GAIN = (0.8, 1.2)
+# Per-update bounds against the model step from the RTL state before it, in
+# radius LSB (1/8 CORDIC unit): the floor of the update plus a share per
+# symbol for the CORDIC magnitudes, and for the collapse radius the floor of
+# r_c^2 / 2^16 under the count gain as well
+STEP_TOL = 2.0
+STEP_TOL_SYMBOL = 1 / 256
+COLLAPSE_TOL_SYMBOL = 1 / 64
+# Margin around the possible class thresholds, CORDIC units
+CLASS_MARGIN = 4
+# Updates before an update whose class threshold may come from them
+CLASS_LAG = 6
 
 
 def to_hex(value, width):
@@ -90,13 +119,72 @@ def carrier_walk(rng, symbols, linewidth, offset):
     return np.cumsum(step) + 2 * np.pi * offset / tx.SYMBOL_RATE * np.arange(symbols)
 
 
+def short_plan(rng, p):
+    """Valid and blk_start per cycle, and the amplitude gain of each cycle."""
+    whole = 1024 // p
+    valid, blk, gain = [False] * 4, [0] * 4, [1.0] * 4
+
+    def add(blocks):
+        for beats, gap, level in blocks:
+            level = rng.uniform(*SHORT_GAIN) if level is None else level
+            valid.extend([False] * gap)
+            blk.extend([0] * gap)
+            gain.extend([level] * gap)
+            for beat in range(beats):
+                # whole blocks lose some cycles after their start, short ones none
+                while beats == whole and beat > 0 and rng.random() < 0.05:
+                    valid.append(False)
+                    blk.append(0)
+                    gain.append(level)
+                valid.append(True)
+                blk.append(int(beat == 0))
+                gain.append(level)
+
+    def obeys(first_new):
+        ends = np.flatnonzero(blk)
+        for last in range(first_new, len(ends)):
+            for first in range(last):
+                if last - first + 1 > RULE_ENDS + (ends[last] - ends[first]) // RULE_SPACING:
+                    return False
+        return True
+
+    add([(whole, 0, 1.0)] * SHORT_WARMUP)
+    events = [[(beats, whole - beats, None)] for beats in range(1, 8)]
+    events += [[(pair[0], whole - sum(pair), None), (pair[1], 0, None)] for pair in SHORT_PAIRS]
+    events += [[(beats, 0, None) for beats in burst] for burst in SHORT_BURSTS]
+    # A whole block ends the last short block of each event. A whole block put
+    # in front of an event cannot break the rule, because its start comes at
+    # least 6 cycles after the block end before it.
+    events = [event + [(whole, 0, None)] for event in events]
+    for event in events:
+        while True:
+            mark = len(blk)
+            first_new = int(np.count_nonzero(blk))
+            add(event)
+            if obeys(first_new):
+                break
+            del valid[mark:], blk[mark:], gain[mark:]
+            add([(whole, 0, None)])
+    add([(whole, 0, None)] * 2)
+    valid += [False] * SHORT_TAIL
+    blk += [0] * SHORT_TAIL
+    gain += [gain[-1]] * SHORT_TAIL
+    return np.array(valid), np.array(blk), np.array(gain)
+
+
 def generate(path, p, seed, case):
     rng = np.random.default_rng(seed)
     slots = p + 1
     ratio, qpsk, window, window2, ramp, cycles, snr_db = CASES[case]
     err_slots = equalizer.err_slots(p)
-    counts = cm.beat_counts(rng, cycles, p)
-    valid = rng.random(cycles) > 0.05
+    if case in SHORT_CASES:
+        valid, blk_plan, block_gain = short_plan(rng, p)
+        cycles = len(valid)
+        counts = cm.beat_counts(rng, cycles, p)
+    else:
+        blk_plan = None
+        counts = cm.beat_counts(rng, cycles, p)
+        valid = rng.random(cycles) > 0.05
     rst = np.ones(cycles, int)
     rst[:4] = 0
     if case == "reset":
@@ -135,6 +223,9 @@ def generate(path, p, seed, case):
     if case == "trackerstep":
         x[switch:] *= STEP_GAIN
         y[switch:] *= STEP_GAIN
+    if blk_plan is not None:
+        x *= block_gain[:, None]
+        y *= block_gain[:, None]
 
     beat = 0
     lines = []
@@ -147,7 +238,7 @@ def generate(path, p, seed, case):
         if is_valid:
             for slot in rng.choice(n, err_slots, replace=False):
                 err |= 1 << int(slot)
-            blk = int(beat % beats_per_block == 0)
+            blk = int(beat % beats_per_block == 0) if blk_plan is None else int(blk_plan[c])
             beat += 1
         xr, xi = cm.quantize(x[c])
         yr, yi = cm.quantize(y[c])
@@ -222,6 +313,17 @@ def read_output(path, slots, err_slots):
     return rows
 
 
+def read_updates(path):
+    """Tracker state after each block update, in RTL units."""
+    keys = ("cycle", "count", "inner", "outer", "mean", "collapse_inner", "warm", "collapse", "good")
+    rows = []
+    for line in (path / "updates.txt").read_text().split("\n"):
+        f = line.split()
+        if f:
+            rows.append(dict(zip(keys, (int(v) for v in f))))
+    return rows
+
+
 def segments(items, key_reset="rst"):
     """Split cycle rows at resets; return lists of valid rows per segment."""
     out = []
@@ -278,6 +380,11 @@ def check(path, meta):
             errors += e
             checks += c
             report += r
+    if case in SHORT_CASES:
+        e, c, r = check_updates(meta, stim, read_updates(path))
+        errors += e
+        checks += c
+        report += r
     if case.startswith("tracker") or case in ("collapse", "qpskswitch", "collapseqpsk"):
         e, c, r = check_tracker(meta, stim, out)
         errors += e
@@ -441,8 +548,8 @@ def check_dd(meta, stim, out):
     return errors, checks, report
 
 
-def tracker_model(meta, stim):
-    """Blocks of the stimulus, each closed by the next blk_start, through the model."""
+def stimulus_blocks(stim):
+    """Blocks of the stimulus, each closed by the next blk_start: (cycle, magnitudes, qpsk)."""
     blocks = []
     block = []
     for row in stim:
@@ -454,6 +561,12 @@ def tracker_model(meta, stim):
             blocks.append((row["cycle"], mag, bool(block[-1]["qpsk"]) if block else bool(row["qpsk"])))
             block = []
         block.append(row)
+    return blocks
+
+
+def tracker_model(meta, stim):
+    """Blocks of the stimulus through the model."""
+    blocks = stimulus_blocks(stim)
     states = cm.tracker_blocks(blocks, meta["ratio"], meta["ring_min"], meta["recover"])
     for state in states:
         state["cycle"] = state.pop("tag")
@@ -618,4 +731,65 @@ def check_collapse_qpsk(meta, states, out):
     if late:
         errors += 1
         report.append(f"collapse still set at cycle {late[0]}")
+    return errors, checks, report
+
+
+def check_updates(meta, stim, updates):
+    """Every block update against the model step from the RTL state before it."""
+    errors = checks = 0
+    report = []
+    blocks = stimulus_blocks(stim)
+    checks += 1
+    if len(updates) != len(blocks):
+        return 1, checks, [f"{len(updates)} tracker updates for {len(blocks)} ended blocks"]
+    scale = 8 * cm.CORDIC_GAIN
+    state = cm.tracker_start()
+    worst = dict(mean=0.0, inner=0.0, outer=0.0, collapse_inner=0.0)
+    classed = 0
+    for number, ((cycle, mag, qpsk), row) in enumerate(zip(blocks, updates)):
+        expect = cm.tracker_update(state, mag, qpsk, meta["ratio"], meta["ring_min"], meta["recover"])
+        n = len(mag)
+        misses = []
+        checks += 1
+        if row["count"] != n:
+            misses.append(f"count {row['count']}, block {n}")
+
+        # The beats of a block meet the threshold of one of the updates before it
+        earlier = updates[max(0, number - CLASS_LAG):number]
+        thresholds = [r["mean"] / 8 for r in earlier] + ([0.0] if number < CLASS_LAG else [])
+        low = min(thresholds) - CLASS_MARGIN
+        high = max(thresholds) + CLASS_MARGIN
+        scaled = mag * cm.CORDIC_GAIN
+        names = ["mean", "collapse_inner"]
+        if qpsk or not np.any((scaled >= low) & (scaled <= high)):
+            names += ["inner", "outer"]
+            classed += 1
+        for name in names:
+            tol = STEP_TOL + n * (COLLAPSE_TOL_SYMBOL if name == "collapse_inner" else STEP_TOL_SYMBOL)
+            miss = abs(row[name] - expect[name] * scale)
+            worst[name] = max(worst[name], miss / tol)
+            checks += 1
+            if miss > tol:
+                misses.append(f"{name} {row[name]}, model {expect[name] * scale:.1f}")
+        for name in ("warm", "collapse", "good"):
+            checks += 1
+            if row[name] != int(expect[name]):
+                misses.append(f"{name} {row[name]}, model {int(expect[name])}")
+        if misses:
+            errors += 1
+            if errors <= 10:
+                report.append(f"update {number} (block closed at cycle {cycle}, {n} symbols): "
+                              + "; ".join(misses))
+        state = dict(inner=row["inner"] / scale, outer=row["outer"] / scale, mean=row["mean"] / scale,
+                     collapse_inner=row["collapse_inner"] / scale, warm=row["warm"],
+                     collapse=bool(row["collapse"]), good=row["good"])
+    starts = [cycle for cycle, _, _ in blocks]
+    spacing = np.diff(starts)
+    report.append(f"{len(updates)} updates, block starts {min(spacing)} to {max(spacing)} cycles apart, "
+                  f"{classed} with unambiguous classes; worst share of the bound: "
+                  + ", ".join(f"{name} {value:.2f}" for name, value in worst.items()))
+    checks += 1
+    if classed < len(updates) // 2:
+        errors += 1
+        report.append(f"classes checked in only {classed} of {len(updates)} updates")
     return errors, checks, report

@@ -185,6 +185,25 @@ module tb_cpe
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Tracker state after each block update
+  // ---------------------------------------------------------------------------
+  // The collapse radius moves last, in the cycle after stage 4. The block count
+  // is read before that edge, because the next block may enter the update then.
+  int update_fd;
+  int update_count;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_tracker.stage_r[4]) begin
+      update_count = int'(u_dut.u_tracker.block_r.inner_n) + int'(u_dut.u_tracker.block_r.outer_n);
+      #1;
+      $fwrite(update_fd, "%0d %0d %0d %0d %0d %0d %0d %0d %0d\n", cycles, update_count,
+              u_dut.u_tracker.radius_in_r, u_dut.u_tracker.radius_out_r,
+              u_dut.u_tracker.radius_mean_r, u_dut.u_tracker.collapse_in_r,
+              u_dut.u_tracker.warmup_r, u_dut.u_tracker.collapse_r, u_dut.u_tracker.recover_r);
+    end
+  end
+
   initial begin
     bank = '0;
     ctrl = '0;
@@ -194,8 +213,9 @@ module tb_cpe
     void'($fscanf(param_fd, "%d", total));
     $fclose(param_fd);
     stim_fd = $fopen({dir, "/stim.txt"}, "r");
-    out_fd  = $fopen({dir, "/out.txt"}, "w");
-    if (stim_fd == 0 || out_fd == 0) $fatal(1, "cannot open files in %s", dir);
+    out_fd = $fopen({dir, "/out.txt"}, "w");
+    update_fd = $fopen({dir, "/updates.txt"}, "w");
+    if (stim_fd == 0 || out_fd == 0 || update_fd == 0) $fatal(1, "cannot open files in %s", dir);
 
     for (int c = 0; c < total; c++) begin
       read_cycle();
@@ -204,8 +224,11 @@ module tb_cpe
       write_cycle();
     end
 
+    // let an update line of the last edge be written first
+    #1;
     $fclose(stim_fd);
     $fclose(out_fd);
+    $fclose(update_fd);
     if (errors == 0 && checks > 0) $display("TEST PASSED: %0d checks", checks);
     else $error("TEST FAILED: %0d errors, %0d checks", errors, checks);
     $finish;
