@@ -244,7 +244,7 @@ TVALID rises only for beats written while frame sync was locked.
 The disc flag is set on the first beat written after any of these:
 
 * reset by i_rst_n, so the first beat after start-up carries it
-* a gap (loss of lock, LOS, i_ctrl.en low, soft reset)
+* a gap (loss of lock, LOS, i_ctrl.en low, soft reset, or invalid beats such as those an ADC gap leaves)
 * a dropped beat
 * a packed beat not written because i_ctrl.en or i_dp_rst_n was low
 

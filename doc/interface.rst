@@ -64,7 +64,7 @@ The table gives the fields of ``o_tuser``, lowest first.
 Field         Bits                    Meaning
 ============  ======================  ==========================================================================
 mask          SLOTS - 1 : 0           valid slots, all ones except in a beat flushed at a gap or a mode change
-disc          SLOTS                   first beat after a gap (drop, LOS, soft reset or re-lock)
+disc          SLOTS                   first beat after a gap (drop, LOS, soft reset, re-lock, or beats left empty by an ADC gap)
 qpsk          SLOTS + 1               the beat was demapped in QPSK mode
 split         SLOTS + 2 +: COUNT_W    with ``o_tlast``, index of the first slot of the next superframe
 ============  ======================  ==========================================================================

@@ -130,9 +130,15 @@ The table lists the figures measured so far, each with the test (run by
 | Acquisition time of every stage against its allowance, from reset and from the end of LOS, at P = 16 and P = 128 | at P = 16 the edge and corner links lock at the first attempt: 98,432 to 157,824 symbols from reset (edge links 100,928 to 140,736, `top_acq_corner_plus` 115,200), 101,376 to 126,656 from LOS (`top_acq_corner_plus` 123,520, `top_acq_corner_minus` 107,520); at P = 128 161,280 from reset in both cases and from LOS on the clean link; per stage in the control datasheet | at most 262,144 in total | `top_clean`, `top_clean_p128`, `top_acq_clean_p128`, `top_acq_dgd_*`, `top_acq_corner_plus`, `top_acq_corner_minus`, `top_edge_*`, `top_ratio_1p5` |
 | Timing lock from the clock-frequency measurement at 12 dB, plus and minus 200 ppm, DGD 11.7 and 35.2 ps at 45 degrees, with 137 ps/nm of residual dispersion at P = 128, and with 10 % idle input cycles | 9,648 to 9,744 symbols at P = 16, 19,712 to 20,096 at P = 128 | 20,480 (stage budget) | `tr_lock_*`, `tr_lock_residual_cd_p128`, `tr_gaps`, `tr_gaps_p128` |
 | FREQ_EST pulsed again during a measurement or jump, ring 8QAM at 20 dB, 40 ppm, FREQ_BLOCKS = 1, assertions on | every pulse ends in one preload and a lock unless the next pulse restarts it first; LOCKED 130 to 165 cycles after the last pulse at P = 128 (16,640 to 21,120 symbols), over the budget for pulses that meet a jump or trim step on its way to the detector (known issue 5); 414 to 452 cycles at P = 16 | 20,480 (stage budget) | `tr_freq_*` |
+| FREQ_EST at every block from TIMING restarts on noise, written 41 times 15 cycles apart, and pairs 50 to 52 cycles apart, at the top | no assertion; after the writes LOCKED 606 cycles after the last at P = 16 and 154 at P = 128; pairs at P = 128 lock 159 to 161 cycles after the second (known issue 5); a TIMING entry on a 40 ppm link after 300 blocks of restarts locks after 607 cycles at P = 16 and 184 at P = 128 (known issue 5) | 1,280 and 160 cycles (stage allowance) | `top_freq_est_*` |
 | Timing output on the links of the top-level cases through the model channel, and after LOS and a soft reset, against the model's timing loop on the same input | samples matched-filtered as the compensator does; edge-minus link: wander 0.061 T/2 (model 0.055); after LOS and reset within 0.15 dB of the model at P = 16 and 0.07 dB at P = 128, at P = 128, with the mu warp of the NCO, the wander after LOS is 0.021 T/2 against 1.25 times the model's 0.018, while after a soft reset it is 0.025 against 1.25 times 0.016, over its bound (known issue 5) | within the unit bounds | `tr_link_edge_minus`, `tr_link_los`, `tr_link_soft_reset`, `tr_link_los_p128`, `tr_link_soft_reset_p128` |
 | Short and long beats back to back through timing recovery, nothing lost or duplicated | 2 pairs of 15- and 17-symbol beats in 4,000 beats at P = 16, parity assertion on | occur and pass | `tr_chain_back_to_back` |
 | P - 1 and P + 1 beats back to back through the whole chain, 0 ppm clean link with the loop phase at the elastic stage's wrap | 182 beats of P - 1 and 181 of P + 1, 38 of them back to back, LOCKED in every read, no bit error in 1,935,360 | occur, decode and frame lock hold | `top_short_long_wrap` |
+| ADC gaps of 1 to 8 and 16 cycles on noise, each length at offsets of -3 to +4 cycles from a block start | no assertion, ADC_GAP raised, 32 block starts in 32 blocks at every stream after the gaps, at P = 16 and P = 128 | legal input | `top_adc_gaps`, `top_adc_gaps_p128` |
+| Ring-tracker updates with block ends 1 to 7 cycles apart, against the model's update of each block | worst 0.48 of the bound at P = 16, 0.41 at P = 128 | within the unit bound | `carrier_tracker_short_blocks`, `carrier_tracker_short_blocks_128` |
+| LOS from one gap block or one zero-power block, windows at -2 to +2 cycles from a block start, BLOCKS = 1 | LOS for the window on the block grid alone, both kinds, at P = 16 and P = 128 | control datasheet, loss of signal | `top_los_grid`, `top_los_grid_p128`, `ctrl_los_grid`, `ctrl_los_grid_p128` |
+| Mode change to QPSK and back under traffic on a ring 8QAM link at 22 dB | every beat flagged QPSK has b2 zero and no beat flagged ring 8QAM holds QPSK symbols; LOCKED 4 cycles after the switch back, no bit error in 278,208; unit cases with every symbol carrying its own beat's mode | every beat demapped in the mode its flag gives | `top_qpsk_traffic`, `back_out_mode_p16`, `back_out_mode_p128` |
+| Acquisition and decode of short superframes, N = 32 and K = 8 at ring ratio 2.45 (three links) and K = 14 at 3.0, 22 dB, SKIP_SCAN | LOCKED after 4,792 to 4,808 cycles at P = 16 and 1,044 to 1,108 at P = 128, no bit error | 16,384 and 2,048 cycles | `top_ratio_2p45_short_*`, `top_ratio_3p0_short` |
 | Equalizer separation at 35.2 ps of DGD with principal states at 45 degrees | outputs 0.99 and 0.98 on their own sources; the coupling check reads them separated after 25 blocks, within the 32 of CMA | separated within the CMA stage | `mimo_adapt_cma_dgd_45` |
 | Frequency estimator, NCO error after pull-in from plus and minus 3 GHz; at P = 128 within the stage | 7.8 MHz worst; within 8.1 MHz from 96 cycles after FIRST at P = 128; residual spread at 9 dB within half of FREQ_TOL | (unit bound 20 MHz) | `carrier_foe_*`, `carrier_foe_stage_128_pos`, `carrier_foe_stage_128_neg` |
 | Phase estimator at its reset settings, ring ratio 1.5 at 9 dB with a 5 MHz residual, cycle slips | none in 188,000 symbols at P = 16 and 1.5 million at P = 128 | no uncorrected slip in 4 million symbols | `carrier_slip_ratio15_9db`, `carrier_slip_ratio15_128` |
@@ -393,7 +399,11 @@ KNOWN tests are from the last `.ci/run`.
    beats at P = 128 for it to arrive. At 20 dB with FREQ_BLOCKS = 1 such
    pulses lock 161 to 165 cycles after the pulse against the 160 of the stage
    (`tr_freq_pair_50_p128`, `tr_freq_pairs_12_51_p128`,
-   `tr_freq_pairs_92_170_p128`, timing datasheet).
+   `tr_freq_pairs_92_170_p128`, timing datasheet, and at the top
+   `top_freq_est_pair_p128`, 161 cycles). The same sweeps without that
+   bound pass (`tr_freq_restart_*`). After 300 blocks of TIMING restarts
+   on noise the entry on a link locks after 184 cycles at P = 128
+   (`top_freq_est_relock_p128`).
 6. P - 1 and P + 1 beats back to back occur at the top on the 0 ppm clean
    link, whose loop phase rests at the elastic stage's wrap
    (`top_short_long_wrap`), and on the 16 dB rotation link without its
@@ -576,3 +586,20 @@ KNOWN tests are from the last `.ci/run`.
     `top_acq_corner_plus` decodes too few symbols after its LOS window). No
     RTL defect was found in the MIMO filter or its adaptation (equalizer
     datasheet, gap table).
+25. ADC gaps on a link: `top_gaps_decode_p128` (KNOWN, the link of `top_clean`
+    with a gap of 1 to 7 cycles every 61 cycles) locks after 1,296 cycles and
+    raises no assertion, but decodes 18 errors in 495,936 bits against a bound
+    of 1 from a model that has no ADC gaps. Every ADC gap leaves empty beats,
+    so the output flushes a beat and sets disc after each one. A block start
+    that falls inside a gap was seen to leave timing recovery with no block
+    start of its own; whether a set-tag change on such a block is affected was
+    not checked.
+26. Found by reading, not by a test: the tap analysis of the monitors writes
+    its DGD two cycles before the residual dispersion and the valid flag, so a
+    block start in those two cycles publishes a DGD of one run with the
+    dispersion of the one before.
+27. At P = 128, ring ratio 1.52 (`top_ratio_1p52_s1_p128` to `_s4_p128`,
+    KNOWN): LOCKED comes after 1,012 to 1,320 cycles while one output still
+    converges, because the DD criterion reads the mean error power of both
+    outputs. The runs decode 3 to 102 errors against a bound of 1, nearly all
+    on one output in the first 250 cycles after LOCKED.
