@@ -695,6 +695,7 @@ update        1       pulse with every load from an update
 offset        4       window offset c in force
 center_limit  1       c is at plus or minus 4
 sing_event    1       pulse, Y taps rebuilt
+uneven        1       in DD the outputs more than 3 dB apart, taken at the last update
 error_power   16      normalized error power, taken at the last update
 ============  ======  ===========================================================
 
@@ -713,16 +714,43 @@ decision error, each polarization gives
    rde_norm = round(2^16 / (4 sqrt(2) c))     dd_norm = round(2^14 / sqrt(c))
    c        = P / 1024^2 = (1 + r^2)^2 / (2 (1 + r^4))
 
-so p / 256 is 65,536 (R^2 - ``|y|^2``)^2 / (2 P^2) or 65,536 ``|d|^2`` / P. The
-beat value is (p_x + p_y) >> 9, saturated to 16 bits, and it is smoothed as
-the mean of the last 16 beat values, truncated to an integer. The first beat
-after a mode change or reinit fills all 16 places, and error_power takes the
-mean at every update pulse. The mean has the lag (7.5 beats) and about the
-noise bandwidth of a first-order average with a gain of 1/8. The running sum
-is kept with one add per cycle, because the difference between the newest and
-the oldest value is formed in the cycle before (assertion a_pow_sum). A
-converged RDE or DD loop therefore reads about 65,536 / SNR. CMA on ring 8QAM keeps a floor from the two rings, about 16,000
-at ratio 2, so CMA is never judged by this value.
+so p / 256 is 65,536 (R^2 - ``|y|^2``)^2 / (2 P^2) or 65,536 ``|d|^2`` / P.
+The beat value of each polarization is p >> 8, saturated to 16 bits, and each
+is smoothed over its last 16 beat values as a window sum s. The first beat
+after a mode change or reinit fills all 16 places. The table gives what
+error_power takes at every update pulse, truncated to an integer.
+
+==========  =====================================================================
+Mode        error_power
+==========  =====================================================================
+CMA, RDE    (s_x + s_y) >> 5, the mean of both polarizations
+DD          max(s_x, s_y) >> 4, the worse polarization
+==========  =====================================================================
+
+In DD, uneven is taken at the same update and is set while max(s_x, s_y) >> 4
+is above twice min(s_x, s_y) >> 4 and above 256. It is 0 in the other modes.
+
+The means have the lag (7.5 beats) and about the noise bandwidth of a
+first-order average with a gain of 1/8. Each running sum is kept with one add
+per cycle, because the difference between the newest and the oldest value is
+formed in the cycle before (assertions a_pow_sum_x and a_pow_sum_y). The
+selection and the flag are registered twice, so an update takes the windows
+of two cycles before. A converged RDE or DD loop therefore reads about 65,536 / SNR. CMA on
+ring 8QAM keeps a floor from the two rings, about 16,000 at ratio 2, so CMA is
+never judged by this value.
+
+DD is judged on each output, because the two outputs need not settle
+together, and a DD_THRESH that passes a settled output at the lowest SNR of
+the range cannot refuse an output that still decides wrong at a high SNR.
+Two settled outputs see the same noise, so uneven marks an output that lags
+the other by more than 3 dB, and the sequencer does not count such an update
+in DD. The floor of 256 (24 dB) keeps two outputs that both decide right from
+being judged by the ratio of their small errors. The noise of windows of 16
+samples alone sets it in about 5 % of the updates of a settled pair (43 of the
+last 800 updates of mimo_adapt_leak_drift). The radius error stays on the mean of both
+outputs for the reason given in section 9.15. The figures of the ring 8QAM
+link that showed this are in the section on lock criteria (control datasheet,
+section 5.2).
 
 While the output check of section 9.15 finds the outputs coupled, error_power
 is taken as 65,535 at every update instead of the mean, so no threshold can
@@ -913,6 +941,15 @@ cma, P = 128   as cma over 800 cycles
 rde, P = 128   as rde at ratio 2, CMA for 256 cycles (32 blocks), over 800 cycles
 dd, P = 128    as dd over 600 cycles with DD latency 90 cycles
 dd chain       as dd with the DD latency of the whole chain, 140 cycles
+dd lagging     as dd with the QPSK levels and, until cycle 3,000, an extra Y error of fixed
+               size on a random diagonal that sets Y at half of DD_THRESH. From cycle 1,500
+               to 3,000 no 8 updates in a row may read at most DD_THRESH, from cycle 4,000
+               such a run must occur, and error_power must lie within 10 % of the model's
+               value on the same errors in 90 % of the updates
+dd near        as dd lagging with X at 0.7 and Y at 1.2 times DD_THRESH, so that their mean
+               is under it and they are within 3 dB of each other
+lag, P = 128   as dd lagging over 1,200 cycles, the extra error until cycle 600, judged from
+               cycle 200 to 600 and from 800
 tag overrun    DD latency 253 cycles, a_row_tag must fire
 leak drift     QPSK at 20 dB, input RMS 181, CMA for 3,000 cycles and then DD at the programmed
                radius 1024 with leak_shift 18, 125,000 cycles (2 million symbols). In windows of

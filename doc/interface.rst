@@ -210,7 +210,7 @@ Offset  Register      Field         Bits     Access  Reset        Sh   Meaning
 0x040   SEQ_ACQ       CMA_BLOCKS    7:0      RW      32           no   blocks of CMA before RDE
 0x040   SEQ_ACQ       PHASE_BLOCKS  15:8     RW      4            no   blocks of stable radii for PHASE
 0x044   SEQ_THRESH    RDE_THRESH    15:0     RW      0x2000       no   highest error power counted in RDE
-0x044   SEQ_THRESH    DD_THRESH     31:16    RW      0x2000       no   highest error power counted in DD
+0x044   SEQ_THRESH    DD_THRESH     31:16    RW      0x2000       no   highest error power of either output counted in DD
 0x048   SEQ_FREQ_TOL  FREQ_TOL      23:0     RW      0x400000     no   mean frequency residual that ends FREQ, NCO units
 0x04C   SCAN_STEP     STEP          15:0     RW      274          no   ps/nm per scan candidate, signed
 0x050   LOS_CFG       POWER_THRESH  15:0     RW      0x0040       no   pre-AGC power below which a block is low
@@ -354,6 +354,7 @@ Offset  Register      Field         Bits     Access  Reset    Meaning
 0x414   TR_DELTA      DELTA         31:0     RO      live     loop frequency, sign extended from 24 bits
 0x418   ADAPT_STATUS  OFFSET        3:0      RO      live     window offset c, signed
 0x418   ADAPT_STATUS  CENTER_LIMIT  4        RO      live
+0x418   ADAPT_STATUS  UNEVEN        5        RO      0        in DD, one output over 3 dB worse than the other, captured on update
 0x418   ADAPT_STATUS  ERROR_POWER   31:16    RO      0        normalized error power, captured on update
 0x41C   FOE_FREQ      FREQ          31:0     RO      live     NCO frequency word
 0x420   CPE_STATUS    RADII_VALID   0        RO      live
@@ -371,23 +372,26 @@ ERROR_POWER measures the error of the current adaptation mode only, relative
 to the mean symbol power P at the fixed ring levels, with 65,536 standing for
 a ratio of 1 (saturated at 65,535). P is (Ri^2 + Ro^2) / 2 with the RDE radii
 Ri and Ro of the equalizer section, so P = 1024^2 in QPSK. Each sample is
-taken from error slot 0 of a beat whose error enters the gradient, as the mean
-of the X and Y polarizations of
+taken from error slot 0 of a beat whose error enters the gradient, for each
+polarization, as
 
 .. code-block:: text
 
    CMA, RDE   (R^2 - |y|^2)^2 / (2 P^2)     R = 1024 (CMA) or the ring radius (RDE)
    DD         |d|^2 / P                     d the decision error from the CPE
 
-so that a converged RDE or DD loop reads about 65,536 / SNR whatever the
-modulation or ring ratio. The field holds the mean of the last 16 samples,
-taken at every update pulse, and the first sample after a mode change or
-REINIT fills the whole window. The field reads 65,535 instead while the
-output coupling check of the equalizer section finds the two outputs
-coupled. That check starts coupled after reset, a mode change or REINIT and
-is decided once per window of 512 samples (512 beats at P = 16, 64 at
-P = 128), so RDE_THRESH and DD_THRESH are met no earlier than one window after
-their mode starts. The arithmetic is given in the equalizer section.
+and each polarization keeps the mean of its last 16 samples. In CMA and RDE
+the field holds the mean of the two polarizations, and in DD the larger of the
+two. UNEVEN is set in DD while the larger is above twice the smaller and
+above 256. A converged RDE or DD loop reads about 65,536 / SNR whatever the
+modulation or ring ratio. The field is taken at every
+update pulse, and the first sample after a mode change or REINIT fills the
+whole window. The field reads 65,535 instead while the output coupling check
+of the equalizer section finds the two outputs coupled. That check starts
+coupled after reset, a mode change or REINIT and is decided once per window
+of 512 samples (512 beats at P = 16, 64 at P = 128), so RDE_THRESH and
+DD_THRESH are met no earlier than one window after their mode starts. The
+arithmetic is given in the equalizer section.
 
 4.5.6 Monitor counters
 ----------------------

@@ -136,11 +136,14 @@ Centering and singularity      centroid test with moves of two taps, DC determin
                                after a move or rebuild load
 Recovery after a rebuild       Y alone by CMA for 32,768 symbols, then RDE until 8 windows
                                of 16 beats read a mean of at most 8,192
-Error power and coupling       mean of 16 beat values of error slot 0, output power
-                               covariance over lags -4 to 4 in windows of 512 samples
+Error power and coupling       mean of 16 beat values of error slot 0 per output, the
+                               mean of both or in DD the worse one, uneven while it is
+                               over twice the other and over 256, output power covariance
+                               over lags -4 to 4 in windows of 512 samples
 Mode sequence                  CMA for CMA_BLOCKS and on while coupled, RDE until
                                RDE_UPDATES updates at most RDE_THRESH, DD after frame lock
-                               until DD_UPDATES updates at most DD_THRESH, then LOCKED
+                               until DD_UPDATES even updates at most DD_THRESH, then
+                               LOCKED
 =============================  ==========================================================
 
 The carrier units and frame sync are not run inside the loop. In FREQ the
@@ -170,9 +173,10 @@ receiver's adaptation.
 ====================  =====  ==================================================================
 Test                  P      Result
 ====================  =====  ==================================================================
-model_eq_corner_p16   16     at 12.48 dB LOCKED after 83,536 symbols, BER 9.12e-3;
-                             BER 1e-2 at 12.35 dB, 0.87 dB from genie detection (11.48 dB),
-                             LOCKED at all eight SNRs of the bisection
+model_eq_corner_p16   16     at 12.48 dB LOCKED after 85,072 symbols, BER 9.34e-3;
+                             BER 1e-2 at 12.38 dB, 0.89 dB from genie detection (11.48 dB),
+                             LOCKED at seven of the eight SNRs of the bisection, all but 9 dB,
+                             where the DD criterion on the worse output is not met
 model_eq_corner_p128  128    at 12.48 dB the CMA stage times out; no LOCKED at any of the
                              eight SNRs of the bisection from 9 to 15 dB
 ====================  =====  ==================================================================

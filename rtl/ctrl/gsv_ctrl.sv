@@ -398,6 +398,7 @@ module gsv_ctrl
       .i_elastic_err (i_tr_status.elastic_err),
       .i_adapt_update(i_adapt_status.update),
       .i_error_power (i_adapt_status.error_power),
+      .i_uneven      (i_adapt_status.uneven),
       .i_foe_update  (i_foe_status.update),
       .i_foe_residual(i_foe_residual),
       .i_radii_valid (i_cpe_status.radii_valid),

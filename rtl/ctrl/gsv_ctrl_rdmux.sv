@@ -164,7 +164,8 @@ module gsv_ctrl_rdmux
             I_ADAPT_STATUS: begin
               rdata = {
                 i_adapt_status.error_power,
-                11'd0,
+                10'd0,
+                i_adapt_status.uneven,
                 i_adapt_status.center_limit,
                 i_adapt_status.offset
               };

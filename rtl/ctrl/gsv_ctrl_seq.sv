@@ -34,6 +34,7 @@ module gsv_ctrl_seq
     input logic                    i_elastic_err,
     input logic                    i_adapt_update,
     input logic        [     15:0] i_error_power,
+    input logic                    i_uneven,
     input logic                    i_foe_update,
     input logic signed [NCO_W-1:0] i_foe_residual,
     input logic                    i_radii_valid,
@@ -94,10 +95,12 @@ module gsv_ctrl_seq
   // Error power runs in RDE and DD
   // ---------------------------------------------------------------------------
   // A run counts successive adaptation updates at or under the threshold of
-  // the mode. The first update after the mode changes is skipped, because the
-  // mode reaches the adaptation a few cycles after the sequencer sets it.
+  // the mode, in DD with the outputs within 3 dB of each other. The first
+  // update after the mode changes is skipped, because the mode reaches the
+  // adaptation a few cycles after the sequencer sets it.
   logic              mode_start;
   logic              update_r;
+  logic              power_low;
   logic              power_low_r;
   logic              skip_r;
   logic       [ 7:0] power_run_r;
@@ -110,6 +113,9 @@ module gsv_ctrl_seq
 
   assign outputs_coupled = (i_error_power == 16'hffff);
 
+  assign power_low = (state_r == SEQ_DD) ? (i_error_power <= i_dd_thresh) && !i_uneven :
+      (i_error_power <= i_rde_thresh);
+
   assign rde_need = (i_rde_updates == '0) ? 8'd1 : i_rde_updates;
   assign dd_need  = (i_dd_updates == '0) ? 8'd1 : i_dd_updates;
 
@@ -119,7 +125,7 @@ module gsv_ctrl_seq
       power_low_r <= 1'b0;
     end else begin
       update_r    <= i_adapt_update;
-      power_low_r <= i_error_power <= ((state_r == SEQ_DD) ? i_dd_thresh : i_rde_thresh);
+      power_low_r <= power_low;
     end
   end
 
@@ -512,6 +518,10 @@ module gsv_ctrl_seq
 
   a_window_restart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) window_end |=> window_blocks_r == '0);
+
+  a_dd_uneven_not_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == SEQ_DD && i_uneven |=> !power_low_r);
 
   a_skip_first_update :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) update_r && skip_r |=> power_run_r == '0);

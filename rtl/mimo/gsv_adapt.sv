@@ -400,9 +400,10 @@ module gsv_adapt
   );
 
   // ---------------------------------------------------------------------------
-  // Error power, slot 0 of both polarizations, normalized to the symbol power
+  // Error power, slot 0 of each polarization, normalized to the symbol power
   // ---------------------------------------------------------------------------
-  logic [15:0] pow_mean;
+  logic [15:0] pow_report;
+  logic        pow_uneven;
 
   gsv_adapt_power u_power (
       .i_clk     (i_clk),
@@ -415,7 +416,8 @@ module gsv_adapt
       .i_diff    (err_diff_r),
       .i_rde_norm(level_r.rde_norm),
       .i_dd_norm (level_r.dd_norm),
-      .o_mean    (pow_mean)
+      .o_power   (pow_report),
+      .o_uneven  (pow_uneven)
   );
 
   // ---------------------------------------------------------------------------
@@ -521,16 +523,23 @@ module gsv_adapt
   // Coupled outputs, and a Y output recovering from a rebuild, report full scale, so that no
   // power threshold passes a mixed pair whose radii have settled.
   logic [15:0] error_power_r;
+  logic        uneven_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) error_power_r <= '0;
-    else if (update) error_power_r <= (xcorr_high || recovering) ? 16'hffff : pow_mean;
+    if (!i_rst_n) begin
+      error_power_r <= '0;
+      uneven_r      <= 1'b0;
+    end else if (update) begin
+      error_power_r <= (xcorr_high || recovering) ? 16'hffff : pow_report;
+      uneven_r      <= pow_uneven;
+    end
   end
 
   assign o_status.update       = update;
   assign o_status.offset       = o_offset;
   assign o_status.center_limit = (o_offset == OFFSET_W'(S)) || (o_offset == -OFFSET_W'(S));
   assign o_status.sing_event   = sing_event;
+  assign o_status.uneven       = uneven_r;
   assign o_status.error_power  = error_power_r;
 
   // ---------------------------------------------------------------------------

@@ -57,6 +57,7 @@ package gsv_mimo_pkg;
     logic signed [OFFSET_W-1:0] offset;        // window offset c
     logic                       center_limit;  // c at its limit
     logic                       sing_event;    // pulse
+    logic                       uneven;        // DD outputs over 3 dB apart at the last update
     logic [15:0]                error_power;   // normalized error power at the last update
   } adapt_status_t;
 

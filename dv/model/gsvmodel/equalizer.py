@@ -31,6 +31,7 @@ RECOVER_WINDOW = 16
 RECOVER_WINDOWS = 8
 RECOVER_LIMIT = 131072
 POWER_BEATS = 16
+EVEN_FLOOR = 256
 COUPLING_SAMPLES = 512
 COUPLING_LAGS = 4
 COUPLING_LIMIT = 1.0 / 16
@@ -223,11 +224,26 @@ class AdaptiveEqualizer:
         return np.where(outer, axis, diagonal)
 
     def power_value(self, mode, diff=None, dd=None):
+        """Error power of each polarization, 65,536 for the symbol power."""
         if mode == MODE_DD:
-            value = np.mean(np.abs(dd) ** 2) / self.power
+            value = np.abs(dd) ** 2 / self.power
         else:
-            value = np.mean(diff ** 2) / (2 * self.power ** 2)
-        return min(65535.0, 65536.0 * value)
+            value = diff ** 2 / (2 * self.power ** 2)
+        return np.minimum(65535.0, 65536.0 * value)
+
+    @staticmethod
+    def reported_power(mode, powers):
+        """ERROR_POWER and the uneven flag from the window of each polarization.
+
+        ERROR_POWER is the mean of both in CMA and RDE and the worse one in DD.
+        In DD the outputs are uneven while the worse is above twice the better
+        and above EVEN_FLOOR.
+        """
+        means = np.mean(np.array(powers), axis=0)
+        if mode != MODE_DD:
+            return int(np.mean(means)), False
+        worse, better = int(np.max(means)), int(np.min(means))
+        return worse, worse > 2 * better and worse > EVEN_FLOOR
 
     # -------------------------------------------------------------------------
     # Run
@@ -279,6 +295,7 @@ class AdaptiveEqualizer:
         update_since_mode = 0
         powers = deque(maxlen=POWER_BEATS)
         error_power = 65535
+        uneven = False
         run_count = 0
         coupled = True
         cpl = None
@@ -563,15 +580,17 @@ class AdaptiveEqualizer:
                             gear -= 1
                             gear_count = 0
                     blocked = coupled or ymode is not None or not powers
-                    error_power = 65535 if blocked else int(np.mean(powers))
+                    error_power, uneven = (65535, False) if blocked else self.reported_power(mode, powers)
                     trace.updates.append((t + UPDATE_CYCLES, error_power, MODE_NAMES[mode]))
                     update_since_mode += 1
                     if stage in (CMA, DD) and not self.blind:
                         limit = s.rde_thresh if mode == MODE_RDE else s.dd_thresh
                         counts = (mode == MODE_RDE and stage == CMA) or (mode == MODE_DD and stage == DD)
+                        need = max(1, s.rde_updates if stage == CMA else s.dd_updates)
                         if counts and update_since_mode > 1:
-                            run_count = run_count + 1 if error_power <= limit else 0
-                            if run_count >= max(1, s.rde_updates if stage == CMA else s.dd_updates):
+                            counted = error_power <= limit and not (stage == DD and uneven)
+                            run_count = run_count + 1 if counted else 0
+                            if run_count >= need:
                                 run_count = 0
                                 if stage == CMA:
                                     set_stage(t + UPDATE_CYCLES, FREQ)

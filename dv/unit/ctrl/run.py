@@ -17,7 +17,7 @@ FILELISTS = [ROOT / "rtl/common/common.f", HERE / "tb.f"]
 
 TESTS = ("regs", "windows", "commit", "commit_b2b", "commit_reset", "commit_soft_edge",
          "commit_seq", "commit_empty", "commit_random", "irq",
-         "resets", "seq", "seq_timeout", "los", "commit_ramp", "commit_ramp_break")
+         "resets", "seq", "seq_timeout", "seq_dd", "los", "commit_ramp", "commit_ramp_break")
 
 
 def main():

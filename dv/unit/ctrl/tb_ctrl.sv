@@ -916,6 +916,7 @@ module tb_ctrl
     tr_status.delta = -24'sd5;
     adapt_status.offset = -4'sd3;
     adapt_status.center_limit = 1'b1;
+    adapt_status.uneven = 1'b1;
     adapt_status.error_power = 16'hBEEF;
     foe_status.freq = 32'hCAFE_F00D;
     cpe_status.radii_valid = 1'b1;
@@ -929,7 +930,7 @@ module tb_ctrl
     apb_read_check(18'h404, 32'h2468_1357);
     apb_read_check(18'h410, 32'h0000_9A01);
     apb_read_check(18'h414, 32'hFFFF_FFFB);
-    apb_read_check(18'h418, 32'hBEEF_001D);
+    apb_read_check(18'h418, 32'hBEEF_003D);
     apb_read_check(18'h41C, 32'hCAFE_F00D);
     apb_read_check(18'h420, 32'h0ABC_0001);
     apb_read_check(18'h424, 32'h0456_0123);
@@ -1676,9 +1677,10 @@ module tb_ctrl
     check(out_ctrl.en == out, {what, ": out en"});
   endtask
 
-  task automatic adapt_update(input logic [15:0] power);
+  task automatic adapt_update(input logic [15:0] power, input bit uneven = 1'b0);
     @(posedge clk);
     adapt_status.error_power <= power;
+    adapt_status.uneven <= uneven;
     adapt_status.update <= 1'b1;
     @(posedge clk);
     adapt_status.update <= 1'b0;
@@ -1848,6 +1850,36 @@ module tb_ctrl
     wait_cycles(2);
     expect_state(S_TIMING, "skip scan");
     check(freq_est_pulses == earlier + 1, "FREQ_EST with skip scan");
+  endtask
+
+  // DD criterion: DD_UPDATES updates in a row at or under DD_THRESH with the outputs even
+  task automatic test_seq_dd();
+    apb_write(SEQ_TIMEOUT0, 32'h0);
+    apb_write(SEQ_TIMEOUT1, 32'h0);
+    apb_write(LOS_CFG, 32'h0);
+    apb_write(SEQ_CRIT, 32'h0000_0400);
+    apb_write(SEQ_THRESH, 32'h0800_2000);
+    apb_write(IRQ_ENABLE, 32'h0);
+    fs_status.locked = 1'b1;
+    apb_write(SEQ_CTRL, 32'h0000_0079);
+    wait_state(S_DD, 20, "forced DD");
+    adapt_update(16'h0100);
+
+    // one output more than 3 dB behind the other
+    repeat (6) adapt_update(16'h0200, 1'b1);
+    expect_state(S_DD, "six updates under DD_THRESH with the outputs uneven");
+    adapt_update(16'h0200, 1'b0);
+    adapt_update(16'h0200, 1'b0);
+    adapt_update(16'h0200, 1'b1);
+    adapt_update(16'h0200, 1'b0);
+    expect_state(S_DD, "run broken by uneven outputs");
+    adapt_update(16'h0800, 1'b0);
+    adapt_update(16'h0900, 1'b0);
+    expect_state(S_DD, "run broken by an update over DD_THRESH");
+    repeat (3) adapt_update(16'h0800, 1'b0);
+    expect_state(S_DD, "three even updates at DD_THRESH");
+    adapt_update(16'h0800, 1'b0);
+    expect_state(S_LOCKED, "four even updates at or under DD_THRESH");
   endtask
 
   task automatic test_seq_timeout();
@@ -2314,6 +2346,7 @@ module tb_ctrl
       "resets":            test_resets();
       "seq":               test_seq();
       "seq_timeout":       test_seq_timeout();
+      "seq_dd":            test_seq_dd();
       "los":               test_los();
       "commit_ramp":       test_commit_ramp();
       "commit_ramp_break": test_commit_ramp_break();

@@ -10,9 +10,11 @@ from pathlib import Path
 import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
-from gsvmodel import mimo  # noqa: E402
+from gsvmodel import equalizer, mimo  # noqa: E402
 
 WINDOW = 4000
+# cycles from a DD error at the adaptation input to the update that can report it
+POWER_LAGS = range(4, 25)
 
 
 def dispersion(z):
@@ -45,6 +47,103 @@ def symbol_snr(out, ref):
     sent = ref[lag:lag + out.size]
     gain = np.vdot(sent, out) / np.vdot(sent, sent)
     return 10 * np.log10(np.mean(np.abs(gain * sent) ** 2) / np.mean(np.abs(out - gain * sent) ** 2))
+
+
+def longest_run(flags):
+    run = longest = 0
+    for flag in flags:
+        run = run + 1 if flag else 0
+        longest = max(longest, run)
+    return longest
+
+
+def judge_dd_criterion(log, updates, meta, args):
+    """The DD criterion while extra errors keep an output unsettled, then with both settled.
+
+    The expected ERROR_POWER and uneven flag of every update are the model's,
+    taken from the last POWER_BEATS errors of slot 0 that reached the
+    adaptation a number of cycles before it. That delay is the one, within
+    POWER_LAGS, that matches the reported values best, since the pipeline
+    ahead of the update is not part of the rule. Updates held at full scale
+    for coupling or a recovery are left out. An update counts toward the
+    criterion when its error power is at most the threshold and the outputs
+    are not uneven, and the criterion is a run of --run such updates.
+    """
+    errors = []
+    thresh, until = args.dd_criterion, args.error_until
+    _, _, power = mimo.ring_levels(meta.get("ratio", 2.0), meta["fmt"] == "qpsk")
+    samples = np.array([[int(v) for v in line[1:]] for line in log if line[0] == "dd"])
+    if samples.size == 0:
+        return ["no DD errors logged"]
+    cycles = samples[:, 0]
+    error = np.stack([samples[:, 1] + 1j * samples[:, 2], samples[:, 3] + 1j * samples[:, 4]], axis=1)
+    values = np.minimum(65535.0, 65536.0 * np.abs(error) ** 2 / power)
+    phases = {"unsettled": (args.judge_from, until), "settled": (until + args.settle, None)}
+
+    def expected(lag):
+        judged = {}
+        for name, (first, last) in phases.items():
+            rows = []
+            for line in updates:
+                cycle = int(line[1])
+                if cycle < first or (last is not None and cycle >= last) or int(line[6]):
+                    continue
+                seen = np.searchsorted(cycles, cycle - lag, side="right")
+                if seen < equalizer.POWER_BEATS:
+                    continue
+                window = values[seen - equalizer.POWER_BEATS:seen]
+                worse, uneven = equalizer.AdaptiveEqualizer.reported_power(equalizer.MODE_DD, window)
+                rows.append({"cycle": cycle, "rtl": int(line[2]), "rtl_uneven": bool(int(line[7])),
+                             "model": worse, "uneven": uneven, "mean": int(np.mean(window))})
+            judged[name] = rows
+        return judged
+
+    def spread(judged):
+        gaps = [abs(row["rtl"] - row["model"]) / max(row["model"], 1) for rows in judged.values() for row in rows]
+        return np.percentile(gaps, 90) if gaps else np.inf
+
+    def counted(rows, rtl):
+        if rtl:
+            return [row["rtl"] <= thresh and not row["rtl_uneven"] for row in rows]
+        return [row["model"] <= thresh and not row["uneven"] for row in rows]
+
+    lag = min(POWER_LAGS, key=lambda k: spread(expected(k)))
+    judged = expected(lag)
+    print(f"model windows end {lag} cycles ahead of each update")
+    for name, rows in judged.items():
+        if not rows:
+            errors.append(f"{name}: no updates to judge")
+            continue
+        rtl, model, mean = (np.array([row[k] for row in rows]) for k in ("rtl", "model", "mean"))
+        gap = np.abs(rtl - model) / np.maximum(model, 1)
+        flags = np.mean([row["rtl_uneven"] == row["uneven"] for row in rows])
+        print(f"{name}: {len(rows)} updates from cycle {rows[0]['cycle']}, model worse output "
+              f"{np.median(model):.0f} and mean {np.median(mean):.0f} (medians), ERROR_POWER "
+              f"{np.median(rtl):.0f}, within {np.percentile(gap, 90):.3f} of the model in 90 % of updates, "
+              f"uneven flag as the model's in {100 * flags:.1f} %, longest counted runs: "
+              f"RTL {longest_run(counted(rows, True))}, model {longest_run(counted(rows, False))}")
+        if np.percentile(gap, 90) > args.power_tolerance:
+            errors.append(f"{name}: ERROR_POWER differs from the model's worse output by more than "
+                          f"{args.power_tolerance} in over 10 % of updates")
+        if flags < 0.9:
+            errors.append(f"{name}: the uneven flag differs from the model's in over 10 % of updates")
+    rows = judged["unsettled"]
+    if rows:
+        split = sum(1 for row in rows if row["mean"] <= thresh and not (row["model"] <= thresh and not row["uneven"]))
+        if split < 2 * args.run:
+            errors.append(f"only {split} updates that the mean of both outputs passes and the model does not, "
+                          f"the stimulus does not tell the rules apart")
+        if longest_run(counted(rows, False)) >= args.run:
+            errors.append("the model meets the DD criterion with an output unsettled, the stimulus is too weak")
+        if longest_run(counted(rows, True)) >= args.run:
+            errors.append(f"DD criterion met with an output unsettled: {args.run} updates in a row counted")
+    rows = judged["settled"]
+    if rows:
+        if longest_run(counted(rows, False)) < args.run:
+            errors.append("the model does not meet the DD criterion with both outputs settled")
+        if longest_run(counted(rows, True)) < args.run:
+            errors.append("DD criterion not met with both outputs settled")
+    return errors
 
 
 def load(path):
@@ -93,6 +192,13 @@ def main():
                         help="a rebuild sends Y to blind recovery while X keeps its mode")
     parser.add_argument("--recovery-updates", type=int, default=1,
                         help="updates that the CMA part of the recovery lasts at least")
+    parser.add_argument("--dd-criterion", type=int, default=None, metavar="THRESH",
+                        help="DD criterion at THRESH: not met while the extra errors last, met once the outputs settle")
+    parser.add_argument("--judge-from", type=int, default=0, help="first cycle judged with the extra errors")
+    parser.add_argument("--error-until", type=int, default=0, help="cycle where the extra errors end")
+    parser.add_argument("--settle", type=int, default=0, help="cycles that the outputs take to settle after it")
+    parser.add_argument("--power-tolerance", type=float, default=0.1,
+                        help="relative error power difference to the model allowed in 10 %% of updates")
     args = parser.parse_args()
 
     folder = Path(args.dir)
@@ -271,6 +377,9 @@ def main():
                           f"in blocks of 1,024")
                     if x_disp > args.max_dispersion:
                         errors.append(f"output 0 dispersion {x_disp:.3f} during the recovery")
+
+    if args.dd_criterion is not None:
+        errors += judge_dd_criterion(log, updates, meta, args)
 
     sing = sum(int(line[4]) for line in updates)
     print(f"singularity events {sing}")

@@ -18,7 +18,7 @@ sys.path.insert(0, str(ROOT / "dv"))
 sys.path.insert(0, str(ROOT / "dv" / "model"))
 
 import sim  # noqa: E402
-from gsvmodel import channel  # noqa: E402
+from gsvmodel import channel, mimo  # noqa: E402
 
 
 def channel_options(words):
@@ -107,6 +107,22 @@ CASES = {
         ["--cycles", "6000", "--angle", "20", "--dgd", "0.4"],
         ["mode=3", "acc=8", "dd_lat=100", "dd_radius=600", "center=1", "sing=1"],
         ["--max-dispersion", "0.06", "--no-sing", "--first-update-after", "100"],
+    ),
+    # Y at half of DD_THRESH while X has settled
+    "dd_lagging": (
+        ["--cycles", "6000", "--angle", "20", "--dgd", "0.4"],
+        ["mode=3", "qpsk=1", "acc=8", "dd_lat=100", "dd_radius=600", "center=1", "sing=1", "y_error=DD*0.5",
+         "error_until=3000"],
+        ["--max-dispersion", "0.06", "--no-sing", "--dd-criterion", "thresh=DD", "--judge-from", "1500",
+         "--error-until", "3000", "--settle", "1000"],
+    ),
+    # X at 0.7 and Y at 1.2 times DD_THRESH, the mean under it
+    "dd_near": (
+        ["--cycles", "6000", "--angle", "20", "--dgd", "0.4"],
+        ["mode=3", "qpsk=1", "acc=8", "dd_lat=100", "dd_radius=600", "center=1", "sing=1", "x_error=DD*0.7",
+         "y_error=DD*1.2", "error_until=3000"],
+        ["--max-dispersion", "0.06", "--no-sing", "--dd-criterion", "thresh=DD", "--judge-from", "1500",
+         "--error-until", "3000", "--settle", "1000"],
     ),
     "dd_chain": (
         ["--cycles", "6000", "--angle", "20", "--dgd", "0.4"],
@@ -230,6 +246,14 @@ def reset_steps():
             f"gear={(value >> 12) & 0x3}", f"gear_updates={(value >> 16) & 0xFF}"]
 
 
+def extra_error(arg):
+    """NAME=DD*F: the size of the extra error that adds F times the DD_THRESH reset in QPSK."""
+    name, factor = arg.split("=DD*")
+    thresh = register_reset("SEQ_THRESH") >> 16
+    _, _, power = mimo.ring_levels(1.0, qpsk=True)
+    return f"{name}={int(round(np.sqrt(float(factor) * thresh * power / 65536)))}"
+
+
 def reset_cma_cycles(p):
     """Cycles of CMA that the sequencer gives from reset, one block being 1,024 symbols."""
     return (register_reset("SEQ_ACQ") & 0xFF) * 1024 // p
@@ -255,11 +279,13 @@ def main():
     plusargs = args.plusarg + plusargs
     plusargs = [f"rde_at={reset_cma_cycles(args.p)}" if arg == "rde_at=reset" else arg
                 for arg in plusargs]
+    plusargs = [extra_error(arg) if "=DD*" in arg else arg for arg in plusargs]
     if "steps=reset" in plusargs:
         plusargs = [arg for arg in plusargs if arg != "steps=reset"] + reset_steps()
     checks = checks + [word for option in args.check for word in option.split()]
     checks = [str(register_reset("SEQ_THRESH") & 0xFFFF) if word == "thresh=RDE" else word
               for word in checks]
+    checks = [str(register_reset("SEQ_THRESH") >> 16) if word == "thresh=DD" else word for word in checks]
     checks = [str(reset_cma_cycles(args.p)) if word == "rde_at" else word for word in checks]
     out = sim.build_dir(f"mimo/adapt_{args.case}_p{args.p}_s{args.seed}{args.tag}")
     write_stimulus(channel_options(link), args.p, args.seed, out)

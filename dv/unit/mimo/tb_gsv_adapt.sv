@@ -129,6 +129,9 @@ module tb_gsv_adapt
 
   int                                train_lag = -1;
   int                                swap_until = -1;
+  int                                x_error = 0;
+  int                                y_error = 0;
+  int                                error_until = -1;
   int                                out_index = 0;
   logic [          1:0]              tx_q              [       2] [MAX_SYMBOLS];
 
@@ -156,6 +159,16 @@ module tb_gsv_adapt
     sym_t e;
     e.re = d.re - z.re;
     e.im = d.im - z.im;
+    return e;
+  endfunction
+
+  // A term of fixed size on a random diagonal, added to the error, stands for an
+  // output that still decides far from its points.
+  function automatic sym_t unsettled(input sym_t e, input int size);
+    int side;
+    side = (size * 181) / 256;
+    e.re = e.re + SYM_W'($urandom_range(1) ? side : -side);
+    e.im = e.im + SYM_W'($urandom_range(1) ? side : -side);
     return e;
   endfunction
 
@@ -187,6 +200,13 @@ module tb_gsv_adapt
               // Y is trained on the decisions of X, so both outputs lock to one source.
               dd_line_x[dd_wr][j] <= difference(decide(out_x[j*STRIDE+k]), out_x[j*STRIDE+k]);
               dd_line_y[dd_wr][j] <= difference(decide(out_x[j*STRIDE+k]), out_y[j*STRIDE+k]);
+            end else if (cycles < error_until) begin
+              dd_line_x[dd_wr][j] <= unsettled(
+                  difference(decide(out_x[j*STRIDE+k]), out_x[j*STRIDE+k]), x_error
+              );
+              dd_line_y[dd_wr][j] <= unsettled(
+                  difference(decide(out_y[j*STRIDE+k]), out_y[j*STRIDE+k]), y_error
+              );
             end else begin
               dd_line_x[dd_wr][j] <= difference(decide(out_x[j*STRIDE+k]), out_x[j*STRIDE+k]);
               dd_line_y[dd_wr][j] <= difference(decide(out_y[j*STRIDE+k]), out_y[j*STRIDE+k]);
@@ -253,12 +273,14 @@ module tb_gsv_adapt
   // ---------------------------------------------------------------------------
   // Output dump and status log
   // ---------------------------------------------------------------------------
-  int out_fd;
-  int log_fd;
-  int taps_fd;
-  int updates = 0;
-  int sing_events = 0;
-  int out_symbols = 0;
+  int   out_fd;
+  int   log_fd;
+  int   taps_fd;
+  int   updates = 0;
+  int   sing_events = 0;
+  // error_power of the update before, held at full scale for coupling or recovery
+  logic held_r = 1'b1;
+  int   out_symbols = 0;
 
   always @(posedge clk) begin
     if (rst_n && out_sb.valid) begin
@@ -268,9 +290,14 @@ module tb_gsv_adapt
       end
       out_symbols <= out_symbols + int'(out_count);
     end
+    if (rst_n && dd_valid[0] && ctrl.mode == ADAPT_DD) begin
+      $fwrite(log_fd, "dd %0d %0d %0d %0d %0d\n", cycles, int'(dd_err_x[0].re),
+              int'(dd_err_x[0].im), int'(dd_err_y[0].re), int'(dd_err_y[0].im));
+    end
     if (rst_n && status.update) begin
-      $fwrite(log_fd, "update %0d %0d %0d %0d %0d\n", cycles, status.error_power,
-              int'(status.offset), status.sing_event, status.center_limit);
+      $fwrite(log_fd, "update %0d %0d %0d %0d %0d %0d %0d\n", cycles, status.error_power,
+              int'(status.offset), status.sing_event, status.center_limit, held_r, status.uneven);
+      held_r  <= u_adapt.xcorr_high || u_adapt.recovering;
       updates <= updates + 1;
     end
     if (rst_n && tap_load) begin
@@ -363,6 +390,9 @@ module tb_gsv_adapt
     if ($value$plusargs("dd_lat=%d", value)) dd_lat = value;
     if ($value$plusargs("dd_radius=%d", value)) dd_radius = value;
     if ($value$plusargs("swap_until=%d", value)) swap_until = value;
+    if ($value$plusargs("x_error=%d", value)) x_error = value;
+    if ($value$plusargs("y_error=%d", value)) y_error = value;
+    if ($value$plusargs("error_until=%d", value)) error_until = value;
     void'($value$plusargs("hold_from=%d", hold_from));
     void'($value$plusargs("hold_to=%d", hold_to));
     if ($value$plusargs("train_lag=%d", value)) begin
