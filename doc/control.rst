@@ -64,7 +64,7 @@ CMA      in the RDE part, RDE_UPDATES adaptation updates in a row with error_pow
 FREQ     a residual window whose n estimates (n at least 1) have magnitudes summing to at most n x FREQ_TOL
 PHASE    radii_valid high and collapse low at PHASE_BLOCKS successive block starts
 FRAME    frame sync reports locked
-DD       DD_UPDATES adaptation updates in a row with error_power at most DD_THRESH
+DD       DD_UPDATES adaptation updates in a row with error_power at most DD_THRESH and UNEVEN clear
 LOCKED   none, the state is kept while frame sync stays locked
 =======  ============================================================================================
 
@@ -78,6 +78,45 @@ the count of updates again. The first update after the mode changes (to RDE
 inside CMA, to DD on entry to DD) is not counted, because the mode reaches
 the adaptation a few cycles after the sequencer sets it and that update can
 hold errors of the previous mode.
+
+In DD, error_power is that of the worse output, and UNEVEN is set while the
+worse output reads more than twice the other and more than 256 (equalizer
+datasheet, section 9.14). An update with UNEVEN set starts the count again.
+
+LOCKED is entered from DD alone, so it guarantees what the DD criterion and
+frame lock guarantee. In each of the DD_UPDATES updates before LOCKED both
+outputs decided with an error power of at most DD_THRESH, and the worse output
+was within 3 dB of the other or under 256. Frame sync was locked on entry, and
+the output port delivers from LOCKED on. At the reset DD_THRESH this means an
+SNR of at least 9 dB at the decisions of each output, with neither output more
+than 3 dB behind the other. LOCKED does not bound the BER. DD_THRESH must
+pass a settled output at 9 dB QPSK, the lowest SNR of the range, so on a link
+of higher SNR both outputs can still be converging together when LOCKED is
+reached. The error power also lags the filter output by the DD loop (169
+beats at P = 128). A lower DD_THRESH demands a higher SNR at the decisions
+before LOCKED.
+
+The DD criterion compared the mean of both outputs before. On a ring 8QAM
+link at ratio 97/64 and 22 dB at P = 128 (N = 64, K = 32, random input
+polarization, up to 300 MHz and 30 ppm, the dispersion programmed and
+SKIP_SCAN set once the link settings were committed) one output often entered
+DD well behind the other, and its error power fell from about 8,000 to the
+400 to 800 of a settled output over 240 to 460 cycles. The table gives six
+such links with both criteria. The bit errors are counted from the first
+superframe after LOCKED over 42 superframes.
+
+=============================  ==========================  ==========================
+Criterion                      LOCKED, cycles from reset   Bit errors in 508,032 bits
+=============================  ==========================  ==========================
+Mean of both outputs           1,012 to 1,324              0, 20, 36, 202 and 278
+Worse output, UNEVEN clear     1,060 to 1,484              0 in four, 2 in one
+=============================  ==========================  ==========================
+
+The errors under the mean criterion fell on one output in three links and
+mostly on one (33 against 3) in the fourth. The 2 errors under the present
+criterion came where both outputs were still converging together. One link
+of the six counted a slip repaired before LOCKED under either criterion, and
+its bit errors are not counted in the table.
 
 The frequency criterion uses the residual of each estimate, taken before the
 loop gain (the NCO change the estimate calls for at gain 1). FREQ is divided
@@ -98,7 +137,7 @@ The table gives the reset values of the criteria and their basis.
 Field           Reset       Basis
 ==============  ==========  ==========================================================================
 RDE_THRESH      0x2000      an error 9 dB under the symbol power, above a converged RDE at 12 dB (3,500 to 5,000)
-DD_THRESH       0x2000      as RDE_THRESH, since a converged DD reads about 65,536 / SNR
+DD_THRESH       0x2000      as RDE_THRESH, the worse output of a settled DD reads about 65,536 / SNR
 RDE_UPDATES     8           eight adaptation updates, so neither a carried-over nor a single low update ends CMA
 DD_UPDATES      8           as RDE_UPDATES
 FREQ_TOL        0x400000    Rs / 1024 (41.7 MHz), half the slowest phase ramp the phase estimator tracks
@@ -121,6 +160,13 @@ with the former centre-spike start of the equalizer. With the
 low-pass start the first attempt on that link still times out in FREQ, and
 the second attempt reaches LOCKED after 179,264 symbols per polarization.
 
+DD_THRESH has no margin for the worse output at 9 dB QPSK either. Its
+ERROR_POWER in DD has a median of 8,246 in top_qpsk_switch, so DD ends only
+once 8 updates in a row happen to read at most 8,192. That took 1,856 cycles
+at P = 16, against 784 with the mean of both outputs, of a DD timeout of
+5,120 cycles. A higher DD_THRESH would shorten this, but it would also let two
+outputs that still converge together at a high SNR reach LOCKED earlier.
+
 The table lists the values seen in the top-level cases at P = 16 (seed 1),
 on the normalised error power. Each row names the test.
 
@@ -130,7 +176,8 @@ Quantity                     Value                   Test
 ERROR_POWER in CMA           10,000 to 23,000        top_clean
 ERROR_POWER, first RDE       17,738, then 5,761      top_clean, the updates after the change from CMA
 ERROR_POWER, converged RDE   600 to 3,000            top_clean, in FREQ to FRAME
-ERROR_POWER, converged DD    640 to 1,420            top_clean, in DD and LOCKED
+ERROR_POWER, converged DD    439 to 1,334            top_clean, in DD and LOCKED, the worse output
+ERROR_POWER, DD at 9 dB      3,879 to 13,797         top_qpsk_switch, in LOCKED, the worse output (median 8,357)
 ERROR_POWER, RDE             2,300 to 7,800          top_acq_dgd_35p2, whose carrier did not lock
 Residual after pull-in       up to 91 MHz            top_clean, single estimates
 Residual, no carrier lock    plus and minus 5.2 GHz  top_acq_dgd_35p2
@@ -154,17 +201,18 @@ gives the stage times of the links that lock.
 =========================  ======  ==========================================================
 Test                       P       Result
 =========================  ======  ==========================================================
-top_acq_corner_plus        16      LOCKED after 115,200 symbols from reset and 123,520 from
-                                   the end of LOS, BER 1.38e-2 against a bound of 1.23e-2
+top_acq_corner_plus        16      LOCKED after 115,840 symbols from reset and 124,416 from
+                                   the end of LOS, BER 1.38e-2 against a bound of 1.24e-2
 top_acq_corner_minus       16      LOCKED after 139,136 symbols from reset and 107,520 from
                                    the end of LOS, BER 1.34e-2 against a bound of 1.18e-2,
                                    1.42e-2 with the count allowance of 19,344 bits (passes)
 top_edge_plus              16      LOCKED after 100,992 symbols, BER 1.42e-2 against 1.19e-2
-top_edge_minus             16      LOCKED after 140,736 symbols after three rebuilds in CMA,
-                                   BER 2.41e-2 against 1.20e-2
-top_edge_mixed_a           16      LOCKED after 101,440 symbols, BER 1.36e-2 against 1.16e-2
-top_edge_mixed_b           16      LOCKED after 100,928 symbols, BER 1.34e-2 against 1.17e-2
-top_ratio_3p0              16      CMA timed out twice with the outputs coupled
+top_edge_minus             16      LOCKED after 151,744 symbols after three rebuilds in CMA,
+                                   BER 1.93e-2 against 1.20e-2
+top_edge_mixed_a           16      LOCKED after 103,872 symbols, BER 1.36e-2 against 1.16e-2
+top_edge_mixed_b           16      LOCKED after 101,568 symbols, BER 1.34e-2 against 1.17e-2
+top_ratio_3p0              16      LOCKED after 165,568 symbols, 466 bit errors against 531.1
+                                   allowed (passes)
 top_acq_corner_plus_p128   128     CMA timed out, the second attempt was in TIMING at the
                                    end of the budget
 top_acq_corner_minus_p128  128     TIMING took 236 cycles, CMA timed out with the outputs
@@ -179,9 +227,10 @@ bound, against 391,680 bits and 4 % in top_acq_corner_plus. The sign of
 the offsets makes no difference, since top_edge_mixed_a and _b miss their
 bounds by as much as top_edge_plus. The edge links that lock without a
 rebuild miss their bounds in the receiver's algorithms, not in the RTL
-(verification datasheet, section 15.2.2). On top_edge_minus the sequencer
-reaches LOCKED with the Y output still converging, because ERROR_POWER is
-the mean of both outputs, which met DD_THRESH with Y 3 to 4 dB below X.
+(verification datasheet, section 15.2.2). On top_edge_minus the mean of both
+outputs met DD_THRESH with Y 3 to 4 dB below X, and LOCKED came after 140,736
+symbols with a BER of 2.41e-2. With the present DD criterion DD lasts 2,448
+cycles instead of 1,760, and the BER is 1.93e-2.
 
 In top_acq_corner_plus_p128 the MIMO output is the first to depart from
 the model on the same input. The model equalizer on the timing output of
@@ -372,14 +421,9 @@ automatic acquisition (seed 1, reset values, BER checks as listed after the
 tables). The scan row covers the scan and the dispersion commit, which share
 the SCAN state, and every row includes the handover into the next stage.
 The first row is the time from reset, or from the end of the ADC gap that
-caused LOS, to SCAN entry. The columns of top_edge_plus and
-top_acq_corner_plus were measured with four error slots per beat at P = 16.
-Apart from these and top_acq_clean_p128, the runs were made with the former
-FREQ timeout of 24 blocks, which none of them came near, since their FREQ
-stages ended within 4 blocks. The P = 128 columns were measured after the
-handover to TIMING was made to wait for the timing detector window from
-P = 64 up (section 5.5), which lengthens the SCAN state by 20 cycles at
-P = 128. The first table gives P = 16 from reset.
+caused LOS, to SCAN entry. Every column was measured on the present design,
+with the DD criterion of section 5.2. The first table gives P = 16 from
+reset.
 
 ==========================  =========  =========  =============  =============  ================  ================  ===================
 Stage                       Allowance  top_clean  top_edge_plus  top_ratio_1p5  top_acq_dgd_11p7  top_acq_dgd_35p2  top_acq_corner_plus
@@ -387,12 +431,12 @@ Stage                       Allowance  top_clean  top_edge_plus  top_ratio_1p5  
 Reset to SCAN                          24         24             24             24                24                24
 Scan and dispersion commit  1,728      1,744      1,744          1,744          1,744             1,744             1,744
 Timing                      1,280      608        608            608            608               608               608
-CMA then RDE                4,096      2,648      2,644          2,648          2,676             5,748             2,644
-Frequency and phase         768        488        492            488            460               460               492
-Frame lock                  2,056      196        200            36             200               164               1,088
-DD                          2,560      604        600            604            600               1,116             600
-Total, cycles               12,608     6,312      6,312          6,152          6,312             9,864             7,200
-Total, symbols              201,728    100,992    100,992        98,432         100,992           157,824           115,200
+CMA then RDE                4,096      2,644      2,644          2,644          2,644             3,688             2,644
+Frequency and phase         768        492        492            492            492               472               492
+Frame lock                  2,056      196        200            36             200               232               1,088
+DD                          2,560      604        600            1,076          600               640               640
+Total, cycles               12,608     6,312      6,312          6,624          6,312             7,408             7,240
+Total, symbols              201,728    100,992    100,992        105,984        100,992           118,528           115,840
 ==========================  =========  =========  =============  =============  ================  ================  ===================
 
 The next table gives P = 16 from the end of LOS, in the second part of the
@@ -401,20 +445,19 @@ same acquisition tests.
 ==========================  =========  ================  ================  ===================
 Stage                       Allowance  top_acq_dgd_11p7  top_acq_dgd_35p2  top_acq_corner_plus
 ==========================  =========  ================  ================  ===================
-End of LOS to SCAN                     28                44                48
+End of LOS to SCAN                     28                56                48
 Scan and dispersion commit  1,728      1,684             1,688             1,688
 Timing                      1,280      612               608               800
-CMA then RDE                4,096      4,276             2,648             2,644
-Frequency and phase         768        456               488               492
-Frame lock                  2,056      260               256               1,448
-DD                          2,560      600               604               600
-Total, cycles               12,608     7,916             6,336             7,720
-Total, symbols              201,728    126,656           101,376           123,520
+CMA then RDE                4,096      2,640             2,644             2,644
+Frequency and phase         768        492               492               492
+Frame lock                  2,056      144               244               1,448
+DD                          2,560      600               636               656
+Total, cycles               12,608     6,200             6,368             7,776
+Total, symbols              201,728    99,200            101,888           124,416
 ==========================  =========  ================  ================  ===================
 
-The last table gives P = 128, with top_acq_clean_p128 from reset and from
-the end of LOS, all three measured after the start values of the coefficient
-generator were split (section 7.5.2).
+The next table gives P = 128, with top_acq_clean_p128 from reset and from
+the end of LOS.
 
 ==========================  =========  ==============  ==================  ==================
 Stage                       Allowance  top_clean_p128  top_acq_clean_p128  top_acq_clean_p128
@@ -426,13 +469,13 @@ Timing                      160        160             160                 156
 CMA then RDE                512        408             408                 412
 Frequency and phase         96         60              60                  60
 Frame lock                  257        24              24                  16
-DD                          320        156             156                 156
-Total, cycles               1,849      1,260           1,260               1,260
-Total, symbols              236,672    161,280         161,280             161,280
+DD                          320        156             156                 204
+Total, cycles               1,849      1,260           1,260               1,308
+Total, symbols              236,672    161,280         161,280             167,424
 ==========================  =========  ==============  ==================  ==================
 
-The next table gives the other edge links at P = 16 from reset, with four
-error slots per beat, and top_acq_corner_minus also from the end of LOS.
+The last table gives the other edge links at P = 16 from reset, and
+top_acq_corner_minus also from the end of LOS.
 
 ==========================  =========  ==============  ================  ================  ====================  ====================
 Stage                       Allowance  top_edge_minus  top_edge_mixed_a  top_edge_mixed_b  top_acq_corner_minus  top_acq_corner_minus
@@ -444,26 +487,21 @@ Timing                      1,280      864             608               608    
 CMA then RDE                4,096      3,692           2,644             2,644             5,228                 2,644
 Frequency and phase         768        468             492               492               468                   492
 Frame lock                  2,056      244             196               192               24                    36
-DD                          2,560      1,760           632               604               600                   1,112
-Total, cycles               12,608     8,796           6,340             6,308             8,696                 6,720
-Total, symbols              201,728    140,736         101,440           100,928           139,136               107,520
+DD                          2,560      2,448           784               644               600                   1,112
+Total, cycles               12,608     9,484           6,492             6,348             8,696                 6,720
+Total, symbols              201,728    151,744         103,872           101,568           139,136               107,520
 ==========================  =========  ==============  ================  ================  ====================  ====================
 
 Every total is within the budget of 2^18 symbols. The longest at P = 16 is
-top_acq_dgd_35p2 from reset with 157,824 symbols. top_acq_corner_plus, which
-took 242,240 symbols before the error slots became one in 4 symbols, now
-passes FREQ 236 cycles after entry at its first attempt. CMA overruns its
-allowance in top_acq_dgd_35p2 and top_acq_corner_minus from reset (by 1,652
-and 1,132 cycles), in top_acq_dgd_11p7 after LOS (by 180 cycles) and in
-top_acq_clean_p128 from reset (by 56 cycles), where the equalizer took longer
-to leave CMA. The edge links decode at 1.34e-2 to
-1.42e-2 against bounds of 1.16e-2 to 1.23e-2, and top_edge_minus at 2.41e-2
-(section 5.2). top_ratio_1p5 decoded at 4.9e-4 against a bound of 2.2e-4,
-and top_acq_dgd_11p7 and _35p2 at 1.05e-3 and 2.97e-3 against about 1.5e-4,
-before the error-slot change. The stage error against the model placed the
-first loss in the MIMO unit in each of these three. In top_acq_dgd_35p2
-most errors fell in the two superframes after the first LOCKED, while the
-X output of the equalizer was still converging.
+top_edge_minus from reset with 151,744 symbols, and at P = 128
+top_acq_clean_p128 from the end of LOS with 167,424. CMA overruns its
+allowance in top_acq_corner_minus from reset (by 1,132 cycles), where the
+equalizer took longer to leave CMA. DD stays within its allowance in every
+column, but it now lasts up to 2,448 cycles (top_edge_minus) against 1,760
+with the mean of both outputs, and 1,076 in top_ratio_1p5 against 604,
+because LOCKED waits for the worse output. The edge links decode at 1.34e-2
+to 1.42e-2 against bounds of 1.16e-2 to 1.24e-2, and top_edge_minus at
+1.93e-2 (section 5.2).
 
 The scan and commit exceed their allowance by 16 cycles at P = 16 and 36 at
 P = 128. The table gives the parts at P = 16 from a trace of the sequencer,

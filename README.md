@@ -45,8 +45,8 @@ control, from one 333.3 MHz clock.
   held in 30-bit accumulators with a programmable leakage, latency-compensated
   error alignment, tap centering, singularity rebuild after which the rebuilt
   output alone adapts blind again, a check of the two output powers for
-  coupling that holds CMA until the outputs are separated, and a normalised
-  error power for the sequencer.
+  coupling that holds CMA until the outputs are separated, and the error
+  power of each output for the sequencer.
 - Frequency estimator: ring-partitioned fourth-power differential estimate
   over a lag of 1, 4 or 8 symbols chosen from the last residual, loop gain
   geared down from 1 after the first update and restarted when the lag
@@ -110,23 +110,23 @@ The table lists the figures measured so far, each with the test (run by
 | Figure | Measured | Requirement | Measured by |
 |---|---|---|---|
 | Automatic acquisition from reset, clean link (ring 8QAM, ratio 2.0, 20 dB), symbols per polarization to LOCKED | 100,992 at P = 16, 161,280 at P = 128 | at most 262,144 | `top_clean`, `top_clean_p128` |
-| Acquisition at P = 128 from reset and from the end of LOS, clean link | 161,280 symbols in both | at most 262,144 | `top_acq_clean_p128` |
-| Automatic acquisition and decode with a polarization rotation of 0.5 rad/us, 10,000 ps/nm, 10 ps, 500 MHz, 300 kHz, 50 ppm, 16 dB | LOCKED after 100,992 symbols, BER 4.0e-4 (model 5.2e-3) | within the model bound | `top_rotation` |
+| Acquisition at P = 128 from reset and from the end of LOS, clean link | 161,280 symbols from reset, 167,424 from the end of LOS | at most 262,144 | `top_acq_clean_p128` |
+| Automatic acquisition and decode with a polarization rotation of 0.5 rad/us, 10,000 ps/nm, 10 ps, 500 MHz, 300 kHz, 50 ppm, 16 dB | LOCKED after 100,992 symbols, BER 1.2e-4 (model 9.7e-3) | within the model bound | `top_rotation` |
 | Polarization rotation that the receiver's adaptation in double precision tracks within 0.5 dB on that link at 16 dB | 0.5 rad/us at P = 16 (0.15 dB), not 1 rad/us (0.57 dB), so `top_rotation` runs at the tracked rate; no lock at P = 128 | stated in the equalizer datasheet, a top-level case at that rate | `model_rotation_p16`, `model_rotation_p128`, `top_rotation` |
 | Decode after automatic acquisition, clean link | no bit error in 483,840 bits at P = 16, 1 in 508,032 at P = 128 (model: none, known issue 10) | within the model bound | `top_clean`, `top_clean_p128` |
 | Decode of QPSK at 12 dB after automatic acquisition | BER 1.8e-4, 58 errors (model 8.8e-5, bound 1.25e-4 with an allowance of 60.5 errors) | within the model bound | `top_qpsk` |
-| Switch to QPSK at 9 dB, then acquisition and decode | LOCKED 103,680 symbols after the switch, BER 3.71e-3 (model 3.09e-3, bound 3.92e-3 with its count allowance), no slip | within the model bound, no slip | `top_qpsk_switch` |
+| Switch to QPSK at 9 dB, then acquisition and decode | LOCKED 122,816 symbols after the switch, BER 2.92e-3 (model 2.89e-3, bound 4.01e-3 with its count allowance), no slip | within the model bound, no slip | `top_qpsk_switch` |
 | QPSK link while the receiver is still in ring 8QAM, 16 dB: ring threshold collapse, then the switch | collapse flagged with its interrupt and cover point; LOCKED 101,440 symbols after the switch, no bit error in 241,920 | collapse path reached, decode within the model bound | `top_qpsk_collapse_16db` |
 | Reset, LOS, soft reset and backpressure under traffic, then acquisition and decode | within the bound: `top_backpressure` 1.18e-4 (bound 1.14e-4 with its count allowance), `top_fifo_full` 5.5e-5, `top_los_tready_low` 9.6e-5, `top_soft_reset_tready` 6.9e-5, `top_soft_reset_mid` 9 errors of 19.6 allowed, `top_reset_mid_traffic_long` 70 of 81.9 over 40 superframes; `top_reset_mid_traffic` locks again after 100,400 symbols but misses its bound over its 4 superframes (known issue 3) | decode within the model bound | `top_backpressure`, `top_fifo_full`, `top_los_tready_low`, `top_soft_reset_tready`, `top_soft_reset_mid`, `top_reset_mid_traffic`, `top_reset_mid_traffic_long` |
 | RTL BER at the impairment corner against the model at BER 1e-2 | LOCKED after 115,520 symbols; 0.08 dB above the receiver's own chain in double precision at P = 16 (1e-2 at 12.35 dB) and 0.18 dB at the plus corner; 0.51 dB above the model's block equalizer (1e-2 at 11.92 dB; RTL 1.35e-2 at 11.92 dB and 8.92e-3 at 12.62 dB, so 1e-2 at 12.43 dB) and 0.55 dB at the plus corner (known issue 1); every gap read between measured points | within 0.25 dB | `make ber`, `make ber-plus` |
-| Model against genie-phase AWGN detection at BER 1e-2 (60,000 ps/nm, 40 ps, 3 GHz, 300 kHz, 200 ppm) | 0.51 dB with the model's block equalizer (model at 12.00 dB); 0.89 dB with the receiver's own adaptation in double precision at P = 16, LOCKED after 83,536 symbols; no lock at P = 128 (known issue 22) | within 1.0 dB | `model_ber_bisection`, `model_eq_corner_p16`, `model_eq_corner_p128` |
+| Model against genie-phase AWGN detection at BER 1e-2 (60,000 ps/nm, 40 ps, 3 GHz, 300 kHz, 200 ppm) | 0.51 dB with the model's block equalizer (model at 12.00 dB); 0.89 dB with the receiver's own adaptation in double precision at P = 16, LOCKED after 85,072 symbols; no lock at P = 128 (known issue 22) | within 1.0 dB | `model_ber_bisection`, `model_eq_corner_p16`, `model_eq_corner_p128` |
 | MIMO output against the receiver's adaptation in double precision on the RTL's own timing output, the model following the RTL's mode changes | within 0.1 dB on 48 of 65 runs (63 top-level cases at P = 16, the clean link and the plus-edge corner at P = 128), among them `top_clean` 0.00 and 0.00 dB at P = 16 and 0.02 and 0.08 dB at P = 128 (0.24 and 0.08 dB after the split start values of the coefficient generator moved acquisition by 8 cycles, on a run of `top_clean_p128` outside `make eqgap`); largest gap 1.15 dB (`top_edge_minus` Y); per case in the equalizer datasheet (known issue 24) | within 0.1 dB | `make eqgap` |
 | Dispersion filter SQNR against a double-precision overlap-save, matched filter included, plus and minus 60,000 ps/nm with plus and minus 3 GHz | 51.4 to 51.5 dB, worst block 50.9 dB | at least 35 dB | `cdc_sqnr_pos_up`, `cdc_sqnr_pos_down`, `cdc_sqnr_neg_up`, `cdc_sqnr_neg_down` |
 | Same, P = 128, and commits under traffic | worst block 47.1 dB | at least 35 dB | `cdc_sqnr_p128`, `cdc_commit`, `cdc_commit_p128` |
 | Coefficient generation of a full bank, matched-filter gain included | 91 cycles at P = 16, 49 at P = 128 | within 8 blocks | `cdc_gen_p16`, `cdc_gen_p128` |
 | Scan and dispersion commit, cycles from SCAN to TIMING | 1,744 at P = 16, 428 at P = 128 | 1,728 and 384 (stage allowance) | `top_clean`, `top_clean_p128` |
 | Frequency and phase stages, cycles | 488 at P = 16, 64 at P = 128 | 768 and 96 (stage allowance) | `top_clean`, `top_clean_p128` |
-| Acquisition time of every stage against its allowance, from reset and from the end of LOS, at P = 16 and P = 128 | at P = 16 the edge and corner links lock at the first attempt: 98,432 to 157,824 symbols from reset (edge links 100,928 to 140,736, `top_acq_corner_plus` 115,200), 101,376 to 126,656 from LOS (`top_acq_corner_plus` 123,520, `top_acq_corner_minus` 107,520); at P = 128 161,280 from reset in both cases and from LOS on the clean link; per stage in the control datasheet | at most 262,144 in total | `top_clean`, `top_clean_p128`, `top_acq_clean_p128`, `top_acq_dgd_*`, `top_acq_corner_plus`, `top_acq_corner_minus`, `top_edge_*`, `top_ratio_1p5` |
+| Acquisition time of every stage against its allowance, from reset and from the end of LOS, at P = 16 and P = 128 | at P = 16 the edge and corner links lock at the first attempt: 100,992 to 151,744 symbols from reset (edge links 100,992 to 151,744, `top_acq_corner_plus` 115,840), 99,200 to 124,416 from LOS (`top_acq_corner_plus` 124,416, `top_acq_corner_minus` 107,520); at P = 128 161,280 from reset in both cases and 167,424 from LOS on the clean link; per stage in the control datasheet | at most 262,144 in total | `top_clean`, `top_clean_p128`, `top_acq_clean_p128`, `top_acq_dgd_*`, `top_acq_corner_plus`, `top_acq_corner_minus`, `top_edge_*`, `top_ratio_1p5` |
 | Timing lock from the clock-frequency measurement at 12 dB, plus and minus 200 ppm, DGD 11.7 and 35.2 ps at 45 degrees, with 137 ps/nm of residual dispersion at P = 128, and with 10 % idle input cycles | 9,648 to 9,744 symbols at P = 16, 19,712 to 20,096 at P = 128 | 20,480 (stage budget) | `tr_lock_*`, `tr_lock_residual_cd_p128`, `tr_gaps`, `tr_gaps_p128` |
 | Timing output on the links of the top-level cases through the model channel, and after LOS and a soft reset, against the model's timing loop on the same input | samples matched-filtered as the compensator does; edge-minus link: wander 0.061 T/2 (model 0.055); after LOS and reset within 0.15 dB of the model at P = 16 and 0.07 dB at P = 128, at P = 128, with the mu warp of the NCO, the wander after LOS is 0.021 T/2 against 1.25 times the model's 0.018, while after a soft reset it is 0.025 against 1.25 times 0.016, over its bound (known issue 5) | within the unit bounds | `tr_link_edge_minus`, `tr_link_los`, `tr_link_soft_reset`, `tr_link_los_p128`, `tr_link_soft_reset_p128` |
 | Short and long beats back to back through timing recovery, nothing lost or duplicated | 2 pairs of 15- and 17-symbol beats in 4,000 beats at P = 16, parity assertion on | occur and pass | `tr_chain_back_to_back` |
@@ -148,7 +148,7 @@ The table lists the figures measured so far, each with the test (run by
 | Output port: order, no loss or duplication | no failure to depth 21 cycles, P = 2; the elastic-stage properties also run as assertions under random traffic at P = 16 and P = 2 | (sign-off) | `formal_out_stream_p2`, `formal_elastic_sim_p16`, `formal_elastic_sim_p2` |
 | Line and branch coverage in Verilator, unit tests with `top_registers` and `top_clean` | lines and branches: front end 100 and 98.4 %, compensator 99.6 and 97.2, timing recovery 98.5 and 97.8, MIMO and adaptation 99.0 and 95.5, carrier 100 and 98.2, frame sync 99.2 and 95.1, demapper and output 100 and 98.8, monitors 97.5 and 98.6, control 100 and 98.8, common cells 100 and 100; 26 of 26 cover points | 90 % | `make coverage` (in CI) |
 | Mutants | 31 rows in CI: 28 caught by their tests, M08 and M18 waived with reasons, M25 proved equivalent (known issue 7) | every one caught, proved equivalent or among at most two waived | `make mutants`, table in `dv/mutants/mutants.tsv` |
-| Every interrupt source with its enable, write-one-to-clear and o_irq, at the top | passes; LOCKED at the first attempt after 139,264 symbols | specified behaviour | `top_interrupts` |
+| Every interrupt source with its enable, write-one-to-clear and o_irq, at the top | passes; LOCKED at the first attempt after 99,200 symbols | specified behaviour | `top_interrupts` |
 | Netlist from synthesis in place of a module's RTL in `top_clean`, started from X | control, timing loop, output port, frame-sync search, adaptation recovery, compensator framer and deframer, elastic stage, ring tracker, snapshot, front-end AGC, coefficient generator, frequency estimator and scan: every control output known after reset, LOCKED after 100,992 symbols, no bit error in 483,840; demapper and adaptation update not run to the end (known issue 9) | passes | `make gate GATE_UNIT=name` |
 | Layout at P = 8, ASAP7, 3.0 ns, unit by unit | 106 units and stage modules: every net routed, no router DRC violation, no negative setup or hold slack at either corner, routed netlist proved equal to the RTL (table below); the rest are listed in known issue 9 | no violation, no negative slack | `make pnr` |
 | Synthesis, P = 128, ASAP7 slow corner, 3.0 ns, by unit | see below | no negative slack | `make synth` |
@@ -168,8 +168,9 @@ a registered carry (+5 ps, 1,670,771 cells; +56 ps with whole 36-bit start
 values, and before the recurrence was split it missed by 26 ps in that
 36-bit add) and its split prefix sum of 512 lanes (+1,404 ps),
 the adaptation with its tap
-accumulators and recovery (+2 ps) and its update stage (+7 ps), control with
-the dispersion ramp (+12.8 ps), timing recovery with its interpolator and detector split into modules and the mu warp in the NCO (every run +2 ps or more, the row below), frame sync with its bounded reads (+63 ps) and the MIMO filter split into its parts (+3 ps or more). The
+accumulators and recovery (+2 ps), its update stage (+7 ps) and its error
+power per output (+12 ps), control with the dispersion ramp (+12.8 ps) and
+the DD criterion on UNEVEN (+25 ps), timing recovery with its interpolator and detector split into modules and the mu warp in the NCO (every run +2 ps or more, the row below), frame sync with its bounded reads (+63 ps) and the MIMO filter split into its parts (+3 ps or more). The
 adaptation's gradient is synthesized by tap group, and at P = 128 its runs
 total 1,583,917 cells and meet the clock (+7 ps). The table keeps the sums of the earlier full pass,
 except for timing recovery, whose row gives the runs after the split.
@@ -316,11 +317,11 @@ KNOWN tests are from the last `.ci/run`.
 
 1. Decode at the edges of the range. At P = 16 every edge and corner link
    locks at the first attempt from reset and after LOS, with no retry or
-   slip: `top_edge_plus`, `_mixed_a` and `_mixed_b` after 100,928 to 101,440
-   symbols, `top_edge_minus` after 140,736 and `top_acq_corner_plus` after
-   115,200 (123,520 from LOS). They decode at 1.34e-2 to 1.42e-2 against
-   bounds of 1.16e-2 to 1.23e-2 from the model's block equalizer, and
-   `top_edge_minus` at 2.41e-2, so these five stay KNOWN;
+   slip: `top_edge_plus`, `_mixed_a` and `_mixed_b` after 100,992 to 103,872
+   symbols, `top_edge_minus` after 151,744 and `top_acq_corner_plus` after
+   115,840 (124,416 from LOS). They decode at 1.34e-2 to 1.42e-2 against
+   bounds of 1.16e-2 to 1.24e-2 from the model's block equalizer, and
+   `top_edge_minus` at 1.93e-2, so these five stay KNOWN;
    `top_acq_corner_minus` decodes alike and passes on the count allowance of
    its 19,344 bits. The MIMO output is within 0.02 dB of the receiver's
    adaptation in double precision on the same timing output, and the
@@ -332,8 +333,9 @@ KNOWN tests are from the last `.ci/run`.
    RTL is 0.08 and 0.18 dB from the receiver's own chain in double precision,
    whose 1e-2 point is 0.43 and 0.37 dB above the block equalizer's and 0.89
    dB from genie-phase detection. On `top_edge_minus` late Y rebuilds in CMA
-   leave Y 3 to 4 dB below X at LOCKED, which passes because ERROR_POWER is
-   the mean of both outputs. At P = 128, `top_acq_corner_plus_p128`,
+   leave Y behind X. The DD criterion now waits for Y (DD lasts 2,448 cycles
+   instead of 1,760), and the BER falls from 2.41e-2 to 1.93e-2. At P = 128,
+   `top_acq_corner_plus_p128`,
    `top_acq_corner_minus_p128` and `top_edge_plus_p128` do not lock within
    the budget. Timing now locks within 3 ppm of the clock on all three: the
    earlier 50 ppm came from the handover to TIMING, which raised FREQ_EST
@@ -344,7 +346,7 @@ KNOWN tests are from the last `.ci/run`.
    adaptation in double precision is as far below as the RTL (known issue
    22).
 2. Ring ratios. `top_ratio_3p0` (466 errors, 531 allowed) and `top_ratio_1p5`
-   (95 errors, 110 allowed) pass since the model chain estimates the carrier
+   (94 errors, 110 allowed) pass since the model chain estimates the carrier
    phase as the phase estimator does (ring-aware second stage, reset window
    and weights). A second stage deciding at the nearest point would gain about
    0.08 dB at ratio 1.5 (carrier datasheet). False alarms of the output
@@ -435,7 +437,9 @@ KNOWN tests are from the last `.ci/run`.
    library lacks the A-to-Y
    arcs of XOR2x2 and XNOR2x2. The timing-recovery unit grew by 6.7 % in
    synthesis when its interpolator and detector were split, and the cause was
-   not examined.
+   not examined. The error power stage (`adapt_power`) now keeps a window
+   per output and has not been laid out again since, so its row in the layout
+   table is from the former single window.
 10. At P = 128 the MIMO output on the clean link is 0.9 to 1.4 dB below the
     model's block equalizer on the same timing output (`top_clean_stage_p128`,
     KNOWN; 0.32 dB at P = 16), so `top_clean_p128` passes with little margin.
@@ -512,6 +516,11 @@ KNOWN tests are from the last `.ci/run`.
     loss of the link rather than of frame sync.
 20. At 9 dB QPSK a settled equalizer reads about 8,250 against RDE_THRESH
     8,192, so the RDE criterion has no margin at the bottom of the SNR range.
+    The DD criterion, which judges the worse output, has none either. In
+    `top_qpsk_switch` the worse output reads a median of 8,246 in DD, and DD
+    lasts 1,856 cycles (784 with the mean of both outputs) of its timeout of
+    5,120. A higher DD_THRESH would also let two outputs that converge
+    together reach LOCKED earlier at a high SNR (item 25).
 21. Equalizer singularity under fast rotation is not reached on a link that
     both the model and the RTL decode. `top_singularity_burst` (KNOWN) spins
     the `top_rotation` link at 1,000 rad/us over 16,000 symbols after LOCKED.
@@ -530,7 +539,7 @@ KNOWN tests are from the last `.ci/run`.
     RTL's error slots, steps, modes, criteria, loop delays, centering,
     singularity and rebuild rules. With one error slot in 4 symbols at
     P = 16 it meets the 1.0 dB gate and the acquisition bound
-    (`model_eq_corner_p16`: 0.89 dB, LOCKED after 83,536 symbols), and
+    (`model_eq_corner_p16`: 0.89 dB, LOCKED after 85,072 symbols), and
     `make ber` reports the RTL against it. At P = 128, which keeps one slot in
     16 symbols, it reaches LOCKED at no SNR (`model_eq_corner_p128`, KNOWN),
     a miss carried after two rounds of attempts: the CMA loop of 32 cycles is
@@ -564,3 +573,13 @@ KNOWN tests are from the last `.ci/run`.
     `top_acq_corner_plus` decodes too few symbols after its LOS window). No
     RTL defect was found in the MIMO filter or its adaptation (equalizer
     datasheet, gap table).
+25. LOCKED does not bound the BER (control datasheet, section 5.2). DD ends
+    when the worse output is at most DD_THRESH and within 3 dB of the other,
+    so an output that lags the other no longer passes, but two outputs that
+    still converge together do. On ring 8QAM at ratio 97/64 and 22 dB at
+    P = 128 with random polarization, one link of six decoded 2 bit errors in
+    508,032 after LOCKED that way, and another counted a slip repaired before
+    LOCKED with either DD criterion. DD convergence at P = 128 was not made
+    faster: GEAR 2 at every mode entry left CMA unable to finish on both links
+    tried, and a gear of 1 or 2 in DD alone either did not shorten DD or made
+    it diverge.
