@@ -7,7 +7,6 @@ set clock_period     3000.0
 set input_delay_max   600.0
 set input_delay_min    50.0
 set output_delay_max  600.0
-set output_delay_min    0.0
 set launch_latency_min  80.0
 set launch_latency_max 171.0
 
@@ -35,4 +34,10 @@ set data_inputs [delete_from_list [all_inputs] [get_ports i_clk]]
 set_input_delay  -max $input_delay_max  -clock i_clk_launch $data_inputs
 set_input_delay  -min $input_delay_min  -clock i_clk_launch $data_inputs
 set_output_delay -max $output_delay_max -clock i_clk [all_outputs]
+
+# Every input is taken to hold until the earliest launch latency plus the
+# minimum input delay after the edge, so every output is required to hold as
+# long. The units are laid out apart, and this is the only check of hold on
+# the driving side of the buses between them.
+set output_delay_min [expr {-($launch_latency_min + $input_delay_min)}]
 set_output_delay -min $output_delay_min -clock i_clk [all_outputs]
