@@ -5,7 +5,8 @@
 """Run tools/synth.tcl once per line of the unit list and check its reports.
 
 Every line of every report must be understood; a missing report, a missing
-section or a line that no rule reads fails the run of that unit.
+section or a line that no rule reads fails the run of that unit. So does a
+run whose estimate misses the clock or whose period is not that of the SDC.
 """
 
 import argparse
@@ -222,8 +223,39 @@ def parse_log(log):
         raise ReportError("unparsed result note: " +
                           next(line for line in text.splitlines() if "[FLOW-040]" in line)[:200])
     verdict = verdicts[-1]
-    spare = float(verdict.group(6)) * (1 if verdict.group(5) == "met with" else -1)
-    return {"estimate_slack": spare, "period": float(verdict.group(4))}
+    met = verdict.group(5) == "met with"
+    spare = float(verdict.group(6)) * (1 if met else -1)
+    return {"estimate_slack": spare, "estimate_met": met, "period": float(verdict.group(4))}
+
+
+def clock_period(sdc):
+    """Period of the create_clock line on i_clk, with a variable read from its set line."""
+    if not sdc.exists():
+        sys.exit(f"missing SDC {sdc}")
+    text = sdc.read_text()
+    clocks = re.findall(r"^\s*create_clock\b(.*\[get_ports \{?i_clk\}?\].*)$", text, re.M)
+    if len(clocks) != 1:
+        sys.exit(f"{sdc}: expected one create_clock on i_clk, found {len(clocks)}")
+    period = re.search(rf"-period\s+(\$\w+|{NUM})\b", clocks[0])
+    if not period:
+        sys.exit(f"{sdc}: the clock of i_clk has no period that can be read")
+    value = period.group(1)
+    if value.startswith("$"):
+        values = re.findall(rf"^\s*set\s+{re.escape(value[1:])}\s+({NUM})\s*$", text, re.M)
+        if len(values) != 1:
+            sys.exit(f"{sdc}: {value} is not set once to a number")
+        value = values[0]
+    return float(value)
+
+
+def timing_misses(row, period):
+    """A run fails where the estimate misses the clock or times another period."""
+    misses = []
+    if not row["estimate_met"] or row["estimate_slack"] < 0:
+        misses.append(f"estimate slack {row['estimate_slack']:.0f} ps")
+    if row["period"] != period:
+        misses.append(f"period {row['period']:.0f} ps against {period:.0f} ps in the SDC")
+    return misses
 
 
 # -----------------------------------------------------------------------------
@@ -295,6 +327,7 @@ def read_reports(row, unit, folder, log, args):
         row["estimate_paths"] = parse_estimate(folder)
         row["cell_kinds"] = parse_cells(folder)
         row.update(parse_log(log))
+        row["misses"] = timing_misses(row, args.period)
     except ReportError as error:
         row["error"] = str(error)
     big = [name for name, bits in row.get("memories", []) if bits > 4096]
@@ -337,8 +370,11 @@ def roll_up(rows):
     units = {}
     for row in rows:
         unit = units.setdefault(row["group"], {"cells": 0, "area": 0.0, "macros": {}, "est": None,
-                                                "unrep": None, "runs": 0, "failed": [], "shared": False})
+                                                "unrep": None, "runs": 0, "failed": [], "missed": [],
+                                                "shared": False})
         unit["runs"] += 1
+        if row.get("misses"):
+            unit["missed"].append(row["name"])
         if "error" in row or any("error" in r for r in rows if r["top"] in row.get("boxes", {})):
             if "error" in row:
                 unit["failed"].append(row["name"])
@@ -364,6 +400,8 @@ def write_summary(rows, path):
     for name, unit in units.items():
         macros = int(sum(unit["macros"].values()))
         note = "incomplete, failed: " + ", ".join(unit["failed"]) if unit["failed"] else ""
+        if unit["missed"]:
+            note = (note + "; " if note else "") + "clock missed: " + ", ".join(unit["missed"])
         if unit["shared"]:
             note = (note + "; " if note else "") + "variant runs share their instances"
         est = f"{unit['est']:8.0f}" if unit["est"] is not None else f"{'-':>8}"
@@ -381,11 +419,13 @@ def write_summary(rows, path):
         out.append(f"{row['name']:<22} {row['top']:<22} {mult.get(row['name'], 1):>6.0f} {int(row['cells']):>10} "
                    f"{int(row['registers']):>9} {float(row['area']):>11.1f} {macros:>6} "
                    f"{row['estimate_slack']:>8.0f} {float(row['worst_unrepaired']):>9.0f} "
-                   f"{float(row['cpu']):>7.0f} {int(row['memory']):>8}")
+                   f"{float(row['cpu']):>7.0f} {int(row['memory']):>8}"
+                   + (f"  FAILED: {', '.join(row['misses'])}" if row["misses"] else ""))
     out.append("")
     out.append("est ps: slack by the layout estimate; unrep ps: worst slack of the mapped netlist with")
     out.append("ideal clocks and unbuffered wires, before any repair; cpu s and peak MB: the run's own")
-    out.append("figures of processor time and memory.")
+    out.append("figures of processor time and memory. A run fails where its estimate slack is")
+    out.append("negative or its period is not that of the SDC.")
     for row in rows:
         if "error" in row:
             continue
@@ -422,6 +462,7 @@ def main():
     missing = [lib for lib in args.libs if not Path(lib).exists()]
     if missing:
         sys.exit("missing library: " + " ".join(missing))
+    args.period = clock_period(args.sdc)
 
     patterns = args.only.split(",")
     units = [u for u in read_units(args.units)
@@ -432,8 +473,11 @@ def main():
         rows = list(pool.map(lambda unit: run_unit(unit, args), units))
     name = "summary.txt" if args.only == "*" else "summary_part.txt"
     print("\n".join(write_summary(rows, args.out / name)))
-    failed = [row["name"] for row in rows if "error" in row]
-    print(f"{len(rows) - len(failed)} passed, {len(failed)} failed")
+    errors = [row["name"] for row in rows if "error" in row]
+    missed = [row["name"] for row in rows if row.get("misses") and "error" not in row]
+    failed = len(errors) + len(missed)
+    print(f"{len(rows) - failed} passed, {failed} failed ({len(errors)} with errors, "
+          f"{len(missed)} off the SDC's clock of {args.period:.0f} ps)")
     sys.exit(1 if failed else 0)
 
 
