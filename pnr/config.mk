@@ -65,12 +65,28 @@ export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 2
 export PLACE_DENSITY     ?= 0.55
 
-# The deframer writes 1,280 bits into 20 register files, whose write pins have
-# a hold time of 50 ps at the fast corner. Hold is repaired with 10 ps in hand
-# there, because the routed wires took up to 4.4 ps more than the estimate that
-# the repair works from.
-ifeq ($(PNR_UNIT),cdc_deframer)
+# Hold is repaired with time in hand on the units below. The deframer writes
+# 1,280 bits into 20 register files, whose write pins have a hold time of 50 ps
+# at the fast corner, and its routed wires took up to 4.4 ps more than the
+# estimate that the repair works from. The other units missed the hold of
+# their output ports after routing, by up to 7.0 ps, because the extracted
+# clock tree reaches their output registers earlier at the fast corner than
+# the estimate after global routing (12.5 ps earlier in the inverse SDF stage
+# of delay 1). Where 10 ps in hand was not enough, 20 ps is used.
+GSV_HOLD_MARGIN_UNITS = cdc_deframer tr_elastic cdc_fft_sdf1 cdc_fft_cross1 \
+                        cdc_fft_cross2
+GSV_HOLD_MARGIN_WIDE_UNITS = cdc_fft_sdf2 cdc_fft_spatial2 cdc_fft_spatial1 \
+                             cdc_ifft_spatial4 cdc_ifft_spatial2 \
+                             cdc_ifft_spatial1 cdc_ifft_sdf2 cdc_ifft_sdf1 \
+                             cdc_fft_cross3 cdc_ifft_cross0 cdc_ifft_cross1 \
+                             cdc_ifft_cross2 cdc_fft_twiddle128 \
+                             cdc_ifft_twiddle128 tr_farrow_mu tr_ted_front \
+                             tr_ted_diag tr_ted_cross_i cpe_refine_sym
+ifneq ($(filter $(PNR_UNIT),$(GSV_HOLD_MARGIN_UNITS)),)
   export HOLD_SLACK_MARGIN = 10
+endif
+ifneq ($(filter $(PNR_UNIT),$(GSV_HOLD_MARGIN_WIDE_UNITS)),)
+  export HOLD_SLACK_MARGIN = 20
 endif
 
 # The delay lines of frame sync take 812 input bits straight to the write pins
