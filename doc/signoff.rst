@@ -1107,8 +1107,16 @@ Port timing                Minimum    Maximum
 Clock period               3,000 ps   3,000 ps
 Input delay                50 ps      600 ps
 Launch clock latency       80 ps      171 ps
-Output delay               0 ps       600 ps
+Output delay               -130 ps    600 ps
 =========================  =========  =========
+
+The minimum output delay is the negative of the earliest launch latency plus
+the minimum input delay, so every output must hold for 130 ps after the edge
+at the clock port, as long as the inputs of the next unit are taken to hold.
+The units are laid out apart and never joined, and this is the only check of
+hold on the driving side of the buses between them. A unit whose clock tree
+is shallower than that of the stage the latency was measured on launches its
+outputs earlier, and its hold repair delays them.
 
 The latency figures were measured on the 64-deep SDF stage of the transform
 (``make pnr PNR_UNIT=cdc_fft_sdf64``), whose output registers feed the next
@@ -1118,14 +1126,15 @@ clock arrival at a register at the fast corner was 81.8 ps, rounded down to
 Both corners take both figures, so at the slow corner, where that stage's
 registers saw 134 ps or more, hold is checked against an early launch. The
 corner report of ``make pnr`` lists the clock arrival at each corner. Laid out
-again against the launch clock, the same stage shows 95.9 ps at the earliest
-(fast corner) and 200.8 ps at the latest (slow corner, at a register-file
-clock pin), so the minimum stays on the safe side for hold, while a launch as
-late as 200.8 ps would take up to 30 ps more from setup at the inputs, against
-a smallest setup slack of +338.7 ps in section 15.10.3.
-Every unit of section 15.10.3 was laid out against the launch clock. The
-first 14 units of its table had passed before with input delays counted from
-the clock port, and were laid out again.
+again with the port delays of the table, the same stage shows 91.9 ps at the
+earliest (fast corner) and 192.9 ps at the latest (slow corner, at a
+register-file clock pin), so the minimum stays on the safe side for hold,
+while a launch as late as 192.9 ps would take up to 22 ps more from setup at
+the inputs, against a smallest setup slack of +195.2 ps in section 15.10.3.
+Other units have shallower trees (62.5 ps at an output register of
+the elastic stage), and the minimum output delay holds their outputs to the
+same 130 ps.
+Every unit of section 15.10.3 was laid out with the port delays of the table.
 
 A layout passes only when every signal net has a wire, the detailed router
 reports no DRC violation, the worst setup and hold slack at both corners are
@@ -1285,11 +1294,15 @@ must still be split.
 The units of about 40,000 cells or fewer at P = 8, the monitors (47,244)
 and the stage modules of section 15.10.2 are laid out one at a time with
 ``make pnr``. The table gives the result of each unit that passes, on the RTL
-of this release, against the launch clock of section 15.10.1. Slack is that
+of this release, with the port delays of section 15.10.1. Slack is that
 of the worst path of each check at each corner, and the die is square. Run
 time is the wall time of the whole target on the shared build machine, and
 memory is the peak of its largest step. Cells and registers are those of the
-netlist that the layout starts from.
+netlist that the layout starts from. The control unit (``ctrl``), the output
+port (``out``), the ring tracker (``cpe_tracker``), the timing loop
+(``tr_loop``) and NCO (``tr_nco``), and the coupling check (``adapt_xcorr``)
+and error power (``adapt_power``) of the adaptation are being changed, and
+they are laid out again on their new RTL.
 
 .. list-table::
    :header-rows: 1
@@ -1303,30 +1316,14 @@ netlist that the layout starts from.
      - Route DRC, nets without wire
      - Equivalence
      - Run time, memory
-   * - Control (``ctrl``)
-     - 7,606 (1,646)
-     - 63.8, 35 %
-     - +615.3 / +1,451.4
-     - +44.4 / +26.7
-     - 0, 0 of 10,368
-     - proved
-     - 1.1 min, 425 MB
-   * - Output port (``out``)
-     - 14,461 (6,346), 8 macros
-     - 110.2, 33 %
-     - +1,850.4 / +2,054.3
-     - +40.8 / +14.2
-     - 0, 0 of 18,632
-     - proved
-     - 1.4 min, 467 MB
    * - Demapper slot (``demap_slice``)
      - 7,497 (1,281)
      - 65.4, 32 %
-     - +640.4 / +1,473.3
-     - +45.8 / +18.0
-     - 0, 0 of 9,339
+     - +640.8 / +1,473.3
+     - +27.1 / +18.0
+     - 0, 0 of 9,460
      - proved
-     - 1.2 min, 420 MB
+     - 1.9 min, 420 MB
    * - Monitors (``mon``)
      - 45,552 (9,492), 8 macros
      - 340.7, 31 %
@@ -1334,159 +1331,71 @@ netlist that the layout starts from.
      - +39.2 / +12.8
      - 0, 0 of 65,677
      - proved
-     - 6.3 min, 1,897 MB
+     - 8.7 min, 1,193 MB
    * - Front-end DC (``fe_dc``)
      - 1,608 (440)
-     - 34.2, 35 %
-     - +1,074.9 / +1,837.7
-     - +52.1 / +33.6
-     - 0, 0 of 2,618
+     - 34.2, 39 %
+     - +1,074.7 / +1,837.9
+     - +29.9 / +4.3
+     - 0, 0 of 3,079
      - proved
-     - 1.0 min, 387 MB
+     - 1.4 min, 388 MB
    * - Front-end power (``fe_power``)
      - 4,075 (1,023)
-     - 50.3, 32 %
-     - +1,424.7 / +1,922.0
-     - +51.6 / +21.2
-     - 0, 0 of 5,403
+     - 50.3, 33 %
+     - +1,424.0 / +1,922.0
+     - +44.5 / +8.5
+     - 0, 0 of 5,454
      - proved
-     - 0.9 min, 398 MB
+     - 2.5 min, 398 MB
    * - AGC (``fe_agc``)
      - 17,794 (2,110)
      - 96.5, 32 %
-     - +535.6 / +1,425.0
-     - +55.0 / +22.9
-     - 0, 0 of 23,331
+     - +536.5 / +1,425.5
+     - +22.3 / +22.9
+     - 0, 0 of 23,517
      - proved
-     - 1.8 min, 768 MB
+     - 4.2 min, 478 MB
    * - Gram-Schmidt (``fe_gsop``)
      - 24,470 (4,064)
      - 116.2, 33 %
-     - +803.9 / +1,554.2
-     - +37.1 / +13.2
-     - 0, 0 of 33,177
+     - +803.3 / +1,553.7
+     - +30.5 / +13.7
+     - 0, 0 of 33,171
      - proved
-     - 2.1 min, 962 MB
-   * - Elastic stage (``tr_elastic``)
-     - 3,507 (933)
-     - 46.2, 38 %
-     - +2,003.8 / +2,131.5
-     - +40.0 / +40.8
-     - 0, 0 of 5,920
-     - proved
-     - 0.9 min, 403 MB
-   * - Detector adder tree (``tr_tree``)
-     - 1,052 (411)
-     - 29.7, 36 %
-     - +1,260.1 / +1,759.3
-     - +30.9 / +18.4
-     - 0, 0 of 2,062
-     - proved
-     - 1.1 min, 384 MB
-   * - Interpolator fractional delay (``tr_farrow_mu``)
-     - 3,043 (1,445)
-     - 48.8, 34 %
-     - +1,146.4 / +1,716.7
-     - +36.9 / +12.4
-     - 0, 0 of 4,540
-     - proved
-     - 1.8 min, 249 MB
-   * - Interpolator component (``tr_farrow_comp``)
-     - 27,959 (6,224)
-     - 128.5, 32 %
-     - +611.0 / +1,444.6
-     - +35.1 / +9.8
-     - 0, 0 of 38,388
-     - proved
-     - 3.3 min, 658 MB
-   * - Detector front (``tr_ted_front``)
-     - 5,844 (1,832)
-     - 65.5, 31 %
-     - +1,601.8 / +1,933.4
-     - +31.8 / +26.0
-     - 0, 0 of 9,522
-     - proved
-     - 1.9 min, 326 MB
-   * - Detector diagonal terms (``tr_ted_diag``)
-     - 7,341 (884)
-     - 62.5, 33 %
-     - +1,080.2 / +1,685.2
-     - +73.1 / +31.7
-     - 0, 0 of 10,482
-     - proved
-     - 2.3 min, 305 MB
-   * - Detector in-phase cross terms (``tr_ted_cross_i``)
-     - 13,015 (1,768)
-     - 84.4, 33 %
-     - +981.4 / +1,636.4
-     - +59.0 / +31.4
-     - 0, 0 of 18,626
-     - proved
-     - 2.9 min, 403 MB
-   * - Detector quadrature cross terms (``tr_ted_cross_q``)
-     - 26,555 (2,958)
-     - 117.4, 32 %
-     - +900.9 / +1,606.8
-     - +53.0 / +41.3
-     - 0, 0 of 37,549
-     - proved
-     - 3.4 min, 615 MB
-   * - Detector window and determinant (``tr_ted_det``)
-     - 18,751 (4,820)
-     - 101.4, 32 %
-     - +921.8 / +1,616.7
-     - +42.7 / +17.0
-     - 0, 0 of 22,338
-     - proved
-     - 3.0 min, 455 MB
-   * - Detector CORDIC (``tr_ted_cordic``)
-     - 2,031 (590)
-     - 38.6, 32 %
-     - +1,732.7 / +2,039.5
-     - +47.8 / +19.3
-     - 0, 0 of 2,622
-     - proved
-     - 2.0 min, 249 MB
-   * - Complex multiplier (``cdc_cmul``)
-     - 1,884 (160)
-     - 34.6, 33 %
-     - +415.8 / +1,356.9
-     - +81.0 / +49.4
-     - 0, 0 of 2,654
-     - proved
-     - 1.4 min, 390 MB
-   * - CORDIC (``carrier_cordic``)
-     - 2,951 (849)
-     - 45.7, 32 %
-     - +1,665.8 / +2,048.4
-     - +45.9 / +18.8
-     - 0, 0 of 3,780
-     - proved
-     - 1.8 min, 392 MB
-   * - Rotator (``carrier_rotate``)
-     - 2,278 (298)
-     - 36.5, 33 %
-     - +1,083.1 / +2,084.9
-     - +47.4 / +19.4
-     - 0, 0 of 2,859
-     - proved
-     - 1.6 min, 391 MB
+     - 3.3 min, 609 MB
    * - Front-end skew (``fe_skew``)
      - 27,552 (4,978)
      - 125.4, 32 %
-     - +1,364.0 / +1,825.4
-     - +48.8 / +19.8
-     - 0, 0 of 37,337
+     - +1,364.9 / +1,825.5
+     - +20.9 / +19.8
+     - 0, 0 of 37,311
      - proved
-     - 2.2 min, 1,048 MB
-   * - Deframer (``cdc_deframer``)
-     - 9,838 (2,578), 20 macros
-     - 146.0, 35 %
-     - +1,813.6 / +2,040.0
-     - +36.7 / +8.1
-     - 0, 0 of 22,831
+     - 4.0 min, 692 MB
+   * - Elastic stage (``tr_elastic``)
+     - 3,507 (933)
+     - 46.2, 45 %
+     - +1,991.6 / +2,128.5
+     - +41.1 / +4.7
+     - 0, 0 of 7,484
      - proved
-     - 3.8 min, 518 MB
+     - 1.7 min, 406 MB
+   * - Detector adder tree (``tr_tree``)
+     - 1,052 (411)
+     - 29.7, 37 %
+     - +1,256.9 / +1,758.1
+     - +18.3 / +4.4
+     - 0, 0 of 2,105
+     - proved
+     - 1.8 min, 384 MB
+   * - Complex multiplier (``cdc_cmul``)
+     - 1,884 (160)
+     - 34.6, 34 %
+     - +415.6 / +1,356.4
+     - +81.0 / +5.6
+     - 0, 0 of 2,744
+     - proved
+     - 2.0 min, 390 MB
    * - Framer (``cdc_framer``)
      - 906 (29), 20 macros
      - 141.5, 33 %
@@ -1494,590 +1403,749 @@ netlist that the layout starts from.
      - +62.8 / +48.6
      - 0, 0 of 9,147
      - proved
-     - 3.9 min, 440 MB
+     - 3.2 min, 440 MB
+   * - Deframer (``cdc_deframer``)
+     - 9,838 (2,578), 20 macros
+     - 146.0, 35 %
+     - +1,813.4 / +2,038.4
+     - +36.6 / +3.3
+     - 0, 0 of 23,032
+     - proved
+     - 3.1 min, 526 MB
    * - SDF stage, delay 64 (``cdc_fft_sdf64``)
      - 8,358 (1,102), 16 macros
      - 132.1, 34 %
-     - +1,036.3 / +1,653.7
-     - +49.2 / +11.9
-     - 0, 0 of 19,214
+     - +1,037.4 / +1,652.6
+     - +30.7 / +12.7
+     - 0, 0 of 19,206
      - proved
-     - 1.2 min, 459 MB
+     - 4.5 min, 466 MB
    * - SDF stage, delay 32 (``cdc_fft_sdf32``)
      - 11,843 (1,068), 23 macros
      - 116.9, 36 %
-     - +1,016.6 / +1,634.9
-     - +44.2 / +8.3
-     - 0, 0 of 23,774
+     - +1,016.8 / +1,634.9
+     - +25.9 / +8.8
+     - 0, 0 of 23,821
      - proved
-     - 1.5 min, 474 MB
+     - 3.9 min, 477 MB
    * - SDF stage, delay 16 (``cdc_fft_sdf16``)
      - 8,285 (1,050), 23 macros
      - 112.2, 35 %
-     - +1,099.4 / +1,665.8
-     - +39.1 / +18.5
-     - 0, 0 of 18,217
+     - +1,099.6 / +1,666.3
+     - +23.6 / +3.7
+     - 0, 0 of 18,185
      - proved
-     - 1.5 min, 463 MB
+     - 3.1 min, 463 MB
    * - SDF stage, delay 8 (``cdc_fft_sdf8``)
      - 11,751 (1,040), 23 macros
      - 116.7, 35 %
      - +1,043.2 / +1,650.8
-     - +44.1 / +21.7
-     - 0, 0 of 22,357
+     - +17.7 / +10.7
+     - 0, 0 of 22,281
      - proved
-     - 1.6 min, 490 MB
+     - 3.3 min, 485 MB
    * - SDF stage, delay 4 (``cdc_fft_sdf4``)
      - 20,433 (5,130)
      - 105.8, 33 %
-     - +1,248.1 / +1,773.0
-     - +30.2 / +36.5
-     - 0, 0 of 26,335
+     - +1,251.8 / +1,775.5
+     - +17.9 / +13.5
+     - 0, 0 of 26,290
      - proved
-     - 3.0 min, 506 MB
+     - 1.9 min, 506 MB
    * - SDF stage, delay 2 (``cdc_fft_sdf2``)
      - 14,232 (3,077)
-     - 86.8, 34 %
-     - +1,197.1 / +1,730.6
-     - +25.4 / +16.2
-     - 0, 0 of 19,786
+     - 86.8, 36 %
+     - +1,197.1 / +1,732.5
+     - +33.2 / +6.1
+     - 0, 0 of 21,485
      - proved
-     - 2.0 min, 478 MB
+     - 1.5 min, 454 MB
    * - SDF stage, delay 1 (``cdc_fft_sdf1``)
      - 9,092 (2,051)
-     - 73.3, 34 %
-     - +1,245.3 / +1,760.2
-     - +26.4 / +42.8
-     - 0, 0 of 14,403
+     - 73.3, 36 %
+     - +1,249.1 / +1,760.4
+     - +24.0 / +0.2
+     - 0, 0 of 15,233
      - proved
-     - 1.2 min, 431 MB
+     - 2.1 min, 432 MB
    * - Spatial stage, span 16 (``cdc_fft_spatial16``)
      - 15,913 (4,125)
      - 98.8, 34 %
-     - +1,055.7 / +1,690.6
-     - +40.6 / +11.7
-     - 0, 0 of 25,878
+     - +1,055.7 / +1,702.2
+     - +40.5 / +11.7
+     - 0, 0 of 25,851
      - proved
-     - 12.7 min, 1,318 MB
+     - 17.0 min, 465 MB
    * - Spatial stage, span 8 (``cdc_fft_spatial8``)
      - 13,431 (3,924)
      - 92.3, 35 %
-     - +1,215.7 / +1,754.1
-     - +39.6 / +16.0
-     - 0, 0 of 22,252
+     - +1,216.2 / +1,755.8
+     - +37.1 / +8.4
+     - 0, 0 of 22,243
      - proved
-     - 3.1 min, 1,359 MB
+     - 6.7 min, 453 MB
    * - Spatial stage, span 4 (``cdc_fft_spatial4``)
      - 12,622 (3,536)
      - 88.2, 35 %
-     - +1,155.9 / +1,718.9
-     - +39.8 / +13.3
-     - 0, 0 of 20,434
+     - +1,155.8 / +1,718.9
+     - +39.9 / +13.0
+     - 0, 0 of 20,400
      - proved
-     - 2.5 min, 1,283 MB
+     - 9.7 min, 448 MB
    * - Spatial stage, span 2 (``cdc_fft_spatial2``)
      - 4,031 (1,024)
-     - 55.0, 32 %
-     - +1,230.2 / +1,761.4
-     - +70.7 / +83.0
-     - 0, 0 of 8,172
+     - 55.0, 41 %
+     - +1,224.9 / +1,760.6
+     - +71.9 / +6.1
+     - 0, 0 of 10,715
      - proved
-     - 1.1 min, 405 MB
+     - 1.1 min, 410 MB
    * - Spatial stage, span 1 (``cdc_fft_spatial1``)
      - 5,316 (1,024)
-     - 54.7, 37 %
-     - +1,067.2 / +1,672.7
-     - +82.5 / +87.2
-     - 0, 0 of 9,432
+     - 54.7, 46 %
+     - +1,074.1 / +1,675.6
+     - +82.2 / +5.2
+     - 0, 0 of 12,072
      - proved
-     - 1.5 min, 409 MB
+     - 1.3 min, 414 MB
    * - Inverse spatial stage, span 16 (``cdc_ifft_spatial16``)
      - 14,688 (4,119)
      - 96.2, 34 %
-     - +1,084.1 / +1,770.7
-     - +20.1 / +10.7
-     - 0, 0 of 23,350
+     - +1,083.8 / +1,784.2
+     - +16.0 / +4.8
+     - 0, 0 of 23,379
      - proved
-     - 2.1 min, 1,474 MB
+     - 4.5 min, 458 MB
    * - Inverse spatial stage, span 8 (``cdc_ifft_spatial8``)
      - 14,180 (3,920)
      - 93.9, 34 %
-     - +1,148.4 / +1,720.4
-     - +21.1 / +11.2
-     - 0, 0 of 21,975
+     - +1,153.2 / +1,723.7
+     - +17.3 / +11.3
+     - 0, 0 of 21,991
      - proved
-     - 1.8 min, 1,328 MB
+     - 4.3 min, 454 MB
    * - Inverse spatial stage, span 4 (``cdc_ifft_spatial4``)
      - 11,163 (3,528)
-     - 84.6, 34 %
-     - +1,257.0 / +1,772.1
-     - +31.5 / +15.9
-     - 0, 0 of 17,644
+     - 84.6, 36 %
+     - +1,257.1 / +1,771.7
+     - +33.0 / +6.2
+     - 0, 0 of 19,074
      - proved
-     - 1.6 min, 1,275 MB
+     - 2.0 min, 442 MB
    * - Inverse spatial stage, span 2 (``cdc_ifft_spatial2``)
      - 5,307 (1,024)
-     - 54.7, 37 %
-     - +1,077.4 / +1,675.2
-     - +84.3 / +90.7
-     - 0, 0 of 9,420
+     - 54.7, 46 %
+     - +1,071.2 / +1,673.8
+     - +81.9 / +6.8
+     - 0, 0 of 12,059
      - proved
-     - 2.6 min, 277 MB
+     - 1.2 min, 414 MB
    * - Inverse spatial stage, span 1 (``cdc_ifft_spatial1``)
      - 4,031 (1,024)
-     - 55.0, 32 %
-     - +1,236.8 / +1,761.3
-     - +65.0 / +84.3
-     - 0, 0 of 8,140
+     - 55.0, 41 %
+     - +1,223.1 / +1,760.3
+     - +70.3 / +7.2
+     - 0, 0 of 10,888
      - proved
-     - 0.9 min, 405 MB
+     - 2.4 min, 410 MB
    * - Inverse SDF stage, delay 64 (``cdc_ifft_sdf64``)
      - 11,919 (1,102), 16 macros
      - 136.1, 35 %
-     - +976.2 / +1,618.2
-     - +53.8 / +27.1
-     - 0, 0 of 24,623
+     - +977.2 / +1,618.8
+     - +36.9 / +21.3
+     - 0, 0 of 24,637
      - proved
-     - 1.9 min, 496 MB
+     - 3.5 min, 495 MB
    * - Inverse SDF stage, delay 32 (``cdc_ifft_sdf32``)
      - 8,332 (1,068), 23 macros
      - 112.3, 35 %
-     - +1,079.4 / +1,669.9
-     - +46.0 / +11.2
-     - 0, 0 of 17,996
+     - +1,081.7 / +1,670.7
+     - +33.1 / +5.0
+     - 0, 0 of 17,920
      - proved
-     - 1.6 min, 443 MB
+     - 2.3 min, 459 MB
    * - Inverse SDF stage, delay 16 (``cdc_ifft_sdf16``)
      - 11,790 (1,050), 23 macros
      - 116.8, 35 %
-     - +1,021.2 / +1,630.8
-     - +44.5 / +34.0
-     - 0, 0 of 22,889
+     - +1,019.3 / +1,629.9
+     - +24.6 / +10.5
+     - 0, 0 of 22,837
      - proved
-     - 2.3 min, 484 MB
+     - 5.8 min, 473 MB
    * - Inverse SDF stage, delay 8 (``cdc_ifft_sdf8``)
      - 8,234 (1,040), 23 macros
      - 112.1, 35 %
-     - +1,125.5 / +1,678.0
-     - +40.9 / +30.6
-     - 0, 0 of 18,112
+     - +1,127.7 / +1,681.8
+     - +24.7 / +6.7
+     - 0, 0 of 18,071
      - proved
-     - 2.2 min, 465 MB
+     - 6.1 min, 458 MB
    * - Inverse SDF stage, delay 4 (``cdc_ifft_sdf4``)
      - 24,000 (5,130)
      - 110.8, 33 %
-     - +1,216.5 / +1,744.0
-     - +22.2 / +36.2
-     - 0, 0 of 29,966
+     - +1,211.8 / +1,745.5
+     - +21.7 / +8.9
+     - 0, 0 of 29,980
      - proved
-     - 1.7 min, 542 MB
+     - 5.2 min, 539 MB
    * - Inverse SDF stage, delay 2 (``cdc_ifft_sdf2``)
      - 11,030 (3,077)
-     - 81.1, 34 %
-     - +1,225.8 / +1,756.9
-     - +18.9 / +15.7
-     - 0, 0 of 16,335
+     - 81.1, 37 %
+     - +1,225.4 / +1,756.6
+     - +34.4 / +7.4
+     - 0, 0 of 18,421
      - proved
-     - 1.3 min, 363 MB
+     - 2.9 min, 443 MB
    * - Inverse SDF stage, delay 1 (``cdc_ifft_sdf1``)
      - 12,636 (2,051)
-     - 80.4, 35 %
-     - +1,159.2 / +1,717.5
-     - +28.4 / +31.4
-     - 0, 0 of 18,527
+     - 80.4, 37 %
+     - +1,159.9 / +1,717.9
+     - +35.6 / +6.4
+     - 0, 0 of 19,945
      - proved
-     - 2.5 min, 377 MB
+     - 2.5 min, 447 MB
    * - Cross-twiddle group, lanes 0 to 7 (``cdc_fft_cross0``)
      - 15,030 (1,143)
-     - 87.7, 32 %
-     - +390.5 / +1,338.8
-     - +48.9 / +20.1
-     - 0, 0 of 19,967
+     - 87.7, 33 %
+     - +390.5 / +1,340.1
+     - +27.3 / +0.4
+     - 0, 0 of 20,279
      - proved
-     - 8.3 min, 453 MB
+     - 5.6 min, 470 MB
    * - Cross-twiddle group, lanes 8 to 15 (``cdc_fft_cross1``)
      - 18,146 (1,271)
      - 95.7, 32 %
-     - +362.1 / +1,329.5
-     - +86.1 / +48.1
-     - 0, 0 of 23,671
+     - +366.4 / +1,334.6
+     - +30.0 / +3.0
+     - 0, 0 of 23,908
      - proved
-     - 5.2 min, 513 MB
+     - 3.0 min, 512 MB
    * - Cross-twiddle group, lanes 16 to 23 (``cdc_fft_cross2``)
      - 18,325 (1,272)
      - 96.1, 32 %
-     - +361.0 / +1,326.2
-     - +85.3 / +47.5
-     - 0, 0 of 23,853
+     - +361.5 / +1,323.6
+     - +44.9 / +2.6
+     - 0, 0 of 24,157
      - proved
-     - 5.3 min, 513 MB
+     - 3.0 min, 519 MB
    * - Cross-twiddle group, lanes 24 to 31 (``cdc_fft_cross3``)
      - 18,575 (1,276)
      - 96.6, 32 %
-     - +352.2 / +1,330.6
-     - +48.3 / +44.8
-     - 0, 0 of 24,084
+     - +356.0 / +1,329.1
+     - +46.2 / +12.7
+     - 0, 0 of 24,567
      - proved
-     - 4.4 min, 519 MB
+     - 4.3 min, 525 MB
    * - Inverse cross-twiddle group, lanes 0 to 7 (``cdc_ifft_cross0``)
      - 14,899 (1,143)
-     - 87.2, 32 %
-     - +382.6 / +1,337.3
-     - +46.1 / +18.7
-     - 0, 0 of 19,671
+     - 87.2, 33 %
+     - +376.3 / +1,337.1
+     - +43.1 / +10.5
+     - 0, 0 of 20,282
      - proved
-     - 4.1 min, 451 MB
+     - 4.0 min, 469 MB
    * - Inverse cross-twiddle group, lanes 8 to 15 (``cdc_ifft_cross1``)
      - 18,167 (1,269)
-     - 95.8, 32 %
-     - +395.2 / +1,338.2
-     - +81.9 / +43.6
-     - 0, 0 of 23,745
+     - 95.8, 33 %
+     - +390.3 / +1,339.0
+     - +47.9 / +14.1
+     - 0, 0 of 24,265
      - proved
-     - 5.8 min, 521 MB
+     - 5.5 min, 520 MB
    * - Inverse cross-twiddle group, lanes 16 to 23 (``cdc_ifft_cross2``)
      - 18,390 (1,277)
-     - 96.3, 32 %
-     - +370.2 / +1,335.9
-     - +79.0 / +43.0
-     - 0, 0 of 24,034
+     - 96.3, 33 %
+     - +372.0 / +1,334.9
+     - +46.2 / +16.7
+     - 0, 0 of 24,576
      - proved
-     - 6.2 min, 528 MB
+     - 5.8 min, 542 MB
    * - Inverse cross-twiddle group, lanes 24 to 31 (``cdc_ifft_cross3``)
      - 18,725 (1,276)
      - 96.7, 32 %
-     - +338.7 / +1,318.9
-     - +78.1 / +47.2
-     - 0, 0 of 24,076
+     - +339.8 / +1,318.2
+     - +46.5 / +2.5
+     - 0, 0 of 24,501
      - proved
-     - 5.2 min, 524 MB
+     - 4.7 min, 529 MB
    * - Temporal twiddle group, span 128 (``cdc_fft_twiddle128``)
      - 15,594 (1,272)
-     - 91.4, 32 %
-     - +368.2 / +1,329.8
-     - +79.2 / +46.6
-     - 0, 0 of 21,391
+     - 91.4, 33 %
+     - +381.5 / +1,342.0
+     - +41.4 / +13.5
+     - 0, 0 of 21,924
      - proved
-     - 2.0 min, 491 MB
+     - 3.1 min, 492 MB
    * - Temporal twiddle group, span 64 (``cdc_fft_twiddle64``)
      - 14,352 (1,272)
      - 89.2, 33 %
-     - +380.9 / +1,333.1
-     - +79.8 / +44.9
-     - 0, 0 of 20,192
+     - +378.7 / +1,331.5
+     - +68.7 / +2.3
+     - 0, 0 of 20,571
      - proved
-     - 1.4 min, 481 MB
+     - 2.7 min, 481 MB
    * - Temporal twiddle group, span 32 (``cdc_fft_twiddle32``)
      - 13,899 (1,269)
      - 87.8, 33 %
-     - +364.2 / +1,333.6
-     - +90.8 / +44.0
-     - 0, 0 of 19,776
+     - +363.6 / +1,332.8
+     - +64.8 / +2.2
+     - 0, 0 of 20,175
      - proved
-     - 1.9 min, 465 MB
+     - 2.4 min, 471 MB
    * - Temporal twiddle group, span 16 (``cdc_fft_twiddle16``)
      - 13,382 (1,269)
-     - 83.8, 32 %
-     - +410.0 / +1,362.7
-     - +75.4 / +46.5
-     - 0, 0 of 18,469
+     - 83.8, 33 %
+     - +409.9 / +1,362.0
+     - +52.1 / +1.0
+     - 0, 0 of 18,828
      - proved
-     - 1.6 min, 411 MB
+     - 2.1 min, 453 MB
    * - Temporal twiddle group, span 8 (``cdc_fft_twiddle8``)
      - 8,673 (1,218)
-     - 69.8, 32 %
-     - +538.0 / +1,414.9
-     - +72.5 / +48.8
-     - 0, 0 of 12,471
+     - 69.8, 33 %
+     - +545.5 / +1,428.1
+     - +37.2 / +0.2
+     - 0, 0 of 12,839
      - proved
-     - 3.3 min, 328 MB
+     - 5.6 min, 423 MB
    * - Temporal twiddle group, span 4 (``cdc_fft_twiddle4``)
      - 961 (256)
-     - 25.2, 41 %
-     - +1,657.5 / +1,954.9
-     - +55.2 / +90.0
-     - 0, 0 of 1,770
+     - 25.2, 54 %
+     - +1,692.7 / +1,971.9
+     - +52.9 / +1.6
+     - 0, 0 of 2,405
      - proved
-     - 1.5 min, 216 MB
+     - 1.2 min, 385 MB
    * - Inverse temporal twiddle group, span 128 (``cdc_ifft_twiddle128``)
      - 15,556 (1,272)
-     - 91.4, 32 %
-     - +382.8 / +1,337.1
-     - +80.5 / +47.3
-     - 0, 0 of 21,341
+     - 91.4, 33 %
+     - +388.6 / +1,339.8
+     - +48.3 / +10.7
+     - 0, 0 of 21,823
      - proved
-     - 2.2 min, 484 MB
+     - 3.3 min, 484 MB
    * - Inverse temporal twiddle group, span 64 (``cdc_ifft_twiddle64``)
      - 14,299 (1,272)
      - 89.1, 33 %
-     - +382.0 / +1,341.1
-     - +82.3 / +41.7
-     - 0, 0 of 20,151
+     - +378.1 / +1,340.5
+     - +56.7 / +2.7
+     - 0, 0 of 20,527
      - proved
-     - 1.2 min, 482 MB
+     - 3.9 min, 479 MB
    * - Inverse temporal twiddle group, span 32 (``cdc_ifft_twiddle32``)
      - 14,020 (1,272)
      - 88.2, 33 %
-     - +444.7 / +1,363.9
-     - +76.3 / +44.5
-     - 0, 0 of 19,754
+     - +439.9 / +1,368.3
+     - +60.1 / +2.0
+     - 0, 0 of 20,173
      - proved
-     - 2.2 min, 469 MB
+     - 3.8 min, 471 MB
    * - Inverse temporal twiddle group, span 16 (``cdc_ifft_twiddle16``)
      - 12,732 (1,268)
-     - 82.3, 32 %
-     - +504.1 / +1,396.3
-     - +74.9 / +46.3
-     - 0, 0 of 17,578
+     - 82.3, 33 %
+     - +503.6 / +1,395.3
+     - +74.8 / +0.7
+     - 0, 0 of 17,964
      - proved
-     - 1.4 min, 411 MB
+     - 2.8 min, 450 MB
    * - Inverse temporal twiddle group, span 8 (``cdc_ifft_twiddle8``)
      - 9,071 (1,226)
-     - 71.2, 32 %
-     - +614.0 / +1,445.7
-     - +71.7 / +37.7
-     - 0, 0 of 13,050
+     - 71.2, 33 %
+     - +613.8 / +1,446.5
+     - +72.0 / +0.8
+     - 0, 0 of 13,649
      - proved
-     - 2.7 min, 326 MB
+     - 3.7 min, 425 MB
    * - Inverse temporal twiddle group, span 4 (``cdc_ifft_twiddle4``)
      - 962 (256)
-     - 25.2, 41 %
-     - +1,661.7 / +1,960.2
-     - +42.8 / +81.5
-     - 0, 0 of 1,769
+     - 25.2, 52 %
+     - +1,669.8 / +1,963.4
+     - +41.6 / +0.9
+     - 0, 0 of 2,290
      - proved
-     - 1.1 min, 216 MB
+     - 1.3 min, 385 MB
    * - MIMO filter, real part (``mimo_fir_re``)
      - 21,658 (3,094)
      - 107.9, 32 %
-     - +817.3 / +1,555.8
-     - +37.8 / +16.5
-     - 0, 0 of 30,727
+     - +816.9 / +1,555.6
+     - +36.4 / +16.5
+     - 0, 0 of 30,752
      - proved
-     - 2.6 min, 532 MB
+     - 2.3 min, 534 MB
    * - MIMO filter, imaginary part (``mimo_fir_im``)
      - 21,567 (3,094)
      - 107.8, 32 %
-     - +838.7 / +1,563.7
-     - +39.5 / +17.1
-     - 0, 0 of 30,631
+     - +838.1 / +1,562.6
+     - +38.8 / +17.1
+     - 0, 0 of 30,634
      - proved
-     - 2.8 min, 530 MB
+     - 2.4 min, 534 MB
    * - MIMO output (``mimo_out``)
      - 394 (114)
-     - 18.2, 38 %
-     - +764.1 / +1,518.6
-     - +31.4 / +28.2
-     - 0, 0 of 729
+     - 18.2, 41 %
+     - +764.8 / +1,519.1
+     - +30.6 / +6.7
+     - 0, 0 of 781
      - proved
-     - 1.2 min, 191 MB
+     - 1.1 min, 380 MB
    * - Frequency NCO (``foe_nco``)
      - 1,488 (548)
-     - 34.3, 33 %
-     - +525.0 / +1,389.9
-     - +45.1 / +17.2
-     - 0, 0 of 2,073
+     - 34.3, 38 %
+     - +524.6 / +1,388.5
+     - +44.9 / +6.8
+     - 0, 0 of 2,517
      - proved
-     - 3.3 min, 386 MB
+     - 1.2 min, 387 MB
    * - Two-symbol rotator (``foe_rotate``)
      - 3,734 (530)
      - 46.7, 33 %
-     - +1,210.8 / +2,128.5
-     - +34.6 / +18.0
-     - 0, 0 of 4,813
+     - +1,215.4 / +2,125.8
+     - +18.0 / +3.9
+     - 0, 0 of 4,923
      - proved
-     - 2.2 min, 400 MB
+     - 1.7 min, 400 MB
    * - Loop CORDIC (``foe_cordic``)
      - 3,536 (1,041)
      - 50.2, 32 %
-     - +1,388.2 / +1,942.1
-     - +50.0 / +21.5
-     - 0, 0 of 4,609
+     - +1,388.0 / +1,957.7
+     - +19.9 / +4.2
+     - 0, 0 of 4,666
      - proved
-     - 1.8 min, 396 MB
+     - 1.5 min, 396 MB
    * - Beat-sum tree (``foe_tree``)
      - 818 (315)
-     - 26.7, 36 %
-     - +1,547.9 / +1,900.0
-     - +39.0 / +18.8
-     - 0, 0 of 1,607
+     - 26.7, 37 %
+     - +1,548.0 / +1,900.0
+     - +37.2 / +3.3
+     - 0, 0 of 1,659
      - proved
-     - 1.5 min, 382 MB
+     - 1.2 min, 383 MB
+   * - CORDIC (``carrier_cordic``)
+     - 2,951 (849)
+     - 45.7, 32 %
+     - +1,663.0 / +2,047.6
+     - +17.1 / +6.3
+     - 0, 0 of 3,866
+     - proved
+     - 1.3 min, 392 MB
+   * - Rotator (``carrier_rotate``)
+     - 2,278 (298)
+     - 36.5, 33 %
+     - +1,084.0 / +2,085.2
+     - +24.5 / +7.4
+     - 0, 0 of 2,934
+     - proved
+     - 1.6 min, 390 MB
    * - Sine table (``carrier_sincos``)
      - 729 (38)
-     - 19.7, 34 %
-     - +1,040.6 / +2,019.9
-     - +53.1 / +22.0
-     - 0, 0 of 803
+     - 19.7, 35 %
+     - +985.6 / +2,021.6
+     - +53.1 / +13.7
+     - 0, 0 of 838
      - proved
-     - 3.9 min, 381 MB
+     - 1.5 min, 382 MB
    * - Phase window (``cpe_window``)
-     - 31,047 (6,797)
+     - 31,025 (6,797)
      - 133.4, 33 %
-     - +1,390.0 / +1,964.3
-     - +41.2 / +15.8
-     - 0, 0 of 37,364
+     - +1,289.7 / +1,938.9
+     - +24.7 / +15.7
+     - 0, 0 of 37,260
      - proved
-     - 5.4 min, 955 MB
+     - 3.8 min, 773 MB
    * - Phase unwrap (``cpe_unwrap``)
-     - 1,751 (1,161)
-     - 40.2, 34 %
-     - +1,603.7 / +1,941.5
-     - +33.2 / +14.1
-     - 0, 0 of 2,303
+     - 1,754 (1,161)
+     - 40.2, 36 %
+     - +1,653.2 / +1,962.0
+     - +14.2 / +2.9
+     - 0, 0 of 2,675
      - proved
-     - 1.4 min, 388 MB
+     - 1.3 min, 389 MB
    * - Second-stage window (``cpe_refine_window``)
-     - 26,873 (5,825)
+     - 26,875 (5,825)
      - 124.2, 33 %
-     - +1,573.9 / +1,970.2
-     - +45.0 / +16.3
-     - 0, 0 of 31,840
+     - +1,491.8 / +1,977.0
+     - +26.0 / +13.3
+     - 0, 0 of 31,823
      - proved
-     - 3.5 min, 889 MB
+     - 3.9 min, 684 MB
    * - Second-stage CORDIC (``cpe_refine_cordic``)
      - 3,308 (981)
      - 48.7, 32 %
-     - +1,484.9 / +1,908.8
-     - +48.8 / +19.8
-     - 0, 0 of 4,282
+     - +1,474.1 / +1,909.2
+     - +18.1 / +4.4
+     - 0, 0 of 4,344
      - proved
-     - 0.9 min, 394 MB
+     - 1.9 min, 395 MB
+   * - Interpolator component (``tr_farrow_comp``)
+     - 27,959 (6,224)
+     - 128.5, 32 %
+     - +610.8 / +1,444.3
+     - +19.6 / +9.8
+     - 0, 0 of 38,405
+     - proved
+     - 3.5 min, 658 MB
+   * - Interpolator fractional delay (``tr_farrow_mu``)
+     - 3,043 (1,445)
+     - 48.8, 42 %
+     - +1,145.4 / +1,715.3
+     - +40.6 / +10.6
+     - 0, 0 of 6,375
+     - proved
+     - 1.3 min, 398 MB
+   * - Detector front (``tr_ted_front``)
+     - 5,844 (1,832)
+     - 65.5, 38 %
+     - +1,618.7 / +1,941.3
+     - +39.7 / +1.1
+     - 0, 0 of 12,546
+     - proved
+     - 1.5 min, 425 MB
+   * - Detector diagonal terms (``tr_ted_diag``)
+     - 7,341 (884)
+     - 62.5, 35 %
+     - +1,080.2 / +1,685.1
+     - +74.0 / +8.8
+     - 0, 0 of 11,456
+     - proved
+     - 1.4 min, 420 MB
+   * - Detector in-phase cross terms (``tr_ted_cross_i``)
+     - 13,015 (1,768)
+     - 84.4, 34 %
+     - +978.1 / +1,633.7
+     - +37.9 / +6.0
+     - 0, 0 of 19,295
+     - proved
+     - 1.8 min, 455 MB
+   * - Detector quadrature cross terms (``tr_ted_cross_q``)
+     - 26,555 (2,958)
+     - 117.4, 32 %
+     - +900.8 / +1,606.6
+     - +22.2 / +10.3
+     - 0, 0 of 37,514
+     - proved
+     - 5.0 min, 617 MB
+   * - Detector window and determinant (``tr_ted_det``)
+     - 18,751 (4,820)
+     - 101.4, 32 %
+     - +921.2 / +1,616.9
+     - +28.3 / +17.0
+     - 0, 0 of 22,376
+     - proved
+     - 4.4 min, 471 MB
+   * - Detector CORDIC (``tr_ted_cordic``)
+     - 2,031 (590)
+     - 38.6, 33 %
+     - +1,732.8 / +2,038.3
+     - +15.3 / +5.4
+     - 0, 0 of 2,676
+     - proved
+     - 2.1 min, 387 MB
    * - Frequency slot window (``foe_window``)
      - 1,202 (232)
-     - 26.8, 40 %
-     - +1,568.5 / +1,600.6
-     - +45.1 / +44.5
-     - 0, 0 of 2,020
+     - 26.8, 47 %
+     - +1,568.2 / +1,600.6
+     - +42.3 / +2.8
+     - 0, 0 of 2,464
      - proved
-     - 1.6 min, 233 MB
-   * - Second-stage symbol window (``cpe_refine_sym``)
-     - 3,443 (800)
-     - 44.4, 37 %
-     - +1,569.0 / +1,601.0
-     - +44.5 / +48.7
-     - 0, 0 of 4,826
-     - proved
-     - 1.9 min, 259 MB
-   * - Second-stage phase window (``cpe_refine_phase``)
-     - 2,481 (576)
-     - 38.2, 37 %
-     - +1,569.3 / +1,601.1
-     - +63.7 / +46.5
-     - 0, 0 of 3,476
-     - proved
-     - 1.5 min, 247 MB
+     - 2.1 min, 386 MB
    * - Joint sums (``cpe_joint``)
      - 31,353 (10,227)
      - 142.3, 34 %
-     - +843.3 / +1,953.0
-     - +33.4 / +11.7
+     - +846.3 / +1,954.7
+     - +33.4 / +11.8
      - 0, 0 of 45,907
      - proved
-     - 4.5 min, 772 MB
-   * - Ring tracker (``cpe_tracker``)
-     - 12,057 (2,696)
-     - 84.7, 32 %
-     - +765.6 / +1,532.5
-     - +41.5 / +15.7
-     - 0, 0 of 15,654
-     - proved
-     - 2.2 min, 380 MB
+     - 4.3 min, 768 MB
    * - Realignment (``cpe_align``)
      - 26,168 (8,104)
      - 119.4, 35 %
-     - +1,818.3 / +2,035.0
-     - +46.5 / +18.1
-     - 0, 0 of 33,003
+     - +1,817.9 / +2,034.2
+     - +36.7 / +18.1
+     - 0, 0 of 33,117
      - proved
-     - 3.1 min, 581 MB
+     - 3.3 min, 582 MB
    * - Decision-directed error (``cpe_dd``)
-     - 9,292 (3,674)
-     - 79.8, 35 %
-     - +1,321.5 / +1,800.2
-     - +31.6 / +14.9
-     - 0, 0 of 13,525
+     - 15,149 (4,480)
+     - 96.3, 34 %
+     - +1,232.2 / +1,757.0
+     - +31.6 / +4.0
+     - 0, 0 of 21,032
      - proved
-     - 2.1 min, 361 MB
+     - 2.7 min, 469 MB
+   * - Second-stage symbol window (``cpe_refine_sym``)
+     - 3,443 (800)
+     - 44.4, 44 %
+     - +1,568.1 / +1,600.6
+     - +42.4 / +11.6
+     - 0, 0 of 6,250
+     - proved
+     - 1.3 min, 402 MB
+   * - Second-stage phase window (``cpe_refine_phase``)
+     - 2,481 (576)
+     - 38.2, 45 %
+     - +1,568.7 / +1,600.8
+     - +42.2 / +0.7
+     - 0, 0 of 4,608
+     - proved
+     - 1.7 min, 395 MB
+   * - Frame-sync front (``fs_front``)
+     - 34,524 (12,591)
+     - 149.1, 31 %
+     - +833.9 / +1,242.1
+     - +43.4 / +18.2
+     - 0, 0 of 44,523
+     - proved
+     - 3.3 min, 721 MB
+   * - Frame-sync repair (``fs_repair``)
+     - 30,413 (8,310)
+     - 126.3, 32 %
+     - +380.4 / +1,175.6
+     - +52.9 / +36.2
+     - 0, 0 of 32,975
+     - proved
+     - 2.7 min, 667 MB
+   * - Frame-sync apply (``fs_apply``)
+     - 5,961 (1,232)
+     - 57.8, 38 %
+     - +1,838.9 / +2,046.3
+     - +21.2 / +2.0
+     - 0, 0 of 8,872
+     - proved
+     - 1.4 min, 419 MB
+   * - Frame-sync search (``fs_search``)
+     - 3,983 (733)
+     - 47.7, 33 %
+     - +195.2 / +931.9
+     - +11.8 / +10.8
+     - 0, 0 of 4,955
+     - proved
+     - 1.4 min, 399 MB
+   * - Frame-sync alignment (``fs_align``)
+     - 2,269 (416)
+     - 36.5, 42 %
+     - +1,871.3 / +2,058.9
+     - +50.6 / +3.4
+     - 0, 0 of 3,870
+     - proved
+     - 1.3 min, 394 MB
+   * - Frame-sync pilots (``fs_pilot``)
+     - 423 (60)
+     - 18.4, 52 %
+     - +1,712.1 / +1,982.9
+     - +45.0 / +6.3
+     - 0, 0 of 1,304
+     - proved
+     - 1.1 min, 381 MB
+   * - Adaptation error (``adapt_error``)
+     - 6,232 (1,559)
+     - 62.1, 34 %
+     - +1,331.2 / +2,137.6
+     - +20.8 / +1.4
+     - 0, 0 of 9,004
+     - proved
+     - 1.4 min, 415 MB
+   * - Adaptation recovery (``adapt_recover``)
+     - 1,010 (105)
+     - 25.3, 33 %
+     - +446.5 / +1,383.3
+     - +30.6 / +34.4
+     - 0, 0 of 1,315
+     - proved
+     - 1.1 min, 383 MB
+   * - Adaptation centering (``adapt_center``)
+     - 72,677 (14,831)
+     - 199.6, 37 %
+     - +841.0 / +1,578.7
+     - +36.9 / +12.4
+     - 0, 0 of 121,832
+     - proved
+     - 5.5 min, 1,422 MB
+   * - Adaptation singularity check (``adapt_sing``)
+     - 16,482 (4,494)
+     - 100.6, 37 %
+     - +759.3 / +1,539.4
+     - +40.5 / +22.6
+     - 0, 0 of 32,540
+     - proved
+     - 1.9 min, 508 MB
    * - Coefficient lookups, eight lanes (``cdc_coef_lookup``)
      - 14,486 (256)
-     - 72.6, 32 %
-     - +508.3 / +1,413.2
-     - +83.1 / +90.8
-     - 0, 0 of 15,224
+     - 72.6, 33 %
+     - +527.1 / +1,424.2
+     - +85.6 / +1.1
+     - 0, 0 of 15,850
      - proved
-     - 3.7 min, 465 MB
+     - 2.5 min, 466 MB
    * - Coefficient prefix sums (``cdc_coef_prefix``)
      - 13,911 (7,041)
      - 105.5, 35 %
-     - +1,375.7 / +1,824.0
-     - +36.5 / +15.9
-     - 0, 0 of 24,914
+     - +1,375.5 / +1,824.1
+     - +27.3 / +14.7
+     - 0, 0 of 25,013
      - proved
-     - 1.0 min, 489 MB
+     - 1.9 min, 491 MB
    * - Gradient, eight taps (``adapt_grad_taps8``)
      - 25,768 (3,488)
-     - 117.6, 32 %
-     - +618.8 / +1,465.2
-     - +73.3 / +29.9
-     - 0, 0 of 34,946
+     - 117.6, 33 %
+     - +619.2 / +1,465.0
+     - +18.6 / +29.7
+     - 0, 0 of 35,176
      - proved
-     - 3.4 min, 661 MB
+     - 2.8 min, 661 MB
    * - Gradient, seven taps (``adapt_grad_taps7``)
      - 22,274 (3,052)
-     - 110.2, 32 %
-     - +667.6 / +1,489.7
-     - +73.7 / +29.2
-     - 0, 0 of 30,181
+     - 110.2, 33 %
+     - +666.8 / +1,490.2
+     - +17.3 / +21.6
+     - 0, 0 of 30,435
      - proved
-     - 3.3 min, 594 MB
+     - 2.7 min, 596 MB
    * - Frame-sync delay lines (``fs_lines``)
      - 74 (9), 16 macros
      - 108.1, 35 %
-     - +1,934.5 / +2,049.7
-     - +41.8 / +33.9
+     - +1,934.7 / +2,049.6
+     - +38.9 / +31.4
      - 0, 0 of 7,480
      - proved
-     - 4.8 min, 418 MB
-   * - Timing loop (``tr_loop``)
-     - 9,426 (2,061)
-     - 74.4, 32 %
-     - +559.9 / +1,646.4
-     - +45.6 / +17.6
-     - 0, 0 of 11,652
-     - proved
-     - 1.8 min, 427 MB
-   * - Timing NCO (``tr_nco``)
-     - 2,606 (976)
-     - 44.4, 33 %
-     - +653.0 / +1,494.8
-     - +45.0 / +17.5
-     - 0, 0 of 3,599
-     - proved
-     - 1.6 min, 392 MB
+     - 2.4 min, 417 MB
 
 Every unit in the table has all of its signal nets routed, no route DRC
 violation, no negative setup or hold slack at either corner and its routed
 netlist proved equal to its RTL.
 
 The worst setup path at the slow corner is in most units an input port or a
-register that feeds a product or an adder chain. Setup is closest in the
-twiddle lane groups (+338.7 ps to +614.0 ps above span 4, from the position
-input through the twiddle table to a product),
-the complex multiplier (+415.8 ps from an input port to a product, 64 ps less
-than against the clock port), the monitors (+432.8 ps from the tap read data
-to the tap-analysis product), the frequency NCO (+525.0 ps from the beat count
-to the base phase), the AGC (+535.6 ps from an input port to a product), the
-interpolator component (+611.0 ps from the delayed mu to a Horner product),
-the control unit (+615.3 ps in the sequencer's window sum) and the demapper
-slot (+640.4 ps). Hold is closest at the fast corner, in the deframer (+8.1 ps
-from the write-data registers to the register files), the forward SDF stage of
-delay 32 (+8.3 ps from the delay-line pointer to a register file), the
-interpolator component (+9.8 ps in its coefficient pipeline), the inverse
-spatial stages of span 16 and 8 (+10.7 ps and +11.2 ps), the inverse SDF stage
-of delay 32 (+11.2 ps), the forward spatial stage of span 16 (+11.7 ps), the
-joint sums (+11.7 ps in a delay line), the monitors (+12.8 ps) and the
-Gram-Schmidt stage (+13.2 ps), each from a register.
+register that feeds a product or an adder chain. Setup is closest in
+frame-sync search (+195.2 ps from the length input through to the lock
+output), the twiddle lane groups (+339.8 ps to +613.8 ps above span 4, from
+the position input through the twiddle table to a product), frame-sync repair
+(+380.4 ps from a read register to an output), the complex multiplier
+(+415.6 ps from an input port to a product), the monitors (+432.8 ps from the
+tap read data to the tap-analysis product), adaptation recovery (+446.5 ps
+from an input port to a product), the frequency NCO (+524.6 ps from the beat
+count to the base phase), the coefficient lookups (+527.1 ps), the AGC
+(+536.5 ps from an input port to a product), the interpolator component
+(+610.8 ps from the delayed mu to a Horner product) and the demapper slot
+(+640.8 ps).
+
+Hold is closest at the fast corner, where 34 units are within 5 ps. In all
+of them but the deframer the worst hold path runs from a register straight
+to an output port, which the minimum output delay of -130 ps holds for
+130 ps after the edge. The closest are the forward SDF stage of delay 1 and
+the forward temporal twiddle of span 8 (+0.2 ps each), the forward cross
+twiddle of lanes 0 to 7 (+0.4 ps), the inverse temporal twiddle of span 16
+and the refinement phase window (+0.7 ps each). The deframer is closest
+(+3.3 ps) from its write-data registers to its register files.
+
+The hold repair works from wires estimated after global routing, and the
+extracted clock tree reaches the registers earlier at the fast corner than
+that estimate (by 12.5 ps at an output register of the inverse SDF stage of
+delay 1). An output launched from such a register then misses hold after
+routing although the repair met it. With no time in hand, 23 units missed by
+0.3 ps to 7.0 ps at an output port. The layout settings repair hold with
+10 ps in hand on four of them (``tr_elastic``, ``cdc_fft_sdf1``,
+``cdc_fft_cross1``, ``cdc_fft_cross2``) and with 20 ps on the other 19,
+among them eight on which 10 ps still left misses of up to 2.8 ps. Every one
+of them passes.
 
 The SDF stage of delay 4 holds its three rows in flops at P = 8, read and
 written at a pointer that counts from 0 to 2 after reset. From a power-up
@@ -2086,8 +2154,7 @@ found no relation between the registers of the two netlists, so it ended
 undecided. The read address of the delay line is now held to the last row
 from such a state, which costs one cell, and the check proves the stage. The
 stages of delay 8 and more read register files, which have rows at every
-pointer value. The forward stages of delay 8 to 64 were laid out again after
-this change, and their rows of the table are from that run.
+pointer value.
 
 The table lists the units that were laid out without passing, with the
 reason.
@@ -2108,13 +2175,15 @@ files, whose write pins have a hold time of 50 ps at the fast corner. With
 input delays counted from the clock port, its inputs missed hold by 57.4 ps
 (WC) and 25.8 ps (BC), because the clock reaches the write-data registers 110
 to 169 ps after the port, and the hold repair ran out of buffers. Against the
-launch clock of section 15.10.1 the inputs meet hold (+36.7 ps at WC). The
+launch clock of section 15.10.1 the inputs meet hold (+36.6 ps at WC). The
 paths from the write-data registers to the register files then still missed
 by up to 4.4 ps at BC after routing (75 endpoints), where the repair had
 left them met by the estimate. The deframer's hold repair therefore keeps
 10 ps in hand (``HOLD_SLACK_MARGIN`` for this unit in the layout settings).
 Its repair after the clock tree still stops at the buffer limit, and the
-repair after global routing completes it.
+repair after global routing completes it. Laid out without the margin on the
+port delays of section 15.10.1, the deframer misses hold at the fast corner
+by 4.8 ps into its register files, so the margin stays.
 
 The framer's 3,672 violations came from the abstract of its 20 register
 files of 128 rows. With the abstract of section 15.10 it routes with no
@@ -2126,12 +2195,13 @@ abstract also clears its violations is not known.
 The delay lines of frame sync (``fs_lines``) take 812 input bits straight to
 the write pins of 16 register files and hold only the block tick besides. The
 flow's hold repair after the clock tree stopped at its limit of 20 % of the
-instances in buffers (1,056), and the layout missed hold by 44.6 ps at WC from
-an input to the label line. A second repair after the clock tree with a
-limit of 100 % (``pnr/hold_buffers.tcl``, for this unit only) inserted 1,814
-more buffers, and the unit then passes. The block tick, which reaches every
-address pin of the 16 register files and was 3,705 ps short before any
-buffering in synthesis, is buffered by the flow and meets setup and hold.
+instances in buffers (1,056), and the layout missed hold by 44.7 ps at WC from
+an input to the symbol line on the port delays of section 15.10.1. A second
+repair after the clock tree with a limit of 100 % (``pnr/hold_buffers.tcl``,
+for this unit only) inserted 1,814 more buffers, and the unit then passes. The
+block tick, which reaches every address pin of the 16 register files and was
+3,705 ps short before any buffering in synthesis, is buffered by the flow and
+meets setup and hold.
 
 The forward spatial stage of span 2 and the inverse one of span 1 have 2,049
 ports on 650 um2 of cells. At a core utilization of 30 % their edge had 2,044

@@ -150,39 +150,32 @@ The table lists the figures measured so far, each with the test (run by
 | Mutants | 31 rows in CI: 28 caught by their tests, M08 and M18 waived with reasons, M25 proved equivalent (known issue 7) | every one caught, proved equivalent or among at most two waived | `make mutants`, table in `dv/mutants/mutants.tsv` |
 | Every interrupt source with its enable, write-one-to-clear and o_irq, at the top | passes; LOCKED at the first attempt after 139,264 symbols | specified behaviour | `top_interrupts` |
 | Netlist from synthesis in place of a module's RTL in `top_clean`, started from X | control, timing loop, output port, frame-sync search, adaptation recovery, compensator framer and deframer, elastic stage, ring tracker, snapshot, front-end AGC, coefficient generator, frequency estimator and scan: every control output known after reset, LOCKED after 100,992 symbols, no bit error in 483,840; demapper and adaptation update not run to the end (known issue 9) | passes | `make gate GATE_UNIT=name` |
-| Layout at P = 8, ASAP7, 3.0 ns, unit by unit | 106 units and stage modules: every net routed, no router DRC violation, no negative setup or hold slack at either corner, routed netlist proved equal to the RTL (table below); the rest are listed in known issue 9 | no violation, no negative slack | `make pnr` |
+| Layout at P = 8, ASAP7, 3.0 ns, unit by unit | 99 units and stage modules: every net routed, no router DRC violation, no negative setup or hold slack at either corner, routed netlist proved equal to the RTL (table below); seven more await their changed RTL and the rest are listed in known issue 9 | no violation, no negative slack | `make pnr` |
 | Synthesis, P = 128, ASAP7 slow corner, 3.0 ns, by unit | see below | no negative slack | `make synth` |
 
 Synthesis runs unit by unit, with each replicated slice synthesized once at
-full width, because the whole design at P = 128 (about 73 million cells and
-10.4 mm2) is far beyond one machine. The table gives the sums per unit from
-`make synth`, where all 43 runs complete and every run meets the clock by the
-estimate. The estimate slack is the synthesis tool's layout-aware figure, and
-the unrepaired slack is before any buffering. Synthesis spends spare time on
-area, so a run that meets shows only a few picoseconds of estimate slack
-whatever its real margin. The worst paths are in the sign-off section of the
-datasheet. After the last changes to those units, these runs were repeated
-alone and meet the clock by the estimate: the coefficient generator with its
-lane recurrence and the adds of its start values split into 18-bit parts with
-a registered carry (+5 ps, 1,670,771 cells; +56 ps with whole 36-bit start
-values, and before the recurrence was split it missed by 26 ps in that
-36-bit add) and its split prefix sum of 512 lanes (+1,404 ps),
-the adaptation with its tap
-accumulators and recovery (+2 ps) and its update stage (+7 ps), control with
-the dispersion ramp (+12.8 ps), timing recovery with its interpolator and detector split into modules and the mu warp in the NCO (every run +2 ps or more, the row below), frame sync with its bounded reads (+63 ps) and the MIMO filter split into its parts (+3 ps or more). The
-adaptation's gradient is synthesized by tap group, and at P = 128 its runs
-total 1,583,917 cells and meet the clock (+7 ps). The table keeps the sums of the earlier full pass,
-except for timing recovery, whose row gives the runs after the split.
+full width, because the whole design at P = 128 (about 72 million cells and
+10.1 mm2) is far beyond one machine. The table gives the sums per unit from
+one `make synth` pass on the current RTL, in which all 54 runs complete at the
+SDC's period of 3,000 ps and every run meets the clock by the estimate. A run
+fails when its estimate slack is negative or its period is not the SDC's,
+and `make synth` then exits with an error. The estimate slack is the
+synthesis tool's layout-aware figure, and the unrepaired slack is before any
+buffering. Synthesis spends spare time on area, so a run that meets shows
+only a few picoseconds of estimate slack whatever its real margin. The
+closest runs are the window and determinant of the timing detector (+1.6 ps),
+the AGC (+2.1 ps), the real part of the MIMO filter (+2.8 ps) and the
+Gram-Schmidt stage (+3.0 ps).
 
 | Unit | Cells | Area (um2) | RAM macros | Estimate slack | Unrepaired slack |
 |---|---|---|---|---|---|
-| Control | 7.8 k | 958 | 0 | +39 ps | -220 ps |
-| Back end (frame sync, demapper, output, monitors) | 3.55 M | 564 k | 299 | +10 ps | -4,965 ps |
+| Control | 8.3 k | 1,028 | 0 | +10 ps | -203 ps |
+| Back end (frame sync, demapper, output, monitors) | 3.61 M | 577 k | 366 | +10 ps | -2,169 ps |
 | Front end | 3.19 M | 445 k | 0 | +2 ps | -972 ps |
-| Dispersion compensator | 30.8 M | 4.23 M | 0 | +7 ps | -927 ps |
-| Timing recovery | 3.47 M | 492 k | 0 | +2 ps | -1,205 ps |
-| MIMO and adaptation | 23.7 M | 3.43 M | 322 | +6 ps | -918 ps |
-| Frequency and phase estimators | 8.67 M | 1.30 M | 784 | +2 ps | -13,362 ps |
+| Dispersion compensator | 27.0 M | 3.72 M | 0 | +5 ps | -1,016 ps |
+| Timing recovery | 3.47 M | 492 k | 0 | +2 ps | -1,296 ps |
+| MIMO and adaptation | 26.1 M | 3.58 M | 332 | +3 ps | -973 ps |
+| Frequency and phase estimators | 8.72 M | 1.31 M | 784 | +7 ps | -13,376 ps |
 
 Layout runs at P = 8, unit by unit, because the blocks exceed 40,000 cells
 (`make synth SYNTH_UNITS=syn/layout_units.txt` gives their counts). A unit
@@ -192,120 +185,118 @@ table lists the units and stages laid out by `make pnr PNR_UNIT=name` with
 every net routed, no router DRC violation, no negative slack and the routed
 netlist proved equal to its RTL, with the setup and hold slack at the slow
 (WC) and fast (BC) corners. The input delays count from a launch clock that
-carries the clock insertion delay of a neighbouring unit, and the 128-row
-register file of the framer is read from an abstract whose M4 supply straps
-end as far from its pins as those of the 64-row one (sign-off datasheet,
-layout section). Regressions run at P = 16, and the lint and structural
-checks cover both P = 16 and P = 128.
+carries the clock insertion delay of a neighbouring unit, every output must
+hold for the 130 ps that the inputs of the next unit are taken to hold, and
+the 128-row register file of the framer is read from an abstract whose M4
+supply straps end as far from its pins as those of the 64-row one (sign-off
+datasheet, layout section). The control unit, the output port, the ring
+tracker, the timing loop and NCO, and the adaptation's coupling check and
+error power (`ctrl`, `out`, `cpe_tracker`, `tr_loop`, `tr_nco`,
+`adapt_xcorr`, `adapt_power`) are being changed and are laid out again on
+their new RTL. Regressions run at P = 16, and the lint and structural checks
+cover both P = 16 and P = 128.
 
 | Unit (`PNR_UNIT`) | Cells | Setup WC / BC (ps) | Hold WC / BC (ps) |
 |---|---|---|---|
-| Control (`ctrl`) | 7,606 | +615.3 / +1,451.4 | +44.4 / +26.7 |
-| Output port (8 macros) (`out`) | 14,461 | +1,850.4 / +2,054.3 | +40.8 / +14.2 |
-| Demapper slice (`demap_slice`) | 7,497 | +640.4 / +1,473.3 | +45.8 / +18.0 |
+| Demapper slice (`demap_slice`) | 7,497 | +640.8 / +1,473.3 | +27.1 / +18.0 |
 | Monitors (8 macros) (`mon`) | 45,552 | +432.8 / +1,405.7 | +39.2 / +12.8 |
-| Front-end DC removal (`fe_dc`) | 1,608 | +1,074.9 / +1,837.7 | +52.1 / +33.6 |
-| Front-end power (`fe_power`) | 4,075 | +1,424.7 / +1,922.0 | +51.6 / +21.2 |
-| Front-end AGC (`fe_agc`) | 17,794 | +535.6 / +1,425.0 | +55.0 / +22.9 |
-| Front-end Gram-Schmidt (`fe_gsop`) | 24,470 | +803.9 / +1,554.2 | +37.1 / +13.2 |
-| Front-end skew (`fe_skew`) | 27,552 | +1,364.0 / +1,825.4 | +48.8 / +19.8 |
-| Elastic stage (`tr_elastic`) | 3,507 | +2,003.8 / +2,131.5 | +40.0 / +40.8 |
-| Timing-detector tree (`tr_tree`) | 1,052 | +1,260.1 / +1,759.3 | +30.9 / +18.4 |
-| Compensator complex multiply (`cdc_cmul`) | 1,884 | +415.8 / +1,356.9 | +81.0 / +49.4 |
+| Front-end DC removal (`fe_dc`) | 1,608 | +1,074.7 / +1,837.9 | +29.9 / +4.3 |
+| Front-end power (`fe_power`) | 4,075 | +1,424.0 / +1,922.0 | +44.5 / +8.5 |
+| Front-end AGC (`fe_agc`) | 17,794 | +536.5 / +1,425.5 | +22.3 / +22.9 |
+| Front-end Gram-Schmidt (`fe_gsop`) | 24,470 | +803.3 / +1,553.7 | +30.5 / +13.7 |
+| Front-end skew (`fe_skew`) | 27,552 | +1,364.9 / +1,825.5 | +20.9 / +19.8 |
+| Elastic stage (`tr_elastic`) | 3,507 | +1,991.6 / +2,128.5 | +41.1 / +4.7 |
+| Timing-detector tree (`tr_tree`) | 1,052 | +1,256.9 / +1,758.1 | +18.3 / +4.4 |
+| Compensator complex multiply (`cdc_cmul`) | 1,884 | +415.6 / +1,356.4 | +81.0 / +5.6 |
 | Compensator framer (`cdc_framer`) | 906 | +1,007.6 / +1,340.5 | +62.8 / +48.6 |
-| Compensator deframer (`cdc_deframer`) | 9,838 | +1,813.6 / +2,040.0 | +36.7 / +8.1 |
-| Forward SDF stage, 64 (`cdc_fft_sdf64`) | 8,358 | +1,036.3 / +1,653.7 | +49.2 / +11.9 |
-| Forward SDF stage, 32 (`cdc_fft_sdf32`) | 11,843 | +1,016.6 / +1,634.9 | +44.2 / +8.3 |
-| Forward SDF stage, 16 (`cdc_fft_sdf16`) | 8,285 | +1,099.4 / +1,665.8 | +39.1 / +18.5 |
-| Forward SDF stage, 8 (`cdc_fft_sdf8`) | 11,751 | +1,043.2 / +1,650.8 | +44.1 / +21.7 |
-| Forward SDF stage, 4 (`cdc_fft_sdf4`) | 20,433 | +1,248.1 / +1,773.0 | +30.2 / +36.5 |
-| Forward SDF stage, 2 (`cdc_fft_sdf2`) | 14,232 | +1,197.1 / +1,730.6 | +25.4 / +16.2 |
-| Forward SDF stage, 1 (`cdc_fft_sdf1`) | 9,092 | +1,245.3 / +1,760.2 | +26.4 / +42.8 |
-| Forward spatial stage, span 16 (`cdc_fft_spatial16`) | 15,913 | +1,055.7 / +1,690.6 | +40.6 / +11.7 |
-| Forward spatial stage, span 8 (`cdc_fft_spatial8`) | 13,431 | +1,215.7 / +1,754.1 | +39.6 / +16.0 |
-| Forward spatial stage, span 4 (`cdc_fft_spatial4`) | 12,622 | +1,155.9 / +1,718.9 | +39.8 / +13.3 |
-| Forward spatial stage, span 2 (`cdc_fft_spatial2`) | 4,031 | +1,230.2 / +1,761.4 | +70.7 / +83.0 |
-| Forward spatial stage, span 1 (`cdc_fft_spatial1`) | 5,316 | +1,067.2 / +1,672.7 | +82.5 / +87.2 |
-| Inverse spatial stage, span 16 (`cdc_ifft_spatial16`) | 14,688 | +1,084.1 / +1,770.7 | +20.1 / +10.7 |
-| Inverse spatial stage, span 8 (`cdc_ifft_spatial8`) | 14,180 | +1,148.4 / +1,720.4 | +21.1 / +11.2 |
-| Inverse spatial stage, span 4 (`cdc_ifft_spatial4`) | 11,163 | +1,257.0 / +1,772.1 | +31.5 / +15.9 |
-| Inverse spatial stage, span 2 (`cdc_ifft_spatial2`) | 5,307 | +1,077.4 / +1,675.2 | +84.3 / +90.7 |
-| Inverse spatial stage, span 1 (`cdc_ifft_spatial1`) | 4,031 | +1,236.8 / +1,761.3 | +65.0 / +84.3 |
-| Inverse SDF stage, 64 (`cdc_ifft_sdf64`) | 11,919 | +976.2 / +1,618.2 | +53.8 / +27.1 |
-| Inverse SDF stage, 32 (`cdc_ifft_sdf32`) | 8,332 | +1,079.4 / +1,669.9 | +46.0 / +11.2 |
-| Inverse SDF stage, 16 (`cdc_ifft_sdf16`) | 11,790 | +1,021.2 / +1,630.8 | +44.5 / +34.0 |
-| Inverse SDF stage, 8 (`cdc_ifft_sdf8`) | 8,234 | +1,125.5 / +1,678.0 | +40.9 / +30.6 |
-| Inverse SDF stage, 4 (`cdc_ifft_sdf4`) | 24,000 | +1,216.5 / +1,744.0 | +22.2 / +36.2 |
-| Inverse SDF stage, 2 (`cdc_ifft_sdf2`) | 11,030 | +1,225.8 / +1,756.9 | +18.9 / +15.7 |
-| Inverse SDF stage, 1 (`cdc_ifft_sdf1`) | 12,636 | +1,159.2 / +1,717.5 | +28.4 / +31.4 |
-| Cross-twiddle group, lanes 0 to 7 (`cdc_fft_cross0`) | 15,030 | +390.5 / +1,338.8 | +48.9 / +20.1 |
-| Cross-twiddle group, lanes 8 to 15 (`cdc_fft_cross1`) | 18,146 | +362.1 / +1,329.5 | +86.1 / +48.1 |
-| Cross-twiddle group, lanes 16 to 23 (`cdc_fft_cross2`) | 18,325 | +361.0 / +1,326.2 | +85.3 / +47.5 |
-| Cross-twiddle group, lanes 24 to 31 (`cdc_fft_cross3`) | 18,575 | +352.2 / +1,330.6 | +48.3 / +44.8 |
-| Inverse cross-twiddle group, lanes 0 to 7 (`cdc_ifft_cross0`) | 14,899 | +382.6 / +1,337.3 | +46.1 / +18.7 |
-| Inverse cross-twiddle group, lanes 8 to 15 (`cdc_ifft_cross1`) | 18,167 | +395.2 / +1,338.2 | +81.9 / +43.6 |
-| Inverse cross-twiddle group, lanes 16 to 23 (`cdc_ifft_cross2`) | 18,390 | +370.2 / +1,335.9 | +79.0 / +43.0 |
-| Inverse cross-twiddle group, lanes 24 to 31 (`cdc_ifft_cross3`) | 18,725 | +338.7 / +1,318.9 | +78.1 / +47.2 |
-| Temporal twiddle group, span 128 (`cdc_fft_twiddle128`) | 15,594 | +368.2 / +1,329.8 | +79.2 / +46.6 |
-| Temporal twiddle group, span 64 (`cdc_fft_twiddle64`) | 14,352 | +380.9 / +1,333.1 | +79.8 / +44.9 |
-| Temporal twiddle group, span 32 (`cdc_fft_twiddle32`) | 13,899 | +364.2 / +1,333.6 | +90.8 / +44.0 |
-| Temporal twiddle group, span 16 (`cdc_fft_twiddle16`) | 13,382 | +410.0 / +1,362.7 | +75.4 / +46.5 |
-| Temporal twiddle group, span 8 (`cdc_fft_twiddle8`) | 8,673 | +538.0 / +1,414.9 | +72.5 / +48.8 |
-| Temporal twiddle group, span 4 (`cdc_fft_twiddle4`) | 961 | +1,657.5 / +1,954.9 | +55.2 / +90.0 |
-| Inverse temporal twiddle group, span 128 (`cdc_ifft_twiddle128`) | 15,556 | +382.8 / +1,337.1 | +80.5 / +47.3 |
-| Inverse temporal twiddle group, span 64 (`cdc_ifft_twiddle64`) | 14,299 | +382.0 / +1,341.1 | +82.3 / +41.7 |
-| Inverse temporal twiddle group, span 32 (`cdc_ifft_twiddle32`) | 14,020 | +444.7 / +1,363.9 | +76.3 / +44.5 |
-| Inverse temporal twiddle group, span 16 (`cdc_ifft_twiddle16`) | 12,732 | +504.1 / +1,396.3 | +74.9 / +46.3 |
-| Inverse temporal twiddle group, span 8 (`cdc_ifft_twiddle8`) | 9,071 | +614.0 / +1,445.7 | +71.7 / +37.7 |
-| Inverse temporal twiddle group, span 4 (`cdc_ifft_twiddle4`) | 962 | +1,661.7 / +1,960.2 | +42.8 / +81.5 |
-| MIMO filter, real part (`mimo_fir_re`) | 21,658 | +817.3 / +1,555.8 | +37.8 / +16.5 |
-| MIMO filter, imaginary part (`mimo_fir_im`) | 21,567 | +838.7 / +1,563.7 | +39.5 / +17.1 |
-| MIMO output (`mimo_out`) | 394 | +764.1 / +1,518.6 | +31.4 / +28.2 |
-| Frequency NCO (`foe_nco`) | 1,488 | +525.0 / +1,389.9 | +45.1 / +17.2 |
-| Frequency rotator (`foe_rotate`) | 3,734 | +1,210.8 / +2,128.5 | +34.6 / +18.0 |
-| Frequency CORDIC (`foe_cordic`) | 3,536 | +1,388.2 / +1,942.1 | +50.0 / +21.5 |
-| Frequency adder tree (`foe_tree`) | 818 | +1,547.9 / +1,900.0 | +39.0 / +18.8 |
-| Carrier CORDIC (`carrier_cordic`) | 2,951 | +1,665.8 / +2,048.4 | +45.9 / +18.8 |
-| Carrier rotator (`carrier_rotate`) | 2,278 | +1,083.1 / +2,084.9 | +47.4 / +19.4 |
-| Carrier sine-cosine table (`carrier_sincos`) | 729 | +1,040.6 / +2,019.9 | +53.1 / +22.0 |
-| Phase window (`cpe_window`) | 31,047 | +1,390.0 / +1,964.3 | +41.2 / +15.8 |
-| Phase unwrapping (`cpe_unwrap`) | 1,751 | +1,603.7 / +1,941.5 | +33.2 / +14.1 |
-| Refinement window (`cpe_refine_window`) | 26,873 | +1,573.9 / +1,970.2 | +45.0 / +16.3 |
-| Refinement CORDIC (`cpe_refine_cordic`) | 3,308 | +1,484.9 / +1,908.8 | +48.8 / +19.8 |
-| Farrow interpolator component (`tr_farrow_comp`) | 27,959 | +611.0 / +1,444.6 | +35.1 / +9.8 |
-| Farrow mu stage (`tr_farrow_mu`) | 3,043 | +1,146.4 / +1,716.7 | +36.9 / +12.4 |
-| Timing-detector front (`tr_ted_front`) | 5,844 | +1,601.8 / +1,933.4 | +31.8 / +26.0 |
-| Timing-detector diagonal terms (`tr_ted_diag`) | 7,341 | +1,080.2 / +1,685.2 | +73.1 / +31.7 |
-| Timing-detector cross terms, in phase (`tr_ted_cross_i`) | 13,015 | +981.4 / +1,636.4 | +59.0 / +31.4 |
-| Timing-detector cross terms, quadrature (`tr_ted_cross_q`) | 26,555 | +900.9 / +1,606.8 | +53.0 / +41.3 |
-| Timing-detector window and determinant (`tr_ted_det`) | 18,751 | +921.8 / +1,616.7 | +42.7 / +17.0 |
-| Timing-detector CORDIC (`tr_ted_cordic`) | 2,031 | +1,732.7 / +2,039.5 | +47.8 / +19.3 |
-| Frequency slot window (`foe_window`) | 1,202 | +1,568.5 / +1,600.6 | +45.1 / +44.5 |
-| Phase joint sums (`cpe_joint`) | 31,353 | +843.3 / +1,953.0 | +33.4 / +11.7 |
-| Ring tracker (`cpe_tracker`) | 12,057 | +765.6 / +1,532.5 | +41.5 / +15.7 |
-| Phase realignment (`cpe_align`) | 26,168 | +1,818.3 / +2,035.0 | +46.5 / +18.1 |
-| Decision-directed error (`cpe_dd`) | 9,292 | +1,321.5 / +1,800.2 | +31.6 / +14.9 |
-| Refinement symbol window (`cpe_refine_sym`) | 3,443 | +1,569.0 / +1,601.0 | +44.5 / +48.7 |
-| Refinement phase window (`cpe_refine_phase`) | 2,481 | +1,569.3 / +1,601.1 | +63.7 / +46.5 |
-| Frame-sync front (`fs_front`) | 34,524 | +833.6 / +1,241.9 | +43.3 / +18.2 |
-| Frame-sync repair (`fs_repair`) | 30,413 | +412.2 / +1,181.3 | +57.5 / +36.2 |
-| Frame-sync apply (`fs_apply`) | 5,961 | +1,839.3 / +2,046.1 | +35.7 / +21.7 |
-| Frame-sync search (`fs_search`) | 3,983 | +194.9 / +931.6 | +11.3 / +35.3 |
-| Frame-sync alignment (`fs_align`) | 2,269 | +1,880.0 / +2,062.6 | +55.2 / +39.2 |
-| Frame-sync pilots (`fs_pilot`) | 423 | +1,711.5 / +1,982.6 | +59.6 / +60.2 |
-| Adaptation error (`adapt_error`) | 3,246 | +1,388.0 / +2,143.8 | +11.8 / +18.6 |
-| Adaptation recovery (`adapt_recover`) | 1,010 | +445.7 / +1,382.9 | +43.1 / +34.4 |
+| Compensator deframer (`cdc_deframer`) | 9,838 | +1,813.4 / +2,038.4 | +36.6 / +3.3 |
+| Forward SDF stage, 64 (`cdc_fft_sdf64`) | 8,358 | +1,037.4 / +1,652.6 | +30.7 / +12.7 |
+| Forward SDF stage, 32 (`cdc_fft_sdf32`) | 11,843 | +1,016.8 / +1,634.9 | +25.9 / +8.8 |
+| Forward SDF stage, 16 (`cdc_fft_sdf16`) | 8,285 | +1,099.6 / +1,666.3 | +23.6 / +3.7 |
+| Forward SDF stage, 8 (`cdc_fft_sdf8`) | 11,751 | +1,043.2 / +1,650.8 | +17.7 / +10.7 |
+| Forward SDF stage, 4 (`cdc_fft_sdf4`) | 20,433 | +1,251.8 / +1,775.5 | +17.9 / +13.5 |
+| Forward SDF stage, 2 (`cdc_fft_sdf2`) | 14,232 | +1,197.1 / +1,732.5 | +33.2 / +6.1 |
+| Forward SDF stage, 1 (`cdc_fft_sdf1`) | 9,092 | +1,249.1 / +1,760.4 | +24.0 / +0.2 |
+| Forward spatial stage, span 16 (`cdc_fft_spatial16`) | 15,913 | +1,055.7 / +1,702.2 | +40.5 / +11.7 |
+| Forward spatial stage, span 8 (`cdc_fft_spatial8`) | 13,431 | +1,216.2 / +1,755.8 | +37.1 / +8.4 |
+| Forward spatial stage, span 4 (`cdc_fft_spatial4`) | 12,622 | +1,155.8 / +1,718.9 | +39.9 / +13.0 |
+| Forward spatial stage, span 2 (`cdc_fft_spatial2`) | 4,031 | +1,224.9 / +1,760.6 | +71.9 / +6.1 |
+| Forward spatial stage, span 1 (`cdc_fft_spatial1`) | 5,316 | +1,074.1 / +1,675.6 | +82.2 / +5.2 |
+| Inverse spatial stage, span 16 (`cdc_ifft_spatial16`) | 14,688 | +1,083.8 / +1,784.2 | +16.0 / +4.8 |
+| Inverse spatial stage, span 8 (`cdc_ifft_spatial8`) | 14,180 | +1,153.2 / +1,723.7 | +17.3 / +11.3 |
+| Inverse spatial stage, span 4 (`cdc_ifft_spatial4`) | 11,163 | +1,257.1 / +1,771.7 | +33.0 / +6.2 |
+| Inverse spatial stage, span 2 (`cdc_ifft_spatial2`) | 5,307 | +1,071.2 / +1,673.8 | +81.9 / +6.8 |
+| Inverse spatial stage, span 1 (`cdc_ifft_spatial1`) | 4,031 | +1,223.1 / +1,760.3 | +70.3 / +7.2 |
+| Inverse SDF stage, 64 (`cdc_ifft_sdf64`) | 11,919 | +977.2 / +1,618.8 | +36.9 / +21.3 |
+| Inverse SDF stage, 32 (`cdc_ifft_sdf32`) | 8,332 | +1,081.7 / +1,670.7 | +33.1 / +5.0 |
+| Inverse SDF stage, 16 (`cdc_ifft_sdf16`) | 11,790 | +1,019.3 / +1,629.9 | +24.6 / +10.5 |
+| Inverse SDF stage, 8 (`cdc_ifft_sdf8`) | 8,234 | +1,127.7 / +1,681.8 | +24.7 / +6.7 |
+| Inverse SDF stage, 4 (`cdc_ifft_sdf4`) | 24,000 | +1,211.8 / +1,745.5 | +21.7 / +8.9 |
+| Inverse SDF stage, 2 (`cdc_ifft_sdf2`) | 11,030 | +1,225.4 / +1,756.6 | +34.4 / +7.4 |
+| Inverse SDF stage, 1 (`cdc_ifft_sdf1`) | 12,636 | +1,159.9 / +1,717.9 | +35.6 / +6.4 |
+| Cross-twiddle group, lanes 0 to 7 (`cdc_fft_cross0`) | 15,030 | +390.5 / +1,340.1 | +27.3 / +0.4 |
+| Cross-twiddle group, lanes 8 to 15 (`cdc_fft_cross1`) | 18,146 | +366.4 / +1,334.6 | +30.0 / +3.0 |
+| Cross-twiddle group, lanes 16 to 23 (`cdc_fft_cross2`) | 18,325 | +361.5 / +1,323.6 | +44.9 / +2.6 |
+| Cross-twiddle group, lanes 24 to 31 (`cdc_fft_cross3`) | 18,575 | +356.0 / +1,329.1 | +46.2 / +12.7 |
+| Inverse cross-twiddle group, lanes 0 to 7 (`cdc_ifft_cross0`) | 14,899 | +376.3 / +1,337.1 | +43.1 / +10.5 |
+| Inverse cross-twiddle group, lanes 8 to 15 (`cdc_ifft_cross1`) | 18,167 | +390.3 / +1,339.0 | +47.9 / +14.1 |
+| Inverse cross-twiddle group, lanes 16 to 23 (`cdc_ifft_cross2`) | 18,390 | +372.0 / +1,334.9 | +46.2 / +16.7 |
+| Inverse cross-twiddle group, lanes 24 to 31 (`cdc_ifft_cross3`) | 18,725 | +339.8 / +1,318.2 | +46.5 / +2.5 |
+| Temporal twiddle group, span 128 (`cdc_fft_twiddle128`) | 15,594 | +381.5 / +1,342.0 | +41.4 / +13.5 |
+| Temporal twiddle group, span 64 (`cdc_fft_twiddle64`) | 14,352 | +378.7 / +1,331.5 | +68.7 / +2.3 |
+| Temporal twiddle group, span 32 (`cdc_fft_twiddle32`) | 13,899 | +363.6 / +1,332.8 | +64.8 / +2.2 |
+| Temporal twiddle group, span 16 (`cdc_fft_twiddle16`) | 13,382 | +409.9 / +1,362.0 | +52.1 / +1.0 |
+| Temporal twiddle group, span 8 (`cdc_fft_twiddle8`) | 8,673 | +545.5 / +1,428.1 | +37.2 / +0.2 |
+| Temporal twiddle group, span 4 (`cdc_fft_twiddle4`) | 961 | +1,692.7 / +1,971.9 | +52.9 / +1.6 |
+| Inverse temporal twiddle group, span 128 (`cdc_ifft_twiddle128`) | 15,556 | +388.6 / +1,339.8 | +48.3 / +10.7 |
+| Inverse temporal twiddle group, span 64 (`cdc_ifft_twiddle64`) | 14,299 | +378.1 / +1,340.5 | +56.7 / +2.7 |
+| Inverse temporal twiddle group, span 32 (`cdc_ifft_twiddle32`) | 14,020 | +439.9 / +1,368.3 | +60.1 / +2.0 |
+| Inverse temporal twiddle group, span 16 (`cdc_ifft_twiddle16`) | 12,732 | +503.6 / +1,395.3 | +74.8 / +0.7 |
+| Inverse temporal twiddle group, span 8 (`cdc_ifft_twiddle8`) | 9,071 | +613.8 / +1,446.5 | +72.0 / +0.8 |
+| Inverse temporal twiddle group, span 4 (`cdc_ifft_twiddle4`) | 962 | +1,669.8 / +1,963.4 | +41.6 / +0.9 |
+| MIMO filter, real part (`mimo_fir_re`) | 21,658 | +816.9 / +1,555.6 | +36.4 / +16.5 |
+| MIMO filter, imaginary part (`mimo_fir_im`) | 21,567 | +838.1 / +1,562.6 | +38.8 / +17.1 |
+| MIMO output (`mimo_out`) | 394 | +764.8 / +1,519.1 | +30.6 / +6.7 |
+| Frequency NCO (`foe_nco`) | 1,488 | +524.6 / +1,388.5 | +44.9 / +6.8 |
+| Frequency rotator (`foe_rotate`) | 3,734 | +1,215.4 / +2,125.8 | +18.0 / +3.9 |
+| Frequency CORDIC (`foe_cordic`) | 3,536 | +1,388.0 / +1,957.7 | +19.9 / +4.2 |
+| Frequency adder tree (`foe_tree`) | 818 | +1,548.0 / +1,900.0 | +37.2 / +3.3 |
+| Carrier CORDIC (`carrier_cordic`) | 2,951 | +1,663.0 / +2,047.6 | +17.1 / +6.3 |
+| Carrier rotator (`carrier_rotate`) | 2,278 | +1,084.0 / +2,085.2 | +24.5 / +7.4 |
+| Carrier sine-cosine table (`carrier_sincos`) | 729 | +985.6 / +2,021.6 | +53.1 / +13.7 |
+| Phase window (`cpe_window`) | 31,025 | +1,289.7 / +1,938.9 | +24.7 / +15.7 |
+| Phase unwrapping (`cpe_unwrap`) | 1,754 | +1,653.2 / +1,962.0 | +14.2 / +2.9 |
+| Refinement window (`cpe_refine_window`) | 26,875 | +1,491.8 / +1,977.0 | +26.0 / +13.3 |
+| Refinement CORDIC (`cpe_refine_cordic`) | 3,308 | +1,474.1 / +1,909.2 | +18.1 / +4.4 |
+| Farrow interpolator component (`tr_farrow_comp`) | 27,959 | +610.8 / +1,444.3 | +19.6 / +9.8 |
+| Farrow mu stage (`tr_farrow_mu`) | 3,043 | +1,145.4 / +1,715.3 | +40.6 / +10.6 |
+| Timing-detector front (`tr_ted_front`) | 5,844 | +1,618.7 / +1,941.3 | +39.7 / +1.1 |
+| Timing-detector diagonal terms (`tr_ted_diag`) | 7,341 | +1,080.2 / +1,685.1 | +74.0 / +8.8 |
+| Timing-detector cross terms, in phase (`tr_ted_cross_i`) | 13,015 | +978.1 / +1,633.7 | +37.9 / +6.0 |
+| Timing-detector cross terms, quadrature (`tr_ted_cross_q`) | 26,555 | +900.8 / +1,606.6 | +22.2 / +10.3 |
+| Timing-detector window and determinant (`tr_ted_det`) | 18,751 | +921.2 / +1,616.9 | +28.3 / +17.0 |
+| Timing-detector CORDIC (`tr_ted_cordic`) | 2,031 | +1,732.8 / +2,038.3 | +15.3 / +5.4 |
+| Frequency slot window (`foe_window`) | 1,202 | +1,568.2 / +1,600.6 | +42.3 / +2.8 |
+| Phase joint sums (`cpe_joint`) | 31,353 | +846.3 / +1,954.7 | +33.4 / +11.8 |
+| Phase realignment (`cpe_align`) | 26,168 | +1,817.9 / +2,034.2 | +36.7 / +18.1 |
+| Decision-directed error (`cpe_dd`) | 15,149 | +1,232.2 / +1,757.0 | +31.6 / +4.0 |
+| Refinement symbol window (`cpe_refine_sym`) | 3,443 | +1,568.1 / +1,600.6 | +42.4 / +11.6 |
+| Refinement phase window (`cpe_refine_phase`) | 2,481 | +1,568.7 / +1,600.8 | +42.2 / +0.7 |
+| Frame-sync front (`fs_front`) | 34,524 | +833.9 / +1,242.1 | +43.4 / +18.2 |
+| Frame-sync repair (`fs_repair`) | 30,413 | +380.4 / +1,175.6 | +52.9 / +36.2 |
+| Frame-sync apply (`fs_apply`) | 5,961 | +1,838.9 / +2,046.3 | +21.2 / +2.0 |
+| Frame-sync search (`fs_search`) | 3,983 | +195.2 / +931.9 | +11.8 / +10.8 |
+| Frame-sync alignment (`fs_align`) | 2,269 | +1,871.3 / +2,058.9 | +50.6 / +3.4 |
+| Frame-sync pilots (`fs_pilot`) | 423 | +1,712.1 / +1,982.9 | +45.0 / +6.3 |
+| Adaptation error (`adapt_error`) | 6,232 | +1,331.2 / +2,137.6 | +20.8 / +1.4 |
+| Adaptation recovery (`adapt_recover`) | 1,010 | +446.5 / +1,383.3 | +30.6 / +34.4 |
 | Adaptation centering, 72,677 cells with no sub-module (`adapt_center`) | 72,677 | +841.0 / +1,578.7 | +36.9 / +12.4 |
-| Adaptation singularity check (`adapt_sing`) | 16,482 | +759.3 / +1,539.4 | +42.1 / +22.7 |
-| Adaptation coupling check (`adapt_xcorr`) | 12,561 | +777.1 / +1,643.2 | +45.0 / +15.8 |
-| Adaptation error power (`adapt_power`) | 4,141 | +501.9 / +1,396.1 | +50.8 / +21.5 |
-| Coefficient lookups, eight lanes (`cdc_coef_lookup`) | 14,486 | +508.3 / +1,413.2 | +83.1 / +90.8 |
-| Coefficient prefix sums (`cdc_coef_prefix`) | 13,911 | +1,375.7 / +1,824.0 | +36.5 / +15.9 |
-| Gradient, eight taps (`adapt_grad_taps8`) | 25,768 | +618.8 / +1,465.2 | +73.3 / +29.9 |
-| Gradient, seven taps (`adapt_grad_taps7`) | 22,274 | +667.6 / +1,489.7 | +73.7 / +29.2 |
-| Timing loop (`tr_loop`) | 9,426 | +559.9 / +1,646.4 | +45.6 / +17.6 |
-| Timing NCO (`tr_nco`) | 2,606 | +653.0 / +1,494.8 | +45.0 / +17.5 |
-| Frame-sync tick and delay lines, 16 macros (`fs_lines`) | 74 | +1,934.5 / +2,049.7 | +41.8 / +33.9 |
+| Adaptation singularity check (`adapt_sing`) | 16,482 | +759.3 / +1,539.4 | +40.5 / +22.6 |
+| Coefficient lookups, eight lanes (`cdc_coef_lookup`) | 14,486 | +527.1 / +1,424.2 | +85.6 / +1.1 |
+| Coefficient prefix sums (`cdc_coef_prefix`) | 13,911 | +1,375.5 / +1,824.1 | +27.3 / +14.7 |
+| Gradient, eight taps (`adapt_grad_taps8`) | 25,768 | +619.2 / +1,465.0 | +18.6 / +29.7 |
+| Gradient, seven taps (`adapt_grad_taps7`) | 22,274 | +666.8 / +1,490.2 | +17.3 / +21.6 |
+| Frame-sync tick and delay lines, 16 macros (`fs_lines`) | 74 | +1,934.7 / +2,049.6 | +38.9 / +31.4 |
 
 ## Known issues
 
@@ -408,7 +399,7 @@ KNOWN tests are from the last `.ci/run`.
    unrepaired at P = 128, 52 macros) must be buffered in layout. Frame sync's
    block tick (-3,705 ps unrepaired at P = 8) is buffered in the layout of
    `fs_lines`, which takes a second hold repair with a larger buffer budget.
-   Layout passes for the 106 units and stage modules of the table. Not laid
+   Layout passes for the 99 units and stage modules of the table. Not laid
    out, because the flow cannot take laid-out modules as blocks: the own
    logic of the coefficient generator around its lookups and prefix sums
    (74,257 cells flat), of the gradient (5,252), of the adaptation update, of
@@ -417,10 +408,14 @@ KNOWN tests are from the last `.ci/run`.
    `gsv_cpe_refine` are far over 40,000 cells flat). The centering module
    (72,677 cells) has no sub-module and is laid out whole. The input delays
    count from a launch clock carrying 80 to 171 ps of insertion delay,
-   measured on a laid-out stage, and the framer's 128-row register file is
-   read from an abstract whose M4 supply straps end 72 nm from its pins, as
-   those of the 64-row one do, since the platform's end 24 nm from them
-   against a 40 nm spacing. The gate-level check passes for the control unit,
+   measured on a laid-out stage, and every output must hold for 130 ps.
+   The hold repair estimates the clock tree later than it is after
+   extraction, so the deframer and 23 other units repair hold with 10 or
+   20 ps in hand, and 34 units pass hold at the fast corner by less than
+   5 ps, at an output port in all of them but the deframer. The framer's
+   128-row register file is read from an abstract whose M4 supply straps
+   end 72 nm from its pins, as those of the 64-row one do, since the
+   platform's end 24 nm from them against a 40 nm spacing. The gate-level check passes for the control unit,
    the timing loop, the output port, frame-sync search, adaptation recovery,
    compensator framer and deframer (no control output of its own), elastic
    stage, ring tracker, snapshot and front-end AGC, and for the coefficient
