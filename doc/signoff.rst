@@ -1298,11 +1298,7 @@ of this release, with the port delays of section 15.10.1. Slack is that
 of the worst path of each check at each corner, and the die is square. Run
 time is the wall time of the whole target on the shared build machine, and
 memory is the peak of its largest step. Cells and registers are those of the
-netlist that the layout starts from. The control unit (``ctrl``), the output
-port (``out``), the ring tracker (``cpe_tracker``), the timing loop
-(``tr_loop``) and NCO (``tr_nco``), and the coupling check (``adapt_xcorr``)
-and error power (``adapt_power``) of the adaptation are being changed, and
-they are laid out again on their new RTL.
+netlist that the layout starts from.
 
 .. list-table::
    :header-rows: 1
@@ -1316,6 +1312,22 @@ they are laid out again on their new RTL.
      - Route DRC, nets without wire
      - Equivalence
      - Run time, memory
+   * - Control (``ctrl``)
+     - 8,161 (1,736)
+     - 65.7, 34 %
+     - +608.7 / +1,448.0
+     - +13.6 / +3.8
+     - 0, 0 of 10,945
+     - proved
+     - 2.1 min, 428 MB
+   * - Output port (``out``)
+     - 14,495 (6,355), 8 macros
+     - 110.2, 33 %
+     - +1,845.1 / +2,056.0
+     - +31.6 / +15.6
+     - 0, 0 of 18,804
+     - proved
+     - 2.5 min, 467 MB
    * - Demapper slot (``demap_slice``)
      - 7,497 (1,281)
      - 65.4, 32 %
@@ -1956,6 +1968,14 @@ they are laid out again on their new RTL.
      - 0, 0 of 45,907
      - proved
      - 4.3 min, 768 MB
+   * - Ring tracker (``cpe_tracker``)
+     - 12,847 (2,939)
+     - 87.3, 32 %
+     - +880.0 / +1,590.8
+     - +13.4 / +14.3
+     - 0, 0 of 16,486
+     - proved
+     - 2.9 min, 448 MB
    * - Realignment (``cpe_align``)
      - 26,168 (8,104)
      - 119.4, 35 %
@@ -2068,6 +2088,22 @@ they are laid out again on their new RTL.
      - 0, 0 of 32,540
      - proved
      - 1.9 min, 508 MB
+   * - Adaptation coupling check (``adapt_xcorr``)
+     - 14,510 (2,487)
+     - 89.1, 32 %
+     - +700.1 / +1,496.2
+     - +50.6 / +21.3
+     - 0, 0 of 18,443
+     - proved
+     - 2.1 min, 458 MB
+   * - Adaptation error power (``adapt_power``)
+     - 5,246 (1,003)
+     - 55.3, 32 %
+     - +476.3 / +1,384.3
+     - +34.4 / +19.1
+     - 0, 0 of 6,559
+     - proved
+     - 1.2 min, 407 MB
    * - Coefficient lookups, eight lanes (``cdc_coef_lookup``)
      - 14,486 (256)
      - 72.6, 33 %
@@ -2108,6 +2144,22 @@ they are laid out again on their new RTL.
      - 0, 0 of 7,480
      - proved
      - 2.4 min, 417 MB
+   * - Timing loop (``tr_loop``)
+     - 9,503 (2,073)
+     - 74.6, 32 %
+     - +549.6 / +1,632.7
+     - +20.9 / +20.6
+     - 0, 0 of 11,830
+     - proved
+     - 2.6 min, 426 MB
+   * - Timing NCO (``tr_nco``)
+     - 2,606 (976)
+     - 44.4, 35 %
+     - +653.8 / +1,491.1
+     - +25.9 / +2.4
+     - 0, 0 of 4,022
+     - proved
+     - 1.6 min, 392 MB
 
 Every unit in the table has all of its signal nets routed, no route DRC
 violation, no negative setup or hold slack at either corner and its routed

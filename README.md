@@ -159,7 +159,7 @@ The table lists the figures measured so far, each with the test (run by
 | Mutants | 31 rows in CI: 28 caught by their tests, M08 and M18 waived with reasons, M25 proved equivalent (known issue 7) | every one caught, proved equivalent or among at most two waived | `make mutants`, table in `dv/mutants/mutants.tsv` |
 | Every interrupt source with its enable, write-one-to-clear and o_irq, at the top | passes; LOCKED at the first attempt after 99,200 symbols | specified behaviour | `top_interrupts` |
 | Netlist from synthesis in place of a module's RTL in `top_clean`, started from X | control, timing loop, output port, frame-sync search, adaptation recovery, compensator framer and deframer, elastic stage, ring tracker, snapshot, front-end AGC, coefficient generator, frequency estimator and scan: every control output known after reset, LOCKED after 100,992 symbols, no bit error in 483,840; demapper and adaptation update not run to the end (known issue 9) | passes | `make gate GATE_UNIT=name` |
-| Layout at P = 8, ASAP7, 3.0 ns, unit by unit | 99 units and stage modules: every net routed, no router DRC violation, no negative setup or hold slack at either corner, routed netlist proved equal to the RTL (table below); seven more await their changed RTL and the rest are listed in known issue 9 | no violation, no negative slack | `make pnr` |
+| Layout at P = 8, ASAP7, 3.0 ns, unit by unit | 106 units and stage modules: every net routed, no router DRC violation, no negative setup or hold slack at either corner, routed netlist proved equal to the RTL (table below); seven more await their changed RTL and the rest are listed in known issue 9 | no violation, no negative slack | `make pnr` |
 | Synthesis, P = 128, ASAP7 slow corner, 3.0 ns, by unit | see below | no negative slack | `make synth` |
 
 Synthesis runs unit by unit, with each replicated slice synthesized once at
@@ -198,15 +198,13 @@ carries the clock insertion delay of a neighbouring unit, every output must
 hold for the 130 ps that the inputs of the next unit are taken to hold, and
 the 128-row register file of the framer is read from an abstract whose M4
 supply straps end as far from its pins as those of the 64-row one (sign-off
-datasheet, layout section). The control unit, the output port, the ring
-tracker, the timing loop and NCO, and the adaptation's coupling check and
-error power (`ctrl`, `out`, `cpe_tracker`, `tr_loop`, `tr_nco`,
-`adapt_xcorr`, `adapt_power`) are being changed and are laid out again on
-their new RTL. Regressions run at P = 16, and the lint and structural checks
+datasheet, layout section). Regressions run at P = 16, and the lint and structural checks
 cover both P = 16 and P = 128.
 
 | Unit (`PNR_UNIT`) | Cells | Setup WC / BC (ps) | Hold WC / BC (ps) |
 |---|---|---|---|
+| Control (`ctrl`) | 8,161 | +608.7 / +1,448.0 | +13.6 / +3.8 |
+| Output port (8 macros) (`out`) | 14,495 | +1,845.1 / +2,056.0 | +31.6 / +15.6 |
 | Demapper slice (`demap_slice`) | 7,497 | +640.8 / +1,473.3 | +27.1 / +18.0 |
 | Monitors (8 macros) (`mon`) | 45,552 | +432.8 / +1,405.7 | +39.2 / +12.8 |
 | Front-end DC removal (`fe_dc`) | 1,608 | +1,074.7 / +1,837.9 | +29.9 / +4.3 |
@@ -287,6 +285,7 @@ cover both P = 16 and P = 128.
 | Timing-detector CORDIC (`tr_ted_cordic`) | 2,031 | +1,732.8 / +2,038.3 | +15.3 / +5.4 |
 | Frequency slot window (`foe_window`) | 1,202 | +1,568.2 / +1,600.6 | +42.3 / +2.8 |
 | Phase joint sums (`cpe_joint`) | 31,353 | +846.3 / +1,954.7 | +33.4 / +11.8 |
+| Ring tracker (`cpe_tracker`) | 12,847 | +880.0 / +1,590.8 | +13.4 / +14.3 |
 | Phase realignment (`cpe_align`) | 26,168 | +1,817.9 / +2,034.2 | +36.7 / +18.1 |
 | Decision-directed error (`cpe_dd`) | 15,149 | +1,232.2 / +1,757.0 | +31.6 / +4.0 |
 | Refinement symbol window (`cpe_refine_sym`) | 3,443 | +1,568.1 / +1,600.6 | +42.4 / +11.6 |
@@ -301,11 +300,15 @@ cover both P = 16 and P = 128.
 | Adaptation recovery (`adapt_recover`) | 1,010 | +446.5 / +1,383.3 | +30.6 / +34.4 |
 | Adaptation centering, 72,677 cells with no sub-module (`adapt_center`) | 72,677 | +841.0 / +1,578.7 | +36.9 / +12.4 |
 | Adaptation singularity check (`adapt_sing`) | 16,482 | +759.3 / +1,539.4 | +40.5 / +22.6 |
+| Adaptation coupling check (`adapt_xcorr`) | 14,510 | +700.1 / +1,496.2 | +50.6 / +21.3 |
+| Adaptation error power (`adapt_power`) | 5,246 | +476.3 / +1,384.3 | +34.4 / +19.1 |
 | Coefficient lookups, eight lanes (`cdc_coef_lookup`) | 14,486 | +527.1 / +1,424.2 | +85.6 / +1.1 |
 | Coefficient prefix sums (`cdc_coef_prefix`) | 13,911 | +1,375.5 / +1,824.1 | +27.3 / +14.7 |
 | Gradient, eight taps (`adapt_grad_taps8`) | 25,768 | +619.2 / +1,465.0 | +18.6 / +29.7 |
 | Gradient, seven taps (`adapt_grad_taps7`) | 22,274 | +666.8 / +1,490.2 | +17.3 / +21.6 |
 | Frame-sync tick and delay lines, 16 macros (`fs_lines`) | 74 | +1,934.7 / +2,049.6 | +38.9 / +31.4 |
+| Timing loop (`tr_loop`) | 9,503 | +549.6 / +1,632.7 | +20.9 / +20.6 |
+| Timing NCO (`tr_nco`) | 2,606 | +653.8 / +1,491.1 | +25.9 / +2.4 |
 
 ## Known issues
 
@@ -420,7 +423,7 @@ KNOWN tests are from the last `.ci/run`.
    unrepaired at P = 128, 52 macros) must be buffered in layout. Frame sync's
    block tick (-3,705 ps unrepaired at P = 8) is buffered in the layout of
    `fs_lines`, which takes a second hold repair with a larger buffer budget.
-   Layout passes for the 99 units and stage modules of the table. Not laid
+   Layout passes for the 106 units and stage modules of the table. Not laid
    out, because the flow cannot take laid-out modules as blocks: the own
    logic of the coefficient generator around its lookups and prefix sums
    (74,257 cells flat), of the gradient (5,252), of the adaptation update, of
@@ -451,9 +454,7 @@ KNOWN tests are from the last `.ci/run`.
    library lacks the A-to-Y
    arcs of XOR2x2 and XNOR2x2. The timing-recovery unit grew by 6.7 % in
    synthesis when its interpolator and detector were split, and the cause was
-   not examined. The error power stage (`adapt_power`) now keeps a window
-   per output and has not been laid out again since, so its row in the layout
-   table is from the former single window.
+   not examined.
 10. At P = 128 the MIMO output on the clean link is 0.9 to 1.4 dB below the
     model's block equalizer on the same timing output (`top_clean_stage_p128`,
     KNOWN; 0.32 dB at P = 16), so `top_clean_p128` passes with little margin.
@@ -612,3 +613,11 @@ KNOWN tests are from the last `.ci/run`.
     faster: GEAR 2 at every mode entry left CMA unable to finish on both links
     tried, and a gear of 1 or 2 in DD alone either did not shorten DD or made
     it diverge.
+28. The layout's port budget is two-sided for hold but not for setup. An
+    output may arrive up to 2,400 ps after the edge (600 ps of output delay),
+    while the next unit takes its inputs as arriving by 771 ps (171 ps of
+    launch latency and 600 ps of input delay), and the units are never
+    joined, so setup on the buses between units is checked on neither side.
+    The latest clock arrival of `cdc_fft_sdf64` on the current layout is
+    192.9 ps at the slow corner, above the 171 ps that the launch clock
+    assumes (its smallest setup slack is +195.2 ps).
