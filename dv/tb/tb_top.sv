@@ -194,6 +194,17 @@ module tb_top #(
   // Parameter set on every inter-unit stream
   // ---------------------------------------------------------------------------
   localparam int STREAMS = 9;
+  string stream_names[STREAMS] = '{
+      "front-end input",
+      "front end",
+      "dispersion compensator",
+      "timing recovery",
+      "MIMO filter",
+      "frequency estimator",
+      "carrier-phase estimator",
+      "frame sync",
+      "demapper"
+  };
 
   longint set_flips  [STREAMS];
   longint set_blocks [STREAMS];
@@ -1655,21 +1666,10 @@ module tb_top #(
 
   // Every unit must have seen each new set exactly once, on a block start.
   task automatic check_flips(input longint flips_before[STREAMS], input int commits);
-    string names[STREAMS] = '{
-        "front-end input",
-        "front end",
-        "dispersion compensator",
-        "timing recovery",
-        "MIMO filter",
-        "frequency estimator",
-        "carrier-phase estimator",
-        "frame sync",
-        "demapper"
-    };
     foreach (flips_before[k]) begin
       check(set_flips[k] - flips_before[k] == commits, $sformatf(
             "%s saw %0d set changes for %0d commits",
-            names[k],
+            stream_names[k],
             set_flips[k] - flips_before[k],
             commits
             ));
@@ -2412,17 +2412,6 @@ module tb_top #(
     longint from;
     longint start_blocks[STREAMS];
     int drain = (32 * FFT_T > 1024) ? 32 * FFT_T : 1024;
-    string names[STREAMS] = '{
-        "front-end input",
-        "front end",
-        "dispersion compensator",
-        "timing recovery",
-        "MIMO filter",
-        "frequency estimator",
-        "carrier-phase estimator",
-        "frame sync",
-        "demapper"
-    };
     string line = "";
     parse_gaps(gap_lengths);
     check(gap_list.size() > 0, "no gap length given");
@@ -2458,7 +2447,7 @@ module tb_top #(
       longint blocks = set_blocks[k] - start_blocks[k];
       line = {line, $sformatf(" %0d", blocks)};
       check(blocks >= Window - 1 && blocks <= Window + 1, $sformatf(
-            "%s: %0d block starts in %0d blocks of input after the gaps", names[k], blocks, Window
+            "%s: %0d block starts in %0d blocks of input after the gaps", stream_names[k], blocks, Window
             ));
     end
     figure($sformatf("block starts per stream in %0d blocks after the gaps:%s", Window, line));
