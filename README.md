@@ -323,9 +323,13 @@ KNOWN tests are from the last `.ci/run`.
    symbols, `top_edge_minus` after 151,744 and `top_acq_corner_plus` after
    115,840 (124,416 from LOS). They decode at 1.34e-2 to 1.42e-2 against
    bounds of 1.16e-2 to 1.24e-2 from the model's block equalizer, and
-   `top_edge_minus` at 1.93e-2, so these five stay KNOWN;
-   `top_acq_corner_minus` decodes alike and passes on the count allowance of
-   its 19,344 bits. The MIMO output is within 0.02 dB of the receiver's
+   `top_edge_minus` at 1.93e-2, so these five stay KNOWN.
+   `top_acq_corner_minus` passed on the count allowance of its 19,344 bits
+   (260 errors of 275.4 allowed) until the output coupling check was changed
+   to allow for the outer symbols of the superframe, which this link's short
+   superframe (N = 32, K = 8) holds many of. It now locks after 122,240
+   symbols from reset and 100,288 from LOS and decodes 404 errors (2.1e-2),
+   so it is KNOWN: a regression of a test that passed, not mended. The MIMO output is within 0.02 dB of the receiver's
    adaptation in double precision on the same timing output, and the
    receiver's own chain in double precision misses the same bounds
    (1.25e-2 to 1.32e-2, `model_edge_links_p16`, KNOWN), because the block
