@@ -2324,16 +2324,17 @@ output register that has no reset failed at the second edge, as intended.
 
 The table lists the units and the outputs checked.
 
-============  ===============  ===================================================
-Unit          Module           Outputs checked
-============  ===============  ===================================================
-``ctrl``      ``gsv_ctrl``     all 20, at every edge
-``tr_loop``   ``gsv_tr_loop``  all 5 (``o_delta``, ``o_corr_valid``, ``o_corr``,
-                               ``o_freq_done``, ``o_locked``), at every edge
-``out``       ``gsv_out``      ``o_tvalid`` and ``o_drop`` at every edge,
-                               ``o_tuser`` and ``o_tlast`` while ``o_tvalid`` is
-                               high
-============  ===============  ===================================================
+================  ====================  ===================================================
+Unit              Module                Outputs checked
+================  ====================  ===================================================
+``ctrl``          ``gsv_ctrl``          all 20, at every edge
+``tr_loop``       ``gsv_tr_loop``       all 5 (``o_delta``, ``o_corr_valid``, ``o_corr``,
+                                        ``o_freq_done``, ``o_locked``), at every edge
+``out``           ``gsv_out``           ``o_tvalid`` and ``o_drop`` at every edge,
+                                        ``o_tuser`` and ``o_tlast`` while ``o_tvalid`` is
+                                        high
+``cpe_tracker``   ``gsv_cpe_tracker``   ``o_status``, at every edge
+================  ====================  ===================================================
 
 The rows of the output FIFO have no reset, so ``o_tuser`` and ``o_tlast`` are
 X while ``o_tvalid`` is low until the first beats have been written. AXI4-Stream
@@ -2343,36 +2344,22 @@ the second edge after reset, while ``o_tvalid`` and ``o_drop`` were known at
 every edge, until the driver's limit of 30 minutes ended it. Gate-level runs
 now have a limit of two hours.
 
-The table gives the result of the last run of each unit. Run time is the
-wall time of ``make gate-run`` on the shared build machine, after the netlist
-was written, and memory the simulator's resident size as sampled during the
-run.
+The table gives the result of the last run of each unit, all on the current
+RTL. Every run locks after 100,992 symbols per polarization, as the RTL run
+does, and decodes no bit error in 483,840 bits (model: none). Run time is the
+wall time of ``make gate`` on the shared build machine, netlist included.
 
-=======================  ===============================  ===============================
-Item                     ``tr_loop``                      ``out``
-=======================  ===============================  ===============================
-Netlist                  9,321 cells, 2,048 registers     31,594 cells, 13,984 registers
-Outputs known            all 5 at each of 11,774 edges    all 4 checks at each of 11,774
-                                                          edges
-Acquisition              LOCKED after 100,992 symbols     LOCKED after 100,992 symbols
-                         per polarization, as in the      per polarization
-                         RTL run
-Decode                   no bit error in 483,840 bits     no bit error in 483,840 bits
-                         (model: none)                    (model: none)
-Run time, memory         2.2 min, not recorded            61.1 min, 4.4 GB at most seen
-=======================  ===============================  ===============================
+=================  ================  ======================================  ========
+Unit               Netlist cells     Outputs known                           Run time
+=================  ================  ======================================  ========
+``ctrl``           8,151             all 20 at each of 11,774 edges          9 min
+``tr_loop``        9,456             all 5 at each of 11,774 edges           2 min
+``out``            31,536            all 4 checks at each of 11,774 edges    6 min
+``cpe_tracker``    19,094            ``o_status`` at each of 11,774 edges    6 min
+=================  ================  ======================================  ========
 
-Before the run in the table, a second run of the output port, with the checks
-of the table, was ended by the machine's out-of-memory handler after
-6 minutes, at 4.3 GB, while other work filled the machine.
-
-The control unit was last run on an earlier tree (7,539 cells, 1,607
-registers), with all 20 outputs known at each of 11,779 edges, LOCKED after
-101,056 symbols per polarization and no bit error in 483,840 bits, in 8.0 min
-for ``make gate``. It was not run again on this tree, because the control
-unit is being changed. The monitors, whose counters sit in ``gsv_mon`` itself,
-were not run: the output port's netlist of 31,594 cells took an hour and
-4.4 GB in the simulator, and the monitors are larger at P = 16.
+The monitors, whose counters sit in ``gsv_mon`` itself, were not run, because
+they are larger at P = 16 than the output port.
 
 The coefficient generator, the frequency estimator and the scan were run on
 the current tree beside lighter work. The next table gives their results.
