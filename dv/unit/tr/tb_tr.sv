@@ -124,7 +124,7 @@ module tb_tr
       if (status.freq_done) begin
         freq_done_seen++;
         done_since_pulse++;
-        $display("cycle %0d: frequency preload, delta %0d", cycle, status.delta);
+        $display("cycle %0d: frequency preload, delta %0d", cycle, int'(status.delta));
       end
       if (status.locked && locked_cycles == 0) $display("cycle %0d: locked", cycle);
       if (status.locked) locked_cycles++;
@@ -314,7 +314,7 @@ module tb_tr
       $error("not locked at the end");
     end
     $fclose(dump_fd);
-    $display("locked for %0d cycles, final delta %0d", locked_cycles, status.delta);
+    $display("locked for %0d cycles, final delta %0d", locked_cycles, int'(status.delta));
     if (errors == 0 && checks > 0) $display("TEST PASSED: %0d checks", checks);
     else $fatal(1, "TEST FAILED: %0d errors", errors);
     $finish;
