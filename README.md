@@ -175,6 +175,12 @@ only a few picoseconds of estimate slack whatever its real margin. The
 closest runs are the window and determinant of the timing detector (+1.6 ps),
 the AGC (+2.1 ps), the real part of the MIMO filter (+2.8 ps) and the
 Gram-Schmidt stage (+3.0 ps).
+That pass was made before the last changes to the control unit, the output
+port, the ring tracker, timing recovery and the adaptation. Their runs were
+repeated on the current RTL and pass the same check: control +5 ps (8,273
+cells), output port +270 ps, ring tracker within `cpe` +12 ps, timing
+recovery +27 ps and adaptation +6 ps (822,294 cells). The table keeps the
+sums of the full pass.
 
 | Unit | Cells | Area (um2) | RAM macros | Estimate slack | Unrepaired slack |
 |---|---|---|---|---|---|
