@@ -155,7 +155,7 @@ The table lists the figures measured so far, each with the test (run by
 | Dispersion change of 2,000 ps/nm committed in DD under traffic, on a link whose dispersion moves with the ramp | 200 steps in 3,385 blocks, one set change per step at every stream, compensator 130 to 140 ps/nm from the link, no slip, longest span 3 symbols, BER 1.11e-4 against a bound of 1.30e-4 | one set per block, no span over one pilot interval, within the model bound | `top_commit_ramp_2000_link` |
 | Output port: handshake rules and FIFO drain | proved, unbounded, P = 2 | (sign-off) | `formal_out_handshake_p2` |
 | Output port: order, no loss or duplication | no failure to depth 21 cycles, P = 2; the elastic-stage properties also run as assertions under random traffic at P = 16 and P = 2 | (sign-off) | `formal_out_stream_p2`, `formal_elastic_sim_p16`, `formal_elastic_sim_p2` |
-| Line and branch coverage in Verilator, unit tests with `top_registers` and `top_clean` | lines and branches: front end 100 and 98.4 %, compensator 99.6 and 97.2, timing recovery 98.5 and 97.8, MIMO and adaptation 99.0 and 95.5, carrier 100 and 98.2, frame sync 99.2 and 95.1, demapper and output 100 and 98.8, monitors 97.5 and 98.6, control 100 and 98.8, common cells 100 and 100; 26 of 26 cover points | 90 % | `make coverage` (in CI) |
+| Line and branch coverage in Verilator, unit tests with `top_registers` and `top_clean` | lines and branches: front end 100 and 100 %, compensator 99.6 and 97.2, timing recovery 98.6 and 97.8, MIMO and adaptation 97.8 and 94.9, carrier 100 and 98.2, frame sync 99.2 and 95.1, demapper and output 100 and 98.8, monitors 97.5 and 98.6, control 100 and 98.3, common cells 100 and 100; 26 of 26 cover points | 90 % | `make coverage` (in CI) |
 | Mutants | 31 rows in CI: 28 caught by their tests, M08 and M18 waived with reasons, M25 proved equivalent (known issue 7) | every one caught, proved equivalent or among at most two waived | `make mutants`, table in `dv/mutants/mutants.tsv` |
 | Every interrupt source with its enable, write-one-to-clear and o_irq, at the top | passes; LOCKED at the first attempt after 99,200 symbols | specified behaviour | `top_interrupts` |
 | Netlist from synthesis in place of a module's RTL in `top_clean`, started from X | control, timing loop, output port, frame-sync search, adaptation recovery, compensator framer and deframer, elastic stage, ring tracker, snapshot, front-end AGC, coefficient generator, frequency estimator and scan: every control output known after reset, LOCKED after 100,992 symbols, no bit error in 483,840; demapper and adaptation update not run to the end (known issue 9) | passes | `make gate GATE_UNIT=name` |
@@ -503,11 +503,17 @@ KNOWN tests are from the last `.ci/run`.
 16. The timing model keeps its own symbol draw (its order differs from the
     transmitter's, and the stimulus of the timing tests depends on it), and the
     frame-sync rate model keeps its own noise.
-17. CI misses its aim of half an hour. The last `.ci/run` on a clean clone
-    passed in 2,465 s (41 minutes) on 8 cores with 9,201 test-seconds over
-    343 checks, set by the coverage job (2,430 s on 4 cores). On 2 cores the
-    same work is estimated at well over an hour. The runner plans memory as
-    if CI had the machine alone.
+17. CI misses its aim of half an hour. The last full `.ci/run` on a clean
+    clone took 82 minutes on 8 cores for 390 checks, beside layout and
+    synthesis runs in its first half hour, and failed on two checks since
+    mended (a print of the timing unit testbench in Verilator, and
+    `top_acq_corner_minus`, now KNOWN). A second run, after those mends, was
+    cut short after 335 checks when the machine's disk filled; every check it
+    reached passed or was KNOWN as listed, the coverage job included (3,548 s
+    on 4 cores, which sets the run time), and the 55 it did not reach passed
+    when run apart with `make test`. On 2 cores the same work is estimated
+    at well over two hours. The runner plans memory as if CI had the machine
+    alone.
 18. MON_SNR reads the SNR at the demapper input: 1.11 dB below the channel on
     the rotation link (`top_estimates`, against a 1 dB allowance) and 0.18 dB
     below on the clean link (`top_estimates_clean`). The noise is real
