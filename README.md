@@ -637,3 +637,7 @@ KNOWN tests are from the last `.ci/run`.
     The latest clock arrival of `cdc_fft_sdf64` on the current layout is
     192.9 ps at the slow corner, above the 171 ps that the launch clock
     assumes (its smallest setup slack is +195.2 ps).
+29. `make ber`, `make slip-run` and `make eqgap` were not run again after the
+    changes to the output coupling check and the DD criterion, so their
+    figures in the measured results and in known issues 1, 19 and 24 are from
+    the tree before them.
