@@ -2,8 +2,11 @@
 # tools.mk : commands of the team's simulator and synthesis tool
 # =============================================================================
 
-# Simulator: compile and run in one call, exit 1 on $error or a failed assertion
-export GSV_SIM          ?= poppy sim
+# Simulator: compile and run in one call, exit 1 on $error or a failed assertion.
+# The build takes as many threads as the regression runner grants the test
+# ({cores}, filled in by dv/sim.py); unbounded, it takes every core and most
+# of its processor time is lost to contention when tests run side by side.
+export GSV_SIM          ?= poppy sim --build-threads {cores}
 # Random two-state start for one module, {seed} and {module} filled in by dv/sim.py
 export GSV_SIM_RANDINIT ?= --two-state=random:{seed} --two-state-module {module}
 
