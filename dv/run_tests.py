@@ -127,13 +127,25 @@ class Run:
         env = {**os.environ, **THREAD_LIMITS, "GSV_CORES": str(cores)}
         self.proc = subprocess.Popen(test[2], shell=True, cwd=ROOT, stdout=self.handle,
                                      stderr=subprocess.STDOUT, env=env, start_new_session=True)
+        self.cpu = 0.0
+
+    def poll(self, block=False):
+        """Exit code once ended, else None. The processor time of the test and
+        every process it waited for is taken from the same reaping."""
+        pid, status, usage = os.wait4(self.proc.pid, 0 if block else os.WNOHANG)
+        if pid == 0:
+            return None
+        self.cpu = usage.ru_utime + usage.ru_stime
+        self.proc.returncode = os.waitstatus_to_exitcode(status)
+        return self.proc.returncode
 
     def kill(self):
         try:
             os.killpg(self.proc.pid, signal.SIGKILL)
         except ProcessLookupError:
             pass
-        self.proc.wait()
+        if self.proc.returncode is None:
+            self.poll(block=True)
 
 
 def schedule(tests, jobs, memory_gb, timeout, report):
@@ -183,7 +195,7 @@ def fill(pending, running, jobs, memory_gb, timeout, report):
 
         time.sleep(0.2)
         for run in list(running):
-            code = run.proc.poll()
+            code = run.poll()
             limit = time_limit(run.test, timeout)
             if code is None and time.time() - run.start > limit:
                 run.kill()
@@ -193,7 +205,7 @@ def fill(pending, running, jobs, memory_gb, timeout, report):
                 continue
             run.handle.close()
             running.remove(run)
-            report(run.test, code == 0, run.start, time.time(), run.log)
+            report(run.test, code == 0, run.start, time.time(), run.log, run.cpu)
 
 
 def main():
@@ -218,15 +230,15 @@ def main():
     spans = []
     began = time.time()
 
-    def report(test, ok, start, end, log):
+    def report(test, ok, start, end, log, cpu):
         name, kind, _ = test
         if kind == "GATE":
             status = "PASS" if ok else "FAIL"
         else:
             status = "KNOWN-PASS" if ok else "KNOWN-FAIL"
         counts[status] += 1
-        spans.append((name, start - began, end - began))
-        print(f"{status:10s} {name:40s} {end - start:7.1f} s  {log.relative_to(ROOT)}", flush=True)
+        spans.append((name, start - began, end - began, cpu))
+        print(f"{status:10s} {name:40s} {end - start:7.1f} s {cpu:7.1f} cpu-s  {log.relative_to(ROOT)}", flush=True)
 
     try:
         schedule(tests, jobs, memory_gb, args.timeout, report)
@@ -235,10 +247,14 @@ def main():
 
     # Summary of the run's own timing
     wall = time.time() - began
-    busy = sum(end - start for _, start, end in spans)
-    print(f"wall {wall:.0f} s, {busy:.0f} test-seconds, {busy / max(wall, 1e-9):.1f} tests running on average")
-    for name, start, end in sorted(spans, key=lambda s: s[2] - s[1], reverse=True)[:5]:
-        print(f"  longest: {name} {end - start:.0f} s, from {start:.0f} s to {end:.0f} s")
+    busy = sum(end - start for _, start, end, _ in spans)
+    cpu = sum(span[3] for span in spans)
+    print(f"wall {wall:.0f} s, {busy:.0f} test-seconds, {busy / max(wall, 1e-9):.1f} tests running on average, "
+          f"{cpu:.0f} processor-seconds, {cpu / max(wall, 1e-9):.1f} cores busy on average")
+    for name, start, end, used in sorted(spans, key=lambda s: s[2] - s[1], reverse=True)[:5]:
+        print(f"  longest: {name} {end - start:.0f} s, from {start:.0f} s to {end:.0f} s, {used:.0f} processor-seconds")
+    for name, _, _, used in sorted(spans, key=lambda s: s[3], reverse=True)[:5]:
+        print(f"  most processor time: {name} {used:.0f} s")
     print(f"known issues: {counts['KNOWN-FAIL']} failing, {counts['KNOWN-PASS']} passing")
     print(f"{counts['PASS']} passed, {counts['FAIL']} failed")
     sys.exit(1 if counts["FAIL"] else 0)

@@ -21,6 +21,11 @@ def build_dir(name):
     return path
 
 
+def sim_cores():
+    """Cores granted by the regression runner, two outside it."""
+    return max(1, int(os.environ.get("GSV_CORES", "2")))
+
+
 def simulate(filelists, top, seed=1, plusargs=(), params=None, randinit=None,
              cwd=None, log=None, timeout=1800, extra=()):
     """Compile and run; return (ok, output). ok needs exit 0 and the pass mark.
@@ -33,7 +38,7 @@ def simulate(filelists, top, seed=1, plusargs=(), params=None, randinit=None,
     sim = os.environ.get("GSV_SIM")
     if not sim:
         return False, "GSV_SIM is not set; run through make"
-    cmd = shlex.split(sim)
+    cmd = shlex.split(sim.format(cores=sim_cores()))
     for filelist in filelists:
         cmd += ["-F", str(filelist)]
     cmd += ["--top", top, "--seed", str(seed)]
