@@ -2,7 +2,7 @@
 # =============================================================================
 # gen_taps.py : known tap sets and their analysis from the reference model
 # =============================================================================
-"""usage: gen_taps.py SEED OUTDIR [--moving]"""
+"""usage: gen_taps.py SEED OUTDIR [--moving | --publish]"""
 
 import sys
 from pathlib import Path
@@ -62,6 +62,38 @@ def cases(rng):
         yield f"noisy_{n}", tap_set
 
 
+# Runs back to back whose results differ by more than twice the tolerances,
+# so that outputs taken from two runs match neither
+PUBLISH_ORDER = "LHLZHLSHLHZZLHSLHLHZLSHL"
+
+
+def publish_cases(rng):
+    for n, kind in enumerate(PUBLISH_ORDER):
+        if kind == "Z":
+            yield f"publish_{n}_zero", np.zeros((4, taps.MAX_TAPS), complex)
+            continue
+        if kind == "S":
+            singular = np.zeros((4, taps.MAX_TAPS), complex)
+            singular[:, taps.CENTRE] = taps.SPIKE
+            yield f"publish_{n}_singular", singular
+            continue
+        low = kind == "L"
+        dgd = float(rng.uniform(2, 12) if low else rng.uniform(25, 42))
+        residual = float(rng.uniform(-600, -200) if low else rng.uniform(200, 600))
+        yield f"publish_{n}_{'low' if low else 'high'}", taps.equalizer_taps(
+            residual=residual, dgd=dgd, psp_angle=float(rng.uniform(0, 90)),
+            psp_phase=float(rng.uniform(0, 2 * np.pi)), output=channel.random_unitary(rng),
+            scale=float(rng.uniform(1000, 6000)))
+
+
+def apart(first, second):
+    """Whether two results differ in every field by more than twice the tolerances."""
+    if first["valid"] != second["valid"]:
+        return True
+    return (abs(first["dgd"] - second["dgd"]) * 100 > 2 * DGD_TOL and
+            abs(first["residual"] - second["residual"]) > 2 * RESIDUAL_TOL)
+
+
 def rotation(angle):
     return np.array([[np.cos(angle), -np.sin(angle)], [np.sin(angle), np.cos(angle)]])
 
@@ -106,10 +138,23 @@ def main():
     seed = int(sys.argv[1])
     out = Path(sys.argv[2])
     moving = "--moving" in sys.argv[3:]
+    publish = "--publish" in sys.argv[3:]
     out.mkdir(parents=True, exist_ok=True)
     rng = np.random.default_rng(seed)
     lines = []
-    if not moving:
+    if publish:
+        previous = {"valid": False, "dgd": 0.0, "residual": 0.0}
+        for name, tap_set in publish_cases(rng):
+            result = taps.analyse(tap_set)
+            if result["valid"] and previous["valid"] and not apart(result, previous):
+                sys.exit(f"{name}: result too close to the run before to tell them apart")
+            previous = result
+            valid = int(result["valid"])
+            dgd = round(result["dgd"] * 100) if valid else 0
+            residual = round(result["residual"]) if valid else 0
+            lines.append(f"{name} {dgd} {residual} {DGD_TOL} {RESIDUAL_TOL} {valid} 1")
+            lines += tap_lines(tap_set)
+    elif not moving:
         for name, tap_set in cases(rng):
             result = taps.analyse(tap_set)
             valid = int(result["valid"])

@@ -2,7 +2,10 @@
 # =============================================================================
 # run.py : monitor test against the NumPy model
 # =============================================================================
-"""usage: run.py P SEED MODE [--randinit]   (MODE stats, snap, recip, taps, moving or est)"""
+"""usage: run.py P SEED MODE [--randinit]
+
+MODE is stats, snap, recip, taps, moving, publish or est.
+"""
 
 import argparse
 import subprocess
@@ -23,7 +26,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("p", type=int)
     parser.add_argument("seed", type=int)
-    parser.add_argument("mode", choices=["stats", "snap", "recip", "taps", "moving", "est"])
+    parser.add_argument("mode", choices=["stats", "snap", "recip", "taps", "moving", "publish",
+                                         "est"])
     parser.add_argument("--randinit", action="store_true")
     args = parser.parse_args()
 
@@ -35,9 +39,9 @@ def main():
         ok, output = sim.simulate([sim.ROOT / "rtl/common/common.f", tb_list], "tb_gsv_mon_recip",
                                   seed=args.seed, log=work / "sim.log")
         sim.main_exit(ok, output)
-    if args.mode in ("taps", "moving", "est"):
+    if args.mode in ("taps", "moving", "publish", "est"):
         unit = "est" if args.mode == "est" else "taps"
-        options = ["--moving"] if args.mode == "moving" else []
+        options = [f"--{args.mode}"] if args.mode in ("moving", "publish") else []
         gen = subprocess.run([sys.executable, str(HERE / f"gen_{unit}.py"), str(args.seed), str(work),
                               *options], capture_output=True, text=True)
         if gen.returncode != 0:

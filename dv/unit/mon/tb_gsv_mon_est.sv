@@ -51,6 +51,50 @@ module tb_gsv_mon_est;
   int longest = 0;
   real worst_freq = 0.0;
   real worst_snr = 0.0;
+  int mixed_cycles = 0;
+
+  // Results of the last finished run and of the run in progress, starting
+  // from the reset values
+  typedef struct {
+    real freq;
+    real freq_tol;
+    real snr;
+    real snr_tol;
+  } result_t;
+
+  result_t last = '{0.0, 0.0, 0.0, 0.0};
+  result_t running;
+
+  // ---------------------------------------------------------------------------
+  // Outputs against one run
+  // ---------------------------------------------------------------------------
+  function automatic bit from_run(input result_t want);
+    real freq_error;
+    real snr_error;
+    freq_error = real'(freq_khz) - want.freq;
+    snr_error  = real'(snr) - want.snr;
+    if (freq_error < 0) freq_error = -freq_error;
+    if (snr_error < 0) snr_error = -snr_error;
+    return freq_error <= want.freq_tol && snr_error <= want.snr_tol;
+  endfunction
+
+  // Frequency and SNR at the ports must come from one run in every cycle,
+  // either the last finished one or the one in progress
+  task automatic check_same_run();
+    if (!from_run(last) && !from_run(running)) begin
+      mixed_cycles++;
+      errors++;
+      if (mixed_cycles <= 10)
+        $error(
+            "case %0d: %0d kHz and SNR %0d belong to no single run (last %0.1f, %0.1f)",
+            cases + 1,
+            freq_khz,
+            snr,
+            last.freq,
+            last.snr
+        );
+    end
+  endtask
 
   initial begin
     longint word;
@@ -90,7 +134,9 @@ module tb_gsv_mon_est;
       int  wait_cycles;
       real freq_error;
       real snr_error;
+      running = '{want_freq, freq_tol, want_snr, snr_tol};
       @(negedge clk);
+      check_same_run();
       start = 1'b1;
       freq = NCO_W'(word);
       noise = 24'(noise_in);
@@ -98,6 +144,7 @@ module tb_gsv_mon_est;
       radius_out = RADIUS_W'(radius_out_in);
       qpsk = 1'(qpsk_in);
       @(negedge clk);
+      check_same_run();
       start = 1'b0;
       freq = 'x;
       noise = 'x;
@@ -106,6 +153,7 @@ module tb_gsv_mon_est;
       wait_cycles = 0;
       while (!done && wait_cycles < MAX_WAIT) begin
         @(negedge clk);
+        check_same_run();
         wait_cycles++;
       end
       if (wait_cycles > longest) longest = wait_cycles;
@@ -124,10 +172,12 @@ module tb_gsv_mon_est;
         $error("case %0d: %0d kHz, model %0.1f; SNR %0d, model %0.1f (1/256 dB)", cases, freq_khz,
                want_freq, snr, want_snr);
       end
+      last = running;
     end
     $fclose(fd);
     $display("%0d cases, longest %0d cycles, worst errors %0.2f kHz and %0.2f / 256 dB", cases,
              longest, worst_freq, worst_snr);
+    $display("%0d cycles with results of two runs", mixed_cycles);
     if (errors == 0 && cases > 0) $display("TEST PASSED: %0d cases", cases);
     else $error("TEST FAILED: %0d errors in %0d cases", errors, cases);
     $finish;

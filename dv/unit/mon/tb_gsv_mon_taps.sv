@@ -68,17 +68,75 @@ module tb_gsv_mon_taps;
   int longest = 0;
   real worst_dgd = 0.0;
   real worst_residual = 0.0;
+  int mixed_cycles = 0;
+
+  // Results of the last finished run and of the run in progress, starting
+  // from the reset values
+  typedef struct {
+    int valid;
+    int dgd;
+    int residual;
+    int tol_dgd;
+    int tol_residual;
+  } result_t;
+
+  result_t last = '{0, 0, 0, 0, 0};
+  result_t running;
+
+  // ---------------------------------------------------------------------------
+  // Outputs against one run
+  // ---------------------------------------------------------------------------
+  function automatic bit from_run(input result_t want);
+    int dgd_error;
+    int residual_error;
+    if (valid !== 1'(want.valid)) return 0;
+    dgd_error = int'(dgd) - want.dgd;
+    residual_error = int'(residual) - want.residual;
+    if (dgd_error < 0) dgd_error = -dgd_error;
+    if (residual_error < 0) residual_error = -residual_error;
+    return dgd_error <= want.tol_dgd && residual_error <= want.tol_residual;
+  endfunction
+
+  // The valid flag, DGD and residual at the ports must come from one run in
+  // every cycle, either the last finished one or the one in progress
+  task automatic check_same_run(input string name);
+    if (!from_run(last) && !from_run(running)) begin
+      mixed_cycles++;
+      errors++;
+      if (mixed_cycles <= 10)
+        $error(
+            "%s: valid %0b, DGD %0d, residual %0d belong to no single run (last %0b %0d %0d)",
+            name,
+            valid,
+            dgd,
+            residual,
+            last.valid,
+            last.dgd,
+            last.residual
+        );
+    end
+  endtask
 
   task automatic run_case(input string name, input int want_dgd, input int want_residual,
                           input int tol_dgd, input int tol_residual, input int want_valid);
     int wait_cycles;
+    running = '{
+        want_valid,
+        want_valid != 0 ? want_dgd : 0,
+        want_valid != 0 ? want_residual : 0,
+        want_valid != 0 ? tol_dgd : 0,
+        want_valid != 0 ? tol_residual : 0
+    };
     @(negedge clk);
+    check_same_run(name);
     start = 1'b1;
     @(negedge clk);
+    check_same_run(name);
     start = 1'b0;
     wait_cycles = 0;
     while (!done && wait_cycles < MAX_WAIT) begin
       @(negedge clk);
+      check_same_run(name);
       wait_cycles++;
     end
     if (wait_cycles > longest) longest = wait_cycles;
@@ -104,6 +162,7 @@ module tb_gsv_mon_taps;
                want_dgd, residual, want_residual);
       end
     end
+    last = running;
   endtask
 
   initial begin
@@ -150,7 +209,8 @@ module tb_gsv_mon_taps;
     $fclose(fd);
     $display("%0d cases, longest analysis %0d cycles, worst DGD error %0.2f ps,", cases, longest,
              worst_dgd / 100.0);
-    $display("worst residual error %0.0f ps/nm", worst_residual);
+    $display("worst residual error %0.0f ps/nm, %0d cycles with results of two runs",
+             worst_residual, mixed_cycles);
     if (errors == 0 && cases > 0) $display("TEST PASSED: %0d cases", cases);
     else $error("TEST FAILED: %0d errors in %0d cases", errors, cases);
     $finish;

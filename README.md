@@ -615,10 +615,11 @@ KNOWN tests are from the last `.ci/run`.
     that falls inside a gap was seen to leave timing recovery with no block
     start of its own; whether a set-tag change on such a block is affected was
     not checked.
-26. Found by reading, not by a test: the tap analysis of the monitors writes
-    its DGD two cycles before the residual dispersion and the valid flag, so a
-    block start in those two cycles publishes a DGD of one run with the
-    dispersion of the one before.
+26. The tap analysis of the monitors writes its DGD two cycles before the
+    residual dispersion and the valid flag, so a block start in those two
+    cycles publishes a DGD of one run with the dispersion of the one before
+    (`mon_taps_publish`, KNOWN). The frequency estimate likewise leads the SNR
+    by 43 cycles.
 27. LOCKED does not bound the BER (control datasheet, section 5.2). DD ends
     when the worse output is at most DD_THRESH and within 3 dB of the other,
     so an output that lags the other no longer passes, but two outputs that
