@@ -65,6 +65,7 @@ module gsv_mon_est
   logic [31:0] high_r;
   logic [31:0] freq_sum_r;
   logic signed [31:0] freq_r;
+  logic signed [31:0] freq_khz_r;
   logic [ENERGY_W-1:0] energy_r;
   logic [ENERGY_W-1:0] outer_sq_r;
   logic [ENERGY_W-1:0] noise_r;
@@ -141,6 +142,7 @@ module gsv_mon_est
       high_r       <= '0;
       freq_sum_r   <= '0;
       freq_r       <= '0;
+      freq_khz_r   <= '0;
       energy_r     <= '0;
       outer_sq_r   <= '0;
       noise_r      <= '0;
@@ -246,20 +248,24 @@ module gsv_mon_est
           rounded_r <= (mul_r + 32'd4096) >> 13;
           state_r   <= ST_DONE;
         end
+
+        // The frequency waits here for the SNR, so that a block start never
+        // publishes the two of different runs.
         ST_DONE: begin
+          freq_khz_r <= freq_r;
           if (noise_r == '0 || energy_r == '0) snr_r <= (noise_r == '0) ? SNR_MAX : -SNR_MAX;
           else snr_r <= diff_r[LOG_FRAC+5] ? -$signed(16'(rounded_r)) : $signed(16'(rounded_r));
           done_r  <= 1'b1;
           state_r <= ST_IDLE;
         end
-        default:   state_r <= ST_IDLE;
+        default: state_r <= ST_IDLE;
       endcase
     end
   end
 
   assign o_busy     = state_r != ST_IDLE;
   assign o_done     = done_r;
-  assign o_freq_khz = freq_r;
+  assign o_freq_khz = freq_khz_r;
   assign o_snr      = snr_r;
 
   // ---------------------------------------------------------------------------
@@ -272,5 +278,9 @@ module gsv_mon_est
   a_mantissa_normal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == ST_BIT && log_in != '0 |-> mant_r[MANT_W-1]);
+  a_published_together :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !done_r |-> $stable(
+      {freq_khz_r, snr_r}
+  ));
 
 endmodule

@@ -195,6 +195,7 @@ module gsv_mon_taps
   logic signed [CORDIC_IN_W-1:0] final_im_r;
   logic [ANGLE_W-1:0] phi_r;
   logic signed [ANGLE_W:0] curvature_r;
+  logic [15:0] scaled_dgd_r;
   logic [15:0] dgd_r;
   logic signed [15:0] residual_r;
   logic signed [15:0] rounded_r;
@@ -515,25 +516,29 @@ module gsv_mon_taps
 
         ST_SCALE_MUL: state_r <= ST_SCALE;
         ST_SCALE: begin
-          dgd_r   <= 16'((mul_r + 32'sd32768) >>> 16);
-          state_r <= ST_ROUND;
+          scaled_dgd_r <= 16'((mul_r + 32'sd32768) >>> 16);
+          state_r      <= ST_ROUND;
         end
         ST_ROUND: begin
           rounded_r <= 16'((mul_r + 32'sd262144) >>> 19);
           state_r   <= ST_DONE;
         end
+
+        // The DGD waits here for the residual, so that a block start never
+        // publishes the two of different runs.
         ST_DONE: begin
           if (!valid_r) begin
             dgd_r      <= '0;
             residual_r <= '0;
           end else begin
+            dgd_r      <= scaled_dgd_r;
             residual_r <= curvature_r[ANGLE_W] ? rounded_r : -rounded_r;
           end
           result_valid_r <= valid_r;
           done_r         <= 1'b1;
           state_r        <= ST_IDLE;
         end
-        default:      state_r <= ST_IDLE;
+        default: state_r <= ST_IDLE;
       endcase
     end
   end
@@ -666,5 +671,9 @@ module gsv_mon_taps
   a_angle_quarter :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == ST_SCALE_MUL && valid_r |-> phi_r <= ANGLE_W'(1 << (ANGLE_W - 2)));
+  a_published_together :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !done_r |-> $stable(
+      {result_valid_r, dgd_r, residual_r}
+  ));
 
 endmodule
