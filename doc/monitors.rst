@@ -251,12 +251,15 @@ Counter                Input                       Source
 ==============
 
 Both engines start in the cycle of a block start in which they are idle. The
-estimate engine takes about 50 cycles and the tap engine 1,151, so each
-runs again at the first block start after it finishes. At P = 16, where a
-block is 64 cycles, the frequency and SNR change at every block start and the
-tap analysis at about every eighteenth. The table gives the format,
-resolution and accuracy of each estimate, with the test that measured the
-accuracy.
+estimate engine takes about 50 cycles and the tap engine 1,151, so each runs
+again at the first block start after it finishes. Each engine writes all its
+results in the last cycle of its run, so one block start publishes the
+frequency and SNR of one run, and the DGD, residual and ``taps_valid`` of one
+run, whichever cycle of a run it falls in (``mon_taps_publish``, ``mon_est``).
+At P = 16, where a block is 64 cycles, the frequency and SNR change at every
+block start and the tap analysis at about every eighteenth. The table gives
+the format, resolution and accuracy of each estimate, with the test that
+measured the accuracy.
 
 =================  ===================  ==============  =====================================  =====================
 Estimate           Format               Resolution      Accuracy                               Measured by

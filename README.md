@@ -146,7 +146,7 @@ The table lists the figures measured so far, each with the test (run by
 | Frame sync at 9 dB QPSK without slips, false repairs | none in 600,000 symbols at P = 16 and 4 million at P = 128 | no uncorrected slip in 4 million symbols | `back_fs_quiet_p16`, `back_fs_quiet_p128` |
 | Frame sync at 9 dB QPSK, slips with and without a step flag, placed by the pilot pair or the flag | every slip of the tests within its span; 400 unflagged slips over 200 seeds: 199 repaired at the first pilot after the slip, 201 one pilot early, none late, longest span 0.99 interval; computed per unflagged slip: two pilots early or late 9e-5, against 7.0e-5 to 7.5e-5 for the best placement from the pilots alone (known issue 19) | no corrupted span over one pilot interval | `back_fs_slipmid9_p128`, `back_fs_slipnf9_p16`, `back_fs_slipnf9_p128`, `make fs-sweep` |
 | Slip run at the impairment corner, 40 parts that each acquire from reset | seeds 101 to 140 and 141 to 180: every part LOCKED after 99,200 to 127,488 symbols, 4,072,320 symbol periods decoded in each run at BER 1.32e-2 to 2.74e-2 with no slip and no corrupted span; slips added to the decoded data: every slip of 100 and 126 data symbols and 7,999 of 8,000 of 66 reported over the limit | no uncorrected slip in 4 million symbols, no span over one pilot interval | `make slip-run`, `SLIP_RUN_INJECT=1` |
-| Monitor estimates against the model | frequency 1.2e-5 of the offset plus 0.5 kHz, SNR 5/256 dB, DGD 0.3 ps, residual dispersion 3 ps/nm; taps turning at 0.5 rad/us 0.16 ps and 3 ps/nm against the taps at the middle of the read | stated in the monitors datasheet | `mon_est`, `mon_taps`, `mon_taps_moving` |
+| Monitor estimates against the model | frequency 1.2e-5 of the offset plus 0.5 kHz, SNR 5/256 dB, DGD 0.3 ps, residual dispersion 3 ps/nm; taps turning at 0.5 rad/us 0.16 ps and 3 ps/nm against the taps at the middle of the read; in every cycle the outputs of each engine match the model's results of one run, over 24 tap analyses back to back and 48 estimates | stated in the monitors datasheet | `mon_est`, `mon_taps`, `mon_taps_moving`, `mon_taps_publish` |
 | Estimates read over APB after automatic acquisition, against the applied link | clean link: frequency +18 kHz off, SNR 0.18 dB below the channel, DGD 0.32 ps for 0, total dispersion +22 ps/nm off; rotation link: -200 kHz, 1.11 dB below, 10.13 ps for 10, -2 ps/nm; at the corners (12 dB): DGD 43.95 and 11.05 ps for 40, total dispersion -33 and -4 ps/nm off, frequency and SNR reported only (known issue 18) | monitors datasheet accuracy | `top_estimates_clean`, `top_estimates`, `top_estimates_corner`, `top_estimates_corner_minus`, `model_taps_corner` |
 | Tap analysis against the link it inverts, up to 600 ps/nm and 44 ps | 3.1 ps, 49 ps/nm | stated in the monitors datasheet | `model_taps_truth` |
 | Elastic stage loses or duplicates no sample | proved, unbounded, P = 2 and P = 4 | proved formally | `tr_elastic_proof` |
@@ -179,8 +179,9 @@ That pass was made before the last changes to the control unit, the output
 port, the ring tracker, timing recovery and the adaptation. Their runs were
 repeated on the current RTL and pass the same check: control +5 ps (8,273
 cells), output port +270 ps, ring tracker within `cpe` +12 ps, timing
-recovery +27 ps and adaptation +6 ps (822,294 cells). The table keeps the
-sums of the full pass.
+recovery +27 ps and adaptation +6 ps (822,294 cells). The monitors, run again
+after their engines came to write all results of a run in one cycle, give
++3 ps (272,640 cells, 64,607 um2). The table keeps the sums of the full pass.
 
 | Unit | Cells | Area (um2) | RAM macros | Estimate slack | Unrepaired slack |
 |---|---|---|---|---|---|
@@ -615,11 +616,15 @@ KNOWN tests are from the last `.ci/run`.
     that falls inside a gap was seen to leave timing recovery with no block
     start of its own; whether a set-tag change on such a block is affected was
     not checked.
-26. The tap analysis of the monitors writes its DGD two cycles before the
-    residual dispersion and the valid flag, so a block start in those two
-    cycles publishes a DGD of one run with the dispersion of the one before
-    (`mon_taps_publish`, KNOWN). The frequency estimate likewise leads the SNR
-    by 43 cycles.
+26. The total dispersion of the monitors (`disp`) adds the residual of the
+    last tap analysis to the dispersion of the parameter set in force at the
+    block start that publishes it. After a dispersion commit it therefore adds
+    the new setting to a residual taken from taps adapted to the old one, and
+    is off by the size of the commit until a later analysis reads taps adapted
+    to the new setting. No test measures this. The DGD, residual and
+    `taps_valid` of one publication always come from one analysis, as do the
+    frequency and SNR from one run of the estimate engine (`mon_taps_publish`,
+    `mon_est`).
 27. LOCKED does not bound the BER (control datasheet, section 5.2). DD ends
     when the worse output is at most DD_THRESH and within 3 dB of the other,
     so an output that lags the other no longer passes, but two outputs that
