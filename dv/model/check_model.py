@@ -230,6 +230,27 @@ def check_channel(chk):
         count = channel.write_bits(cap.burst, tmp)
         chk.expect(count == 3 * frame.data_per_frame, "label file length")
 
+    # ADC gaps against the rule counted cycle by cycle, each gap the next
+    # length at the start of its period
+    period, shortest, longest, p = 11, 1, 3, 16
+    beats = cap.lanes.shape[1] // (2 * p)
+    gaps = channel.gap_pattern(period, shortest, longest, beats)
+    lanes, valid = channel.insert_gaps(cap.lanes, gaps, p)
+    flags = []
+    while len(flags) - flags.count(False) < beats:
+        cycle = len(flags)
+        length = shortest + (cycle // period) % (longest - shortest + 1)
+        flags.append(cycle % period >= length)
+    chk.expect(np.array_equal(valid[::2 * p], flags[:valid.size // (2 * p)]) and valid.size == 2 * p * len(flags),
+               "gap cycles against the periodic rule")
+    chk.expect(np.array_equal(lanes[:, valid], cap.lanes[:, :beats * 2 * p]) and not np.any(lanes[:, ~valid]),
+               "lanes across the gaps")
+    with tempfile.TemporaryDirectory() as tmp:
+        channel.write_gaps(gaps, tmp)
+        rows = [tuple(int(v) for v in line.split()) for line in (Path(tmp) / "adc_gaps.txt").read_text().split("\n")
+                if line]
+        chk.expect(rows == gaps and rows[:4] == [(0, 1), (10, 2), (19, 3), (27, 1)], f"gap file {rows[:4]}")
+
 
 # -----------------------------------------------------------------------------
 # Receiver model at the edges, high SNR

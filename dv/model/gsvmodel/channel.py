@@ -337,6 +337,45 @@ def quantize(samples, link):
 
 
 # -----------------------------------------------------------------------------
+# ADC gaps
+# -----------------------------------------------------------------------------
+def gap_pattern(period, shortest, longest, beats):
+    """(stimulus beat, cycles) of each gap that comes before stimulus beat beats.
+
+    A gap opens every period cycles of the ADC stream, gap cycles included,
+    the first one ahead of stimulus beat 0. Its length steps from shortest to
+    longest and round again. The stimulus pauses in a gap, so the beat is the
+    one sent in the first valid cycle after it.
+    """
+    gaps = []
+    beat = 0
+    while beat < beats:
+        length = shortest + len(gaps) % (longest - shortest + 1)
+        gaps.append((beat, length))
+        beat += period - length
+    return gaps
+
+
+def write_gaps(gaps, folder):
+    """One gap a line: the stimulus beat it comes before, then its length in cycles."""
+    (Path(folder) / "adc_gaps.txt").write_text("".join(f"{beat} {length}\n" for beat, length in gaps))
+
+
+def insert_gaps(lanes, gaps, p):
+    """The lanes as the front end takes them, a zero beat in every gap cycle, and the valid flag of each sample."""
+    per_cycle = 2 * p
+    beats = lanes.shape[-1] // per_cycle
+    kept = [(beat, length) for beat, length in gaps if beat < beats]
+    valid = np.ones(beats + sum(length for _, length in kept), bool)
+    for index, (beat, length) in enumerate(kept):
+        first = beat + sum(length for _, length in kept[:index])
+        valid[first:first + length] = False
+    stream = np.zeros((lanes.shape[0], valid.size, per_cycle), lanes.dtype)
+    stream[:, valid] = lanes[:, :beats * per_cycle].reshape(lanes.shape[0], beats, per_cycle)
+    return stream.reshape(lanes.shape[0], -1), np.repeat(valid, per_cycle)
+
+
+# -----------------------------------------------------------------------------
 # Symbol-rate channel at the frame-sync input
 # -----------------------------------------------------------------------------
 def symbol_channel(symbols, swap, quarters, wander, snr_db, delay, rng):

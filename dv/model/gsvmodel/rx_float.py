@@ -47,11 +47,16 @@ class Result:
 # -----------------------------------------------------------------------------
 # Input conditioning and dispersion
 # -----------------------------------------------------------------------------
-def lanes_to_complex(lanes):
+def lanes_to_complex(lanes, valid=None):
+    """Complex samples of both polarizations at unit power, zero where valid is low."""
     x = lanes.astype(float)
-    x = x - x.mean(axis=1, keepdims=True)
+    if valid is None:
+        x = x - x.mean(axis=1, keepdims=True)
+        sig = np.stack([x[0] + 1j * x[1], x[2] + 1j * x[3]])
+        return sig / np.sqrt(np.mean(np.abs(sig) ** 2) * 2)
+    x = np.where(valid, x - x[:, valid].mean(axis=1, keepdims=True), 0.0)
     sig = np.stack([x[0] + 1j * x[1], x[2] + 1j * x[3]])
-    return sig / np.sqrt(np.mean(np.abs(sig) ** 2) * 2)
+    return sig / np.sqrt(np.mean(np.abs(sig[:, valid]) ** 2) * 2)
 
 
 def compensate_dispersion(sig, dispersion):
@@ -421,12 +426,20 @@ def max_log_llr(z, points, noise_var, qpsk):
 # -----------------------------------------------------------------------------
 # Whole chain
 # -----------------------------------------------------------------------------
-def receive(lanes, frame, settings):
+def receive(lanes, frame, settings, valid=None):
+    """The whole chain on the ADC lanes.
+
+    Samples whose valid flag is low are zeros through the dispersion
+    compensator, as in the front end, and timing recovery skips them, as it
+    skips the invalid beats of an ADC gap.
+    """
     res = Result()
-    sig = lanes_to_complex(lanes)
+    sig = lanes_to_complex(lanes, valid)
     sig = compensate_dispersion(sig, settings.dispersion)
     if settings.matched:
         sig = matched_filter(sig)
+    if valid is not None:
+        sig = sig[:, valid]
     sig, res.clock_ppm, _ = recover_timing(sig, settings)
     return receive_timed(sig, frame, settings, res)
 
