@@ -35,11 +35,10 @@ module tb_adc_bfm #(
   longint window_from = -1;
   longint window_to = -1;
   bit     window_zero = 1'b0;
-  int     gap_period = 0;
-  int     gap_shortest = 1;
-  int     gap_longest = 1;
-  int     gap_next = 1;
-  longint gap_phase = 0;
+  longint file_beats = 0;
+  longint gap_at               [$];
+  int     gap_length           [$];
+  int     gap_index = 0;
   string  lane_name            [4] = '{"xi", "xq", "yi", "yq"};
 
   initial begin
@@ -95,14 +94,24 @@ module tb_adc_bfm #(
     window_zero = zero_samples;
   endtask
 
-  // One gap at the start of every period, its length stepping from shortest
-  // to longest and round again
-  task automatic periodic_gaps(input int period, input int shortest, input int longest);
-    gap_shortest = shortest;
-    gap_longest  = longest;
-    gap_next     = shortest;
-    gap_phase    = 0;
-    gap_period   = period;
+  // Gaps ahead of given file beats, one a line: the file beat, then the
+  // length in cycles
+  task automatic load_gaps(input string path);
+    int     gap_fd;
+    int     items;
+    longint beat;
+    int     length;
+    gap_fd = $fopen(path, "r");
+    if (gap_fd == 0) $fatal(1, "ADC: cannot open %s", path);
+    items = $fscanf(gap_fd, "%d %d\n", beat, length);
+    while (items == 2) begin
+      gap_at.push_back(beat);
+      gap_length.push_back(length);
+      items = $fscanf(gap_fd, "%d %d\n", beat, length);
+    end
+    $fclose(gap_fd);
+    if (gap_at.size() == 0) $fatal(1, "ADC: no gap in %s", path);
+    gap_index = 0;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -139,12 +148,9 @@ module tb_adc_bfm #(
     cycle <= cycle + 1;
     send = (mode != MODE_IDLE) && !(mode == MODE_FILE && at_end);
     zero = 1'b0;
-    if (gap_period > 0) begin
-      if (gap_phase == 0) begin
-        gap_left = gap_next;
-        gap_next = (gap_next >= gap_longest) ? gap_shortest : gap_next + 1;
-      end
-      gap_phase = (gap_phase + 1) % gap_period;
+    if (mode == MODE_FILE && gap_index < gap_at.size() && file_beats == gap_at[gap_index]) begin
+      gap_left = gap_length[gap_index];
+      gap_index++;
     end
     if (send && cycle >= window_from && cycle < window_to) begin
       if (window_zero) zero = 1'b1;
@@ -166,6 +172,7 @@ module tb_adc_bfm #(
           send   = 1'b0;
         end
       end
+      if (send) file_beats++;
     end else if (send && mode == MODE_GAUSS) begin
       for (int lane = 0; lane < 4; lane++) word[lane] = gaussian_word();
     end else if (send) begin

@@ -36,6 +36,9 @@ module tb_axis_sink #(
   int          frame_symbols = 0;  // data symbols per superframe, 0 skips the count
   bit          expect_qpsk = 1'b0;
   bit          check_qpsk = 1'b1;
+  // An ADC gap flags disc and loses no data symbol, so a case with ADC gaps
+  // counts on across disc beats.
+  bit          count_across_disc = 1'b0;
 
   longint      beats = 0;
   longint      symbols = 0;
@@ -149,7 +152,7 @@ module tb_axis_sink #(
       // superframe symbol count between TLAST splits
       if (disc) begin
         disc_beats++;
-        counting = 1'b0;
+        if (!count_across_disc) counting = 1'b0;
       end
       if (counting) run += i_tlast ? int'(split) : valid_slots;
       if (i_tlast) begin

@@ -391,9 +391,7 @@ module tb_top #(
   bit    skip_scan = 1'b0;
   bit    first_lock = 1'b1;
   string gap_lengths = "1,2,3,4,5,6,7,8,16";
-  int    gap_period = 0;
-  int    gap_shortest = 1;
-  int    gap_longest = 7;
+  string gap_file = "";
   int    noise_rms = 0;
   int    restart_blocks = 300;
   int    freq_writes = 40;
@@ -2773,9 +2771,7 @@ module tb_top #(
     void'($value$plusargs("ROTATION_TO=%d", rotation_to));
     skip_scan = $test$plusargs("SKIP_SCAN");
     void'($value$plusargs("GAP_LENGTHS=%s", gap_lengths));
-    void'($value$plusargs("GAP_PERIOD=%d", gap_period));
-    void'($value$plusargs("GAP_SHORTEST=%d", gap_shortest));
-    void'($value$plusargs("GAP_LONGEST=%d", gap_longest));
+    void'($value$plusargs("GAP_FILE=%s", gap_file));
     void'($value$plusargs("NOISE_RMS=%d", noise_rms));
     void'($value$plusargs("RESTART_BLOCKS=%d", restart_blocks));
     void'($value$plusargs("FREQ_WRITES=%d", freq_writes));
@@ -2795,7 +2791,10 @@ module tb_top #(
     else if (noise_rms > 0 && test_name != "adc_gaps") adc.start_gaussian(real'(noise_rms));
     else if (noise_rms > 0) adc.stop();
     else adc.open_files(case_dir);
-    if (gap_period > 0) adc.periodic_gaps(gap_period, gap_shortest, gap_longest);
+    if (gap_file != "") begin
+      adc.load_gaps(gap_file);
+      sink.count_across_disc = 1'b1;
+    end
     // Both simulators start every register at random (and Verilator every $past
     // value too), and the RAM wrappers have no reset of their own, so the
     // assertions are held off until the reset has reached all units.
