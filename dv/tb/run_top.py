@@ -54,6 +54,11 @@ def case_cycles(spec, p):
     return spec["cycles"] * 16 // p
 
 
+# Plusargs of a case that set its ADC gaps. The driver turns them into the
+# gap file, which the testbench and the model both follow.
+GAP_PLUSARGS = ("GAP_PERIOD", "GAP_SHORTEST", "GAP_LONGEST")
+
+
 def make_case(spec, p, folder):
     frame = tx.Frame(**spec["frame"])
     cycles = case_cycles(spec, p)
@@ -62,7 +67,21 @@ def make_case(spec, p, folder):
                         link=channel.Link(**spec["link"]))
     capture = channel.run(case)
     channel.write_lanes(capture.lanes[:, :cycles * 2 * p], folder, p)
+    (folder / "adc_gaps.txt").unlink(missing_ok=True)
+    gaps = case_gaps(spec, capture.lanes.shape[1] // (2 * p))
+    if gaps:
+        channel.write_gaps([gap for gap in gaps if gap[0] < cycles], folder)
+        case.extra["gaps"] = gaps
     return case, capture
+
+
+def case_gaps(spec, beats):
+    """ADC gaps of a case over the given stimulus beats, empty when it has none."""
+    given = spec.get("plusargs", {})
+    if "GAP_PERIOD" not in given:
+        return []
+    return channel.gap_pattern(given["GAP_PERIOD"], given.get("GAP_SHORTEST", 1), given.get("GAP_LONGEST", 1),
+                               beats)
 
 
 def read_dispersion(path):
@@ -154,8 +173,12 @@ def model_bound(case, capture, overrides=None, schedule=None, p=16):
     as a fade) after which the design must return to its normal performance.
     A schedule of (ADC beat, dispersion) pairs replaces the link dispersion,
     so that the model sees the commits of the design at the same blocks.
+    The ADC gaps of the case enter the model as the testbench drives them.
     """
     settings = rx_float.Settings(dispersion=case.link.dispersion)
+    gaps = case.extra.get("gaps")
+    if gaps and schedule:
+        sys.exit("the model takes either ADC gaps or a dispersion schedule, not both")
     figures = {}
     base = None
     for label, snr in (("model", case.link.snr), ("bound", case.link.snr - BOUND_MARGIN_DB)):
@@ -168,6 +191,9 @@ def model_bound(case, capture, overrides=None, schedule=None, p=16):
             cap = channel.with_snr(base, link, snr)
         if schedule:
             res = receive_committed(cap.lanes, case.frame, settings, schedule, p)
+        elif gaps:
+            lanes, valid = channel.insert_gaps(cap.lanes, gaps, p)
+            res = rx_float.receive(lanes, case.frame, settings, valid)
         else:
             res = rx_float.receive(cap.lanes, case.frame, settings)
         if not res.info.get("frame_lock"):
@@ -279,20 +305,26 @@ def settled(beats, noise_cycle, windows=()):
         if restart:
             if not np.any(beat["llr"]):
                 continue
-            beat = {**beat, "disc": 1}
+            beat = {**beat, "disc": 1, "restart": 1}
             restart = False
         kept.append(beat)
     return kept, len(beats) - len(kept)
 
 
-def segments(beats):
-    """Runs of symbols between gaps, each with superframe starts (symbol index) and the cycle of each symbol."""
+def segments(beats, join=False):
+    """Runs of symbols between gaps, each with superframe starts (symbol index) and the cycle of each symbol.
+
+    With join, a disc flag starts a new run only at a restart that settled
+    marked, and the symbol index of every other disc beat is kept in discs.
+    """
     runs = []
     current = None
     for beat in beats:
-        if beat["disc"] or current is None:
-            current = {"llr": [], "starts": [], "cycles": [], "length": 0}
+        if current is None or (beat.get("restart") if join else beat["disc"]):
+            current = {"llr": [], "starts": [], "cycles": [], "length": 0, "discs": []}
             runs.append(current)
+        elif beat["disc"]:
+            current["discs"].append(current["length"])
         if beat["last"]:
             current["starts"].append(current["length"] + beat["split"])
         current["llr"].append(beat["llr"])
@@ -304,13 +336,15 @@ def segments(beats):
     return runs
 
 
-def compare(beats, burst, early=None):
+def compare(beats, burst, early=None, join=False):
     """Errors of every whole superframe against the sent bits.
 
     early is a (first, last) pair of sink cycles, over which the errors of
     each polarization are also counted. These counts take in the symbols
     ahead of the first whole superframe of each run as well (the head),
     aligned as the tail of the superframe before it, which the BER leaves out.
+    With join the runs go on across disc beats (see segments), and every
+    symbol in error is placed by its distance from the disc beats around it.
     """
     frame = burst.frame
     per = frame.data_per_frame
@@ -329,7 +363,8 @@ def compare(beats, burst, early=None):
     def count_early(wrong, cycles):
         inside = (cycles >= early[0]) & (cycles <= early[1])
         return np.count_nonzero(wrong[:, inside], axis=(1, 2)), int(np.count_nonzero(inside))
-    for run in segments(beats):
+    places = []
+    for run in segments(beats, join):
         if len(run["starts"]) < 2:
             continue
         llr = run["llr"]
@@ -357,6 +392,8 @@ def compare(beats, burst, early=None):
             hard = block < 0
             wrong = (hard != tx_bits[:, f]) | (block == 0)
             error_map[f] = np.any(wrong, axis=(0, 2))
+            if join:
+                places += disc_places(run, whole[i][0], np.any(wrong, axis=2), f)
             errors += int(np.count_nonzero(wrong))
             pol_errors += np.count_nonzero(wrong, axis=(1, 2))
             zeros += int(np.count_nonzero(block == 0))
@@ -372,7 +409,27 @@ def compare(beats, burst, early=None):
     return {"errors": errors, "bits": bits, "zeros": zeros, "frames": frames, "short_frames": jumps,
             "pol_errors": pol_errors.tolist(), "early_errors": early_errors.tolist(),
             "early_bits": early_symbols * 2 * nbits, "head_errors": head_errors.tolist(),
-            "head_bits": head_symbols * 2 * nbits, "first_cycle": first_cycle, "error_map": error_map}
+            "head_bits": head_symbols * 2 * nbits, "first_cycle": first_cycle, "error_map": error_map,
+            "error_places": places}
+
+
+def disc_places(run, first, wrong, superframe):
+    """Each symbol in error of a superframe that starts at symbol first of a joined run.
+
+    Its place is (superframe, data symbol, polarizations in error, sink
+    cycle, symbols since the last disc beat, symbols up to the next one),
+    with None where the run has no disc beat on that side.
+    """
+    places = []
+    discs = np.asarray(run["discs"], np.int64)
+    for symbol in np.nonzero(np.any(wrong, axis=0))[0]:
+        index = first + int(symbol)
+        before = discs[discs <= index]
+        after = discs[discs > index]
+        places.append((superframe, int(symbol), "".join("XY"[k] for k in range(2) if wrong[k, symbol]),
+                       int(run["cycles"][index]), index - int(before[-1]) if before.size else None,
+                       int(after[0]) - index if after.size else None))
+    return places
 
 
 # Beats on either side of a change of the qpsk flag whose ring 8QAM slots are checked
@@ -895,7 +952,7 @@ def run_case(args):
     folder = sim.build_dir(f"dv/{spec['name']}_p{args.p}_s{args.seed}{gate}")
     case, capture = make_case(spec, args.p, folder)
     for stale in ["noise_cycle.txt", "lock_cycle.txt", "windows.txt", "figures.txt", "ber.json", "dispersion.txt",
-                  "sim.log", *folder.glob("snapshot_*.txt")]:
+                  "sim.log", "gap_errors.txt", *folder.glob("snapshot_*.txt")]:
         (folder / stale).unlink(missing_ok=True)
     register_table(folder)
     frame = case.frame
@@ -918,7 +975,10 @@ def run_case(args):
         plusargs += ["PROBE_STREAMS"]
     # cycle counts of a case are given at P = 16
     scaled = {"RUN_UNTIL", "COMMIT_AT"}
-    plusargs += [f"{k}={v * 16 // args.p if k in scaled else v}" for k, v in spec.get("plusargs", {}).items()]
+    plusargs += [f"{k}={v * 16 // args.p if k in scaled else v}" for k, v in spec.get("plusargs", {}).items()
+                 if k not in GAP_PLUSARGS]
+    if case.extra.get("gaps"):
+        plusargs += [f"GAP_FILE={folder / 'adc_gaps.txt'}"]
     plusargs += args.plusarg
     if args.verilator:
         run = lambda: verilate(FILELISTS, "tb_top", folder / "verilator", args.seed, plusargs, {"P": args.p})
@@ -951,6 +1011,8 @@ def run_case(args):
         print("simulation failed")
         sys.exit(1)
     verdict = check_stream(spec, case, capture, folder, args.p, bound) and modes_ok
+    if case.extra.get("gaps"):
+        verdict = check_gap_count(output, case.extra["gaps"], case_cycles(spec, args.p)) and verdict
     if bound:
         bound.stop()
     print("BER CHECK PASSED" if verdict else "BER CHECK FAILED")
@@ -978,7 +1040,7 @@ def simulate_with_bound(run, folder, case, capture, overrides, commits=False, p=
             if schedule:
                 bound = BoundJob(case, capture, overrides, schedule, p)
         elif figures.exists() and "LOCKED" in figures.read_text():
-            bound = BoundJob(case, capture, overrides)
+            bound = BoundJob(case, capture, overrides, p=p)
     return answer["ok"], answer["output"], bound
 
 
@@ -1006,8 +1068,17 @@ def check_stream(spec, case, capture, folder, p, bound=None):
             return False
         lock_cycle = int(lock_file.read_text())
         early = (lock_cycle, lock_cycle + early_cycles)
-    result = compare(beats, capture.burst, early)
+    # An ADC gap leaves invalid beats, so the output port flushes its staging
+    # beat and flags disc on the next one, and no data symbol is lost (interface
+    # datasheet, section 4.2, and demapper datasheet, sections 12.7 and 12.8).
+    # Those runs are therefore compared as one, and the symbol count of each
+    # superframe still catches a symbol lost or repeated at a gap.
+    gaps = case.extra.get("gaps")
+    result = compare(beats, capture.burst, early, join=bool(gaps))
     error_map = result.pop("error_map")
+    places = result.pop("error_places")
+    if gaps:
+        report_gap_errors(beats, places, folder)
     if early and result["first_cycle"] is not None:
         print(f"first whole superframe from cycle {result['first_cycle']}, {result['first_cycle'] - early[0]} "
               f"cycles after LOCKED at cycle {early[0]}, the {result['head_bits']} bits ahead of it hold "
@@ -1076,6 +1147,41 @@ def check_stream(spec, case, capture, folder, p, bound=None):
         print(f"only {result['frames']} superframes compared")
         verdict = False
     return verdict
+
+
+def check_gap_count(output, gaps, cycles):
+    """The cycles with ADC valid low that the testbench counted against the gap file.
+
+    Every gap ahead of a beat that was sent is whole. A gap ahead of the first
+    beat not sent may have begun, and the stimulus must not have ended.
+    """
+    found = re.search(r"ADC: (\d+) beats sent, (\d+) cycles with valid low", output)
+    if not found:
+        print("no ADC beat count from the testbench")
+        return False
+    sent, low = int(found.group(1)), int(found.group(2))
+    least = sum(length for beat, length in gaps if beat < sent)
+    most = least + sum(length for beat, length in gaps if beat == sent)
+    ok = sent < cycles and least <= low <= most
+    print(f"ADC: {sent} of {cycles} stimulus beats sent, {low} cycles with valid low, {least} to {most} from the "
+          f"gap file")
+    return ok
+
+
+def report_gap_errors(beats, places, folder):
+    """Disc beats of the compared stream, and where each symbol in error lies between them."""
+    discs = sum(beat["disc"] and not beat.get("restart") for beat in beats)
+    slots = max((len(beat["llr"]) for beat in beats), default=0)
+    flushed = sum(len(beat["llr"]) < slots and not beat["last"] for beat in beats[:-1])
+    print(f"ADC gaps: {discs} disc beats joined in the compared stream, {flushed} part-filled beats "
+          f"without TLAST")
+    lines = [f"{f} {symbol} {pols} {cycle} {since} {until}" for f, symbol, pols, cycle, since, until in places]
+    (folder / "gap_errors.txt").write_text("superframe symbol polarizations cycle after_disc before_disc\n" +
+                                           "".join(line + "\n" for line in lines))
+    near = [p for p in places if (p[4] is not None and p[4] < 64) or (p[5] is not None and p[5] <= 64)]
+    print(f"{len(places)} symbols in error, {len(near)} of them within 64 symbols of a disc beat; "
+          f"(superframe, data symbol, polarizations, cycle, symbols after the last disc, before the next): " +
+          ", ".join(str(p) for p in places[:24]))
 
 
 def model_ber(case, base, snr):
