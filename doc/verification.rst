@@ -551,9 +551,10 @@ lists its parts.
 Module                Function
 ====================  ====================================================================
 tb_adc_bfm            streams the lane files, one line per lane per cycle, or uniform or
-                      Gaussian noise, with i_adc_valid gaps on request, periodic gaps, and
-                      a window of gap or zero-sample cycles placed at a given cycle (the
-                      file pauses, no sample is lost)
+                      Gaussian noise, with i_adc_valid gaps on request, gaps ahead of the
+                      file beats that a gap file lists, and a window of gap or
+                      zero-sample cycles placed at a given cycle (the file pauses, no
+                      sample is lost)
 tb_apb_bfm            apb_write and apb_read tasks, wait-state count, PRDATA zero on
                       errors, request stability assertions
 tb_axis_sink          TREADY high, low, random or scripted, AXI4-Stream hold assertions,
@@ -662,6 +663,23 @@ span, beside the counts of the whole run. The span count takes in the
 symbols ahead of the first whole superframe, aligned as the tail of the
 superframe before it, which the BER leaves out. These counts are reported and
 do not change the verdict.
+
+A case with ADC gaps gives their period and their shortest and longest
+length in cycles (GAP_PERIOD, GAP_SHORTEST and GAP_LONGEST). A gap opens at
+the start of every period of the ADC stream, gap cycles included, and its
+length steps from the shortest to the longest and round again. The driver
+script writes the file beat ahead of which each gap falls to a gap file, and
+the ADC BFM follows that file. The model receives the same stream. Every gap
+cycle is a zero beat up to the end of dispersion compensation, and timing
+recovery skips it as it skips the invalid beats of the design. After a gap
+the output port flags disc on the next beat and loses no data symbol
+(interface datasheet, section 4.2), so the stream of such a case is compared
+across these beats, and the sink counts the data symbols of each superframe
+across them too. The symbol count therefore still catches a symbol lost at a
+gap. Every bit error is reported with its distance in
+symbols from the disc beats on either side. The count of cycles with ADC
+valid low that the testbench reports must agree with the gap file over the
+beats sent.
 
 The corrupted span of a phase step is measured from the same comparison. It
 is the run of data symbols in error on either polarization that starts at
@@ -1685,12 +1703,14 @@ a failing GATE line fails the regression.
      - exact, plus or minus one block
      - GATE, P = 16 passes, at P = 128 the ring tracker's block spacing
        fails (carrier datasheet, section 10.3)
-   * - top_gaps_decode_p128
+   * - top_gaps_decode, _p128
      - the link of top_clean with a gap of 1 to 7 cycles every 61 cycles
-       under automatic acquisition
+       under automatic acquisition, the model taking the same gaps, compared
+       across the disc beats of the gaps (15.4.2)
      - 2^18 symbols, model bound
-     - KNOWN, LOCKED after 1,332 cycles, ring tracker spacing fails, 9 bit
-       errors in one beat against 1 allowed (the model has no gaps)
+     - KNOWN, LOCKED after 6,432 and 1,296 cycles, no symbol lost, 535 and
+       89 bit errors against 1 allowed (the model decodes none), 1 to 4
+       wrong symbols after nearly every gap
    * - top_los_grid, _p128
      - a window of FFT_T gap cycles (POWER_THRESH 0) or zero samples
        (POWER_THRESH 1) at -2 to +2 cycles from a block start with
