@@ -607,14 +607,28 @@ KNOWN tests are from the last `.ci/run`.
     `top_acq_corner_plus` decodes too few symbols after its LOS window). No
     RTL defect was found in the MIMO filter or its adaptation (equalizer
     datasheet, gap table).
-25. ADC gaps on a link: `top_gaps_decode_p128` (KNOWN, the link of `top_clean`
-    with a gap of 1 to 7 cycles every 61 cycles) locks after 1,296 cycles and
-    raises no assertion, but decodes 18 errors in 495,936 bits against a bound
-    of 1 from a model that has no ADC gaps. Every ADC gap leaves empty beats,
-    so the output flushes a beat and sets disc after each one. A block start
-    that falls inside a gap was seen to leave timing recovery with no block
-    start of its own; whether a set-tag change on such a block is affected was
-    not checked.
+25. ADC gaps on a link: `top_gaps_decode` and `top_gaps_decode_p128` (KNOWN,
+    the link of `top_clean` with a gap of 1 to 7 cycles every 61 cycles) lock
+    after 6,432 and 1,296 cycles and raise no assertion. The model takes the
+    same gaps and decodes no error at 20 dB or at 19.75 dB, so 1 error is
+    allowed, and the stream is compared across the disc beat that follows each
+    gap. No data symbol is lost, but the design decodes 535 bit errors in
+    483,840 bits at P = 16 and 89 in 508,032 at P = 128. The compared streams
+    hold 95 and 13 disc beats, and 91 and 12 bursts of 1 to 4 wrong symbols on
+    either polarization, 105 to 109 data symbols after the disc beat at P = 16
+    (9 symbols at 43 to 77) and 200 to 266 at P = 128, whatever the gap
+    length. The stream probes at P = 16 place them on the first symbols after
+    the point where the samples on either side of the gap meet. They are
+    already wrong at the output of timing recovery, and the MIMO output is
+    within 0.01 dB of the model equalizer run on that output. At the input of
+    timing recovery the first 5 samples after each gap carry about 2.7 times
+    the error of the other samples against the model's compensator output on
+    the same input, and the samples before the gap do not, which points at the
+    front end or the dispersion compensator. That reference matches the other
+    samples to about 10 dB only, and the comparison was made outside the test
+    suite. A block start that falls inside a gap was seen to leave timing
+    recovery with no block start of its own. Whether a set-tag change on such
+    a block is affected was not checked.
 26. Found by reading, not by a test: the tap analysis of the monitors writes
     its DGD two cycles before the residual dispersion and the valid flag, so a
     block start in those two cycles publishes a DGD of one run with the
