@@ -575,8 +575,14 @@ singularity test at the same block end.
 
 The rebuild conjugates the common phase of the X filters, so a residual
 dispersion r in the X taps appears as 2 r on the rebuilt output, and DD
-cannot converge from there. A rebuild in ADAPT_CMA needs nothing more, because
-both outputs go on in CMA. A rebuild in ADAPT_RDE or ADAPT_DD keeps every tap
+cannot converge from there. A rebuild in ADAPT_CMA needs no mode of its own,
+because both outputs go on in CMA. The sequencer could still end CMA at
+CMA_BLOCKS before the rebuilt output has converged again, so error_power is
+held at 65,535 for the next 32,768 / P beats with errors, the span of the
+CMA part below. On top_acq_corner_minus (12 dB, 40 ps of DGD) Y was rebuilt
+1,126 cycles before CMA_BLOCKS ran out, and without the hold the link entered
+DD with Y unconverged and locked with Y still deciding wrong. A mode change,
+a reinit and a reset end the hold. A rebuild in ADAPT_RDE or ADAPT_DD keeps every tap
 and sends the Y output alone back to the blind modes, while X stays in the
 mode of the adaptation. The Y output then adapts
 
@@ -757,8 +763,8 @@ is taken as 65,535 at every update instead of the mean, so no threshold can
 pass a mixed pair. The sequencer also reads this value to run CMA past
 CMA_BLOCKS until the outputs are no longer coupled.
 
-While an output recovers from a rebuild (section 9.13.1), error_power is
-likewise 65,535 at every update.
+While an output recovers from a rebuild, and while a rebuild in ADAPT_CMA
+holds it (section 9.13.1), error_power is likewise 65,535 at every update.
 
 9.15 Output coupling check
 ==========================
@@ -1042,8 +1048,9 @@ leak drift     QPSK at 20 dB, input RMS 181, CMA for 3,000 cycles and then DD at
                programmed level and its fitted slope stay under 0.5 % per million symbols
 rebuild cma    as dd with input RMS 256, decisions at 1024 and 137 ps/nm of residual dispersion,
                the singularity test off and the Y errors from the X decisions until cycle 1,500,
-               then CMA with the test on. A collapsed window, at least one rebuild, separated
-               and dispersion below 0.03
+               then CMA with the test on. A collapsed window, at least one rebuild,
+               error_power at 65,535 for at least the 256 updates of the hold after it and
+               below later, separated and dispersion below 0.03
 rebuild dd     as rebuild cma but DD throughout with the DD latency of 140 cycles. A collapsed
                window, at least one rebuild, error_power at 65,535 for at least the 256
                updates of the CMA part after it and below later, X below 0.06 in every block

@@ -426,6 +426,7 @@ module gsv_adapt
   logic update;
   logic sing_event;
   logic recover_flush;
+  logic rebuilt_hold;
 
   gsv_adapt_recover #(
       .P(P)
@@ -441,6 +442,7 @@ module gsv_adapt
       .i_diff      (cma_diff[0][1]),
       .i_rde_norm  (level_r.rde_norm),
       .o_active    (recovering),
+      .o_hold      (rebuilt_hold),
       .o_mode_y    (mode_y),
       .o_flush     (recover_flush)
   );
@@ -524,8 +526,8 @@ module gsv_adapt
       .o_window (xcorr_window)
   );
 
-  // Coupled outputs, and a Y output recovering from a rebuild, report full scale, so that no
-  // power threshold passes a mixed pair whose radii have settled.
+  // Coupled outputs, and a Y output recovering from a rebuild or rebuilt in CMA, report full
+  // scale, so that no power threshold passes a mixed pair whose radii have settled.
   logic [15:0] error_power_r;
   logic        uneven_r;
 
@@ -534,7 +536,7 @@ module gsv_adapt
       error_power_r <= '0;
       uneven_r      <= 1'b0;
     end else if (update) begin
-      error_power_r <= (xcorr_high || recovering) ? 16'hffff : pow_report;
+      error_power_r <= (xcorr_high || recovering || rebuilt_hold) ? 16'hffff : pow_report;
       uneven_r      <= pow_uneven;
     end
   end

@@ -23,6 +23,7 @@ module gsv_adapt_recover
     input logic        [15:0] i_rde_norm,
 
     output logic        o_active,
+    output logic        o_hold,
     output adapt_mode_e o_mode_y,
     output logic        o_flush
 );
@@ -148,7 +149,30 @@ module gsv_adapt_recover
     endcase
   end
 
+  // ---------------------------------------------------------------------------
+  // Hold after a rebuild in CMA
+  // ---------------------------------------------------------------------------
+  // Both outputs go on in CMA, so Y needs no mode of its own. The CMA stage
+  // could still end before the rebuilt Y has converged again, so the hold
+  // lasts the CMA part of a recovery.
+  logic               hold_r;
+  logic [COUNT_W-1:0] hold_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_reinit || (i_mode != ADAPT_CMA)) begin
+      hold_r       <= 1'b0;
+      hold_count_r <= '0;
+    end else if (i_rebuild) begin
+      hold_r       <= 1'b1;
+      hold_count_r <= '0;
+    end else if (hold_r) begin
+      if (i_grad_beat) hold_count_r <= hold_count_r + 1'b1;
+      if (hold_count_r == COUNT_W'(CMA_BEATS)) hold_r <= 1'b0;
+    end
+  end
+
   assign o_active = (state_r != REC_IDLE);
+  assign o_hold   = hold_r;
   assign o_flush  = flush_r;
 
   // ---------------------------------------------------------------------------
@@ -160,5 +184,8 @@ module gsv_adapt_recover
 
   a_recover_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(o_active) |-> $past(i_rebuild));
+
+  a_hold_cma :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hold |-> !o_active);
 
 endmodule

@@ -300,6 +300,7 @@ class AdaptiveEqualizer:
         ymode = None
         ymode_at = np.full(total + 1, -1, np.int8)
         recover_count = 0
+        settle_count = 0
         window_sum = 0.0
         window_beats = 0
         window_run = 0
@@ -387,6 +388,7 @@ class AdaptiveEqualizer:
                     coupled = True
                     cpl.restart()
                     cpl_pending.clear()
+                    settle_count = 0
                     if mode in (MODE_OFF, MODE_CMA):
                         ymode = None
             mode_at[t] = mode
@@ -481,6 +483,9 @@ class AdaptiveEqualizer:
                                 acc[:] = 0
                                 acc_count = 0
                                 hold_until = t + CLEAR_HOLD
+                # a rebuilt Y in CMA holds error_power for the CMA part of a recovery
+                if settle_count:
+                    settle_count -= 1
                 grad = np.einsum("as,bsk->abk", e, np.conj(win))[:, :, ::-1]
                 pipe.append((t + self.glat, grad))
                 if not powers:
@@ -552,6 +557,8 @@ class AdaptiveEqualizer:
                         if mode in (MODE_RDE, MODE_DD):
                             ymode = MODE_CMA
                             recover_count = 0
+                        elif mode == MODE_CMA:
+                            settle_count = RECOVER_SYMBOLS // p
                         last_move_load = t + UPDATE_CYCLES
                         pipe.clear()
                         hold_until = t + CLEAR_HOLD
@@ -561,7 +568,7 @@ class AdaptiveEqualizer:
                         if gear_count >= s.gear_updates:
                             gear -= 1
                             gear_count = 0
-                    blocked = coupled or ymode is not None or not powers
+                    blocked = coupled or ymode is not None or settle_count > 0 or not powers
                     error_power, uneven = (65535, False) if blocked else self.reported_power(mode, powers)
                     trace.updates.append((t + UPDATE_CYCLES, error_power, MODE_NAMES[mode]))
                     update_since_mode += 1

@@ -194,6 +194,8 @@ def main():
                         help="a rebuild sends Y to blind recovery while X keeps its mode")
     parser.add_argument("--recovery-updates", type=int, default=1,
                         help="updates that the CMA part of the recovery lasts at least")
+    parser.add_argument("--cma-hold-updates", type=int, default=0,
+                        help="updates after a rebuild in CMA with the error power at full scale, at least")
     parser.add_argument("--dd-criterion", type=int, default=None, metavar="THRESH",
                         help="DD criterion at THRESH: not met while the extra errors last, met once the outputs settle")
     parser.add_argument("--judge-from", type=int, default=0, help="first cycle judged with the extra errors")
@@ -352,6 +354,26 @@ def main():
                                   f"beyond {args.level}")
                 if args.max_drift is not None and abs(slope) > args.max_drift:
                     errors.append(f"output {pol} level drifts {slope:+.5f} per million symbols")
+
+    # A rebuild in CMA holds the error power for the CMA part of a recovery. The
+    # update that makes the rebuild still reports the value before it.
+    if args.cma_hold_updates:
+        first = [k for k, line in enumerate(updates) if int(line[4])]
+        if not first:
+            errors.append("no rebuild in CMA to hold the error power after")
+        else:
+            held = 0
+            for line in updates[first[0] + 1:]:
+                if int(line[2]) != 65535:
+                    break
+                held += 1
+            print(f"rebuild in CMA at cycle {updates[first[0]][1]}, error power held at full scale for "
+                  f"{held} updates after it")
+            if held < args.cma_hold_updates:
+                errors.append(f"error power held for {held} updates after the rebuild in CMA, fewer than "
+                              f"{args.cma_hold_updates}")
+            if first[0] + 1 + held >= len(updates):
+                errors.append("error power still held at the end of the run")
 
     if args.recovery == "blind":
         rebuilds = [int(line[1]) for line in updates if int(line[4])]

@@ -146,7 +146,7 @@ CASES = {
         ["--cycles", "10000", "--angle", "20", "--dgd", "0.4", "--rms", "256", "--residual", "137"],
         ["mode=3", "acc=8", "dd_lat=90", "dd_radius=1024", "sing=1", "sing_from=1500",
          "cma_at=1500", "swap_until=1500"],
-        ["--max-dispersion", "0.03", "--sing-events", "1", "--collapse"],
+        ["--max-dispersion", "0.03", "--sing-events", "1", "--collapse", "--cma-hold-updates", "256"],
     ),
     "rebuild_dd": (
         ["--cycles", "12000", "--angle", "20", "--dgd", "0.4", "--rms", "256", "--residual", "137"],
