@@ -203,8 +203,8 @@ Test                       P       Result
 =========================  ======  ==========================================================
 top_acq_corner_plus        16      LOCKED after 115,840 symbols from reset and 124,416 from
                                    the end of LOS, BER 1.38e-2 against a bound of 1.24e-2
-top_acq_corner_minus       16      LOCKED after 139,136 symbols from reset and 107,520 from
-                                   the end of LOS, BER 1.34e-2 against a bound of 1.18e-2,
+top_acq_corner_minus       16      LOCKED after 114,048 symbols from reset and 99,648 from
+                                   the end of LOS, BER 1.23e-2 against a bound of 1.18e-2,
                                    1.42e-2 with the count allowance of 19,344 bits (passes)
 top_edge_plus              16      LOCKED after 100,992 symbols, BER 1.42e-2 against 1.19e-2
 top_edge_minus             16      LOCKED after 151,744 symbols after three rebuilds in CMA,
@@ -485,20 +485,21 @@ Stage                       Allowance  top_edge_minus  top_edge_mixed_a  top_edg
 ==========================  =========  ==============  ================  ================  ====================  ====================
 Reset or LOS end to SCAN               24              24                24                24                    76
 Scan and dispersion commit  1,728      1,744           1,744             1,744             1,744                 1,688
-Timing                      1,280      864             608               608               608                   672
-CMA then RDE                4,096      3,692           2,644             2,644             5,228                 2,644
-Frequency and phase         768        468             492               492               468                   492
-Frame lock                  2,056      244             196               192               24                    36
-DD                          2,560      2,448           784               644               600                   1,112
-Total, cycles               12,608     9,484           6,492             6,348             8,696                 6,720
-Total, symbols              201,728    151,744         103,872           101,568           139,136               107,520
+Timing                      1,280      864             608               608               608                   736
+CMA then RDE                4,096      3,692           2,644             2,644             3,588                 2,652
+Frequency and phase         768        468             492               492               508                   484
+Frame lock                  2,056      244             196               192               24                    32
+DD                          2,560      2,448           784               644               632                   600
+Total, cycles               12,608     9,484           6,492             6,348             7,128                 6,228
+Total, symbols              201,728    151,744         103,872           101,568           114,048               99,648
 ==========================  =========  ==============  ================  ================  ====================  ====================
 
 Every total is within the budget of 2^18 symbols. The longest at P = 16 is
 top_edge_minus from reset with 151,744 symbols, and at P = 128
-top_acq_clean_p128 from the end of LOS with 167,424. CMA overruns its
-allowance in top_acq_corner_minus from reset (by 1,132 cycles), where the
-equalizer took longer to leave CMA. DD stays within its allowance in every
+top_acq_clean_p128 from the end of LOS with 167,424. CMA lasts 3,588
+cycles in top_acq_corner_minus from reset, because Y is rebuilt in CMA there
+and error_power is then held for the CMA part of a recovery (equalizer
+datasheet, section 9.13.1). DD stays within its allowance in every
 column, but it now lasts up to 2,448 cycles (top_edge_minus) against 1,760
 with the mean of both outputs, and 1,076 in top_ratio_1p5 against 604,
 because LOCKED waits for the worse output. The edge links decode at 1.34e-2

@@ -1459,8 +1459,8 @@ a failing GATE line fails the regression.
        P = 16 and at the shipped P = 128. The path from LOS is reached only
        after a lock from reset, and it fails as not measured otherwise.
      - 2^18 symbols each, model bound
-     - top_acq_corner_minus GATE, LOCKED after 139,136 symbols from reset and
-       107,520 from the end of LOS, BER 1.34e-2 against 1.18e-2, within the
+     - top_acq_corner_minus GATE, LOCKED after 114,048 symbols from reset and
+       99,648 from the end of LOS, BER 1.23e-2 against 1.18e-2, within the
        count allowance of its 19,344 bits; top_acq_corner_plus KNOWN, LOCKED
        after 115,200 and 123,520 symbols, BER 1.38e-2 against 1.23e-2
        (15.2.2); top_acq_corner_plus_p128 not LOCKED from reset on the last

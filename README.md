@@ -127,7 +127,7 @@ The table lists the figures measured so far, each with the test (run by
 | Coefficient generation of a full bank, matched-filter gain included | 91 cycles at P = 16, 49 at P = 128 | within 8 blocks | `cdc_gen_p16`, `cdc_gen_p128` |
 | Scan and dispersion commit, cycles from SCAN to TIMING | 1,744 at P = 16, 428 at P = 128 | 1,728 and 384 (stage allowance) | `top_clean`, `top_clean_p128` |
 | Frequency and phase stages, cycles | 488 at P = 16, 64 at P = 128 | 768 and 96 (stage allowance) | `top_clean`, `top_clean_p128` |
-| Acquisition time of every stage against its allowance, from reset and from the end of LOS, at P = 16 and P = 128 | at P = 16 the edge and corner links lock at the first attempt: 100,992 to 151,744 symbols from reset (edge links 100,992 to 151,744, `top_acq_corner_plus` 115,840), 99,200 to 124,416 from LOS (`top_acq_corner_plus` 124,416, `top_acq_corner_minus` 107,520); at P = 128 161,280 from reset in both cases and 167,424 from LOS on the clean link; per stage in the control datasheet | at most 262,144 in total | `top_clean`, `top_clean_p128`, `top_acq_clean_p128`, `top_acq_dgd_*`, `top_acq_corner_plus`, `top_acq_corner_minus`, `top_edge_*`, `top_ratio_1p5` |
+| Acquisition time of every stage against its allowance, from reset and from the end of LOS, at P = 16 and P = 128 | at P = 16 the edge and corner links lock at the first attempt: 100,992 to 151,744 symbols from reset (edge links 100,992 to 151,744, `top_acq_corner_plus` 115,840), 99,200 to 124,416 from LOS (`top_acq_corner_plus` 124,416, `top_acq_corner_minus` 99,648); at P = 128 161,280 from reset in both cases and 167,424 from LOS on the clean link; per stage in the control datasheet | at most 262,144 in total | `top_clean`, `top_clean_p128`, `top_acq_clean_p128`, `top_acq_dgd_*`, `top_acq_corner_plus`, `top_acq_corner_minus`, `top_edge_*`, `top_ratio_1p5` |
 | Timing lock from the clock-frequency measurement at 12 dB, plus and minus 200 ppm, DGD 11.7 and 35.2 ps at 45 degrees, with 137 ps/nm of residual dispersion at P = 128, and with 10 % idle input cycles | 9,648 to 9,744 symbols at P = 16, 19,712 to 20,096 at P = 128 | 20,480 (stage budget) | `tr_lock_*`, `tr_lock_residual_cd_p128`, `tr_gaps`, `tr_gaps_p128` |
 | FREQ_EST pulsed again during a measurement or jump, ring 8QAM at 20 dB, 40 ppm, FREQ_BLOCKS = 1, assertions on | every pulse ends in one preload and a lock unless the next pulse restarts it first; LOCKED 130 to 165 cycles after the last pulse at P = 128 (16,640 to 21,120 symbols), over the budget for pulses that meet a jump or trim step on its way to the detector (known issue 5); 414 to 452 cycles at P = 16 | 20,480 (stage budget) | `tr_freq_*` |
 | FREQ_EST at every block from TIMING restarts on noise, written 41 times 15 cycles apart, and pairs 50 to 52 cycles apart, at the top | no assertion; after the writes LOCKED 606 cycles after the last at P = 16 and 154 at P = 128; pairs at P = 128 lock 159 to 161 cycles after the second (known issue 5); a TIMING entry on a 40 ppm link after 300 blocks of restarts locks after 607 cycles at P = 16 and 184 at P = 128 (known issue 5) | 1,280 and 160 cycles (stage allowance) | `top_freq_est_*` |
@@ -330,12 +330,9 @@ KNOWN tests are from the last `.ci/run`.
    115,840 (124,416 from LOS). They decode at 1.34e-2 to 1.42e-2 against
    bounds of 1.16e-2 to 1.24e-2 from the model's block equalizer, and
    `top_edge_minus` at 1.93e-2, so these five stay KNOWN.
-   `top_acq_corner_minus` passed on the count allowance of its 19,344 bits
-   (260 errors of 275.4 allowed) until the output coupling check was changed
-   to allow for the outer symbols of the superframe, which this link's short
-   superframe (N = 32, K = 8) holds many of. It now locks after 122,240
-   symbols from reset and 100,288 from LOS and decodes 404 errors (2.1e-2),
-   so it is KNOWN: a regression of a test that passed, not mended. The MIMO output is within 0.02 dB of the receiver's
+   `top_acq_corner_minus` locks after 114,048 symbols from reset and 99,648
+   from LOS and passes only on the count allowance of its 19,344 bits (237
+   errors, 1.23e-2, of 275.4 allowed). The MIMO output is within 0.02 dB of the receiver's
    adaptation in double precision on the same timing output, and the
    receiver's own chain in double precision misses the same bounds
    (1.25e-2 to 1.32e-2, `model_edge_links_p16`, KNOWN), because the block
@@ -507,7 +504,7 @@ KNOWN tests are from the last `.ci/run`.
     clone took 82 minutes on 8 cores for 390 checks, beside layout and
     synthesis runs in its first half hour, and failed on two checks since
     mended (a print of the timing unit testbench in Verilator, and
-    `top_acq_corner_minus`, now KNOWN). A second run, after those mends, was
+    `top_acq_corner_minus`, since mended). A second run, after those mends, was
     cut short after 335 checks when the machine's disk filled; every check it
     reached passed or was KNOWN as listed, the coverage job included (3,548 s
     on 4 cores, which sets the run time), and the 55 it did not reach passed
