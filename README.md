@@ -138,7 +138,7 @@ The table lists the figures measured so far, each with the test (run by
 | Ring-tracker updates with block ends 1 to 7 cycles apart, against the model's update of each block | worst 0.48 of the bound at P = 16, 0.41 at P = 128 | within the unit bound | `carrier_tracker_short_blocks`, `carrier_tracker_short_blocks_128` |
 | LOS from one gap block or one zero-power block, windows at -2 to +2 cycles from a block start, BLOCKS = 1 | LOS for the window on the block grid alone, both kinds, at P = 16 and P = 128 | control datasheet, loss of signal | `top_los_grid`, `top_los_grid_p128`, `ctrl_los_grid`, `ctrl_los_grid_p128` |
 | Mode change to QPSK and back under traffic on a ring 8QAM link at 22 dB | every beat flagged QPSK has b2 zero and no beat flagged ring 8QAM holds QPSK symbols; LOCKED 4 cycles after the switch back, no bit error in 278,208; unit cases with every symbol carrying its own beat's mode | every beat demapped in the mode its flag gives | `top_qpsk_traffic`, `back_out_mode_p16`, `back_out_mode_p128` |
-| Acquisition and decode of short superframes, N = 32 and K = 8 at ring ratio 2.45 (three links) and K = 14 at 3.0, 22 dB, SKIP_SCAN | LOCKED after 4,792 to 4,808 cycles at P = 16 and 1,044 to 1,108 at P = 128, no bit error | 16,384 and 2,048 cycles | `top_ratio_2p45_short_*`, `top_ratio_3p0_short` |
+| Acquisition and decode of short superframes, N = 32 and K = 8 at ring ratio 2.45 (three links) and K = 14 at 3.0, 22 dB, SKIP_SCAN | LOCKED after 4,792 to 4,832 cycles at P = 16 and 1,044 to 1,108 at P = 128, no bit error | 16,384 and 2,048 cycles | `top_ratio_2p45_short_*`, `top_ratio_3p0_short` |
 | Acquisition and decode at ring ratio 1.52 at P = 128, N = 64, K = 32, 22 dB, up to 1,800 ps/nm, 250 MHz and 25 ppm, random polarization, SKIP_SCAN, four links | LOCKED after 1,044 to 1,348 cycles, no bit error on either output from LOCKED on (314,496 bits each) | 2,048 cycles, within the model bound | `top_ratio_1p52_s1_p128` to `_s4_p128` |
 | Equalizer separation at 35.2 ps of DGD with principal states at 45 degrees | outputs 0.99 and 0.98 on their own sources; the coupling check reads them separated after 25 blocks, within the 32 of CMA | separated within the CMA stage | `mimo_adapt_cma_dgd_45` |
 | Frequency estimator, NCO error after pull-in from plus and minus 3 GHz; at P = 128 within the stage | 7.8 MHz worst; within 8.1 MHz from 96 cycles after FIRST at P = 128; residual spread at 9 dB within half of FREQ_TOL | (unit bound 20 MHz) | `carrier_foe_*`, `carrier_foe_stage_128_pos`, `carrier_foe_stage_128_neg` |
