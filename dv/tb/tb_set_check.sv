@@ -19,6 +19,7 @@ module tb_set_check #(
   longint blocks = 0;
   longint flips = 0;
   longint errors = 0;
+  longint flip_blocks      [$];
 
   // Only valid beats carry the set of their data, so a block takes the set of
   // its first valid beat. Checking starts at the first block start after each
@@ -35,7 +36,11 @@ module tb_set_check #(
       end
       if ((armed || i_blk_start === 1'b1) && i_valid === 1'b1) begin
         if (i_blk_start === 1'b1 || !have_set) begin
-          if (have_last && i_set !== block_set) flips <= flips + 1;
+          // block count of each change, this block included
+          if (have_last && i_set !== block_set) begin
+            flips <= flips + 1;
+            flip_blocks.push_back(i_blk_start === 1'b1 ? blocks + 1 : blocks);
+          end
           block_set <= i_set;
           have_set  <= 1'b1;
           have_last <= 1'b1;

@@ -71,6 +71,7 @@ module tb_top #(
   localparam int PSET_GEN_BUSY = 2;
   localparam int PSET_IN_FLIGHT = 4;
   localparam int PSET_TAG = 5;
+  localparam int PSET_TAIL_TAG = 6;
   localparam int PSET_RAMP = 7;
 
   localparam int STATE_IDLE = 0;
@@ -318,15 +319,32 @@ module tb_top #(
   // ---------------------------------------------------------------------------
   // ADC beat of every set change at the front-end input
   // ---------------------------------------------------------------------------
-  longint set_beats[$];
-  logic input_set = 1'b0;
+  longint set_beats        [$];
+  longint set_cycles       [$];
+  bit     set_in_gap       [$];
+  logic   input_set = 1'b0;
 
-  // Sampled at the falling edge, when the lanes hold beat beats_sent - 1.
+  // Sampled at the falling edge, when the lanes hold beat beats_sent - 1. A
+  // block that starts in an ADC gap takes the set from the next beat sent,
+  // because the file pauses in the gap.
   always @(negedge clk) begin
     if (dut.dp_rst_n === 1'b1 && dut.in_blk_start === 1'b1) begin
-      if (dut.in_set !== input_set) set_beats.push_back(adc.beats_sent - 1);
+      if (dut.in_set !== input_set) begin
+        set_beats.push_back(adc_valid === 1'b1 ? adc.beats_sent - 1 : adc.beats_sent);
+        set_cycles.push_back(sink.cycle - 1);
+        set_in_gap.push_back(adc_valid !== 1'b1);
+      end
       input_set = dut.in_set;
     end
+  end
+
+  // Cycle of every rise of o_irq, for tests that enable one source alone
+  longint irq_rises[$];
+  logic irq_before = 1'b0;
+
+  always @(negedge clk) begin
+    if (rst_n === 1'b1 && irq === 1'b1 && irq_before !== 1'b1) irq_rises.push_back(sink.cycle - 1);
+    irq_before = irq;
   end
 
   // ---------------------------------------------------------------------------
@@ -2456,6 +2474,180 @@ module tb_top #(
   endtask
 
   // ---------------------------------------------------------------------------
+  // Commits whose first block starts in an ADC gap
+  // ---------------------------------------------------------------------------
+  // Block count of the set change index of one stream
+  function automatic longint flip_block(input int stream, input int index);
+    case (stream)
+      0: return set_in.flip_blocks[index];
+      1: return set_fe.flip_blocks[index];
+      2: return set_cdc.flip_blocks[index];
+      3: return set_tr.flip_blocks[index];
+      4: return set_mimo.flip_blocks[index];
+      5: return set_foe.flip_blocks[index];
+      6: return set_cpe.flip_blocks[index];
+      7: return set_fs.flip_blocks[index];
+      default: return set_dm.flip_blocks[index];
+    endcase
+  endfunction
+
+  // After LOCKED the dispersion is committed again and again, alternately
+  // 10 ps/nm above the scanned value and back, a change within CD_RAMP.STEP
+  // and so one set change each. The first commit has no gap and gives the
+  // cycles from an aligned COMMIT write to the block start of its new set.
+  // Every later commit is written at the same phase of the block grid with a
+  // gap placed over that block start, for each length of GAP_LENGTHS starting
+  // at it, covering it and ending at it. o_irq carries COMMIT_DONE alone.
+  task automatic test_commit_gaps();
+    localparam int Delta = 10;
+    bit locked, done;
+    logic [31:0] scan, status, previous, data, locked_disp, target;
+    logic [31:0] committed[$];
+    int step, lengths[$], offsets[$];
+    longint flips_before[STREAMS];
+    longint lead = -1;
+    longint write_cycle, swap, first_gap = -1, last_done = -1, drain_clean = -1;
+    int changes_before, rises_before, first_flip[STREAMS];
+    bit whole[$];
+
+    lengths.push_back(0);
+    offsets.push_back(0);
+    parse_gaps(gap_lengths);
+    foreach (gap_list[k]) begin
+      int length = gap_list[k];
+      lengths.push_back(length);
+      offsets.push_back(0);
+      if (length > 2) begin
+        lengths.push_back(length);
+        offsets.push_back(length / 2);
+      end
+      if (length > 1) begin
+        lengths.push_back(length);
+        offsets.push_back(length - 1);
+      end
+    end
+    check(lengths.size() > 1, "no gap given");
+    if (lengths.size() < 2) return;
+
+    start_link(locked);
+    if (!locked) return;
+    run_traffic(4);
+    rd(REG_SCAN_DISP, scan);
+    check(scan[31], "SCAN_DISP not valid after LOCKED");
+    rd(REG_ACTIVE + 18'h04, locked_disp);
+    ramp_step_now(step);
+    check(step == 0 || Delta <= step, $sformatf(
+          "CD_RAMP.STEP %0d ramps a change of %0d", step, Delta));
+    wr(REG_CTRL, 32'h2);
+    wr(REG_IRQ_STATUS, 32'h1 << IRQ_COMMIT_DONE);
+    wr(REG_IRQ_ENABLE, 32'h1 << IRQ_COMMIT_DONE);
+    foreach (first_flip[k]) first_flip[k] = int'(set_flips[k]);
+
+    foreach (lengths[j]) begin
+      target = scanned_plus(scan, (j % 2 == 0) ? Delta : 0);
+      wr(REG_PS_DISP, target);
+      rd(REG_PSET_STATUS, previous);
+      snapshot_flips(flips_before);
+      changes_before = set_cycles.size();
+      rises_before   = irq_rises.size();
+
+      // COMMIT at the start of a block, the gap around the predicted swap
+      while ((sink.cycle - reset_cycle) % FFT_T != 0) @(posedge clk);
+      write_cycle = sink.cycle;
+      whole.push_back(lengths[j] - offsets[j] >= FFT_T);
+      if (lengths[j] > 0) begin
+        swap = write_cycle + lead;
+        adc.window(swap - offsets[j], lengths[j], 1'b0);
+        if (first_gap < 0) first_gap = swap - offsets[j];
+      end
+      wr(REG_PSET_CMD, 32'h1);
+      wait_commit($sformatf("commit %0d", j), done);
+      if (!done) return;
+
+      // one set change, on the predicted block start and inside the gap
+      check(set_cycles.size() == changes_before + 1, $sformatf(
+            "commit %0d: %0d set changes at the front-end input",
+            j,
+            set_cycles.size() - changes_before
+            ));
+      if (set_cycles.size() != changes_before + 1) return;
+      if (lengths[j] == 0) begin
+        lead = set_cycles[$] - write_cycle;
+      end else begin
+        check(set_cycles[$] == swap && set_in_gap[$], $sformatf(
+              "commit %0d: new set from cycle %0d (ADC valid %0b), the gap of %0d cycles from %0d",
+              j,
+              set_cycles[$],
+              !set_in_gap[$],
+              lengths[j],
+              swap - offsets[j]
+              ));
+      end
+
+      // COMMIT_DONE once, the new set active at both ends. A gap moves the
+      // first beat of the new set by at most its own cycles in the block, so
+      // the commit must end less than a block after the commit without a gap,
+      // or less than two when the gap covers the whole block.
+      check(irq_rises.size() == rises_before + 1, $sformatf(
+            "commit %0d: o_irq rose %0d times", j, irq_rises.size() - rises_before));
+      if (irq_rises.size() > rises_before) begin
+        last_done = irq_rises[$];
+        if (lengths[j] == 0) drain_clean = last_done - set_cycles[$];
+        check(last_done - set_cycles[$] < drain_clean + (whole[j] ? 2 : 1) * FFT_T, $sformatf(
+              "commit %0d: COMMIT_DONE %0d cycles after the block start of the new set, %0d without a gap",
+              j,
+              last_done - set_cycles[$],
+              drain_clean
+              ));
+        figure($sformatf(
+               "commit %0d, gap of %0d cycles from %0d cycles before the block start: done %0d cycles after it (%0d without a gap)",
+               j,
+               lengths[j],
+               offsets[j],
+               last_done - set_cycles[$],
+               drain_clean
+               ));
+      end
+      rd(REG_PSET_STATUS, status);
+      check(status[PSET_TAG] != previous[PSET_TAG] && status[PSET_TAIL_TAG] == status[PSET_TAG],
+            $sformatf("commit %0d: PSET_STATUS %08h after done, %08h before", j, status, previous));
+      rd(REG_ACTIVE + 18'h04, data);
+      check(data == target, $sformatf("commit %0d: active PS_DISP %08h for %08h", j, data, target));
+      check_flips(flips_before, 1);
+      committed.push_back(target);
+    end
+
+    // Every stream changes set on the same block as the front-end input. A
+    // block that is all gap carries no data, so the streams take the new set
+    // from its first valid beat in the next block, and the two intervals
+    // around such a commit are not compared.
+    for (int j = 1; j < lengths.size(); j++) begin
+      longint input_blocks;
+      if (whole[j] || whole[j-1]) continue;
+      input_blocks = flip_block(0, first_flip[0] + j);
+      input_blocks -= flip_block(0, first_flip[0] + j - 1);
+      for (int k = 1; k < STREAMS; k++) begin
+        longint blocks;
+        if (set_flips[k] < first_flip[k] + j + 1) continue;
+        blocks = flip_block(k, first_flip[k] + j) - flip_block(k, first_flip[k] + j - 1);
+        check(blocks == input_blocks, $sformatf(
+              "%s: %0d blocks between the set changes of commits %0d and %0d, %0d at the front-end input",
+              stream_names[k],
+              blocks,
+              j - 1,
+              j,
+              input_blocks
+              ));
+      end
+    end
+
+    write_dispersion(locked_disp, committed);
+    skip_window(first_gap, last_done);
+    run_traffic(run_frames);
+    expect_clean_run();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Loss of signal on the block grid
   // ---------------------------------------------------------------------------
   // Block starts at the front-end input that fall off the grid of FFT_T
@@ -2830,6 +3022,7 @@ module tb_top #(
       "commit_traffic":    test_commit_traffic();
       "commit_b2b":        test_commit_b2b();
       "commit_soft_reset": test_commit_soft_reset();
+      "commit_gaps":       test_commit_gaps();
       "ramp_recommit":     test_commit_ramp_recommit();
       "ramp_soft_reset":   test_commit_ramp_soft_reset();
       "qpsk_switch":       test_qpsk_switch();
