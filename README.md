@@ -612,9 +612,24 @@ KNOWN tests are from the last `.ci/run`.
     raises no assertion, but decodes 18 errors in 495,936 bits against a bound
     of 1 from a model that has no ADC gaps. Every ADC gap leaves empty beats,
     so the output flushes a beat and sets disc after each one. A block start
-    that falls inside a gap was seen to leave timing recovery with no block
-    start of its own; whether a set-tag change on such a block is affected was
-    not checked.
+    that falls inside a gap leaves timing recovery with no block start of its
+    own, and a commit whose new set starts on such a block is then used one
+    block late after the compensator. In `top_commit_gaps_short` and
+    `top_commit_gaps_long` (KNOWN, dispersion commits on the clean link after
+    LOCKED) every gap of 1 to 8 cycles at P = 16, and of 1 to 4 cycles at P =
+    128, that starts at, covers or ends at the block start of the new set
+    leaves the front end and the compensator on the new set from that block,
+    while timing recovery and every unit after it change set at the next block
+    start (11 block starts between two such commits against 12 at the
+    front-end input at P = 16, 47 against 48 at P = 128). COMMIT_DONE then
+    comes one block late (553 cycles after the block start against 489 without
+    a gap at P = 16, 301 against 293 at P = 128). Each commit still completes
+    once with the new set active and TAIL_TAG equal to TAG, no assertion
+    fires, no beat of another set is seen inside a block, and at P = 16 the
+    link decodes with no bit error in 483,840 bits after the commits.
+    `top_commit_gaps_long_p128` did not end within the 30 minutes of the
+    runner on the loaded machine, and its first gapped commit (5 cycles from
+    the block start) ended 301 cycles after it as well.
 26. Found by reading, not by a test: the tap analysis of the monitors writes
     its DGD two cycles before the residual dispersion and the valid flag, so a
     block start in those two cycles publishes a DGD of one run with the
