@@ -237,6 +237,14 @@ Both fields reset to 0.
 ``i_adc_valid`` low while the front end is out of reset. It leads the beat's
 output by 12 cycles. Control keeps the sticky flag.
 
+The lane delay of section 6.3.2 applies to the samples but not to ``valid``,
+which stays with its beat. At skew 0 the last 5 samples ahead of a gap
+therefore leave in the first beat with ``valid`` low, and the first valid beat
+after the gap begins with 5 zero samples (less the DC mean, scaled by the
+Gram-Schmidt and AGC gains). Timing recovery skips the invalid beats, so every
+gap replaces 5 signal samples with 5 zeros in the stream it interpolates. On
+the link of ``top_gaps_decode`` this gives 1 to 4 wrong symbols per gap.
+
 6.4 Loop latency
 ================
 

@@ -618,18 +618,20 @@ KNOWN tests are from the last `.ci/run`.
     hold 95 and 13 disc beats, and 91 and 12 bursts of 1 to 4 wrong symbols on
     either polarization, 105 to 109 data symbols after the disc beat at P = 16
     (9 symbols at 43 to 77) and 200 to 266 at P = 128, whatever the gap
-    length. The stream probes at P = 16 place them on the first symbols after
-    the point where the samples on either side of the gap meet. They are
-    already wrong at the output of timing recovery, and the MIMO output is
-    within 0.01 dB of the model equalizer run on that output. At the input of
-    timing recovery the first 5 samples after each gap carry about 2.7 times
-    the error of the other samples against the model's compensator output on
-    the same input, and the samples before the gap do not, which points at the
-    front end or the dispersion compensator. That reference matches the other
-    samples to about 10 dB only, and the comparison was made outside the test
-    suite. A block start that falls inside a gap was seen to leave timing
-    recovery with no block start of its own. Whether a set-tag change on such
-    a block is affected was not checked.
+    length. They follow from the front end's lane delay, which moves the
+    samples by 5 but leaves `valid` with its beat (front-end datasheet,
+    section 6.3.7). Every gap thus drops the last 5 samples ahead of it from
+    the stream of timing recovery and puts 5 zeros after it, while the model
+    skips exactly the gap samples. On the timing-recovery input of the P = 16
+    run, the reference built with that delay and the compensator's matched
+    filter matches every sample, those next to a gap included, to 1.2 LSB RMS
+    of 170. The model with the delay decodes 2,504 bit errors in 2,358,720
+    (1.06e-3) at P = 16 and 311 (1.32e-4) at P = 128. A front end whose skew
+    history advances on valid beats only (with its bit-exact model) brought
+    the runs down to 2 bit errors at P = 16 and none at P = 128 in a trial
+    outside the suite. A block start that falls inside a gap was seen to
+    leave timing recovery with no block start of its own. Whether a set-tag
+    change on such a block is affected was not checked.
 26. The total dispersion of the monitors (`disp`) adds the residual of the
     last tap analysis to the dispersion of the parameter set in force at the
     block start that publishes it. After a dispersion commit it therefore adds
