@@ -615,33 +615,35 @@ KNOWN tests are from the last `.ci/run`.
     hold 95 and 13 disc beats, and 91 and 12 bursts of 1 to 4 wrong symbols on
     either polarization, 105 to 109 data symbols after the disc beat at P = 16
     (9 symbols at 43 to 77) and 200 to 266 at P = 128, whatever the gap
-    length. The stream probes at P = 16 place them on the first symbols after
-    the point where the samples on either side of the gap meet. They are
-    already wrong at the output of timing recovery, and the MIMO output is
-    within 0.01 dB of the model equalizer run on that output. At the input of
-    timing recovery the first 5 samples after each gap carry about 2.7 times
-    the error of the other samples against the model's compensator output on
-    the same input, and the samples before the gap do not, which points at the
-    front end or the dispersion compensator. That reference matches the other
-    samples to about 10 dB only, and the comparison was made outside the test
-    suite. A block start that falls inside a gap leaves timing recovery with
-    no block start of its own, and a commit whose new set starts on such a block is then used one
-    block late after the compensator. In `top_commit_gaps_short` and
-    `top_commit_gaps_long` (KNOWN, dispersion commits on the clean link after
-    LOCKED) every gap of 1 to 8 cycles at P = 16, and of 1 to 4 cycles at P =
-    128, that starts at, covers or ends at the block start of the new set
-    leaves the front end and the compensator on the new set from that block,
-    while timing recovery and every unit after it change set at the next block
-    start (11 block starts between two such commits against 12 at the
-    front-end input at P = 16, 47 against 48 at P = 128). COMMIT_DONE then
-    comes one block late (553 cycles after the block start against 489 without
-    a gap at P = 16, 301 against 293 at P = 128). Each commit still completes
-    once with the new set active and TAIL_TAG equal to TAG, no assertion
-    fires, no beat of another set is seen inside a block, and at P = 16 the
-    link decodes with no bit error in 483,840 bits after the commits.
-    `top_commit_gaps_long_p128` did not end within the 30 minutes of the
-    runner on the loaded machine, and its first gapped commit (5 cycles from
-    the block start) ended 301 cycles after it as well.
+    length. They follow from the front end's lane delay, which moves the
+    samples by 5 but leaves `valid` with its beat (front-end datasheet,
+    section 6.3.7). Every gap thus drops the last 5 samples ahead of it from
+    the stream of timing recovery and puts 5 zeros after it, while the model
+    skips exactly the gap samples. On the timing-recovery input of the P = 16
+    run, the reference built with that delay and the compensator's matched
+    filter matches every sample, those next to a gap included, to 1.2 LSB RMS
+    of 170. The model with the delay decodes 2,504 bit errors in 2,358,720
+    (1.06e-3) at P = 16 and 311 (1.32e-4) at P = 128. A front end whose skew
+    history advances on valid beats only (with its bit-exact model) brought
+    the runs down to 2 bit errors at P = 16 and none at P = 128 in a trial
+    outside the suite. A block start that falls inside a gap leaves timing
+    recovery with no block start of its own, and a commit whose new set starts
+    on such a block is then used one block late after the compensator. In
+    `top_commit_gaps_short` and `top_commit_gaps_long` (KNOWN, dispersion
+    commits on the clean link after LOCKED) every gap of 1 to 8 cycles at P =
+    16, and of 1 to 4 cycles at P = 128, that starts at, covers or ends at the
+    block start of the new set leaves the front end and the compensator on the
+    new set from that block, while timing recovery and every unit after it
+    change set at the next block start (11 block starts between two such
+    commits against 12 at the front-end input at P = 16, 47 against 48 at P =
+    128). COMMIT_DONE then comes one block late (553 cycles after the block
+    start against 489 without a gap at P = 16, 301 against 293 at P = 128).
+    Each commit still completes once with the new set active and TAIL_TAG
+    equal to TAG, no assertion fires, no beat of another set is seen inside a
+    block, and at P = 16 the link decodes with no bit error in 483,840 bits
+    after the commits. `top_commit_gaps_long_p128` did not end within the 30
+    minutes of the runner on the loaded machine, and its first gapped commit
+    (5 cycles from the block start) ended 301 cycles after it as well.
 26. The total dispersion of the monitors (`disp`) adds the residual of the
     last tap analysis to the dispersion of the parameter set in force at the
     block start that publishes it. After a dispersion commit it therefore adds
