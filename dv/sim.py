@@ -5,7 +5,11 @@
 import fcntl
 import hashlib
 import os
+import re
+import resource
 import shlex
+import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -80,33 +84,108 @@ def simulate(filelists, top, seed=1, plusargs=(), params=None, randinit=None,
 # top-level testbench became one class of 300 MB of C++ whose compiler
 # processes took over 1 GB each, and -Os compiles about three times slower
 # than -O0 for a short run.
-VERILATOR_FLAGS = ["--binary", "--timing", "--assert", "--x-initial", "unique", "--x-assign", "unique",
-                   "-Wno-fatal", "-Wno-lint", "-Wno-style", "-fno-inline", "-MAKEFLAGS", "OPT_FAST=-O0"]
-VERILATOR_JOBS = 2
+VERILATOR_FLAGS = ["--main", "--exe", "--timing", "--assert", "--x-initial", "unique", "--x-assign", "unique",
+                   "-Wno-fatal", "-Wno-lint", "-Wno-style", "-fno-inline"]
+MAKE_SETTINGS = ["OPT_FAST=-O0"]
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 
+# The C++ is compiled in files of OUTPUT_GROUPS per build job. Verilator
+# would make one per job, and for the top-level testbench that gave
+# compiler processes of 100 MB of C++ each, over 2.5 GB and half an hour.
+OUTPUT_GROUPS = 4
 
-def verilator_build(filelists, top, folder, params=None, extra=(), timeout=3600, jobs=VERILATOR_JOBS):
-    """Build the model binary folder/vsim; return (ok, output)."""
+
+def measured(cmd, cwd, timeout, kind="wall-clock"):
+    """Run cmd in a session of its own; return (code, output, wall, cpu).
+
+    On time-out the whole session is killed, because a build left running
+    would go on compiling after its test has given up. The processor time
+    covers every process that cmd waited for.
+    """
+    before = resource.getrusage(resource.RUSAGE_CHILDREN)
+    start = time.time()
+    proc = subprocess.Popen(cmd, cwd=cwd, stdout=subprocess.PIPE, stderr=subprocess.PIPE, text=True,
+                            start_new_session=True)
+    try:
+        out, err = proc.communicate(timeout=timeout)
+        output, code = out + err, proc.returncode
+    except subprocess.TimeoutExpired:
+        os.killpg(proc.pid, signal.SIGKILL)
+        out, err = proc.communicate()
+        output, code = out + err + f"\n{kind} time-out after {timeout} s", -1
+    after = resource.getrusage(resource.RUSAGE_CHILDREN)
+    cpu = after.ru_utime + after.ru_stime - before.ru_utime - before.ru_stime
+    return code, output, time.time() - start, cpu
+
+
+def verilator_build(filelists, top, folder, params=None, extra=(), timeout=3600, jobs=None, runtime=None):
+    """Build the model binary folder/vsim; return (ok, output, wall, cpu).
+
+    Verilator and make run one after the other, so that the runtime objects
+    of an earlier build in the folder runtime can be put in before make.
+    """
+    jobs = max(1, min(jobs or sim_cores(), os.cpu_count() or 1))
+    folder = Path(folder)
+    folder.mkdir(parents=True, exist_ok=True)
     cmd = ["verilator"] + VERILATOR_FLAGS + list(extra)
-    cmd += ["--build-jobs", str(max(1, min(jobs, os.cpu_count() or 1)))]
+    cmd += ["--output-groups", str(OUTPUT_GROUPS * jobs)]
     cmd += ["--top-module", top, "-Mdir", str(folder), "-o", "vsim"]
     for filelist in filelists:
         cmd += ["-F", str(filelist)]
     cmd += [f"-G{name}={value}" for name, value in sorted((params or {}).items())]
-    try:
-        build = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True, timeout=timeout)
-        output, code = build.stdout + build.stderr, build.returncode
-    except subprocess.TimeoutExpired:
-        output, code = f"build time-out after {timeout} s", -1
-    Path(folder).mkdir(parents=True, exist_ok=True)
-    (Path(folder) / "build.log").write_text(" ".join(cmd) + "\n" + output)
-    return code == 0 and (Path(folder) / "vsim").exists(), output
+    start = time.time()
+    code, output, _, cpu = measured(cmd, ROOT, timeout, "build")
+    log = " ".join(cmd) + "\n" + output
+    if code == 0:
+        reused = take_runtime(folder, top, runtime) if runtime else []
+        make = ["make", "-C", str(folder), "-f", f"V{top}.mk", "-j", str(jobs)] + MAKE_SETTINGS
+        code, output, _, make_cpu = measured(make, ROOT, max(1, timeout - (time.time() - start)), "build")
+        cpu += make_cpu
+        log += " ".join(make) + "\n" + "".join(f"runtime object {name} reused\n" for name in reused) + output
+        if code == 0 and runtime:
+            keep_runtime(folder, top, runtime)
+    wall = time.time() - start
+    (folder / "build.log").write_text(log + f"\nbuild {wall:.1f} s, {cpu:.1f} processor-seconds\n")
+    return code == 0 and (folder / "vsim").exists(), log, wall, cpu
+
+
+# Every model of one job is built with the same options, so the Verilator
+# runtime (verilated.cpp and its kin) compiles to the same objects each time.
+# They are compiled once and copied into every later model, where make takes
+# them as current because they are newer than the makefile.
+def runtime_objects(folder, top):
+    classes = (folder / f"V{top}_classes.mk").read_text()
+    names = re.findall(r"^\s+(verilated\w*) \\$", classes, flags=re.M)
+    settings = [line for line in classes.splitlines() if re.match(r"VM_\w+ = \S", line)]
+    settings += re.findall(r"^\s+(-D\S+) \\$", (folder / f"V{top}.mk").read_text(), flags=re.M)
+    key = hashlib.sha1(" ".join(settings + MAKE_SETTINGS).encode()).hexdigest()[:12]
+    return [f"{name}.o" for name in names], key
+
+
+def take_runtime(folder, top, runtime):
+    names, key = runtime_objects(folder, top)
+    shelf = Path(runtime) / key
+    reused = [name for name in names if (shelf / name).exists()]
+    for name in reused:
+        shutil.copyfile(shelf / name, folder / name)
+    return reused
+
+
+def keep_runtime(folder, top, runtime):
+    names, key = runtime_objects(folder, top)
+    shelf = Path(runtime) / key
+    shelf.mkdir(parents=True, exist_ok=True)
+    for name in names:
+        if (folder / name).exists() and not (shelf / name).exists():
+            # Written under a private name and renamed, so no build copies half a file
+            part = shelf / f"{name}.{os.getpid()}"
+            shutil.copyfile(folder / name, part)
+            part.rename(shelf / name)
 
 
 def verilate(filelists, top, folder, seed, plusargs, params, timeout=1800):
     """Build and run in Verilator with assertions and a random start state."""
-    ok, output = verilator_build(filelists, top, folder, params)
+    ok, output, _, _ = verilator_build(filelists, top, folder, params)
     if not ok:
         return False, "verilator build failed\n" + output[-4000:]
     cmd = [str(Path(folder) / "vsim"), f"+verilator+seed+{max(int(seed), 1)}", "+verilator+rand+reset+2"]
@@ -151,6 +230,7 @@ def coverage_run(filelists, top, seed, plusargs, params, randinit, cwd, log, tim
     model = folder / "models" / f"{top}_{key}"
     model.mkdir(parents=True, exist_ok=True)
     binary = model / "vsim"
+    test = os.environ.get("GSV_COVERAGE_TEST", top)
 
     output = ""
     failed = model / "failed"
@@ -161,7 +241,9 @@ def coverage_run(filelists, top, seed, plusargs, params, randinit, cwd, log, tim
         if not binary.exists():
             # At most BUILD_SLOTS builds at a time, whatever the number of runs, to bound memory
             with build_slot(folder / "models"):
-                ok, output = verilator_build(sources, top, model, params, COVERAGE_FLAGS, timeout)
+                ok, output, wall, cpu = verilator_build(sources, top, model, params, COVERAGE_FLAGS, timeout,
+                                                        runtime=folder / "models" / "runtime")
+            record(folder, test, "build", model.name, wall, cpu)
             if not ok:
                 failed.write_text(output)
                 if log:
@@ -170,24 +252,27 @@ def coverage_run(filelists, top, seed, plusargs, params, randinit, cwd, log, tim
 
     run_key = hashlib.sha1(" ".join([key, str(seed)] + list(plusargs) + [str(randinit)])
                            .encode()).hexdigest()[:12]
-    data = folder / "data" / f"{os.environ.get('GSV_COVERAGE_TEST', top)}_{run_key}.dat"
+    data = folder / "data" / f"{test}_{run_key}.dat"
     data.parent.mkdir(parents=True, exist_ok=True)
     cmd = [str(binary), f"+verilator+seed+{max(int(seed), 1)}",
            f"+verilator+coverage+file+{data}"]
     if randinit and os.environ.get("GSV_COVERAGE_START") != "zero":
         cmd.append("+verilator+rand+reset+2")
     cmd += [f"+{arg}" for arg in plusargs]
-    try:
-        proc = subprocess.run(cmd, cwd=cwd or ROOT, capture_output=True, text=True,
-                              timeout=timeout)
-        output = proc.stdout + proc.stderr
-        code = proc.returncode
-    except subprocess.TimeoutExpired:
-        output, code = f"wall-clock time-out after {timeout} s", -1
+    code, output, wall, cpu = measured(cmd, cwd or ROOT, timeout)
+    record(folder, test, "run", model.name, wall, cpu)
     if log:
         Path(log).write_text(" ".join(cmd) + "\n" + output)
     ok = code == 0 and any(line.startswith(PASS_MARK) for line in output.splitlines())
     return ok, output
+
+
+def record(folder, test, step, model, wall, cpu):
+    """Add one build or run, with its seconds, to the test's time sheet."""
+    sheet = folder / "times" / f"{test}.txt"
+    sheet.parent.mkdir(parents=True, exist_ok=True)
+    with sheet.open("a") as handle:
+        handle.write(f"{step} {model} {wall:.1f} {cpu:.1f}\n")
 
 
 def main_exit(ok, output):
