@@ -10,6 +10,7 @@ import os
 import re
 import resource
 import shutil
+import signal
 import subprocess
 import sys
 import threading
@@ -68,19 +69,25 @@ def collect(pattern):
 def interleave(tests):
     """Order tests so that runs sharing one model are spread apart.
 
-    The top-level tests go first, because their one model reaches every unit.
+    The first top-level test goes first, because its build is by far the
+    longest. The others share its model, so they follow the first round of
+    unit tests instead of waiting for that build with a job slot held.
     """
     top = [test for test in tests if "run_top.py" in test[1]]
     groups = defaultdict(list)
     for name, command in tests:
         if "run_top.py" not in command:
             groups[" ".join(command.split()[:3])].append((name, command))
-    ordered = top
+    ordered = top[:1]
+    rounds = 0
     while any(groups.values()):
         for key in list(groups):
             if groups[key]:
                 ordered.append(groups[key].pop(0))
-    return ordered
+        rounds += 1
+        if rounds == 1:
+            ordered += top[1:]
+    return ordered + (top[1:] if not rounds else [])
 
 
 def copy_tree(tree):
@@ -94,19 +101,33 @@ def copy_tree(tree):
             shutil.copy2(source, tree / item)
 
 
-def run_test(test, folder, timeout):
+def run_test(test, folder, timeout, cores):
     name, command = test
-    env = dict(os.environ, GSV_COVERAGE=str(folder), GSV_COVERAGE_TEST=name, **THREAD_LIMITS)
+    env = dict(os.environ, GSV_COVERAGE=str(folder), GSV_COVERAGE_TEST=name, GSV_CORES=str(cores),
+               **THREAD_LIMITS)
     if "run_top.py" in command:
         env.update(TOP_START)
+    log = folder / "logs" / f"{name}.log"
     start = time.time()
-    try:
-        proc = subprocess.run(command, shell=True, cwd=folder / "tree", env=env, capture_output=True,
-                              text=True, timeout=timeout)
-        output, code = proc.stdout + proc.stderr, proc.returncode
-    except subprocess.TimeoutExpired:
-        output, code = f"wall-clock time-out after {timeout} s", -1
-    (folder / "logs" / f"{name}.log").write_text(output)
+    # The processor time of the test and of every process it waited for
+    # comes with its reaping, so the test is reaped here and not by Popen.
+    with log.open("w") as handle:
+        proc = subprocess.Popen(command, shell=True, cwd=folder / "tree", env=env, stdout=handle,
+                                stderr=subprocess.STDOUT, start_new_session=True)
+        while True:
+            pid, status, usage = os.wait4(proc.pid, os.WNOHANG)
+            if pid:
+                code = os.waitstatus_to_exitcode(status)
+                break
+            if time.time() - start > timeout:
+                os.killpg(proc.pid, signal.SIGKILL)
+                pid, status, usage = os.wait4(proc.pid, 0)
+                handle.write(f"\nwall-clock time-out after {timeout} s\n")
+                code = -1
+                break
+            time.sleep(0.5)
+        proc.returncode = code
+    output = log.read_text(errors="replace")
     # Only a passing test counts towards coverage
     if code != 0:
         for data in (folder / "data").glob(f"{name}_{'?' * 12}.dat"):
@@ -118,10 +139,24 @@ def run_test(test, folder, timeout):
     else:
         status = "fail"
     seconds = time.time() - start
+    cpu = usage.ru_utime + usage.ru_stime
+    build, run = sheet(folder, name)
     note = build_error(output) if status == "no build" else ""
-    line = f"{status:9s} {name:32s} {seconds:7.1f} s  {note}"
+    line = (f"{status:9s} {name:32s} {seconds:7.1f} s {cpu:7.1f} cpu-s  "
+            f"build {build[1]:6.1f} cpu-s  run {run[1]:6.1f} cpu-s  {note}")
     (folder / "status" / name).write_text(line + "\n")
     return line
+
+
+def sheet(folder, name):
+    """Wall and processor seconds of the builds and of the runs of one test."""
+    totals = {"build": [0.0, 0.0], "run": [0.0, 0.0]}
+    path = folder / "times" / f"{name}.txt"
+    for row in (path.read_text().splitlines() if path.exists() else []):
+        step, _, wall, cpu = row.split()
+        totals[step][0] += float(wall)
+        totals[step][1] += float(cpu)
+    return totals["build"], totals["run"]
 
 
 def build_error(output):
@@ -259,6 +294,26 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
 
+def split(folder):
+    """Builds and runs of the job, with their wall and processor seconds."""
+    builds = {}
+    runs = [0, 0.0, 0.0]
+    for path in sorted((folder / "times").glob("*.txt")):
+        for row in path.read_text().splitlines():
+            step, model, wall, cpu = row.split()
+            if step == "build":
+                builds[model] = (float(wall), float(cpu))
+            else:
+                runs[0] += 1
+                runs[1] += float(wall)
+                runs[2] += float(cpu)
+    rows = [f"  {model:40s} {wall:7.1f} s {cpu:7.1f} cpu-s" for model, (wall, cpu) in sorted(builds.items())]
+    (folder / "builds.txt").write_text("\n".join(rows) + "\n")
+    return [f"models built: {len(builds)}, {sum(b[0] for b in builds.values()):.0f} s of build time, "
+            f"{sum(b[1] for b in builds.values()):.0f} processor-seconds",
+            f"simulation runs: {runs[0]}, {runs[1]:.0f} s, {runs[2]:.0f} processor-seconds"]
+
+
 # -----------------------------------------------------------------------------
 # Memory of the job
 # -----------------------------------------------------------------------------
@@ -347,13 +402,14 @@ def main():
             shutil.rmtree(folder / "models", ignore_errors=True)
             stale += list((folder / "data").glob("*.dat")) + list((folder / "data").glob("*.failed"))
             stale += list((folder / "status").iterdir())
+        stale += [folder / "times" / f"{name}.txt" for name, _ in runnable]
         for path in stale:
-            path.unlink()
+            path.unlink(missing_ok=True)
         # A run that adds to earlier data keeps their tree, as it keeps their models
         if not (args.keep and tree.exists()):
             copy_tree(tree)
         with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-            for line in pool.map(lambda t: run_test(t, folder, args.timeout), runnable):
+            for line in pool.map(lambda t: run_test(t, folder, args.timeout, args.jobs), runnable):
                 print(line, flush=True)
                 report.append(line)
 
@@ -446,6 +502,7 @@ def main():
     if failed:
         below = True
         report.append("tests failed or not built in Verilator: " + ", ".join(failed))
+    report += split(folder)
     watch.done.set()
     usage = resource.getrusage(resource.RUSAGE_CHILDREN)
     report.append(f"wall {time.time() - began:.0f} s, processor {usage.ru_utime + usage.ru_stime:.0f} s, "
