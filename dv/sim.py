@@ -92,30 +92,63 @@ COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 # The C++ is compiled in files of OUTPUT_GROUPS per build job. Verilator
 # would make one per job, and for the top-level testbench that gave
 # compiler processes of 100 MB of C++ each, over 2.5 GB and half an hour.
+# A model under SINGLE_FILE_BYTES of C++ is compiled as one file instead,
+# because loading the 85 MB precompiled header into each of its files cost
+# more than its own code (tb_out 44 against 9 processor-seconds, tb_tags with
+# 31 MB of C++ 120 against 83, at 1.4 GB).
 OUTPUT_GROUPS = 4
+SINGLE_FILE_BYTES = 40e6
 
 
 def measured(cmd, cwd, timeout, kind="wall-clock"):
-    """Run cmd in a session of its own; return (code, output, wall, cpu).
+    """Run cmd; return (code, output, wall, cpu).
 
-    On time-out the whole session is killed, because a build left running
-    would go on compiling after its test has given up. The processor time
-    covers every process that cmd waited for.
+    On time-out every process under cmd is killed, because a build left
+    running would go on compiling after its test has given up. The processor
+    time covers every process that cmd waited for.
     """
     before = resource.getrusage(resource.RUSAGE_CHILDREN)
     start = time.time()
-    proc = subprocess.Popen(cmd, cwd=cwd, stdout=subprocess.PIPE, stderr=subprocess.PIPE, text=True,
-                            start_new_session=True)
+    proc = subprocess.Popen(cmd, cwd=cwd, stdout=subprocess.PIPE, stderr=subprocess.PIPE, text=True)
     try:
         out, err = proc.communicate(timeout=timeout)
         output, code = out + err, proc.returncode
     except subprocess.TimeoutExpired:
-        os.killpg(proc.pid, signal.SIGKILL)
+        kill_tree(proc.pid)
         out, err = proc.communicate()
         output, code = out + err + f"\n{kind} time-out after {timeout} s", -1
     after = resource.getrusage(resource.RUSAGE_CHILDREN)
     cpu = after.ru_utime + after.ru_stime - before.ru_utime - before.ru_stime
     return code, output, time.time() - start, cpu
+
+
+def kill_tree(pid):
+    """Kill pid and every process under it.
+
+    The processes stay in the caller's group, so that a runner that kills
+    the group of a test still reaches them.
+    """
+    parents = {}
+    for entry in Path("/proc").iterdir():
+        if entry.name.isdigit():
+            try:
+                stat = (entry / "stat").read_text()
+            except OSError:
+                continue
+            parents[int(entry.name)] = int(stat[stat.rindex(")") + 2:].split()[1])
+    tree = {pid}
+    grown = True
+    while grown:
+        grown = False
+        for child, parent in parents.items():
+            if parent in tree and child not in tree:
+                tree.add(child)
+                grown = True
+    for member in tree:
+        try:
+            os.kill(member, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
 
 
 def verilator_build(filelists, top, folder, params=None, extra=(), timeout=3600, jobs=None, runtime=None):
@@ -139,6 +172,8 @@ def verilator_build(filelists, top, folder, params=None, extra=(), timeout=3600,
     if code == 0:
         reused = take_runtime(folder, top, runtime) if runtime else []
         make = ["make", "-C", str(folder), "-f", f"V{top}.mk", "-j", str(jobs)] + MAKE_SETTINGS
+        if sum(path.stat().st_size for path in folder.glob("*.cpp")) < SINGLE_FILE_BYTES:
+            make.append("VM_PARALLEL_BUILDS=0")
         code, output, _, make_cpu = measured(make, ROOT, max(1, timeout - (time.time() - start)), "build")
         cpu += make_cpu
         log += " ".join(make) + "\n" + "".join(f"runtime object {name} reused\n" for name in reused) + output

@@ -10,7 +10,6 @@ import os
 import re
 import resource
 import shutil
-import signal
 import subprocess
 import sys
 import threading
@@ -20,6 +19,8 @@ from pathlib import Path
 
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parent.parent
+sys.path.insert(0, str(ROOT / "dv"))
+import sim  # noqa: E402
 TARGET = 90.0
 
 # Proof lines run no simulation, and P = 128 builds are left to the simulator
@@ -113,14 +114,14 @@ def run_test(test, folder, timeout, cores):
     # comes with its reaping, so the test is reaped here and not by Popen.
     with log.open("w") as handle:
         proc = subprocess.Popen(command, shell=True, cwd=folder / "tree", env=env, stdout=handle,
-                                stderr=subprocess.STDOUT, start_new_session=True)
+                                stderr=subprocess.STDOUT)
         while True:
             pid, status, usage = os.wait4(proc.pid, os.WNOHANG)
             if pid:
                 code = os.waitstatus_to_exitcode(status)
                 break
             if time.time() - start > timeout:
-                os.killpg(proc.pid, signal.SIGKILL)
+                sim.kill_tree(proc.pid)
                 pid, status, usage = os.wait4(proc.pid, 0)
                 handle.write(f"\nwall-clock time-out after {timeout} s\n")
                 code = -1
