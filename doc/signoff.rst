@@ -221,9 +221,15 @@ top-level cases top_registers and top_clean with ``GSV_COVERAGE`` set to a
 build folder. The simulation wrapper then builds the testbench in Verilator
 with line, branch and user coverage and assertions on, runs it with the same
 plusargs and seed, and keeps one coverage file per run. A model is built once
-per testbench and parameter set, at most two builds at a time, so that the
-build of the top-level testbench (about eight minutes) does not hold up the
-unit builds. Every run that does not add to earlier data rebuilds its models.
+per testbench and parameter set, at most two builds at a time, each with as
+many compiler jobs as the job has cores. Every model of the job is built with
+the same options, so the Verilator runtime is compiled with the first model
+and copied into the later ones. A model of less than 40 MB of C++ is compiled
+as one file, because each further file loads the precompiled header again. The
+top-level testbench (230 MB of C++) is compiled in four files per compiler job.
+Its build is the longest, so its first test starts the job and the second
+follows the first round of unit tests. Every run that does not add to earlier
+data rebuilds its models.
 The files are merged and counted per source line and per branch arm over all
 instances, for the RTL under ``rtl/`` only. Proof lines, P = 128 lines, lint
 lines, testbench self-tests, lines that make a Verilator build of their own
@@ -243,8 +249,12 @@ The job fails on any of the following:
 - a cover point of the test plan that no passing run hit
 - a test that fails or does not build in Verilator, whatever the figures
 
-It ends with its wall time and the peak resident memory of the job and every
-process under it, sampled every 2 s.
+Each test line gives the wall and processor seconds of the test and the
+processor seconds of its build and of its simulation runs. The job ends with
+the number of models built, the totals of the builds and of the runs, its wall
+and processor time and the peak resident memory of the job and every process
+under it, sampled every 2 s. ``builds.txt`` in the coverage folder lists the
+build time of each model.
 
 In the CI queue the job is the line ``coverage`` of the CI checks. The
 runner grants it 4 cores, or all of them on a smaller machine, and passes
