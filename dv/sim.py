@@ -116,7 +116,7 @@ def measured(cmd, cwd, timeout, kind="wall-clock"):
     except subprocess.TimeoutExpired:
         kill_tree(proc.pid)
         out, err = proc.communicate()
-        output, code = out + err + f"\n{kind} time-out after {timeout} s", -1
+        output, code = out + err + f"\n{kind} time-out after {timeout:.0f} s", -1
     after = resource.getrusage(resource.RUSAGE_CHILDREN)
     cpu = after.ru_utime + after.ru_stime - before.ru_utime - before.ru_stime
     return code, output, time.time() - start, cpu
@@ -222,7 +222,7 @@ def verilate(filelists, top, folder, seed, plusargs, params, timeout=1800):
     """Build and run in Verilator with assertions and a random start state."""
     ok, output, _, _ = verilator_build(filelists, top, folder, params)
     if not ok:
-        return False, "verilator build failed\n" + output[-4000:]
+        return False, "verilator build failed\n" + output[-3000:]
     cmd = [str(Path(folder) / "vsim"), f"+verilator+seed+{max(int(seed), 1)}", "+verilator+rand+reset+2"]
     cmd += [f"+{arg}" for arg in plusargs]
     try:
@@ -272,7 +272,7 @@ def coverage_run(filelists, top, seed, plusargs, params, randinit, cwd, log, tim
     with open(model / "lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         if failed.exists():
-            return False, "verilator build failed\n" + failed.read_text()[-4000:]
+            return False, "verilator build failed\n" + failed.read_text()[-3000:]
         if not binary.exists():
             # At most BUILD_SLOTS builds at a time, whatever the number of runs, to bound memory
             with build_slot(folder / "models"):
@@ -283,7 +283,7 @@ def coverage_run(filelists, top, seed, plusargs, params, randinit, cwd, log, tim
                 failed.write_text(output)
                 if log:
                     Path(log).write_text(output)
-                return False, "verilator build failed\n" + output[-4000:]
+                return False, "verilator build failed\n" + output[-3000:]
 
     run_key = hashlib.sha1(" ".join([key, str(seed)] + list(plusargs) + [str(randinit)])
                            .encode()).hexdigest()[:12]
