@@ -662,7 +662,11 @@ KNOWN tests are from the last `.ci/run`.
     LOCKED with either DD criterion. DD convergence at P = 128 was not made
     faster: GEAR 2 at every mode entry left CMA unable to finish on both links
     tried, and a gear of 1 or 2 in DD alone either did not shorten DD or made
-    it diverge.
+    it diverge. On the four ratio 1.52 links at P = 128 (SKIP_SCAN, up to
+    30 ppm) DD lasts 164 to 492 cycles, 492 on `top_ratio_1p52_s1_p128`
+    against the stage allowance of 320 (control datasheet, stage table), and
+    TIMING lasts 180 cycles on all four against 160. Their totals (1,044 to
+    1,348 cycles) are within the 2,048 of the test.
 28. The layout's port budget is two-sided for hold but not for setup. An
     output may arrive up to 2,400 ps after the edge (600 ps of output delay),
     while the next unit takes its inputs as arriving by 771 ps (171 ps of
