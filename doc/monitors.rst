@@ -280,7 +280,7 @@ plus or minus 600 ps/nm and DGD up to 44 ps, truncated to 31 taps, the analysis
 is within 3.1 ps and 49 ps/nm of the link (``model_taps_truth``). An adapted
 equalizer need not be such an inverse, because it can leave its two outputs a
 symbol apart, which frame sync removes as skew. At the corners of the range,
-with 40 ps of DGD, MON_DGD read 43.95 ps on the minus-corner link and 11.05 ps
+with 40 ps of DGD, MON_DGD read 43.47 ps on the minus-corner link and 11.09 ps
 at the impairment corner (``top_estimates_corner_minus``,
 ``top_estimates_corner``), and the analysis of the reference model's own
 adapted taps, whose outputs were a symbol apart on both links, read 43.60 and

@@ -1782,19 +1782,21 @@ Case                           Frequency   SNR       DGD read    DGD link   Tota
 =============================  ==========  ========  ==========  =========  ==========  ======
 top_estimates_clean            +18 kHz     -0.18 dB  0.32 ps     0 ps       +22 ps/nm   GATE
 top_estimates                  -200 kHz    -1.11 dB  10.13 ps    10 ps      -2 ps/nm    KNOWN
-top_estimates_corner_minus     +593 kHz    -1.29 dB  43.95 ps    40 ps      -33 ps/nm   KNOWN
-top_estimates_corner           -1,268 kHz  -0.64 dB  11.05 ps    40 ps      -4 ps/nm    KNOWN
+top_estimates_corner_minus     -1,072 kHz  -1.07 dB  43.47 ps    40 ps      -61 ps/nm   KNOWN
+top_estimates_corner           -1,266 kHz  -0.79 dB  11.09 ps    40 ps      +8 ps/nm    KNOWN
 model_taps_corner, minus link  not read    not read  43.60 ps    40 ps      -29 ps/nm   KNOWN
 model_taps_corner, corner      not read    not read  18.53 ps    40 ps      +3 ps/nm    KNOWN
 =============================  ==========  ========  ==========  =========  ==========  ======
 
-The total dispersion is within its bound at both corners, in the RTL and in
-the model. The DGD is not, in either. The model's adaptation leaves its two
+The total dispersion is within its bound at the impairment corner and, in
+the model, at both corners. On the minus-corner link the RTL reads it 61 ps/nm
+off against 52. The DGD is not within its bound at either corner, in the RTL
+or in the model. The model's adaptation leaves its two
 outputs one symbol apart on both links (a frame-sync skew of one symbol), so
 its taps are not the ideal inverses for which section 13.6 states the
 accuracy. The corner cases therefore stay KNOWN until the specification states
 what MON_DGD must read for such tap sets. The RTL and the model read different
-DGDs at the impairment corner (11.05 and 18.53 ps) from tap sets that adapted
+DGDs at the impairment corner (11.09 and 18.53 ps) from tap sets that adapted
 separately, and no bound between them is specified.
 
 15.6 Measured figures

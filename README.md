@@ -147,7 +147,7 @@ The table lists the figures measured so far, each with the test (run by
 | Frame sync at 9 dB QPSK, slips with and without a step flag, placed by the pilot pair or the flag | every slip of the tests within its span; 400 unflagged slips over 200 seeds: 199 repaired at the first pilot after the slip, 201 one pilot early, none late, longest span 0.99 interval; computed per unflagged slip: two pilots early or late 9e-5, against 7.0e-5 to 7.5e-5 for the best placement from the pilots alone (known issue 19) | no corrupted span over one pilot interval | `back_fs_slipmid9_p128`, `back_fs_slipnf9_p16`, `back_fs_slipnf9_p128`, `make fs-sweep` |
 | Slip run at the impairment corner, 40 parts that each acquire from reset | seeds 101 to 140 and 141 to 180: every part LOCKED after 99,200 to 127,488 symbols, 4,072,320 symbol periods decoded in each run at BER 1.32e-2 to 2.74e-2 with no slip and no corrupted span; slips added to the decoded data: every slip of 100 and 126 data symbols and 7,999 of 8,000 of 66 reported over the limit | no uncorrected slip in 4 million symbols, no span over one pilot interval | `make slip-run`, `SLIP_RUN_INJECT=1` |
 | Monitor estimates against the model | frequency 1.2e-5 of the offset plus 0.5 kHz, SNR 5/256 dB, DGD 0.3 ps, residual dispersion 3 ps/nm; taps turning at 0.5 rad/us 0.16 ps and 3 ps/nm against the taps at the middle of the read; in every cycle the outputs of each engine match the model's results of one run, over 24 tap analyses back to back and 48 estimates | stated in the monitors datasheet | `mon_est`, `mon_taps`, `mon_taps_moving`, `mon_taps_publish` |
-| Estimates read over APB after automatic acquisition, against the applied link | clean link: frequency +18 kHz off, SNR 0.18 dB below the channel, DGD 0.32 ps for 0, total dispersion +22 ps/nm off; rotation link: -200 kHz, 1.11 dB below, 10.13 ps for 10, -2 ps/nm; at the corners (12 dB): DGD 43.95 and 11.05 ps for 40, total dispersion -33 and -4 ps/nm off, frequency and SNR reported only (known issue 18) | monitors datasheet accuracy | `top_estimates_clean`, `top_estimates`, `top_estimates_corner`, `top_estimates_corner_minus`, `model_taps_corner` |
+| Estimates read over APB after automatic acquisition, against the applied link | clean link: frequency +18 kHz off, SNR 0.18 dB below the channel, DGD 0.32 ps for 0, total dispersion +22 ps/nm off; rotation link: -200 kHz, 1.11 dB below, 10.13 ps for 10, -2 ps/nm; at the corners (12 dB): DGD 43.47 and 11.09 ps for 40, total dispersion -61 and +8 ps/nm off, frequency and SNR reported only (known issue 18) | monitors datasheet accuracy | `top_estimates_clean`, `top_estimates`, `top_estimates_corner`, `top_estimates_corner_minus`, `model_taps_corner` |
 | Tap analysis against the link it inverts, up to 600 ps/nm and 44 ps | 3.1 ps, 49 ps/nm | stated in the monitors datasheet | `model_taps_truth` |
 | Elastic stage loses or duplicates no sample | proved, unbounded, P = 2 and P = 4 | proved formally | `tr_elastic_proof` |
 | Parameter-set commit never mixes two sets in a block, stages that shift tags through a soft reset and the drain at the compensator output included | proved, unbounded, small sizes | proved formally | `formal_commit_t2_l3`, `formal_commit_t4_l6`, `formal_commit_shift_stages`, `formal_commit_split` |
@@ -516,8 +516,11 @@ KNOWN tests are from the last `.ci/run`.
     the rotation link (`top_estimates`, against a 1 dB allowance) and 0.18 dB
     below on the clean link (`top_estimates_clean`). The noise is real
     equalizer noise. At the corners (`top_estimates_corner`,
-    `top_estimates_corner_minus`, KNOWN) the total dispersion is within 52
-    ps/nm, but MON_DGD reads 43.95 and 11.05 ps for 40 ps against 3.4 ps. The
+    `top_estimates_corner_minus`, KNOWN) MON_DGD reads 43.47 and 11.09 ps
+    for 40 ps against 3.4 ps, and the total dispersion reads 8 ps/nm off at
+    the impairment corner but 61 ps/nm off on the minus-corner link, beyond
+    its bound of 52 (33 off before the last changes to the adaptation, which
+    now locks that link after 256,320 symbols). The
     model's adaptation on the same links reads 43.60 and 18.53 ps from taps
     that leave the outputs a symbol apart (`model_taps_corner`, KNOWN), a case
     that the accuracy stated for ideal inverses does not cover, and the
