@@ -519,8 +519,7 @@ KNOWN tests are from the last `.ci/run`.
     `top_estimates_corner_minus`, KNOWN) MON_DGD reads 43.47 and 11.09 ps
     for 40 ps against 3.4 ps, and the total dispersion reads 8 ps/nm off at
     the impairment corner but 61 ps/nm off on the minus-corner link, beyond
-    its bound of 52 (33 off before the last changes to the adaptation, which
-    now locks that link after 256,320 symbols). The
+    its bound of 52 (that link locks after 256,320 symbols). The
     model's adaptation on the same links reads 43.60 and 18.53 ps from taps
     that leave the outputs a symbol apart (`model_taps_corner`, KNOWN), a case
     that the accuracy stated for ideal inverses does not cover, and the
