@@ -516,7 +516,7 @@ KNOWN tests are from the last `.ci/run`.
     the rotation link (`top_estimates`, against a 1 dB allowance) and 0.18 dB
     below on the clean link (`top_estimates_clean`). The noise is real
     equalizer noise. At the corners (`top_estimates_corner`,
-    `top_estimates_corner_minus`, KNOWN) MON_DGD reads 43.47 and 11.09 ps
+    `top_estimates_corner_minus`, KNOWN) MON_DGD reads 11.09 and 43.47 ps
     for 40 ps against 3.4 ps, and the total dispersion reads 8 ps/nm off at
     the impairment corner but 61 ps/nm off on the minus-corner link, beyond
     its bound of 52 (that link locks after 256,320 symbols). The
