@@ -138,8 +138,8 @@ def main():
     filelist.write_text(f"{HERE / 'tb_cdc.sv'}\n")
     ok, output = sim.simulate(
         [sim.ROOT / "rtl/common/common.f", sim.ROOT / "rtl/cdc/cdc.f", filelist], "tb_cdc",
-        seed=args.seed, params={"P": p, "CYCLES": cycles},
-        plusargs=[f"stim={stim}", f"expect={expect}", f"out={out}", f"scan={scan_out}",
+        seed=args.seed, params={"P": p},
+        plusargs=[f"cycles={cycles}", f"stim={stim}", f"expect={expect}", f"out={out}", f"scan={scan_out}",
                   f"scan_blocks={args.scan_blocks}", f"gen_latency={model.gen_latency(p)}"]
         + ([f"unknown_until={starts[-1]}"] if args.unknown_idle else []),
         randinit="gsv_cdc" if args.randinit else None, log=work / "sim.log")

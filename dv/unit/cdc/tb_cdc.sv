@@ -8,10 +8,9 @@ module tb_cdc;
   import gsv_cdc_pkg::*;
 
   parameter int P = 16;
-  parameter int CYCLES = 1024;
 
   localparam int FFT_T = NFFT / (4 * P);
-  localparam int WATCHDOG = CYCLES + 100;
+  localparam int WATCHDOG_SLACK = 100;
   localparam int GEN_BUDGET = 8 * FFT_T;
 
   logic                          clk;
@@ -54,10 +53,15 @@ module tb_cdc;
   initial clk = 1'b0;
   always #1 clk = !clk;
 
+  // The run length is a plusarg, so that every run of one size shares a build
+  int cycles;
   int cycle;
+
+  initial if (!$value$plusargs("cycles=%d", cycles)) $fatal(1, "no +cycles");
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > WATCHDOG) $fatal(1, "watchdog: %0d cycles", cycle);
+    if (cycle > cycles + WATCHDOG_SLACK) $fatal(1, "watchdog: %0d cycles", cycle);
   end
 
   // ---------------------------------------------------------------------------
@@ -159,7 +163,7 @@ module tb_cdc;
     x_in             = '0;
     y_in             = '0;
 
-    for (int c = 0; c < CYCLES; c++) begin
+    for (int c = 0; c < cycles; c++) begin
       read_cycle();
       @(posedge clk);
     end
