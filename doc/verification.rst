@@ -734,35 +734,41 @@ output and ``ber_gap.json`` name the plus corner and state that it does not
 decide the requirement, and only the impairment corner sets the exit status
 of ``make ber``.
 
-The table gives the last run of both parts at P = 16. Every gap is read
-between measured points, with no extrapolation, and no third RTL run was
-needed.
+The table gives the last run of the impairment corner at P = 16 and the
+last complete run of the plus corner, which was made on an earlier tree,
+before the changes to the output coupling check and the DD criterion. On the
+current tree the first RTL run of the plus corner reached LOCKED after 114,048
+symbols but hit the simulator's wall-clock limit of 1,800 s on a loaded
+machine after 29 of its 40 superframes, so that corner gave no gap. Every gap
+is read between measured points, with no extrapolation, and no third RTL run
+was needed.
 
 =========================================  ============================  ============================
-Figure                                     Impairment corner             Plus corner (sub-case)
+Figure                                     Impairment corner             Plus corner, earlier tree
 =========================================  ============================  ============================
-Block equalizer SNR at BER 1e-2            11.92 dB                      11.98 dB
-RTL acquisition, first point               LOCKED after 115,520 symbols  LOCKED after 100,992 symbols
-RTL BER, first point                       1.35e-2 (4,912 of 362,880)    1.41e-2 (6,809 of 483,840)
-Gap on the block equalizer curve           0.45 dB                       0.54 dB
-Second point                               12.62 dB                      12.77 dB
-RTL acquisition, second point              LOCKED after 99,200 symbols   LOCKED after 100,992 symbols
-RTL BER, second point                      8.92e-3 (3,235 of 362,880)    8.62e-3 (4,171 of 483,840)
-RTL SNR at BER 1e-2                        12.43 dB                      12.53 dB
-Gap to the block equalizer at BER 1e-2     0.51 dB                       0.55 dB
-Own chain BER at 12.312 and 12.375 dB      1.03e-2 and 9.81e-3           1.03e-2 and 9.83e-3
+Block equalizer SNR at BER 1e-2            11.94 dB                      11.98 dB
+RTL acquisition, first point               LOCKED after 100,096 symbols  LOCKED after 100,992 symbols
+RTL BER, first point                       1.39e-2 (5,034 of 362,880)    1.41e-2 (6,809 of 483,840)
+Gap on the block equalizer curve           0.50 dB                       0.54 dB
+Second point                               12.69 dB                      12.77 dB
+RTL acquisition, second point              LOCKED after 110,976 symbols  LOCKED after 100,992 symbols
+RTL BER, second point                      9.45e-3 (3,428 of 362,880)    8.62e-3 (4,171 of 483,840)
+RTL SNR at BER 1e-2                        12.58 dB                      12.53 dB
+Gap to the block equalizer at BER 1e-2     0.64 dB                       0.55 dB
+Own chain BER at 12.312 and 12.375 dB      1.03e-2 and 9.86e-3           1.03e-2 and 9.83e-3
 Own chain SNR at BER 1e-2                  12.35 dB                      12.35 dB
-Gap to the own chain at BER 1e-2           0.08 dB                       0.18 dB
+Gap to the own chain at BER 1e-2           0.23 dB                       0.18 dB
 =========================================  ============================  ============================
 
-All four RTL runs lock and decode with no slip (the second run of the plus
-corner counts two singularities), but both corners miss the 0.25 dB limit
-against the block equalizer, by 0.26 dB at the impairment corner and
-0.30 dB at the plus corner. The receiver's own chain counts about 1.9 million
-bits per SNR. Its 1e-2 point lies 0.43 dB above the block equalizer's at the
-impairment corner and 0.37 dB above it at the plus corner, so most of the
-gap of the requirement is the cost of the algorithm. The RTL lies within
-0.25 dB of its own algorithm at both corners. On the captures of
+Both RTL runs of the impairment corner lock and decode with no slip and no
+singularity, but the corner misses the 0.25 dB limit against the block
+equalizer by 0.39 dB, against 0.26 dB on the earlier tree. The plus corner
+missed it by 0.30 dB on that tree. The receiver's own chain counts about 1.9
+million bits per SNR. Its 1e-2 point lies 0.41 dB above the block
+equalizer's at the impairment corner and 0.37 dB above it at the plus
+corner, so most of the gap of the requirement is the cost of the algorithm.
+The RTL lies 0.23 dB from its own algorithm at the impairment corner, up
+from 0.08 dB, and so within 0.25 dB by only 0.02 dB. On the captures of
 ``model_eq_corner_p16`` (seed 1, 48 superframes after acquisition) the same
 chain reaches BER 1e-2 at 12.38 dB, 0.89 dB from genie detection at 11.48 dB.
 

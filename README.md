@@ -119,7 +119,7 @@ The table lists the figures measured so far, each with the test (run by
 | Switch to QPSK at 9 dB, then acquisition and decode | LOCKED 122,816 symbols after the switch, BER 2.92e-3 (model 2.89e-3, bound 4.01e-3 with its count allowance), no slip | within the model bound, no slip | `top_qpsk_switch` |
 | QPSK link while the receiver is still in ring 8QAM, 16 dB: ring threshold collapse, then the switch | collapse flagged with its interrupt and cover point; LOCKED 101,440 symbols after the switch, no bit error in 241,920 | collapse path reached, decode within the model bound | `top_qpsk_collapse_16db` |
 | Reset, LOS, soft reset and backpressure under traffic, then acquisition and decode | within the bound: `top_backpressure` 1.18e-4 (bound 1.14e-4 with its count allowance), `top_fifo_full` 5.5e-5, `top_los_tready_low` 9.6e-5, `top_soft_reset_tready` 6.9e-5, `top_soft_reset_mid` 9 errors of 19.6 allowed, `top_reset_mid_traffic_long` 70 of 81.9 over 40 superframes; `top_reset_mid_traffic` locks again after 100,400 symbols but misses its bound over its 4 superframes (known issue 3) | decode within the model bound | `top_backpressure`, `top_fifo_full`, `top_los_tready_low`, `top_soft_reset_tready`, `top_soft_reset_mid`, `top_reset_mid_traffic`, `top_reset_mid_traffic_long` |
-| RTL BER at the impairment corner against the model at BER 1e-2 | LOCKED after 115,520 symbols; 0.08 dB above the receiver's own chain in double precision at P = 16 (1e-2 at 12.35 dB) and 0.18 dB at the plus corner; 0.51 dB above the model's block equalizer (1e-2 at 11.92 dB; RTL 1.35e-2 at 11.92 dB and 8.92e-3 at 12.62 dB, so 1e-2 at 12.43 dB) and 0.55 dB at the plus corner (known issue 1); every gap read between measured points | within 0.25 dB | `make ber`, `make ber-plus` |
+| RTL BER at the impairment corner against the model at BER 1e-2 | LOCKED after 100,096 symbols; 0.23 dB above the receiver's own chain in double precision at P = 16 (1e-2 at 12.35 dB); 0.64 dB above the model's block equalizer (1e-2 at 11.94 dB; RTL 1.39e-2 at 11.94 dB and 9.45e-3 at 12.69 dB, so 1e-2 at 12.58 dB) (known issue 1); every gap read between measured points; the plus corner gave no figure on this tree (known issue 29) | within 0.25 dB | `make ber` |
 | Model against genie-phase AWGN detection at BER 1e-2 (60,000 ps/nm, 40 ps, 3 GHz, 300 kHz, 200 ppm) | 0.51 dB with the model's block equalizer (model at 12.00 dB); 0.89 dB with the receiver's own adaptation in double precision at P = 16, LOCKED after 85,072 symbols; no lock at P = 128 (known issue 22) | within 1.0 dB | `model_ber_bisection`, `model_eq_corner_p16`, `model_eq_corner_p128` |
 | MIMO output against the receiver's adaptation in double precision on the RTL's own timing output, the model following the RTL's mode changes | within 0.1 dB on 48 of 65 runs (63 top-level cases at P = 16, the clean link and the plus-edge corner at P = 128), among them `top_clean` 0.00 and 0.00 dB at P = 16 and 0.02 and 0.08 dB at P = 128 (0.24 and 0.08 dB after the split start values of the coefficient generator moved acquisition by 8 cycles, on a run of `top_clean_p128` outside `make eqgap`); largest gap 1.15 dB (`top_edge_minus` Y); per case in the equalizer datasheet (known issue 24) | within 0.1 dB | `make eqgap` |
 | Dispersion filter SQNR against a double-precision overlap-save, matched filter included, plus and minus 60,000 ps/nm with plus and minus 3 GHz | 51.4 to 51.5 dB, worst block 50.9 dB | at least 35 dB | `cdc_sqnr_pos_up`, `cdc_sqnr_pos_down`, `cdc_sqnr_neg_up`, `cdc_sqnr_neg_down` |
@@ -341,10 +341,13 @@ KNOWN tests are from the last `.ci/run`.
    (1.25e-2 to 1.32e-2, `model_edge_links_p16`, KNOWN), because the block
    equalizer takes the error of every symbol and has no matched filter. In
    the same way `make ber` misses 0.25 dB against the block equalizer
-   (0.51 dB at the impairment corner, 0.55 dB at the plus corner) while the
-   RTL is 0.08 and 0.18 dB from the receiver's own chain in double precision,
-   whose 1e-2 point is 0.43 and 0.37 dB above the block equalizer's and 0.89
-   dB from genie-phase detection. On `top_edge_minus` late Y rebuilds in CMA
+   (0.64 dB at the impairment corner, 0.51 dB on the earlier tree) while the
+   RTL is 0.23 dB from the receiver's own chain in double precision (0.08 dB
+   on the earlier tree), whose 1e-2 point is 0.41 dB above the block
+   equalizer's and 0.89 dB from genie-phase detection. The RTL's second point
+   decodes 9.45e-3 at 12.69 dB, where the earlier tree decoded 8.92e-3 at
+   12.62 dB, so the RTL has moved away from its own algorithm. The cause was
+   not looked into. On `top_edge_minus` late Y rebuilds in CMA
    leave Y behind X. The DD criterion now waits for Y (DD lasts 2,448 cycles
    instead of 1,760), and the BER falls from 2.41e-2 to 1.93e-2. At P = 128,
    `top_acq_corner_plus_p128`,
@@ -637,7 +640,9 @@ KNOWN tests are from the last `.ci/run`.
     The latest clock arrival of `cdc_fft_sdf64` on the current layout is
     192.9 ps at the slow corner, above the 171 ps that the launch clock
     assumes (its smallest setup slack is +195.2 ps).
-29. `make ber`, `make slip-run` and `make eqgap` were not run again after the
-    changes to the output coupling check and the DD criterion, so their
-    figures in the measured results and in known issues 1, 19 and 24 are from
-    the tree before them.
+29. The plus corner of `make ber`, `make slip-run` and `make eqgap` were not
+    run again to the end after the changes to the output coupling check and
+    the DD criterion, so their figures in the measured results and in known
+    issues 19 and 24 are from the tree before them. On the current tree the
+    first RTL run of the plus corner hit the simulator's wall-clock limit of
+    1,800 s on a loaded machine after 29 of its 40 superframes.
