@@ -1154,8 +1154,9 @@ datasheet (section 15.2.1), which runs this adaptation in double precision
 on the RTL's own timing output and enters the RTL's adaptation modes at the
 same beats (section 15.4.4). The figures below were measured with
 ``make eqgap`` at seed 1 on the design with four error slots per beat at
-P = 16 (section 9.9), on the 63 top-level cases at P = 16 and on the clean
-link and the plus-edge corner at P = 128. The gap is the genie SNR of the
+P = 16 (section 9.9), before the changes to the output coupling check and
+the DD criterion (section 9.15), on the 63 top-level cases at P = 16 and on
+the clean link and the plus-edge corner at P = 128. The gap is the genie SNR of the
 model minus that of the MIMO output, over the symbols from the RTL's first
 noise window or the end of its last marked window on. A negative gap means
 that the model lies below the RTL. The model has no lock of its own,
@@ -1277,6 +1278,70 @@ again after its LOS, but leaves only 41,256 symbols after the LOS window,
 fewer than the four superframes a figure needs. ``top_bringup`` and
 ``top_edge_plus`` at P = 128 did not lock in these runs, and
 ``top_reset_access`` carries no traffic.
+
+A run of ``make eqgap`` on the current tree, which holds 85 top-level cases,
+measured the first 44 cases at P = 16 in name order, up to
+``top_ratio_1p52_s2``, and none at P = 128. The table gives them with the gap of the earlier run. Two
+runs hit the simulator's wall-clock limit of 1,800 s on a loaded machine, and
+``make eqgap`` still printed a gap for them from the probe files written up
+to that point, so those two gaps are not counted.
+
+================================  ===  ==============  ======================  ===============
+Case                              P    Gap X, Y (dB)   Verdict                 Earlier gap
+================================  ===  ==============  ======================  ===============
+top_acq_clean                     16   0.01, -0.01     within the bound        0.00, -0.01
+top_acq_corner_minus              16   -13.31, -15.11  model behind the RTL    -0.08, -0.14
+top_acq_corner_plus               16   -               no figure, short span   -
+top_acq_dgd_11p7                  16   -0.01, 0.00     within the bound        -0.01, 0.00
+top_acq_dgd_35p2                  16   0.03, 0.03      within the bound        0.03, 0.03
+top_adc_gaps                      16   -               no figure, no traffic   not run
+top_backpressure                  16   -0.01, -0.01    within the bound        -0.01, -0.01
+top_ber                           16   -0.07, 0.04     within the bound        -0.07, 0.04
+top_ber_plus                      16   -0.04, -0.04    within the bound        -0.05, -0.04
+top_bringup                       16   -               no figure, not locked   -
+top_clean                         16   0.00, 0.00      within the bound        0.00, 0.00
+top_commit_b2b                    16   -0.00, -0.01    within the bound        0.01, 0.01
+top_commit_ramp_137               16   0.00, 0.00      within the bound        0.01, 0.01
+top_commit_ramp_2000              16   0.02, 0.28      timed out, not counted  -7.49, -7.32
+top_commit_ramp_2000_link         16   -0.00, -0.00    timed out, not counted  not run
+top_commit_ramp_recommit          16   -2.93, 0.02     model behind the RTL    -4.53, -0.00
+top_commit_ramp_recommit_link137  16   0.00, 0.00      within the bound        0.01, 0.01
+top_commit_ramp_soft_reset        16   0.01, 0.01      within the bound        0.00, -0.01
+top_commit_soft_reset             16   -0.00, 0.01     within the bound        -0.00, 0.00
+top_commit_traffic                16   -0.00, 0.01     within the bound        -0.00, 0.01
+top_edge_minus                    16   -               no figure, not locked   0.00, 1.15
+top_edge_mixed_a                  16   0.00, -0.00     within the bound        0.00, 0.00
+top_edge_mixed_b                  16   0.02, -0.00     within the bound        0.02, -0.01
+top_edge_plus                     16   -0.02, 0.00     within the bound        -0.02, 0.00
+top_estimates                     16   -0.03, -0.01    within the bound        -0.02, -0.00
+top_estimates_clean               16   0.00, 0.00      within the bound        0.00, 0.00
+top_estimates_corner              16   -0.13, 0.08     model behind the RTL    not run
+top_estimates_corner_minus        16   -0.40, -0.74    model behind the RTL    not run
+top_fifo_full                     16   0.01, -0.00     within the bound        0.01, -0.00
+top_freq_est_pair                 16   -               no figure, no traffic   not run
+top_freq_est_relock               16   -               no figure, no traffic   not run
+top_freq_est_restart              16   -               no figure, no traffic   not run
+top_freq_est_writes               16   -               no figure, no traffic   not run
+top_gaps_decode                   16   0.00, 0.00      within the bound        not run
+top_interrupts                    16   -0.00, -3.42    model behind the RTL    -0.01, -4.94
+top_los_grid                      16   -               no figure, no traffic   not run
+top_los_tready_low                16   -0.00, 0.02     within the bound        -0.00, 0.02
+top_qpsk                          16   -0.01, 0.00     within the bound        -0.01, -0.00
+top_qpsk_collapse_16db            16   -0.00, 0.00     within the bound        -0.00, -0.00
+top_qpsk_switch                   16   0.00, 0.01      within the bound        0.00, 0.00
+top_qpsk_traffic                  16   0.01, -0.00     within the bound        not run
+top_ratio_1p5                     16   0.03, -0.35     model behind the RTL    0.02, -0.45
+top_ratio_1p52_s1                 16   -0.00, -0.01    within the bound        not run
+top_ratio_1p52_s2                 16   0.01, 0.02      within the bound        not run
+================================  ===  ==============  ======================  ===============
+
+Of the cases measured in both runs, every gap within the bound stays within
+0.02 dB of the earlier run. ``top_edge_minus`` did not lock. FRAME ended in
+a restart from SCAN 4,092 cycles after its entry, and the second attempt was
+in DD when the acquisition budget ran out. On ``top_acq_corner_minus`` the
+model on the RTL's timing output ends at -1.8 and -3.5 dB genie SNR, against
+11.5 and 11.6 dB for the MIMO output, so it gives no reference. Neither was
+examined further.
 
 9.17.2 Polarization rotation
 ----------------------------

@@ -121,7 +121,7 @@ The table lists the figures measured so far, each with the test (run by
 | Reset, LOS, soft reset and backpressure under traffic, then acquisition and decode | within the bound: `top_backpressure` 1.18e-4 (bound 1.14e-4 with its count allowance), `top_fifo_full` 5.5e-5, `top_los_tready_low` 9.6e-5, `top_soft_reset_tready` 6.9e-5, `top_soft_reset_mid` 9 errors of 19.6 allowed, `top_reset_mid_traffic_long` 70 of 81.9 over 40 superframes; `top_reset_mid_traffic` locks again after 100,400 symbols but misses its bound over its 4 superframes (known issue 3) | decode within the model bound | `top_backpressure`, `top_fifo_full`, `top_los_tready_low`, `top_soft_reset_tready`, `top_soft_reset_mid`, `top_reset_mid_traffic`, `top_reset_mid_traffic_long` |
 | RTL BER at the impairment corner against the model at BER 1e-2 | LOCKED after 100,096 symbols; 0.23 dB above the receiver's own chain in double precision at P = 16 (1e-2 at 12.35 dB); 0.64 dB above the model's block equalizer (1e-2 at 11.94 dB; RTL 1.39e-2 at 11.94 dB and 9.45e-3 at 12.69 dB, so 1e-2 at 12.58 dB) (known issue 1); every gap read between measured points; the plus corner gave no figure on this tree (known issue 29) | within 0.25 dB | `make ber` |
 | Model against genie-phase AWGN detection at BER 1e-2 (60,000 ps/nm, 40 ps, 3 GHz, 300 kHz, 200 ppm) | 0.51 dB with the model's block equalizer (model at 12.00 dB); 0.89 dB with the receiver's own adaptation in double precision at P = 16, LOCKED after 85,072 symbols; no lock at P = 128 (known issue 22) | within 1.0 dB | `model_ber_bisection`, `model_eq_corner_p16`, `model_eq_corner_p128` |
-| MIMO output against the receiver's adaptation in double precision on the RTL's own timing output, the model following the RTL's mode changes | within 0.1 dB on 48 of 65 runs (63 top-level cases at P = 16, the clean link and the plus-edge corner at P = 128), among them `top_clean` 0.00 and 0.00 dB at P = 16 and 0.02 and 0.08 dB at P = 128 (0.24 and 0.08 dB after the split start values of the coefficient generator moved acquisition by 8 cycles, on a run of `top_clean_p128` outside `make eqgap`); largest gap 1.15 dB (`top_edge_minus` Y); per case in the equalizer datasheet (known issue 24) | within 0.1 dB | `make eqgap` |
+| MIMO output against the receiver's adaptation in double precision on the RTL's own timing output, the model following the RTL's mode changes | within 0.1 dB on 48 of 65 runs (63 top-level cases at P = 16, the clean link and the plus-edge corner at P = 128), among them `top_clean` 0.00 and 0.00 dB at P = 16 and 0.02 and 0.08 dB at P = 128 (0.24 and 0.08 dB after the split start values of the coefficient generator moved acquisition by 8 cycles, on a run of `top_clean_p128` outside `make eqgap`); largest gap 1.15 dB (`top_edge_minus` Y); all on the tree before the coupling and DD changes; on the current tree the first 44 of 85 cases at P = 16: 27 within 0.1 dB, the model more than 0.1 dB behind on 6, 2 timed out, 9 with no figure, `top_edge_minus` not locked; per case in the equalizer datasheet (known issues 24, 29) | within 0.1 dB | `make eqgap` |
 | Dispersion filter SQNR against a double-precision overlap-save, matched filter included, plus and minus 60,000 ps/nm with plus and minus 3 GHz | 51.4 to 51.5 dB, worst block 50.9 dB | at least 35 dB | `cdc_sqnr_pos_up`, `cdc_sqnr_pos_down`, `cdc_sqnr_neg_up`, `cdc_sqnr_neg_down` |
 | Same, P = 128, and commits under traffic | worst block 47.1 dB | at least 35 dB | `cdc_sqnr_p128`, `cdc_commit`, `cdc_commit_p128` |
 | Coefficient generation of a full bank, matched-filter gain included | 91 cycles at P = 16, 49 at P = 128 | within 8 blocks | `cdc_gen_p16`, `cdc_gen_p128` |
@@ -347,7 +347,10 @@ KNOWN tests are from the last `.ci/run`.
    equalizer's and 0.89 dB from genie-phase detection. The RTL's second point
    decodes 9.45e-3 at 12.69 dB, where the earlier tree decoded 8.92e-3 at
    12.62 dB, so the RTL has moved away from its own algorithm. The cause was
-   not looked into. On `top_edge_minus` late Y rebuilds in CMA
+   not looked into. In `make eqgap` on the current tree (seed 1, with the
+   stream probes) `top_edge_minus` did not lock: FRAME ended in a restart
+   from SCAN 4,092 cycles after its entry, and the second attempt was in DD
+   when the budget ran out. On `top_edge_minus` late Y rebuilds in CMA
    leave Y behind X. The DD criterion now waits for Y (DD lasts 2,448 cycles
    instead of 1,760), and the BER falls from 2.41e-2 to 1.93e-2. At P = 128,
    `top_acq_corner_plus_p128`,
@@ -609,7 +612,15 @@ KNOWN tests are from the last `.ci/run`.
     P = 128 do not lock, `top_reset_access` carries no traffic and
     `top_acq_corner_plus` decodes too few symbols after its LOS window). No
     RTL defect was found in the MIMO filter or its adaptation (equalizer
-    datasheet, gap table).
+    datasheet, gap table). These figures are from the tree before the
+    changes to the output coupling check and the DD criterion. On the current
+    tree the first 44 of the 85 cases at P = 16 were measured: 27 within the
+    bound (those measured before within 0.02 dB of their earlier figures),
+    the model more than 0.1 dB behind on 6, among them
+    `top_acq_corner_minus`, whose model does not converge on the RTL's
+    timing output (-13.31 and -15.11 dB, -0.08 and -0.14 before), 2 runs
+    that hit the simulator's time-out and 9 with no figure. `top_edge_minus`
+    did not lock there (known issue 1).
 25. ADC gaps on a link: `top_gaps_decode_p128` (KNOWN, the link of `top_clean`
     with a gap of 1 to 7 cycles every 61 cycles) locks after 1,296 cycles and
     raises no assertion, but decodes 18 errors in 495,936 bits against a bound
@@ -640,9 +651,15 @@ KNOWN tests are from the last `.ci/run`.
     The latest clock arrival of `cdc_fft_sdf64` on the current layout is
     192.9 ps at the slow corner, above the 171 ps that the launch clock
     assumes (its smallest setup slack is +195.2 ps).
-29. The plus corner of `make ber`, `make slip-run` and `make eqgap` were not
-    run again to the end after the changes to the output coupling check and
-    the DD criterion, so their figures in the measured results and in known
-    issues 19 and 24 are from the tree before them. On the current tree the
-    first RTL run of the plus corner hit the simulator's wall-clock limit of
-    1,800 s on a loaded machine after 29 of its 40 superframes.
+29. `make slip-run` and the plus corner of `make ber` were not run again to
+    the end after the changes to the output coupling check and the DD
+    criterion, and `make eqgap` measured only the first 44 of 85 cases at
+    P = 16 and none at P = 128, so the slip-run figures in the measured
+    results and in known issue 19 and the remaining eqgap figures are from
+    the tree before them. On the current tree the first RTL run of the plus
+    corner hit the simulator's wall-clock limit of 1,800 s on a loaded
+    machine after 29 of its 40 superframes. The slip run was not started, so
+    the 4-million-symbol target was not measured on this tree. `make eqgap`
+    reads the probe files of a run that timed out as if it had ended, and
+    printed gaps for `top_commit_ramp_2000` and `top_commit_ramp_2000_link`,
+    whose simulations hit the same limit.
