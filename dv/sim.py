@@ -256,12 +256,28 @@ def build_slot(models):
         time.sleep(1)
 
 
+def listed_files(filelist):
+    """The words of a file list, with paths made absolute from the list's folder.
+
+    Tests that write the same list into folders of their own thus share one
+    model, which the key of the list's own path would not allow.
+    """
+    words = []
+    for word in filelist.read_text().split():
+        if word.startswith(("-", "+")):
+            words.append(word)
+        else:
+            words.append(str((filelist.parent / word).resolve()))
+    return words
+
+
 def coverage_run(filelists, top, seed, plusargs, params, randinit, cwd, log, timeout):
     folder = Path(os.environ["GSV_COVERAGE"]).resolve()
     sources = [str(Path(f).resolve()) for f in list(filelists) + [COVER_POINTS]]
     settings = [f"-G{name}={value}" for name, value in sorted((params or {}).items())]
     flags = VERILATOR_FLAGS + COVERAGE_FLAGS
-    key = hashlib.sha1(" ".join(sources + [top] + settings + flags).encode()).hexdigest()[:12]
+    listed = [entry for source in sources for entry in listed_files(Path(source))]
+    key = hashlib.sha1(" ".join(listed + [top] + settings + flags).encode()).hexdigest()[:12]
     model = folder / "models" / f"{top}_{key}"
     model.mkdir(parents=True, exist_ok=True)
     binary = model / "vsim"
