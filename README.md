@@ -361,8 +361,8 @@ KNOWN tests are from the last `.ci/run`.
    the model's block equalizer reaches 11.5 to 11.9 dB, while the receiver's
    adaptation in double precision is as far below as the RTL (known issue
    22).
-2. Ring ratios. `top_ratio_3p0` (454 errors, 531 allowed) and `top_ratio_1p5`
-   (95 errors, 110 allowed) pass since the model chain estimates the carrier
+2. Ring ratios. `top_ratio_3p0` (468 errors, 531 allowed) and `top_ratio_1p5`
+   (94 errors, 110 allowed) pass since the model chain estimates the carrier
    phase as the phase estimator does (ring-aware second stage, reset window
    and weights). A second stage deciding at the nearest point would gain about
    0.08 dB at ratio 1.5 (carrier datasheet). The output coupling check reads
@@ -370,7 +370,12 @@ KNOWN tests are from the last `.ci/run`.
    windows at each ratio, ratio 3 included, but it sees a mix with a crosstalk
    of 0.37 at ratio 3 in only 78 % of its windows (equalizer datasheet,
    section 9.15). With that model, `top_acq_dgd_11p7` and `top_acq_dgd_35p2`
-   pass with almost no margin (100 errors of 100.5 allowed, 98 of 102.6).
+   pass with almost no margin (100 errors of 100.5 allowed, 95 of 102.6).
+   The frame term of a short superframe (about +0.03 at every lag) still
+   hides a fall of the covariance smaller than about 0.09. A singularity
+   rebuild in CMA holds ERROR_POWER at full scale for the CMA part of a
+   recovery, so a late rebuild lengthens CMA by up to about 2,048 cycles at
+   P = 16.
 3. Resets, LOS, backpressure and commits under traffic pass, `top_commit_b2b`
    included since CD_RAMP resets to 10 ps/nm every 16 blocks (a step of
    20 ps/nm cost DD 0.66 dB, `model_ramp_step_p16`); that test's stimulus
@@ -668,7 +673,9 @@ KNOWN tests are from the last `.ci/run`.
     to the new setting. No test measures this. The DGD, residual and
     `taps_valid` of one publication always come from one analysis, as do the
     frequency and SNR from one run of the estimate engine (`mon_taps_publish`,
-    `mon_est`).
+    `mon_est`). MON_DGD and the dispersion register are read separately and
+    no estimate is latched, so a block start between the two reads can pair
+    two publications.
 27. LOCKED does not bound the BER (control datasheet, section 5.2). DD ends
     when the worse output is at most DD_THRESH and within 3 dB of the other,
     so an output that lags the other no longer passes, but two outputs that
