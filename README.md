@@ -673,7 +673,7 @@ KNOWN tests are from the last `.ci/run`.
     to the new setting. No test measures this. The DGD, residual and
     `taps_valid` of one publication always come from one analysis, as do the
     frequency and SNR from one run of the estimate engine (`mon_taps_publish`,
-    `mon_est`). MON_DGD and the dispersion register are read separately and
+    `mon_est`). MON_DGD and MON_CD are read separately and
     no estimate is latched, so a block start between the two reads can pair
     two publications.
 27. LOCKED does not bound the BER (control datasheet, section 5.2). DD ends
