@@ -118,7 +118,7 @@ The table lists the figures measured so far, each with the test (run by
 | Decode of QPSK at 12 dB after automatic acquisition | BER 1.8e-4, 58 errors (model 8.8e-5, bound 1.25e-4 with an allowance of 60.5 errors) | within the model bound | `top_qpsk` |
 | Switch to QPSK at 9 dB, then acquisition and decode | LOCKED 122,816 symbols after the switch, BER 2.92e-3 (model 2.89e-3, bound 4.01e-3 with its count allowance), no slip | within the model bound, no slip | `top_qpsk_switch` |
 | QPSK link while the receiver is still in ring 8QAM, 16 dB: ring threshold collapse, then the switch | collapse flagged with its interrupt and cover point; LOCKED 101,440 symbols after the switch, no bit error in 241,920 | collapse path reached, decode within the model bound | `top_qpsk_collapse_16db` |
-| Reset, LOS, soft reset and backpressure under traffic, then acquisition and decode | within the bound: `top_backpressure` 1.18e-4 (bound 1.14e-4 with its count allowance), `top_fifo_full` 5.5e-5, `top_los_tready_low` 9.6e-5, `top_soft_reset_tready` 6.9e-5, `top_soft_reset_mid` 9 errors of 19.6 allowed, `top_reset_mid_traffic_long` 70 of 81.9 over 40 superframes; `top_reset_mid_traffic` locks again after 100,400 symbols but misses its bound over its 4 superframes (known issue 3) | decode within the model bound | `top_backpressure`, `top_fifo_full`, `top_los_tready_low`, `top_soft_reset_tready`, `top_soft_reset_mid`, `top_reset_mid_traffic`, `top_reset_mid_traffic_long` |
+| Reset, LOS, soft reset and backpressure under traffic, then acquisition and decode | within the bound: `top_backpressure` 1.18e-4 (bound 1.14e-4 with its count allowance), `top_fifo_full` 5.5e-5, `top_los_tready_low` 9.6e-5, `top_soft_reset_tready` 6.9e-5, `top_soft_reset_mid` 9 errors of 19.6 allowed, `top_reset_mid_traffic_long` 70 of 81.9 over 40 superframes; `top_reset_mid_traffic` passed in the last `.ci/run` (7 errors of 17.9 allowed, locked again after 115,568 symbols) and missed its bound over its 4 superframes in earlier runs (known issue 3) | decode within the model bound | `top_backpressure`, `top_fifo_full`, `top_los_tready_low`, `top_soft_reset_tready`, `top_soft_reset_mid`, `top_reset_mid_traffic`, `top_reset_mid_traffic_long` |
 | RTL BER at the impairment corner against the model at BER 1e-2 | LOCKED after 100,096 symbols; 0.23 dB above the receiver's own chain in double precision at P = 16 (1e-2 at 12.35 dB); 0.64 dB above the model's block equalizer (1e-2 at 11.94 dB; RTL 1.39e-2 at 11.94 dB and 9.45e-3 at 12.69 dB, so 1e-2 at 12.58 dB) (known issue 1); every gap read between measured points; the plus corner gave no figure on this tree (known issue 29) | within 0.25 dB | `make ber` |
 | Model against genie-phase AWGN detection at BER 1e-2 (60,000 ps/nm, 40 ps, 3 GHz, 300 kHz, 200 ppm) | 0.51 dB with the model's block equalizer (model at 12.00 dB); 0.89 dB with the receiver's own adaptation in double precision at P = 16, LOCKED after 85,072 symbols; no lock at P = 128 (known issue 22) | within 1.0 dB | `model_ber_bisection`, `model_eq_corner_p16`, `model_eq_corner_p128` |
 | MIMO output against the receiver's adaptation in double precision on the RTL's own timing output, the model following the RTL's mode changes | within 0.1 dB on 48 of 65 runs (63 top-level cases at P = 16, the clean link and the plus-edge corner at P = 128), among them `top_clean` 0.00 and 0.00 dB at P = 16 and 0.02 and 0.08 dB at P = 128 (0.24 and 0.08 dB after the split start values of the coefficient generator moved acquisition by 8 cycles, on a run of `top_clean_p128` outside `make eqgap`); largest gap 1.15 dB (`top_edge_minus` Y); all on the tree before the coupling and DD changes; on the current tree the first 44 of 85 cases at P = 16: 27 within 0.1 dB, the model more than 0.1 dB behind on 6, 2 timed out, 9 with no figure, `top_edge_minus` not locked; per case in the equalizer datasheet (known issues 24, 29) | within 0.1 dB | `make eqgap` |
@@ -381,11 +381,12 @@ KNOWN tests are from the last `.ci/run`.
    20 ps/nm cost DD 0.66 dB, `model_ramp_step_p16`); that test's stimulus
    was lengthened from 35,000 to 38,000 cycles, because with the slower
    ramps 35,000 cycles delivered only 23 of its 30 superframes.
-   Still KNOWN: `top_reset_mid_traffic` locks again 100,400 symbols after its
-   reset but decodes 23 errors against 17.9 allowed over the 4 superframes
-   after the new lock, where the equalizer is still settling (Y 0.34 dB below
-   the model equalizer) and the model itself makes three times its mean
-   count. The same link over 40 superframes passes
+   Still KNOWN: `top_reset_mid_traffic` decoded 23 errors against 17.9
+   allowed over the 4 superframes after its new lock, where the equalizer is
+   still settling (Y 0.34 dB below the model equalizer) and the model itself
+   makes three times its mean count. In the last `.ci/run` it locked again
+   115,568 symbols after its reset and passed with 7 errors, so its count
+   swings across the bound from run to run. The same link over 40 superframes passes
    (`top_reset_mid_traffic_long`).
 4. Scan and dispersion commit take 1,744 cycles at P = 16 and 428 at
    P = 128 against allowances of 1,728 and 384. The split start values make
@@ -513,16 +514,14 @@ KNOWN tests are from the last `.ci/run`.
     transmitter's, and the stimulus of the timing tests depends on it), and the
     frame-sync rate model keeps its own noise.
 17. CI misses its aim of half an hour. The last full `.ci/run` on a clean
-    clone took 82 minutes on 8 cores for 390 checks, beside layout and
-    synthesis runs in its first half hour, and failed on two checks since
-    mended (a print of the timing unit testbench in Verilator, and
-    `top_acq_corner_minus`, since mended). A second run, after those mends, was
-    cut short after 335 checks when the machine's disk filled; every check it
-    reached passed or was KNOWN as listed, the coverage job included (3,548 s
-    on 4 cores, which sets the run time), and the 55 it did not reach passed
-    when run apart with `make test`. On 2 cores the same work is estimated
-    at well over two hours. The runner plans memory as if CI had the machine
-    alone.
+    clone of main took 3,607 s on 8 cores for 396 checks (339 passed, none
+    failed, 56 KNOWN failing and 1 KNOWN passing), with 23,682
+    processor-seconds, 6.6 cores busy on average. The coverage job took 2,043
+    s on 4 cores (4,702 processor-seconds, 34 models built, every unit met, 26
+    of 26 cover points). The P = 128 top-level tests plan 6 GB each, so at
+    most three run at once, and the runner's queue then waits behind them with
+    cores idle. On 2 cores its processor time alone would take 3.3 hours.
+    The runner plans memory as if CI had the machine alone.
 18. MON_SNR reads the SNR at the demapper input: 1.11 dB below the channel on
     the rotation link (`top_estimates`, against a 1 dB allowance) and 0.18 dB
     below on the clean link (`top_estimates_clean`). The noise is real
