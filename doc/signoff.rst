@@ -1164,12 +1164,9 @@ samples of history, more than one beat holds. The FFT length (4,096) and the
 MIMO tap count (31) are package constants, so they keep their shipped values
 in layout. ``make synth SYNTH_UNITS=syn/layout_units.txt`` synthesizes every
 unit at P = 8 with the slot modules kept as black boxes, and gives the cell
-counts below. All 23 runs of the last full pass met the clock by the
-estimate, and so do the 11 front-end and timing-recovery runs that were
-added since and run alone (``make synth SYNTH_UNITS=syn/layout_units.txt
-SYNTH_ONLY='fe*,tr*'``). The 11 timing-recovery runs were repeated after the
-interpolator and the detector were split (``SYNTH_ONLY='tr*'``), and every
-one meets the clock by the estimate.
+counts below. The last pass on the current RTL ran every line of that list
+except the control unit and the adaptation, which are being changed, and all
+38 runs met the clock by the estimate.
 
 A block of about 40,000 cells or fewer at P = 8 is laid out whole. A larger
 block is laid out unit by unit, one layout for each run of its unit list,
@@ -1179,36 +1176,36 @@ P = 8 (slot modules counted once per instance) and how it is laid out.
 ==================  ==========  ===============================================
 Block               Cells       Layout at P = 8
 ==================  ==========  ===============================================
-Control             7,765       whole
-Back end            263,180     by unit: output port 14,260, monitors 47,244,
-                                frame sync 59,563, demapper 1,425 with its
+Back end            285,734     by unit: output port 14,279, monitors 48,250,
+                                frame sync 81,092, demapper 1,425 with its
                                 slot module 7,817 (18 instances)
-Front end           222,224     by unit: skew 29,080 (4 instances), DC 1,889
+Front end           222,164     by unit: skew 29,065 (4 instances), DC 1,889
                                 (4 instances), Gram-Schmidt 25,853 (2
                                 instances), AGC 17,934 (2 instances), power
                                 4,322 (2 instances), top 2,144
-Compensator         3,081,985   by unit: FFT core 140,226 (4 instances),
-                                coefficient generator 95,101, scan 49,956,
-                                framer 907, deframer 7,906, top 9,039,
-                                complex multiplier 1,986 (1,188 instances)
-Timing recovery     257,384     by unit: interpolator component 30,859 (4
+Compensator         2,746,283   by unit: FFT core 139,374 (4 instances),
+                                coefficient generator 77,847, scan 50,100,
+                                framer 907, deframer 10,353, top 9,008,
+                                complex multiplier 1,986 (1,028 instances)
+Timing recovery     257,905     by unit: interpolator component 30,859 (4
                                 instances), its fractional delay 4,241,
                                 detector front 7,595, diagonal terms 7,485
                                 (4 instances), cross terms 13,753 and
                                 27,595, window and determinant 16,283,
                                 detector top with its CORDIC 2,175, adder
                                 tree 1,203 (8 instances), elastic stage
-                                3,797, top 18,968
-MIMO, adaptation    2,020,418   by unit: MIMO slice 167,027 (9 instances),
-                                filter 47,822, adaptation 469,362
-Carrier recovery    702,961     by unit: frequency estimator 41,883, phase
-                                stage 100,177 (2 instances), phase estimator
-                                76,328, CORDIC 3,431, rotator 2,394
+                                3,797, top 19,489
+MIMO                1,703,215   by unit: real and imaginary filter parts
+                                23,092 and 22,677 (36 instances each),
+                                outputs 426 (18 instances), top 47,953
+Carrier recovery    716,175     by unit: frequency estimator 44,584, phase
+                                stage 100,341 (2 instances), phase estimator
+                                81,727, CORDIC 3,431 (73 instances), rotator
+                                2,394 (58 instances)
 ==================  ==========  ===============================================
 
-The monitor count at P = 8 was taken before the latest change to the
-monitors' tap analysis, and the frame-sync count before its header
-correlators moved into a module of their own.
+The control unit is laid out whole (8,161 cells in the netlist of its layout,
+section 15.10.3), and the adaptation as its stage modules.
 
 Several runs stay well above 40,000 cells at P = 8. These are laid out as
 their stage modules, each a module of the design laid out whole from the same
@@ -2298,9 +2295,9 @@ section 15.10.2 with each CORDIC and rotator counted once per instance.
 ======================  ==========  ===============================================
 Unit                    Cells       Content at P = 8
 ======================  ==========  ===============================================
-Frequency estimator     128,618     41,883 of its own, 19 CORDICs and 9 rotators
+Frequency estimator     131,319     44,584 of its own, 19 CORDICs and 9 rotators
 (``foe``)
-Phase stage             214,360     100,177 of its own, 27 CORDICs and 9 rotators
+Phase stage             214,524     100,341 of its own, 27 CORDICs and 9 rotators
 (``cpe_pol``)
 ======================  ==========  ===============================================
 
