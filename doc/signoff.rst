@@ -1298,14 +1298,17 @@ must still be split.
 15.10.3 Results
 ===============
 
-The units of about 40,000 cells or fewer at P = 8, the monitors (47,244)
+The units of about 40,000 cells or fewer at P = 8, the monitors (48,250)
 and the stage modules of section 15.10.2 are laid out one at a time with
-``make pnr``. The table gives the result of each unit that passes, on the RTL
-of this release, with the port delays of section 15.10.1. Slack is that
-of the worst path of each check at each corner, and the die is square. Run
-time is the wall time of the whole target on the shared build machine, and
-memory is the peak of its largest step. Cells and registers are those of the
-netlist that the layout starts from.
+``make pnr``. The table gives the result of each unit that passes, with the
+port delays of section 15.10.1. Every row is from a run on the current RTL
+except that of the adaptation recovery (``adapt_recover``), which was laid
+out before the error-power hold after a rebuild in CMA (equalizer datasheet,
+section 9.13.1) and is laid out again once the adaptation RTL is final.
+Slack is that of the worst path of each check at each corner, and the die is
+square. Run time is the wall time of the whole target on the shared build
+machine, and memory is the peak of its largest step. Cells and registers are
+those of the netlist that the layout starts from.
 
 .. list-table::
    :header-rows: 1
@@ -1344,13 +1347,13 @@ netlist that the layout starts from.
      - proved
      - 1.9 min, 420 MB
    * - Monitors (``mon``)
-     - 45,552 (9,492), 8 macros
+     - 45,606 (9,535), 8 macros
      - 340.7, 31 %
-     - +432.8 / +1,405.7
-     - +39.2 / +12.8
-     - 0, 0 of 65,677
+     - +404.0 / +1,382.0
+     - +28.5 / +12.3
+     - 0, 0 of 65,614
      - proved
-     - 8.7 min, 1,193 MB
+     - 4.6 min, 1,217 MB
    * - Front-end DC (``fe_dc``)
      - 1,608 (440)
      - 34.2, 39 %
@@ -2177,9 +2180,9 @@ register that feeds a product or an adder chain. Setup is closest in
 frame-sync search (+195.2 ps from the length input through to the lock
 output), the twiddle lane groups (+339.8 ps to +613.8 ps above span 4, from
 the position input through the twiddle table to a product), frame-sync repair
-(+380.4 ps from a read register to an output), the complex multiplier
-(+415.6 ps from an input port to a product), the monitors (+432.8 ps from the
-tap read data to the tap-analysis product), adaptation recovery (+446.5 ps
+(+380.4 ps from a read register to an output), the monitors (+404.0 ps from
+the tap read data to the tap-analysis product), the complex multiplier
+(+415.6 ps from an input port to a product), adaptation recovery (+446.5 ps
 from an input port to a product), the frequency NCO (+524.6 ps from the beat
 count to the base phase), the coefficient lookups (+527.1 ps), the AGC
 (+536.5 ps from an input port to a product), the interpolator component

@@ -159,7 +159,7 @@ The table lists the figures measured so far, each with the test (run by
 | Mutants | 31 rows in CI: 28 caught by their tests, M08 and M18 waived with reasons, M25 proved equivalent (known issue 7) | every one caught, proved equivalent or among at most two waived | `make mutants`, table in `dv/mutants/mutants.tsv` |
 | Every interrupt source with its enable, write-one-to-clear and o_irq, at the top | passes; LOCKED at the first attempt after 99,200 symbols | specified behaviour | `top_interrupts` |
 | Netlist from synthesis in place of a module's RTL in `top_clean`, started from X | control, timing loop, output port, frame-sync search, adaptation recovery, compensator framer and deframer, elastic stage, ring tracker, snapshot, front-end AGC, coefficient generator, frequency estimator and scan: every control output known after reset, LOCKED after 100,992 symbols, no bit error in 483,840; demapper and adaptation update not run to the end (known issue 9) | passes | `make gate GATE_UNIT=name` |
-| Layout at P = 8, ASAP7, 3.0 ns, unit by unit | 106 units and stage modules: every net routed, no router DRC violation, no negative setup or hold slack at either corner, routed netlist proved equal to the RTL (table below); seven more await their changed RTL and the rest are listed in known issue 9 | no violation, no negative slack | `make pnr` |
+| Layout at P = 8, ASAP7, 3.0 ns, unit by unit | 106 units and stage modules: every net routed, no router DRC violation, no negative setup or hold slack at either corner, routed netlist proved equal to the RTL (table below); all on the current RTL except the adaptation recovery, whose layout predates its last change; the units not laid out are listed in known issue 9 | no violation, no negative slack | `make pnr` |
 | Synthesis, P = 128, ASAP7 slow corner, 3.0 ns, by unit | see below | no negative slack | `make synth` |
 
 Synthesis runs unit by unit, with each replicated slice synthesized once at
@@ -205,15 +205,18 @@ carries the clock insertion delay of a neighbouring unit, every output must
 hold for the 130 ps that the inputs of the next unit are taken to hold, and
 the 128-row register file of the framer is read from an abstract whose M4
 supply straps end as far from its pins as those of the 64-row one (sign-off
-datasheet, layout section). Regressions run at P = 16, and the lint and structural checks
-cover both P = 16 and P = 128.
+datasheet, layout section). Every row is from a run on the current RTL except
+that of the adaptation recovery (`adapt_recover`), which was laid out before
+the error-power hold after a rebuild in CMA and is laid out again once the
+adaptation RTL is final. Regressions run at P = 16, and the lint and
+structural checks cover both P = 16 and P = 128.
 
 | Unit (`PNR_UNIT`) | Cells | Setup WC / BC (ps) | Hold WC / BC (ps) |
 |---|---|---|---|
 | Control (`ctrl`) | 8,161 | +608.7 / +1,448.0 | +13.6 / +3.8 |
 | Output port (8 macros) (`out`) | 14,495 | +1,845.1 / +2,056.0 | +31.6 / +15.6 |
 | Demapper slice (`demap_slice`) | 7,497 | +640.8 / +1,473.3 | +27.1 / +18.0 |
-| Monitors (8 macros) (`mon`) | 45,552 | +432.8 / +1,405.7 | +39.2 / +12.8 |
+| Monitors (8 macros) (`mon`) | 45,606 | +404.0 / +1,382.0 | +28.5 / +12.3 |
 | Front-end DC removal (`fe_dc`) | 1,608 | +1,074.7 / +1,837.9 | +29.9 / +4.3 |
 | Front-end power (`fe_power`) | 4,075 | +1,424.0 / +1,922.0 | +44.5 / +8.5 |
 | Front-end AGC (`fe_agc`) | 17,794 | +536.5 / +1,425.5 | +22.3 / +22.9 |
@@ -443,7 +446,9 @@ KNOWN tests are from the last `.ci/run`.
    unrepaired at P = 128, 52 macros) must be buffered in layout. Frame sync's
    block tick (-3,705 ps unrepaired at P = 8) is buffered in the layout of
    `fs_lines`, which takes a second hold repair with a larger buffer budget.
-   Layout passes for the 106 units and stage modules of the table. Not laid
+   Layout passes for the 106 units and stage modules of the table. The
+   layout of the adaptation recovery and the synthesis of the adaptation at
+   P = 128 predate the error-power hold after a rebuild in CMA. Not laid
    out, because the flow cannot take laid-out modules as blocks: the own
    logic of the coefficient generator around its lookups and prefix sums
    (74,257 cells flat), of the gradient (5,252), of the adaptation update, of
