@@ -341,64 +341,15 @@ drives many loads.
 15.9.2 Results
 ==============
 
-The table gives the sums per unit of the last ``make synth`` run, in which
-every run read the current RTL. ``tr_farrow`` was run alone
-(``make synth SYNTH_ONLY=tr_farrow``) just before the others, on the same
-timing-recovery RTL. ``adapt_grad`` was ended during the run by the
-out-of-memory handler of the shared build machine at 5.3 GB resident, below
-its own limit, and was repeated alone with the same settings. It was run
-alone once more after its error inputs were registered (section 15.9.4). All
-43 reports were then read together by ``make synth SYNTH_COLLECT=1``, which
-passed.
-``fe_gsop`` and ``fe_agc`` were repeated alone after the last front-end change
-(section 15.9.4), and ``mon`` and ``tr`` after the latest changes to the
-monitors' tap analysis and the timing loop, before that pass. Cells
-and area of a unit are the sums over its runs, each multiplied by its
-instance count. The estimate slack is the lowest of the unit's runs, and so
-is the unrepaired slack. The ``fe_skew`` and ``carrier_rotate`` runs were
-repeated alone after their constant tables were split into two halves
-(section 15.10.3), and gave the same cells, area and slacks.
-
-``tr_ted`` and ``tr`` were repeated alone (``make synth SYNTH_ONLY=tr_ted``
-and ``SYNTH_ONLY=tr``) after the normalization shift of the detector and of
-the frequency measurement became one function of the timing package.
-``tr_ted`` gave the cells, area and slacks of the table. ``tr`` was run on
-the tree before and after the change. It gave 127,329 and 127,436 cells,
-19,094 and 19,107 um2, an estimate slack of 0 and +6 ps and an unrepaired
-slack of -1,048 and -867 ps. The worst path ends in the NCO in both runs,
-and no path of the frequency measurement is among the five worst of either.
-After the interpolator and the detector were split into modules, the
-timing-recovery runs were repeated alone (``make synth SYNTH_ONLY='tr_*'``).
-Every run met the clock by the estimate, the closest being the window and
-determinant (+2 ps), and the unit summed to 3,450,463 cells against 3,234,680
-for the unsplit interpolator and detector. The split modules are synthesized
-apart, so nothing is shared or removed across their boundaries, but where
-the 6.7 % come from was not examined. ``tr`` was then run alone once more
-with the mu warp in the NCO (section 8.3) and the reports of all runs were
-read together with ``SYNTH_COLLECT=1``, which passed and gave the figures of
-the table. The warp stage of the 257 output samples added 24,817 cells when
-it was first synthesized on the unsplit design. The worst path of ``tr``
-runs from delta to the per-sample products of the NCO, with an estimate
-slack of +34 ps.
-
-The MIMO slice and the twiddles of the FFT core were split into modules after
-that pass, and the runs of the new modules were made alone, with a unit list
-that holds only their six lines. The MIMO run and the twiddle run keep the new
-modules as black boxes, and the lane group is the one that starts at lane 256.
-The table gives their figures, and every run meets the clock by the estimate.
-The rows ``mimo_slice`` and ``cdc_twiddle`` of the larger table further down
-are those of the modules before the split.
-
-=================  ==========  =========  ===============  ================
-Run                Cells       Registers  Estimate slack   Unrepaired slack
-=================  ==========  =========  ===============  ================
-cdc_twiddle_group  15,627      1,266      +6 ps            -282 ps
-cdc_twiddle        90          5          +125 ps          +2,184 ps
-mimo_fir_re        23,092      3,094      +3 ps            -580 ps
-mimo_fir_im        22,677      3,094      +6 ps            -589 ps
-mimo_out           426         114        +950 ps          +886 ps
-mimo               130,047     34,168     +335 ps          +341 ps
-=================  ==========  =========  ===============  ================
+The tables give the last ``make synth`` pass on the current RTL. It ran every
+line of the unit list except those of the control unit and the adaptation
+(``ctrl``, ``adapt_error``, ``adapt_grad_taps8``, ``adapt_grad_taps7``,
+``adapt_grad`` and ``adapt``), which are being changed. All 48 runs completed
+at the SDC's period and met the clock by the estimate, and the summary
+passed. Cells and area of a unit are the sums over its runs, each multiplied
+by its instance count. The estimate slack is the lowest of the unit's runs,
+and so is the unrepaired slack. The ``mimo`` unit holds only the filter and
+output runs here.
 
 .. list-table::
    :header-rows: 1
@@ -412,60 +363,52 @@ mimo               130,047     34,168     +335 ps          +341 ps
      - Unrepaired slack (ps)
      - Runs
      - Note
-   * - ctrl
-     - 7,842
-     - 958
-     - 0
-     - 39
-     - -220
-     - 1
-     - 
    * - back
-     - 3,551,609
-     - 563,978
-     - 299
-     - 10
-     - -4,965
+     - 3,612,731
+     - 576,712
+     - 366
+     - 3
+     - -2,169
      - 7
-     - 
+     -
    * - fe
-     - 3,187,551
-     - 445,058
+     - 3,187,502
+     - 445,050
      - 0
      - 2
      - -972
      - 6
-     - 
+     -
    * - cdc
-     - 30,839,056
-     - 4,228,725
+     - 26,965,332
+     - 3,724,374
      - 0
-     - 7
-     - -927
-     - 14
+     - 5
+     - -1,016
+     - 15
      - variant runs share their instances
    * - tr
-     - 3,474,219
-     - 491,716
+     - 3,473,678
+     - 491,697
      - 0
      - 2
-     - -1,205
+     - -1,024
      - 11
      - variant runs share their instances
    * - mimo
-     - 23,659,551
-     - 3,429,631
-     - 322
-     - 6
-     - -918
-     - 5
-     - 
+     - 23,855,469
+     - 3,187,452
+     - 0
+     - 3
+     - -589
+     - 4
+     - variant runs share their instances
    * - carrier
-     - 8,671,092
-     - 1,297,866
+     - 8,723,286
+     - 1,307,108
      - 784
-     - 2
-     - -13,362
+     - 7
+     - -13,376
      - 5
      -
 
@@ -484,33 +427,24 @@ The table lists every run with its instance count in the design.
      - Estimate (ps)
      - Unrepaired (ps)
      - CPU, peak memory
-   * - ctrl
-     - gsv_ctrl
-     - 1
-     - 7,842
-     - 958
-     - 0
-     - 39
-     - -220
-     - 2 s, 107 MB
    * - out
      - gsv_out
      - 1
-     - 337,499
-     - 67,026
+     - 337,767
+     - 67,062
      - 104
-     - 484
-     - 946
-     - 56 s, 1,098 MB
+     - 270
+     - 691
+     - 65 s, 1,094 MB
    * - mon
      - gsv_mon
      - 1
-     - 272,588
-     - 64,587
+     - 272,640
+     - 64,606
      - 8
-     - 10
-     - -603
-     - 76 s, 1,004 MB
+     - 3
+     - -578
+     - 103 s, 1,032 MB
    * - demap_slice
      - gsv_demap_slice
      - 258
@@ -519,7 +453,7 @@ The table lists every run with its instance count in the design.
      - 0
      - 12
      - -280
-     - 2 s, 102 MB
+     - 2 s, 104 MB
    * - demap
      - gsv_demap
      - 1
@@ -537,7 +471,7 @@ The table lists every run with its instance count in the design.
      - 0
      - 2,113
      - 2,233
-     - 0 s, 72 MB
+     - 0 s, 69 MB
    * - fs_corr
      - gsv_fs_corr
      - 2
@@ -546,16 +480,16 @@ The table lists every run with its instance count in the design.
      - 0
      - 127
      - 326
-     - 9 s, 234 MB
+     - 10 s, 230 MB
    * - fs
      - gsv_fs
      - 1
-     - 213,156
-     - 38,227
-     - 187
-     - 33
-     - -4,965
-     - 66 s, 758 MB
+     - 273,958
+     - 50,905
+     - 254
+     - 63
+     - -2,169
+     - 108 s, 912 MB
    * - fe_skew
      - gsv_fe_skew
      - 4
@@ -564,7 +498,7 @@ The table lists every run with its instance count in the design.
      - 0
      - 24
      - -687
-     - 80 s, 1,398 MB
+     - 101 s, 1,312 MB
    * - fe_dc
      - gsv_fe_dc
      - 4
@@ -573,7 +507,7 @@ The table lists every run with its instance count in the design.
      - 0
      - 159
      - -46
-     - 5 s, 180 MB
+     - 6 s, 188 MB
    * - fe_gsop
      - gsv_fe_gsop
      - 2
@@ -582,7 +516,7 @@ The table lists every run with its instance count in the design.
      - 0
      - 3
      - -972
-     - 101 s, 1,319 MB
+     - 121 s, 1,350 MB
    * - fe_agc
      - gsv_fe_agc
      - 2
@@ -591,7 +525,7 @@ The table lists every run with its instance count in the design.
      - 0
      - 2
      - -937
-     - 75 s, 1,053 MB
+     - 104 s, 1,132 MB
    * - fe_power
      - gsv_fe_power
      - 2
@@ -600,25 +534,25 @@ The table lists every run with its instance count in the design.
      - 0
      - 831
      - 596
-     - 15 s, 320 MB
+     - 16 s, 316 MB
    * - fe
      - gsv_fe
      - 1
-     - 25,393
-     - 3,592
+     - 25,344
+     - 3,584
      - 0
      - 446
-     - 1,444
-     - 6 s, 382 MB
+     - 1,469
+     - 5 s, 380 MB
    * - cdc_cmul
      - gsv_cdc_cmul
-     - 7,680
+     - 3,584
      - 1,986
      - 261
      - 0
      - 9
      - -127
-     - 1 s, 77 MB
+     - 1 s, 79 MB
    * - cdc_spatial_first
      - gsv_cdc_spatial_stage
      - 12
@@ -627,7 +561,7 @@ The table lists every run with its instance count in the design.
      - 0
      - 73
      - -449
-     - 84 s, 1,361 MB
+     - 106 s, 1,343 MB
    * - cdc_spatial_mid
      - gsv_cdc_spatial_stage
      - 12
@@ -636,7 +570,7 @@ The table lists every run with its instance count in the design.
      - 0
      - 153
      - -112
-     - 33 s, 865 MB
+     - 50 s, 888 MB
    * - cdc_spatial_last
      - gsv_cdc_spatial_stage
      - 12
@@ -645,70 +579,79 @@ The table lists every run with its instance count in the design.
      - 0
      - 694
      - 89
-     - 14 s, 411 MB
+     - 24 s, 439 MB
    * - cdc_spatial
      - gsv_cdc_spatial
      - 4
-     - 66
+     - 61
      - 10
      - 0
      - 257
      - 2,306
-     - 10 s, 732 MB
+     - 18 s, 732 MB
+   * - cdc_twiddle_group
+     - gsv_cdc_twiddle_group
+     - 256
+     - 15,627
+     - 1,980
+     - 0
+     - 6
+     - -282
+     - 7 s, 159 MB
    * - cdc_twiddle
      - gsv_cdc_twiddle
      - 4
-     - 692
-     - 12
+     - 90
+     - 3
      - 0
-     - 11
-     - 994
-     - 4 s, 247 MB
+     - 125
+     - 2,184
+     - 4 s, 232 MB
    * - cdc_temporal
      - gsv_cdc_temporal
      - 4
-     - 663,208
-     - 92,121
+     - 689,598
+     - 98,490
      - 0
-     - 80
-     - 507
-     - 125 s, 2,167 MB
+     - 6
+     - 437
+     - 179 s, 2,229 MB
    * - cdc_fft
      - gsv_cdc_fft
      - 4
-     - 87
-     - 14
+     - 81
+     - 13
      - 0
-     - 322
-     - 1,864
-     - 4 s, 399 MB
+     - 595
+     - 1,902
+     - 5 s, 399 MB
    * - cdc_prefix
-     - gsv_prefix
+     - gsv_prefix_split
      - 2
-     - 504,391
-     - 86,288
+     - 531,012
+     - 93,037
      - 0
-     - 288
-     - -64
-     - 84 s, 1,677 MB
+     - 1,404
+     - 1,046
+     - 118 s, 1,820 MB
    * - cdc_coef
      - gsv_cdc_coef
      - 1
-     - 1,590,928
-     - 217,126
+     - 1,670,771
+     - 229,133
      - 0
-     - 7
-     - -927
-     - 433 s, 4,273 MB
+     - 5
+     - -936
+     - 289 s, 4,399 MB
    * - cdc_scan
      - gsv_cdc_scan
      - 1
-     - 834,087
-     - 110,713
+     - 837,879
+     - 111,137
      - 0
-     - 42
-     - -858
-     - 266 s, 2,937 MB
+     - 6
+     - -1,016
+     - 262 s, 3,035 MB
    * - cdc_framer
      - gsv_cdc_framer
      - 1
@@ -717,25 +660,25 @@ The table lists every run with its instance count in the design.
      - 0
      - 493
      - 1,373
-     - 58 s, 1,433 MB
+     - 72 s, 1,436 MB
    * - cdc_deframer
      - gsv_cdc_deframer
      - 1
-     - 356,393
-     - 56,824
+     - 373,044
+     - 62,519
      - 0
-     - 173
-     - 823
-     - 66 s, 1,162 MB
+     - 363
+     - 1,148
+     - 75 s, 1,228 MB
    * - cdc
      - gsv_cdc
      - 1
-     - 100,398
-     - 14,999
+     - 100,342
+     - 14,992
      - 0
-     - 21
-     - 2,206
-     - 32 s, 1,119 MB
+     - 38
+     - 2,208
+     - 37 s, 1,117 MB
    * - tr_farrow_mu
      - gsv_tr_farrow_mu
      - 1
@@ -744,7 +687,7 @@ The table lists every run with its instance count in the design.
      - 0
      - 948
      - 513
-     - 4 s, 320 MB
+     - 11 s, 312 MB
    * - tr_farrow_comp
      - gsv_tr_farrow_component
      - 4
@@ -753,16 +696,16 @@ The table lists every run with its instance count in the design.
      - 0
      - 4
      - -953
-     - 63 s, 1,431 MB
+     - 116 s, 1,428 MB
    * - tr_ted_front
      - gsv_tr_ted_front
      - 1
      - 110,945
-     - 13,961
+     - 13,960
      - 0
      - 128
      - 109
-     - 8 s, 460 MB
+     - 11 s, 455 MB
    * - tr_ted_diag
      - gsv_tr_ted_diag
      - 4
@@ -771,7 +714,7 @@ The table lists every run with its instance count in the design.
      - 0
      - 291
      - -453
-     - 13 s, 468 MB
+     - 17 s, 464 MB
    * - tr_ted_cross_i
      - gsv_tr_ted_cross
      - 1
@@ -780,7 +723,7 @@ The table lists every run with its instance count in the design.
      - 0
      - 6
      - -924
-     - 28 s, 808 MB
+     - 38 s, 811 MB
    * - tr_ted_cross_q
      - gsv_tr_ted_cross
      - 1
@@ -789,7 +732,7 @@ The table lists every run with its instance count in the design.
      - 0
      - 9
      - -1,024
-     - 59 s, 1,435 MB
+     - 73 s, 1,566 MB
    * - tr_tree
      - gsv_adder_tree
      - 8
@@ -798,7 +741,7 @@ The table lists every run with its instance count in the design.
      - 0
      - 622
      - 501
-     - 2 s, 157 MB
+     - 2 s, 164 MB
    * - tr_ted_det
      - gsv_tr_ted_det
      - 1
@@ -807,7 +750,7 @@ The table lists every run with its instance count in the design.
      - 0
      - 2
      - -303
-     - 1 s, 118 MB
+     - 2 s, 123 MB
    * - tr_ted
      - gsv_tr_ted
      - 1
@@ -816,7 +759,7 @@ The table lists every run with its instance count in the design.
      - 0
      - 348
      - 860
-     - 4 s, 436 MB
+     - 6 s, 437 MB
    * - tr_elastic
      - gsv_tr_elastic
      - 1
@@ -825,61 +768,52 @@ The table lists every run with its instance count in the design.
      - 0
      - 226
      - 1,674
-     - 5 s, 238 MB
+     - 7 s, 240 MB
    * - tr
      - gsv_tr
      - 1
-     - 151,250
-     - 22,088
+     - 150,709
+     - 22,069
      - 0
-     - 34
-     - -1,205
-     - 21 s, 650 MB
-   * - mimo_slice
-     - gsv_mimo_slice
-     - 129
-     - 167,027
-     - 23,633
+     - 27
+     - -643
+     - 35 s, 708 MB
+   * - mimo_fir_re
+     - gsv_mimo_fir
+     - 516
+     - 23,092
+     - 3,066
      - 0
-     - 18
-     - -601
-     - 31 s, 684 MB
+     - 3
+     - -580
+     - 3 s, 179 MB
+   * - mimo_fir_im
+     - gsv_mimo_fir
+     - 516
+     - 22,677
+     - 3,048
+     - 0
+     - 6
+     - -589
+     - 3 s, 179 MB
+   * - mimo_out
+     - gsv_mimo_out
+     - 258
+     - 426
+     - 59
+     - 0
+     - 950
+     - 886
+     - 0 s, 70 MB
    * - mimo
      - gsv_mimo
      - 1
-     - 129,944
-     - 17,044
+     - 130,047
+     - 17,007
      - 0
-     - 191
-     - 454
-     - 26 s, 667 MB
-   * - adapt_error
-     - gsv_adapt_error
-     - 1
-     - 30,653
-     - 4,032
-     - 0
-     - 378
-     - 64
-     - 6 s, 205 MB
-   * - adapt_grad
-     - gsv_adapt_grad
-     - 1
-     - 1,526,878
-     - 218,693
-     - 0
-     - 9
-     - -918
-     - 450 s, 4,898 MB
-   * - adapt
-     - gsv_adapt
-     - 1
-     - 425,724
-     - 141,167
-     - 322
-     - 6
-     - -725
-     - 121 s, 1,491 MB
+     - 335
+     - 341
+     - 32 s, 1,215 MB
    * - carrier_cordic
      - gsv_cordic
      - 1,033
@@ -888,7 +822,7 @@ The table lists every run with its instance count in the design.
      - 0
      - 634
      - 535
-     - 1 s, 88 MB
+     - 1 s, 86 MB
    * - carrier_rotate
      - gsv_carrier_rotate
      - 790
@@ -897,85 +831,109 @@ The table lists every run with its instance count in the design.
      - 0
      - 328
      - 164
-     - 1 s, 80 MB
+     - 2 s, 80 MB
    * - foe
      - gsv_foe
      - 1
-     - 584,510
-     - 75,934
+     - 591,308
+     - 77,092
      - 0
-     - 18
-     - -681
-     - 100 s, 1,593 MB
+     - 12
+     - -672
+     - 119 s, 1,617 MB
    * - cpe_pol
      - gsv_cpe_pol
      - 2
-     - 1,036,860
-     - 163,217
+     - 1,037,347
+     - 163,188
      - 207
-     - 11
-     - -13,362
-     - 271 s, 2,932 MB
+     - 7
+     - -13,376
+     - 267 s, 2,833 MB
    * - cpe
      - gsv_cpe
      - 1
-     - 579,204
-     - 143,808
+     - 623,626
+     - 151,949
      - 370
-     - 2
-     - -812
-     - 102 s, 1,792 MB
+     - 12
+     - -830
+     - 133 s, 1,943 MB
 
-The gradient is now synthesized as its tap groups, with ``gsv_adapt_grad_taps``
+The last run of the control unit, on its current RTL, met the clock with 5 ps
+to spare by the estimate (8,273 cells). The last run of the adaptation
+(``adapt``, 822,294 cells, +6 ps) was made before the error-power hold after a
+rebuild in CMA (equalizer datasheet, section 9.13.1) changed ``gsv_adapt`` and
+``gsv_adapt_recover``, so its figures predate the current RTL. The control
+unit and the adaptation are synthesized again once their RTL is final.
+
+The gradient is synthesized as its tap groups, with ``gsv_adapt_grad_taps``
 kept as a black box in ``adapt_grad`` and a run for the groups of eight and of
 seven taps. At P = 128 these runs give 100,788 cells (+7 ps by the estimate)
 and 88,384 cells (+14 ps) per group, and 20,925 cells (+452 ps) for the rest,
-1,583,917 cells in all with 12 and 4 groups, against 1,526,878 for the flat
-run of the table. Each run peaks at about 0.5 GB. The summary of ``make
-synth`` shares the 16 instances evenly between the two group runs, so its
-sum for the unit is 49,632 cells low. These runs were made alone on the
-current RTL and are not part of the pass of the table.
+1,583,917 cells in all with 12 and 4 groups, against 1,526,878 for the earlier
+flat run. Each run peaks at about 0.5 GB. The summary of ``make synth`` shares
+the 16 instances evenly between the two group runs, so its sum for the unit
+is 49,632 cells low. The RTL of these runs has not changed since they were
+made.
+
+``tr`` was once run on the tree before and after the normalization shift of
+the detector and of the frequency measurement became one function of the
+timing package. It gave 127,329 and 127,436 cells,
+19,094 and 19,107 um2, an estimate slack of 0 and +6 ps and an unrepaired
+slack of -1,048 and -867 ps. The worst path ended in the NCO in both runs,
+and no path of the frequency measurement was among the five worst of either.
+After the interpolator and the detector were split into modules, the
+timing-recovery unit summed to 3,450,463 cells against 3,234,680 for the
+unsplit interpolator and detector. The split modules are synthesized apart,
+so nothing is shared or removed across their boundaries, but where the 6.7 %
+come from was not examined. The warp stage of the 257 output samples added
+24,817 cells when it was first synthesized on the unsplit design.
 
 The coefficient generator, run alone at P = 128 after its sine table was
 banked and its lookups moved into modules of eight lanes, missed the clock by
 26 ps by the estimate (1,669,020 cells), in the 36-bit add of its lane
-recurrence. With the recurrence split into 18-bit parts the same run met the
-clock with 56 ps to spare (1,673,344 cells, section 15.9.4), its latest path
-then being the 36-bit subtraction ahead of the phase prefix sum. With the
-adds of the start values and the levels of both prefix sums split the same
-way, the run meets the clock with 5 ps to spare (1,670,771 cells, 413,842 of
-them registers, 122 s and 4.3 GB), and its latest paths are the gain
-products and the table lookups. Section 7.10 gives the figures. The split
-prefix sum of 512 lanes (``cdc_prefix``, run alone) meets the clock with
-1,404 ps to spare by the estimate and 1,046 ps unrepaired (531,012 cells,
-93,037 um2), where the whole 36-bit form of the table above gave 288 ps and
--64 ps.
+recurrence. With the recurrence split into 18-bit parts it met the clock with
+56 ps to spare (1,673,344 cells, section 15.9.4), its latest path then being
+the 36-bit subtraction ahead of the phase prefix sum. With the adds of the
+start values and the levels of both prefix sums split the same way, it meets
+the clock with 5 ps to spare in the pass of the table (413,842 registers),
+and its latest paths are the gain products and the table lookups. Section
+7.10 gives the figures. The split prefix sum of 512 lanes (``cdc_prefix``)
+meets the clock with 1,404 ps to spare by the estimate and 1,046 ps
+unrepaired, where its earlier 36-bit form gave 288 ps and -64 ps.
 
 15.9.3 Worst paths
 ==================
 
-Every run meets the clock by the layout estimate. The table lists the
-latest path of the tightest runs by the estimate, with its slack.
+Every run of the pass meets the clock by the layout estimate. The table lists
+the latest path of the tightest runs by the estimate, with its slack.
 
-==================  ===================================================================
-Run                 Latest path by the estimate
-==================  ===================================================================
-cpe                 CORDIC magnitude of the polarization stage to the ring-tracker
-                    power register, across a black-box boundary (2 ps)
-fe_agc              AGC input port to the Q gain product (2 ps)
-fe_gsop             Q gain copy register to its 16 Q products (3 ps)
-tr_farrow           mu/6 pipeline register to the last Horner product (5 ps)
-adapt               gradient accumulator output to the tap-update rounding register,
-                    across a black-box boundary (6 ps)
-tr_ted              centre-sample register to the detector products (6 ps)
-cdc_coef            doubled phase step to the per-lane slope recurrence (7 ps)
-adapt_grad          error input register to the gradient product register (9 ps)
-==================  ===================================================================
+=================  ===================================================================
+Run                Latest path by the estimate
+=================  ===================================================================
+tr_ted_det         gain input port to the quadratic-term product (1.6 ps)
+fe_agc             AGC input port to the Q gain product (2.1 ps)
+mimo_fir_re        window input port to the first tap product (2.8 ps)
+mon                state register of the reciprocal engine to its product
+                   register (2.9 ps)
+fe_gsop            Q gain copy register to its 16 Q products (3.0 ps)
+tr_farrow_comp     cubic mu input port to the third Horner product (4.4 ps)
+cdc_coef           gain register to the coefficient product (4.6 ps)
+cdc_twiddle_group  position input port through the twiddle table to a lane
+                   product (5.7 ps)
+cdc_scan           time-domain input port to its square (6.1 ps)
+mimo_fir_im        window input port to the first tap product (6.1 ps)
+cdc_temporal       twiddle multiplier output to the delay line of the next SDF
+                   stage, across a black-box boundary (6.4 ps)
+cpe_pol            rotator output of the second stage to its error register,
+                   across a black-box boundary (6.5 ps)
+=================  ===================================================================
 
-The paths of ``cpe`` and ``adapt`` start at the output of a module kept as a
-black box, which the estimate places at 0.4 of the period (1,200 ps). Where
-that output is a register, the path in the flat design starts at its
-clock-to-output delay instead. The two modules were not read for this.
+The paths of ``cdc_temporal`` and ``cpe_pol`` start at the output of a module
+kept as a black box, which the estimate places at 0.4 of the period
+(1,200 ps). Both outputs are registers, so in the flat design these paths
+start at the clock-to-output delay instead.
 
 The unrepaired figures are far lower in a few runs, down to -13.4 ns in
 ``cpe_pol``. These paths all start at a register that drives tens of loads

@@ -164,33 +164,33 @@ The table lists the figures measured so far, each with the test (run by
 
 Synthesis runs unit by unit, with each replicated slice synthesized once at
 full width, because the whole design at P = 128 (about 72 million cells and
-10.1 mm2) is far beyond one machine. The table gives the sums per unit from
-one `make synth` pass on the current RTL, in which all 54 runs complete at the
-SDC's period of 3,000 ps and every run meets the clock by the estimate. A run
-fails when its estimate slack is negative or its period is not the SDC's,
-and `make synth` then exits with an error. The estimate slack is the
-synthesis tool's layout-aware figure, and the unrepaired slack is before any
-buffering. Synthesis spends spare time on area, so a run that meets shows
-only a few picoseconds of estimate slack whatever its real margin. The
-closest runs are the window and determinant of the timing detector (+1.6 ps),
-the AGC (+2.1 ps), the real part of the MIMO filter (+2.8 ps) and the
-Gram-Schmidt stage (+3.0 ps).
-That pass was made before the last changes to the control unit, the output
-port, the ring tracker, timing recovery and the adaptation. Their runs were
-repeated on the current RTL and pass the same check: control +5 ps (8,273
-cells), output port +270 ps, ring tracker within `cpe` +12 ps, timing
-recovery +27 ps and adaptation +6 ps (822,294 cells). The monitors, run again
-after their engines came to write all results of a run in one cycle, give
-+3 ps (272,640 cells, 64,607 um2). The table keeps the sums of the full pass.
+10 mm2) is far beyond one machine. The table gives the sums per unit from one
+`make synth` pass on the current RTL of the 48 runs outside the control unit
+and the adaptation. All of them complete at the SDC's period of 3,000 ps and
+meet the clock by the estimate. A run fails when its estimate slack is
+negative or its period is not the SDC's, and `make synth` then exits with an
+error. The estimate slack is the synthesis tool's layout-aware figure, and the
+unrepaired slack is before any buffering. Synthesis spends spare time on area,
+so a run that meets shows only a few picoseconds of estimate slack whatever
+its real margin. The closest runs are the window and determinant of the timing
+detector (+1.6 ps), the AGC (+2.1 ps), the real part of the MIMO filter
+(+2.8 ps), the monitors (+2.9 ps) and the Gram-Schmidt stage (+3.0 ps).
+
+The control unit and the adaptation are being changed, so they were left out
+of that pass and have no row in the table. The last run of the control unit,
+on its current RTL, met the clock by 5 ps with 8,273 cells. The figures of the
+adaptation predate its RTL, because its last run (`adapt`, +6 ps, 822,294
+cells) was made before the error-power hold after a rebuild in CMA changed
+`gsv_adapt` and `gsv_adapt_recover`. The control unit and the adaptation are
+synthesized again once their RTL is final.
 
 | Unit | Cells | Area (um2) | RAM macros | Estimate slack | Unrepaired slack |
 |---|---|---|---|---|---|
-| Control | 8.3 k | 1,028 | 0 | +10 ps | -203 ps |
-| Back end (frame sync, demapper, output, monitors) | 3.61 M | 577 k | 366 | +10 ps | -2,169 ps |
+| Back end (frame sync, demapper, output, monitors) | 3.61 M | 577 k | 366 | +3 ps | -2,169 ps |
 | Front end | 3.19 M | 445 k | 0 | +2 ps | -972 ps |
 | Dispersion compensator | 27.0 M | 3.72 M | 0 | +5 ps | -1,016 ps |
-| Timing recovery | 3.47 M | 492 k | 0 | +2 ps | -1,296 ps |
-| MIMO and adaptation | 26.1 M | 3.58 M | 332 | +3 ps | -973 ps |
+| Timing recovery | 3.47 M | 492 k | 0 | +2 ps | -1,024 ps |
+| MIMO filter and outputs | 23.9 M | 3.19 M | 0 | +3 ps | -589 ps |
 | Frequency and phase estimators | 8.72 M | 1.31 M | 784 | +7 ps | -13,376 ps |
 
 Layout runs at P = 8, unit by unit, because the blocks exceed 40,000 cells
