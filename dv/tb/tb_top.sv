@@ -49,6 +49,7 @@ module tb_top #(
   localparam logic [17:0] REG_MON_HDR = 18'h00518;
   localparam logic [17:0] REG_MON_DROPS = 18'h0051C;
   localparam logic [17:0] REG_MON_SNAP = 18'h00520;
+  localparam logic [17:0] REG_MON_SNR = 18'h00530;
   localparam logic [17:0] REG_MON_DGD = 18'h00534;
   localparam logic [17:0] WIN_SCAN = 18'h00800;
   localparam logic [17:0] WIN_SNAP = 18'h10000;
@@ -413,6 +414,7 @@ module tb_top #(
   int    noise_rms = 0;
   int    restart_blocks = 300;
   int    freq_writes = 40;
+  bit    seq_trace = 1'b0;
 
   task automatic check(input bit ok, input string what);
     checks++;
@@ -652,14 +654,20 @@ module tb_top #(
     sink.expect_qpsk   = qpsk[0];
   endtask
 
-  // SEQ_STATUS is read back to back, so LOCKED is seen at most one transfer late.
+  // SEQ_STATUS is read back to back, so LOCKED is seen at most one transfer late
+  // (with SEQ_TRACE, at most one block of trace reads later).
   task automatic wait_locked(input longint start, input string what, output bit locked);
     logic [31:0] status;
     int state = -1;
     string history = "";
+    longint last_read = sink.cycle;
+    longint previous_read = sink.cycle;
+    longint next_trace = sink.cycle;
     locked = 1'b0;
     while (sink.cycle - start <= acq_limit) begin
       rd(REG_SEQ_STATUS, status);
+      previous_read = last_read;
+      last_read     = sink.cycle;
       if (int'(status[3:0]) != state) begin
         state   = int'(status[3:0]);
         history = {history, $sformatf(" %0d@%0d", state, sink.cycle - start)};
@@ -667,6 +675,10 @@ module tb_top #(
       if (status[3:0] == STATE_LOCKED) begin
         locked = 1'b1;
         break;
+      end
+      if (seq_trace && sink.cycle >= next_trace) begin
+        trace_acquisition(start, status);
+        next_trace = sink.cycle + FFT_T;
       end
     end
     lock_cycle = sink.cycle;
@@ -677,7 +689,14 @@ module tb_top #(
       $fclose(fd);
       first_lock = 1'b0;
     end
-    $display("sequencer states (state@cycle):%s", history);
+    if (locked) begin
+      int fd;
+      fd = $fopen({case_dir, "/locks.txt"}, "a");
+      $fwrite(fd, "%0d %0d\n", previous_read, lock_cycle);
+      $fclose(fd);
+    end
+    if (seq_trace) trace_acquisition(start, status);
+    $display("sequencer states (state@cycle):%s, retries %0d", history, status[15:8]);
     figure($sformatf(
            "acquisition from %s: %0s after %0d cycles, %0d symbols per polarization, budget %0d",
            what,
@@ -694,6 +713,42 @@ module tb_top #(
           status[15:8]
           ));
     if (!locked) dump_status("acquisition");
+  endtask
+
+  // Acquisition trace
+  logic [31:0] traced_adapt = '1;
+  logic [31:0] traced_snr = '0;
+  logic [31:0] traced_irq = '0;
+  int          trace_reads = 0;
+
+  // Error power and UNEVEN of the adaptation, read once a block, and MON_SNR
+  // and the SING status every eight blocks. A line is printed when a value
+  // changes, with the cycle counted from the start of the acquisition.
+  task automatic trace_acquisition(input longint start, input logic [31:0] status);
+    logic [31:0] adapt;
+    logic [31:0] snr = traced_snr;
+    logic [31:0] irq_status = traced_irq;
+    rd(REG_ADAPT_STATUS, adapt);
+    if (trace_reads++ % 8 == 0) begin
+      rd(REG_MON_SNR, snr);
+      rd(REG_IRQ_STATUS, irq_status);
+    end
+    if ({adapt[31:16], adapt[5]} != {traced_adapt[31:16], traced_adapt[5]} || snr != traced_snr ||
+        irq_status[IRQ_SING] != traced_irq[IRQ_SING])
+      $display(
+          "trace cycle %0d state %0d retries %0d blocks %0d: error power %0d uneven %0d snr %0.2f dB sing %0d",
+          sink.cycle - start,
+          status[3:0],
+          status[15:8],
+          status[31:16],
+          adapt[31:16],
+          adapt[5],
+          real'(signed'(snr)) / 256.0,
+          irq_status[IRQ_SING]
+      );
+    traced_adapt = adapt;
+    traced_snr   = snr;
+    traced_irq   = irq_status;
   endtask
 
   // The sequencer runs with EN alone from the reset values, and the scan finds the dispersion.
@@ -2972,6 +3027,7 @@ module tb_top #(
     void'($value$plusargs("CMA_BLOCKS=%d", cma_blocks));
     void'($value$plusargs("LIMIT_SCALE=%d", limit_scale));
     relock_link = $test$plusargs("RELOCK");
+    seq_trace   = $test$plusargs("SEQ_TRACE");
     if (cma_blocks == 0) cma_blocks = qpsk ? 64 : 100;
     $display("test %s, case %s, P = %0d", test_name, case_dir, P);
 
