@@ -311,6 +311,38 @@ def settled(beats, noise_cycle, windows=()):
     return kept, len(beats) - len(kept)
 
 
+def from_lock(beats, locks, windows=()):
+    """Every beat from the first LOCKED on, outside the marked windows.
+
+    locks holds one (before, at) pair per LOCKED that the testbench saw: the
+    sink cycle of the last SEQ_STATUS read that did not show it and of the one
+    that did. A marked window that a LOCKED closes ends at the read before it,
+    so the beats of the first cycles after that LOCKED are kept. Zero LLRs are
+    kept as well. A run restarts after each window, as in settled. Return the
+    beats and the count of those ahead of the first LOCKED.
+    """
+    trimmed = []
+    for first, last in windows:
+        closing = [before for before, at in locks if first < at <= last]
+        trimmed.append((first, max(first, closing[0] - 1) if closing else last))
+    start = locks[0][0]
+    kept = []
+    restart = True
+    early = 0
+    for beat in beats:
+        if beat["cycle"] < start:
+            early += 1
+            continue
+        if any(a <= beat["cycle"] <= b for a, b in trimmed):
+            restart = True
+            continue
+        if restart:
+            beat = {**beat, "disc": 1, "restart": 1}
+            restart = False
+        kept.append(beat)
+    return kept, early
+
+
 def segments(beats, join=False):
     """Runs of symbols between gaps, each with superframe starts (symbol index) and the cycle of each symbol.
 
@@ -336,7 +368,7 @@ def segments(beats, join=False):
     return runs
 
 
-def compare(beats, burst, early=None, join=False):
+def compare(beats, burst, early=None, join=False, whole_run=False):
     """Errors of every whole superframe against the sent bits.
 
     early is a (first, last) pair of sink cycles, over which the errors of
@@ -345,6 +377,10 @@ def compare(beats, burst, early=None, join=False):
     aligned as the tail of the superframe before it, which the BER leaves out.
     With join the runs go on across disc beats (see segments), and every
     symbol in error is placed by its distance from the disc beats around it.
+    With whole_run the head and the symbols after the last TLAST of each run
+    (the tail, aligned as the start of the next superframe) enter the error
+    and bit counts too, and symbols of a run that cannot be aligned are
+    counted as unjudged.
     """
     frame = burst.frame
     per = frame.data_per_frame
@@ -357,34 +393,67 @@ def compare(beats, burst, early=None, join=False):
     early_symbols = 0
     head_errors = np.zeros(2, np.int64)
     head_symbols = 0
+    tail_symbols = unjudged = 0
+    error_cycles = []
     first_cycle = None
     error_map = {}
 
     def count_early(wrong, cycles):
         inside = (cycles >= early[0]) & (cycles <= early[1])
         return np.count_nonzero(wrong[:, inside], axis=(1, 2)), int(np.count_nonzero(inside))
+    def count_part(block, sent, cycles):
+        nonlocal errors, zeros, bits
+        wrong = ((block < 0) != sent) | (block == 0)
+        errors += int(np.count_nonzero(wrong))
+        pol_errors[:] += np.count_nonzero(wrong, axis=(1, 2))
+        zeros += int(np.count_nonzero(block == 0))
+        bits += block.size
+        error_cycles.extend(cycles[np.any(wrong, axis=(0, 2))].tolist())
+        return wrong
+
     places = []
     for run in segments(beats, join):
         if len(run["starts"]) < 2:
+            unjudged += run["length"]
             continue
         llr = run["llr"]
         whole = list(zip(run["starts"][:-1], run["starts"][1:]))
         rx = [(i, np.stack([llr[a:b, 0:nbits], llr[a:b, 3:3 + nbits]])) for i, (a, b) in enumerate(whole)
               if b - a == per]
         if not rx:
+            unjudged += run["length"]
             continue
         first_index, first = rx[0]
         scores = [np.count_nonzero((first < 0) != tx_bits[:, f]) for f in range(tx_bits.shape[1])]
         start = int(np.argmin(scores)) - first_index
         head = run["starts"][0]
-        if early and 0 < head <= per and start >= 1:
+        if whole_run and head and (head > per or start < 1):
+            unjudged += head
+        if (early or whole_run) and 0 < head <= per and start >= 1:
             block = np.stack([llr[:head, 0:nbits], llr[:head, 3:3 + nbits]])
-            wrong = ((block < 0) != tx_bits[:, start - 1, per - head:]) | (block == 0)
+            if whole_run:
+                wrong = count_part(block, tx_bits[:, start - 1, per - head:], run["cycles"][:head])
+            else:
+                wrong = ((block < 0) != tx_bits[:, start - 1, per - head:]) | (block == 0)
             head_errors += np.count_nonzero(wrong, axis=(1, 2))
             head_symbols += head
-            counts, inside = count_early(wrong, run["cycles"][:head])
-            early_errors += counts
-            early_symbols += inside
+            if early:
+                counts, inside = count_early(wrong, run["cycles"][:head])
+                early_errors += counts
+                early_symbols += inside
+        tail = run["length"] - run["starts"][-1]
+        if whole_run and tail:
+            f = start + len(whole)
+            if tail > per or f >= tx_bits.shape[1]:
+                unjudged += tail
+            else:
+                block = np.stack([llr[-tail:, 0:nbits], llr[-tail:, 3:3 + nbits]])
+                wrong = count_part(block, tx_bits[:, f, :tail], run["cycles"][-tail:])
+                tail_symbols += tail
+                if early:
+                    counts, inside = count_early(wrong, run["cycles"][-tail:])
+                    early_errors += counts
+                    early_symbols += inside
         for i, block in rx:
             f = start + i
             if f >= tx_bits.shape[1]:
@@ -400,17 +469,22 @@ def compare(beats, burst, early=None, join=False):
             bits += hard.size
             frames += 1
             cycles = run["cycles"][whole[i][0]:whole[i][1]]
+            if whole_run:
+                error_cycles.extend(cycles[np.any(wrong, axis=(0, 2))].tolist())
             first_cycle = int(cycles[0]) if first_cycle is None else min(first_cycle, int(cycles[0]))
             if early:
                 counts, inside = count_early(wrong, cycles)
                 early_errors += counts
                 early_symbols += inside
         jumps += len(whole) - len(rx)
-    return {"errors": errors, "bits": bits, "zeros": zeros, "frames": frames, "short_frames": jumps,
+    result = {"errors": errors, "bits": bits, "zeros": zeros, "frames": frames, "short_frames": jumps,
             "pol_errors": pol_errors.tolist(), "early_errors": early_errors.tolist(),
             "early_bits": early_symbols * 2 * nbits, "head_errors": head_errors.tolist(),
-            "head_bits": head_symbols * 2 * nbits, "first_cycle": first_cycle, "error_map": error_map,
-            "error_places": places}
+            "head_bits": head_symbols * 2 * nbits,
+            "first_cycle": first_cycle, "error_map": error_map, "error_places": places}
+    if whole_run:
+        result.update(tail_bits=tail_symbols * 2 * nbits, unjudged_symbols=unjudged, error_cycles=sorted(error_cycles))
+    return result
 
 
 def disc_places(run, first, wrong, superframe):
@@ -737,8 +811,27 @@ def run_selfcheck(args):
           f"{'ok' if ok else 'WRONG'}")
     good += ok
 
-    print(f"TEST PASSED: {good} checks" if good == len(cases) + 7 else "TEST FAILED")
-    sys.exit(0 if good == len(cases) + 7 else 1)
+    # every bit from LOCKED on: two beats ahead of the LOCKED read, a head after 10 dropped beats with
+    # zero LLRs, a tail after the last TLAST, and a window that a later LOCKED closes at cycle 120
+    lines = synthetic_beats(burst, args.p, 12, 4).splitlines()
+    beats = read_beats_lines([f"{k} " + line.split(" ", 1)[1] for k, line in enumerate(lines)], args.p)[10:-5]
+    beats[3]["llr"][:] = 0
+    beats[40]["llr"][:, 0] *= -1
+    beats[-1]["llr"][:, 3] *= -1
+    beats[110]["llr"][:] = 0
+    kept, ahead = from_lock(beats, [(12, 14), (120, 125)], [(100, 130)])
+    result = compare(kept, burst, whole_run=True)
+    symbols = sum(len(beat["llr"]) for beat in kept)
+    ok = (ahead == 2 and len(kept) == len(beats) - 22 and result["unjudged_symbols"] == 0
+          and result["bits"] == 6 * symbols and result["errors"] == 14 * slots and result["zeros"] == 12 * slots
+          and result["pol_errors"] == [7 * slots, 7 * slots] and result["head_bits"] > 0 and result["tail_bits"] > 0
+          and result["error_cycles"][0] == 13 and result["error_cycles"][-1] == beats[-1]["cycle"])
+    print(f"{'judge':6s} {ahead} {len(kept)} {result['bits']} {result['errors']} {result['zeros']} "
+          f"{result['pol_errors']} {'ok' if ok else 'WRONG'}")
+    good += ok
+
+    print(f"TEST PASSED: {good} checks" if good == len(cases) + 8 else "TEST FAILED")
+    sys.exit(0 if good == len(cases) + 8 else 1)
 
 
 def run_registers(args):
@@ -951,8 +1044,8 @@ def run_case(args):
     gate = f"_gate_{args.gate_unit}" if args.gate else ""
     folder = sim.build_dir(f"dv/{spec['name']}_p{args.p}_s{args.seed}{gate}")
     case, capture = make_case(spec, args.p, folder)
-    for stale in ["noise_cycle.txt", "lock_cycle.txt", "windows.txt", "figures.txt", "ber.json", "dispersion.txt",
-                  "sim.log", "gap_errors.txt", *folder.glob("snapshot_*.txt")]:
+    for stale in ["noise_cycle.txt", "lock_cycle.txt", "locks.txt", "windows.txt", "figures.txt", "ber.json",
+                  "dispersion.txt", "sim.log", "gap_errors.txt", *folder.glob("snapshot_*.txt")]:
         (folder / stale).unlink(missing_ok=True)
     register_table(folder)
     frame = case.frame
@@ -1048,16 +1141,27 @@ def check_stream(spec, case, capture, folder, p, bound=None):
     """The logged output against the transmitted bits and the model bound."""
     noise_file = folder / "noise_cycle.txt"
     noise_cycle = int(noise_file.read_text()) if noise_file.exists() else -1
-    if noise_cycle < 0 and spec.get("min_frames", 1) > 0:
+    judge = spec.get("judge_from_lock", False)
+    if not judge and noise_cycle < 0 and spec.get("min_frames", 1) > 0:
         print("no noise window closed, nothing to compare")
         return False
     windows = []
     if (folder / "windows.txt").exists():
         windows = [tuple(int(v) for v in line.split()) for line in (folder / "windows.txt").read_text().split("\n")
                    if line.strip()]
-    beats, skipped = settled(read_beats(folder / "rx_beats.txt", p), noise_cycle, windows)
-    print(f"{skipped} beats ahead of the first noise window or inside {len(windows)} marked windows left out, "
-          f"comparison from cycle {beats[0]['cycle'] if beats else noise_cycle}")
+    if judge:
+        locks = read_locks(folder / "locks.txt")
+        if not locks:
+            print("no LOCKED from the testbench, nothing to compare")
+            return False
+        beats, ahead = from_lock(read_beats(folder / "rx_beats.txt", p), locks, windows)
+        print(f"judged from LOCKED at cycle {locks[0][1]} (last read without it at {locks[0][0]}): {len(beats)} beats, "
+              f"{ahead} ahead of it and those inside {len(windows)} marked windows left out, each window ending "
+              f"at the read before the LOCKED that closes it")
+    else:
+        beats, skipped = settled(read_beats(folder / "rx_beats.txt", p), noise_cycle, windows)
+        print(f"{skipped} beats ahead of the first noise window or inside {len(windows)} marked windows left out, "
+              f"comparison from cycle {beats[0]['cycle'] if beats else noise_cycle}")
     # The early span is given in cycles at P = 16, as the case length is.
     early = None
     early_cycles = spec.get("early_cycles", 0) * 16 // p
@@ -1074,11 +1178,13 @@ def check_stream(spec, case, capture, folder, p, bound=None):
     # Those runs are therefore compared as one, and the symbol count of each
     # superframe still catches a symbol lost or repeated at a gap.
     gaps = case.extra.get("gaps")
-    result = compare(beats, capture.burst, early, join=bool(gaps))
+    result = compare(beats, capture.burst, early, join=bool(gaps), whole_run=judge)
     error_map = result.pop("error_map")
     places = result.pop("error_places")
     if gaps:
         report_gap_errors(beats, places, folder)
+    if judge and not report_from_lock(result, locks):
+        return False
     if early and result["first_cycle"] is not None:
         print(f"first whole superframe from cycle {result['first_cycle']}, {result['first_cycle'] - early[0]} "
               f"cycles after LOCKED at cycle {early[0]}, the {result['head_bits']} bits ahead of it hold "
@@ -1147,6 +1253,30 @@ def check_stream(spec, case, capture, folder, p, bound=None):
         print(f"only {result['frames']} superframes compared")
         verdict = False
     return verdict
+
+
+def read_locks(path):
+    """(last read without LOCKED, read with it) for every LOCKED the testbench saw."""
+    if not path.exists():
+        return []
+    return [tuple(int(v) for v in line.split()) for line in path.read_text().split("\n") if line.strip()]
+
+
+def report_from_lock(result, locks):
+    """Errors of every bit from LOCKED on; False when symbols could not be aligned."""
+    cycles = result.pop("error_cycles")
+    lock = locks[0][1]
+    last = f"last at cycle {cycles[-1]}, {cycles[-1] - lock} cycles after LOCKED" if cycles else "none"
+    print(f"from LOCKED on: {result['pol_errors'][0]} and {result['pol_errors'][1]} bit errors of X and Y, "
+          f"{result['zeros']} zero LLRs counted among them, in {result['bits']} bits ({result['head_bits']} ahead "
+          f"of the first whole superframe of each run, {result['tail_bits']} after the last, {result['frames']} "
+          f"whole superframes); symbols in error {len(cycles)}, {last}")
+    if len(locks) > 1:
+        print("later LOCKED reads at cycles " + ", ".join(str(at) for _, at in locks[1:]))
+    if result["unjudged_symbols"]:
+        print(f"{result['unjudged_symbols']} symbols after LOCKED could not be aligned to the sent superframes")
+        return False
+    return True
 
 
 def check_gap_count(output, gaps, cycles):
