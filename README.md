@@ -714,3 +714,13 @@ KNOWN tests are from the last `.ci/run`.
     reads the probe files of a run that timed out as if it had ended, and
     printed gaps for `top_commit_ramp_2000` and `top_commit_ramp_2000_link`,
     whose simulations hit the same limit.
+30. At P = 128 an output can still be converging when DD ends, or enter DD
+    far behind the other, and the DD loop (168 beats) cannot close that lag
+    within the DD stage. `top_converge_1p52_skip_p128` (ring ratio 1.52,
+    SKIP_SCAN, 22 dB) times out in DD and is not LOCKED within 2,048 cycles.
+    `top_converge_qpsk_k39_p128` and `top_converge_qpsk_k10_p128` (QPSK at
+    16 dB, LLR_SHIFT 7) lock after 1,100 and 1,056 cycles but carry 12 and 42
+    zero LLRs in the first 45 and 50 cycles after LOCKED, while the LLR scale
+    still comes from a blind noise window that spans the unconverged stages.
+    These three are KNOWN and judge every bit from LOCKED on. The same links
+    pass at P = 16.
