@@ -519,14 +519,16 @@ KNOWN tests are from the last `.ci/run`.
     transmitter's, and the stimulus of the timing tests depends on it), and the
     frame-sync rate model keeps its own noise.
 17. CI misses its aim of half an hour. The last full `.ci/run` on a clean
-    clone of main took 3,607 s on 8 cores for 396 checks (339 passed, none
-    failed, 56 KNOWN failing and 1 KNOWN passing), with 23,682
-    processor-seconds, 6.6 cores busy on average. The coverage job took 2,043
-    s on 4 cores (4,702 processor-seconds, 34 models built, every unit met, 26
-    of 26 cover points). The P = 128 top-level tests plan 6 GB each, so at
-    most three run at once, and the runner's queue then waits behind them with
-    cores idle. On 2 cores its processor time alone would take 3.3 hours.
-    The runner plans memory as if CI had the machine alone.
+    clone of main took 5,159 s on 8 cores for 402 checks (342 passed, none
+    failed, 59 KNOWN failing and 1 KNOWN passing), with 27,715
+    processor-seconds, 5.4 cores busy on average. It shared the machine with
+    other simulations and waited for memory. The run before it, on a machine
+    of its own, took 3,607 s for 396 checks. The coverage job took 2,973 s
+    on 4 cores (5,336 processor-seconds). The P = 128 top-level tests plan
+    6 GB each, so at most three run at once, and the runner's queue then
+    waits behind them with cores idle. On 2 cores its processor time alone
+    would take 3.9 hours. The runner plans memory as if CI had the machine
+    alone.
 18. MON_SNR reads the SNR at the demapper input: 1.11 dB below the channel on
     the rotation link (`top_estimates`, against a 1 dB allowance) and 0.18 dB
     below on the clean link (`top_estimates_clean`). The noise is real
