@@ -7,8 +7,7 @@ import math
 KIND_NONE, KIND_HEADER, KIND_PILOT, KIND_DATA = 0, 1, 2, 3
 WINDOW = 1024
 WINDOW_FIRST = 256
-BLIND_BEATS = 256
-BLIND_SYMS = 4
+BLIND_SYMBOLS = 4096
 NOISE_DROP = 6
 N0_MAX = (1 << 24) - 1
 WORDS = 16384
@@ -75,10 +74,22 @@ def pilot_beat(row, slots):
     return n, errors, evm, noise
 
 
-def blind_beat(row):
-    """Sum over slots 0 and 1 of both polarizations."""
+def blind_slots(p):
+    """Slots 16g and 16g + 1 of every group of 16 slots."""
+    return [16 * g + k for g in range(max(1, p // 16)) for k in range(2)]
+
+
+def blind_window(p):
+    """Valid beats per blind window and log2 of its number of terms."""
+    beats = BLIND_SYMBOLS // p
+    terms = beats * 2 * len(blind_slots(p))
+    return beats, terms.bit_length() - 1
+
+
+def blind_beat(row, p):
+    """Sum over the blind slots of both polarizations."""
     total = 0
-    for s in range(2):
+    for s in blind_slots(p):
         for pol in range(2):
             re, im = row["syms"][s][pol]
             total += blind_distance(re, im, row["radius_in"], row["radius"],
@@ -90,7 +101,8 @@ def blind_beat(row):
 # Noise variance, one clock edge
 # -----------------------------------------------------------------------------
 class NoiseState:
-    def __init__(self):
+    def __init__(self, p):
+        self.blind_window_beats, self.blind_log2 = blind_window(p)
         self.reset()
 
     def reset(self):
@@ -112,7 +124,7 @@ class NoiseState:
             if self.pilot_done:
                 mean = self.pilot_sum >> ((8 if self.pilot_short else 10) - NOISE_DROP)
             else:
-                mean = self.blind_total >> (10 - NOISE_DROP)
+                mean = self.blind_total >> (self.blind_log2 - NOISE_DROP)
             self.n0 = min(mean, N0_MAX)
             self.noise_var = min(mean >> 2, 65535)
 
@@ -135,13 +147,13 @@ class NoiseState:
         elif pilot is not None:
             self.pilot_acc, self.pilot_count = acc, count
 
-        blind_end = blind is not None and self.blind_beats == BLIND_BEATS - 1
+        blind_end = blind is not None and self.blind_beats == self.blind_window_beats - 1
         self.blind_done = blind_end
         if blind is not None:
             if blind_end:
                 self.blind_total = self.blind_acc + blind
             self.blind_acc = 0 if blind_end else self.blind_acc + blind
-            self.blind_beats = (self.blind_beats + 1) % BLIND_BEATS
+            self.blind_beats = (self.blind_beats + 1) % self.blind_window_beats
         return load
 
 
@@ -159,14 +171,14 @@ def run(p, rows, snap_word, source_valid, recip_wait):
     beat_lag = 5 + tree
     cycles = len(rows)
     beats = [pilot_beat(row, slots) for row in rows]
-    blinds = [blind_beat(row) if row["valid"] else 0 for row in rows]
+    blinds = [blind_beat(row, p) if row["valid"] else 0 for row in rows]
 
     expect = []
     loads = []
     ncount = 4 + len(EVENTS)
     counters = [0] * ncount
     latched = [0] * ncount
-    noise = NoiseState()
+    noise = NoiseState(p)
     seg_start = 0
     busy = False
     busy_hist = []
