@@ -16,9 +16,15 @@ package gsv_back_pkg;
   localparam int SNAP_ADDR_W = 14;  // 16,384 words
   localparam int INV_VAR_W   = 16;
 
-  // Blind noise estimate, symbols sampled per beat and width of their sum
-  localparam int MON_BLIND_SYMS  = 4;
-  localparam int MON_BLIND_SUM_W = 25;
+  // Blind noise window: symbols per polarization, slots per group (two of each
+  // sampled), width of a beat's sum
+  localparam int MON_BLIND_SPAN  = 4096;
+  localparam int MON_BLIND_GROUP = 16;
+  localparam int MON_BLIND_SUM_W = 32;
+
+  function automatic int mon_blind_terms(int p);
+    return 4 * ((p >= MON_BLIND_GROUP) ? p / MON_BLIND_GROUP : 1);
+  endfunction
 
   // MIMO tap read address, filter above tap index
   localparam int MON_TAP_ADDR_W  = 7;

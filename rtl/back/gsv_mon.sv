@@ -53,9 +53,11 @@ module gsv_mon
   localparam int WINDOW_SHIFT = $clog2(WINDOW);
   localparam int WINDOW_FIRST = 256;
   localparam int WINDOW_FIRST_SHIFT = $clog2(WINDOW_FIRST);
-  localparam int BLIND_BEATS = 256;
+  localparam int BLIND_TERMS = mon_blind_terms(P);
+  localparam int BLIND_GROUPS = BLIND_TERMS / 4;
+  localparam int BLIND_BEATS = MON_BLIND_SPAN / P;
   localparam int BLIND_BEATS_W = $clog2(BLIND_BEATS);
-  localparam int BLIND_SHIFT = $clog2(BLIND_BEATS * MON_BLIND_SYMS);
+  localparam int BLIND_SHIFT = $clog2(BLIND_BEATS * BLIND_TERMS);
   localparam int NOISE_ACC_W = 32;
   localparam int N0_W = 24;
 
@@ -134,15 +136,24 @@ module gsv_mon
   end
 
   // ---------------------------------------------------------------------------
-  // Blind noise power from four symbols of every beat
+  // Blind noise power from the first two slots of every group of 16
   // ---------------------------------------------------------------------------
   logic blind_valid;
   logic [MON_BLIND_SUM_W-1:0] blind_sum;
-  sym_t [MON_BLIND_SYMS-1:0] blind_sym;
+  sym_t [BLIND_TERMS-1:0] blind_sym;
 
-  assign blind_sym = {i_y[1], i_y[0], i_x[1], i_x[0]};
+  always_comb begin
+    for (int g = 0; g < BLIND_GROUPS; g++) begin
+      blind_sym[4*g]   = i_x[MON_BLIND_GROUP*g];
+      blind_sym[4*g+1] = i_x[MON_BLIND_GROUP*g+1];
+      blind_sym[4*g+2] = i_y[MON_BLIND_GROUP*g];
+      blind_sym[4*g+3] = i_y[MON_BLIND_GROUP*g+1];
+    end
+  end
 
-  gsv_mon_blind u_blind (
+  gsv_mon_blind #(
+      .TERMS(BLIND_TERMS)
+  ) u_blind (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_valid     (i_sb.valid),
@@ -200,7 +211,7 @@ module gsv_mon
   end
 
   // ---------------------------------------------------------------------------
-  // Blind windows of BLIND_BEATS beats
+  // Blind windows of 4,096 symbols per polarization
   // ---------------------------------------------------------------------------
   logic [NOISE_ACC_W-1:0] blind_acc_r;
   logic [BLIND_BEATS_W-1:0] blind_beats_r;
@@ -442,5 +453,14 @@ module gsv_mon
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pilot_count_r < 16'(WINDOW));
   a_one_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pilot_done_r |-> pilot_ok_r);
+  a_blind_wrap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) blind_done_r |-> blind_beats_r == '0);
+  a_blind_acc_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      blind_valid |-> 33'(blind_acc_r) + 33'(blind_sum) < 33'(1) << NOISE_ACC_W);
+
+  if (BLIND_BEATS * P != MON_BLIND_SPAN || BLIND_BEATS < 2) begin : g_blind_beats
+    $error("P must divide the blind window into at least two beats");
+  end
 
 endmodule
