@@ -2,7 +2,7 @@
 # =============================================================================
 # gen_mon.py : monitor stimulus, expected results from the reference model
 # =============================================================================
-"""usage: gen_mon.py P SEED OUTDIR MODE   (MODE stats or snap)"""
+"""usage: gen_mon.py P SEED OUTDIR MODE   (MODE stats, blind or snap)"""
 
 import math
 import sys
@@ -16,6 +16,8 @@ from gsvmodel.mon import KIND_NONE, KIND_HEADER, KIND_PILOT, KIND_DATA, WORDS  #
 
 RECIP_WAIT = 150
 LOCK_CYCLE = 900           # slots are labelled from here on, as after frame lock
+BLIND_SPAN = 4096          # symbols per polarization in a blind window
+BLIND_MIN_WINDOWS = 8
 MASK32 = (1 << 32) - 1
 HEAD_W = 128
 SLOT_W = 56
@@ -54,6 +56,11 @@ def schedule(p, rng, mode):
         cycles = 4000
         arms = {2500: (1, 2)}
         resets = set(range(1800, 1802))
+        pilot_n = 32
+    elif mode == "blind":
+        cycles = 2600
+        arms = {}
+        resets = set(range(1200, 1202))
         pilot_n = 32
     else:
         cycles = 2000 + int(WORDS * 2 * 1.3) + WORDS + 200
@@ -94,7 +101,9 @@ def schedule(p, rng, mode):
             for s in range(slots):
                 if s < count:
                     index = symbol + s
-                    if c < LOCK_CYCLE:
+                    if mode == "blind":
+                        kind = KIND_DATA if odd[s][0] > 0.02 else KIND_NONE
+                    elif c < LOCK_CYCLE:
                         kind = KIND_NONE
                     elif index % 2000 < 64:
                         kind = KIND_HEADER
@@ -145,10 +154,10 @@ def schedule(p, rng, mode):
             row["point"], row["decim"] = arms[c]
         elif rng.random() < 0.01:
             row["point"], row["decim"] = int(rng.integers(0, 2)), int(rng.integers(0, 256))
-        first_after_reset = mode == "stats" and c - 1 in resets and c not in resets
+        first_after_reset = mode != "snap" and c - 1 in resets and c not in resets
         if first_after_reset:
             row["latch"] = True
-        if mode == "stats":
+        if mode != "snap":
             row["req"] = rng.random() < 0.05 or first_after_reset
             row["addr"] = int(rng.integers(0, WORDS))
         else:
@@ -161,6 +170,33 @@ def schedule(p, rng, mode):
 
 def model(p, rows):
     return mon.run(p, rows, snap_word, source_valid, RECIP_WAIT)
+
+
+# -----------------------------------------------------------------------------
+# Blind windows by the monitors datasheet, section 13.4
+# -----------------------------------------------------------------------------
+def blind_loads(p, rows):
+    """Cycles from which each blind window sets N0, with no pilot window closed.
+
+    A window holds BLIND_SPAN / P valid beats, and N0 follows the beat that ends
+    it by 8 + log2(T) cycles, T = 4 max(1, P / 16) terms per beat.
+    """
+    terms = 4 * max(1, p // 16)
+    beats = BLIND_SPAN // p
+    lag = 8 + terms.bit_length() - 1
+    loads = []
+    count = 0
+    for c, row in enumerate(rows):
+        if not row["rst_n"]:
+            count = 0
+            continue
+        if not row["valid"]:
+            continue
+        count += 1
+        end = c + lag
+        if count % beats == 0 and end < len(rows) and all(r["rst_n"] for r in rows[c:end]):
+            loads.append(end)
+    return loads
 
 
 # -----------------------------------------------------------------------------
@@ -182,6 +218,14 @@ def main():
             rows[r]["req"] = True
     if ends:
         expect, windows = model(p, rows)
+    if mode == "blind":
+        rule = blind_loads(p, rows)
+        loads = [t for t, _ in windows]
+        if loads != rule:
+            sys.exit(f"N0 loads of the model {loads[:6]} differ from the window rule {rule[:6]}")
+        if len(rule) < BLIND_MIN_WINDOWS:
+            sys.exit(f"only {len(rule)} blind windows")
+        print(f"{len(rule)} blind windows of {BLIND_SPAN // p} beats, as the model sets N0")
 
     with open(out / "stim.hex", "w") as f:
         for row in rows:

@@ -4,7 +4,7 @@
 # =============================================================================
 """usage: run.py P SEED MODE [--randinit]
 
-MODE is stats, snap, recip, taps, moving, publish or est.
+MODE is stats, blind, snap, recip, taps, moving, publish or est.
 """
 
 import argparse
@@ -26,8 +26,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("p", type=int)
     parser.add_argument("seed", type=int)
-    parser.add_argument("mode", choices=["stats", "snap", "recip", "taps", "moving", "publish",
-                                         "est"])
+    parser.add_argument("mode", choices=["stats", "blind", "snap", "recip", "taps", "moving",
+                                         "publish", "est"])
     parser.add_argument("--randinit", action="store_true")
     args = parser.parse_args()
 
@@ -64,7 +64,7 @@ def main():
                               seed=args.seed, params={"P": args.p}, plusargs=[f"DIR={work}"],
                               randinit="gsv_mon" if args.randinit else None,
                               log=work / "sim.log")
-    sim.main_exit(ok, output)
+    sim.main_exit(ok, gen.stdout + output)
 
 
 if __name__ == "__main__":
