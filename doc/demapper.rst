@@ -121,8 +121,8 @@ LSB of the 12-bit symbol. The monitors produce it from a decision-directed
 estimate before frame lock and from the pilots after it (section 13.4). A
 symbol scale with the outer radius near 1,000 LSB and a ring ratio of 2 at
 10 to 20 dB SNR puts V between about 270 and 2,700. While V is 0, every LLR is 0. V is 0 only after
-reset, until the first noise window of 256 beats has closed, which is long
-before the sequencer reaches LOCKED.
+reset, until the first noise window has closed (section 13.4.4), which is
+long before the sequencer reaches LOCKED.
 
 The pilots that give N0 pass through the same chain as the data, so N0 holds
 every loss ahead of the demapper and the LLR scale follows the symbols the

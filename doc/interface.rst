@@ -406,8 +406,8 @@ A write of MON_CTRL.LATCH copies every counter of the monitors and MON_NOISE
 into the registers below in one cycle, the cycle after the LATCH pulse, so the set is
 coherent whether the monitors present running or latched counters. Counters
 wrap. N0 is the mean of abs(z - s) squared, in squared LSB of the 12-bit
-symbols, over the pilots after frame lock and over four symbols of every beat
-before it, as section 13.4 defines it. A read that
+symbols, over the pilots after frame lock and over a blind window before it,
+as section 13.4 defines it. A read that
 starts after the LATCH write has completed returns the copied set. The table lists
 them. All are RO and reset to 0, except MON_SNAP, which is live.
 

@@ -8,7 +8,8 @@
 The monitors watch the frame-sync output and report the state of the link in
 operator units. Pilots give the bit-error and EVM counters and the noise
 variance N0. Before frame lock, when no pilot is labelled, N0 comes from a
-decision-directed estimate on four symbols of every beat, so the reciprocal
+decision-directed estimate on two slots of each polarization in every group of
+16 slots, so the reciprocal
 that scales the demapper LLRs is valid long before the sequencer reaches
 LOCKED. Event counters count slips, phase steps, header losses, singularity
 events and dropped beats. One pulse of ``ctrl.latch`` copies every counter
@@ -172,11 +173,12 @@ the cycle of such a pulse is discarded too.
 13.4.3 Blind estimate
 ---------------------
 
-Slots 0 and 1 of both polarizations of every beat with ``i_sb.valid`` high
-give four terms, whatever their kind and whatever ``i_count``. For a symbol
-z = x + j y with ax = abs(x) and ay = abs(y), the nearest outer point lies on
-the axis of the larger component and the nearest inner point in the quadrant
-of z, so
+Every beat with ``i_sb.valid`` high gives T = 4 max(1, P / 16) terms, from
+slots 16g and 16g + 1 of both polarizations for every group g of 16 slots
+(slots 0 and 1 when P is below 16), whatever their kind and whatever
+``i_count``. For a symbol z = x + j y with ax = abs(x) and ay = abs(y), the
+nearest outer point lies on the axis of the larger component and the nearest
+inner point in the quadrant of z, so
 
   d_outer = (max(ax, ay) - ro)^2 + min(ax, ay)^2
 
@@ -185,9 +187,25 @@ of z, so
   d = d_outer in QPSK mode, min(d_outer, d_inner) in 8QAM
 
 with ro = ``i_radius_out``, ri = ``i_radius_in`` and the mode from
-``i_bank[i_sb.set].qpsk``, all taken in the cycle the beat enters. A blind
-window holds exactly 256 beats (1,024 symbols, k = 10) and ends with its last
-beat. Because a symbol that has crossed a decision boundary is measured to the
+``i_bank[i_sb.set].qpsk``, all taken in the cycle the beat enters.
+
+A blind window holds exactly 4,096 / P beats, which span 4,096 symbols per
+polarization at every P, and ends with its last beat. Its length is fixed in
+symbols rather than in beats, so that the N0 in use when the sequencer reaches
+LOCKED was measured on the symbols just before it and not on earlier stages
+of acquisition. The table gives the window at the build sizes. The window
+length and the slot choice are checked against the reference model by
+``mon_blind_p128``, ``mon_stats_p8`` and ``mon_stats_p16``.
+
+====  =====  ================  ==============  ==
+P     Beats  Terms per beat T  Terms, 2^k      k
+====  =====  ================  ==============  ==
+8     512    4                 2,048           11
+16    256    4                 1,024           10
+128   32     32                1,024           10
+====  =====  ================  ==============  ==
+
+Because a symbol that has crossed a decision boundary is measured to the
 wrong point, the blind N0 is low at low SNR. On ring 8QAM of ratio 2 it is
 1 % low at 13 dB and 10 % low at 10 dB Es/N0, and within 0.2 % at 20 dB
 (``model_blind_bias``).
@@ -205,10 +223,12 @@ or the last ``i_hdr_lost``. Until then every blind window sets N0, and after
 it only pilot windows do. A pilot window that ends with the beat entering in
 cycle c sets N0 and ``noise_var`` from cycle c + 6 + ceil(log2(2 SLOTS)). A
 blind window that ends with the beat entering in cycle c sets them from cycle
-c + 10. After reset, N0 and ``noise_var`` are 0 until the first window closes,
-which is 256 valid beats after the first valid beat. At both build sizes this
-is far shorter than the acquisition stages ahead of LOCKED, so ``inv_var`` is
-valid when the sequencer reaches LOCKED.
+c + 8 + log2(T), which is c + 10 up to P = 16 and c + 13 at P = 128. The
+log2(T) cycles are the levels of the pipelined adder tree that sums the terms
+of a beat. After reset, N0 and ``noise_var`` are 0 until the first blind
+window has closed. At every build size this is far shorter than the
+acquisition stages ahead of LOCKED, so ``inv_var`` is valid when the sequencer
+reaches LOCKED.
 
 13.4.5 Reciprocal
 -----------------
