@@ -345,11 +345,13 @@ The tables give the last ``make synth`` pass on the current RTL. It ran every
 line of the unit list except those of the control unit and the adaptation
 (``ctrl``, ``adapt_error``, ``adapt_grad_taps8``, ``adapt_grad_taps7``,
 ``adapt_grad`` and ``adapt``), which are being changed. All 48 runs completed
-at the SDC's period and met the clock by the estimate, and the summary
-passed. Cells and area of a unit are the sums over its runs, each multiplied
-by its instance count. The estimate slack is the lowest of the unit's runs,
-and so is the unrepaired slack. The ``mimo`` unit holds only the filter and
-output runs here.
+at the SDC's period and met the clock by the estimate, and the summary passed.
+The ``mon`` row is from a later run of that line alone on the current monitors
+RTL (``make synth`` with ``SYNTH_UNITS`` naming a list of that line), which
+also met the clock by the estimate. Cells and area of a unit are the sums over
+its runs, each multiplied by its instance count. The estimate slack is the
+lowest of the unit's runs, and so is the unrepaired slack. The ``mimo`` unit
+holds only the filter and output runs here.
 
 .. list-table::
    :header-rows: 1
@@ -364,10 +366,10 @@ output runs here.
      - Runs
      - Note
    * - back
-     - 3,612,731
-     - 576,712
+     - 3,652,338
+     - 582,280
      - 366
-     - 3
+     - 10
      - -2,169
      - 7
      -
@@ -439,12 +441,12 @@ The table lists every run with its instance count in the design.
    * - mon
      - gsv_mon
      - 1
-     - 272,640
-     - 64,606
+     - 312,247
+     - 70,174
      - 8
-     - 3
-     - -578
-     - 103 s, 1,032 MB
+     - 10
+     - -654
+     - 48 s, 1,118 MB
    * - demap_slice
      - gsv_demap_slice
      - 258
@@ -915,8 +917,6 @@ Run                Latest path by the estimate
 tr_ted_det         gain input port to the quadratic-term product (1.6 ps)
 fe_agc             AGC input port to the Q gain product (2.1 ps)
 mimo_fir_re        window input port to the first tap product (2.8 ps)
-mon                state register of the reciprocal engine to its product
-                   register (2.9 ps)
 fe_gsop            Q gain copy register to its 16 Q products (3.0 ps)
 tr_farrow_comp     cubic mu input port to the third Horner product (4.4 ps)
 cdc_coef           gain register to the coefficient product (4.6 ps)
@@ -1124,7 +1124,8 @@ in layout. ``make synth SYNTH_UNITS=syn/layout_units.txt`` synthesizes every
 unit at P = 8 with the slot modules kept as black boxes, and gives the cell
 counts below. The last pass on the current RTL ran every line of that list
 except the control unit and the adaptation, which are being changed, and all
-38 runs met the clock by the estimate.
+38 runs met the clock by the estimate. The monitors line was run again alone
+on the current monitors RTL and met the clock by the estimate.
 
 A block of about 40,000 cells or fewer at P = 8 is laid out whole. A larger
 block is laid out unit by unit, one layout for each run of its unit list,
@@ -1134,7 +1135,7 @@ P = 8 (slot modules counted once per instance) and how it is laid out.
 ==================  ==========  ===============================================
 Block               Cells       Layout at P = 8
 ==================  ==========  ===============================================
-Back end            285,734     by unit: output port 14,279, monitors 48,250,
+Back end            285,844     by unit: output port 14,279, monitors 48,360,
                                 frame sync 81,092, demapper 1,425 with its
                                 slot module 7,817 (18 instances)
 Front end           222,164     by unit: skew 29,065 (4 instances), DC 1,889
@@ -1256,7 +1257,7 @@ must still be split.
 15.10.3 Results
 ===============
 
-The units of about 40,000 cells or fewer at P = 8, the monitors (48,250)
+The units of about 40,000 cells or fewer at P = 8, the monitors (48,360)
 and the stage modules of section 15.10.2 are laid out one at a time with
 ``make pnr``. The table gives the result of each unit that passes, with the
 port delays of section 15.10.1. Every row is from a run on the current RTL
@@ -1305,13 +1306,13 @@ those of the netlist that the layout starts from.
      - proved
      - 1.9 min, 420 MB
    * - Monitors (``mon``)
-     - 45,606 (9,535), 8 macros
+     - 45,558 (9,535), 8 macros
      - 340.7, 31 %
-     - +404.0 / +1,382.0
-     - +28.5 / +12.3
-     - 0, 0 of 65,614
+     - +405.2 / +1,381.8
+     - +44.7 / +13.1
+     - 0, 0 of 64,858
      - proved
-     - 4.6 min, 1,217 MB
+     - 3.5 min, 1,230 MB
    * - Front-end DC (``fe_dc``)
      - 1,608 (440)
      - 34.2, 39 %
@@ -2138,7 +2139,7 @@ register that feeds a product or an adder chain. Setup is closest in
 frame-sync search (+195.2 ps from the length input through to the lock
 output), the twiddle lane groups (+339.8 ps to +613.8 ps above span 4, from
 the position input through the twiddle table to a product), frame-sync repair
-(+380.4 ps from a read register to an output), the monitors (+404.0 ps from
+(+380.4 ps from a read register to an output), the monitors (+405.2 ps from
 the tap read data to the tap-analysis product), the complex multiplier
 (+415.6 ps from an input port to a product), adaptation recovery (+446.5 ps
 from an input port to a product), the frequency NCO (+524.6 ps from the beat
