@@ -13,7 +13,6 @@ N0_MAX = (1 << 24) - 1
 WORDS = 16384
 MASK32 = (1 << 32) - 1
 INV_SQRT2 = 46341
-BLIND_LATENCY = 8
 EVENTS = ["slip", "sing", "hdr_lost", "drop", "step", "slip_detect", "slip_unrepaired"]
 EVENT_WIDTH = {"drop": 32}
 
@@ -77,6 +76,11 @@ def pilot_beat(row, slots):
 def blind_slots(p):
     """Slots 16g and 16g + 1 of every group of 16 slots."""
     return [16 * g + k for g in range(max(1, p // 16)) for k in range(2)]
+
+
+def blind_latency(p):
+    """Cycles from a blind beat to its sum at the window: the pipeline and the slot tree."""
+    return 6 + int(math.log2(2 * len(blind_slots(p))))
 
 
 def blind_window(p):
@@ -211,7 +215,7 @@ def run(p, rows, snap_word, source_valid, recip_wait):
                 counters[2] = (counters[2] + evm) & MASK32
                 counters[3] = (counters[3] + n) & MASK32
                 pilot = (n, noise_sum)
-            cb = t - 1 - BLIND_LATENCY
+            cb = t - 1 - blind_latency(p)
             blind = blinds[cb] if cb >= seg_start and rows[cb]["valid"] else None
             if noise.edge(pilot, blind, prev["hdr_lost"]):
                 loads.append((t, recip(noise.n0)))
