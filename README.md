@@ -718,7 +718,7 @@ KNOWN tests are from the last `.ci/run`.
     whose simulations hit the same limit.
 30. At P = 128 an output can still be converging when DD ends, or enter DD
     far behind the other, and the DD loop (168 beats) cannot close that lag
-    within the DD stage. `top_converge_1p52_skip_p128` (ring ratio 1.52,
+    within the DD stage. `top_converge_1p52_neg_p128` (ring ratio 1.52,
     SKIP_SCAN, 22 dB) times out in DD and is not LOCKED within 2,048 cycles.
     `top_converge_qpsk_k39_p128` and `top_converge_qpsk_k10_p128` (QPSK at
     16 dB, LLR_SHIFT 7) lock after 1,100 and 1,056 cycles but carry 12 and 42
