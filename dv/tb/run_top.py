@@ -287,27 +287,43 @@ def read_beats_lines(lines, p):
     return beats
 
 
-def settled(beats, noise_cycle, windows=()):
-    """Beats from the first one with a non-zero LLR after the first noise window.
+def kept_runs(beats, start, windows, opens_run):
+    """Beats from cycle start on and outside the windows, in runs.
 
-    The demapper sends zero LLRs until MON_NOISE.INV_VAR is set, so these beats
-    are left out, and the kept stream starts a new run. The first superframe
-    compared is then the one that begins at the next TLAST split. Beats inside
-    a window that the testbench marked (a reset or LOS up to the new lock) are
-    left out the same way.
+    A run begins at the first beat after start or after a window for which
+    opens_run holds, and the beats ahead of it are left out. That beat is
+    flagged disc and restart, so the first superframe compared in the run is
+    the one that begins at the next TLAST split. Return the kept beats and the
+    count of those ahead of start.
     """
     kept = []
     restart = True
+    early = 0
     for beat in beats:
-        if beat["cycle"] < noise_cycle or any(a <= beat["cycle"] <= b for a, b in windows):
+        if beat["cycle"] < start:
+            early += 1
+            continue
+        if any(a <= beat["cycle"] <= b for a, b in windows):
             restart = True
             continue
         if restart:
-            if not np.any(beat["llr"]):
+            if not opens_run(beat):
                 continue
             beat = {**beat, "disc": 1, "restart": 1}
             restart = False
         kept.append(beat)
+    return kept, early
+
+
+def settled(beats, noise_cycle, windows=()):
+    """Beats from the first one with a non-zero LLR after the first noise window.
+
+    The demapper sends zero LLRs until MON_NOISE.INV_VAR is set, so a run
+    starts at the first non-zero beat. Beats inside a window that the testbench
+    marked (a reset or LOS up to the new lock) are left out, and a new run
+    starts after each. Return the beats and the count of those left out.
+    """
+    kept, _ = kept_runs(beats, noise_cycle, windows, lambda beat: np.any(beat["llr"]))
     return kept, len(beats) - len(kept)
 
 
@@ -318,29 +334,14 @@ def from_lock(beats, locks, windows=()):
     sink cycle of the last SEQ_STATUS read that did not show it and of the one
     that did. A marked window that a LOCKED closes ends at the read before it,
     so the beats of the first cycles after that LOCKED are kept. Zero LLRs are
-    kept as well. A run restarts after each window, as in settled. Return the
-    beats and the count of those ahead of the first LOCKED.
+    kept as well, so a run starts at its first beat. Return the beats and the
+    count of those ahead of the first LOCKED.
     """
     trimmed = []
     for first, last in windows:
         closing = [before for before, at in locks if first < at <= last]
         trimmed.append((first, max(first, closing[0] - 1) if closing else last))
-    start = locks[0][0]
-    kept = []
-    restart = True
-    early = 0
-    for beat in beats:
-        if beat["cycle"] < start:
-            early += 1
-            continue
-        if any(a <= beat["cycle"] <= b for a, b in trimmed):
-            restart = True
-            continue
-        if restart:
-            beat = {**beat, "disc": 1, "restart": 1}
-            restart = False
-        kept.append(beat)
-    return kept, early
+    return kept_runs(beats, locks[0][0], trimmed, lambda beat: True)
 
 
 def segments(beats, join=False):
