@@ -718,11 +718,15 @@ KNOWN tests are from the last `.ci/run`.
     whose simulations hit the same limit.
 30. At P = 128 an output can still be converging when DD ends, or enter DD
     far behind the other, and the DD loop (168 beats) cannot close that lag
-    within the DD stage. `top_converge_1p52_neg_p128` (ring ratio 1.52,
-    SKIP_SCAN, 22 dB) times out in DD and is not LOCKED within 2,048 cycles.
+    within the DD stage. `top_converge_1p52_neg_p128` and
+    `top_converge_1p52_pos_p128` (ring ratio 1.52, SKIP_SCAN, 22 dB, minus
+    341 and plus 897 ps/nm) time out in DD and are not LOCKED within 2,048
+    cycles. `top_converge_scan_40db_p128` (ring ratio 2.0 at 40 dB with the
+    scan) times out in CMA with ERROR_POWER at 65,535 and is not LOCKED
+    within 2,048 cycles either.
     `top_converge_qpsk_k39_p128` and `top_converge_qpsk_k10_p128` (QPSK at
     16 dB, LLR_SHIFT 7) lock after 1,100 and 1,056 cycles but carry 12 and 42
     zero LLRs in the first 45 and 50 cycles after LOCKED, while the LLR scale
     still comes from a blind noise window that spans the unconverged stages.
-    These three are KNOWN and judge every bit from LOCKED on. The same links
+    These five are KNOWN and judge every bit from LOCKED on. The same links
     pass at P = 16.
