@@ -640,6 +640,16 @@ applies the model bound. A superframe whose data symbol count differs from
 K (N - 1) fails the test, so a symbol lost or repeated anywhere in the chain
 is caught.
 
+A case can instead be judged on every bit from the first LOCKED on
+(judge_from_lock). The testbench logs the sink cycle of each read of
+SEQ_STATUS that shows LOCKED and of the read before it, and the comparison
+starts at the cycle of that earlier read, without waiting for the noise
+window. A zero LLR counts as a bit error. The symbols ahead of the first
+whole superframe and after the last TLAST of each run are aligned to the
+superframes next to them and counted as well, and a symbol that cannot be
+aligned fails the case. A marked window that a later LOCKED closes ends at
+the read before that LOCKED. The errors are held to the model bound.
+
 The commit tests (top_commit_traffic, top_commit_b2b and
 top_commit_soft_reset) take their bound from a model run that sees the
 dispersion of the design. The testbench reads the active PS_DISP at LOCKED,
@@ -998,8 +1008,9 @@ MIMO unit meets the bound.
 15.4.5 Corner cases
 -------------------
 
-Four corner cases of the requirements are taken to the top level at P = 16,
-each under automatic acquisition from the reset values.
+Corner cases of the requirements are taken to the top level, each under
+automatic acquisition from the reset values. Those of sections 15.4.5.1 to
+15.4.5.5 run at P = 16, and those of section 15.4.5.6 at both sizes.
 
 15.4.5.1 Short and long beats back to back
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1065,7 +1076,7 @@ decode 19 of the seeds 1 to 30 (BER 0.15 to 0.50, or no frame lock). These
 model figures were computed once, outside the suite. The cases vary the rate,
 the seed, the length of the fade (120,000 symbols in _long_fade) and its place
 (symbols 40,000 to 88,000, over the CMA stage, in _cma_fade), as the table in
-section 15.4.5.6 lists.
+section 15.4.5.7 lists.
 
 The singularity is reached on links that the model decodes in four runs, and
 in each the receiver then fails. At 0.55 rad/us it comes after LOCKED with the
@@ -1210,7 +1221,37 @@ the model bound, with no slip or header loss after that point. The radii and
 the noise scale that the demapper uses are not visible at the ports, so its
 LLRs are not compared with the model's demapper symbol by symbol.
 
-15.4.5.6 Results
+15.4.5.6 Convergence at the shipped size
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+At P = 128 the adaptation has one error slot in 16 symbols, and an output can
+converge too late for acquisition to end within 2^18 symbols per polarization
+(2,048 cycles), or LOCKED can come before both outputs decide well. The
+converge cases hold each link to both requirements. The sequencer acquires
+from reset with EN (and SKIP_SCAN where given), LOCKED must come within the
+budget, and every bit from LOCKED on is judged against the model bound
+(section 15.4.2), a zero LLR counting as an error. Each link runs at P = 16
+(top_converge_NAME) and at P = 128 (top_converge_NAME_p128).
+
+The table lists the links, giving the dispersion, DGD, frequency offset,
+linewidth and clock offset where they are not zero. The input polarization is
+random with the seed of the case.
+
+=========  ==============================  ===========================================  ====  =====  =========
+NAME       Frame                           Link                                         Seed  Es/N0  Start
+=========  ==============================  ===========================================  ====  =====  =========
+1p52_neg   ring 8QAM, 97/64, N 64, K 32    -341 ps/nm, 187 MHz, 23 ppm                  3     22 dB  SKIP_SCAN
+1p52_pos   ring 8QAM, 97/64, N 64, K 32    897 ps/nm, -120 MHz, -25 ppm                 1     22 dB  SKIP_SCAN
+scan_40db  ring 8QAM, 2.0, N 64, K 32      -665 ps/nm, -249 MHz, 100 kHz, 50 ppm        4     40 dB  scan
+qpsk_k39   QPSK, N 128, K 39, LLR_SHIFT 7  2,846 ps/nm, 2 ps, 220 MHz, 100 kHz, 10 ppm  1     16 dB  SKIP_SCAN
+qpsk_k10   QPSK, N 128, K 10, LLR_SHIFT 7  451 ps/nm, 3 ps, 51 MHz, 100 kHz, 2 ppm      1     16 dB  SKIP_SCAN
+=========  ==============================  ===========================================  ====  =====  =========
+
+With SKIP_SCAN the link dispersion is programmed and committed with the link
+settings before EN (section 15.4.1). Without it the link settings alone are
+committed and the scan finds the dispersion.
+
+15.4.5.7 Results
 ~~~~~~~~~~~~~~~~
 
 The table gives the last run of each test at P = 16. A name that begins with
@@ -1459,6 +1500,21 @@ a failing GATE line fails the regression.
      - GATE, fail: LOCKED after 1,012 to 1,320 cycles, then 3, 11, 93 and 102
        bit errors against one allowed (model without error), all within 250
        cycles of LOCKED and mostly on one output
+   * - top_converge_1p52_neg, _1p52_pos, _scan_40db, _qpsk_k39 and _qpsk_k10
+     - acquisition from reset and decode of every bit from LOCKED on, zero
+       LLRs counted as errors, on the links of section 15.4.5.6
+     - 2^18 symbols, model bound
+     - GATE, pass: LOCKED after 4,896 to 6,312 cycles, no bit error or zero
+       LLR after it (model without error)
+   * - top_converge_1p52_neg_p128 to _qpsk_k10_p128
+     - the same links at P = 128
+     - 2,048 cycles, model bound
+     - KNOWN, fail: _1p52_neg and _1p52_pos time out in DD (entered after
+       1,220 and 1,156 cycles) and start again at TIMING, and _scan_40db
+       times out in CMA with ERROR_POWER at 65,535 and starts again at SCAN,
+       none of them LOCKED within the budget. _qpsk_k39 and _qpsk_k10 lock
+       after 1,096 and 1,056 cycles with 12 and 42 zero LLRs in the first 50
+       cycles after LOCKED and no other error
    * - top_qpsk
      - decode in QPSK mode at 12 dB, minus 60,000 ps/nm, 40 ps, 3 GHz and
        minus 200 ppm (DR-02)
