@@ -68,9 +68,6 @@ module tb_top #(
   localparam int IRQ_ADC_GAP = 13;
   localparam int IRQ_STAGE_MET = 14;
 
-  localparam int ADAPT_UNEVEN = 5;
-  localparam int ADAPT_SETTLING = 6;
-
   localparam int PSET_PENDING = 0;
   localparam int PSET_GEN_BUSY = 2;
   localparam int PSET_IN_FLIGHT = 4;
@@ -724,9 +721,9 @@ module tb_top #(
   logic [31:0] traced_irq = '0;
   int          trace_reads = 0;
 
-  // Error power, UNEVEN and SETTLING of the adaptation, read once a block, and
-  // MON_SNR and the SING status every eight blocks. A line is printed when a
-  // value changes, with the cycle counted from the start of the acquisition.
+  // Error power and UNEVEN of the adaptation, read once a block, and MON_SNR
+  // and the SING status every eight blocks. A line is printed when a value
+  // changes, with the cycle counted from the start of the acquisition.
   task automatic trace_acquisition(input longint start, input logic [31:0] status);
     logic [31:0] adapt;
     logic [31:0] snr = traced_snr;
@@ -736,18 +733,16 @@ module tb_top #(
       rd(REG_MON_SNR, snr);
       rd(REG_IRQ_STATUS, irq_status);
     end
-    if (adapt[31:16] != traced_adapt[31:16] || adapt[ADAPT_UNEVEN] != traced_adapt[ADAPT_UNEVEN] ||
-        adapt[ADAPT_SETTLING] != traced_adapt[ADAPT_SETTLING] || snr != traced_snr ||
+    if ({adapt[31:16], adapt[5]} != {traced_adapt[31:16], traced_adapt[5]} || snr != traced_snr ||
         irq_status[IRQ_SING] != traced_irq[IRQ_SING])
       $display(
-          "trace cycle %0d state %0d retries %0d blocks %0d: error power %0d uneven %0d settling %0d snr %0.2f dB sing %0d",
+          "trace cycle %0d state %0d retries %0d blocks %0d: error power %0d uneven %0d snr %0.2f dB sing %0d",
           sink.cycle - start,
           status[3:0],
           status[15:8],
           status[31:16],
           adapt[31:16],
-          adapt[ADAPT_UNEVEN],
-          adapt[ADAPT_SETTLING],
+          adapt[5],
           real'(signed'(snr)) / 256.0,
           irq_status[IRQ_SING]
       );
