@@ -344,7 +344,7 @@ drives many loads.
 The tables give the last ``make synth`` pass on the current RTL. It ran every
 line of the unit list except those of the control unit and the adaptation
 (``ctrl``, ``adapt_error``, ``adapt_grad_taps8``, ``adapt_grad_taps7``,
-``adapt_grad`` and ``adapt``), which are being changed. All 48 runs completed
+``adapt_grad`` and ``adapt``), which were run afterwards as given below. All 48 runs completed
 at the SDC's period and met the clock by the estimate, and the summary passed.
 The ``mon`` row is from a later run of that line alone on the current monitors
 RTL (``make synth`` with ``SYNTH_UNITS`` naming a list of that line), which
@@ -862,12 +862,24 @@ The table lists every run with its instance count in the design.
      - -830
      - 133 s, 1,943 MB
 
-The last run of the control unit, on its current RTL, met the clock with 5 ps
-to spare by the estimate (8,273 cells). The last run of the adaptation
-(``adapt``, 822,294 cells, +6 ps) was made before the error-power hold after a
-rebuild in CMA (equalizer datasheet, section 9.13.1) changed ``gsv_adapt`` and
-``gsv_adapt_recover``, so its figures predate the current RTL. The control
-unit and the adaptation are synthesized again once their RTL is final.
+The control unit and the adaptation were then synthesized on their current
+RTL one line at a time (``make synth`` with ``SYNTH_UNITS`` naming a list of
+the ``ctrl`` and ``adapt`` lines). Both met the clock. The table gives the
+runs.
+
+==============  ====================  ==========  ==========  ===================  ===================
+Run             Top                   Cells       Registers   Estimate (ps)        Unrepaired (ps)
+==============  ====================  ==========  ==========  ===================  ===================
+ctrl            gsv_ctrl              8,273       1,731       +4.6                 -232
+adapt           gsv_adapt             819,809     111,991     +2.9                 -836
+==============  ====================  ==========  ==========  ===================  ===================
+
+The ``adapt`` run holds 332 register files (``fakeregfile_128x64``) on
+194,630 um2. Its closest paths by the estimate run from the control record to
+the tap adjustment of the update, and its worst unrepaired path ends at a tap
+accumulator of the update. The error module and the gradient, black boxes in
+that run, are synthesized as their own lines below, and their RTL has not
+changed since those runs.
 
 The gradient is synthesized as its tap groups, with ``gsv_adapt_grad_taps``
 kept as a black box in ``adapt_grad`` and a run for the groups of eight and of
@@ -1123,7 +1135,7 @@ MIMO tap count (31) are package constants, so they keep their shipped values
 in layout. ``make synth SYNTH_UNITS=syn/layout_units.txt`` synthesizes every
 unit at P = 8 with the slot modules kept as black boxes, and gives the cell
 counts below. The last pass on the current RTL ran every line of that list
-except the control unit and the adaptation, which are being changed, and all
+except the control unit and the adaptation, and all
 38 runs met the clock by the estimate. The monitors line was run again alone
 on the current monitors RTL and met the clock by the estimate.
 
@@ -1260,10 +1272,7 @@ must still be split.
 The units of about 40,000 cells or fewer at P = 8, the monitors (48,360)
 and the stage modules of section 15.10.2 are laid out one at a time with
 ``make pnr``. The table gives the result of each unit that passes, with the
-port delays of section 15.10.1. Every row is from a run on the current RTL
-except that of the adaptation recovery (``adapt_recover``), which was laid
-out before the error-power hold after a rebuild in CMA (equalizer datasheet,
-section 9.13.1) and is laid out again once the adaptation RTL is final.
+port delays of section 15.10.1. Every row is from a run on the current RTL.
 Slack is that of the worst path of each check at each corner, and the die is
 square. Run time is the wall time of the whole target on the shared build
 machine, and memory is the peak of its largest step. Cells and registers are
@@ -2034,13 +2043,13 @@ those of the netlist that the layout starts from.
      - proved
      - 1.4 min, 415 MB
    * - Adaptation recovery (``adapt_recover``)
-     - 1,010 (105)
-     - 25.3, 33 %
-     - +446.5 / +1,383.3
-     - +30.6 / +34.4
-     - 0, 0 of 1,315
+     - 1,109 (119)
+     - 26.1, 30 %
+     - +500.6 / +1,400.9
+     - +31.8 / +28.5
+     - 0, 0 of 1,410
      - proved
-     - 1.1 min, 383 MB
+     - about 4 min with the proof
    * - Adaptation centering (``adapt_center``)
      - 72,677 (14,831)
      - 199.6, 37 %
@@ -2141,7 +2150,7 @@ output), the twiddle lane groups (+339.8 ps to +613.8 ps above span 4, from
 the position input through the twiddle table to a product), frame-sync repair
 (+380.4 ps from a read register to an output), the monitors (+405.2 ps from
 the tap read data to the tap-analysis product), the complex multiplier
-(+415.6 ps from an input port to a product), adaptation recovery (+446.5 ps
+(+415.6 ps from an input port to a product), adaptation recovery (+500.6 ps
 from an input port to a product), the frequency NCO (+524.6 ps from the beat
 count to the base phase), the coefficient lookups (+527.1 ps), the AGC
 (+536.5 ps from an input port to a product), the interpolator component
@@ -2303,6 +2312,8 @@ Unit              Module                Outputs checked
                                         ``o_tuser`` and ``o_tlast`` while ``o_tvalid`` is
                                         high
 ``cpe_tracker``   ``gsv_cpe_tracker``   ``o_status``, at every edge
+``adapt_recover`` ``gsv_adapt_recover`` all 4 (``o_active``, ``o_hold``, ``o_mode_y``,
+                                        ``o_flush``), at every edge
 ================  ====================  ===================================================
 
 The rows of the output FIFO have no reset, so ``o_tuser`` and ``o_tlast`` are
@@ -2325,6 +2336,7 @@ Unit               Netlist cells     Outputs known                           Run
 ``tr_loop``        9,456             all 5 at each of 11,774 edges           2 min
 ``out``            31,536            all 4 checks at each of 11,774 edges    6 min
 ``cpe_tracker``    19,094            ``o_status`` at each of 11,774 edges    6 min
+``adapt_recover``  1,064             all 4 at each of 11,774 edges           1 min
 =================  ================  ======================================  ========
 
 The monitors, whose counters sit in ``gsv_mon`` itself, were not run, because
