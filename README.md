@@ -159,7 +159,7 @@ The table lists the figures measured so far, each with the test (run by
 | Mutants | 31 rows in CI: 28 caught by their tests, M08 and M18 waived with reasons, M25 proved equivalent (known issue 7) | every one caught, proved equivalent or among at most two waived | `make mutants`, table in `dv/mutants/mutants.tsv` |
 | Every interrupt source with its enable, write-one-to-clear and o_irq, at the top | passes; LOCKED at the first attempt after 99,200 symbols | specified behaviour | `top_interrupts` |
 | Netlist from synthesis in place of a module's RTL in `top_clean`, started from X | control, timing loop, output port, frame-sync search, adaptation recovery, compensator framer and deframer, elastic stage, ring tracker, snapshot, front-end AGC, coefficient generator, frequency estimator and scan: every control output known after reset, LOCKED after 100,992 symbols, no bit error in 483,840; demapper and adaptation update not run to the end (known issue 9) | passes | `make gate GATE_UNIT=name` |
-| Layout at P = 8, ASAP7, 3.0 ns, unit by unit | 106 units and stage modules: every net routed, no router DRC violation, no negative setup or hold slack at either corner, routed netlist proved equal to the RTL (table below); all on the current RTL except the adaptation recovery, whose layout predates its last change; the units not laid out are listed in known issue 9 | no violation, no negative slack | `make pnr` |
+| Layout at P = 8, ASAP7, 3.0 ns, unit by unit | 106 units and stage modules: every net routed, no router DRC violation, no negative setup or hold slack at either corner, routed netlist proved equal to the RTL (table below); all on the current RTL; the units not laid out are listed in known issue 9 | no violation, no negative slack | `make pnr` |
 | Synthesis, P = 128, ASAP7 slow corner, 3.0 ns, by unit | see below | no negative slack | `make synth` |
 
 Synthesis runs unit by unit, with each replicated slice synthesized once at
@@ -174,19 +174,19 @@ unrepaired slack is before any buffering. Synthesis spends spare time on area,
 so a run that meets shows only a few picoseconds of estimate slack whatever
 its real margin. The closest runs are the window and determinant of the timing
 detector (+1.6 ps), the AGC (+2.1 ps), the real part of the MIMO filter
-(+2.8 ps), the monitors (+2.9 ps) and the Gram-Schmidt stage (+3.0 ps).
+(+2.8 ps) and the Gram-Schmidt stage (+3.0 ps). The monitors were run again
+on their current RTL (312,247 cells, +10 ps), and the back-end row includes
+that run.
 
-The control unit and the adaptation are being changed, so they were left out
-of that pass and have no row in the table. The last run of the control unit,
-on its current RTL, met the clock by 5 ps with 8,273 cells. The figures of the
-adaptation predate its RTL, because its last run (`adapt`, +6 ps, 822,294
-cells) was made before the error-power hold after a rebuild in CMA changed
-`gsv_adapt` and `gsv_adapt_recover`. The control unit and the adaptation are
-synthesized again once their RTL is final.
+The control unit and the adaptation were run after that pass, one line at a
+time on their current RTL, and both met the clock: the control unit with
+8,273 cells (+4.6 ps) and the adaptation around its error module and gradient
+(`adapt`) with 819,809 cells (+2.9 ps). They are not in the table below
+(sign-off datasheet, synthesis section).
 
 | Unit | Cells | Area (um2) | RAM macros | Estimate slack | Unrepaired slack |
 |---|---|---|---|---|---|
-| Back end (frame sync, demapper, output, monitors) | 3.61 M | 577 k | 366 | +3 ps | -2,169 ps |
+| Back end (frame sync, demapper, output, monitors) | 3.65 M | 582 k | 366 | +10 ps | -2,169 ps |
 | Front end | 3.19 M | 445 k | 0 | +2 ps | -972 ps |
 | Dispersion compensator | 27.0 M | 3.72 M | 0 | +5 ps | -1,016 ps |
 | Timing recovery | 3.47 M | 492 k | 0 | +2 ps | -1,024 ps |
@@ -205,10 +205,7 @@ carries the clock insertion delay of a neighbouring unit, every output must
 hold for the 130 ps that the inputs of the next unit are taken to hold, and
 the 128-row register file of the framer is read from an abstract whose M4
 supply straps end as far from its pins as those of the 64-row one (sign-off
-datasheet, layout section). Every row is from a run on the current RTL except
-that of the adaptation recovery (`adapt_recover`), which was laid out before
-the error-power hold after a rebuild in CMA and is laid out again once the
-adaptation RTL is final. Regressions run at P = 16, and the lint and
+datasheet, layout section). Every row is from a run on the current RTL. Regressions run at P = 16, and the lint and
 structural checks cover both P = 16 and P = 128.
 
 | Unit (`PNR_UNIT`) | Cells | Setup WC / BC (ps) | Hold WC / BC (ps) |
@@ -216,7 +213,7 @@ structural checks cover both P = 16 and P = 128.
 | Control (`ctrl`) | 8,161 | +608.7 / +1,448.0 | +13.6 / +3.8 |
 | Output port (8 macros) (`out`) | 14,495 | +1,845.1 / +2,056.0 | +31.6 / +15.6 |
 | Demapper slice (`demap_slice`) | 7,497 | +640.8 / +1,473.3 | +27.1 / +18.0 |
-| Monitors (8 macros) (`mon`) | 45,606 | +404.0 / +1,382.0 | +28.5 / +12.3 |
+| Monitors (8 macros) (`mon`) | 45,558 | +405.2 / +1,381.8 | +44.7 / +13.1 |
 | Front-end DC removal (`fe_dc`) | 1,608 | +1,074.7 / +1,837.9 | +29.9 / +4.3 |
 | Front-end power (`fe_power`) | 4,075 | +1,424.0 / +1,922.0 | +44.5 / +8.5 |
 | Front-end AGC (`fe_agc`) | 17,794 | +536.5 / +1,425.5 | +22.3 / +22.9 |
@@ -307,7 +304,7 @@ structural checks cover both P = 16 and P = 128.
 | Frame-sync alignment (`fs_align`) | 2,269 | +1,871.3 / +2,058.9 | +50.6 / +3.4 |
 | Frame-sync pilots (`fs_pilot`) | 423 | +1,712.1 / +1,982.9 | +45.0 / +6.3 |
 | Adaptation error (`adapt_error`) | 6,232 | +1,331.2 / +2,137.6 | +20.8 / +1.4 |
-| Adaptation recovery (`adapt_recover`) | 1,010 | +446.5 / +1,383.3 | +30.6 / +34.4 |
+| Adaptation recovery (`adapt_recover`) | 1,109 | +500.6 / +1,400.9 | +31.8 / +28.5 |
 | Adaptation centering, 72,677 cells with no sub-module (`adapt_center`) | 72,677 | +841.0 / +1,578.7 | +36.9 / +12.4 |
 | Adaptation singularity check (`adapt_sing`) | 16,482 | +759.3 / +1,539.4 | +40.5 / +22.6 |
 | Adaptation coupling check (`adapt_xcorr`) | 14,510 | +700.1 / +1,496.2 | +50.6 / +21.3 |
@@ -446,9 +443,7 @@ KNOWN tests are from the last `.ci/run`.
    unrepaired at P = 128, 52 macros) must be buffered in layout. Frame sync's
    block tick (-3,705 ps unrepaired at P = 8) is buffered in the layout of
    `fs_lines`, which takes a second hold repair with a larger buffer budget.
-   Layout passes for the 106 units and stage modules of the table. The
-   layout of the adaptation recovery and the synthesis of the adaptation at
-   P = 128 predate the error-power hold after a rebuild in CMA. Not laid
+   Layout passes for the 106 units and stage modules of the table. Not laid
    out, because the flow cannot take laid-out modules as blocks: the own
    logic of the coefficient generator around its lookups and prefix sums
    (74,257 cells flat), of the gradient (5,252), of the adaptation update, of
@@ -496,12 +491,12 @@ KNOWN tests are from the last `.ci/run`.
     top-level cases only (`top_registers`, `top_clean`). The front-end AGC clamp
     at zero looks unreachable at P = 16 (not proved).
 12. Adaptation. Centering under blind errors with a 5 ppm drift ends one tap
-    short (`mimo_adapt_center_blind`). `mimo_adapt_sing`, which forces a
-    collapse by feeding Y the errors of the X decisions, fails since a rebuild
-    sends Y to blind recovery, which ignores those errors; the new behaviour is
-    checked by `mimo_adapt_rebuild_cma` and `mimo_adapt_rebuild_dd`, but the
-    unit rebuild case in DD does not show that DD alone would fail at 137
-    ps/nm. The recovery length and threshold are constants, not registers. With
+    short (`mimo_adapt_center_blind`). `mimo_adapt_sing` forces a
+    collapse by feeding Y the errors of the X decisions and checks only the
+    collapse and its rebuild, because the rebuild sends Y to blind recovery,
+    which ignores those errors. The recovery is checked by
+    `mimo_adapt_rebuild_cma` and `mimo_adapt_rebuild_dd`, but the unit
+    rebuild case in DD does not show that DD alone would fail at 137 ps/nm. The recovery length and threshold are constants, not registers. With
     an input at 3.2 times the nominal level CMA does not separate the outputs.
     Tap analysis under rotation faster than 0.5 rad/us is untested.
 13. Monitor limits: the blind noise estimate reads 10 % low at 10 dB, so the
@@ -722,11 +717,6 @@ KNOWN tests are from the last `.ci/run`.
     `top_converge_1p52_pos_p128` (ring ratio 1.52, SKIP_SCAN, 22 dB, minus
     341 and plus 897 ps/nm) time out in DD and are not LOCKED within 2,048
     cycles. `top_converge_scan_40db_p128` (ring ratio 2.0 at 40 dB with the
-    scan) times out in CMA with ERROR_POWER at 65,535 and is not LOCKED
-    within 2,048 cycles either.
-    `top_converge_qpsk_k39_p128` and `top_converge_qpsk_k10_p128` (QPSK at
-    16 dB, LLR_SHIFT 7) lock after 1,100 and 1,056 cycles but carry 12 and 42
-    zero LLRs in the first 45 and 50 cycles after LOCKED, while the LLR scale
-    still comes from a blind noise window that spans the unconverged stages.
-    These five are KNOWN and judge every bit from LOCKED on. The same links
-    pass at P = 16.
+    scan) times out in CMA with ERROR_POWER at 65,535, its outputs coupled,
+    and is not LOCKED within 2,048 cycles either. These three are KNOWN and
+    judge every bit from LOCKED on, and the same links pass at P = 16.
