@@ -207,11 +207,11 @@ top_acq_corner_minus       16      LOCKED after 114,048 symbols from reset and 9
                                    the end of LOS, BER 1.23e-2 against a bound of 1.18e-2,
                                    1.42e-2 with the count allowance of 19,344 bits (passes)
 top_edge_plus              16      LOCKED after 100,992 symbols, BER 1.42e-2 against 1.19e-2
-top_edge_minus             16      LOCKED after 151,744 symbols after three rebuilds in CMA,
-                                   BER 1.93e-2 against 1.20e-2
+top_edge_minus             16      LOCKED after 133,120 symbols after three rebuilds in CMA,
+                                   BER 1.43e-2 against 1.20e-2
 top_edge_mixed_a           16      LOCKED after 103,872 symbols, BER 1.36e-2 against 1.16e-2
 top_edge_mixed_b           16      LOCKED after 101,568 symbols, BER 1.34e-2 against 1.17e-2
-top_ratio_3p0              16      LOCKED after 165,568 symbols, 466 bit errors against 531.1
+top_ratio_3p0              16      LOCKED after 148,096 symbols, 468 bit errors against 531.1
                                    allowed (passes)
 top_acq_corner_plus_p128   128     CMA timed out, the second attempt was in TIMING at the
                                    end of the budget
@@ -227,10 +227,9 @@ bound, against 391,680 bits and 4 % in top_acq_corner_plus. The sign of
 the offsets makes no difference, since top_edge_mixed_a and _b miss their
 bounds by as much as top_edge_plus. The edge links that lock without a
 rebuild miss their bounds in the receiver's algorithms, not in the RTL
-(verification datasheet, section 15.2.2). On top_edge_minus the mean of both
-outputs met DD_THRESH with Y 3 to 4 dB below X, and LOCKED came after 140,736
-symbols with a BER of 2.41e-2. With the present DD criterion DD lasts 2,448
-cycles instead of 1,760, and the BER is 1.93e-2.
+(verification datasheet, section 15.2.2). On top_edge_minus three rebuilds in CMA
+leave Y behind X, and DD lasts 624 cycles, until the worse output meets
+DD_THRESH.
 
 In top_acq_corner_plus_p128 the MIMO output is the first to depart from
 the model on the same input. The model equalizer on the timing output of
@@ -433,12 +432,12 @@ Stage                       Allowance  top_clean  top_edge_plus  top_ratio_1p5  
 Reset to SCAN                          24         24             24             24                24                24
 Scan and dispersion commit  1,728      1,744      1,744          1,744          1,744             1,744             1,744
 Timing                      1,280      608        608            608            608               608               608
-CMA then RDE                4,096      2,644      2,644          2,644          2,644             3,688             2,644
-Frequency and phase         768        492        492            492            492               472               492
-Frame lock                  2,056      196        200            36             200               232               1,088
-DD                          2,560      604        600            1,076          600               640               640
-Total, cycles               12,608     6,312      6,312          6,624          6,312             7,408             7,240
-Total, symbols              201,728    100,992    100,992        105,984        100,992           118,528           115,840
+CMA then RDE                4,096      2,652      2,652          2,652          2,652             3,192             2,652
+Frequency and phase         768        484        484            484            484               456               484
+Frame lock                  2,056      196        200            36             200               216               1,088
+DD                          2,560      604        600            1,076          600               840               640
+Total, cycles               12,608     6,312      6,312          6,624          6,312             7,080             7,240
+Total, symbols              201,728    100,992    100,992        105,984        100,992           113,280           115,840
 ==========================  =========  =========  =============  =============  ================  ================  ===================
 
 The next table gives P = 16 from the end of LOS, in the second part of the
@@ -447,15 +446,15 @@ same acquisition tests.
 ==========================  =========  ================  ================  ===================
 Stage                       Allowance  top_acq_dgd_11p7  top_acq_dgd_35p2  top_acq_corner_plus
 ==========================  =========  ================  ================  ===================
-End of LOS to SCAN                     28                56                48
+End of LOS to SCAN                     28                68                48
 Scan and dispersion commit  1,728      1,684             1,688             1,688
 Timing                      1,280      612               608               800
-CMA then RDE                4,096      2,640             2,644             2,644
-Frequency and phase         768        492               492               492
-Frame lock                  2,056      144               244               1,448
-DD                          2,560      600               636               656
-Total, cycles               12,608     6,200             6,368             7,776
-Total, symbols              201,728    99,200            101,888           124,416
+CMA then RDE                4,096      2,648             2,652             2,652
+Frequency and phase         768        484               484               484
+Frame lock                  2,056      144               232               1,448
+DD                          2,560      600               676               656
+Total, cycles               12,608     6,200             6,408             7,776
+Total, symbols              201,728    99,200            102,528           124,416
 ==========================  =========  ================  ================  ===================
 
 The next table gives P = 128, with top_acq_clean_p128 from reset and from
@@ -465,15 +464,15 @@ the end of LOS.
 Stage                       Allowance  top_clean_p128  top_acq_clean_p128  top_acq_clean_p128
                                                        from reset          from LOS
 ==========================  =========  ==============  ==================  ==================
-Reset or LOS end to SCAN               24              24                  28
-Scan and dispersion commit  384        428             428                 432
+Reset or LOS end to SCAN               24              24                  24
+Scan and dispersion commit  384        428             428                 436
 Timing                      160        160             160                 156
 CMA then RDE                512        408             408                 412
-Frequency and phase         96         60              60                  60
-Frame lock                  257        24              24                  16
-DD                          320        156             156                 204
-Total, cycles               1,849      1,260           1,260               1,308
-Total, symbols              236,672    161,280         161,280             167,424
+Frequency and phase         96         60              60                  56
+Frame lock                  257        24              24                  20
+DD                          320        164             164                 200
+Total, cycles               1,849      1,268           1,268               1,304
+Total, symbols              236,672    162,304         162,304             166,912
 ==========================  =========  ==============  ==================  ==================
 
 The last table gives the other edge links at P = 16 from reset, and
@@ -483,28 +482,26 @@ top_acq_corner_minus also from the end of LOS.
 Stage                       Allowance  top_edge_minus  top_edge_mixed_a  top_edge_mixed_b  top_acq_corner_minus  top_acq_corner_minus
                                                                                            from reset            from LOS
 ==========================  =========  ==============  ================  ================  ====================  ====================
-Reset or LOS end to SCAN               24              24                24                24                    76
+Reset or LOS end to SCAN               24              24                24                24                    36
 Scan and dispersion commit  1,728      1,744           1,744             1,744             1,744                 1,688
 Timing                      1,280      864             608               608               608                   736
-CMA then RDE                4,096      3,692           2,644             2,644             3,588                 2,652
-Frequency and phase         768        468             492               492               508                   484
-Frame lock                  2,056      244             196               192               24                    32
-DD                          2,560      2,448           784               644               632                   600
-Total, cycles               12,608     9,484           6,492             6,348             7,128                 6,228
-Total, symbols              201,728    151,744         103,872           101,568           114,048               99,648
+CMA then RDE                4,096      4,468           2,652             2,652             3,588                 2,652
+Frequency and phase         768        460             484               484               508                   484
+Frame lock                  2,056      136             196               192               24                    32
+DD                          2,560      624             784               644               632                   600
+Total, cycles               12,608     8,320           6,492             6,348             7,128                 6,228
+Total, symbols              201,728    133,120         103,872           101,568           114,048               99,648
 ==========================  =========  ==============  ================  ================  ====================  ====================
 
 Every total is within the budget of 2^18 symbols. The longest at P = 16 is
-top_edge_minus from reset with 151,744 symbols, and at P = 128
-top_acq_clean_p128 from the end of LOS with 167,424. CMA lasts 3,588
+top_edge_minus from reset with 133,120 symbols, and at P = 128
+top_acq_clean_p128 from the end of LOS with 166,912. CMA lasts 3,588
 cycles in top_acq_corner_minus from reset, because Y is rebuilt in CMA there
 and error_power is then held for the CMA part of a recovery (equalizer
-datasheet, section 9.13.1). DD stays within its allowance in every
-column, but it now lasts up to 2,448 cycles (top_edge_minus) against 1,760
-with the mean of both outputs, and 1,076 in top_ratio_1p5 against 604,
-because LOCKED waits for the worse output. The edge links decode at 1.34e-2
-to 1.42e-2 against bounds of 1.16e-2 to 1.24e-2, and top_edge_minus at
-1.93e-2 (section 5.2).
+datasheet, section 9.13.1). DD stays within its allowance in every column
+and lasts up to 1,076 cycles (top_ratio_1p5), because LOCKED waits for the
+worse output. The edge links decode at 1.34e-2 to 1.43e-2 against bounds
+of 1.16e-2 to 1.24e-2 (section 5.2).
 
 The scan and commit exceed their allowance by 16 cycles at P = 16 and 36 at
 P = 128. The table gives the parts at P = 16 from a trace of the sequencer,

@@ -110,7 +110,7 @@ The table lists the figures measured so far, each with the test (run by
 | Figure | Measured | Requirement | Measured by |
 |---|---|---|---|
 | Automatic acquisition from reset, clean link (ring 8QAM, ratio 2.0, 20 dB), symbols per polarization to LOCKED | 100,992 at P = 16, 162,304 at P = 128 | at most 262,144 | `top_clean`, `top_clean_p128` |
-| Acquisition at P = 128 from reset and from the end of LOS, clean link | 161,280 symbols from reset, 167,424 from the end of LOS | at most 262,144 | `top_acq_clean_p128` |
+| Acquisition at P = 128 from reset and from the end of LOS, clean link | 162,304 symbols from reset, 166,912 from the end of LOS | at most 262,144 | `top_acq_clean_p128` |
 | Automatic acquisition and decode with a polarization rotation of 0.5 rad/us, 10,000 ps/nm, 10 ps, 500 MHz, 300 kHz, 50 ppm, 16 dB | LOCKED after 100,992 symbols, BER 1.2e-4 (model 9.7e-3) | within the model bound | `top_rotation` |
 | Automatic acquisition and decode with a polarization rotation of 0.25 rad/us on the same link | LOCKED after 100,992 symbols, BER 1.0e-4 (49 of 483,840 bits; model 1.0e-3, bound 7.7e-4) | within the model bound | `top_rotation_tracked` |
 | Polarization rotation that the receiver's adaptation in double precision tracks within 0.5 dB on that link at 16 dB | 0.5 rad/us at P = 16 (0.15 dB), not 1 rad/us (0.57 dB), so `top_rotation` runs at the tracked rate; no lock at P = 128 | stated in the equalizer datasheet, a top-level case at that rate | `model_rotation_p16`, `model_rotation_p128`, `top_rotation` |
@@ -127,7 +127,7 @@ The table lists the figures measured so far, each with the test (run by
 | Coefficient generation of a full bank, matched-filter gain included | 91 cycles at P = 16, 49 at P = 128 | within 8 blocks | `cdc_gen_p16`, `cdc_gen_p128` |
 | Scan and dispersion commit, cycles from SCAN to TIMING | 1,744 at P = 16, 428 at P = 128 | 1,728 and 384 (stage allowance) | `top_clean`, `top_clean_p128` |
 | Frequency and phase stages, cycles | 488 at P = 16, 64 at P = 128 | 768 and 96 (stage allowance) | `top_clean`, `top_clean_p128` |
-| Acquisition time of every stage against its allowance, from reset and from the end of LOS, at P = 16 and P = 128 | at P = 16 the edge and corner links lock at the first attempt: 100,992 to 151,744 symbols from reset (edge links 100,992 to 151,744, `top_acq_corner_plus` 115,840), 99,200 to 124,416 from LOS (`top_acq_corner_plus` 124,416, `top_acq_corner_minus` 99,648); at P = 128 161,280 from reset in both cases and 167,424 from LOS on the clean link; per stage in the control datasheet | at most 262,144 in total | `top_clean`, `top_clean_p128`, `top_acq_clean_p128`, `top_acq_dgd_*`, `top_acq_corner_plus`, `top_acq_corner_minus`, `top_edge_*`, `top_ratio_1p5` |
+| Acquisition time of every stage against its allowance, from reset and from the end of LOS, at P = 16 and P = 128 | at P = 16 the edge and corner links lock at the first attempt: 100,992 to 133,120 symbols from reset (edge links 100,992 to 133,120, `top_acq_corner_plus` 115,840), 99,200 to 124,416 from LOS (`top_acq_corner_plus` 124,416, `top_acq_corner_minus` 99,648); at P = 128 162,304 from reset in both cases and 166,912 from LOS on the clean link; per stage in the control datasheet | at most 262,144 in total | `top_clean`, `top_clean_p128`, `top_acq_clean_p128`, `top_acq_dgd_*`, `top_acq_corner_plus`, `top_acq_corner_minus`, `top_edge_*`, `top_ratio_1p5` |
 | Timing lock from the clock-frequency measurement at 12 dB, plus and minus 200 ppm, DGD 11.7 and 35.2 ps at 45 degrees, with 137 ps/nm of residual dispersion at P = 128, and with 10 % idle input cycles | 9,648 to 9,744 symbols at P = 16, 19,712 to 20,096 at P = 128 | 20,480 (stage budget) | `tr_lock_*`, `tr_lock_residual_cd_p128`, `tr_gaps`, `tr_gaps_p128` |
 | FREQ_EST pulsed again during a measurement or jump, ring 8QAM at 20 dB, 40 ppm, FREQ_BLOCKS = 1, assertions on | every pulse ends in one preload and a lock unless the next pulse restarts it first; LOCKED 130 to 165 cycles after the last pulse at P = 128 (16,640 to 21,120 symbols), over the budget for pulses that meet a jump or trim step on its way to the detector (known issue 5); 414 to 452 cycles at P = 16 | 20,480 (stage budget) | `tr_freq_*` |
 | FREQ_EST at every block from TIMING restarts on noise, written 41 times 15 cycles apart, and pairs 50 to 52 cycles apart, at the top | no assertion; after the writes LOCKED 606 cycles after the last at P = 16 and 154 at P = 128; pairs at P = 128 lock 159 to 161 cycles after the second (known issue 5); a TIMING entry on a 40 ppm link after 300 blocks of restarts locks after 607 cycles at P = 16 and 184 at P = 128 (known issue 5) | 1,280 and 160 cycles (stage allowance) | `top_freq_est_*` |
@@ -327,10 +327,10 @@ KNOWN tests are from the last `.ci/run`.
 1. Decode at the edges of the range. At P = 16 every edge and corner link
    locks at the first attempt from reset and after LOS, with no retry or
    slip: `top_edge_plus`, `_mixed_a` and `_mixed_b` after 100,992 to 103,872
-   symbols, `top_edge_minus` after 151,744 and `top_acq_corner_plus` after
-   115,840 (124,416 from LOS). They decode at 1.34e-2 to 1.42e-2 against
-   bounds of 1.16e-2 to 1.24e-2 from the model's block equalizer, and
-   `top_edge_minus` at 1.93e-2, so these five stay KNOWN.
+   symbols, `top_edge_minus` after 133,120 and `top_acq_corner_plus` after
+   115,840 (124,416 from LOS). They decode at 1.34e-2 to 1.43e-2 against
+   bounds of 1.16e-2 to 1.24e-2 from the model's block equalizer, so these
+   five stay KNOWN.
    `top_acq_corner_minus` locks after 114,048 symbols from reset and 99,648
    from LOS and passes only on the count allowance of its 19,344 bits (237
    errors, 1.23e-2, of 275.4 allowed). The MIMO output is within 0.02 dB of the receiver's
@@ -348,9 +348,8 @@ KNOWN tests are from the last `.ci/run`.
    not looked into. In `make eqgap` on the current tree (seed 1, with the
    stream probes) `top_edge_minus` did not lock: FRAME ended in a restart
    from SCAN 4,092 cycles after its entry, and the second attempt was in DD
-   when the budget ran out. On `top_edge_minus` late Y rebuilds in CMA
-   leave Y behind X. The DD criterion now waits for Y (DD lasts 2,448 cycles
-   instead of 1,760), and the BER falls from 2.41e-2 to 1.93e-2. At P = 128,
+   when the budget ran out. On `top_edge_minus` three Y rebuilds in CMA
+   leave Y behind X, and DD waits 624 cycles for it. At P = 128,
    `top_acq_corner_plus_p128`,
    `top_acq_corner_minus_p128` and `top_edge_plus_p128` do not lock within
    the budget. Timing now locks within 3 ppm of the clock on all three: the
@@ -514,16 +513,14 @@ KNOWN tests are from the last `.ci/run`.
     transmitter's, and the stimulus of the timing tests depends on it), and the
     frame-sync rate model keeps its own noise.
 17. CI misses its aim of half an hour. The last full `.ci/run` on a clean
-    clone of main took 5,159 s on 8 cores for 402 checks (342 passed, none
-    failed, 59 KNOWN failing and 1 KNOWN passing), with 27,715
-    processor-seconds, 5.4 cores busy on average. It shared the machine with
-    other simulations and waited for memory. The run before it, on a machine
-    of its own, took 3,607 s for 396 checks. The coverage job took 2,973 s
-    on 4 cores (5,336 processor-seconds). The P = 128 top-level tests plan
-    6 GB each, so at most three run at once, and the runner's queue then
-    waits behind them with cores idle. On 2 cores its processor time alone
-    would take 3.9 hours. The runner plans memory as if CI had the machine
-    alone.
+    clone took 2,061 s on 8 cores for 408 checks (348 passed, none failed,
+    59 KNOWN failing and 1 KNOWN passing), with 12,952 processor-seconds,
+    6.3 cores busy on average, while other simulations shared the machine.
+    The coverage job took 1,257 s on 4 cores (2,896 processor-seconds). The
+    P = 128 top-level tests plan 6 GB each, so at most three run at once,
+    and the runner's queue then waits behind them with cores idle. On 2
+    cores its processor time alone would take 1.8 hours. The runner plans
+    memory as if CI had the machine alone.
 18. MON_SNR reads the SNR at the demapper input: 1.11 dB below the channel on
     the rotation link (`top_estimates`, against a 1 dB allowance) and 0.18 dB
     below on the clean link (`top_estimates_clean`). The noise is real
