@@ -115,10 +115,10 @@ The table lists the figures measured so far, each with the test (run by
 | Automatic acquisition and decode with a polarization rotation of 0.25 rad/us on the same link | LOCKED after 100,992 symbols, BER 1.0e-4 (49 of 483,840 bits; model 1.0e-3, bound 7.7e-4) | within the model bound | `top_rotation_tracked` |
 | Polarization rotation that the receiver's adaptation in double precision tracks within 0.5 dB on that link at 16 dB | 0.5 rad/us at P = 16 (0.15 dB), not 1 rad/us (0.57 dB), so `top_rotation` runs at the tracked rate; no lock at P = 128 | stated in the equalizer datasheet, a top-level case at that rate | `model_rotation_p16`, `model_rotation_p128`, `top_rotation` |
 | Decode after automatic acquisition, clean link | no bit error in 483,840 bits at P = 16, 1 in 508,032 at P = 128 (model: none, known issue 10) | within the model bound | `top_clean`, `top_clean_p128` |
-| Decode of QPSK at 12 dB after automatic acquisition | BER 1.8e-4, 58 errors (model 8.8e-5, bound 1.25e-4 with an allowance of 60.5 errors) | within the model bound | `top_qpsk` |
+| Decode of QPSK at 12 dB after automatic acquisition | BER 1.7e-4, 54 errors (model 8.5e-5, bound 1.21e-4 with an allowance of 58.7 errors) | within the model bound | `top_qpsk` |
 | Switch to QPSK at 9 dB, then acquisition and decode | LOCKED 122,816 symbols after the switch, BER 2.92e-3 (model 2.89e-3, bound 4.01e-3 with its count allowance), no slip | within the model bound, no slip | `top_qpsk_switch` |
 | QPSK link while the receiver is still in ring 8QAM, 16 dB: ring threshold collapse, then the switch | collapse flagged with its interrupt and cover point; LOCKED 101,440 symbols after the switch, no bit error in 241,920 | collapse path reached, decode within the model bound | `top_qpsk_collapse_16db` |
-| Reset, LOS, soft reset and backpressure under traffic, then acquisition and decode | within the bound: `top_backpressure` 1.18e-4 (bound 1.14e-4 with its count allowance), `top_fifo_full` 5.5e-5, `top_los_tready_low` 9.6e-5, `top_soft_reset_tready` 6.9e-5, `top_soft_reset_mid` 9 errors of 19.6 allowed, `top_reset_mid_traffic_long` 70 of 81.9 over 40 superframes; `top_reset_mid_traffic` passed in the last `.ci/run` (7 errors of 17.9 allowed, locked again after 115,568 symbols) and missed its bound over its 4 superframes in earlier runs (known issue 3) | decode within the model bound | `top_backpressure`, `top_fifo_full`, `top_los_tready_low`, `top_soft_reset_tready`, `top_soft_reset_mid`, `top_reset_mid_traffic`, `top_reset_mid_traffic_long` |
+| Reset, LOS, soft reset and backpressure under traffic, then acquisition and decode | within the bound: `top_backpressure` 1.32e-4 (64 errors, bound 1.13e-4 with an allowance of 77.9 errors), `top_fifo_full` 5.5e-5, `top_los_tready_low` 9.6e-5, `top_soft_reset_tready` 6.9e-5, `top_soft_reset_mid` 9 errors of 19.6 allowed, `top_reset_mid_traffic_long` 70 of 81.9 over 40 superframes; `top_reset_mid_traffic` passed in the last `.ci/run` (7 errors of 17.9 allowed, locked again after 115,568 symbols) and missed its bound over its 4 superframes in earlier runs (known issue 3) | decode within the model bound | `top_backpressure`, `top_fifo_full`, `top_los_tready_low`, `top_soft_reset_tready`, `top_soft_reset_mid`, `top_reset_mid_traffic`, `top_reset_mid_traffic_long` |
 | RTL BER at the impairment corner against the model at BER 1e-2 | LOCKED after 100,096 symbols; 0.23 dB above the receiver's own chain in double precision at P = 16 (1e-2 at 12.35 dB); 0.64 dB above the model's block equalizer (1e-2 at 11.94 dB; RTL 1.39e-2 at 11.94 dB and 9.45e-3 at 12.69 dB, so 1e-2 at 12.58 dB) (known issue 1); every gap read between measured points; the plus corner gave no figure on this tree (known issue 29) | within 0.25 dB | `make ber` |
 | Model against genie-phase AWGN detection at BER 1e-2 (60,000 ps/nm, 40 ps, 3 GHz, 300 kHz, 200 ppm) | 0.51 dB with the model's block equalizer (model at 12.00 dB); 0.89 dB with the receiver's own adaptation in double precision at P = 16, LOCKED after 85,072 symbols; no lock at P = 128 (known issue 22) | within 1.0 dB | `model_ber_bisection`, `model_eq_corner_p16`, `model_eq_corner_p128` |
 | MIMO output against the receiver's adaptation in double precision on the RTL's own timing output, the model following the RTL's mode changes | within 0.1 dB on 48 of 65 runs (63 top-level cases at P = 16, the clean link and the plus-edge corner at P = 128), among them `top_clean` 0.00 and 0.00 dB at P = 16 and 0.02 and 0.08 dB at P = 128 (0.24 and 0.08 dB after the split start values of the coefficient generator moved acquisition by 8 cycles, on a run of `top_clean_p128` outside `make eqgap`); largest gap 1.15 dB (`top_edge_minus` Y); all on the tree before the coupling and DD changes; on the current tree the first 44 of 85 cases at P = 16: 27 within 0.1 dB, the model more than 0.1 dB behind on 6, 2 timed out, 9 with no figure, `top_edge_minus` not locked; per case in the equalizer datasheet (known issues 24, 29) | within 0.1 dB | `make eqgap` |
@@ -157,7 +157,7 @@ The table lists the figures measured so far, each with the test (run by
 | Output port: order, no loss or duplication | no failure to depth 21 cycles, P = 2; the elastic-stage properties also run as assertions under random traffic at P = 16 and P = 2 | (sign-off) | `formal_out_stream_p2`, `formal_elastic_sim_p16`, `formal_elastic_sim_p2` |
 | Line and branch coverage in Verilator, unit tests with `top_registers` and `top_clean` | lines and branches: front end 100 and 100 %, compensator 99.6 and 97.2, timing recovery 98.6 and 97.8, MIMO and adaptation 97.8 and 94.9, carrier 100 and 98.2, frame sync 99.2 and 95.1, demapper and output 100 and 98.8, monitors 97.5 and 98.6, control 100 and 98.3, common cells 100 and 100; 26 of 26 cover points | 90 % | `make coverage` (in CI) |
 | Mutants | 31 rows in CI: 28 caught by their tests, M08 and M18 waived with reasons, M25 proved equivalent (known issue 7) | every one caught, proved equivalent or among at most two waived | `make mutants`, table in `dv/mutants/mutants.tsv` |
-| Every interrupt source with its enable, write-one-to-clear and o_irq, at the top | passes; LOCKED at the first attempt after 99,200 symbols | specified behaviour | `top_interrupts` |
+| Every interrupt source with its enable, write-one-to-clear and o_irq, at the top | passes; LOCKED at the first attempt after 113,728 symbols from the sequencer start | specified behaviour | `top_interrupts` |
 | Netlist from synthesis in place of a module's RTL in `top_clean`, started from X | control, timing loop, output port, frame-sync search, adaptation recovery, compensator framer and deframer, elastic stage, ring tracker, snapshot, front-end AGC, coefficient generator, frequency estimator and scan: every control output known after reset, LOCKED after 100,992 symbols, no bit error in 483,840; demapper and adaptation update not run to the end (known issue 9) | passes | `make gate GATE_UNIT=name` |
 | Layout at P = 8, ASAP7, 3.0 ns, unit by unit | 106 units and stage modules: every net routed, no router DRC violation, no negative setup or hold slack at either corner, routed netlist proved equal to the RTL (table below); all on the current RTL; the units not laid out are listed in known issue 9 | no violation, no negative slack | `make pnr` |
 | Synthesis, P = 128, ASAP7 slow corner, 3.0 ns, by unit | see below | no negative slack | `make synth` |
